@@ -1,0 +1,755 @@
+Coquette-FHI interface specification
+====================================
+
+Coquette-FHI terminates one O-RAN 7.2x fronthaul port of an O-RU. Downlink
+C- and U-plane messages arrive from the MAC, are judged against their
+reception windows, and on-time U-plane data is held in a shared buffer until
+its symbol's release cycle, when it is streamed to the beamformer. This
+document specifies what is seen at the ports and registers. Field encodings
+are those of the eCPRI and O-RAN dissectors of tshark.
+
+The uplink C-plane, capture, egress and delay-measurement paths are not
+built yet. Their ports are listed below and held idle: they accept nothing
+and send nothing.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Ports
+   * - ``clk_mac``
+     - 390.625 MHz
+     - MAC RX and TX
+   * - ``clk_radio``
+     - 491.52 MHz
+     - everything else
+
+- ``rst_mac_n`` and ``rst_radio_n`` are active low, asserted
+  asynchronously and released inside the block through a two-flop
+  synchronizer in their own domain.
+- A reset of either domain resets both sides of every crossing at once.
+  Each side stays closed until both resets have been released and seen by
+  it, so no beat written before a reset is read after it.
+- While ``rst_radio_n`` is asserted alone, ``mac_rx_tready`` is low. A
+  frame that was entering when either reset asserted is lost. If it had
+  reached the core it is aborted, so nothing it did stays, and it is
+  counted as an abort once the core is out of reset, unless the core
+  itself was reset.
+- A reset of ``clk_radio`` clears every register, counter, table and
+  buffer. A reset of ``clk_mac`` alone clears only the MAC side.
+- No port accepts a transfer while the logic behind it is in reset. After
+  ``rst_radio_n`` is released, APB accesses complete normally from the
+  first cycle on. After either reset is released, ``mac_rx_tready`` rises
+  within 16 cycles of ``clk_mac`` once both sides have seen the release.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``mac_rx_tvalid``, ``mac_rx_tready``
+     - in, out
+     - 1
+     - mac
+     - ingress beat handshake
+   * - ``mac_rx_tdata``
+     - in
+     - 64
+     - mac
+     - frame bytes from the destination address on, first byte in
+       ``[63:56]``, no FCS
+   * - ``mac_rx_tkeep``
+     - in
+     - 8
+     - mac
+     - valid bytes, ``[7]`` is the first; all ones except on the last beat,
+       whose valid bytes are the leading ones
+   * - ``mac_rx_tlast``
+     - in
+     - 1
+     - mac
+     - last beat of the frame
+   * - ``mac_rx_tuser``
+     - in
+     - 1
+     - mac
+     - with ``tlast``: the frame is bad (FCS error or MAC abort)
+   * - ``mac_rx_sof_ts``
+     - in
+     - 80
+     - mac
+     - with the first beat: PTP time of the start of frame,
+       ``{seconds[47:0], nanoseconds[31:0]}``
+   * - ``mac_tx_tvalid``, ``mac_tx_tready``, ``mac_tx_tdata[63:0]``,
+       ``mac_tx_tkeep[7:0]``, ``mac_tx_tlast``, ``mac_tx_tuser``,
+       ``mac_tx_tag[7:0]``
+     - out, in
+     -
+     - mac
+     - egress frames (idle)
+   * - ``mac_txts_valid``, ``mac_txts_tag[7:0]``, ``mac_txts_ts[79:0]``
+     - in
+     -
+     - mac
+     - egress timestamp return (ignored)
+   * - ``bf_tvalid``, ``bf_tready``
+     - out, in
+     - 1
+     - radio
+     - beamformer beat handshake
+   * - ``bf_tdata``
+     - out
+     - 128
+     - radio
+     - 4 REs, RE ``k`` of the beat in ``[32k+31:32k]`` with I in the low
+       and Q in the high 16 bits
+   * - ``bf_first``, ``bf_tlast``
+     - out
+     - 1
+     - radio
+     - first and last beat of a symbol
+   * - ``bf_stream``
+     - out
+     - 6
+     - radio
+     - local stream
+   * - ``bf_mu``, ``bf_frame``, ``bf_subframe``, ``bf_slot``, ``bf_symbol``
+     - out
+     - 2, 8, 4, 4, 4
+     - radio
+     - the symbol's numerology, frameId, subframeId, slotId and symbolId
+   * - ``bf_prb``, ``bf_beam``
+     - out
+     - 9, 15
+     - radio
+     - PRB of the beat and its beamId
+   * - ``fft_*``, ``prach_*``
+     - in
+     -
+     - radio
+     - uplink IQ (idle: ``tready`` low)
+   * - ``ulcmd_*``
+     - out
+     -
+     - radio
+     - uplink section commands (idle: ``tvalid`` low)
+   * - ``tod_valid``, ``tod_sec[47:0]``, ``tod_ns[31:0]``
+     - in
+     -
+     - radio
+     - time of the next 1PPS edge, captured when ``tod_valid`` is high
+   * - ``pps``
+     - in
+     - 1
+     - radio
+     - one-cycle pulse, the 1PPS edge
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[15:0]``,
+       ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``, ``pready``,
+       ``prdata[31:0]``, ``pslverr``
+     -
+     -
+     - radio
+     - APB4 register port
+   * - ``irq``
+     - out
+     - 1
+     - radio
+     - level interrupt
+
+Time base
+---------
+
+Local time is a 64-bit count of ``clk_radio`` cycles. It increments every
+cycle. If ``pps`` is high in a cycle, local time in the next cycle is
+
+    ``seconds * 491,520,000 + floor(nanoseconds * 1536 / 3125)`` (mod 2^64)
+
+of the ToD word last captured. Any other value than the one counting would
+give is a step: its size (new minus expected, signed) is reported in
+``TIME_STEP_LO/HI``, it is counted and raises ``IRQ_TIME_STEP``. The first
+alignment after reset is not a step.
+
+Frames are counted from the epoch ``EPOCH`` (64-bit, in cycles): frame
+count ``F = floor((t - EPOCH) / 4,915,200)``, taken on ``t - EPOCH`` modulo
+2^64, and frameId is ``F`` mod 256. A subframe is 491,520 cycles. At
+numerology ``mu`` a subframe holds ``14 * 2^mu`` symbols of
+``L = 35,072 / 2^mu`` cycles, except that symbol 0 and symbol
+``7 * 2^mu`` are 256 cycles longer. Symbol ``n`` of a subframe starts
+``n * L + 256 * ([n >= 1] + [n >= 7 * 2^mu + 1])`` cycles after the
+subframe. slotId is ``n div 14`` and symbolId ``n mod 14``.
+
+The absolute slot of (frame count ``F``, subframe ``sf``, slot ``sl``) at
+``mu`` is ``(F * 10 + sf) * 2^mu + sl`` modulo 2^16, and the absolute symbol
+is ``absolute slot * 14 + symbolId`` modulo 2^16.
+
+After a step or an epoch write the frame and symbol counters are derived
+again, which takes at most 200 cycles. Until the first alignment after
+reset, and while counters are derived, the timeline is invalid: messages
+that arrive are judged late, and nothing is released.
+
+Ingress
+-------
+
+Frames
+~~~~~~
+
+A frame is accepted in this order of checks. The first that fails drops
+the frame and counts it once under the counter named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Counter
+   * - destination address equals ``MAC_DA``, or is broadcast with
+       ``CTRL.BCAST`` set, or ``CTRL.PROMISC`` is set
+     - ``FILTER_DA``
+   * - untagged with ``VLAN_CTRL.UNTAGGED`` set, or one 802.1Q tag
+       (0x8100) whose VID is in an enabled ``VLAN_VIDn``, with
+       ``VLAN_CTRL.TAGGED`` set
+     - ``FILTER_VLAN``
+   * - Ethertype equals ``ETHERTYPE`` (0xAEFE after reset)
+     - ``FILTER_ETYPE``
+   * - eCPRI revision 1 and C = 0
+     - ``ECPRI_HDR``
+   * - message type 0, 2 or 5
+     - ``ECPRI_TYPE``
+   * - types 0 and 2: E = 1 and subsequence ID 0 in ``ecpriSeqid``
+     - ``SEQ_SUBSEQ``
+   * - types 0 and 2: the eAxC ID matches an entry (below)
+     - ``UNKNOWN_EAXC``
+   * - type 0: dataDirection = 1
+     - ``UP_DIR``
+   * - SEQ_ID not a duplicate (below)
+     - ``DUPLICATE`` of the entry
+
+The eCPRI payload size must not exceed the bytes that follow the common
+header. If it does, the message is aborted at its end and counted under
+``LENGTH``. Bytes after the payload are padding and are ignored.
+
+Every frame that ends with ``mac_rx_tuser`` set, is cut by the ingress
+FIFO filling, or is cut by a reset is counted once under ``ABORT``, and
+only there, whatever checks it passed. Nothing it did stays. A frame cut by
+the FIFO filling is also counted under ``OVERFLOW`` and raises
+``IRQ_OVERFLOW``. The ingress FIFO holds 64 beats; the MAC is never
+backpressured in operation, because the core drains it faster than
+25 Gb/s except while a downstream unit stalls.
+
+Every counter event of a frame other than ``ABORT`` and ``OVERFLOW`` is
+made only if the frame ends good.
+
+eAxC entries and local streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The eAxC ID is split, from the top, into DU_port, BandSector, CC and
+RU_port by the widths in ``EAXC_FIELDS``, which must add up to 16. The
+DU_port width must be 2 or less. An ID matches entry ``n`` of the
+direction's table (``EAXC_DL[n]`` or ``EAXC_UL[n]``) when it is enabled and
+the ID equals the entry's ID with the DU_port bits ignored. The lowest
+matching entry wins. U-plane messages use the downlink table and C-plane
+messages the table of their dataDirection.
+
+A local stream is an (entry, numerology) pair with index ``{n, mu}`` (6
+bits). The streams of entry ``n`` are the numerologies set in its
+``MU_MASK``. A C-plane message of section type 0 or 3 selects the stream
+whose numerology equals the low four bits of frameStructure. If that stream
+does not exist, a downlink message is rejected as corrupt at the entry's
+default stream. An uplink type 3 with a PRACH value (12 to 15) uses the
+default stream. Type 1 uses the default stream ``DEF_MU``. A U-plane message
+is offered to every stream of its entry (see U-plane).
+
+SEQ_ID
+~~~~~~
+
+SEQ_ID is checked per plane (downlink C-plane, uplink C-plane, U-plane),
+entry and DU_port value, each with its own state: the expected next value
+``E`` and the set of values received among the 32 below ``E``. Let
+``d = (SEQ_ID - E)`` taken modulo 256 into [-128, 127].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - first message of the state since reset
+     - accepted, ``E = SEQ_ID + 1``
+   * - ``d >= 0``
+     - accepted, ``E = SEQ_ID + 1``; the values skipped count as not
+       received
+   * - ``-32 <= d < 0``, value received before
+     - dropped, counted ``DUPLICATE``
+   * - ``-32 <= d < 0``, value not received
+     - accepted, marked received, counted ``REORDER``
+   * - ``d < -32``
+     - accepted, counted ``REORDER``, state unchanged
+
+When ``E`` moves from ``E0`` to ``E1``, the values ``E0 - 32`` up to
+``E1 - 33`` leave the history. Each that was not received adds one to
+``MISSING``. The state changes only when the message ends good. SEQ_ID
+counters of entry ``n`` are at stream code ``{n, 3}`` of their plane.
+
+Tickets
+~~~~~~~
+
+Each C-plane message that passes the checks above gets the next C-plane
+ticket. A U-plane message remembers how many tickets were given before it.
+It is not looked up before every C-plane message with a lower ticket has
+been resolved, so a U-plane message never overtakes an earlier C-plane
+message, and a C-plane message that is dropped, rejected or aborted never
+holds it up.
+
+Windows
+-------
+
+Resolution
+~~~~~~~~~~
+
+The arrival time ``a`` of a message is its SOF timestamp converted like
+ToD, to cycles. The reference frame is the frame containing ``a`` on the
+current timeline. The reference symbol is symbolId for U-plane and
+startSymbolId for C-plane. With ``f`` the message's frameId and ``f_r`` the
+reference frame's frameId, ``d = (f - f_r)`` taken modulo 256 into
+[-128, 127] frames. The message's frame count is the reference frame's
+count plus ``d``, and its air time is
+
+    ``frame start + d * 4,915,200 + subframeId * 491,520 + symbol start``
+
+where the symbol start is that of symbol ``n = slotId * 14 + symbolId`` of
+the subframe at the stream's numerology. subframeId above 9, a slotId not
+below ``2^mu``, or a symbolId above 13 makes the message corrupt. All
+window arithmetic is modulo 2^32 with differences taken as signed.
+
+Window edges
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Early edge
+     - Late edge
+   * - DL U-plane
+     - ``air - T2a_max_up``
+     - ``air - T2a_min_up``
+   * - DL C-plane
+     - ``air - (T2a_max_up + Tcp_adv_dl)``
+     - ``air - (T2a_min_up + Tcp_adv_dl)``
+   * - UL C-plane
+     - ``air - T2a_max_cp_ul``
+     - ``air - T2a_min_cp_ul``
+
+A message is early if ``a`` is before the early edge, late if after the
+late edge, and on time otherwise; both edges are on time. Window values are
+written in ns and used as ``floor(ns * 1536 / 3125)`` cycles. A message is
+judged by the window set in force at ``a``: the active set if ``a`` is not
+before the cycle at which it took effect, else the previous set. Early and
+late messages are dropped and counted per stream.
+
+Window sets
+~~~~~~~~~~~
+
+The window registers are a shadow set. Writing 1 to ``WIN_CTRL.COMMIT``
+checks the set. If it breaks a limit below it is refused, ``WIN_CTRL.REFUSED``
+is set and ``IRQ_WIN_REFUSED`` raised. Otherwise it takes effect at the
+next frame boundary, when the previous active set is kept as the previous
+set, and ``IRQ_WIN_SWITCH`` is raised. Until the first commit both sets are
+zero. Limits, with ``mu_max`` the highest numerology of an enabled
+downlink stream, ``S = 35,072 / 2^mu_max`` and ``L_max`` the largest
+downstream latency of an enabled downlink stream:
+
+- ``T2a_min_up <= T2a_max_up``, ``T2a_min_cp_ul <= T2a_max_cp_ul``,
+  ``Ta3_min <= Ta3_max``;
+- ``T2a_min_up >= L_max + T_proc`` (cycles, ``T_proc`` = 2,560);
+- ``T2a_max_up <= 14 * S``;
+- ``T2a_max_up + Tcp_adv_dl <= 42 * S``.
+
+Downlink C-plane
+----------------
+
+Parsing
+~~~~~~~
+
+Section types 0, 1 and 3 are accepted; any other type makes the message
+corrupt. For every section ``startPrbc``, ``numPrbc`` (0 means every PRB
+from ``startPrbc`` to the end of the stream's carrier of ``NUM_PRB`` PRBs),
+``reMask``, ``numSymbol``, ``beamId`` and ``symInc`` are read. The start
+symbol of the first section is startSymbolId; each section with
+``symInc`` = 1 starts one symbol after the previous section's start. When
+``ef`` is set, extensions follow, each skipped by its ``extLen`` (in 4-byte
+words) and counted once per extension under ``EXTENSION``. An extension
+with ``extLen`` 0 makes the message corrupt.
+
+udCompHdr is taken from the section type's common header. The block
+supports 0x00 (16-bit uncompressed) and BFP with widths 8 to 16
+(``(w mod 16) << 4 | 1``). Sections are rejected as corrupt for: ``rb`` =
+1, ``numSymbol`` = 0, a last symbol past 13, a PRB range past the carrier,
+an unsupported udCompHdr. A message whose payload ends inside a section is
+corrupt as a whole.
+
+Type 0 messages are checked and counted and store nothing. Uplink sections
+are counted under ``UL_SECTION`` and dropped, as the uplink path is not
+built yet.
+
+Section table
+~~~~~~~~~~~~~
+
+Each downlink stream has four rows, one per slot modulo 4, of 32 entries.
+A row is live from its first insert until the release of the last symbol
+of its slot seals it. A message's sections go to the row of its slot. Each
+section is checked against the row as it stands with the message's earlier
+sections added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action, counter
+   * - the row is live for another slot
+     - section rejected, ``ROW_STALE``
+   * - the row holds 32 entries
+     - section rejected, ``ROW_FULL``
+   * - an entry has the same sectionId and shares a symbol
+     - section rejected, ``ROW_OVERLAP``
+   * - an entry shares a PRB and a symbol
+     - section rejected, ``ROW_OVERLAP``
+   * - otherwise
+     - section stored
+
+Stored sections take effect when the message ends good and are dropped
+with it otherwise. A message counts once per stream under ``ONTIME``,
+``EARLY``, ``LATE`` or ``CORRUPT`` of the DL C-plane, after which its
+rejected sections count as above. Sections of two messages are checked in
+ticket order, each message against the table with every earlier message
+applied.
+
+Downlink U-plane
+----------------
+
+Parsing
+~~~~~~~
+
+Each section header holds sectionId, ``rb``, ``symInc``, ``startPrbu`` and
+``numPrbu``, then udCompHdr and a reserved byte if the entry's
+``UP_COMP`` bit is set. Otherwise the entry's ``STATIC_COMP`` is used. The
+section's PRBs follow, ``3 * w + 1`` bytes per PRB for BFP of width ``w``
+(one exponent byte, then 24 mantissas of ``w`` bits, I before Q, most
+significant bit first) and 48 bytes uncompressed (I then Q, 16-bit big
+endian, per RE). ``numPrbu`` 0 means every PRB from ``startPrbu`` to the
+end of the carrier. A message whose payload ends inside a section, or
+with an unsupported udCompHdr, is corrupt and stores nothing.
+
+Matching
+~~~~~~~~
+
+The message is bound to one stream: the first of its entry's streams, in
+ascending numerology, whose table has an entry with the first section's
+sectionId that covers the message's symbol in its resolved slot. If none
+has, it is bound to the default stream. It counts once under ``ONTIME``,
+``EARLY``, ``LATE`` or ``CORRUPT`` of that stream's U-plane. Early and late
+messages store nothing.
+
+In an on-time message every section is matched in the bound stream's row.
+A section without a matching entry is counted under ``UP_NOMATCH``, and
+one whose PRBs are not all inside the entry's range under ``UP_RANGE``; both
+are dropped. A U-plane message that comes before its C-plane is therefore
+dropped, and its PRBs are released as zeros.
+
+The first arrival of a PRB wins. Of a matched section, only PRBs of the
+symbol not yet stored are stored, as one fragment per run of new PRBs; a
+section with any PRB already stored counts once under ``UP_DUP_PRB``. Each
+fragment carries startPrb, numPrb, the udCompHdr used, and reMask and
+beamId of the C-plane entry.
+
+Buffer admission
+~~~~~~~~~~~~~~~~
+
+The buffer holds 6,144 blocks of 64 bytes and 2,048 fragment descriptors.
+A fragment needs ``ceil(bytes / 64)`` blocks and one descriptor. Contexts
+are (stream, absolute symbol modulo 16). Fragments are judged in arrival
+order, each as of its message's arrival time ``a``:
+
+- First, every credit due at or before ``a`` is returned. When a symbol is
+  released, the blocks and descriptors of its context come back as a credit
+  due 8,192 cycles after its release cycle.
+- The fragment is refused if the context holds another symbol
+  (``CTX_BUSY``), is sealed (``CTX_SEALED``), or already has 64
+  descriptors (``DL_DESC``), or if the blocks or descriptors in use plus
+  the fragment's exceed the totals (``DL_EXHAUST``, which raises
+  ``IRQ_EXHAUST``).
+- A refused fragment is dropped whole and nothing is overwritten. An
+  admitted fragment whose message ends bad returns its blocks at once.
+
+This holds while every symbol's last beat is accepted by the beamformer
+within 7,680 cycles of its release cycle. Beyond that, the ingress may
+overflow, which is counted.
+
+Release
+-------
+
+Every enabled downlink stream releases every symbol of its numerology.
+The release cycle of a symbol is its air time minus the stream's
+``LATENCY``. The stream's first released symbol after it is enabled, or
+after the timeline becomes valid, is the first whose release cycle is at
+least 4,096 cycles later. Latencies must be set so that releases do not
+overlap: each release cycle is no earlier than the previous release cycle
+plus the previous symbol's beat count.
+
+A symbol is ``3 * NUM_PRB`` beats, PRB 0 first, REs ascending. A PRB that
+was stored is sent with its data, decompressed, and beamId of its
+fragment. Uncompressed data is sent as is. BFP is
+``mantissa * 2^exponent`` with the mantissa sign-extended, as the low 16
+bits. An RE whose reMask bit is 0 (bit 11 is RE 0) is sent as zero. Any
+other PRB is sent as zeros with beamId 0.
+
+The first beat's ``bf_tvalid`` rises exactly on the release cycle, and
+there are no idle cycles within a symbol while ``bf_tready`` is high. The
+symbol's context is sealed ``LEAD`` = 512 cycles before the release
+cycle; U-plane data for it that arrives later is refused. A symbol that
+cannot be presented on its release cycle because the previous one is still
+being sent is presented as soon as that ends and counted ``REL_LATE``. One
+that cannot start within one symbol length of its release cycle is skipped,
+its data discarded and counted ``REL_MISSED``, raising ``IRQ_REL_MISS``.
+When the release of symbol 13 of a slot is sealed, the stream's row for
+that slot stops being live.
+
+A stream's ``LATENCY`` may be changed only while it is disabled. Disabling
+a stream under traffic and enabling it again is not supported yet.
+
+Registers
+---------
+
+APB4 on ``clk_radio``. ``pready`` is high for every access except counter
+reads, which complete within 16 cycles. A write to an unmapped or read-only
+address, or a read of an unmapped address, completes with ``pslverr`` and
+changes nothing. ``pstrb`` must be all ones; a write with any other value
+completes with ``pslverr``. Reserved bits read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x43514601
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - [0] ``PROMISC``, [1] ``BCAST``
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - [0] timeline valid, [1] window switch pending
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - W1C
+     - causes, see Interrupts
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - one bit per cause
+   * - 0x0020
+     - ``MAC_DA_LO``
+     - RW
+     - destination address bits [31:0]
+   * - 0x0024
+     - ``MAC_DA_HI``
+     - RW
+     - [15:0] destination address bits [47:32]
+   * - 0x0028
+     - ``ETHERTYPE``
+     - RW
+     - [15:0], 0xAEFE after reset
+   * - 0x002C
+     - ``VLAN_CTRL``
+     - RW
+     - [0] ``UNTAGGED`` (1 after reset), [1] ``TAGGED``, [7:4] VID enables
+   * - 0x0030 + 4n
+     - ``VLAN_VIDn``, n = 0 to 3
+     - RW
+     - [11:0] VID
+   * - 0x0040
+     - ``EAXC_FIELDS``
+     - RW
+     - [3:0] DU_port, [7:4] BandSector, [11:8] CC, [15:12] RU_port widths;
+       after reset 0x4440 (no DU_port)
+   * - 0x0050, 0x0054
+     - ``EPOCH_LO``, ``EPOCH_HI``
+     - RW
+     - 64-bit epoch in cycles; takes effect on the write of ``EPOCH_HI``
+   * - 0x0060 to 0x0078
+     - ``T2A_MIN_UP``, ``T2A_MAX_UP``, ``TCP_ADV_DL``, ``T2A_MIN_CP_UL``,
+       ``T2A_MAX_CP_UL``, ``TA3_MIN``, ``TA3_MAX``
+     - RW
+     - shadow window set, ns
+   * - 0x007C
+     - ``WIN_CTRL``
+     - RW
+     - [0] ``COMMIT`` (write 1, reads 0), [1] ``PENDING`` (RO), [2]
+       ``REFUSED`` (RO, cleared by the next commit)
+   * - 0x0080, 0x0084
+     - ``TIME_LO``, ``TIME_HI``
+     - RO
+     - local time; reading ``TIME_LO`` captures ``TIME_HI``
+   * - 0x0088, 0x008C
+     - ``TIME_STEP_LO``, ``TIME_STEP_HI``
+     - RO
+     - size of the last step, signed cycles
+   * - 0x0090
+     - ``BUF_STATUS``
+     - RO
+     - [12:0] blocks in use, [28:16] peak since reset
+   * - 0x0100 + 4n
+     - ``EAXC_DL[n]``, n = 0 to 15
+     - RW
+     - [15:0] eAxC ID, [16] enable, [19:17] ``MU_MASK``, [21:20]
+       ``DEF_MU``, [22] ``UP_COMP``, [31:24] ``STATIC_COMP``
+   * - 0x0140 + 4n
+     - ``EAXC_UL[n]``, n = 0 to 15
+     - RW
+     - as ``EAXC_DL``
+   * - 0x0400 + 4s
+     - ``STREAM_DL[s]``, s = 0 to 63
+     - RW
+     - [8:0] ``NUM_PRB`` (1 to 273), [31] enable; s = {n, mu}, mu = 3
+       reserved
+   * - 0x0500 + 4s
+     - ``LATENCY_DL[s]``
+     - RW
+     - [19:0] downstream latency ``L_e`` in cycles
+   * - 0x2000 + 4i
+     - ``COUNTER[i]``, i = 0 to 2047
+     - RO
+     - 32-bit counter, wraps; index below
+
+A write to a ``STREAM_DL`` or ``EAXC_*`` register with a value out of
+range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
+``DEF_MU`` not in ``MU_MASK``) completes with ``pslverr`` and changes
+nothing. Writes to registers at stream codes with mu = 3 do the same.
+
+Counters
+--------
+
+Counter ``i`` is ``{plane[1:0], stream[5:0], kind[2:0]}`` for planes 0
+(DL C-plane), 1 (DL U-plane) and 2 (UL C-plane), with kinds 0 ``ONTIME``,
+1 ``EARLY``, 2 ``LATE``, 3 ``CORRUPT``, 4 ``DUPLICATE``, 5 ``MISSING``,
+6 ``REORDER`` and 7 ``EXTENSION``. Kinds 4 to 6 sit at stream
+``{entry, 3}``. Plane 3 holds the global counters at ``0x600 + id``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - Name
+   * - 0
+     - ``FILTER_DA``
+   * - 1
+     - ``FILTER_VLAN``
+   * - 2
+     - ``FILTER_ETYPE``
+   * - 3
+     - ``ECPRI_HDR``
+   * - 4
+     - ``ECPRI_TYPE``
+   * - 5
+     - ``UNKNOWN_EAXC``
+   * - 6
+     - ``ABORT``
+   * - 7
+     - ``OVERFLOW``
+   * - 8
+     - ``LENGTH``
+   * - 9
+     - ``DELAY_DROP``, delay messages, dropped while delay measurement is
+       not built
+   * - 10
+     - reserved
+   * - 11
+     - ``DL_EXHAUST``
+   * - 12
+     - ``DL_DESC``
+   * - 13
+     - ``CTX_BUSY``
+   * - 14
+     - ``CTX_SEALED``
+   * - 15
+     - ``ROW_FULL``
+   * - 16
+     - ``ROW_OVERLAP``
+   * - 17
+     - ``ROW_STALE``
+   * - 18
+     - ``UP_NOMATCH``
+   * - 19
+     - ``UP_RANGE``
+   * - 20
+     - ``REL_LATE``
+   * - 21
+     - ``REL_MISSED``
+   * - 22
+     - ``TIME_STEP``
+   * - 23
+     - ``UP_DIR``
+   * - 24
+     - ``UL_SECTION``
+   * - 25
+     - ``UP_DUP_PRB``
+   * - 26
+     - ``SEQ_SUBSEQ``
+
+A counter read returns every event made at least 1,024 cycles before the
+read began. Events made later may or may not be included.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set by their cause, cleared by writing 1, and
+``irq`` is high while any bit set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. A cause in the same cycle as its clear stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - ``IRQ_TIME_STEP``, a step at 1PPS
+   * - 1
+     - ``IRQ_EXHAUST``, a fragment refused for lack of blocks or descriptors
+   * - 2
+     - ``IRQ_OVERFLOW``, a frame cut by the ingress FIFO
+   * - 3
+     - ``IRQ_REL_MISS``, a symbol skipped
+   * - 4
+     - ``IRQ_WIN_REFUSED``, a window commit refused
+   * - 5
+     - ``IRQ_WIN_SWITCH``, a window set took effect
+   * - 6
+     - ``IRQ_ABORT``, a frame aborted
+
+Ordering
+--------
+
+- Messages take effect in arrival order. A U-plane message is matched
+  against the table with every earlier C-plane message applied.
+- Of two U-plane sections that carry the same PRB of one symbol, the
+  earlier stored wins.
+- Beamformer output follows release cycles. Within a symbol PRBs ascend
+  from 0 and REs ascend within a PRB.
+- An APB write and a unit's use of the register in the same cycle: the
+  unit sees the new value from the next cycle on.
+- A counter event and a read of that counter in the same cycle: the read
+  may or may not include it.
