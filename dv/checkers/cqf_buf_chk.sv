@@ -1,0 +1,363 @@
+module cqf_buf_chk #(
+    parameter int BLOCKS = 6144
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         init_q,
+    // ports
+    input logic         wr_open_valid,
+    input logic         wr_open_ready,
+    input logic [  9:0] wr_open_ctx,
+    input logic [ 15:0] wr_open_tag,
+    input logic [ 52:0] wr_open_desc,
+    input logic [ 13:0] wr_open_bytes,
+    input logic [ 31:0] wr_open_sof,
+    input logic         wr_rsp_valid,
+    input logic [  2:0] wr_rsp_code,
+    input logic         wr_data_valid,
+    input logic         wr_data_ready,
+    input logic [ 63:0] wr_data,
+    input logic         wr_data_last,
+    input logic         wr_end_valid,
+    input logic         wr_end_ready,
+    input logic         wr_end_commit,
+    input logic         rd_seal_valid,
+    input logic         rd_seal_ready,
+    input logic [  9:0] rd_seal_ctx,
+    input logic [ 15:0] rd_seal_tag,
+    input logic [ 31:0] rd_seal_release,
+    input logic         rd_desc_valid,
+    input logic         rd_desc_ready,
+    input logic [ 79:0] rd_desc_data,
+    input logic         rd_desc_last,
+    input logic         rd_desc_empty,
+    input logic         rd_blk_req_valid,
+    input logic         rd_blk_req_ready,
+    input logic [ 12:0] rd_blk_req_addr,
+    input logic         rd_blk_valid,
+    input logic         rd_blk_ready,
+    input logic [511:0] rd_blk_data,
+    input logic [ 12:0] rd_blk_next,
+    input logic         rd_free_valid,
+    input logic         rd_free_ready,
+    input logic [  9:0] rd_free_ctx,
+    input logic         buf_irq_exhaust,
+    // internal
+    input logic [ 13:0] blk_free_count,
+    input logic [  2:0] blk_pf_count,
+    input logic         blk_alloc_valid,
+    input logic         blk_alloc_take,
+    input logic [ 12:0] desc_free_count,
+    input logic [  2:0] desc_pf_count,
+    input logic         desc_alloc_valid,
+    input logic         desc_alloc_take,
+    input logic         end_step,
+    input logic         e_link,
+    input logic         e_return,
+    input logic [  8:0] e_need,
+    input logic         free_lists,
+    input logic [ 12:0] cx_chain,
+    input logic [  6:0] cx_dcnt,
+    input logic [  9:0] c1_ctx_q,
+    input logic [  5:0] adm_ptr_q,
+    input logic [  5:0] end_ptr_q,
+    input logic [  5:0] inflight_q,
+    input logic         wd_frag_start,
+    input logic         wd_frag_done,
+    input logic [ 13:0] pend_bytes_dat,
+    input logic [  8:0] pend_need_dat,
+    input logic [ 13:0] res_blocks_q,
+    input logic [ 13:0] res_descs_q,
+    input logic [ 11:0] credq_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // HANDSHAKE STABILITY
+  property hold_valid(valid, ready);
+    valid && !ready |=> valid;
+  endproperty
+  property hold_data(valid, ready, data);
+    valid && !ready |=> $stable(
+        data
+    );
+  endproperty
+
+  a_open_hold :
+  assert property (hold_valid(wr_open_valid, wr_open_ready));
+  a_open_data :
+  assert property (hold_data(
+      wr_open_valid,
+      wr_open_ready,
+      {
+        wr_open_ctx, wr_open_tag, wr_open_desc, wr_open_bytes, wr_open_sof
+      }
+  ));
+  a_data_hold :
+  assert property (hold_valid(wr_data_valid, wr_data_ready));
+  a_data_data :
+  assert property (hold_data(wr_data_valid, wr_data_ready, {wr_data, wr_data_last}));
+  a_end_hold :
+  assert property (hold_valid(wr_end_valid, wr_end_ready));
+  a_end_data :
+  assert property (hold_data(wr_end_valid, wr_end_ready, wr_end_commit));
+  a_seal_hold :
+  assert property (hold_valid(rd_seal_valid, rd_seal_ready));
+  a_seal_data :
+  assert property (hold_data(
+      rd_seal_valid, rd_seal_ready, {rd_seal_ctx, rd_seal_tag, rd_seal_release}
+  ));
+  a_req_hold :
+  assert property (hold_valid(rd_blk_req_valid, rd_blk_req_ready));
+  a_req_data :
+  assert property (hold_data(rd_blk_req_valid, rd_blk_req_ready, rd_blk_req_addr));
+  a_free_hold :
+  assert property (hold_valid(rd_free_valid, rd_free_ready));
+  a_free_data :
+  assert property (hold_data(rd_free_valid, rd_free_ready, rd_free_ctx));
+  a_desc_hold :
+  assert property (hold_valid(rd_desc_valid, rd_desc_ready));
+  a_desc_data :
+  assert property (hold_data(
+      rd_desc_valid, rd_desc_ready, {rd_desc_data, rd_desc_last, rd_desc_empty}
+  ));
+  a_blk_hold :
+  assert property (hold_valid(rd_blk_valid, rd_blk_ready));
+  a_blk_data :
+  assert property (hold_data(rd_blk_valid, rd_blk_ready, {rd_blk_data, rd_blk_next}));
+
+  // CLOSED IN RESET AND WHILE INITIALIZING
+  a_init_closed :
+  assert property (disable iff (1'b0) init_q |-> !wr_open_ready && !wr_end_ready && !rd_seal_ready && !rd_free_ready && !rd_blk_req_ready && !wr_data_ready);
+
+  // WRITER RULES
+  a_bytes_nonzero :
+  assert property (wr_open_valid |-> wr_open_bytes != 14'd0);
+  a_pending_limit :
+  assert property (inflight_q <= 6'd32);
+  a_limit_closed :
+  assert property (inflight_q == 6'd32 |-> !wr_open_ready);
+  a_ring_order :
+  assert property ((adm_ptr_q - end_ptr_q) <= 6'd32);
+  a_irq_code :
+  assert property (buf_irq_exhaust == (wr_rsp_valid && (wr_rsp_code == 3'd1 || wr_rsp_code == 3'd2)));
+  a_rsp_code :
+  assert property (wr_rsp_valid |-> wr_rsp_code <= 3'd5);
+  a_res_blocks :
+  assert property (int'(res_blocks_q) <= BLOCKS);
+  a_res_descs :
+  assert property (res_descs_q <= 14'd2048);
+  a_desc_empty :
+  assert property (rd_desc_valid && rd_desc_empty |-> rd_desc_last);
+  // Each queued credit still holds a reserved descriptor, which bounds the queue.
+  a_credq_bound :
+  assert property (int'(credq_count) <= int'(res_descs_q));
+  a_end_once :
+  assert property (end_step |-> e_link != e_return);
+
+  // Seals must come in release order, or credits leave the queue out of order.
+  logic [31:0] last_release;
+  logic        seen_release;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_release <= 1'b0;
+      last_release <= '0;
+    end else if (rd_seal_valid && rd_seal_ready) begin
+      seen_release <= 1'b1;
+      last_release <= rd_seal_release;
+    end
+  end
+  a_release_order :
+  assert property (rd_seal_valid && seen_release |-> !(rd_seal_release - last_release >= 32'h8000_0000));
+
+  // Beats of a fragment match its byte count and its blocks its reservation.
+  int beats;
+  int allocs;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats  <= 0;
+      allocs <= 0;
+    end else if (wr_data_valid && wr_data_ready) begin
+      if (wr_data_last) begin
+        a_beats :
+        assert (beats + 1 == (int'(pend_bytes_dat) + 7) / 8)
+        else $error("fragment of %0d bytes ended after %0d beats", pend_bytes_dat, beats + 1);
+        a_allocs :
+        assert (allocs + (blk_alloc_take ? 1 : 0) == int'(pend_need_dat))
+        else
+          $error(
+              "fragment took %0d blocks, reserved %0d",
+              allocs + (blk_alloc_take ? 1 : 0),
+              pend_need_dat
+          );
+        beats  <= 0;
+        allocs <= 0;
+      end else begin
+        beats  <= beats + 1;
+        allocs <= allocs + (blk_alloc_take ? 1 : 0);
+      end
+    end
+  end
+
+  // CONSERVATION
+  // Every block and descriptor is free, prefetched, private to the writer or in one context.
+  int blk_private;
+  int blk_in_ctx;
+  int desc_private;
+  int desc_in_ctx;
+  int ctx_blocks[1024];
+  int ctx_descs[1024];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_private  <= 0;
+      blk_in_ctx   <= 0;
+      desc_private <= 0;
+      desc_in_ctx  <= 0;
+      for (int c = 0; c < 1024; c++) begin
+        ctx_blocks[c] <= 0;
+        ctx_descs[c]  <= 0;
+      end
+    end else begin
+      // Every ended fragment leaves the writer, whether it is linked, returned or lost.
+      blk_private <= blk_private + ((blk_alloc_valid && blk_alloc_take) ? 1 : 0)
+                     - (end_step ? int'(e_need) : 0);
+      desc_private <= desc_private + ((desc_alloc_valid && desc_alloc_take) ? 1 : 0)
+                      - (end_step ? 1 : 0);
+      if (e_link) begin
+        ctx_blocks[c1_ctx_q] <= ctx_blocks[c1_ctx_q] + int'(e_need);
+        ctx_descs[c1_ctx_q]  <= ctx_descs[c1_ctx_q] + 1;
+      end
+      if (free_lists) begin
+        a_chain :
+        assert (int'(cx_chain) == ctx_blocks[c1_ctx_q] && int'(cx_dcnt) == ctx_descs[c1_ctx_q])
+        else
+          $error(
+              "context %0d frees %0d blocks and %0d descriptors, holds %0d and %0d",
+              c1_ctx_q,
+              cx_chain,
+              cx_dcnt,
+              ctx_blocks[c1_ctx_q],
+              ctx_descs[c1_ctx_q]
+          );
+        ctx_blocks[c1_ctx_q] <= 0;
+        ctx_descs[c1_ctx_q]  <= 0;
+      end
+      blk_in_ctx <= blk_in_ctx + (e_link ? int'(e_need) : 0) - (free_lists ? ctx_blocks[c1_ctx_q] : 0);
+      desc_in_ctx <= desc_in_ctx + (e_link ? 1 : 0) - (free_lists ? ctx_descs[c1_ctx_q] : 0);
+    end
+  end
+
+  a_blk_conserved :
+  assert property (int'(blk_free_count) + int'(blk_pf_count) + blk_private + blk_in_ctx == BLOCKS)
+  else
+    $error(
+        "blocks: free %0d prefetch %0d private %0d contexts %0d",
+        blk_free_count,
+        blk_pf_count,
+        blk_private,
+        blk_in_ctx
+    );
+  a_desc_conserved :
+  assert property (int'(desc_free_count) + int'(desc_pf_count) + desc_private + desc_in_ctx == 2048)
+  else
+    $error(
+        "descriptors: free %0d prefetch %0d private %0d contexts %0d",
+        desc_free_count,
+        desc_pf_count,
+        desc_private,
+        desc_in_ctx
+    );
+
+  // COVERAGE
+  c_wait_blocks :
+  cover property (wr_data_valid && !wr_data_ready && !blk_alloc_valid);
+  c_pend_full :
+  cover property (inflight_q == 6'd32);
+  c_exhaust :
+  cover property (wr_rsp_valid && wr_rsp_code == 3'd1);
+  c_desc_empty :
+  cover property (wr_rsp_valid && wr_rsp_code == 3'd2);
+  c_desc_limit :
+  cover property (wr_rsp_valid && wr_rsp_code == 3'd3);
+  c_busy :
+  cover property (wr_rsp_valid && wr_rsp_code == 3'd4);
+  c_sealed :
+  cover property (wr_rsp_valid && wr_rsp_code == 3'd5);
+  c_orphan :
+  cover property (end_step && e_return && e_link == 1'b0 && inflight_q != 6'd0);
+
+endmodule
+
+bind cqf_buf cqf_buf_chk #(
+    .BLOCKS(BLOCKS)
+) u_cqf_buf_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_q          (init_q),
+    .wr_open_valid   (wr_open_valid),
+    .wr_open_ready   (wr_open_ready),
+    .wr_open_ctx     (wr_open_ctx),
+    .wr_open_tag     (wr_open_tag),
+    .wr_open_desc    (wr_open_desc),
+    .wr_open_bytes   (wr_open_bytes),
+    .wr_open_sof     (wr_open_sof),
+    .wr_rsp_valid    (wr_rsp_valid),
+    .wr_rsp_code     (wr_rsp_code),
+    .wr_data_valid   (wr_data_valid),
+    .wr_data_ready   (wr_data_ready),
+    .wr_data         (wr_data),
+    .wr_data_last    (wr_data_last),
+    .wr_end_valid    (wr_end_valid),
+    .wr_end_ready    (wr_end_ready),
+    .wr_end_commit   (wr_end_commit),
+    .rd_seal_valid   (rd_seal_valid),
+    .rd_seal_ready   (rd_seal_ready),
+    .rd_seal_ctx     (rd_seal_ctx),
+    .rd_seal_tag     (rd_seal_tag),
+    .rd_seal_release (rd_seal_release),
+    .rd_desc_valid   (rd_desc_valid),
+    .rd_desc_ready   (rd_desc_ready),
+    .rd_desc_data    (rd_desc_data),
+    .rd_desc_last    (rd_desc_last),
+    .rd_desc_empty   (rd_desc_empty),
+    .rd_blk_req_valid(rd_blk_req_valid),
+    .rd_blk_req_ready(rd_blk_req_ready),
+    .rd_blk_req_addr (rd_blk_req_addr),
+    .rd_blk_valid    (rd_blk_valid),
+    .rd_blk_ready    (rd_blk_ready),
+    .rd_blk_data     (rd_blk_data),
+    .rd_blk_next     (rd_blk_next),
+    .rd_free_valid   (rd_free_valid),
+    .rd_free_ready   (rd_free_ready),
+    .rd_free_ctx     (rd_free_ctx),
+    .buf_irq_exhaust (buf_irq_exhaust),
+    .blk_free_count  (blk_free_count),
+    .blk_pf_count    (blk_pf_count),
+    .blk_alloc_valid (blk_alloc_valid),
+    .blk_alloc_take  (blk_alloc_take),
+    .desc_free_count (desc_free_count),
+    .desc_pf_count   (desc_pf_count),
+    .desc_alloc_valid(desc_alloc_valid),
+    .desc_alloc_take (desc_alloc_take),
+    .end_step        (end_step),
+    .e_link          (e_link),
+    .e_return        (e_return),
+    .e_need          (e_need),
+    .free_lists      (free_lists),
+    .cx_chain        (cx_chain),
+    .cx_dcnt         (cx_dcnt),
+    .c1_ctx_q        (c1_ctx_q),
+    .adm_ptr_q       (adm_ptr_q),
+    .end_ptr_q       (end_ptr_q),
+    .inflight_q      (inflight_q),
+    .wd_frag_start   (wd_frag_start),
+    .wd_frag_done    (wd_frag_done),
+    .pend_bytes_dat  (pend_bytes[dat_slot]),
+    .pend_need_dat   (pend_need[dat_slot]),
+    .res_blocks_q    (res_blocks_q),
+    .res_descs_q     (res_descs_q),
+    .credq_count     (credq_count)
+);

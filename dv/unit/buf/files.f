@@ -1,0 +1,11 @@
+-Irtl/include
+rtl/common/cqf_fifo.v
+rtl/common/cqf_ram_1r1w.v
+rtl/common/cqf_ram_sp.v
+rtl/buf/cqf_buf_list.v
+rtl/buf/cqf_buf_credq.v
+rtl/buf/cqf_buf_wdata.v
+rtl/buf/cqf_buf_rd.v
+rtl/buf/cqf_buf.v
+dv/checkers/cqf_buf_chk.sv
+dv/unit/buf/tb_buf.sv

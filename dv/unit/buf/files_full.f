@@ -1,0 +1,2 @@
+-DBUF_BLOCKS=6144
+-f dv/unit/buf/files.f

@@ -1,0 +1,1042 @@
+module tb_buf;
+
+`ifdef BUF_BLOCKS
+  localparam int BLOCKS = `BUF_BLOCKS;
+`else
+  localparam int BLOCKS = 512;
+`endif
+  localparam int NUM_CTX = 1024;
+  localparam int NUM_DESC = 2048;
+  localparam int CREDIT_CYC = 8192;
+  localparam int WATCHDOG_CYC = 400000;
+  localparam int STALL_CYC = 40000;
+
+  // CODES
+  localparam int RSP_OK = 0;
+  localparam int RSP_EXHAUST = 1;
+  localparam int RSP_DESC_EMPTY = 2;
+  localparam int RSP_DESC_LIMIT = 3;
+  localparam int RSP_BUSY = 4;
+  localparam int RSP_SEALED = 5;
+  localparam int ST_FREE = 0;
+  localparam int ST_OPEN = 1;
+  localparam int ST_SEALED = 2;
+
+  // DUT
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b1;
+  logic         wr_open_valid = 1'b0;
+  logic         wr_open_ready;
+  logic [  9:0] wr_open_ctx = '0;
+  logic [ 15:0] wr_open_tag = '0;
+  logic [ 52:0] wr_open_desc = '0;
+  logic [ 13:0] wr_open_bytes = 14'd1;
+  logic [ 31:0] wr_open_sof = '0;
+  logic         wr_rsp_valid;
+  logic [  2:0] wr_rsp_code;
+  logic         wr_data_valid = 1'b0;
+  logic         wr_data_ready;
+  logic [ 63:0] wr_data = '0;
+  logic         wr_data_last = 1'b0;
+  logic         wr_end_valid = 1'b0;
+  logic         wr_end_ready;
+  logic         wr_end_commit = 1'b0;
+  logic         rd_seal_valid = 1'b0;
+  logic         rd_seal_ready;
+  logic [  9:0] rd_seal_ctx = '0;
+  logic [ 15:0] rd_seal_tag = '0;
+  logic [ 31:0] rd_seal_release = '0;
+  logic         rd_desc_valid;
+  logic         rd_desc_ready = 1'b0;
+  logic [ 79:0] rd_desc_data;
+  logic         rd_desc_last;
+  logic         rd_desc_empty;
+  logic         rd_blk_req_valid = 1'b0;
+  logic         rd_blk_req_ready;
+  logic [ 12:0] rd_blk_req_addr = '0;
+  logic         rd_blk_valid;
+  logic         rd_blk_ready = 1'b0;
+  logic [511:0] rd_blk_data;
+  logic [ 12:0] rd_blk_next;
+  logic         rd_free_valid = 1'b0;
+  logic         rd_free_ready;
+  logic [  9:0] rd_free_ctx = '0;
+  logic [ 12:0] buf_used_blocks;
+  logic [ 12:0] buf_peak_blocks;
+  logic         buf_irq_exhaust;
+
+  always #5 clk = ~clk;
+
+  // Reset falls before the first edge, so the design never runs from its start state.
+  initial #2 rst_n = 1'b0;
+
+  cqf_buf #(
+      .BLOCKS(BLOCKS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_open_valid   (wr_open_valid),
+      .wr_open_ready   (wr_open_ready),
+      .wr_open_ctx     (wr_open_ctx),
+      .wr_open_tag     (wr_open_tag),
+      .wr_open_desc    (wr_open_desc),
+      .wr_open_bytes   (wr_open_bytes),
+      .wr_open_sof     (wr_open_sof),
+      .wr_rsp_valid    (wr_rsp_valid),
+      .wr_rsp_code     (wr_rsp_code),
+      .wr_data_valid   (wr_data_valid),
+      .wr_data_ready   (wr_data_ready),
+      .wr_data         (wr_data),
+      .wr_data_last    (wr_data_last),
+      .wr_end_valid    (wr_end_valid),
+      .wr_end_ready    (wr_end_ready),
+      .wr_end_commit   (wr_end_commit),
+      .rd_seal_valid   (rd_seal_valid),
+      .rd_seal_ready   (rd_seal_ready),
+      .rd_seal_ctx     (rd_seal_ctx),
+      .rd_seal_tag     (rd_seal_tag),
+      .rd_seal_release (rd_seal_release),
+      .rd_desc_valid   (rd_desc_valid),
+      .rd_desc_ready   (rd_desc_ready),
+      .rd_desc_data    (rd_desc_data),
+      .rd_desc_last    (rd_desc_last),
+      .rd_desc_empty   (rd_desc_empty),
+      .rd_blk_req_valid(rd_blk_req_valid),
+      .rd_blk_req_ready(rd_blk_req_ready),
+      .rd_blk_req_addr (rd_blk_req_addr),
+      .rd_blk_valid    (rd_blk_valid),
+      .rd_blk_ready    (rd_blk_ready),
+      .rd_blk_data     (rd_blk_data),
+      .rd_blk_next     (rd_blk_next),
+      .rd_free_valid   (rd_free_valid),
+      .rd_free_ready   (rd_free_ready),
+      .rd_free_ctx     (rd_free_ctx),
+      .buf_used_blocks (buf_used_blocks),
+      .buf_peak_blocks (buf_peak_blocks),
+      .buf_irq_exhaust (buf_irq_exhaust)
+  );
+
+  // RANDOM SOURCE
+  // A private xorshift keeps runs identical across simulators for one seed.
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int range(int lo, int hi);
+    return lo + int'(rnd() % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  // FRAGMENTS
+  class frag_c;
+    int          ctx;
+    int          tag;
+    int          sof;
+    int          bytes;
+    int          need;
+    logic [52:0] desc;
+    byte         data   [];
+    bit          orphan;
+  endclass
+
+  class walk_c;
+    frag_c items[$];
+  endclass
+
+  // REFERENCE MODEL
+  int    m_state        [NUM_CTX];
+  int    m_tag          [NUM_CTX];
+  int    m_count        [NUM_CTX];
+  int    m_res          [NUM_CTX];
+  frag_c m_list         [NUM_CTX] [$];
+  frag_c m_pending      [      $];
+  int    m_res_blocks;
+  int    m_res_descs;
+  int    m_peak;
+  int    cq_due         [      $];
+  int    cq_blocks      [      $];
+  int    cq_descs       [      $];
+
+  // expected responses with the totals after each open
+  int    exp_code       [      $];
+  int    exp_used       [      $];
+  int    exp_peak       [      $];
+  // expected descriptor lists, one per seal
+  walk_c exp_walk       [      $];
+  int    hw_code        [      $];
+
+  int    errors;
+  int    opens_done;
+  int    code_seen      [      6];
+  int    commits;
+  int    aborts;
+  int    walks;
+  int    orphans;
+  int    blocks_checked;
+  int    now;
+  int    last_progress;
+
+  function automatic void model_reset();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      m_state[c] = ST_FREE;
+      m_tag[c]   = 0;
+      m_count[c] = 0;
+      m_res[c]   = 0;
+      m_list[c].delete();
+    end
+    m_pending.delete();
+    m_res_blocks = 0;
+    m_res_descs  = 0;
+    m_peak       = 0;
+    cq_due.delete();
+    cq_blocks.delete();
+    cq_descs.delete();
+    exp_code.delete();
+    exp_used.delete();
+    exp_peak.delete();
+    exp_walk.delete();
+    hw_code.delete();
+  endfunction
+
+  // Open as the specification judges it: credits first, then the refusal checks in order.
+  frag_c open_q[$];
+
+  function automatic void model_open(frag_c f);
+    int code;
+    while (cq_due.size() > 0 && signed'(32'(f.sof - cq_due[0])) >= 0) begin
+      m_res_blocks -= cq_blocks[0];
+      m_res_descs -= cq_descs[0];
+      void'(cq_due.pop_front());
+      void'(cq_blocks.pop_front());
+      void'(cq_descs.pop_front());
+    end
+    if (m_state[f.ctx] != ST_FREE && m_tag[f.ctx] != f.tag) code = RSP_BUSY;
+    else if (m_state[f.ctx] == ST_SEALED) code = RSP_SEALED;
+    else if (m_count[f.ctx] >= 64) code = RSP_DESC_LIMIT;
+    else if (m_res_blocks + f.need > BLOCKS) code = RSP_EXHAUST;
+    else if (m_res_descs + 1 > NUM_DESC) code = RSP_DESC_EMPTY;
+    else code = RSP_OK;
+    if (code == RSP_OK) begin
+      m_state[f.ctx] = ST_OPEN;
+      m_tag[f.ctx]   = f.tag;
+      m_count[f.ctx] += 1;
+      m_res[f.ctx] += f.need;
+      m_res_blocks += f.need;
+      m_res_descs += 1;
+      if (m_res_blocks > m_peak) m_peak = m_res_blocks;
+      f.orphan = 0;
+      m_pending.push_back(f);
+    end
+    if ($test$plusargs("trace"))
+      $display(
+          "%0d open ctx %0d tag %0d bytes %0d sof %0d -> %0d used %0d",
+          now,
+          f.ctx,
+          f.tag,
+          f.bytes,
+          f.sof,
+          code,
+          m_res_blocks
+      );
+    exp_code.push_back(code);
+    exp_used.push_back(m_res_blocks);
+    exp_peak.push_back(m_peak);
+  endfunction
+
+  function automatic void model_end(bit commit);
+    foreach (m_pending[i]) begin
+      frag_c f = m_pending[i];
+      if (!f.orphan) begin
+        if (commit) begin
+          m_list[f.ctx].push_back(f);
+        end else begin
+          m_count[f.ctx] -= 1;
+          m_res[f.ctx] -= f.need;
+          m_res_blocks -= f.need;
+          m_res_descs -= 1;
+        end
+      end
+    end
+    m_pending.delete();
+  endfunction
+
+  function automatic void model_seal(int ctx, int tag, int release_cyc);
+    walk_c walk = new();
+    if (m_state[ctx] == ST_OPEN && m_tag[ctx] == tag) begin
+      m_state[ctx] = ST_SEALED;
+      if (m_count[ctx] != 0) begin
+        cq_due.push_back(release_cyc + CREDIT_CYC);
+        cq_blocks.push_back(m_res[ctx]);
+        cq_descs.push_back(m_count[ctx]);
+      end
+      foreach (m_pending[i]) begin
+        if (m_pending[i].ctx == ctx) begin
+          m_pending[i].orphan = 1;
+          orphans++;
+        end
+      end
+      walk.items = m_list[ctx];
+    end
+    exp_walk.push_back(walk);
+  endfunction
+
+  function automatic void model_free(int ctx);
+    if (m_state[ctx] == ST_SEALED) begin
+      m_state[ctx] = ST_FREE;
+      m_count[ctx] = 0;
+      m_res[ctx]   = 0;
+      m_list[ctx].delete();
+    end
+  endfunction
+
+  // MONITOR
+  // Requests are applied to the model in the order the buffer accepted them.
+  frag_c drv_open_frag;
+
+  always @(posedge clk) begin
+    now <= now + 1;
+    if (rst_n) begin
+      if (rd_seal_valid && rd_seal_ready) begin
+        model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
+        last_progress <= now;
+      end
+      if (rd_free_valid && rd_free_ready) begin
+        model_free(int'(rd_free_ctx));
+        last_progress <= now;
+      end
+      if (wr_end_valid && wr_end_ready) begin
+        model_end(wr_end_commit);
+        last_progress <= now;
+      end
+      if (wr_open_valid && wr_open_ready) begin
+        model_open(drv_open_frag);
+        last_progress <= now;
+      end
+      if (wr_rsp_valid) begin
+        if (exp_code.size() == 0) begin
+          $error("response %0d with no open outstanding", wr_rsp_code);
+          errors++;
+        end else begin
+          int code;
+          int used;
+          int peak;
+          code = exp_code.pop_front();
+          used = exp_used.pop_front();
+          peak = exp_peak.pop_front();
+          if (int'(wr_rsp_code) != code) begin
+            $error("open %0d: code %0d, expected %0d", opens_done, wr_rsp_code, code);
+            errors++;
+          end
+          hw_code.push_back(int'(wr_rsp_code));
+          code_seen[wr_rsp_code]++;
+          opens_done++;
+          if (int'(buf_used_blocks) != used || int'(buf_peak_blocks) != peak) begin
+            $error("used %0d peak %0d, expected %0d and %0d", buf_used_blocks, buf_peak_blocks,
+                   used, peak);
+            errors++;
+          end
+        end
+      end
+      if (wr_data_valid && wr_data_ready) last_progress <= now;
+      if (rd_desc_valid && rd_desc_ready) last_progress <= now;
+      if (rd_blk_valid && rd_blk_ready) last_progress <= now;
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (now > WATCHDOG_CYC) begin
+      $error("watchdog: %0d cycles", now);
+      $finish;
+    end
+    if (rst_n && now - last_progress > STALL_CYC) begin
+      $display("open %b/%b end %b/%b data %b/%b seal %b/%b free %b/%b desc %b/%b blk %b/%b",
+               wr_open_valid, wr_open_ready, wr_end_valid, wr_end_ready, wr_data_valid,
+               wr_data_ready, rd_seal_valid, rd_seal_ready, rd_free_valid, rd_free_ready,
+               rd_desc_valid, rd_desc_ready, rd_blk_valid, rd_blk_ready);
+      $error("no transfer for %0d cycles", STALL_CYC);
+      $finish;
+    end
+  end
+
+  // RESET HANDLING
+  // A reset in mid-traffic stops every driver at its next cycle; each returns at once.
+  int epoch = 0;
+  // Each driver works for the epoch it started in, so a transfer begun after a reset
+  // by a cut-off driver is dropped as well.
+  int writer_epoch = 0;
+  int reader_epoch = 0;
+
+  function automatic void sync_epochs();
+    writer_epoch = epoch;
+    reader_epoch = epoch;
+  endfunction
+
+  task automatic idle_ports();
+    wr_open_valid    = 0;
+    wr_data_valid    = 0;
+    wr_end_valid     = 0;
+    rd_seal_valid    = 0;
+    rd_blk_req_valid = 0;
+    rd_free_valid    = 0;
+    rd_desc_ready    = 0;
+    rd_blk_ready     = 0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    $display("%0d reset for %0d cycles", now, cycles);
+    rst_n = 0;
+    epoch++;
+    idle_ports();
+    repeat (cycles) @(negedge clk);
+    // Drivers that were cut off have returned by now; clear what they left up.
+    idle_ports();
+    model_reset();
+    rst_n = 1;
+  endtask
+
+  // WRITER DRIVER
+  int ctx_pool[$];
+  int ctx_symbol[NUM_CTX];  // symbol the writer currently targets per context
+  int base_sof;
+
+  task automatic send_open(frag_c f, int sof, output bit ok);
+    int my_epoch = writer_epoch;
+    f.sof = sof;
+    drv_open_frag = f;
+    wr_open_ctx = 10'(f.ctx);
+    wr_open_tag = 16'(f.tag);
+    wr_open_bytes = 14'(f.bytes);
+    wr_open_desc = f.desc;
+    wr_open_sof = 32'(sof);
+    wr_open_valid = 1;
+    do begin
+      @(posedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+    end while (!wr_open_ready);
+    @(negedge clk);
+    wr_open_valid = 0;
+    ok = 1;
+  endtask
+
+  task automatic wait_code(output int code, output bit ok);
+    int my_epoch = writer_epoch;
+    while (hw_code.size() == 0) begin
+      @(negedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+    end
+    code = hw_code.pop_front();
+    ok   = 1;
+  endtask
+
+  task automatic send_data(frag_c f, int gap_pct, output bit ok);
+    int my_epoch = writer_epoch;
+    int beats = (f.bytes + 7) / 8;
+    for (int b = 0; b < beats; b++) begin
+      while (chance(
+          gap_pct
+      )) begin
+        @(negedge clk);
+        if (epoch != my_epoch) begin
+          ok = 0;
+          return;
+        end
+      end
+      for (int k = 0; k < 8; k++) begin
+        wr_data[63-8*k-:8] = (b * 8 + k < f.bytes) ? f.data[b*8+k] : 8'(rnd());
+      end
+      wr_data_last  = (b == beats - 1);
+      wr_data_valid = 1;
+      do begin
+        @(posedge clk);
+        if (epoch != my_epoch) begin
+          ok = 0;
+          return;
+        end
+      end while (!wr_data_ready);
+      @(negedge clk);
+      wr_data_valid = 0;
+    end
+    ok = 1;
+  endtask
+
+  task automatic send_end(bit commit, output bit ok);
+    int my_epoch = writer_epoch;
+    wr_end_commit = commit;
+    wr_end_valid  = 1;
+    do begin
+      @(posedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+    end while (!wr_end_ready);
+    @(negedge clk);
+    wr_end_valid = 0;
+    ok = 1;
+  endtask
+
+  function automatic frag_c make_frag(int ctx, int tag, int bytes);
+    frag_c f = new();
+    f.ctx   = ctx;
+    f.tag   = tag & 32'hffff;
+    f.bytes = bytes;
+    f.need  = (bytes + 63) / 64;
+    f.desc  = {21'(rnd()), 32'(rnd())};
+    f.data  = new[bytes];
+    foreach (f.data[i]) f.data[i] = 8'(rnd());
+    return f;
+  endfunction
+
+  // One message: its opens back to back, then the data of the admitted ones, then the end.
+  task automatic send_message(int nfrag, int min_bytes, int max_bytes, int sof, int commit_pct,
+                              int busy_pct, int gap_pct, output bit ok);
+    frag_c frags[$];
+    int    code;
+    for (int i = 0; i < nfrag; i++) begin
+      int ctx = ctx_pool[range(0, ctx_pool.size()-1)];
+      int tag = ctx_symbol[ctx];
+      if (chance(busy_pct)) tag = tag + 16 * range(1, 3);
+      frags.push_back(make_frag(ctx, tag, range(min_bytes, max_bytes)));
+    end
+    foreach (frags[i]) begin
+      send_open(frags[i], sof + i, ok);
+      if (!ok) return;
+    end
+    foreach (frags[i]) begin
+      wait_code(code, ok);
+      if (!ok) return;
+      if (code == RSP_OK) begin
+        send_data(frags[i], gap_pct, ok);
+        if (!ok) return;
+      end
+    end
+    send_end(chance(commit_pct), ok);
+    if (ok) begin
+      if (wr_end_commit) commits++;
+      else aborts++;
+    end
+  endtask
+
+  // READER DRIVER
+  int release_clock = -1000000;
+  int credit_lead = CREDIT_CYC - 1500;  // release cycles trail the clock, so credits fall due soon
+  int block_waits = 0;
+  int beats_taken = 0;
+  int beats_held = 0;  // offered and refused although a block was at hand
+
+  always @(posedge clk) begin
+    if (rst_n && wr_data_valid && !wr_data_ready && !dut.blk_alloc_valid) block_waits++;
+    if (rst_n && wr_data_valid && wr_data_ready) beats_taken++;
+    if (rst_n && wr_data_valid && !wr_data_ready && dut.blk_alloc_valid) beats_held++;
+    if ($test$plusargs("trace") && now % 500 == 0)
+      $display(
+          "%0d used %0d free %0d credits %0d",
+          now,
+          buf_used_blocks,
+          dut.blk_free_count,
+          dut.credq_count
+      );
+  end
+
+  task automatic read_block(int addr, output logic [511:0] data, output int next, output bit ok);
+    int my_epoch = reader_epoch;
+    rd_blk_req_addr  = 13'(addr);
+    rd_blk_req_valid = 1;
+    do begin
+      @(posedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+    end while (!rd_blk_req_ready);
+    @(negedge clk);
+    rd_blk_req_valid = 0;
+    forever begin
+      rd_blk_ready = chance(70);
+      @(posedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+      if (rd_blk_valid && rd_blk_ready) begin
+        data = rd_blk_data;
+        next = int'(rd_blk_next);
+        break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    rd_blk_ready = 0;
+    ok = 1;
+  endtask
+
+  task automatic seal_and_read(int ctx, int tag, int lag, output bit ok);
+    int    my_epoch = reader_epoch;
+    walk_c walk;
+    logic [79:0] descs[$];
+    bit    empty_seen;
+    int    index;
+
+    // seal
+    release_clock += range(1, 64);
+    if (release_clock < now - credit_lead) release_clock = now - credit_lead;
+    rd_seal_ctx     = 10'(ctx);
+    rd_seal_tag     = 16'(tag);
+    rd_seal_release = 32'(release_clock);
+    rd_seal_valid   = 1;
+    do begin
+      @(posedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+    end while (!rd_seal_ready);
+    @(negedge clk);
+    rd_seal_valid = 0;
+    if ($test$plusargs("trace"))
+      $display("%0d seal taken, %0d walks expected", now, exp_walk.size());
+    walk = exp_walk.pop_front();
+
+    // descriptors
+    empty_seen = 0;
+    forever begin
+      rd_desc_ready = chance(80);
+      @(posedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+      if (rd_desc_valid && rd_desc_ready) begin
+        if (rd_desc_empty) empty_seen = 1;
+        else descs.push_back(rd_desc_data);
+        if (rd_desc_last) break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    rd_desc_ready = 0;
+    walks++;
+    if ($test$plusargs("trace")) $display("%0d %0d descriptors taken", now, descs.size());
+
+    if (walk.items.size() == 0 && !empty_seen) begin
+      $error("context %0d: descriptors where none were expected", ctx);
+      errors++;
+    end
+    if (walk.items.size() != 0 && (empty_seen || descs.size() != walk.items.size())) begin
+      $error("context %0d: %0d descriptors, expected %0d", ctx, descs.size(), walk.items.size());
+      errors++;
+    end
+
+    // blocks, compared byte for byte
+    index = 0;
+    foreach (descs[i]) begin
+      frag_c f;
+      int    addr;
+      int    next;
+      logic [511:0] word;
+      if (i >= walk.items.size()) break;
+      f = walk.items[i];
+      if (int'(descs[i][79:66]) != f.bytes || descs[i][52:0] !== f.desc) begin
+        $error("context %0d descriptor %0d: bytes %0d desc %h, expected %0d %h", ctx, i,
+               descs[i][79:66], descs[i][52:0], f.bytes, f.desc);
+        errors++;
+        continue;
+      end
+      addr = int'(descs[i][65:53]);
+      for (int b = 0; b < f.need; b++) begin
+        repeat (lag) @(negedge clk);
+        read_block(addr, word, next, ok);
+        if ($test$plusargs("trace")) $display("%0d block %0d read ok %0d", now, addr, ok);
+        if (!ok) return;
+        for (int k = 0; k < 64 && b * 64 + k < f.bytes; k++) begin
+          if (word[511-8*k-:8] !== f.data[b*64+k]) begin
+            $error("context %0d fragment %0d byte %0d: %h, expected %h", ctx, i, b * 64 + k,
+                   word[511-8*k-:8], f.data[b*64+k]);
+            errors++;
+            break;
+          end
+        end
+        blocks_checked++;
+        addr = next;
+      end
+    end
+
+    ok = 1;
+  endtask
+
+  task automatic free_context(int ctx, output bit ok);
+    int my_epoch = reader_epoch;
+    rd_free_ctx   = 10'(ctx);
+    rd_free_valid = 1;
+    do begin
+      @(posedge clk);
+      if (epoch != my_epoch) begin
+        ok = 0;
+        return;
+      end
+    end while (!rd_free_ready);
+    @(negedge clk);
+    rd_free_valid = 0;
+    ok = 1;
+  endtask
+
+  task automatic read_context(int ctx, int tag, int lag, output bit ok);
+    seal_and_read(ctx, tag, lag, ok);
+    if (ok) free_context(ctx, ok);
+  endtask
+
+  // TRAFFIC
+  task automatic writer_loop(int messages, int nmax, int min_bytes, int max_bytes, int commit_pct,
+                             int busy_pct, int gap_pct, int sof_lag, int pause);
+    bit ok;
+    for (int m = 0; m < messages && epoch == writer_epoch; m++) begin
+      send_message(range(1, nmax), min_bytes, max_bytes, now - range(0, sof_lag), commit_pct,
+                   busy_pct, gap_pct, ok);
+      if ($test$plusargs("trace")) $display("%0d writer message %0d ok %0d", now, m, ok);
+      if (!ok) return;
+      repeat (range(0, pause)) @(negedge clk);
+    end
+  endtask
+
+  task automatic reader_loop(int seals, int wrong_pct, int lag, int pause);
+    bit ok;
+    for (int s = 0; s < seals && epoch == reader_epoch; s++) begin
+      int ctx = ctx_pool[range(0, ctx_pool.size()-1)];
+      int tag = (m_state[ctx] == ST_OPEN) ? m_tag[ctx] : ctx_symbol[ctx];
+      bit wrong = chance(wrong_pct);
+      if (wrong) tag = tag + 16;
+      read_context(ctx, tag & 32'hffff, lag, ok);
+      if ($test$plusargs("trace")) $display("%0d reader seal %0d ok %0d", now, s, ok);
+      if (!ok) return;
+      // The context moves on to its next symbol once read.
+      if (!wrong && chance(70)) ctx_symbol[ctx] = tag + 16;
+      repeat (range(0, pause)) @(negedge clk);
+    end
+  endtask
+
+  task automatic drain_all();
+    bit ok;
+    foreach (ctx_pool[i]) begin
+      int ctx = ctx_pool[i];
+      int tag = (m_state[ctx] == ST_OPEN) ? m_tag[ctx] : ctx_symbol[ctx];
+      read_context(ctx, tag & 32'hffff, 0, ok);
+      ctx_symbol[ctx] = tag + 16;
+    end
+  endtask
+
+  function automatic void pool(int n, int stride);
+    ctx_pool.delete();
+    for (int i = 0; i < n; i++) ctx_pool.push_back((i * stride + 3) % NUM_CTX);
+  endfunction
+
+  task automatic wait_open();
+    do @(negedge clk); while (dut.init_q);
+    sync_epochs();
+  endtask
+
+  // SCENARIOS
+  // Random traffic on a small pool of contexts, so contexts are busy, sealed and full.
+  task automatic run_random(int messages, int seals);
+    fork
+      writer_loop(messages, 6, 1, 700, 85, 10, 20, 3000, 20);
+      reader_loop(seals, 10, 0, 120);
+    join
+  endtask
+
+  // Credits due before the blocks come back: a context fills the buffer and is sealed with
+  // its credit already due, so the next fragment is admitted and its data must wait.
+  task automatic run_block_wait();
+    bit ok;
+    int fill_bytes = (BLOCKS * 2 > 16320) ? 16320 : BLOCKS * 2;
+    int code;
+    int waits_before = block_waits;
+    frag_c f;
+    int saved = credit_lead;
+    // Start empty, so nothing reserved earlier hides the wait.
+    apply_reset(2);
+    wait_open();
+    pool(2, 11);
+    while (m_res_blocks + fill_bytes / 64 <= BLOCKS && m_count[ctx_pool[0]] < 64) begin
+      send_message(1, fill_bytes, fill_bytes, now, 100, 0, 0, ok);
+    end
+    credit_lead = CREDIT_CYC + 20000;
+    fork
+      read_context(ctx_pool[0], m_tag[ctx_pool[0]], 30, ok);
+      begin
+        repeat (20) @(negedge clk);
+        f = make_frag(ctx_pool[1] + 1, ctx_pool[1] + 1, 1024);
+        send_open(f, now, ok);
+        wait_code(code, ok);
+        if (code == RSP_OK) send_data(f, 0, ok);
+        send_end(1, ok);
+      end
+    join
+    credit_lead = saved;
+    ctx_symbol[ctx_pool[0]] += 16;
+    ctx_pool.push_back(ctx_pool[1] + 1);
+    drain_all();
+    if (block_waits == waits_before) begin
+      $error("the writer never waited for a block");
+      errors++;
+    end
+  endtask
+
+  // Requests on a context in the wrong state change nothing: a free before the seal, a seal
+  // with another tag, a second seal, and opens while sealed.
+  task automatic run_odd_requests();
+    bit ok;
+    int ctx;
+    int tag;
+    pool(1, 501);
+    ctx = ctx_pool[0];
+    tag = ctx_symbol[ctx];
+    send_message(3, 1, 300, now, 100, 0, 0, ok);
+    free_context(ctx, ok);
+    seal_and_read(ctx, tag + 16, 0, ok);
+    send_message(2, 1, 300, now, 100, 0, 0, ok);
+    seal_and_read(ctx, tag, 0, ok);
+    seal_and_read(ctx, tag, 0, ok);
+    send_message(1, 1, 300, now, 100, 0, 0, ok);
+    send_message(1, 1, 300, now, 100, 100, 0, ok);
+    free_context(ctx, ok);
+    seal_and_read(ctx, tag, 0, ok);
+    free_context(ctx, ok);
+    ctx_symbol[ctx] = tag + 16;
+    send_message(2, 1, 300, now, 100, 0, 0, ok);
+    drain_all();
+  endtask
+
+  // Sixty-four fragments and more into one context.
+  task automatic run_desc_limit();
+    bit ok;
+    pool(1, 1);
+    for (int m = 0; m < 5; m++) begin
+      send_message(16, 1, 40, now, 100, 0, 0, ok);
+    end
+    drain_all();
+  endtask
+
+  // Every descriptor reserved: 2,048 one-block fragments over 33 contexts, then one more.
+  task automatic run_desc_pool();
+    bit ok;
+    pool(40, 7);
+    for (int c = 0; c < 33; c++) begin
+      for (int m = 0; m < 2; m++) begin
+        frag_c frags[$];
+        int code;
+        for (int i = 0; i < 32; i++) begin
+          frags.push_back(make_frag(ctx_pool[c], ctx_symbol[ctx_pool[c]], range(1, 64)));
+          send_open(frags[i], now, ok);
+        end
+        foreach (frags[i]) begin
+          wait_code(code, ok);
+          if (code == RSP_OK) send_data(frags[i], 0, ok);
+        end
+        send_end(1, ok);
+      end
+    end
+    drain_all();
+  endtask
+
+  // The 33rd open of a group waits for the end.
+  task automatic run_pending_limit();
+    bit ok;
+    frag_c frags[$];
+    frag_c extra;
+    int code;
+    pool(4, 1);
+    for (int i = 0; i < 32; i++) begin
+      frags.push_back(make_frag(ctx_pool[i%4], ctx_symbol[ctx_pool[i%4]], range(1, 100)));
+      send_open(frags[i], now, ok);
+    end
+    foreach (frags[i]) begin
+      wait_code(code, ok);
+      if (code == RSP_OK) send_data(frags[i], 0, ok);
+    end
+    extra = make_frag(ctx_pool[0], ctx_symbol[ctx_pool[0]], 64);
+    extra.sof = now;
+    drv_open_frag = extra;
+    wr_open_ctx = 10'(extra.ctx);
+    wr_open_tag = 16'(extra.tag);
+    wr_open_bytes = 14'(extra.bytes);
+    wr_open_desc = extra.desc;
+    wr_open_sof = 32'(now);
+    wr_open_valid = 1;
+    repeat (50) begin
+      @(posedge clk);
+      if (wr_open_ready && dut.inflight_q == 6'd32) begin
+        $error("open accepted with 32 fragments pending");
+        errors++;
+      end
+    end
+    @(negedge clk);
+    wr_end_commit = 1;
+    wr_end_valid  = 1;
+    do @(posedge clk); while (!wr_end_ready);
+    @(negedge clk);
+    wr_end_valid = 0;
+    do @(posedge clk); while (!wr_open_ready);
+    @(negedge clk);
+    wr_open_valid = 0;
+    wait_code(code, ok);
+    if (code == RSP_OK) send_data(extra, 0, ok);
+    send_end(0, ok);
+    drain_all();
+  endtask
+
+  // Credits by time: fill the reservation, seal, and try again just before and at the due cycle.
+  task automatic run_credit_edge();
+    bit ok;
+    int code;
+    int due;
+    frag_c f;
+    pool(2, 5);
+    base_sof = now;
+    for (int m = 0; m < 200 && m_res_blocks + 8 <= BLOCKS; m++) begin
+      send_message(1, 449, 512, base_sof, 100, 0, 0, ok);
+    end
+    // another symbol cannot get in
+    send_message(1, 449, 512, base_sof, 100, 0, 0, ok);
+    read_context(ctx_pool[0], ctx_symbol[ctx_pool[0]], 0, ok);
+    due = release_clock + CREDIT_CYC;
+    ctx_symbol[ctx_pool[0]] += 16;
+    pool(1, 5);
+    send_message(1, 449, 512, due - 1, 100, 0, 0, ok);
+    send_message(1, 449, 512, due, 100, 0, 0, ok);
+    send_message(1, 449, 512, due + 1, 100, 0, 0, ok);
+    pool(2, 5);
+    drain_all();
+  endtask
+
+  // Reset in mid-traffic, then an open presented in the first cycle after reset.
+  task automatic run_reset_under_traffic(int when);
+    fork
+      begin
+        fork
+          writer_loop(1000, 6, 1, 700, 85, 10, 10, 1000, 20);
+          reader_loop(1000, 10, 0, 60);
+        join
+      end
+      begin
+        repeat (when) @(negedge clk);
+        apply_reset(range(1, 5));
+      end
+    join_any
+    if ($test$plusargs("trace")) $display("%0d reset done, waiting for traffic to stop", now);
+    wait fork;
+    if ($test$plusargs("trace")) $display("%0d traffic stopped", now);
+    idle_ports();
+    sync_epochs();
+    for (int c = 0; c < NUM_CTX; c++) ctx_symbol[c] = c;
+    release_clock = now;
+  endtask
+
+  task automatic first_cycle_open();
+    bit ok;
+    frag_c f = make_frag(ctx_pool[0], ctx_symbol[ctx_pool[0]], 100);
+    int code;
+    // rst_n rose at the last negedge; the open is up from the first cycle.
+    send_open(f, now, ok);
+    wait_code(code, ok);
+    if (code == RSP_OK) send_data(f, 0, ok);
+    send_end(1, ok);
+  endtask
+
+  // MAIN
+  int seed;
+  string test;
+
+  initial begin
+    // +seed=N gives the same run in every simulator, else the simulator's own seed is used
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() & 32'h7fff_ffff);
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    rng_state = 32'(seed) * 32'h9E37_79B9 + 32'h2545_F491;
+    if (rng_state == 0) rng_state = 1;
+    for (int c = 0; c < NUM_CTX; c++) ctx_symbol[c] = c;
+    model_reset();
+    now = 0;
+    last_progress = 0;
+    errors = 0;
+    $display("buffer bench: BLOCKS %0d seed %0d test %s", BLOCKS, seed, test);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    wait_open();
+
+    if (test == "all" || test == "random") begin
+      pool(8, 37);
+      run_random(300, 300);
+      drain_all();
+    end
+    if (test == "all" || test == "wait") begin
+      run_block_wait();
+    end
+    if (test == "all" || test == "odd") begin
+      run_odd_requests();
+    end
+    if (test == "all" || test == "limit") begin
+      run_desc_limit();
+    end
+    if (test == "all" || test == "credit") begin
+      run_credit_edge();
+    end
+    if (test == "all" || test == "pending") begin
+      run_pending_limit();
+    end
+    if ((test == "all" && BLOCKS >= 2048) || test == "pool") begin
+      run_desc_pool();
+    end
+    if (test == "all" || test == "reset") begin
+      pool(8, 37);
+      run_reset_under_traffic(range(500, 3000));
+      first_cycle_open();
+      pool(8, 37);
+      run_random(60, 60);
+      drain_all();
+      // reset again with nothing in flight
+      apply_reset(2);
+      sync_epochs();
+      first_cycle_open();
+      drain_all();
+    end
+
+    // final totals
+    repeat (20) @(negedge clk);
+    if (exp_code.size() != 0 || exp_walk.size() != 0) begin
+      $error("%0d responses and %0d walks still expected", exp_code.size(), exp_walk.size());
+      errors++;
+    end
+    $display("opens %0d codes ok %0d exhaust %0d desc_empty %0d limit %0d busy %0d sealed %0d",
+             opens_done, code_seen[0], code_seen[1], code_seen[2], code_seen[3], code_seen[4],
+             code_seen[5]);
+    $display("commits %0d aborts %0d walks %0d blocks checked %0d peak %0d cycles %0d", commits,
+             aborts, walks, blocks_checked, buf_peak_blocks, now);
+    $display("cycles of data waiting for a block %0d, fragments orphaned by a seal %0d",
+             block_waits, orphans);
+    $display("beats taken %0d, held with a block at hand %0d", beats_taken, beats_held);
+    if (opens_done == 0 || blocks_checked == 0) begin
+      $error("bench checked nothing");
+      errors++;
+    end
+    if (errors == 0) $display("test tb_buf passed");
+    else $error("test tb_buf failed: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

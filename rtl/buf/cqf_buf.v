@@ -1,0 +1,710 @@
+// Compressed IQ buffer with reservation-based admission and per-context chains.
+module cqf_buf #(
+    parameter integer BLOCKS = 6144
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    // writer
+    input  wire         wr_open_valid,
+    output wire         wr_open_ready,
+    input  wire [  9:0] wr_open_ctx,
+    input  wire [ 15:0] wr_open_tag,
+    input  wire [ 52:0] wr_open_desc,
+    input  wire [ 13:0] wr_open_bytes,
+    input  wire [ 31:0] wr_open_sof,
+    output wire         wr_rsp_valid,
+    output wire [  2:0] wr_rsp_code,
+    input  wire         wr_data_valid,
+    output wire         wr_data_ready,
+    input  wire [ 63:0] wr_data,
+    input  wire         wr_data_last,
+    input  wire         wr_end_valid,
+    output wire         wr_end_ready,
+    input  wire         wr_end_commit,
+    // reader
+    input  wire         rd_seal_valid,
+    output wire         rd_seal_ready,
+    input  wire [  9:0] rd_seal_ctx,
+    input  wire [ 15:0] rd_seal_tag,
+    input  wire [ 31:0] rd_seal_release,
+    output wire         rd_desc_valid,
+    input  wire         rd_desc_ready,
+    output wire [ 79:0] rd_desc_data,
+    output wire         rd_desc_last,
+    output wire         rd_desc_empty,
+    input  wire         rd_blk_req_valid,
+    output wire         rd_blk_req_ready,
+    input  wire [ 12:0] rd_blk_req_addr,
+    output wire         rd_blk_valid,
+    input  wire         rd_blk_ready,
+    output wire [511:0] rd_blk_data,
+    output wire [ 12:0] rd_blk_next,
+    input  wire         rd_free_valid,
+    output wire         rd_free_ready,
+    input  wire [  9:0] rd_free_ctx,
+    // status
+    output wire [ 12:0] buf_used_blocks,
+    output wire [ 12:0] buf_peak_blocks,
+    output wire         buf_irq_exhaust
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_buf.vh"
+
+  localparam integer BLK_W = CQF_BLK_IDX_W;
+  localparam integer DESC_W = CQF_DESC_IDX_W;
+  localparam integer CTX_W = CQF_CTX_W;
+  localparam [BUF_TOT_W-1:0] BLOCKS_C = BLOCKS[BUF_TOT_W-1:0];
+  localparam [BUF_TOT_W-1:0] DESCS_C = CQF_NUM_DESC[BUF_TOT_W-1:0];
+  localparam [BUF_CCNT_W-1:0] CTX_DESC_MAX = CQF_CTX_DESC_MAX[BUF_CCNT_W-1:0];
+  localparam [BUF_PEND_W:0] PEND_C = BUF_PEND[BUF_PEND_W:0];
+  localparam [CTX_W-1:0] LAST_CTX = CQF_NUM_CTX[CTX_W-1:0] - 1'b1;
+
+  // INITIALIZATION
+  // Context records come up unknown, so every one is cleared before a port opens.
+  reg             init_q;
+  reg [CTX_W-1:0] init_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q     <= 1'b1;
+      init_ctx_q <= {CTX_W{1'b0}};
+    end else if (init_q) begin
+      init_ctx_q <= init_ctx_q + 1'b1;
+      if (init_ctx_q == LAST_CTX) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  // COMMAND QUEUE
+  // One request is taken per cycle, seal before free before end before open, and the
+  // engine applies them in that order. An end is taken only when every fragment before
+  // it has all its data, so it can never hold up a seal or free queued behind it.
+  wire                 cmdq_in_ready;
+  wire                 cmd_valid;
+  wire [BUF_CMD_W-1:0] cmd_data;
+  wire                 cmd_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [BUF_CMDQ_AW:0] cmdq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [ BUF_PEND_W:0] inflight_q;  // opens accepted and not yet refused or ended
+  reg  [ BUF_PEND_W:0] undecided_q;  // opens accepted and not yet answered
+  reg  [ BUF_PEND_W:0] adm_ptr_q;
+  reg  [ BUF_PEND_W:0] dat_ptr_q;
+  reg  [ BUF_PEND_W:0] end_ptr_q;
+  wire                 wd_idle;
+
+  wire                 accept_base = !init_q && cmdq_in_ready;
+  assign rd_seal_ready = accept_base;
+  assign rd_free_ready = accept_base && !rd_seal_valid;
+  assign wr_end_ready  = accept_base && !rd_seal_valid && !rd_free_valid &&
+                         (undecided_q == {(BUF_PEND_W + 1){1'b0}}) &&
+                         (dat_ptr_q == adm_ptr_q) && wd_idle;
+  assign wr_open_ready = accept_base && !rd_seal_valid && !rd_free_valid && !wr_end_valid &&
+                         (inflight_q != PEND_C);
+
+  wire take_seal = rd_seal_valid && rd_seal_ready;
+  wire take_free = rd_free_valid && rd_free_ready;
+  wire take_end = wr_end_valid && wr_end_ready;
+  wire take_open = wr_open_valid && wr_open_ready;
+
+  reg [BUF_CMD_W-1:0] cmd_in;
+  always @(*) begin
+    cmd_in = {BUF_CMD_W{1'b0}};
+    if (take_seal) begin
+      cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_SEAL;
+      cmd_in[BUF_CM_CTX_LO+:CTX_W] = rd_seal_ctx;
+      cmd_in[BUF_CM_TAG_LO+:BUF_TAG_W] = rd_seal_tag;
+      cmd_in[BUF_CM_TIME_LO+:32] = rd_seal_release;
+    end else if (take_free) begin
+      cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_FREE;
+      cmd_in[BUF_CM_CTX_LO+:CTX_W] = rd_free_ctx;
+    end else if (take_end) begin
+      cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_END;
+      cmd_in[BUF_CM_COMMIT] = wr_end_commit;
+    end else begin
+      cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_OPEN;
+      cmd_in[BUF_CM_CTX_LO+:CTX_W] = wr_open_ctx;
+      cmd_in[BUF_CM_TAG_LO+:BUF_TAG_W] = wr_open_tag;
+      cmd_in[BUF_CM_TIME_LO+:32] = wr_open_sof;
+      cmd_in[BUF_CM_BYTES_LO+:BUF_BYTES_W] = wr_open_bytes;
+      cmd_in[BUF_CM_DESC_LO+:BUF_FDESC_W] = wr_open_desc;
+    end
+  end
+
+  cqf_fifo #(
+      .WIDTH (BUF_CMD_W),
+      .DEPTH (BUF_CMDQ_DEPTH),
+      .ADDR_W(BUF_CMDQ_AW)
+  ) u_cmdq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (take_seal || take_free || take_end || take_open),
+      .fifo_in_ready (cmdq_in_ready),
+      .fifo_in_data  (cmd_in),
+      .fifo_out_valid(cmd_valid),
+      .fifo_out_ready(cmd_pop),
+      .fifo_out_data (cmd_data),
+      .fifo_count    (cmdq_count)
+  );
+
+  wire [1:0] cmd_kind = cmd_data[BUF_CM_KIND_LO+:2];
+  wire [CTX_W-1:0] cmd_ctx = cmd_data[BUF_CM_CTX_LO+:CTX_W];
+  wire [BUF_TAG_W-1:0] cmd_tag = cmd_data[BUF_CM_TAG_LO+:BUF_TAG_W];
+  wire [31:0] cmd_time = cmd_data[BUF_CM_TIME_LO+:32];
+  wire [BUF_BYTES_W-1:0] cmd_bytes = cmd_data[BUF_CM_BYTES_LO+:BUF_BYTES_W];
+  wire [BUF_FDESC_W-1:0] cmd_desc = cmd_data[BUF_CM_DESC_LO+:BUF_FDESC_W];
+  wire cmd_commit = cmd_data[BUF_CM_COMMIT];
+
+  // PENDING FRAGMENTS
+  reg [CTX_W-1:0] pend_ctx[0:BUF_PEND-1];
+  reg pend_orphan[0:BUF_PEND-1];  // its context was sealed after admission
+  reg [BUF_NEED_W-1:0] pend_need[0:BUF_PEND-1];
+  reg [BUF_BYTES_W-1:0] pend_bytes[0:BUF_PEND-1];
+  reg [BUF_FDESC_W-1:0] pend_desc[0:BUF_PEND-1];
+  reg [BLK_W-1:0] pend_first[0:BUF_PEND-1];
+  reg [BLK_W-1:0] pend_last[0:BUF_PEND-1];
+  reg [DESC_W-1:0] pend_didx[0:BUF_PEND-1];
+
+  wire [BUF_PEND_W-1:0] adm_slot = adm_ptr_q[BUF_PEND_W-1:0];
+  wire [BUF_PEND_W-1:0] dat_slot = dat_ptr_q[BUF_PEND_W-1:0];
+  wire [BUF_PEND_W-1:0] end_slot = end_ptr_q[BUF_PEND_W-1:0];
+
+  // CREDITS
+  wire credq_head_valid;
+  wire [BUF_CR_W-1:0] credq_head;
+  wire credq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [DESC_W:0] credq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] credit_due = credq_head[BUF_CR_DUE_LO+:32];
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
+  wire [31:0] credit_age = cmd_time - credit_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire credit_ready = credq_head_valid && !credit_age[31];
+
+  // CONTEXT ENGINE, STAGE 0
+  // One operation every two cycles: the record is read in stage 0 and written
+  // back in stage 1, so the next read always sees the last write.
+  reg c1_q;
+
+  wire at_open = cmd_valid && (cmd_kind == BUF_CMD_OPEN);
+  wire at_end = cmd_valid && (cmd_kind == BUF_CMD_END);
+  wire at_seal = cmd_valid && (cmd_kind == BUF_CMD_SEAL);
+  wire at_free = cmd_valid && (cmd_kind == BUF_CMD_FREE);
+  wire walk_busy;
+
+  wire s0_free = !c1_q && !init_q;
+  wire apply_cred = s0_free && at_open && credit_ready;
+  wire group_done = (end_ptr_q == adm_ptr_q);
+  wire end_empty = s0_free && at_end && group_done;
+  wire issue = s0_free && !apply_cred && !end_empty &&
+               ((at_open && (credq_empty || credq_head_valid)) ||
+                (at_end) || (at_seal && !walk_busy) || at_free);
+
+  wire [CTX_W-1:0] ctx_rd_addr = at_end ? pend_ctx[end_slot] : cmd_ctx;
+
+  // CONTEXT RAM
+  wire ctx_wr_en;
+  wire [CTX_W-1:0] ctx_wr_addr;
+  wire [BUF_CX_W-1:0] ctx_wr_data;
+  wire [BUF_CX_W-1:0] ctx_rd_data;
+
+  cqf_ram_1r1w #(
+      .DEPTH (CQF_NUM_CTX),
+      .WIDTH (BUF_CX_W),
+      .ADDR_W(CTX_W)
+  ) u_ctx (
+      .clk        (clk),
+      .ram_wr_en  (ctx_wr_en),
+      .ram_wr_addr(ctx_wr_addr),
+      .ram_wr_data(ctx_wr_data),
+      .ram_rd_en  (issue),
+      .ram_rd_addr(ctx_rd_addr),
+      .ram_rd_data(ctx_rd_data)
+  );
+
+  // CONTEXT ENGINE, STAGE 1
+  reg [CTX_W-1:0] c1_ctx_q;
+
+  wire [1:0] cx_state = ctx_rd_data[BUF_CX_STATE_LO+:2];
+  wire cx_live = (cx_state != BUF_CTX_FREE);
+  wire [BUF_TAG_W-1:0] cx_tag = ctx_rd_data[BUF_CX_TAG_LO+:BUF_TAG_W];
+  wire [BUF_CCNT_W-1:0] cx_cnt   = cx_live ? ctx_rd_data[BUF_CX_CNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
+  wire [BLK_W-1:0] cx_res = cx_live ? ctx_rd_data[BUF_CX_RES_LO+:BLK_W] : {BLK_W{1'b0}};
+  wire [BUF_CCNT_W-1:0] cx_dcnt  = cx_live ? ctx_rd_data[BUF_CX_DCNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
+  wire [DESC_W-1:0] cx_dhead = ctx_rd_data[BUF_CX_DHEAD_LO+:DESC_W];
+  wire [DESC_W-1:0] cx_dtail = ctx_rd_data[BUF_CX_DTAIL_LO+:DESC_W];
+  wire [BLK_W-1:0] cx_bhead = ctx_rd_data[BUF_CX_BHEAD_LO+:BLK_W];
+  wire [BLK_W-1:0] cx_btail = ctx_rd_data[BUF_CX_BTAIL_LO+:BLK_W];
+  wire [BLK_W-1:0] cx_chain = cx_live ? ctx_rd_data[BUF_CX_CHAIN_LO+:BLK_W] : {BLK_W{1'b0}};
+  wire cx_tag_match = (cx_tag == cmd_tag);
+  wire cx_has_desc = (cx_dcnt != {BUF_CCNT_W{1'b0}});
+
+  reg [BUF_TOT_W-1:0] res_blocks_q;
+  reg [BUF_TOT_W-1:0] res_descs_q;
+  reg [BLK_W-1:0] peak_q;
+
+  // open
+  wire [BUF_NEED_W-1:0] open_need = {1'b0, cmd_bytes[BUF_BYTES_W-1:BUF_BLK_SHIFT]} +
+                                    {{(BUF_NEED_W - 1) {1'b0}}, |cmd_bytes[BUF_BLK_SHIFT-1:0]};
+  wire [BUF_TOT_W-1:0] blocks_after = res_blocks_q + {{(BUF_TOT_W - BUF_NEED_W) {1'b0}}, open_need};
+
+  reg [2:0] open_code;
+  always @(*) begin
+    if (cx_live && !cx_tag_match) begin
+      open_code = BUF_RSP_CTX_BUSY;
+    end else if (cx_state == BUF_CTX_SEALED) begin
+      open_code = BUF_RSP_CTX_SEALED;
+    end else if (cx_cnt >= CTX_DESC_MAX) begin
+      open_code = BUF_RSP_DESC_LIMIT;
+    end else if (blocks_after > BLOCKS_C) begin
+      open_code = BUF_RSP_EXHAUST;
+    end else if (res_descs_q >= DESCS_C) begin
+      open_code = BUF_RSP_DESC_EMPTY;
+    end else begin
+      open_code = BUF_RSP_OK;
+    end
+  end
+
+  wire                  c1_open = c1_q && at_open;
+  wire                  c1_end = c1_q && at_end;
+  wire                  c1_seal = c1_q && at_seal;
+  wire                  c1_free = c1_q && at_free;
+  wire                  admit = c1_open && (open_code == BUF_RSP_OK);
+
+  // end of one pending fragment
+  wire                  e_orphan = pend_orphan[end_slot];
+  wire [BUF_NEED_W-1:0] e_need = pend_need[end_slot];
+  wire [     BLK_W-1:0] e_first = pend_first[end_slot];
+  wire [     BLK_W-1:0] e_last = pend_last[end_slot];
+  wire [    DESC_W-1:0] e_didx = pend_didx[end_slot];
+  wire                  e_link = c1_end && !e_orphan && cmd_commit;
+  wire                  e_return = c1_end && (e_orphan || !cmd_commit);
+  wire                  e_unres = c1_end && !e_orphan && !cmd_commit;
+  wire [     BLK_W-1:0] e_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, e_need};
+
+  // seal and free
+  wire                  seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
+  wire                  free_ok = c1_free && (cx_state == BUF_CTX_SEALED);
+  wire                  free_lists = free_ok && cx_has_desc;
+
+  // record update
+  reg  [  BUF_CX_W-1:0] cx_next;
+  always @(*) begin
+    cx_next = ctx_rd_data;
+    if (c1_open) begin
+      cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_OPEN;
+      cx_next[BUF_CX_TAG_LO+:BUF_TAG_W] = cmd_tag;
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_cnt + 1'b1;
+      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_res + {{(BLK_W - BUF_NEED_W) {1'b0}}, open_need};
+      cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_dcnt;
+      cx_next[BUF_CX_CHAIN_LO+:BLK_W] = cx_chain;
+    end
+    if (e_unres) begin
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_cnt - 1'b1;
+      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_res - e_need_b;
+    end
+    if (e_link) begin
+      cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_dcnt + 1'b1;
+      cx_next[BUF_CX_DTAIL_LO+:DESC_W] = e_didx;
+      cx_next[BUF_CX_BTAIL_LO+:BLK_W] = e_last;
+      cx_next[BUF_CX_CHAIN_LO+:BLK_W] = cx_chain + e_need_b;
+      if (!cx_has_desc) begin
+        cx_next[BUF_CX_DHEAD_LO+:DESC_W] = e_didx;
+        cx_next[BUF_CX_BHEAD_LO+:BLK_W]  = e_first;
+      end
+    end
+    if (seal_ok) begin
+      cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_SEALED;
+    end
+    if (free_ok) begin
+      cx_next = {BUF_CX_W{1'b0}};
+    end
+  end
+
+  assign ctx_wr_en   = init_q || admit || e_unres || e_link || seal_ok || free_ok;
+  assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
+  assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
+
+  // END AND COMMAND PROGRESS
+  wire end_step = c1_end;
+  wire end_last = end_step && (end_ptr_q + 1'b1 == adm_ptr_q);
+  assign cmd_pop = c1_open || c1_seal || c1_free || end_last || end_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_q     <= 1'b0;
+      c1_ctx_q <= {CTX_W{1'b0}};
+    end else begin
+      c1_q <= issue;
+      if (issue) begin
+        c1_ctx_q <= ctx_rd_addr;
+      end
+    end
+  end
+
+  // CREDIT QUEUE
+  // Sized for the descriptor pool: every queued credit still holds at least one reserved
+  // descriptor, so the queue cannot overflow.
+  wire                credit_push = seal_ok && (cx_cnt != {BUF_CCNT_W{1'b0}});
+  wire [        31:0] credit_new_due = cmd_time + CQF_CREDIT_CYC;
+  wire [BUF_CR_W-1:0] credit_new = {cx_cnt, cx_res, credit_new_due};
+
+  cqf_buf_credq #(
+      .DEPTH (CQF_NUM_DESC),
+      .ADDR_W(DESC_W),
+      .WIDTH (BUF_CR_W)
+  ) u_credq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credq_push      (credit_push),
+      .credq_push_data (credit_new),
+      .credq_head_valid(credq_head_valid),
+      .credq_head_data (credq_head),
+      .credq_pop       (apply_cred),
+      .credq_empty     (credq_empty),
+      .credq_count     (credq_count)
+  );
+
+  // RESERVATION TOTALS
+  wire [BUF_TOT_W-1:0] cred_blocks = {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
+  wire [BUF_TOT_W-1:0] cred_descs = {
+    {(BUF_TOT_W - BUF_CCNT_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CCNT_W]
+  };
+  reg exhaust_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_blocks_q <= {BUF_TOT_W{1'b0}};
+      res_descs_q  <= {BUF_TOT_W{1'b0}};
+      peak_q       <= {BLK_W{1'b0}};
+      exhaust_q    <= 1'b0;
+    end else begin
+      exhaust_q <= c1_open && ((open_code == BUF_RSP_EXHAUST) || (open_code == BUF_RSP_DESC_EMPTY));
+      if (apply_cred) begin
+        res_blocks_q <= res_blocks_q - cred_blocks;
+        res_descs_q  <= res_descs_q - cred_descs;
+      end else if (admit) begin
+        res_blocks_q <= blocks_after;
+        res_descs_q  <= res_descs_q + 1'b1;
+        if (blocks_after[BLK_W-1:0] > peak_q) begin
+          peak_q <= blocks_after[BLK_W-1:0];
+        end
+      end else if (e_unres) begin
+        res_blocks_q <= res_blocks_q - {1'b0, e_need_b};
+        res_descs_q  <= res_descs_q - 1'b1;
+      end
+    end
+  end
+
+  assign buf_used_blocks = res_blocks_q[BLK_W-1:0];
+  assign buf_peak_blocks = peak_q;
+  assign buf_irq_exhaust = exhaust_q;
+
+  // RESPONSES
+  reg       rsp_valid_q;
+  reg [2:0] rsp_code_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_code_q  <= BUF_RSP_OK;
+    end else begin
+      rsp_valid_q <= c1_open;
+      if (c1_open) begin
+        rsp_code_q <= open_code;
+      end
+    end
+  end
+
+  assign wr_rsp_valid = rsp_valid_q;
+  assign wr_rsp_code  = rsp_code_q;
+
+  // WRITER DATA PATH
+  wire              blk_alloc_valid;
+  wire              blk_alloc_take;
+  wire [ BLK_W-1:0] blk_alloc_index;
+  wire              desc_alloc_valid;
+  wire              desc_alloc_take;
+  wire [DESC_W-1:0] desc_alloc_index;
+  wire              wd_link_valid;
+  wire              wd_link_grant;
+  wire [ BLK_W-1:0] wd_link_addr;
+  wire [ BLK_W-1:0] wd_link_data;
+  wire              wd_ram_valid;
+  wire              wd_ram_grant;
+  wire [ BLK_W-1:0] wd_ram_addr;
+  wire [     511:0] wd_ram_data;
+  wire              wd_frag_start;
+  wire [ BLK_W-1:0] wd_frag_first;
+  wire [DESC_W-1:0] wd_frag_desc;
+  wire              wd_frag_done;
+  wire [ BLK_W-1:0] wd_frag_last;
+
+  cqf_buf_wdata #(
+      .BLK_W (BLK_W),
+      .DESC_W(DESC_W)
+  ) u_wdata (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_data_last (wr_data_last),
+      .wd_frag_avail(dat_ptr_q != adm_ptr_q),
+      .wd_blk_valid (blk_alloc_valid),
+      .wd_blk_take  (blk_alloc_take),
+      .wd_blk_index (blk_alloc_index),
+      .wd_desc_valid(desc_alloc_valid),
+      .wd_desc_take (desc_alloc_take),
+      .wd_desc_index(desc_alloc_index),
+      .wd_link_valid(wd_link_valid),
+      .wd_link_grant(wd_link_grant),
+      .wd_link_addr (wd_link_addr),
+      .wd_link_data (wd_link_data),
+      .wd_ram_valid (wd_ram_valid),
+      .wd_ram_grant (wd_ram_grant),
+      .wd_ram_addr  (wd_ram_addr),
+      .wd_ram_data  (wd_ram_data),
+      .wd_frag_start(wd_frag_start),
+      .wd_frag_first(wd_frag_first),
+      .wd_frag_desc (wd_frag_desc),
+      .wd_frag_done (wd_frag_done),
+      .wd_frag_last (wd_frag_last),
+      .wd_idle      (wd_idle)
+  );
+
+  // PENDING RING AND POINTERS
+  integer j;
+  always @(posedge clk) begin
+    if (admit) begin
+      pend_ctx[adm_slot]   <= c1_ctx_q;
+      pend_need[adm_slot]  <= open_need;
+      pend_bytes[adm_slot] <= cmd_bytes;
+      pend_desc[adm_slot]  <= cmd_desc;
+    end
+    if (wd_frag_start) begin
+      pend_first[dat_slot] <= wd_frag_first;
+      pend_didx[dat_slot]  <= wd_frag_desc;
+    end
+    if (wd_frag_done) begin
+      pend_last[dat_slot] <= wd_frag_last;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (j = 0; j < BUF_PEND; j = j + 1) begin
+        pend_orphan[j] <= 1'b0;
+      end
+    end else begin
+      for (j = 0; j < BUF_PEND; j = j + 1) begin
+        if (admit && adm_slot == j[BUF_PEND_W-1:0]) begin
+          pend_orphan[j] <= 1'b0;
+        end else if (seal_ok && pend_ctx[j] == c1_ctx_q) begin
+          pend_orphan[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_ptr_q   <= {(BUF_PEND_W + 1) {1'b0}};
+      dat_ptr_q   <= {(BUF_PEND_W + 1) {1'b0}};
+      end_ptr_q   <= {(BUF_PEND_W + 1) {1'b0}};
+      inflight_q  <= {(BUF_PEND_W + 1) {1'b0}};
+      undecided_q <= {(BUF_PEND_W + 1) {1'b0}};
+    end else begin
+      if (admit) begin
+        adm_ptr_q <= adm_ptr_q + 1'b1;
+      end
+      if (wd_frag_done) begin
+        dat_ptr_q <= dat_ptr_q + 1'b1;
+      end
+      if (end_step) begin
+        end_ptr_q <= end_ptr_q + 1'b1;
+      end
+      inflight_q <= inflight_q + {{BUF_PEND_W{1'b0}}, take_open}
+                    - {{BUF_PEND_W{1'b0}}, (c1_open && !admit) || end_step};
+      undecided_q <= undecided_q + {{BUF_PEND_W{1'b0}}, take_open} - {{BUF_PEND_W{1'b0}}, c1_open};
+    end
+  end
+
+  // BLOCK AND DESCRIPTOR LISTS
+  wire                 blk_ret_valid = e_return || free_lists;
+  wire [    BLK_W-1:0] blk_ret_head = free_lists ? cx_bhead : e_first;
+  wire [    BLK_W-1:0] blk_ret_tail = free_lists ? cx_btail : e_last;
+  wire [BUF_TOT_W-1:0] blk_ret_count = free_lists ? {1'b0, cx_chain} : {1'b0, e_need_b};
+  wire                 blk_lk_eng = e_link && cx_has_desc;
+  wire [    BLK_W-1:0] blk_lk_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [BUF_TOT_W-1:0] blk_free_count;
+  wire [          2:0] blk_pf_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 blk_rd_en;
+  wire [    BLK_W-1:0] blk_rd_addr;
+
+  assign wd_link_grant = wd_link_valid && !blk_lk_eng && !blk_ret_valid;
+
+  cqf_buf_list #(
+      .ITEMS   (BLOCKS),
+      .IDX_W   (BLK_W),
+      .CNT_W   (BUF_TOT_W),
+      .PF_DEPTH(4),
+      .PF_AW   (2)
+  ) u_blk_list (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .list_lk_wr_valid   (blk_lk_eng || wd_link_grant),
+      .list_lk_wr_addr    (blk_lk_eng ? cx_btail : wd_link_addr),
+      .list_lk_wr_data    (blk_lk_eng ? e_first : wd_link_data),
+      .list_lk_rd_valid   (blk_rd_en),
+      .list_lk_rd_addr    (blk_rd_addr),
+      .list_lk_rd_data    (blk_lk_rd_data),
+      .list_ret_valid     (blk_ret_valid),
+      .list_ret_head      (blk_ret_head),
+      .list_ret_tail      (blk_ret_tail),
+      .list_ret_count     (blk_ret_count),
+      .list_alloc_valid   (blk_alloc_valid),
+      .list_alloc_ready   (blk_alloc_take),
+      .list_alloc_index   (blk_alloc_index),
+      .list_free_count    (blk_free_count),
+      .list_prefetch_count(blk_pf_count)
+  );
+
+  wire desc_ret_valid = e_return || free_lists;
+  wire [DESC_W-1:0] desc_ret_head = free_lists ? cx_dhead : e_didx;
+  wire [DESC_W-1:0] desc_ret_tail = free_lists ? cx_dtail : e_didx;
+  wire [DESC_W+1:0] desc_ret_count = free_lists ? {{(DESC_W + 2 - BUF_CCNT_W) {1'b0}}, cx_dcnt}
+                                                : {{(DESC_W + 1) {1'b0}}, 1'b1};
+  wire desc_lk_eng = e_link && cx_has_desc;
+  wire [DESC_W-1:0] desc_lk_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [DESC_W+1:0] desc_free_count;
+  wire [2:0] desc_pf_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire desc_rd_en;
+  wire [DESC_W-1:0] desc_rd_addr;
+
+  cqf_buf_list #(
+      .ITEMS   (CQF_NUM_DESC),
+      .IDX_W   (DESC_W),
+      .CNT_W   (DESC_W + 2),
+      .PF_DEPTH(4),
+      .PF_AW   (2)
+  ) u_desc_list (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .list_lk_wr_valid   (desc_lk_eng),
+      .list_lk_wr_addr    (cx_dtail),
+      .list_lk_wr_data    (e_didx),
+      .list_lk_rd_valid   (desc_rd_en),
+      .list_lk_rd_addr    (desc_rd_addr),
+      .list_lk_rd_data    (desc_lk_rd_data),
+      .list_ret_valid     (desc_ret_valid),
+      .list_ret_head      (desc_ret_head),
+      .list_ret_tail      (desc_ret_tail),
+      .list_ret_count     (desc_ret_count),
+      .list_alloc_valid   (desc_alloc_valid),
+      .list_alloc_ready   (desc_alloc_take),
+      .list_alloc_index   (desc_alloc_index),
+      .list_free_count    (desc_free_count),
+      .list_prefetch_count(desc_pf_count)
+  );
+
+  // DESCRIPTOR RECORDS
+  wire              info_rd_en;
+  wire [DESC_W-1:0] info_rd_addr;
+  wire [      79:0] info_rd_data;
+
+  cqf_ram_1r1w #(
+      .DEPTH (CQF_NUM_DESC),
+      .WIDTH (BUF_RDESC_W),
+      .ADDR_W(DESC_W)
+  ) u_info (
+      .clk        (clk),
+      .ram_wr_en  (e_link),
+      .ram_wr_addr(e_didx),
+      .ram_wr_data({pend_bytes[end_slot], e_first, pend_desc[end_slot]}),
+      .ram_rd_en  (info_rd_en),
+      .ram_rd_addr(info_rd_addr),
+      .ram_rd_data(info_rd_data)
+  );
+
+  // READER
+  wire             rd_ram_valid;
+  wire             rd_ram_grant;
+  wire [BLK_W-1:0] rd_ram_addr;
+  wire [    511:0] data_rd;
+
+  cqf_buf_rd #(
+      .BLK_W (BLK_W),
+      .DESC_W(DESC_W)
+  ) u_rd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_open         (!init_q),
+      .rd_walk_start   (c1_seal),
+      .rd_walk_empty   (!seal_ok || !cx_has_desc),
+      .rd_walk_head    (cx_dhead),
+      .rd_walk_count   (cx_dcnt),
+      .rd_walk_busy    (walk_busy),
+      .rd_desc_valid   (rd_desc_valid),
+      .rd_desc_ready   (rd_desc_ready),
+      .rd_desc_data    (rd_desc_data),
+      .rd_desc_last    (rd_desc_last),
+      .rd_desc_empty   (rd_desc_empty),
+      .rd_info_en      (info_rd_en),
+      .rd_info_addr    (info_rd_addr),
+      .rd_info_data    (info_rd_data),
+      .rd_dlink_en     (desc_rd_en),
+      .rd_dlink_addr   (desc_rd_addr),
+      .rd_dlink_data   (desc_lk_rd_data),
+      .rd_blk_req_valid(rd_blk_req_valid),
+      .rd_blk_req_ready(rd_blk_req_ready),
+      .rd_blk_req_addr (rd_blk_req_addr),
+      .rd_blk_valid    (rd_blk_valid),
+      .rd_blk_ready    (rd_blk_ready),
+      .rd_blk_data     (rd_blk_data),
+      .rd_blk_next     (rd_blk_next),
+      .rd_ram_valid    (rd_ram_valid),
+      .rd_ram_grant    (rd_ram_grant),
+      .rd_ram_addr     (rd_ram_addr),
+      .rd_ram_data     (data_rd),
+      .rd_blink_en     (blk_rd_en),
+      .rd_blink_addr   (blk_rd_addr),
+      .rd_blink_data   (blk_lk_rd_data)
+  );
+
+  // DATA RAM
+  // Writer and reader alternate when both ask, so neither waits more than a cycle.
+  reg reader_turn_q;
+  assign wd_ram_grant = wd_ram_valid && (!rd_ram_valid || !reader_turn_q);
+  assign rd_ram_grant = rd_ram_valid && (!wd_ram_valid || reader_turn_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_turn_q <= 1'b0;
+    end else if (wd_ram_valid && rd_ram_valid) begin
+      reader_turn_q <= !reader_turn_q;
+    end
+  end
+
+  cqf_ram_sp #(
+      .DEPTH (BLOCKS),
+      .WIDTH (CQF_BLOCK_W),
+      .ADDR_W(BLK_W)
+  ) u_data (
+      .clk      (clk),
+      .ram_en   (wd_ram_grant || rd_ram_grant),
+      .ram_we   (wd_ram_grant),
+      .ram_addr (wd_ram_grant ? wd_ram_addr : rd_ram_addr),
+      .ram_wdata(wd_ram_data),
+      .ram_rdata(data_rd)
+  );
+
+endmodule

@@ -1,0 +1,123 @@
+// Free list of buffer items with its link RAM and a prefetch FIFO.
+module cqf_buf_list #(
+    parameter integer ITEMS = 6144,
+    parameter integer IDX_W = 13,
+    parameter integer CNT_W = 14,
+    parameter integer PF_DEPTH = 4,
+    parameter integer PF_AW = 2
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    // link write for chains outside the free list, ignored during a return
+    input  wire             list_lk_wr_valid,
+    input  wire [IDX_W-1:0] list_lk_wr_addr,
+    input  wire [IDX_W-1:0] list_lk_wr_data,
+    // link read, data in the next cycle only
+    input  wire             list_lk_rd_valid,
+    input  wire [IDX_W-1:0] list_lk_rd_addr,
+    output wire [IDX_W-1:0] list_lk_rd_data,
+    // return a chain of items
+    input  wire             list_ret_valid,
+    input  wire [IDX_W-1:0] list_ret_head,
+    input  wire [IDX_W-1:0] list_ret_tail,
+    input  wire [CNT_W-1:0] list_ret_count,
+    // allocation
+    output wire             list_alloc_valid,
+    input  wire             list_alloc_ready,
+    output wire [IDX_W-1:0] list_alloc_index,
+    // status
+    output wire [CNT_W-1:0] list_free_count,
+    output wire [  PF_AW:0] list_prefetch_count
+);
+
+  localparam [CNT_W-1:0] ITEMS_C = ITEMS[CNT_W-1:0];
+
+  reg [IDX_W-1:0] head_q;
+  reg [CNT_W-1:0] linked_q;  // items on the linked list
+  reg [CNT_W-1:0] virgin_q;  // items handed out at least once since reset
+  reg pop_wait_q;  // link of the popped head arrives this cycle
+
+  wire [IDX_W-1:0] ram_rd_data;
+  wire [IDX_W-1:0] live_head = pop_wait_q ? ram_rd_data : head_q;
+
+  // PREFETCH
+  wire pf_in_ready;
+  wire [PF_AW:0] pf_count;
+  wire have_linked = (linked_q != {CNT_W{1'b0}});
+  wire have_virgin = (virgin_q != ITEMS_C);
+  wire pf_room = pf_in_ready;
+
+  // Returns and client reads take the cycle, so a pop waits behind them.
+  wire pop_linked = have_linked && !pop_wait_q && !list_ret_valid && !list_lk_rd_valid && pf_room;
+  wire pop_virgin = !have_linked && !pop_wait_q && have_virgin && !list_ret_valid && pf_room;
+  wire pf_push = pop_linked || pop_virgin;
+  wire [IDX_W-1:0] pf_push_index = pop_linked ? head_q : virgin_q[IDX_W-1:0];
+
+  cqf_fifo #(
+      .WIDTH (IDX_W),
+      .DEPTH (PF_DEPTH),
+      .ADDR_W(PF_AW)
+  ) u_prefetch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (pf_push),
+      .fifo_in_ready (pf_in_ready),
+      .fifo_in_data  (pf_push_index),
+      .fifo_out_valid(list_alloc_valid),
+      .fifo_out_ready(list_alloc_ready),
+      .fifo_out_data (list_alloc_index),
+      .fifo_count    (pf_count)
+  );
+
+  // LINK RAM
+  wire             ram_wr_en = list_ret_valid || list_lk_wr_valid;
+  wire [IDX_W-1:0] ram_wr_addr = list_ret_valid ? list_ret_tail : list_lk_wr_addr;
+  wire [IDX_W-1:0] ram_wr_data = list_ret_valid ? live_head : list_lk_wr_data;
+  wire             ram_rd_en = list_lk_rd_valid || pop_linked;
+  wire [IDX_W-1:0] ram_rd_addr = list_lk_rd_valid ? list_lk_rd_addr : head_q;
+
+  cqf_ram_1r1w #(
+      .DEPTH (ITEMS),
+      .WIDTH (IDX_W),
+      .ADDR_W(IDX_W)
+  ) u_link (
+      .clk        (clk),
+      .ram_wr_en  (ram_wr_en),
+      .ram_wr_addr(ram_wr_addr),
+      .ram_wr_data(ram_wr_data),
+      .ram_rd_en  (ram_rd_en),
+      .ram_rd_addr(ram_rd_addr),
+      .ram_rd_data(ram_rd_data)
+  );
+
+  assign list_lk_rd_data = ram_rd_data;
+
+  // LIST STATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q     <= {IDX_W{1'b0}};
+      linked_q   <= {CNT_W{1'b0}};
+      virgin_q   <= {CNT_W{1'b0}};
+      pop_wait_q <= 1'b0;
+    end else begin
+      pop_wait_q <= pop_linked;
+
+      if (list_ret_valid) begin
+        head_q <= list_ret_head;
+      end else if (pop_wait_q) begin
+        head_q <= ram_rd_data;
+      end
+
+      linked_q <= linked_q + (list_ret_valid ? list_ret_count : {CNT_W{1'b0}})
+                  - {{(CNT_W - 1) {1'b0}}, pop_linked};
+
+      if (pop_virgin) begin
+        virgin_q <= virgin_q + 1'b1;
+      end
+    end
+  end
+
+  assign list_free_count     = linked_q + (ITEMS_C - virgin_q);
+  assign list_prefetch_count = pf_count;
+
+endmodule

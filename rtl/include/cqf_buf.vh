@@ -1,0 +1,72 @@
+// Buffer widths, encodings and limits
+
+// Each module of the unit uses only part of these.
+/* verilator lint_off UNUSEDPARAM */
+
+// ADMISSION CODES
+localparam [2:0] BUF_RSP_OK = 3'd0;
+localparam [2:0] BUF_RSP_EXHAUST = 3'd1;
+localparam [2:0] BUF_RSP_DESC_EMPTY = 3'd2;
+localparam [2:0] BUF_RSP_DESC_LIMIT = 3'd3;
+localparam [2:0] BUF_RSP_CTX_BUSY = 3'd4;
+localparam [2:0] BUF_RSP_CTX_SEALED = 3'd5;
+
+// CONTEXT STATES
+localparam [1:0] BUF_CTX_FREE = 2'd0;
+localparam [1:0] BUF_CTX_OPEN = 2'd1;
+localparam [1:0] BUF_CTX_SEALED = 2'd2;
+
+// COMMAND KINDS
+localparam [1:0] BUF_CMD_OPEN = 2'd0;
+localparam [1:0] BUF_CMD_END = 2'd1;
+localparam [1:0] BUF_CMD_SEAL = 2'd2;
+localparam [1:0] BUF_CMD_FREE = 2'd3;
+
+// FIELD WIDTHS
+localparam integer BUF_TAG_W = 16;
+localparam integer BUF_BYTES_W = 14;
+localparam integer BUF_FDESC_W = 53;  // descriptor as written by the writer
+localparam integer BUF_RDESC_W = 80;  // {bytes, first block, descriptor}
+localparam integer BUF_NEED_W = 9;  // blocks of one fragment, up to 256
+localparam integer BUF_CCNT_W = 7;  // descriptors of one context, up to 64
+localparam integer BUF_TOT_W = 14;  // totals with one bit of headroom
+localparam integer BUF_BEATS_BLK = 8;
+localparam integer BUF_BEAT_IDX_W = 3;
+localparam integer BUF_BLK_SHIFT = 6;  // log2 of the block size in bytes
+
+// WRITER
+localparam integer BUF_PEND = 32;  // fragments open between two ends
+localparam integer BUF_PEND_W = 5;
+localparam integer BUF_CMDQ_DEPTH = 4;
+localparam integer BUF_CMDQ_AW = 2;
+
+// COMMAND, LSB first
+localparam integer BUF_CM_COMMIT = 0;
+localparam integer BUF_CM_DESC_LO = 1;  // [53:1]
+localparam integer BUF_CM_BYTES_LO = 54;  // [67:54]
+localparam integer BUF_CM_TIME_LO = 68;  // [99:68] arrival or release cycle
+localparam integer BUF_CM_TAG_LO = 100;  // [115:100]
+localparam integer BUF_CM_CTX_LO = 116;  // [125:116]
+localparam integer BUF_CM_KIND_LO = 126;  // [127:126]
+localparam integer BUF_CMD_W = 128;
+
+// CONTEXT RECORD, LSB first
+localparam integer BUF_CX_STATE_LO = 0;  // [1:0]
+localparam integer BUF_CX_TAG_LO = 2;  // [17:2]
+localparam integer BUF_CX_CNT_LO = 18;  // [24:18] admitted descriptors, pending included
+localparam integer BUF_CX_RES_LO = 25;  // [37:25] reserved blocks
+localparam integer BUF_CX_DCNT_LO = 38;  // [44:38] committed descriptors
+localparam integer BUF_CX_DHEAD_LO = 45;  // [55:45]
+localparam integer BUF_CX_DTAIL_LO = 56;  // [66:56]
+localparam integer BUF_CX_BHEAD_LO = 67;  // [79:67]
+localparam integer BUF_CX_BTAIL_LO = 80;  // [92:80]
+localparam integer BUF_CX_CHAIN_LO = 93;  // [105:93] committed blocks
+localparam integer BUF_CX_W = 106;
+
+// CREDIT, LSB first
+localparam integer BUF_CR_DUE_LO = 0;  // [31:0]
+localparam integer BUF_CR_BLK_LO = 32;  // [44:32]
+localparam integer BUF_CR_DESC_LO = 45;  // [51:45]
+localparam integer BUF_CR_W = 52;
+
+/* verilator lint_on UNUSEDPARAM */
