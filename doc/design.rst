@@ -290,6 +290,18 @@ Parameter ``BLOCKS`` (6,144 downlink). Ports on ``clk_radio``:
    * - ``buf_used_blocks``, ``buf_peak_blocks``
      - status, 13 bits each
 
+Requests are taken at most one per cycle, in the order seal, free, end,
+open, and take effect in that order. An end is taken only once every open
+before it has been answered and every admitted fragment has had its last
+beat. A fragment carries 1 to 16,383 bytes, sent only if admitted, as
+``ceil(bytes / 8)`` beats. At most 32 opens may be outstanding. A seal
+succeeds only on an open context with the same tag, and seals come in
+release order. A free acts only on a sealed context and follows its last
+descriptor beat and block read. ``wr_rsp_valid`` comes at least 3 cycles
+after the open is taken. The context engine does one operation every two
+cycles, and the descriptor stream and block reads each give at most one
+result every two cycles.
+
 Release (``cqf_rel``)
 ---------------------
 

@@ -489,6 +489,13 @@ order, each as of its message's arrival time ``a``:
 - A refused fragment is dropped whole and nothing is overwritten. An
   admitted fragment whose message ends bad returns its blocks at once.
 
+A fragment whose context is sealed while its message is still arriving is
+dropped at the message's end, and its blocks come back with the credit of
+that seal. An on-time message never meets this, because its late edge is
+at least ``T_proc`` before the release cycle. The buffer clears its context
+records for 1,024 cycles after a reset of ``clk_radio`` and takes no
+fragment meanwhile.
+
 This holds while every symbol's last beat is accepted by the beamformer
 within 7,680 cycles of its release cycle. Beyond that, the ingress may
 overflow, which is counted.

@@ -1,0 +1,125 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row below is a case they showed failing on
+the plan, the fix now in the design, and the test or run that covers it.
+A covering entry of "not built" means the part is not in the design yet and
+the rule is in ``interface.rst``; "planned" means the test is in the test
+plan and not yet written.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A late or aborted DL C-plane message never resolves its ticket, so
+       the next U-plane message waits forever and the ingress fills.
+     - high
+     - Every forwarded C-plane message reaches cpl, which resolves it
+       whatever its fate; U-plane messages carry the count of earlier
+       tickets.
+     - TEST_DR1
+   * - A reset of one domain leaves the other side of a crossing with stale
+       pointers, or shifts every later egress timestamp match by one.
+     - high
+     - Both sides of each crossing are reset together and reopen after a
+       reset-status handshake; egress frames carry a tag.
+     - TEST_DR2 (ingress side); egress not built
+   * - Mixed numerology on one eAxC ID is rejected, so two thirds of the
+       150-PRB grid goes out as zeros.
+     - high
+     - Local streams are (eAxC entry, numerology) pairs; type 3 selects by
+       frameStructure, type 1 takes the default stream, U-plane binds to
+       the stream whose section matches.
+     - planned (mixed-grid workload)
+   * - The UL capture buffer of 4,096 blocks is exceeded at full load.
+     - high
+     - 320 KiB (5,120 blocks).
+     - not built
+   * - A window switch retires rows that an on-time U-plane message under
+       the new set still needs.
+     - medium
+     - A row stops being live when rel seals its slot's last symbol, which
+       does not depend on the window set.
+     - planned (window switch straddling a frame boundary)
+   * - Admission on exhaustion depends on beamformer backpressure, which the
+       model cannot see.
+     - medium
+     - Admission by reservation in arrival order as of the arrival time,
+       credited 8,192 cycles after each release cycle.
+     - buffer unit bench; top-level exhaustion test planned
+   * - Overlapping U-plane fragments hide stored PRBs from the walker.
+     - medium
+     - First arrival wins per PRB; upl stores only new PRBs, one fragment
+       per run, from a per-context occupancy map.
+     - TEST_DR7
+   * - Back-to-back C-plane inserts to one row lose the first insert.
+     - medium
+     - A row read with a write pending takes the pending copy or waits.
+     - TEST_DR8
+   * - Back-to-back releases share one match array.
+     - medium
+     - The match array and descriptor staging are double-buffered.
+     - TEST_DR9
+   * - All 8 UL jobs of a symbol become eligible together, so a narrow Ta3
+       makes packets late at full load.
+     - medium
+     - The specification states the narrowest Ta3 window for full load.
+     - not built
+   * - T_proc was computed in the wrong clock and did not close with LEAD.
+     - medium
+     - T_proc is 2,560 cycles and LEAD 512, from the pipeline.
+     - TEST_DR11
+   * - A one-step delay Request cannot carry its own egress time.
+     - medium
+     - One-step Requests launch on a scheduled cycle on the 1,536-cycle
+       grid.
+     - not built
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An uplink MTU split yields a section of 256 to 272 PRBs, which
+       numPrbu cannot encode.
+     - high
+     - Every emitted section carries at most 255 PRBs unless it covers the
+       whole carrier and is sent with numPrbu 0.
+     - not built; 11-bit BFP at MTU 9,000 planned
+   * - Disabling a DL stream under traffic leaves rows and contexts that
+       never retire.
+     - high
+     - Disable flushes the stream's rows, contexts and reservations.
+     - not built; disabling under traffic is stated as unsupported
+   * - 16 local streams cannot carry 16 eAxCs when any has mixed
+       numerology.
+     - high
+     - 16 eAxC entries per direction, each with up to three numerologies,
+       and every per-stream structure sized for 64 stream codes.
+     - TEST_MU
+   * - SEQ_ID state shared between DU_ports drops valid messages as
+       duplicates.
+     - medium
+     - SEQ_ID state per plane, entry and DU_port value (up to four).
+     - TEST_SEQ
+   * - A reset of one domain lets the other side read a stale beat before
+       it sees the reset.
+     - high
+     - Each side's crossing logic is reset asynchronously by either
+       domain's reset, so pointers and the open state clear in the same
+       instant.
+     - TEST_DR2
