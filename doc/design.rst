@@ -63,7 +63,7 @@ Conventions
 - Counter events go to csr on a per-unit port ``<unit>_ev_valid``,
   ``<unit>_ev_ready``, ``<unit>_ev_id[10:0]`` (the counter index of
   ``cqf_defs.vh``) and ``<unit>_ev_inc[7:0]``, the amount added (1 for
-  almost every event). A unit queues its events in a small FIFO and stalls
+  almost every event; time merges steps that wait for csr). A unit queues its events in a small FIFO and stalls
   when it is full.
 - Interrupt causes are one-cycle pulses into csr.
 
@@ -200,6 +200,13 @@ with the same beat signals and a header of ``CQF_WH_W`` bits:
   C-plane ticket reaches cpl and is resolved there in order.
 - A U-plane message whose ``dataDirection`` is 0 is passed with all
   verdicts ``NONE`` and upl drops it.
+
+The resolver ``cqf_win_resolve`` has six pipeline stages and no
+backpressure. It takes the numerology, plane, arrival cycle, frameId,
+subframeId, slotId and symbolId, both window sets and the switch cycle,
+and the current frame's start, id and count, and returns one
+``CQF_WR_*`` result. win keeps the beats, headers and results in three
+queues of eight and resolves only first beats.
 
 C-plane (``cqf_cpl``)
 ---------------------

@@ -174,14 +174,16 @@ cycle. If ``pps`` is high in a cycle, local time in the next cycle is
 
     ``seconds * 491,520,000 + floor(nanoseconds * 1536 / 3125)`` (mod 2^64)
 
-of the ToD word last captured. Any other value than the one counting would
+of the ToD word last captured. The ToD word must be captured at least 6
+cycles before the ``pps`` it applies to. Any other value than the one counting would
 give is a step: its size (new minus expected, signed) is reported in
-``TIME_STEP_LO/HI``, it is counted and raises ``IRQ_TIME_STEP``. The first
-alignment after reset is not a step.
+``TIME_STEP_LO/HI``, it is counted and raises ``IRQ_TIME_STEP``, 3 cycles
+after the edge. The first alignment after reset is not a step.
 
 Frames are counted from the epoch ``EPOCH`` (64-bit, in cycles): frame
 count ``F = floor((t - EPOCH) / 4,915,200)``, taken on ``t - EPOCH`` modulo
-2^64, and frameId is ``F`` mod 256. A subframe is 491,520 cycles. At
+2^64, and frameId is ``F`` mod 256. When local time is before the epoch, the
+difference wraps, and frame 0 starts when local time reaches it. A subframe is 491,520 cycles. At
 numerology ``mu`` a subframe holds ``14 * 2^mu`` symbols of
 ``L = 35,072 / 2^mu`` cycles, except that symbol 0 and symbol
 ``7 * 2^mu`` are 256 cycles longer. Symbol ``n`` of a subframe starts
@@ -326,7 +328,8 @@ count plus ``d``, and its air time is
 
 where the symbol start is that of symbol ``n = slotId * 14 + symbolId`` of
 the subframe at the stream's numerology. subframeId above 9, a slotId not
-below ``2^mu``, or a symbolId above 13 makes the message corrupt. All
+below ``2^mu``, or a symbolId above 13 makes the message corrupt, also
+while the timeline is invalid. All
 window arithmetic is modulo 2^32 with differences taken as signed.
 
 Window edges
