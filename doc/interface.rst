@@ -232,12 +232,16 @@ the frame and counts it once under the counter named.
      - ``UNKNOWN_EAXC``
    * - type 0: dataDirection = 1
      - ``UP_DIR``
+   * - the eCPRI payload size does not exceed the bytes that follow the
+       common header
+     - ``LENGTH``
    * - SEQ_ID not a duplicate (below)
      - ``DUPLICATE`` of the entry
 
-The eCPRI payload size must not exceed the bytes that follow the common
-header. If it does, the message is aborted at its end and counted under
-``LENGTH``. Bytes after the payload are padding and are ignored.
+The length is known only at the frame's end, so a message that fails it
+has been passed on and is aborted there. Bytes after the payload are
+padding and are ignored. A delay message with a length error counts under
+``LENGTH`` and not ``DELAY_DROP``.
 
 Every frame that ends with ``mac_rx_tuser`` set, is cut by the ingress
 FIFO filling, or is cut by a reset is counted once under ``ABORT``, and
@@ -284,7 +288,8 @@ entry and DU_port value, each with its own state: the expected next value
    * - Case
      - Action
    * - first message of the state since reset
-     - accepted, ``E = SEQ_ID + 1``
+     - accepted, ``E = SEQ_ID + 1``; the 32 values below it count as
+       received, so they are neither reordered nor missing
    * - ``d >= 0``
      - accepted, ``E = SEQ_ID + 1``; the values skipped count as not
        received
@@ -392,16 +397,23 @@ symbol of the first section is startSymbolId; each section with
 words) and counted once per extension under ``EXTENSION``. An extension
 with ``extLen`` 0 makes the message corrupt.
 
-udCompHdr is taken from the section type's common header. The block
+udCompHdr is taken from the section type's common header. It is only
+checked here; U-plane data is decoded with the U-plane's own udCompHdr or
+``STATIC_COMP``. The block
 supports 0x00 (16-bit uncompressed) and BFP with widths 8 to 16
 (``(w mod 16) << 4 | 1``). Sections are rejected as corrupt for: ``rb`` =
 1, ``numSymbol`` = 0, a last symbol past 13, a PRB range past the carrier,
-an unsupported udCompHdr. A message whose payload ends inside a section is
-corrupt as a whole.
+an unsupported udCompHdr. Only the faulty section is dropped; the message
+then counts ``CORRUPT`` instead of ``ONTIME`` and its other sections are
+stored. A message whose payload ends inside a section or an extension, an
+extension with ``extLen`` 0, or an unsupported section type is corrupt as
+a whole and stores nothing. Type 0 sections get the same checks.
 
-Type 0 messages are checked and counted and store nothing. Uplink sections
-are counted under ``UL_SECTION`` and dropped, as the uplink path is not
-built yet.
+Type 0 messages are checked and counted and store nothing. Sections of
+on-time uplink messages are counted under ``UL_SECTION`` and dropped, as
+the uplink path is not built yet. ``EXTENSION`` counts the extensions of
+every message that is not corrupt as a whole, early and late ones
+included.
 
 Section table
 ~~~~~~~~~~~~~
@@ -445,7 +457,7 @@ Each section header holds sectionId, ``rb``, ``symInc``, ``startPrbu`` and
 ``numPrbu``, then udCompHdr and a reserved byte if the entry's
 ``UP_COMP`` bit is set. Otherwise the entry's ``STATIC_COMP`` is used. The
 section's PRBs follow, ``3 * w + 1`` bytes per PRB for BFP of width ``w``
-(one exponent byte, then 24 mantissas of ``w`` bits, I before Q, most
+(one byte whose low four bits are the exponent, then 24 mantissas of ``w`` bits, I before Q, most
 significant bit first) and 48 bytes uncompressed (I then Q, 16-bit big
 endian, per RE). ``numPrbu`` 0 means every PRB from ``startPrbu`` to the
 end of the carrier. A message whose payload ends inside a section, or
@@ -484,8 +496,10 @@ order, each as of its message's arrival time ``a``:
 - First, every credit due at or before ``a`` is returned. When a symbol is
   released, the blocks and descriptors of its context come back as a credit
   due 8,192 cycles after its release cycle.
-- The fragment is refused if the context holds another symbol
-  (``CTX_BUSY``), is sealed (``CTX_SEALED``), or already has 64
+- The fragment is refused if the context still holds another symbol
+  (``CTX_BUSY``), which within the window limits cannot happen because a
+  context is read out and freed well before the next symbol that maps to
+  it can arrive, is sealed (``CTX_SEALED``), or already has 64
   descriptors (``DL_DESC``), or if the blocks or descriptors in use plus
   the fragment's exceed the totals (``DL_EXHAUST``, which raises
   ``IRQ_EXHAUST``).
@@ -645,8 +659,9 @@ completes with ``pslverr``. Reserved bits read as zero.
      - RO
      - 32-bit counter, wraps; index below
 
-A write to a ``STREAM_DL`` or ``EAXC_*`` register with a value out of
-range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
+Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
+not add up to 16 or whose DU_port width is above 2, or a write to a
+``STREAM_DL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
 ``DEF_MU`` not in ``MU_MASK``) completes with ``pslverr`` and changes
 nothing. Writes to registers at stream codes with mu = 3 do the same.
 
