@@ -1,0 +1,387 @@
+#include "cqf_dpi.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_COMMANDS 65536
+#define MAX_FRAMES 4096
+#define DEFAULT_REPORTS 20
+#define CLK_RADIO_PS 2034
+#define CLK_MAC_PS 2560
+#define COUNTER_READ_LIMIT 16
+
+scenario_t sc;
+
+static command_t *commands;
+static int command_count, command_next;
+static sent_frame_t *frames;
+static int frame_count;
+static FILE *pcap;
+static char belief_path[512];
+static int errors, reports, max_reports = DEFAULT_REPORTS;
+
+/* Beamformer checker state */
+static struct {
+  int active;
+  cqm_symbol_t symbol;
+  int beat;
+  int seen_any;
+  uint64_t next_from; /* local time from which the next symbol is sought */
+  uint64_t last_accept;
+  uint64_t symbols;
+} bf;
+
+/* Timeline as the testbench drives it */
+static struct {
+  int aligned;
+  int64_t base; /* local minus testbench cycle */
+} timeline;
+
+__attribute__((format(printf, 1, 2))) static void report(const char *format, ...) {
+  va_list args;
+  errors++;
+  if (reports++ >= max_reports) return;
+  va_start(args, format);
+  fprintf(stdout, "ERROR model: ");
+  vfprintf(stdout, format, args);
+  fprintf(stdout, "\n");
+  va_end(args);
+}
+
+/* SCENARIO HELPERS */
+uint64_t tb_cycle_of(uint64_t local) { return local - sc.t0 + sc.pps_cycle + 1; }
+uint64_t local_of(uint64_t cycle) { return cycle + sc.t0 - sc.pps_cycle - 1; }
+
+static command_t *add(int kind, uint64_t cycle) {
+  command_t *c = &commands[command_count];
+  if (command_count == MAX_COMMANDS - 1) {
+    fprintf(stdout, "ERROR model: command list full\n");
+    exit(1);
+  }
+  memset(c, 0, sizeof(*c));
+  c->kind = kind;
+  c->cycle = cycle;
+  c->sequence = command_count++;
+  if (cycle + 200000 > sc.watchdog) sc.watchdog = cycle + 200000;
+  return c;
+}
+
+void cmd_wait(uint64_t cycle) { add(CMD_WAIT, cycle); }
+
+void cmd_apb(uint64_t cycle, uint32_t address, int write, uint32_t data, uint32_t strobe, int flags) {
+  command_t *c = add(CMD_APB, cycle);
+  c->address = address;
+  c->write = write;
+  c->data = data;
+  c->strobe = strobe;
+  c->flags = flags;
+}
+
+void cmd_write(uint64_t cycle, uint32_t address, uint32_t data) { cmd_apb(cycle, address, 1, data, 0xF, 0); }
+void cmd_read(uint64_t cycle, uint32_t address) { cmd_apb(cycle, address, 0, 0, 0, APB_CHECK); }
+
+void cmd_pps(uint64_t cycle, uint64_t seconds, uint32_t nanoseconds) {
+  command_t *c = add(CMD_PPS, cycle);
+  c->seconds = seconds;
+  c->nanoseconds = nanoseconds;
+}
+
+void cmd_irq(uint64_t cycle, int level) { add(CMD_IRQ, cycle)->data = level; }
+
+void cmd_reset(uint64_t cycle, int domains, int length) {
+  command_t *c = add(CMD_RESET, cycle);
+  c->address = (uint32_t)domains;
+  c->data = (uint32_t)length;
+}
+
+/* The last frame sent is cut by a reset, so it never ends good */
+void cmd_lost(void) { frames[frame_count - 1].lost = 1; }
+
+/* Radio cycles a frame holds the MAC, with preamble, FCS and gap */
+uint64_t mac_duration(int length) {
+  uint64_t beats = (length + 7) / 8 + 4;
+  return (beats * CLK_MAC_PS + CLK_RADIO_PS - 1) / CLK_RADIO_PS + 2;
+}
+
+uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
+  sent_frame_t *f = &frames[frame_count];
+  if (frame_count == MAX_FRAMES) {
+    fprintf(stdout, "ERROR model: frame list full\n");
+    exit(1);
+  }
+  if (arrival < sc.mac_free) arrival = sc.mac_free;
+  f->frame = *frame;
+  f->arrival = arrival;
+  f->bad = bad;
+  f->cut_beats = cut_beats;
+  cqm_local_to_ptp(arrival, &f->seconds, &f->nanoseconds);
+  sc.mac_free = arrival + mac_duration(frame->length);
+  add(CMD_FRAME, tb_cycle_of(arrival))->frame = frame_count++;
+  odu_pcap_write(pcap, frame, f->seconds * 1000000000ull + f->nanoseconds);
+  if (pcap) {
+    FILE *belief = fopen(belief_path, "a");
+    if (belief) {
+      fprintf(belief, "%s\n", frame->belief);
+      fclose(belief);
+    }
+  }
+  return arrival;
+}
+
+void cmd_read_counters(uint64_t cycle) {
+  for (int i = 0; i < CQM_COUNTERS; i++) cmd_read(cycle, CQM_REG_COUNTER + 4 * i);
+  cmd_read(cycle, CQM_REG_IRQ_STATUS);
+}
+
+static int by_cycle(const void *x, const void *y) {
+  const command_t *a = (const command_t *)x, *b = (const command_t *)y;
+  if (a->cycle != b->cycle) return a->cycle < b->cycle ? -1 : 1;
+  return a->sequence - b->sequence;
+}
+
+/* DPI: SET-UP */
+int cqf_start(const char *test, int seed, const char *pcap_path) {
+  commands = (command_t *)calloc(MAX_COMMANDS, sizeof(command_t));
+  frames = (sent_frame_t *)calloc(MAX_FRAMES, sizeof(sent_frame_t));
+  memset(&sc, 0, sizeof(sc));
+  memset(&bf, 0, sizeof(bf));
+  memset(&timeline, 0, sizeof(timeline));
+  sc.seed = seed;
+  sc.random = 0x12345u + (uint32_t)seed * 2654435761u;
+  sc.bf_ready_percent = 100;
+  if (getenv("CQM_REPORTS")) max_reports = atoi(getenv("CQM_REPORTS"));
+  pcap = pcap_path && pcap_path[0] ? odu_pcap_open(pcap_path) : NULL;
+  if (pcap) {
+    FILE *belief;
+    snprintf(belief_path, sizeof(belief_path), "%s.json", pcap_path);
+    belief = fopen(belief_path, "w");
+    if (belief) fclose(belief);
+  }
+  cqm_reset();
+  if (!run_scenario(test)) {
+    fprintf(stdout, "ERROR model: no test named %s\n", test);
+    return 1;
+  }
+  add(CMD_END, sc.watchdog - 100000);
+  qsort(commands, command_count, sizeof(command_t), by_cycle);
+  if (pcap) {
+    FILE *prefs;
+    char path[600];
+    fclose(pcap);
+    snprintf(path, sizeof(path), "%s.prefs", pcap_path);
+    prefs = fopen(path, "w");
+    if (prefs) {
+      fprintf(prefs, "%s", sc.dissector_prefs);
+      fclose(prefs);
+    }
+  }
+  fprintf(stdout, "model: test %s, %d commands, %d frames, watchdog %llu\n", test, command_count, frame_count,
+          (unsigned long long)sc.watchdog);
+  return 0;
+}
+
+long long cqf_watchdog(void) { return (long long)sc.watchdog; }
+int cqf_bf_ready_percent(void) { return sc.bf_ready_percent; }
+
+/* DPI: COMMANDS */
+void cqf_next(int *kind, long long *cycle, int *address, int *write, int *data, int *strobe) {
+  command_t *c = &commands[command_next < command_count ? command_next++ : command_count - 1];
+  *kind = c->kind;
+  *cycle = (long long)c->cycle;
+  *address = (int)c->address;
+  *write = c->write;
+  *data = (int)(c->kind == CMD_FRAME ? (uint32_t)c->frame : c->data);
+  if (c->kind == CMD_RESET) *address = (int)c->address;
+  *strobe = (int)c->strobe;
+  if (c->kind == CMD_FRAME) {
+    const sent_frame_t *f = &frames[c->frame];
+    cqm_frame(f->frame.bytes, f->frame.length, f->arrival, !f->bad && !f->cut_beats && !f->lost);
+  }
+}
+
+void cqf_tod(long long *seconds, int *nanoseconds) {
+  command_t *c = &commands[command_next - 1];
+  *seconds = (long long)c->seconds;
+  *nanoseconds = (int)c->nanoseconds;
+}
+
+/* The pulse was high in the given cycle */
+void cqf_pps_done(long long cycle) {
+  command_t *c = &commands[command_next - 1];
+  uint64_t local_after = cqm_ptp_to_local(c->seconds, c->nanoseconds);
+  int64_t base = (int64_t)(local_after - (uint64_t)cycle - 1);
+  if (!timeline.aligned) {
+    cqm_align(local_after);
+  } else if (base != timeline.base) {
+    cqm_time_step(base - timeline.base, local_after);
+  }
+  if (!timeline.aligned || base != timeline.base) bf.next_from = local_after;
+  timeline.aligned = 1;
+  timeline.base = base;
+}
+
+/* DPI: RESET */
+void cqf_reset_done(long long cycle, int domains) {
+  (void)cycle;
+  if (!(domains & RESET_RADIO)) return;
+  cqm_reset();
+  timeline.aligned = 0;
+  bf.active = 0;
+  bf.seen_any = 0;
+}
+
+/* DPI: FRAMES */
+int cqf_frame_beats(int handle, long long *seconds, int *nanoseconds) {
+  const sent_frame_t *f = &frames[handle];
+  *seconds = (long long)f->seconds;
+  *nanoseconds = (int)f->nanoseconds;
+  return f->cut_beats ? f->cut_beats : (f->frame.length + 7) / 8;
+}
+
+void cqf_frame_beat(int handle, int beat, long long *data, int *keep, int *last, int *user) {
+  const sent_frame_t *f = &frames[handle];
+  int beats = f->cut_beats ? f->cut_beats : (f->frame.length + 7) / 8;
+  uint64_t word = 0;
+  int valid = 0;
+  for (int i = 0; i < 8; i++) {
+    int at = beat * 8 + i;
+    word <<= 8;
+    if (at < f->frame.length) {
+      word |= f->frame.bytes[at];
+      valid |= 0x80 >> i;
+    }
+  }
+  *data = (long long)word;
+  *keep = valid;
+  *last = beat == beats - 1;
+  *user = *last && (f->bad || f->cut_beats);
+}
+
+/* DPI: APB */
+int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, int slverr, int waits) {
+  command_t *c = &commands[command_next - 1];
+  int before = errors;
+  uint64_t t = timeline.aligned ? (uint64_t)((int64_t)cycle + timeline.base) : 0;
+  cqm_access_t expect = cqm_apb((uint32_t)address, write, (uint32_t)data, c->strobe, t, timeline.aligned);
+  int counter = !write && (uint32_t)address >= CQM_REG_COUNTER;
+  if (slverr != expect.slverr)
+    report("%s 0x%04x: pslverr %d", write ? "write" : "read", (unsigned)address, slverr);
+  if (!write && !expect.slverr && expect.exact && c->flags == APB_CHECK && (uint32_t)rdata != expect.value) {
+    report("read 0x%04x expected 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,
+           (uint32_t)rdata, cycle);
+  }
+  if (waits > (counter ? COUNTER_READ_LIMIT : 0))
+    report("access 0x%04x: %d wait cycles", (unsigned)address, waits);
+  return errors - before;
+}
+
+/* DPI: INTERRUPT PIN */
+int cqf_irq_seen(long long cycle, int level) {
+  int expect = cqm_irq((uint64_t)(cycle + timeline.base));
+  if (level == expect) return 0;
+  report("irq %d at cycle %lld, expected %d", level, cycle, expect);
+  return 1;
+}
+
+/* DPI: BEAMFORMER */
+static int release_cycle_ok(uint64_t presented, uint64_t release_cycle) {
+  if (presented == release_cycle) return 1;
+  return presented > release_cycle && bf.seen_any && presented == bf.last_accept + 1;
+}
+
+int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data, int first, int last,
+                int stream, int mu, int frame, int subframe, int slot, int symbol, int prb, int beam) {
+  int before = errors;
+  cqm_beat_t expect;
+
+  if (!timeline.aligned) {
+    report("bf beat at cycle %lld before alignment", presented);
+    return 1;
+  }
+  if (first) {
+    if (bf.active) report("bf first beat inside a symbol at %lld (beat %d)", presented, bf.beat);
+    int found = cqm_next_symbol(bf.next_from, &bf.symbol);
+
+    /* Symbols that could not start within a symbol length were skipped */
+    while (found && bf.seen_any) {
+      uint64_t release_cycle = (uint64_t)((int64_t)bf.symbol.release - timeline.base);
+      uint64_t earliest = bf.last_accept + 1 > release_cycle ? bf.last_accept + 1 : release_cycle;
+      if (earliest <= release_cycle + cqm_symbol_length(bf.symbol.mu)) break;
+      cqm_symbol_missed(&bf.symbol);
+      found = cqm_next_symbol(bf.symbol.release + 1, &bf.symbol);
+    }
+    if (found == 0) {
+      report("bf unexpected symbol at cycle %lld", presented);
+      return errors - before;
+    }
+    if (found == 2) report("scenario places a first release where it is ambiguous, cycle %lld", presented);
+    uint64_t release_cycle = (uint64_t)((int64_t)bf.symbol.release - timeline.base);
+    if (!release_cycle_ok((uint64_t)presented, release_cycle)) {
+      report("stream %d frame %d sf %d slot %d symbol %d: first beat at %lld, release cycle %lld",
+             bf.symbol.stream, bf.symbol.frame, bf.symbol.subframe, bf.symbol.slot, bf.symbol.symbol,
+             presented, (long long)release_cycle);
+    }
+    cqm_symbol_done(&bf.symbol, (uint64_t)presented != release_cycle);
+    bf.active = 1;
+    bf.beat = 0;
+    bf.seen_any = 1;
+    bf.next_from = bf.symbol.release + 1;
+  } else if (!bf.active) {
+    report("bf beat outside a symbol at %lld", presented);
+    return errors - before;
+  } else if ((uint64_t)presented != bf.last_accept + 1) {
+    report("bf idle cycle inside a symbol, beat presented at %lld after %lld", presented,
+           (long long)bf.last_accept);
+  }
+
+  /* Sideband and data */
+  const cqm_symbol_t *s = &bf.symbol;
+  cqm_symbol_beat(s, bf.beat, &expect);
+  if (stream != s->stream || mu != s->mu || frame != s->frame || subframe != s->subframe || slot != s->slot ||
+      symbol != s->symbol)
+    report("bf sideband stream %d mu %d frame %d sf %d slot %d symbol %d, expected %d %d %d %d %d %d", stream,
+           mu, frame, subframe, slot, symbol, s->stream, s->mu, s->frame, s->subframe, s->slot, s->symbol);
+  if (prb != expect.prb || beam != expect.beam)
+    report("bf prb %d beam %d, expected %d %d", prb, beam, expect.prb, expect.beam);
+  for (int k = 0; k < 4; k++) {
+    if ((uint32_t)data[k] != expect.re[k]) {
+      report("bf data stream %d frame %d sf %d slot %d symbol %d prb %d RE %d: expected 0x%08x, got 0x%08x",
+             s->stream, s->frame, s->subframe, s->slot, s->symbol, expect.prb, 4 * (bf.beat % 3) + k,
+             expect.re[k], (uint32_t)data[k]);
+      break;
+    }
+  }
+  int final = bf.beat == 3 * s->num_prb - 1;
+  if (last != final) report("bf tlast %d at beat %d", last, bf.beat);
+  if (first != (bf.beat == 0)) report("bf first %d at beat %d", first, bf.beat);
+
+  bf.last_accept = (uint64_t)accepted;
+  bf.beat++;
+  if (final) {
+    bf.active = 0;
+    bf.symbols++;
+  }
+  return errors - before;
+}
+
+/* DPI: END */
+int cqf_finish(long long cycle) {
+  cqm_symbol_t next;
+  if (timeline.aligned && cqm_next_symbol(bf.next_from, &next)) {
+    uint64_t release_cycle = (uint64_t)((int64_t)next.release - timeline.base);
+    uint64_t allowance = (uint64_t)next.num_prb * 3 * 4 + 64;
+    if (!bf.active && release_cycle + allowance < (uint64_t)cycle) {
+      report("stream %d frame %d sf %d slot %d symbol %d never released (release cycle %lld, end %lld)",
+             next.stream, next.frame, next.subframe, next.slot, next.symbol, (long long)release_cycle, cycle);
+    }
+  }
+  if (cqm_internal_errors()) report("model ran out of room %d times", cqm_internal_errors());
+  if (command_next < command_count) report("run ended after %d of %d commands", command_next, command_count);
+  for (int i = 0; i < CQM_COUNTERS; i++)
+    if (cqm_counter(i)) fprintf(stdout, "model: counter 0x%03x = %u\n", i, cqm_counter(i));
+  fprintf(stdout, "model: %llu symbols checked, %d frames, %d errors\n", (unsigned long long)bf.symbols,
+          frame_count, errors);
+  return errors;
+}

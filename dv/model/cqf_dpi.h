@@ -1,0 +1,92 @@
+#ifndef CQF_DPI_H
+#define CQF_DPI_H
+
+#include <stdint.h>
+
+#include "cqf_model.h"
+#include "cqf_odu.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+enum { CMD_END, CMD_WAIT, CMD_APB, CMD_FRAME, CMD_PPS, CMD_RESET, CMD_IRQ };
+enum { RESET_RADIO = 1, RESET_MAC = 2 };
+
+/* Reads compare with the model unless told otherwise */
+#define APB_CHECK 0
+#define APB_IGNORE_DATA 1
+
+typedef struct {
+  int kind;
+  uint64_t cycle;
+  int sequence;
+  uint32_t address, data, strobe;
+  int write, flags;
+  int frame;
+  uint64_t seconds;
+  uint32_t nanoseconds;
+} command_t;
+
+typedef struct {
+  odu_frame_t frame;
+  uint64_t arrival; /* local time */
+  uint64_t seconds;
+  uint32_t nanoseconds;
+  int bad;
+  int cut_beats;
+  int lost; /* cut by a reset */
+} sent_frame_t;
+
+/* Scenario side */
+typedef struct {
+  int seed;
+  uint32_t random;
+  uint64_t pps_cycle;
+  uint64_t t0;       /* local time in the cycle after the pulse */
+  uint64_t mac_free; /* local time at which the MAC is idle again */
+  int bf_ready_percent;
+  uint64_t watchdog;
+  char dissector_prefs[512]; /* key:value lines for the U-plane dissector */
+} scenario_t;
+
+extern scenario_t sc;
+
+uint64_t tb_cycle_of(uint64_t local);
+uint64_t local_of(uint64_t cycle);
+void cmd_wait(uint64_t cycle);
+void cmd_write(uint64_t cycle, uint32_t address, uint32_t data);
+void cmd_apb(uint64_t cycle, uint32_t address, int write, uint32_t data, uint32_t strobe, int flags);
+void cmd_read(uint64_t cycle, uint32_t address);
+void cmd_pps(uint64_t cycle, uint64_t seconds, uint32_t nanoseconds);
+void cmd_irq(uint64_t cycle, int level);
+uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
+void cmd_reset(uint64_t cycle, int domains, int length);
+void cmd_lost(void);
+uint64_t mac_duration(int length);
+void cmd_read_counters(uint64_t cycle);
+
+int run_scenario(const char *name);
+
+/* DPI */
+int cqf_start(const char *test, int seed, const char *pcap_path);
+long long cqf_watchdog(void);
+int cqf_bf_ready_percent(void);
+void cqf_next(int *kind, long long *cycle, int *address, int *write, int *data, int *strobe);
+void cqf_tod(long long *seconds, int *nanoseconds);
+void cqf_pps_done(long long cycle);
+int cqf_frame_beats(int handle, long long *seconds, int *nanoseconds);
+void cqf_frame_beat(int handle, int beat, long long *data, int *keep, int *last, int *user);
+int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, int slverr, int waits);
+int cqf_irq_seen(long long cycle, int level);
+int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data, int first, int last,
+                int stream, int mu, int frame, int subframe, int slot, int symbol, int prb, int beam);
+void cqf_reset_done(long long cycle, int domains);
+int cqf_finish(long long cycle);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

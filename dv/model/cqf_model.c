@@ -1,0 +1,1016 @@
+#include "cqf_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define WINDOW_REGS 7
+#define STORES 1024
+#define NO_TIME UINT64_MAX
+
+enum { W_T2A_MIN_UP, W_T2A_MAX_UP, W_TCP_ADV_DL, W_T2A_MIN_CP_UL, W_T2A_MAX_CP_UL, W_TA3_MIN, W_TA3_MAX };
+
+typedef struct {
+  uint32_t ns[WINDOW_REGS];
+  uint64_t cycles[WINDOW_REGS];
+} window_set_t;
+
+typedef struct {
+  uint16_t id;
+  int start_symbol;
+  int num_symbol;
+  int start_prb;
+  int num_prb;
+  uint16_t re_mask;
+  uint16_t beam;
+} row_entry_t;
+
+typedef struct {
+  int live;
+  uint64_t slot_air; /* air time of symbol 0 of the row's slot */
+  uint64_t seal_at;
+  int count;
+  row_entry_t entry[CQM_ROW_ENTRIES];
+} row_t;
+
+typedef struct {
+  int used;
+  int stream;
+  uint64_t air;
+  uint64_t release;
+  int context;
+  int blocks;
+  int descriptors;
+  uint8_t stored[CQM_MAX_PRB];
+  uint16_t beam[CQM_MAX_PRB];
+  uint32_t re[CQM_MAX_PRB][12];
+} store_t;
+
+typedef struct {
+  int seen;
+  uint8_t expected;
+  uint32_t history; /* bit i: value expected-1-i received */
+} seq_state_t;
+
+static struct {
+  uint32_t ctrl, irq_status, irq_enable;
+  uint32_t da_lo, da_hi, ethertype, vlan_ctrl, vid[4], eaxc_fields;
+  uint32_t epoch_lo, epoch_hi;
+  uint64_t epoch;
+  uint32_t shadow[WINDOW_REGS];
+  window_set_t active, previous, pending;
+  int pending_valid, refused;
+  uint64_t pending_at, active_from;
+  uint32_t eaxc_dl[CQM_ENTRIES], eaxc_ul[CQM_ENTRIES];
+  uint32_t stream_dl[CQM_STREAMS], latency_dl[CQM_STREAMS];
+  uint64_t enabled_at[CQM_STREAMS];
+  uint32_t counter[CQM_COUNTERS];
+  int aligned;
+  uint64_t valid_lo, valid_hi;
+  int64_t time_step;
+  row_t row[CQM_STREAMS][CQM_ROWS];
+  store_t store[STORES];
+  seq_state_t seq[3][CQM_ENTRIES][4];
+  int internal_errors;
+} m;
+
+/* TIME */
+uint64_t cqm_ns_to_cycles(uint64_t ns) { return ns * 1536u / 3125u; }
+
+uint64_t cqm_ptp_to_local(uint64_t seconds, uint32_t nanoseconds) {
+  return seconds * CQM_CYCLES_PER_SECOND + cqm_ns_to_cycles(nanoseconds);
+}
+
+void cqm_local_to_ptp(uint64_t local, uint64_t *seconds, uint32_t *nanoseconds) {
+  uint64_t rest = local % CQM_CYCLES_PER_SECOND;
+  *seconds = local / CQM_CYCLES_PER_SECOND;
+  *nanoseconds = (uint32_t)((rest * 3125u + 1535u) / 1536u);
+}
+
+static uint32_t symbol_length(int mu) { return CQM_SYMBOL_BASE >> mu; }
+
+static uint64_t symbol_start(int mu, int n) {
+  int half = 7 << mu;
+  return (uint64_t)n * symbol_length(mu) + CQM_LONG_CP_EXTRA * ((n >= 1) + (n >= half + 1));
+}
+
+uint64_t cqm_air_time(int mu, uint64_t frame_count, int subframe, int symbol_in_subframe) {
+  return m.epoch + frame_count * CQM_CYCLES_PER_FRAME + (uint64_t)subframe * CQM_CYCLES_PER_SUBFRAME +
+         symbol_start(mu, symbol_in_subframe);
+}
+
+static uint64_t frame_count_at(uint64_t t) { return (t - m.epoch) / CQM_CYCLES_PER_FRAME; }
+
+uint64_t cqm_epoch(void) { return m.epoch; }
+
+static int timeline_valid(uint64_t t) { return m.aligned && t >= m.valid_hi; }
+
+void cqm_set_valid_from(uint64_t local) {
+  m.valid_lo = local;
+  m.valid_hi = local + CQM_DERIVE_CYCLES;
+}
+
+void cqm_align(uint64_t local_after) {
+  m.aligned = 1;
+  cqm_set_valid_from(local_after);
+}
+
+static int trace = -1;
+
+static void count(int index) {
+  if (trace) printf("model: counter 0x%03x\n", index);
+  m.counter[index]++;
+}
+
+static void raise_irq(int bit) { m.irq_status |= 1u << bit; }
+
+void cqm_time_step(int64_t step, uint64_t local_after) {
+  m.time_step = step;
+  count(CQM_GLOBAL(CQM_TIME_STEP));
+  raise_irq(CQM_IRQ_TIME_STEP);
+  cqm_set_valid_from(local_after);
+}
+
+/* WINDOW SETS */
+static void advance(uint64_t t) {
+  if (m.pending_valid && (int64_t)(t - m.pending_at) >= 0) {
+    m.previous = m.active;
+    m.active = m.pending;
+    m.active_from = m.pending_at;
+    m.pending_valid = 0;
+    raise_irq(CQM_IRQ_WIN_SWITCH);
+  }
+}
+
+static const window_set_t *window_at(uint64_t a) {
+  return (int64_t)(a - m.active_from) >= 0 ? &m.active : &m.previous;
+}
+
+int cqm_irq(uint64_t t) {
+  advance(t);
+  return (m.irq_status & m.irq_enable) != 0;
+}
+
+static int stream_enabled(int s) { return (m.stream_dl[s] >> 31) & 1; }
+static int stream_prbs(int s) { return m.stream_dl[s] & 0x1FF; }
+int cqm_stream_prbs(int s) { return stream_prbs(s); }
+
+static void commit(uint64_t t) {
+  uint64_t c[WINDOW_REGS];
+  int mu_max = 0;
+  uint64_t latency_max = 0;
+  int ok;
+  for (int i = 0; i < WINDOW_REGS; i++) c[i] = cqm_ns_to_cycles(m.shadow[i]);
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!stream_enabled(s)) continue;
+    if ((s & 3) > mu_max) mu_max = s & 3;
+    if (m.latency_dl[s] > latency_max) latency_max = m.latency_dl[s];
+  }
+  uint64_t symbol = symbol_length(mu_max);
+  ok = c[W_T2A_MIN_UP] <= c[W_T2A_MAX_UP] && c[W_T2A_MIN_CP_UL] <= c[W_T2A_MAX_CP_UL] &&
+       c[W_TA3_MIN] <= c[W_TA3_MAX] && c[W_T2A_MIN_UP] >= latency_max + CQM_T_PROC &&
+       c[W_T2A_MAX_UP] <= 14 * symbol && c[W_T2A_MAX_UP] + c[W_TCP_ADV_DL] <= 42 * symbol;
+  if (!ok) {
+    m.refused = 1;
+    raise_irq(CQM_IRQ_WIN_REFUSED);
+    return;
+  }
+  m.refused = 0;
+  for (int i = 0; i < WINDOW_REGS; i++) {
+    m.pending.ns[i] = m.shadow[i];
+    m.pending.cycles[i] = c[i];
+  }
+  m.pending_valid = 1;
+  m.pending_at = m.epoch + (frame_count_at(t) + 1) * CQM_CYCLES_PER_FRAME;
+}
+
+/* RESET */
+void cqm_reset(void) {
+  memset(&m, 0, sizeof(m));
+  trace = getenv("CQM_TRACE") != NULL;
+  m.ethertype = 0xAEFE;
+  m.vlan_ctrl = 1;
+  m.eaxc_fields = 0x4440;
+}
+
+/* REGISTERS */
+static int eaxc_value_ok(uint32_t value) {
+  int mask = (value >> 17) & 7;
+  int def = (value >> 20) & 3;
+  return def != 3 && ((mask >> def) & 1);
+}
+
+static int eaxc_fields_ok(uint32_t value) {
+  int du_port = value & 0xF;
+  int sum = du_port + ((value >> 4) & 0xF) + ((value >> 8) & 0xF) + ((value >> 12) & 0xF);
+  return sum == 16 && du_port <= 2;
+}
+
+cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe, uint64_t t,
+                     int timeline_known) {
+  cqm_access_t r = {0, 1, 0};
+  uint32_t *target = NULL;
+  uint32_t mask = 0xFFFFFFFFu;
+
+  if (timeline_known) advance(t);
+  if (write && strobe != 0xF) {
+    r.slverr = 1;
+    return r;
+  }
+
+  /* Indexed registers */
+  if (address >= CQM_REG_COUNTER && address < CQM_REG_COUNTER + 4 * CQM_COUNTERS) {
+    if (write)
+      r.slverr = 1;
+    else
+      r.value = m.counter[(address - CQM_REG_COUNTER) >> 2];
+    return r;
+  }
+  if ((address >= CQM_REG_STREAM_DL && address < CQM_REG_STREAM_DL + 0x100) ||
+      (address >= CQM_REG_LATENCY_DL && address < CQM_REG_LATENCY_DL + 0x100)) {
+    int is_stream = address < CQM_REG_LATENCY_DL;
+    int s = (address & 0xFF) >> 2;
+    uint32_t *reg = is_stream ? &m.stream_dl[s] : &m.latency_dl[s];
+    uint32_t field = is_stream ? 0x800001FFu : 0xFFFFFu;
+    if (!write) {
+      r.value = *reg;
+      return r;
+    }
+    if ((s & 3) == 3 || (is_stream && ((data & 0x1FF) == 0 || (data & 0x1FF) > CQM_MAX_PRB))) {
+      r.slverr = 1;
+      return r;
+    }
+    if (is_stream && !stream_enabled(s) && (data >> 31)) m.enabled_at[s] = t;
+    *reg = data & field;
+    return r;
+  }
+  if (address >= CQM_REG_EAXC_DL && address < CQM_REG_EAXC_UL + 0x40) {
+    int n = (address - CQM_REG_EAXC_DL) >> 2;
+    uint32_t *reg = n < CQM_ENTRIES ? &m.eaxc_dl[n] : &m.eaxc_ul[n - CQM_ENTRIES];
+    if (!write) {
+      r.value = *reg;
+      return r;
+    }
+    if (!eaxc_value_ok(data)) {
+      r.slverr = 1;
+      return r;
+    }
+    *reg = data & 0xFF7FFFFFu;
+    return r;
+  }
+  if (address >= CQM_REG_VLAN_VID && address < CQM_REG_VLAN_VID + 16) {
+    target = &m.vid[(address - CQM_REG_VLAN_VID) >> 2];
+    mask = 0xFFF;
+  } else if (address >= CQM_REG_T2A_MIN_UP && address <= CQM_REG_TA3_MAX) {
+    target = &m.shadow[(address - CQM_REG_T2A_MIN_UP) >> 2];
+  }
+
+  switch (address) {
+    case CQM_REG_ID:
+      if (write) r.slverr = 1;
+      r.value = CQM_ID_VALUE;
+      return r;
+    case CQM_REG_CTRL:
+      target = &m.ctrl;
+      mask = 0x3;
+      break;
+    case CQM_REG_STATUS:
+      if (write) {
+        r.slverr = 1;
+        return r;
+      }
+      r.value = (timeline_known && timeline_valid(t)) | (m.pending_valid << 1);
+      if (m.aligned && timeline_known && t >= m.valid_lo && t < m.valid_hi) r.exact = 0;
+      return r;
+    case CQM_REG_IRQ_STATUS:
+      if (write) m.irq_status &= ~data;
+      r.value = m.irq_status;
+      return r;
+    case CQM_REG_IRQ_ENABLE:
+      target = &m.irq_enable;
+      mask = 0x7F;
+      break;
+    case CQM_REG_MAC_DA_LO:
+      target = &m.da_lo;
+      break;
+    case CQM_REG_MAC_DA_HI:
+      target = &m.da_hi;
+      mask = 0xFFFF;
+      break;
+    case CQM_REG_ETHERTYPE:
+      target = &m.ethertype;
+      mask = 0xFFFF;
+      break;
+    case CQM_REG_VLAN_CTRL:
+      target = &m.vlan_ctrl;
+      mask = 0xF3;
+      break;
+    case CQM_REG_EAXC_FIELDS:
+      if (write && !eaxc_fields_ok(data)) {
+        r.slverr = 1;
+        return r;
+      }
+      target = &m.eaxc_fields;
+      mask = 0xFFFF;
+      break;
+    case CQM_REG_EPOCH_LO:
+      target = &m.epoch_lo;
+      break;
+    case CQM_REG_EPOCH_HI:
+      target = &m.epoch_hi;
+      if (write) {
+        m.epoch = ((uint64_t)data << 32) | m.epoch_lo;
+        if (m.aligned) cqm_set_valid_from(t);
+      }
+      break;
+    case CQM_REG_WIN_CTRL:
+      if (write) {
+        if (data & 1) commit(t);
+        return r;
+      }
+      r.value = (m.pending_valid << 1) | (m.refused << 2);
+      return r;
+    case CQM_REG_TIME_LO:
+    case CQM_REG_TIME_HI:
+    case CQM_REG_BUF_STATUS:
+      if (write) r.slverr = 1;
+      r.exact = 0;
+      return r;
+    case CQM_REG_TIME_STEP_LO:
+    case CQM_REG_TIME_STEP_HI:
+      if (write) r.slverr = 1;
+      r.value = (uint32_t)((uint64_t)m.time_step >> (address == CQM_REG_TIME_STEP_HI ? 32 : 0));
+      return r;
+    default:
+      break;
+  }
+  if (!target) {
+    r.slverr = 1;
+    return r;
+  }
+  if (write) *target = data & mask;
+  r.value = *target;
+  return r;
+}
+
+uint32_t cqm_counter(int index) { return m.counter[index]; }
+
+int cqm_internal_errors(void) { return m.internal_errors; }
+
+/* FRAME PARSING */
+static unsigned be16(const uint8_t *p) { return (p[0] << 8) | p[1]; }
+static unsigned be24(const uint8_t *p) { return (p[0] << 16) | (p[1] << 8) | p[2]; }
+
+static int match_entry(const uint32_t *table, uint16_t eaxc) {
+  int du_width = m.eaxc_fields & 0xF;
+  uint16_t mask = (uint16_t)(0xFFFFu >> du_width);
+  for (int n = 0; n < CQM_ENTRIES; n++) {
+    if (((table[n] >> 16) & 1) && ((table[n] ^ eaxc) & mask) == 0) return n;
+  }
+  return -1;
+}
+
+static int du_port(uint16_t eaxc) {
+  int du_width = m.eaxc_fields & 0xF;
+  return du_width ? eaxc >> (16 - du_width) : 0;
+}
+
+/* SEQ_ID, returns 0 to drop as a duplicate */
+static int seq_check(int plane, int entry, int port, uint8_t value) {
+  seq_state_t *state = &m.seq[plane][entry][port];
+  int code = (entry << 2) | 3;
+  int d = (int8_t)(uint8_t)(value - state->expected);
+  /* The values below the first one count as received */
+  if (!state->seen) {
+    state->seen = 1;
+    state->expected = value + 1;
+    state->history = 0xFFFFFFFFu;
+    return 1;
+  }
+  if (d >= 0) {
+    int shift = d + 1;
+    int missing = shift > 32 ? shift - 32 : 0;
+    for (int bit = 31; bit > 31 - shift && bit >= 0; bit--)
+      if (!((state->history >> bit) & 1)) missing++;
+    m.counter[CQM_COUNTER(plane, code, CQM_MISSING)] += missing;
+    state->history = shift >= 32 ? 0 : state->history << shift;
+    state->history |= 1;
+    state->expected = value + 1;
+    return 1;
+  }
+  if (d >= -32) {
+    int bit = -d - 1;
+    if ((state->history >> bit) & 1) {
+      count(CQM_COUNTER(plane, code, CQM_DUPLICATE));
+      return 0;
+    }
+    state->history |= 1u << bit;
+    count(CQM_COUNTER(plane, code, CQM_REORDER));
+    return 1;
+  }
+  count(CQM_COUNTER(plane, code, CQM_REORDER));
+  return 1;
+}
+
+/* RESOLUTION */
+typedef struct {
+  int ok;
+  uint64_t frame_count;
+  uint64_t air;
+  uint64_t slot_air;
+  uint32_t abs_slot;
+  uint32_t abs_symbol;
+} resolved_t;
+
+static resolved_t resolve(uint64_t a, int mu, int frame, int subframe, int slot, int symbol) {
+  resolved_t r = {0, 0, 0, 0, 0, 0};
+  if (subframe > 9 || slot >= (1 << mu) || symbol > 13) return r;
+  uint64_t reference = frame_count_at(a);
+  int d = (int8_t)(uint8_t)(frame - (int)(reference & 0xFF));
+  r.ok = 1;
+  r.frame_count = reference + (int64_t)d;
+  r.air = cqm_air_time(mu, r.frame_count, subframe, slot * 14 + symbol);
+  r.slot_air = cqm_air_time(mu, r.frame_count, subframe, slot * 14);
+  r.abs_slot = (uint32_t)(((r.frame_count * 10 + subframe) << mu) + slot) & 0xFFFF;
+  r.abs_symbol = (r.abs_slot * 14 + symbol) & 0xFFFF;
+  return r;
+}
+
+/* early -1, on time 0, late 1 */
+static int judge(uint64_t a, uint64_t air, uint64_t early_offset, uint64_t late_offset) {
+  uint32_t early_edge = (uint32_t)(air - early_offset);
+  uint32_t late_edge = (uint32_t)(air - late_offset);
+  if (!timeline_valid(a)) return 1;
+  if ((int32_t)((uint32_t)a - early_edge) < 0) return -1;
+  if ((int32_t)((uint32_t)a - late_edge) > 0) return 1;
+  return 0;
+}
+
+static int timing_kind(int verdict) { return verdict < 0 ? CQM_EARLY : verdict > 0 ? CQM_LATE : CQM_ONTIME; }
+
+static int comp_supported(uint8_t comp) {
+  int width = comp >> 4;
+  if (comp == 0x00) return 1;
+  if ((comp & 0xF) != 1) return 0;
+  if (width == 0) width = 16;
+  return width >= 8;
+}
+
+/* ROWS */
+static uint64_t release_of(int stream, uint64_t air) { return air - m.latency_dl[stream]; }
+
+static uint64_t row_seal(int stream, int mu, uint64_t slot_air) {
+  return release_of(stream, slot_air + symbol_start(mu, 13) - symbol_start(mu, 0)) - CQM_LEAD;
+}
+
+static int row_live(const row_t *row, uint64_t a) { return row->live && a < row->seal_at; }
+
+static const row_entry_t *row_lookup(int stream, const resolved_t *where, uint16_t id, int symbol,
+                                     uint64_t a) {
+  const row_t *row = &m.row[stream][where->abs_slot & 3];
+  if (!row_live(row, a) || row->slot_air != where->slot_air) return NULL;
+  for (int i = 0; i < row->count; i++) {
+    const row_entry_t *e = &row->entry[i];
+    if (e->id == id && symbol >= e->start_symbol && symbol < e->start_symbol + e->num_symbol) return e;
+  }
+  return NULL;
+}
+
+/* C-PLANE */
+typedef struct {
+  uint16_t id;
+  int rb, sym_inc, start_prb, num_prb, num_symbol, start_symbol;
+  uint16_t re_mask, beam;
+  int rejected;
+} csection_t;
+
+static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entry, uint64_t a) {
+  const uint32_t *table = direction ? m.eaxc_dl : m.eaxc_ul;
+  int plane = direction ? CQM_PLANE_DLC : CQM_PLANE_ULC;
+  uint32_t config = table[entry];
+  int def_mu = (config >> 20) & 3;
+  int mu_mask = (config >> 17) & 7;
+  int corrupt = 0;
+  csection_t section[256];
+  int sections = 0, extensions = 0, bad_sections = 0;
+
+  if (end - p < 8) corrupt = 1;
+  int frame = corrupt ? 0 : p[1];
+  int subframe = corrupt ? 0 : p[2] >> 4;
+  int slot = corrupt ? 0 : (be16(p + 2) >> 6) & 0x3F;
+  int start_symbol = corrupt ? 0 : p[3] & 0x3F;
+  int declared = corrupt ? 0 : p[4];
+  int type = corrupt ? -1 : p[5];
+  int mu = def_mu;
+  uint8_t comp = 0;
+  int header = 8;
+
+  if (type == 0 || type == 3) {
+    header = 12;
+    if (end - p < header) {
+      corrupt = 1;
+    } else {
+      int fs = p[8] & 0xF;
+      if (fs < 3 && ((mu_mask >> fs) & 1))
+        mu = fs;
+      else if (direction || type != 3 || fs < 12)
+        corrupt = 1;
+      comp = type == 3 ? p[11] : 0;
+    }
+  } else if (type == 1) {
+    comp = p[6];
+  } else {
+    corrupt = 1;
+  }
+  int stream = (entry << 2) | mu;
+  int carrier = stream_prbs(stream);
+
+  resolved_t where = resolve(a, mu, frame, subframe, slot, start_symbol);
+  if (!where.ok) corrupt = 1;
+  int comp_bad = type != 0 && !comp_supported(comp);
+
+  /* Sections */
+  const uint8_t *q = p + header;
+  int section_bytes = type == 3 ? 12 : 8;
+  int previous_start = start_symbol;
+  for (int s = 0; !corrupt && s < declared; s++) {
+    csection_t *c = &section[sections++];
+    if (end - q < section_bytes) {
+      corrupt = 1;
+      break;
+    }
+    unsigned head = be24(q);
+    c->id = head >> 12;
+    c->rb = (head >> 11) & 1;
+    c->sym_inc = (head >> 10) & 1;
+    c->start_prb = head & 0x3FF;
+    c->num_prb = q[3];
+    c->re_mask = be16(q + 4) >> 4;
+    c->num_symbol = q[5] & 0xF;
+    int ef = q[6] >> 7;
+    c->beam = be16(q + 6) & 0x7FFF;
+    c->start_symbol = s == 0 ? start_symbol : previous_start + c->sym_inc;
+    previous_start = c->start_symbol;
+    q += section_bytes;
+    while (ef) {
+      if (end - q < 2 || q[1] == 0 || end - q < 4 * q[1]) {
+        corrupt = 1;
+        break;
+      }
+      ef = q[0] >> 7;
+      q += 4 * q[1];
+      extensions++;
+    }
+    if (c->num_prb == 0) c->num_prb = carrier - c->start_prb;
+    c->rejected = comp_bad || c->rb || c->num_symbol == 0 || c->start_symbol + c->num_symbol > 14 ||
+                  (direction && (c->num_prb <= 0 || c->start_prb + c->num_prb > carrier));
+    bad_sections += c->rejected;
+  }
+
+  if (corrupt) {
+    count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
+    return;
+  }
+
+  const window_set_t *w = window_at(a);
+  int verdict = direction ? judge(a, where.air, w->cycles[W_T2A_MAX_UP] + w->cycles[W_TCP_ADV_DL],
+                                  w->cycles[W_T2A_MIN_UP] + w->cycles[W_TCP_ADV_DL])
+                          : judge(a, where.air, w->cycles[W_T2A_MAX_CP_UL], w->cycles[W_T2A_MIN_CP_UL]);
+  /* A section failing its own checks is dropped alone. An on-time message holding one counts as
+     corrupt, while early and late ones keep their verdict. */
+  count(CQM_COUNTER(plane, stream, bad_sections && verdict == 0 ? CQM_CORRUPT : timing_kind(verdict)));
+  m.counter[CQM_COUNTER(plane, stream, CQM_EXTENSION)] += extensions;
+  if (verdict != 0 || type == 0) return;
+  if (!direction) {
+    m.counter[CQM_GLOBAL(CQM_UL_SECTION)] += sections - bad_sections;
+    return;
+  }
+
+  /* Insert in the row of the slot */
+  row_t *row = &m.row[stream][where.abs_slot & 3];
+  for (int s = 0; s < sections; s++) {
+    const csection_t *c = &section[s];
+    if (c->rejected) continue;
+    if (row_live(row, a) && row->slot_air != where.slot_air) {
+      count(CQM_GLOBAL(CQM_ROW_STALE));
+      continue;
+    }
+    if (!row_live(row, a)) {
+      memset(row, 0, sizeof(*row));
+      row->live = 1;
+      row->slot_air = where.slot_air;
+      row->seal_at = row_seal(stream, mu, where.slot_air);
+    }
+    if (row->count == CQM_ROW_ENTRIES) {
+      count(CQM_GLOBAL(CQM_ROW_FULL));
+      continue;
+    }
+    int overlap = 0;
+    for (int i = 0; i < row->count; i++) {
+      const row_entry_t *e = &row->entry[i];
+      int symbols = c->start_symbol < e->start_symbol + e->num_symbol &&
+                    e->start_symbol < c->start_symbol + c->num_symbol;
+      int prbs = c->start_prb < e->start_prb + e->num_prb && e->start_prb < c->start_prb + c->num_prb;
+      if (symbols && (e->id == c->id || prbs)) overlap = 1;
+    }
+    if (overlap) {
+      count(CQM_GLOBAL(CQM_ROW_OVERLAP));
+      continue;
+    }
+    row_entry_t *e = &row->entry[row->count++];
+    e->id = c->id;
+    e->start_symbol = c->start_symbol;
+    e->num_symbol = c->num_symbol;
+    e->start_prb = c->start_prb;
+    e->num_prb = c->num_prb;
+    e->re_mask = c->re_mask;
+    e->beam = c->beam;
+  }
+}
+
+/* BUFFER */
+static store_t *store_find(int stream, uint64_t air, int create, uint64_t a) {
+  store_t *free_slot = NULL;
+  for (int i = 0; i < STORES; i++) {
+    store_t *s = &m.store[i];
+    if (s->used && s->stream == stream && s->air == air) return s;
+    if (!free_slot && (!s->used || (int64_t)(a - (s->release + CQM_CREDIT_DELAY + 1000000)) > 0))
+      free_slot = s;
+  }
+  if (!create || !free_slot) return NULL;
+  memset(free_slot, 0, sizeof(*free_slot));
+  free_slot->used = 1;
+  free_slot->stream = stream;
+  free_slot->air = air;
+  free_slot->release = release_of(stream, air);
+  return free_slot;
+}
+
+static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
+  int blocks = (bytes + 63) / 64;
+  int blocks_used = 0, descriptors_used = 0;
+  store_t *own = store_find(stream, air, 0, a);
+  for (int i = 0; i < STORES; i++) {
+    store_t *s = &m.store[i];
+    if (!s->used || (int64_t)(a - (s->release + CQM_CREDIT_DELAY)) >= 0) continue;
+    blocks_used += s->blocks;
+    descriptors_used += s->descriptors;
+    if (s != own && s->stream == stream && s->context == context && s->descriptors &&
+        (int64_t)(a - s->release) < 0) {
+      count(CQM_GLOBAL(CQM_CTX_BUSY));
+      return 0;
+    }
+  }
+  if ((int64_t)(a - (release_of(stream, air) - CQM_LEAD)) >= 0) {
+    count(CQM_GLOBAL(CQM_CTX_SEALED));
+    return 0;
+  }
+  if (own && own->descriptors >= CQM_CONTEXT_DESCRIPTORS) {
+    count(CQM_GLOBAL(CQM_DL_DESC));
+    return 0;
+  }
+  if (blocks_used + blocks > CQM_BLOCKS || descriptors_used + 1 > CQM_DESCRIPTORS) {
+    count(CQM_GLOBAL(CQM_DL_EXHAUST));
+    raise_irq(CQM_IRQ_EXHAUST);
+    return 0;
+  }
+  own = store_find(stream, air, 1, a);
+  if (!own) {
+    m.internal_errors++;
+    printf("ERROR model: store table full\n");
+    return 0;
+  }
+  own->context = context;
+  own->blocks += blocks;
+  own->descriptors += 1;
+  return 1;
+}
+
+static void unpack_prb(const uint8_t *data, uint8_t comp, uint32_t *re) {
+  if (comp == 0x00) {
+    for (int k = 0; k < 12; k++) {
+      uint32_t i = be16(data + 4 * k), q = be16(data + 4 * k + 2);
+      re[k] = (q << 16) | i;
+    }
+    return;
+  }
+  int width = comp >> 4 ? comp >> 4 : 16;
+  int exponent = data[0] & 0xF;
+  const uint8_t *bits = data + 1;
+  int position = 0;
+  int32_t value[24];
+  for (int v = 0; v < 24; v++) {
+    uint32_t raw = 0;
+    for (int b = 0; b < width; b++, position++)
+      raw = (raw << 1) | ((bits[position >> 3] >> (7 - (position & 7))) & 1);
+    int32_t signed_value = (int32_t)(raw << (32 - width)) >> (32 - width);
+    value[v] = signed_value;
+  }
+  for (int k = 0; k < 12; k++) {
+    uint32_t i = (uint32_t)(value[2 * k] * (1 << exponent)) & 0xFFFF;
+    uint32_t q = (uint32_t)(value[2 * k + 1] * (1 << exponent)) & 0xFFFF;
+    re[k] = (q << 16) | i;
+  }
+}
+
+/* U-PLANE */
+static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) {
+  uint32_t config = m.eaxc_dl[entry];
+  int def_mu = (config >> 20) & 3;
+  int mu_mask = (config >> 17) & 7;
+  int up_comp = (config >> 22) & 1;
+  uint8_t static_comp = config >> 24;
+  int corrupt = end - p < 4;
+  int frame = corrupt ? 0 : p[1];
+  int subframe = corrupt ? 0 : p[2] >> 4;
+  int slot = corrupt ? 0 : (be16(p + 2) >> 6) & 0x3F;
+  int symbol = corrupt ? 0 : p[3] & 0x3F;
+  int mu = def_mu;
+
+  /* Bind */
+  if (!corrupt && end - p >= 7) {
+    uint16_t first_id = be24(p + 4) >> 12;
+    for (int candidate = 0; candidate < 3; candidate++) {
+      if (!((mu_mask >> candidate) & 1)) continue;
+      resolved_t where = resolve(a, candidate, frame, subframe, slot, symbol);
+      if (where.ok && row_lookup((entry << 2) | candidate, &where, first_id, symbol, a)) {
+        mu = candidate;
+        break;
+      }
+    }
+  }
+  int stream = (entry << 2) | mu;
+  int carrier = stream_prbs(stream);
+  resolved_t where = resolve(a, mu, frame, subframe, slot, symbol);
+  if (!where.ok) corrupt = 1;
+
+  /* Parse sections */
+  struct {
+    uint16_t id;
+    int start_prb, num_prb;
+    uint8_t comp;
+    const uint8_t *data;
+  } section[256];
+  int sections = 0;
+  const uint8_t *q = p + 4;
+  while (!corrupt && q < end) {
+    if (end - q < 4 || sections == 256) {
+      corrupt = 1;
+      break;
+    }
+    unsigned head = be24(q);
+    section[sections].id = head >> 12;
+    section[sections].start_prb = head & 0x3FF;
+    section[sections].num_prb = q[3] ? q[3] : carrier - (int)(head & 0x3FF);
+    q += 4;
+    uint8_t comp = static_comp;
+    if (up_comp) {
+      if (end - q < 2) {
+        corrupt = 1;
+        break;
+      }
+      comp = q[0];
+      q += 2;
+    }
+    if (!comp_supported(comp) || section[sections].num_prb <= 0) {
+      corrupt = 1;
+      break;
+    }
+    int bytes = section[sections].num_prb * (comp ? 3 * (comp >> 4 ? comp >> 4 : 16) + 1 : 48);
+    if (end - q < bytes) {
+      corrupt = 1;
+      break;
+    }
+    section[sections].comp = comp;
+    section[sections].data = q;
+    q += bytes;
+    sections++;
+  }
+  if (corrupt) {
+    count(CQM_COUNTER(CQM_PLANE_DLU, stream, CQM_CORRUPT));
+    return;
+  }
+
+  const window_set_t *w = window_at(a);
+  int verdict = judge(a, where.air, w->cycles[W_T2A_MAX_UP], w->cycles[W_T2A_MIN_UP]);
+  count(CQM_COUNTER(CQM_PLANE_DLU, stream, timing_kind(verdict)));
+  if (verdict != 0) return;
+
+  /* Match and store */
+  for (int s = 0; s < sections; s++) {
+    const row_entry_t *e = row_lookup(stream, &where, section[s].id, symbol, a);
+    int first = section[s].start_prb, last = first + section[s].num_prb;
+    if (!e) {
+      count(CQM_GLOBAL(CQM_UP_NOMATCH));
+      continue;
+    }
+    if (first < e->start_prb || last > e->start_prb + e->num_prb) {
+      count(CQM_GLOBAL(CQM_UP_RANGE));
+      continue;
+    }
+    int prb_bytes = section[s].comp ? 3 * (section[s].comp >> 4 ? section[s].comp >> 4 : 16) + 1 : 48;
+    store_t *existing = store_find(stream, where.air, 0, a);
+    int duplicate = 0;
+    int prb = first;
+    while (prb < last) {
+      if (existing && existing->stored[prb]) {
+        duplicate = 1;
+        prb++;
+        continue;
+      }
+      int run_end = prb;
+      while (run_end < last && !(existing && existing->stored[run_end])) run_end++;
+      if (admit(stream, where.air, where.abs_symbol & 15, (run_end - prb) * prb_bytes, a)) {
+        store_t *store = store_find(stream, where.air, 0, a);
+        existing = store;
+        for (int r = prb; r < run_end; r++) {
+          store->stored[r] = 1;
+          store->beam[r] = e->beam;
+          unpack_prb(section[s].data + (r - first) * prb_bytes, section[s].comp, store->re[r]);
+          for (int k = 0; k < 12; k++)
+            if (!((e->re_mask >> (11 - k)) & 1)) store->re[r][k] = 0;
+        }
+      }
+      prb = run_end;
+    }
+    if (duplicate) count(CQM_GLOBAL(CQM_UP_DUP_PRB));
+  }
+}
+
+/* INGRESS */
+void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
+  advance(a);
+  if (trace) printf("model: frame at %llu, %d bytes%s\n", (unsigned long long)a, length, good ? "" : ", bad");
+  if (!good) {
+    count(CQM_GLOBAL(CQM_ABORT));
+    raise_irq(CQM_IRQ_ABORT);
+    return;
+  }
+
+  /* Ethernet */
+  uint64_t da = ((uint64_t)be16(bytes) << 32) | ((uint64_t)be16(bytes + 2) << 16) | be16(bytes + 4);
+  uint64_t own = ((uint64_t)(m.da_hi & 0xFFFF) << 32) | m.da_lo;
+  if (!(da == own || (da == 0xFFFFFFFFFFFFull && (m.ctrl & 2)) || (m.ctrl & 1))) {
+    count(CQM_GLOBAL(CQM_FILTER_DA));
+    return;
+  }
+  int offset = 12;
+  unsigned ethertype = be16(bytes + offset);
+  int vlan_ok;
+  if (ethertype == 0x8100) {
+    unsigned vid = be16(bytes + 14) & 0xFFF;
+    vlan_ok = 0;
+    for (int n = 0; n < 4; n++)
+      if (((m.vlan_ctrl >> (4 + n)) & 1) && m.vid[n] == vid) vlan_ok = 1;
+    vlan_ok &= (m.vlan_ctrl >> 1) & 1;
+    offset += 4;
+    ethertype = be16(bytes + offset);
+  } else {
+    vlan_ok = m.vlan_ctrl & 1;
+  }
+  if (!vlan_ok) {
+    count(CQM_GLOBAL(CQM_FILTER_VLAN));
+    return;
+  }
+  if (ethertype != m.ethertype) {
+    count(CQM_GLOBAL(CQM_FILTER_ETYPE));
+    return;
+  }
+  offset += 2;
+
+  /* eCPRI common header */
+  const uint8_t *e = bytes + offset;
+  int remaining = length - offset - 4;
+  if ((e[0] >> 4) != 1 || (e[0] & 1)) {
+    count(CQM_GLOBAL(CQM_ECPRI_HDR));
+    return;
+  }
+  int type = e[1];
+  if (type != 0 && type != 2 && type != 5) {
+    count(CQM_GLOBAL(CQM_ECPRI_TYPE));
+    return;
+  }
+  int size = be16(e + 2);
+  if (type == 5) {
+    if (size > remaining)
+      count(CQM_GLOBAL(CQM_LENGTH));
+    else
+      count(CQM_GLOBAL(CQM_DELAY_DROP));
+    return;
+  }
+  if (!(e[7] >> 7) || (e[7] & 0x7F)) {
+    count(CQM_GLOBAL(CQM_SEQ_SUBSEQ));
+    return;
+  }
+  uint16_t eaxc = be16(e + 4);
+  int direction = type == 0 ? 1 : e[8] >> 7;
+  int entry = match_entry(direction ? m.eaxc_dl : m.eaxc_ul, eaxc);
+  if (entry < 0) {
+    count(CQM_GLOBAL(CQM_UNKNOWN_EAXC));
+    return;
+  }
+  if (type == 0 && !(e[8] >> 7)) {
+    count(CQM_GLOBAL(CQM_UP_DIR));
+    return;
+  }
+  if (size > remaining) {
+    count(CQM_GLOBAL(CQM_LENGTH));
+    return;
+  }
+  int plane = type == 0 ? CQM_PLANE_DLU : direction ? CQM_PLANE_DLC : CQM_PLANE_ULC;
+  if (!seq_check(plane, entry, du_port(eaxc), e[6])) return;
+
+  if (type == 0)
+    uplane(e + 8, e + 4 + size, entry, a);
+  else
+    cplane(e + 8, e + 4 + size, direction, entry, a);
+}
+
+/* RELEASE */
+static uint64_t first_release(int s, uint64_t valid) {
+  uint64_t from = m.enabled_at[s] > valid ? m.enabled_at[s] : valid;
+  return from + CQM_FIRST_RELEASE_GAP;
+}
+
+static uint64_t stream_next(int s, uint64_t not_before, cqm_symbol_t *out) {
+  int mu = s & 3;
+  uint64_t latency = m.latency_dl[s];
+  uint64_t target = not_before + latency; /* air not before */
+  uint64_t frame_count = frame_count_at(target);
+  for (;;) {
+    uint64_t frame_start = m.epoch + frame_count * CQM_CYCLES_PER_FRAME;
+    for (int subframe = 0; subframe < 10; subframe++) {
+      for (int n = 0; n < (14 << mu); n++) {
+        uint64_t air = frame_start + subframe * CQM_CYCLES_PER_SUBFRAME + symbol_start(mu, n);
+        if ((int64_t)(air - target) < 0) continue;
+        out->stream = s;
+        out->mu = mu;
+        out->air = air;
+        out->release = air - latency;
+        out->frame = (int)(frame_count & 0xFF);
+        out->subframe = subframe;
+        out->slot = n / 14;
+        out->symbol = n % 14;
+        out->num_prb = stream_prbs(s);
+        return out->release;
+      }
+    }
+    frame_count++;
+  }
+}
+
+/* Returns 1 and the next symbol, or 2 when the first release of a stream
+   falls where the model cannot tell whether it is released. */
+int cqm_next_symbol(uint64_t not_before, cqm_symbol_t *symbol) {
+  int found = 0, ambiguous = 0;
+  if (!m.aligned) return 0;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    cqm_symbol_t candidate;
+    if (!stream_enabled(s) || (s & 3) == 3) continue;
+    uint64_t low = first_release(s, m.valid_lo), high = first_release(s, m.valid_hi);
+    uint64_t from = not_before > high ? not_before : high;
+    if (not_before < high) {
+      cqm_symbol_t early;
+      stream_next(s, not_before > low ? not_before : low, &early);
+      if (early.release < high) ambiguous = 1;
+    }
+    stream_next(s, from, &candidate);
+    if (!found || candidate.release < symbol->release) *symbol = candidate;
+    found = 1;
+  }
+  return found ? (ambiguous ? 2 : 1) : 0;
+}
+
+void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
+  int prb = beat / 3, part = beat % 3;
+  store_t *store = NULL;
+  for (int i = 0; i < STORES; i++)
+    if (m.store[i].used && m.store[i].stream == symbol->stream && m.store[i].air == symbol->air)
+      store = &m.store[i];
+  out->prb = prb;
+  out->beam = 0;
+  for (int k = 0; k < 4; k++) out->re[k] = 0;
+  if (store && store->stored[prb]) {
+    out->beam = store->beam[prb];
+    for (int k = 0; k < 4; k++) out->re[k] = store->re[prb][4 * part + k];
+  }
+}
+
+void cqm_symbol_done(const cqm_symbol_t *symbol, int late) {
+  (void)symbol;
+  if (late) count(CQM_GLOBAL(CQM_REL_LATE));
+}
+
+void cqm_symbol_missed(const cqm_symbol_t *symbol) {
+  (void)symbol;
+  count(CQM_GLOBAL(CQM_REL_MISSED));
+  raise_irq(CQM_IRQ_REL_MISS);
+}
+
+uint32_t cqm_symbol_length(int mu) { return symbol_length(mu); }
+
+int cqm_enabled_streams(void) {
+  int n = 0;
+  for (int s = 0; s < CQM_STREAMS; s++) n += stream_enabled(s) && (s & 3) != 3;
+  return n;
+}

@@ -1,0 +1,265 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "cqf_model.h"
+#include "cqf_odu.h"
+
+static int failures;
+
+#define EXPECT(what, got, want)                                                         \
+  do {                                                                                  \
+    unsigned long long g_ = (unsigned long long)(got), w_ = (unsigned long long)(want); \
+    if (g_ != w_) {                                                                     \
+      failures++;                                                                       \
+      printf("FAIL %s: got %llu (0x%llx), want %llu (0x%llx)\n", what, g_, g_, w_, w_); \
+    }                                                                                   \
+  } while (0)
+
+#define EAXC 0x0011
+#define DA 0x020000AABBCCull
+
+static uint32_t rd(uint32_t address) { return cqm_apb(address, 0, 0, 0, 0, 0).value; }
+static int wr(uint32_t address, uint32_t data, uint64_t t) {
+  return cqm_apb(address, 1, data, 0xF, t, 1).slverr;
+}
+
+static void configure(uint64_t epoch) {
+  cqm_reset();
+  wr(CQM_REG_MAC_DA_LO, (uint32_t)DA, 0);
+  wr(CQM_REG_MAC_DA_HI, (uint32_t)(DA >> 32), 0);
+  wr(CQM_REG_EAXC_DL, EAXC | 1u << 16 | 2u << 17 | 1u << 20, 0);
+  wr(CQM_REG_STREAM_DL + 4, 24 | 1u << 31, 0);
+  wr(CQM_REG_LATENCY_DL + 4, 2000, 0);
+  wr(CQM_REG_EPOCH_LO, (uint32_t)epoch, 0);
+  wr(CQM_REG_EPOCH_HI, (uint32_t)(epoch >> 32), 0);
+  cqm_align(0);
+  wr(CQM_REG_T2A_MIN_UP, 10000, 1000);
+  wr(CQM_REG_T2A_MAX_UP, 50000, 1000);
+  wr(CQM_REG_TCP_ADV_DL, 25000, 1000);
+  wr(CQM_REG_WIN_CTRL, 1, 1000);
+}
+
+static void uplane(odu_frame_t *frame, uint8_t seq, int frame_id, int subframe, int slot, int symbol,
+                   int id) {
+  static uint8_t data[24 * 48];
+  odu_header_t h;
+  odu_uplane_t u;
+  memset(&h, 0, sizeof(h));
+  memset(&u, 0, sizeof(u));
+  h.destination = DA;
+  h.ethertype = 0xAEFE;
+  h.revision = 1;
+  h.eaxc = EAXC;
+  h.seq_id = seq;
+  h.e_bit = 1;
+  u.direction = 1;
+  u.frame = (uint8_t)frame_id;
+  u.subframe = (uint8_t)subframe;
+  u.slot = (uint8_t)slot;
+  u.symbol = (uint8_t)symbol;
+  u.num_sections = 1;
+  u.section[0].id = (uint16_t)id;
+  u.section[0].num_prb = 24;
+  u.section[0].prb_count = 24;
+  u.section[0].payload = data;
+  for (int i = 0; i < (int)sizeof(data); i++) data[i] = (uint8_t)i;
+  odu_begin(frame, &h);
+  odu_add_uplane(frame, &u);
+  odu_finish(frame, &h);
+}
+
+int main(void) {
+  odu_frame_t frame;
+  uint64_t seconds;
+  uint32_t ns;
+
+  /* Conversions */
+  EXPECT("1000 ns", cqm_ns_to_cycles(1000), 491);
+  EXPECT("10 us", cqm_ns_to_cycles(10000), 4915);
+  EXPECT("50 us", cqm_ns_to_cycles(50000), 24576);
+  EXPECT("1 s", cqm_ns_to_cycles(1000000000), 491520000);
+  for (uint64_t t = 491520000000ull; t < 491520000000ull + 5000; t += 7) {
+    cqm_local_to_ptp(t, &seconds, &ns);
+    EXPECT("round trip", cqm_ptp_to_local(seconds, ns), t);
+  }
+  cqm_local_to_ptp(491519999, &seconds, &ns);
+  EXPECT("last cycle of a second", seconds * 1000000000ull + ns, 999999998);
+
+  /* Symbol starts with epoch 0 */
+  cqm_reset();
+  EXPECT("mu1 n1", cqm_air_time(1, 0, 0, 1), 17792);
+  EXPECT("mu1 n14", cqm_air_time(1, 0, 0, 14), 245760);
+  EXPECT("mu1 n15", cqm_air_time(1, 0, 0, 15), 263552);
+  EXPECT("mu1 n27", cqm_air_time(1, 0, 0, 27), 473984);
+  EXPECT("mu0 n7", cqm_air_time(0, 0, 0, 7), 245760);
+  EXPECT("mu0 n8", cqm_air_time(0, 0, 0, 8), 281088);
+  EXPECT("mu2 n28", cqm_air_time(2, 0, 0, 28), 245760);
+  EXPECT("frame 3 sf 2", cqm_air_time(1, 3, 2, 0), 3 * 4915200 + 2 * 491520);
+
+  /* Registers after reset */
+  EXPECT("ID", rd(CQM_REG_ID), 0x43514601);
+  EXPECT("ETHERTYPE", rd(CQM_REG_ETHERTYPE), 0xAEFE);
+  EXPECT("VLAN_CTRL", rd(CQM_REG_VLAN_CTRL), 1);
+  EXPECT("EAXC_FIELDS", rd(CQM_REG_EAXC_FIELDS), 0x4440);
+  EXPECT("write ID", wr(CQM_REG_ID, 0, 0), 1);
+  EXPECT("NUM_PRB 274", wr(CQM_REG_STREAM_DL, 274 | 1u << 31, 0), 1);
+  EXPECT("NUM_PRB 273", wr(CQM_REG_STREAM_DL, 273, 0), 0);
+  EXPECT("stream mu 3", wr(CQM_REG_STREAM_DL + 12, 5, 0), 1);
+  EXPECT("DEF_MU outside MU_MASK", wr(CQM_REG_EAXC_DL, 1u << 16 | 1u << 17 | 1u << 20, 0), 1);
+  EXPECT("strobe", cqm_apb(CQM_REG_CTRL, 1, 1, 0x7, 0, 0).slverr, 1);
+  EXPECT("unmapped read", cqm_apb(0x000C, 0, 0, 0, 0, 0).slverr, 1);
+
+  /* Window commit limits: latency 2000 needs T2a_min_up of 4560 cycles */
+  configure(0);
+  EXPECT("pending", rd(CQM_REG_WIN_CTRL), 2);
+  wr(CQM_REG_T2A_MIN_UP, 9277, 2000); /* 4559 cycles */
+  wr(CQM_REG_WIN_CTRL, 1, 2000);
+  EXPECT("refused below floor", rd(CQM_REG_WIN_CTRL), 6);
+  wr(CQM_REG_T2A_MIN_UP, 9278, 2000); /* 4560 cycles */
+  wr(CQM_REG_WIN_CTRL, 1, 2000);
+  EXPECT("accepted at floor", rd(CQM_REG_WIN_CTRL), 2);
+  wr(CQM_REG_T2A_MIN_UP, 10000, 2000);
+  wr(CQM_REG_WIN_CTRL, 1, 2000);
+
+  /* U-plane window edges: frame 1, subframe 0, slot 0, symbol 3; no C-plane, so zeros */
+  uint64_t air = cqm_air_time(1, 1, 0, 3);
+  EXPECT("air", air, 4915200 + 3 * 17536 + 256);
+  int dlu = CQM_COUNTER(CQM_PLANE_DLU, 1, 0);
+  uint8_t seq = 0;
+  uplane(&frame, seq++, 1, 0, 0, 3, 1);
+  cqm_frame(frame.bytes, frame.length, air - 24577, 1);
+  EXPECT("early edge - 1", cqm_counter(dlu + CQM_EARLY), 1);
+  uplane(&frame, seq++, 1, 0, 0, 3, 1);
+  cqm_frame(frame.bytes, frame.length, air - 24576, 1);
+  EXPECT("early edge", cqm_counter(dlu + CQM_ONTIME), 1);
+  uplane(&frame, seq++, 1, 0, 0, 3, 1);
+  cqm_frame(frame.bytes, frame.length, air - 4915, 1);
+  EXPECT("late edge", cqm_counter(dlu + CQM_ONTIME), 2);
+  uplane(&frame, seq++, 1, 0, 0, 3, 1);
+  cqm_frame(frame.bytes, frame.length, air - 4914, 1);
+  EXPECT("late edge + 1", cqm_counter(dlu + CQM_LATE), 1);
+  EXPECT("no section", cqm_counter(CQM_GLOBAL(CQM_UP_NOMATCH)), 2);
+  uplane(&frame, seq, 1, 0, 0, 3, 1);
+  frame.bytes[14] = 0x20; /* revision 2 */
+  cqm_frame(frame.bytes, frame.length, air - 10000, 1);
+  EXPECT("revision", cqm_counter(CQM_GLOBAL(CQM_ECPRI_HDR)), 1);
+  cqm_frame(frame.bytes, frame.length, air - 10000, 0);
+  EXPECT("abort", cqm_counter(CQM_GLOBAL(CQM_ABORT)), 1);
+
+  /* Frame wrap: reference frame 255, message frameId 0 is one frame later */
+  configure(0);
+  air = cqm_air_time(1, 256, 0, 0);
+  uplane(&frame, 0, 0, 0, 0, 0, 1);
+  cqm_frame(frame.bytes, frame.length, air - 10000, 1);
+  EXPECT("wrap on time", cqm_counter(dlu + CQM_ONTIME), 1);
+  uplane(&frame, 1, 255, 9, 1, 13, 1);
+  cqm_frame(frame.bytes, frame.length, air - 10000, 1);
+  EXPECT("frame 255 symbol already past is late", cqm_counter(dlu + CQM_LATE), 1);
+
+  /* SEQ_ID: 10 11 12 15 13 13 11 16, then far ahead and far behind */
+  configure(0);
+  int code = CQM_COUNTER(CQM_PLANE_DLU, 3, 0);
+  uint8_t order[] = {10, 11, 12, 15, 13, 13, 11, 16};
+  air = cqm_air_time(1, 300, 0, 0);
+  for (unsigned i = 0; i < sizeof(order); i++) {
+    uplane(&frame, order[i], 300 & 0xFF, 0, 0, 0, 1);
+    cqm_frame(frame.bytes, frame.length, air - 10000, 1);
+  }
+  EXPECT("reorder", cqm_counter(code + CQM_REORDER), 1);
+  EXPECT("duplicate", cqm_counter(code + CQM_DUPLICATE), 2);
+  EXPECT("missing not yet", cqm_counter(code + CQM_MISSING), 0);
+  uplane(&frame, 16 + 32, 300 & 0xFF, 0, 0, 0, 1);
+  cqm_frame(frame.bytes, frame.length, air - 10000, 1);
+  EXPECT("missing after 32", cqm_counter(code + CQM_MISSING), 1);
+  uplane(&frame, 0, 300 & 0xFF, 0, 0, 0, 1);
+  cqm_frame(frame.bytes, frame.length, air - 10000, 1);
+  EXPECT("far behind", cqm_counter(code + CQM_REORDER), 2);
+
+  /* SEQ_ID: the 32 values below the first count as received */
+  configure(0);
+  uint8_t start[] = {100, 95, 68, 69, 101, 140};
+  for (unsigned i = 0; i < sizeof(start); i++) {
+    uplane(&frame, start[i], 300 & 0xFF, 0, 0, 0, 1);
+    cqm_frame(frame.bytes, frame.length, air - 10000, 1);
+  }
+  EXPECT("below first is a duplicate", cqm_counter(code + CQM_DUPLICATE), 2);
+  EXPECT("below first is not reordered", cqm_counter(code + CQM_REORDER), 1);
+  EXPECT("skipped values are missing", cqm_counter(code + CQM_MISSING), 7);
+
+  /* EAXC_FIELDS widths */
+  EXPECT("fields 2+6+4+4", wr(CQM_REG_EAXC_FIELDS, 0x4462, 0), 0);
+  EXPECT("fields sum 15", wr(CQM_REG_EAXC_FIELDS, 0x4461, 0), 1);
+  EXPECT("fields DU_port 3", wr(CQM_REG_EAXC_FIELDS, 0x4453, 0), 1);
+  EXPECT("fields unchanged", rd(CQM_REG_EAXC_FIELDS), 0x4462);
+
+  /* Release content: C-plane then one 9-bit BFP PRB, RE 8 to 11 masked */
+  configure(0);
+  wr(CQM_REG_EAXC_DL, EAXC | 1u << 16 | 2u << 17 | 1u << 20 | 0x91u << 24, 0);
+  {
+    odu_header_t h;
+    odu_cplane_t c;
+    odu_uplane_t u;
+    uint8_t prb[28] = {0x02, 0x80, 0x3F, 0xC0};
+    memset(&h, 0, sizeof(h));
+    memset(&c, 0, sizeof(c));
+    memset(&u, 0, sizeof(u));
+    cqm_symbol_t symbol;
+    cqm_beat_t beat;
+    h.destination = DA;
+    h.ethertype = 0xAEFE;
+    h.revision = 1;
+    h.message_type = 2;
+    h.eaxc = EAXC;
+    h.e_bit = 1;
+    c.direction = 1;
+    c.frame = 1;
+    c.start_symbol = 3;
+    c.section_type = 1;
+    c.comp_hdr = 0x91;
+    c.num_sections = 1;
+    c.section[0].id = 9;
+    c.section[0].num_prb = 24;
+    c.section[0].re_mask = 0xFF0;
+    c.section[0].num_symbol = 2;
+    c.section[0].beam = 77;
+    odu_begin(&frame, &h);
+    odu_add_cplane(&frame, &c);
+    odu_finish(&frame, &h);
+    air = cqm_air_time(1, 1, 0, 3);
+    cqm_frame(frame.bytes, frame.length, air - 30000, 1);
+    EXPECT("C-plane on time", cqm_counter(CQM_COUNTER(CQM_PLANE_DLC, 1, CQM_ONTIME)), 1);
+
+    h.message_type = 0;
+    u.direction = 1;
+    u.frame = 1;
+    u.symbol = 4;
+    u.num_sections = 1;
+    u.section[0].id = 9;
+    u.section[0].start_prb = 5;
+    u.section[0].num_prb = 1;
+    u.section[0].prb_count = 1;
+    u.section[0].comp_hdr = 0x91;
+    u.section[0].payload = prb;
+    odu_begin(&frame, &h);
+    odu_add_uplane(&frame, &u);
+    odu_finish(&frame, &h);
+    air = cqm_air_time(1, 1, 0, 4);
+    cqm_frame(frame.bytes, frame.length, air - 20000, 1);
+    EXPECT("U-plane on time", cqm_counter(dlu + CQM_ONTIME), 1);
+
+    EXPECT("next symbol", cqm_next_symbol(air - 2000, &symbol), 1);
+    EXPECT("release", symbol.release, air - 2000);
+    EXPECT("symbol id", symbol.symbol, 4);
+    cqm_symbol_beat(&symbol, 15, &beat);
+    EXPECT("PRB 5 beam", beat.beam, 77);
+    EXPECT("RE 0", beat.re[0], 0x03FCFC00);
+    EXPECT("RE 1", beat.re[1], 0x00000000);
+    cqm_symbol_beat(&symbol, 17, &beat);
+    EXPECT("RE 8 masked", beat.re[0], 0);
+    cqm_symbol_beat(&symbol, 12, &beat);
+    EXPECT("PRB 4 beam", beat.beam, 0);
+  }
+
+  printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
+  return failures != 0;
+}

@@ -1,0 +1,37 @@
+#!/bin/sh
+set -eu
+
+test=$1
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD_DIR:-$root/build/dv}
+rtl_list=${RTL_LIST:-rtl/cqf_top.f}
+sources="dv/model/cqf_model.c dv/model/cqf_dpi.c dv/odu/cqf_odu.c dv/tests/cqf_tests.c"
+plusargs="+test=$test +seed=$seed +pcap=$build/$test.pcap"
+
+cd "$root"
+mkdir -p "$build"
+
+# SIM_CMD compiles and runs in one step; without it Verilator builds once
+if [ -n "${SIM_CMD:-}" ]; then
+  # shellcheck disable=SC2086
+  $SIM_CMD -Idv/model -Idv/odu -f "$rtl_list" -f dv/tb/files.f $sources ${SIM_TOP_OPT:---top} tb \
+    ${SIM_SEED_OPT:---seed} "$seed" ${SIM_FLAGS:-} $plusargs >"$build/$test.log" 2>&1 || status=$?
+else
+  if [ ! -x "$build/verilator/Vtb" ] || [ -n "${REBUILD:-}" ]; then
+    # shellcheck disable=SC2086
+    verilator --binary --timing --assert --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style ${VERILATOR_FLAGS:-} \
+      --top-module tb -Irtl/include -f "$rtl_list" -f dv/tb/files.f $sources \
+      -CFLAGS "-O1 -I$root/dv/model -I$root/dv/odu" --Mdir "$build/verilator" -o Vtb -j 2 \
+      >"$build/verilator.log" 2>&1
+  fi
+  # shellcheck disable=SC2086
+  "$build/verilator/Vtb" $plusargs +verilator+seed+"$seed" +verilator+error+limit+100 \
+    >"$build/$test.log" 2>&1 || status=$?
+fi
+
+status=${status:-0}
+grep -q "^test $test passed" "$build/$test.log" || status=1
+tail -n 3 "$build/$test.log"
+python3 "$root/dv/scripts/check_pcap.py" "$build/$test.pcap" || status=1
+exit "$status"

@@ -1,0 +1,4 @@
+-f dv/checkers/checkers.f
+dv/tb/cqf_tb_pkg.sv
+dv/checkers/cqf_top_chk.sv
+dv/tb/tb.sv

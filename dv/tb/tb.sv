@@ -1,0 +1,437 @@
+`timescale 1ps / 1ps
+
+module tb;
+  import cqf_tb_pkg::*;
+
+  localparam int RadioPeriod = 2034;
+  localparam int MacPeriod = 2560;
+  localparam int ResetCycles = 16;
+  localparam int IdleSettle = 64;
+  localparam int ApbTimeout = 64;
+  localparam int TodLead = 8;
+
+  // CLOCKS AND RESETS
+  logic clk_radio;
+  logic clk_mac;
+  logic rst_radio_n = 1'b0;
+  logic rst_mac_n = 1'b0;
+  longint cycle;  // number of the current clk_radio cycle
+  int errors = 0;
+
+  initial begin
+    clk_radio = 1'b0;
+    clk_mac = 1'b0;
+    cycle = -1;
+  end
+
+  always #(RadioPeriod / 2) clk_radio = ~clk_radio;
+  always #(MacPeriod / 2) clk_mac = ~clk_mac;
+  always @(posedge clk_radio) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic         mac_rx_tvalid = 1'b0;
+  wire          mac_rx_tready;
+  logic [ 63:0] mac_rx_tdata = '0;
+  logic [  7:0] mac_rx_tkeep = '0;
+  logic         mac_rx_tlast = 1'b0;
+  logic         mac_rx_tuser = 1'b0;
+  logic [ 79:0] mac_rx_sof_ts = '0;
+  wire          mac_tx_tvalid;
+  logic         mac_tx_tready = 1'b1;
+  // Payloads of the idle ports are not looked at, only their valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire  [ 63:0] mac_tx_tdata;
+  wire  [  7:0] mac_tx_tkeep;
+  wire          mac_tx_tlast;
+  wire          mac_tx_tuser;
+  wire  [  7:0] mac_tx_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         mac_txts_valid = 1'b0;
+  logic [  7:0] mac_txts_tag = '0;
+  logic [ 79:0] mac_txts_ts = '0;
+  wire          bf_tvalid;
+  logic         bf_tready;
+  wire  [127:0] bf_tdata;
+  wire          bf_first;
+  wire          bf_tlast;
+  wire  [  5:0] bf_stream;
+  wire  [  1:0] bf_mu;
+  wire  [  7:0] bf_frame;
+  wire  [  3:0] bf_subframe;
+  wire  [  3:0] bf_slot;
+  wire  [  3:0] bf_symbol;
+  wire  [  8:0] bf_prb;
+  wire  [ 14:0] bf_beam;
+  wire          fft_tready;
+  wire          prach_tready;
+  wire          ulcmd_tvalid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire  [  5:0] ulcmd_stream;
+  wire  [  7:0] ulcmd_section_type;
+  wire  [  7:0] ulcmd_frame;
+  wire  [  3:0] ulcmd_subframe;
+  wire  [  3:0] ulcmd_slot;
+  wire  [  3:0] ulcmd_start_symbol;
+  wire  [  3:0] ulcmd_num_symbol;
+  wire  [ 11:0] ulcmd_section_id;
+  wire  [  8:0] ulcmd_start_prb;
+  wire  [  8:0] ulcmd_num_prb;
+  wire  [ 11:0] ulcmd_remask;
+  wire  [ 14:0] ulcmd_beam;
+  wire  [ 23:0] ulcmd_freq_offset;
+  wire  [  7:0] ulcmd_frame_structure;
+  wire  [ 15:0] ulcmd_time_offset;
+  wire  [ 15:0] ulcmd_cp_length;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         tod_valid = 1'b0;
+  logic [ 47:0] tod_sec = '0;
+  logic [ 31:0] tod_ns = '0;
+  logic         pps = 1'b0;
+  logic         psel = 1'b0;
+  logic         penable = 1'b0;
+  logic         pwrite = 1'b0;
+  logic [ 15:0] paddr = '0;
+  logic [ 31:0] pwdata = '0;
+  logic [  3:0] pstrb = '0;
+  logic [  2:0] pprot = '0;
+  wire          pready;
+  wire  [ 31:0] prdata;
+  wire          pslverr;
+  wire          irq;
+
+  cqf_top dut (
+      .clk_mac              (clk_mac),
+      .rst_mac_n            (rst_mac_n),
+      .clk_radio            (clk_radio),
+      .rst_radio_n          (rst_radio_n),
+      .mac_rx_tvalid        (mac_rx_tvalid),
+      .mac_rx_tready        (mac_rx_tready),
+      .mac_rx_tdata         (mac_rx_tdata),
+      .mac_rx_tkeep         (mac_rx_tkeep),
+      .mac_rx_tlast         (mac_rx_tlast),
+      .mac_rx_tuser         (mac_rx_tuser),
+      .mac_rx_sof_ts        (mac_rx_sof_ts),
+      .mac_tx_tvalid        (mac_tx_tvalid),
+      .mac_tx_tready        (mac_tx_tready),
+      .mac_tx_tdata         (mac_tx_tdata),
+      .mac_tx_tkeep         (mac_tx_tkeep),
+      .mac_tx_tlast         (mac_tx_tlast),
+      .mac_tx_tuser         (mac_tx_tuser),
+      .mac_tx_tag           (mac_tx_tag),
+      .mac_txts_valid       (mac_txts_valid),
+      .mac_txts_tag         (mac_txts_tag),
+      .mac_txts_ts          (mac_txts_ts),
+      .bf_tvalid            (bf_tvalid),
+      .bf_tready            (bf_tready),
+      .bf_tdata             (bf_tdata),
+      .bf_first             (bf_first),
+      .bf_tlast             (bf_tlast),
+      .bf_stream            (bf_stream),
+      .bf_mu                (bf_mu),
+      .bf_frame             (bf_frame),
+      .bf_subframe          (bf_subframe),
+      .bf_slot              (bf_slot),
+      .bf_symbol            (bf_symbol),
+      .bf_prb               (bf_prb),
+      .bf_beam              (bf_beam),
+      .fft_tvalid           (1'b0),
+      .fft_tready           (fft_tready),
+      .fft_tdata            (128'd0),
+      .fft_tlast            (1'b0),
+      .fft_stream           (6'd0),
+      .fft_frame            (8'd0),
+      .fft_subframe         (4'd0),
+      .fft_slot             (4'd0),
+      .fft_symbol           (4'd0),
+      .fft_prb              (9'd0),
+      .prach_tvalid         (1'b0),
+      .prach_tready         (prach_tready),
+      .prach_tdata          (128'd0),
+      .prach_tlast          (1'b0),
+      .prach_stream         (6'd0),
+      .prach_frame          (8'd0),
+      .prach_subframe       (4'd0),
+      .prach_slot           (4'd0),
+      .prach_symbol         (4'd0),
+      .prach_prb            (9'd0),
+      .ulcmd_tvalid         (ulcmd_tvalid),
+      .ulcmd_tready         (1'b1),
+      .ulcmd_stream         (ulcmd_stream),
+      .ulcmd_section_type   (ulcmd_section_type),
+      .ulcmd_frame          (ulcmd_frame),
+      .ulcmd_subframe       (ulcmd_subframe),
+      .ulcmd_slot           (ulcmd_slot),
+      .ulcmd_start_symbol   (ulcmd_start_symbol),
+      .ulcmd_num_symbol     (ulcmd_num_symbol),
+      .ulcmd_section_id     (ulcmd_section_id),
+      .ulcmd_start_prb      (ulcmd_start_prb),
+      .ulcmd_num_prb        (ulcmd_num_prb),
+      .ulcmd_remask         (ulcmd_remask),
+      .ulcmd_beam           (ulcmd_beam),
+      .ulcmd_freq_offset    (ulcmd_freq_offset),
+      .ulcmd_frame_structure(ulcmd_frame_structure),
+      .ulcmd_time_offset    (ulcmd_time_offset),
+      .ulcmd_cp_length      (ulcmd_cp_length),
+      .tod_valid            (tod_valid),
+      .tod_sec              (tod_sec),
+      .tod_ns               (tod_ns),
+      .pps                  (pps),
+      .psel                 (psel),
+      .penable              (penable),
+      .pwrite               (pwrite),
+      .paddr                (paddr),
+      .pwdata               (pwdata),
+      .pstrb                (pstrb),
+      .pprot                (pprot),
+      .pready               (pready),
+      .prdata               (prdata),
+      .pslverr              (pslverr),
+      .irq                  (irq)
+  );
+
+  // The command thread always stands at the edge that starts cycle + 1. This returns
+  // at the edge that starts the target cycle, or at once if that edge has passed.
+  task automatic at_cycle(input longint target);
+    while (cycle + 1 < target) @(posedge clk_radio);
+  endtask
+
+  // APB MASTER
+  task automatic apb_access(input longint start, input bit write, input logic [15:0] address,
+                            input logic [31:0] data, input logic [3:0] strobe);
+    int waits = 0;
+    longint access_cycle;
+    at_cycle(start);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= write ? data : 32'h0;
+    pstrb   <= write ? strobe : 4'h0;
+    pprot   <= 3'b000;
+    @(posedge clk_radio);
+    penable <= 1'b1;
+    access_cycle = cycle + 1;
+    forever begin
+      @(posedge clk_radio);
+      if (pready === 1'b1) break;
+      waits++;
+      if (waits > ApbTimeout) begin
+        $error("APB access 0x%04h got no pready", address);
+        break;
+      end
+    end
+    if (cqf_apb_done(
+            access_cycle,
+            int'(address),
+            int'(write),
+            int'(data),
+            int'(prdata),
+            int'(pslverr === 1'b1),
+            waits
+        ) != 0) begin
+      errors++;
+      $error("APB access 0x%04h differs from the model", address);
+    end
+    // One idle cycle after every access. Back-to-back accesses lost their setup
+    // phase in one simulator, where the deassertion won over the next assertion.
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk_radio);
+  endtask
+
+  // SERVO
+  task automatic pulse_pps(input longint pulse_cycle);
+    /* verilator lint_off UNUSEDSIGNAL */
+    longint seconds;  // the ToD bus carries 48 bits of it
+    /* verilator lint_on UNUSEDSIGNAL */
+    int nanoseconds;
+    cqf_tod(seconds, nanoseconds);
+    if (cycle + 1 > pulse_cycle - longint'(TodLead))
+      $fatal(1, "1PPS for cycle %0d issued late", pulse_cycle);
+    at_cycle(pulse_cycle - longint'(TodLead));
+    tod_valid <= 1'b1;
+    tod_sec   <= seconds[47:0];
+    tod_ns    <= nanoseconds;
+    @(posedge clk_radio);
+    tod_valid <= 1'b0;
+    at_cycle(pulse_cycle);
+    pps <= 1'b1;
+    @(posedge clk_radio);
+    pps <= 1'b0;
+    cqf_pps_done(pulse_cycle);
+  endtask
+
+  // MAC RX MODEL
+  int     mac_handle[$];
+  longint mac_start [$];
+
+  initial begin : mac_rx
+    forever begin
+      int handle, beats, nanoseconds;
+      longint start, data;
+      /* verilator lint_off UNUSEDSIGNAL */
+      int keep, last, user;  // the model returns ints, the bus takes their low bits
+      longint seconds;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wait (mac_handle.size() > 0);
+      handle = mac_handle.pop_front();
+      start  = mac_start.pop_front();
+      while (cycle < start) @(posedge clk_radio);
+      beats = cqf_frame_beats(handle, seconds, nanoseconds);
+      @(posedge clk_mac);
+      for (int beat = 0; beat < beats; beat++) begin
+        cqf_frame_beat(handle, beat, data, keep, last, user);
+        mac_rx_tvalid <= 1'b1;
+        mac_rx_tdata  <= data;
+        mac_rx_tkeep  <= keep[7:0];
+        mac_rx_tlast  <= last[0];
+        mac_rx_tuser  <= user[0];
+        mac_rx_sof_ts <= beat == 0 ? {seconds[47:0], nanoseconds} : 80'h0;
+        do @(posedge clk_mac); while (mac_rx_tready !== 1'b1 && rst_mac_n);
+        // The MAC drops its frame when reset itself, and otherwise holds the beat
+        // until the block takes it again after its own reset
+        if (!rst_mac_n) break;
+      end
+      mac_rx_tvalid <= 1'b0;
+      mac_rx_tlast  <= 1'b0;
+      mac_rx_tuser  <= 1'b0;
+    end
+  end
+
+  // BEAMFORMER MODEL
+  int ready_percent = 100;
+  int monitor_errors;
+  bit holding;
+  longint presented;
+
+  initial begin
+    bf_tready = 1'b0;
+    holding = 1'b0;
+    presented = 0;
+    monitor_errors = 0;
+  end
+
+  always @(posedge clk_radio) begin : beamformer
+    longint shown;
+    int mismatch;
+    shown = holding ? presented : cycle;
+    if (!rst_radio_n) holding <= 1'b0;
+    else if (bf_tvalid === 1'b1 && bf_tready) begin
+      holding <= 1'b0;
+      mismatch = cqf_bf_beat(
+        shown,
+        cycle,
+        bf_tdata,
+        int'(bf_first),
+        int'(bf_tlast),
+        int'(bf_stream),
+        int'(bf_mu),
+        int'(bf_frame),
+        int'(bf_subframe),
+        int'(bf_slot),
+        int'(bf_symbol),
+        int'(bf_prb),
+        int'(bf_beam)
+      );
+      if (mismatch != 0) begin
+        monitor_errors <= monitor_errors + 1;
+        $error("beamformer beat at cycle %0d differs from the model", cycle);
+      end
+    end else if (bf_tvalid === 1'b1) begin
+      holding   <= 1'b1;
+      presented <= shown;
+    end
+    bf_tready <= $urandom_range(99) < ready_percent;
+  end
+
+  // IDLE PORTS
+  longint released_at;
+  int idle_errors;
+
+  initial begin
+    released_at = 0;
+    idle_errors = 0;
+  end
+
+  always @(posedge clk_radio) begin
+    if (!(rst_radio_n && rst_mac_n)) released_at <= cycle;
+    else if (cycle > released_at + longint'(IdleSettle)) begin
+      if (ulcmd_tvalid !== 1'b0 || fft_tready !== 1'b0 || prach_tready !== 1'b0 ||
+          mac_tx_tvalid !== 1'b0) begin
+        idle_errors <= idle_errors + 1;
+        $error("idle port active at cycle %0d", cycle);
+      end
+    end
+  end
+
+  // WATCHDOG
+  longint watchdog = 64'd10_000_000;
+
+  always @(posedge clk_radio) begin
+    if (cycle > watchdog) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // COMMANDS
+  initial begin : run
+    static string test = "end_to_end";
+    static string pcap_path = "";
+    static int seed = 1;
+    int kind, address, data;
+    /* verilator lint_off UNUSEDSIGNAL */
+    int write, strobe;  // low bits only
+    /* verilator lint_on UNUSEDSIGNAL */
+    longint when;
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("pcap=%s", pcap_path));
+    void'($urandom(seed));
+    if (cqf_start(test, seed, pcap_path) != 0) $fatal(1, "model could not start test %s", test);
+    watchdog = cqf_watchdog();
+    ready_percent = cqf_bf_ready_percent();
+
+    repeat (ResetCycles) @(posedge clk_radio);
+    rst_radio_n <= 1'b1;
+    rst_mac_n   <= 1'b1;
+
+    forever begin
+      cqf_next(kind, when, address, write, data, strobe);
+      if (kind == CmdEnd) begin
+        at_cycle(when);
+        break;
+      end
+      case (kind)
+        CmdWait: at_cycle(when);
+        CmdApb:  apb_access(when, write[0], address[15:0], data, strobe[3:0]);
+        CmdFrame: begin
+          mac_handle.push_back(data);
+          mac_start.push_back(when);
+        end
+        CmdPps:  pulse_pps(when);
+        CmdReset: begin
+          at_cycle(when);
+          if (address[0]) rst_radio_n <= 1'b0;
+          if (address[1]) rst_mac_n <= 1'b0;
+          repeat (data) @(posedge clk_radio);
+          rst_radio_n <= 1'b1;
+          rst_mac_n   <= 1'b1;
+          cqf_reset_done(cycle + 1, address);
+        end
+        CmdIrq: begin
+          at_cycle(when + 1);
+          if (cqf_irq_seen(when, int'(irq === 1'b1)) != 0) begin
+            errors++;
+            $error("irq differs from the model at cycle %0d", when);
+          end
+        end
+        default: $fatal(1, "unknown command %0d", kind);
+      endcase
+    end
+
+    if (cqf_finish(cycle) != 0) errors++;
+    errors += monitor_errors + idle_errors;
+    if (errors != 0) $error("test %s failed with %0d errors", test, errors);
+    else $display("test %s passed at cycle %0d", test, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1412 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cqf_dpi.h"
+
+#define TOD_SECONDS 1000ull
+#define SETUP_CYCLE 20
+#define PPS_AFTER_SETUP 300
+#define EAXC_ID 0x0011
+#define OWN_DA 0x020000AABBCCull
+#define ODU_SA 0x020011223344ull
+#define MAX_QUEUE 2048
+
+/* WINDOW SET IN NS */
+#define NS_T2A_MIN_UP 10000
+#define NS_T2A_MAX_UP 50000
+#define NS_TCP_ADV_DL 25000
+#define NS_T2A_MIN_CP_UL 10000
+#define NS_T2A_MAX_CP_UL 50000
+#define NS_TA3_MIN 20000
+#define NS_TA3_MAX 40000
+
+typedef struct {
+  int mu;
+  int num_prb;
+  uint32_t latency;
+  int up_comp;
+  uint8_t static_comp;
+  int bf_ready_percent;
+} setup_t;
+
+static setup_t cfg;
+static int uplane_direction = 1;
+static int cplane_type = 1;
+static int frame_structure;
+static int qam_scale; /* 0 for random bytes, else 16-QAM of this amplitude */
+static uint64_t epoch, boundary;
+static uint8_t sequence[3][CQM_ENTRIES];
+static int frame_id;
+static uint64_t tod_seconds;
+static uint32_t tod_ns;
+static uint64_t first_frame; /* frame count at the first window switch */
+
+/* SCHEDULE */
+typedef struct {
+  uint64_t arrival;
+  odu_frame_t *frame;
+  int bad, cut_beats;
+} queued_t;
+
+static queued_t queue[MAX_QUEUE];
+static int queued;
+static uint64_t last_arrival;
+
+static void send(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
+  queued_t *q = &queue[queued++];
+  q->arrival = arrival;
+  q->frame = (odu_frame_t *)malloc(sizeof(odu_frame_t));
+  *q->frame = *frame;
+  q->bad = bad;
+  q->cut_beats = cut_beats;
+}
+
+static int by_arrival(const void *x, const void *y) {
+  const queued_t *a = (const queued_t *)x, *b = (const queued_t *)y;
+  if (a->arrival != b->arrival) return a->arrival < b->arrival ? -1 : 1;
+  return a < b ? -1 : 1;
+}
+
+/* Frames at exact arrivals must not queue behind others */
+/* An O-DU numbers its messages in the order it sends them */
+static int renumber;
+static uint8_t wire_sequence[3][256];
+
+static void number_in_order(odu_frame_t *frame) {
+  uint8_t *e = frame->bytes + frame->ecpri_offset;
+  const char *key = "\"oran_fh_cus.sequence_id\": [";
+  char *at = strstr(frame->belief, key);
+  if ((e[1] != 0 && e[1] != 2) || !at) return;
+  int plane = e[1] == 0 ? 1 : (e[8] >> 7) ? 0 : 2;
+  uint8_t value = wire_sequence[plane][((e[4] << 8 | e[5]) - EAXC_ID) & 0xFF]++;
+  char *end = strchr(at + strlen(key), ']');
+  char rest[sizeof(frame->belief)];
+  e[6] = value;
+  snprintf(rest, sizeof(rest), "%s", end);
+  snprintf(at + strlen(key), sizeof(frame->belief) - (size_t)(at + strlen(key) - frame->belief), "%u%s",
+           value, rest);
+  frame->belief_length = (int)strlen(frame->belief);
+}
+
+static void flush(int exact) {
+  qsort(queue, queued, sizeof(queued_t), by_arrival);
+  for (int i = 0; i < queued; i++) {
+    if (renumber) number_in_order(queue[i].frame);
+    uint64_t arrival = cmd_frame(queue[i].arrival, queue[i].frame, queue[i].bad, queue[i].cut_beats);
+    if (exact && arrival != queue[i].arrival)
+      fprintf(stdout, "ERROR scenario: frame %d moved from %llu to %llu\n", i,
+              (unsigned long long)queue[i].arrival, (unsigned long long)arrival);
+    if (arrival > last_arrival) last_arrival = arrival;
+    free(queue[i].frame);
+  }
+  queued = 0;
+}
+
+/* TIME */
+static uint64_t ns_cycles(uint64_t ns) { return cqm_ns_to_cycles(ns); }
+
+static uint64_t symbol_offset(int mu, int n) {
+  return (uint64_t)n * (CQM_SYMBOL_BASE >> mu) + CQM_LONG_CP_EXTRA * ((n >= 1) + (n >= (7 << mu) + 1));
+}
+
+/* Air time of a symbol counted from the first switched frame */
+static uint64_t air_in(int frames, int mu, int subframe, int slot, int symbol) {
+  return boundary + frames * CQM_CYCLES_PER_FRAME + subframe * CQM_CYCLES_PER_SUBFRAME +
+         symbol_offset(mu, slot * 14 + symbol);
+}
+
+static uint64_t air(int mu, int subframe, int slot, int symbol) {
+  return air_in(0, mu, subframe, slot, symbol);
+}
+
+/* Whether a release of stream (mu, latency) falls in [low, high) */
+static int release_between(int mu, uint64_t latency, uint64_t low, uint64_t high) {
+  uint64_t from = (low + latency - epoch) / CQM_CYCLES_PER_FRAME;
+  for (uint64_t frame = from; frame <= from + 1; frame++) {
+    for (int subframe = 0; subframe < 10; subframe++) {
+      for (int n = 0; n < (14 << mu); n++) {
+        uint64_t release = epoch + frame * CQM_CYCLES_PER_FRAME + subframe * CQM_CYCLES_PER_SUBFRAME +
+                           symbol_offset(mu, n) - latency;
+        if (release >= low && release < high) return 1;
+      }
+    }
+  }
+  return 0;
+}
+
+static uint64_t first_ns_above(uint64_t cycles) {
+  uint64_t ns = cycles * 3125 / 1536;
+  while (cqm_ns_to_cycles(ns) <= cycles) ns++;
+  return ns;
+}
+
+static uint64_t up_late_edge_of(uint64_t t, uint32_t ns) { return t - ns_cycles(ns); }
+
+static uint64_t up_early_edge(uint64_t t) { return t - ns_cycles(NS_T2A_MAX_UP); }
+static uint64_t up_late_edge(uint64_t t) { return t - ns_cycles(NS_T2A_MIN_UP); }
+
+/* FRAMES */
+typedef struct {
+  int id, start_prb, num_prb, num_symbol, beam, re_mask, sym_inc, extensions;
+} csec_t;
+
+typedef struct {
+  int id, start_prb, num_prb;
+  uint8_t comp;
+} usec_t;
+
+static odu_header_t header_for(int message_type, int plane, int entry, uint16_t eaxc) {
+  odu_header_t h;
+  memset(&h, 0, sizeof(h));
+  h.destination = OWN_DA;
+  h.source = ODU_SA;
+  h.ethertype = 0xAEFE;
+  h.revision = 1;
+  h.message_type = (uint8_t)message_type;
+  h.eaxc = eaxc;
+  h.e_bit = 1;
+  h.seq_id = sequence[plane][entry]++;
+  return h;
+}
+
+static odu_header_t header(int message_type, int plane) {
+  return header_for(message_type, plane, 0, EAXC_ID);
+}
+
+static void cplane_sections(odu_frame_t *frame, const odu_header_t *h, int direction, int subframe, int slot,
+                            int start_symbol, const csec_t *sections, int count) {
+  odu_cplane_t c;
+  memset(&c, 0, sizeof(c));
+  c.direction = (uint8_t)direction;
+  c.frame = (uint8_t)frame_id;
+  c.subframe = (uint8_t)subframe;
+  c.slot = (uint8_t)slot;
+  c.start_symbol = (uint8_t)start_symbol;
+  c.section_type = (uint8_t)cplane_type;
+  c.frame_structure = (uint8_t)frame_structure;
+  c.cp_length = 144;
+  c.comp_hdr = cfg.up_comp ? 0x00 : cfg.static_comp;
+  c.num_sections = count;
+  for (int i = 0; i < count; i++) {
+    odu_csection_t *section = &c.section[i];
+    section->id = (uint16_t)sections[i].id;
+    section->start_prb = (uint16_t)sections[i].start_prb;
+    section->num_prb = (uint8_t)(sections[i].num_prb >= 256 ? 0 : sections[i].num_prb);
+    section->re_mask = (uint16_t)(sections[i].re_mask ? sections[i].re_mask : 0xFFF);
+    section->num_symbol = (uint8_t)sections[i].num_symbol;
+    section->beam = (uint16_t)sections[i].beam;
+    section->sym_inc = (uint8_t)sections[i].sym_inc;
+    section->num_ext = sections[i].extensions;
+    for (int e = 0; e < section->num_ext; e++) section->ext_words[e] = (uint8_t)(1 + e);
+  }
+  odu_begin(frame, h);
+  odu_add_cplane(frame, &c);
+  odu_finish(frame, h);
+}
+
+static void cplane_frame(odu_frame_t *frame, const odu_header_t *h, int subframe, int slot, int start_symbol,
+                         int id, int start_prb, int num_prb, int num_symbol, int beam) {
+  csec_t section = {id, start_prb, num_prb, num_symbol, beam, 0xFFF, 0, 0};
+  cplane_sections(frame, h, 1, subframe, slot, start_symbol, &section, 1);
+}
+
+static void uplane_sections(odu_frame_t *frame, const odu_header_t *h, int subframe, int slot, int symbol,
+                            const usec_t *sections, int count) {
+  static uint8_t data[ODU_MAX_SECTIONS][CQM_MAX_PRB * 48];
+  odu_uplane_t u;
+  memset(&u, 0, sizeof(u));
+  u.direction = (uint8_t)uplane_direction;
+  u.frame = (uint8_t)frame_id;
+  u.subframe = (uint8_t)subframe;
+  u.slot = (uint8_t)slot;
+  u.symbol = (uint8_t)symbol;
+  u.num_sections = count;
+  for (int i = 0; i < count; i++) {
+    odu_usection_t *section = &u.section[i];
+    uint8_t comp = cfg.up_comp ? sections[i].comp : cfg.static_comp;
+    section->id = (uint16_t)sections[i].id;
+    section->start_prb = (uint16_t)sections[i].start_prb;
+    section->num_prb = (uint8_t)(sections[i].num_prb >= 256 ? 0 : sections[i].num_prb);
+    section->prb_count = (uint16_t)sections[i].num_prb;
+    section->with_comp_hdr = cfg.up_comp;
+    section->comp_hdr = comp;
+    section->payload = data[i];
+    if (qam_scale)
+      odu_fill_qam16(data[i], sections[i].num_prb, comp, qam_scale, &sc.random);
+    else
+      odu_fill_prbs(data[i], sections[i].num_prb, comp, &sc.random);
+  }
+  odu_begin(frame, h);
+  odu_add_uplane(frame, &u);
+  odu_finish(frame, h);
+}
+
+static void uplane_frame(odu_frame_t *frame, const odu_header_t *h, int subframe, int slot, int symbol,
+                         int id, int start_prb, int num_prb) {
+  usec_t section = {id, start_prb, num_prb, 0x00};
+  uplane_sections(frame, h, subframe, slot, symbol, &section, 1);
+}
+
+/* COMMON SET-UP */
+static void commit_default_windows(uint64_t c);
+
+static uint32_t entry_value(uint16_t eaxc, int mu_mask, int def_mu) {
+  return eaxc | 1u << 16 | (uint32_t)mu_mask << 17 | (uint32_t)def_mu << 20 | (uint32_t)cfg.up_comp << 22 |
+         (uint32_t)cfg.static_comp << 24;
+}
+
+static uint32_t eaxc_value(void) { return entry_value(EAXC_ID, 1 << cfg.mu, cfg.mu); }
+
+static int stream_code(void) { return cfg.mu; }
+
+static void setup(const setup_t *given, int commit_windows, uint64_t start) {
+  uint64_t t0 = cqm_ptp_to_local(tod_seconds, tod_ns);
+  uint64_t c = start;
+  uint64_t pps_cycle = start + PPS_AFTER_SETUP;
+
+  cfg = *given;
+  memset(sequence, 0, sizeof(sequence));
+  memset(wire_sequence, 0, sizeof(wire_sequence));
+  sc.dissector_prefs[0] = 0;
+  sc.pps_cycle = pps_cycle;
+  sc.t0 = t0;
+  sc.bf_ready_percent = cfg.bf_ready_percent;
+  boundary = t0 + 40000;
+  epoch = boundary - first_frame * CQM_CYCLES_PER_FRAME;
+  frame_id = (int)(first_frame & 0xFF);
+  sc.mac_free = t0 + 1000;
+  for (int up = 0; up < 2; up++) {
+    const char *way = up ? "up" : "down";
+    size_t used = strlen(sc.dissector_prefs);
+    snprintf(sc.dissector_prefs + used, sizeof(sc.dissector_prefs) - used,
+             "oran_fh_cus.oran.ud_comp_hdr_%s:%s\noran_fh_cus.oran.ud_comp_%s:%s\n"
+             "oran_fh_cus.oran.iq_bitwidth_%s:%d\n",
+             way, cfg.up_comp ? "TRUE" : "FALSE", way,
+             cfg.static_comp ? "Block Floating Point Compression" : "No Compression", way,
+             cfg.static_comp ? (cfg.static_comp >> 4 ? cfg.static_comp >> 4 : 16) : 16);
+  }
+
+  cmd_write(c++, CQM_REG_MAC_DA_LO, (uint32_t)OWN_DA);
+  cmd_write(c++, CQM_REG_MAC_DA_HI, (uint32_t)(OWN_DA >> 32));
+  cmd_write(c++, CQM_REG_EAXC_DL, eaxc_value());
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * stream_code(), (uint32_t)cfg.num_prb | 1u << 31);
+  cmd_write(c++, CQM_REG_LATENCY_DL + 4 * stream_code(), cfg.latency);
+  cmd_write(c++, CQM_REG_EPOCH_LO, (uint32_t)epoch);
+  cmd_write(c++, CQM_REG_EPOCH_HI, (uint32_t)(epoch >> 32));
+  cmd_pps(pps_cycle, tod_seconds, tod_ns);
+
+  if (commit_windows) commit_default_windows(pps_cycle + 400);
+}
+
+static uint32_t window_min_up, window_max_up; /* ns, 0 for the defaults */
+
+static void commit_default_windows(uint64_t c) {
+  cmd_write(c++, CQM_REG_T2A_MIN_UP, window_min_up ? window_min_up : NS_T2A_MIN_UP);
+  cmd_write(c++, CQM_REG_T2A_MAX_UP, window_max_up ? window_max_up : NS_T2A_MAX_UP);
+  cmd_write(c++, CQM_REG_TCP_ADV_DL, NS_TCP_ADV_DL);
+  cmd_write(c++, CQM_REG_T2A_MIN_CP_UL, NS_T2A_MIN_CP_UL);
+  cmd_write(c++, CQM_REG_T2A_MAX_CP_UL, NS_T2A_MAX_CP_UL);
+  cmd_write(c++, CQM_REG_TA3_MIN, NS_TA3_MIN);
+  cmd_write(c++, CQM_REG_TA3_MAX, NS_TA3_MAX);
+  cmd_write(c++, CQM_REG_WIN_CTRL, 1);
+  cmd_read(c + 10, CQM_REG_WIN_CTRL);
+  cmd_read(tb_cycle_of(boundary) + 200, CQM_REG_WIN_CTRL);
+}
+
+/* Counters are read once every event is older than the read window */
+static void finish(uint64_t after) {
+  uint64_t end = last_arrival + 30000 > after ? last_arrival + 30000 : after;
+  cmd_read_counters(tb_cycle_of(end));
+}
+
+/* TEST 1: ONE STREAM END TO END */
+static void test_end_to_end(void) {
+  setup_t s = {1, 273, 2000, 1, 0x00, 90};
+  odu_frame_t frame;
+  const int split = 180;
+  uint64_t last_air = 0;
+  setup(&s, 1, SETUP_CYCLE);
+
+  for (int slot = 0; slot < 3; slot++) {
+    int subframe = slot / 2, sl = slot % 2;
+    int start = slot == 0 ? 3 : 0;
+    odu_header_t h = header(2, 0);
+    cplane_frame(&frame, &h, subframe, sl, start, 1, 0, 273, 14 - start, 100 + slot);
+    send(air(1, subframe, sl, start) - 30000, &frame, 0, 0);
+    for (int symbol = start; symbol < 14; symbol++) {
+      uint64_t t = air(1, subframe, sl, symbol);
+      odu_header_t low = header(0, 1);
+      uplane_frame(&frame, &low, subframe, sl, symbol, 1, 0, split);
+      send(t - 20000, &frame, 0, 0);
+      odu_header_t high = header(0, 1);
+      uplane_frame(&frame, &high, subframe, sl, symbol, 1, split, 273 - split);
+      send(t - 17000, &frame, 0, 0);
+      last_air = t;
+    }
+  }
+  flush(1);
+  finish(last_air + 20000);
+}
+
+/* TEST 2: DL U-PLANE WINDOW EDGES */
+static void test_up_window(void) {
+  setup_t s = {1, 24, 2000, 0, 0x91, 80};
+  odu_frame_t frame;
+  const int64_t offset[6] = {-1, 0, 1, -1, 0, 1};
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 5, 0, 24, 11, 7);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  for (int symbol = 3; symbol < 14; symbol++) {
+    uint64_t t = air(1, 0, 0, symbol);
+    uint64_t arrival = t - 15000;
+    int i = symbol - 3;
+    if (i < 3)
+      arrival = up_early_edge(t) + offset[i];
+    else if (i < 6)
+      arrival = up_late_edge(t) + offset[i];
+    odu_header_t h = header(0, 1);
+    uplane_frame(&frame, &h, 0, 0, symbol, 5, 0, 24);
+    send(arrival, &frame, 0, 0);
+  }
+  flush(1);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 7: FILTER DROPS */
+static void test_filters(void) {
+  renumber = 0;
+  setup_t s = {1, 12, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  const uint8_t delay[20] = {1, 0};
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 12, 11, 9);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+
+  /* Every kind of drop, all ahead of symbol 3 with one SEQ_ID */
+  uint64_t t = air(1, 0, 0, 3) - 22000;
+  uint8_t seq = sequence[1][0];
+  for (int kind = 0; kind < 14; kind++) {
+    odu_header_t h = header(0, 1);
+    h.seq_id = seq;
+    switch (kind) {
+      case 0:
+        h.destination = OWN_DA ^ 1;
+        break;
+      case 1:
+        h.destination = 0xFFFFFFFFFFFFull;
+        break;
+      case 2:
+        h.tagged = 1, h.tci = 100;
+        break;
+      case 3:
+        h.ethertype = 0x0800;
+        break;
+      case 4:
+        h.revision = 2;
+        break;
+      case 5:
+        h.concatenation = 1;
+        break;
+      case 6:
+        h.message_type = 3;
+        break;
+      case 7:
+        h.e_bit = 0;
+        break;
+      case 8:
+        h.subseq = 1;
+        break;
+      case 9:
+        h.eaxc = EAXC_ID + 0x100;
+        break;
+      case 12:
+        h.size_adjust = 200;
+        break;
+      default:
+        break;
+    }
+    if (kind == 10) {
+      h.message_type = 5;
+      odu_begin(&frame, &h);
+      odu_add_raw(&frame, delay, sizeof(delay));
+      odu_finish(&frame, &h);
+    } else {
+      uplane_direction = kind != 11;
+      uplane_frame(&frame, &h, 0, 0, 3, 1, 0, 12);
+      uplane_direction = 1;
+    }
+    send(t + 300 * kind, &frame, 0, 0);
+  }
+  sequence[1][0] = (uint8_t)(seq + 1);
+  flush(0);
+
+  /* Broadcast, VLAN and promiscuous settings */
+  uint64_t w = air(1, 0, 0, 4) - 26000;
+  cmd_write(tb_cycle_of(w), CQM_REG_CTRL, 2);
+  odu_header_t b = header(0, 1);
+  b.destination = 0xFFFFFFFFFFFFull;
+  uplane_frame(&frame, &b, 0, 0, 4, 1, 0, 12);
+  send(w + 3000, &frame, 0, 0);
+  flush(0);
+
+  w = air(1, 0, 0, 5) - 26000;
+  cmd_write(tb_cycle_of(w), CQM_REG_VLAN_VID + 4, 100);
+  cmd_write(tb_cycle_of(w) + 1, CQM_REG_VLAN_CTRL, 0x23);
+  odu_header_t v = header(0, 1);
+  v.tagged = 1, v.tci = 0xE000 | 100;
+  uplane_frame(&frame, &v, 0, 0, 5, 1, 0, 12);
+  send(w + 3000, &frame, 0, 0);
+  odu_header_t v2 = header(0, 1);
+  v2.tagged = 1, v2.tci = 101;
+  uplane_frame(&frame, &v2, 0, 0, 6, 1, 0, 12);
+  send(w + 3400, &frame, 0, 0);
+  flush(0);
+
+  w = air(1, 0, 0, 6) - 26000;
+  cmd_write(tb_cycle_of(w), CQM_REG_VLAN_CTRL, 0x22);
+  odu_header_t u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 6, 1, 0, 12);
+  send(w + 3000, &frame, 0, 0);
+  odu_header_t p = header(0, 1);
+  p.tagged = 1, p.tci = 100;
+  p.destination = 0x0A0B0C0D0E0Full;
+  uplane_frame(&frame, &p, 0, 0, 7, 1, 0, 12);
+  send(w + 3400, &frame, 0, 0);
+  flush(0);
+  w = air(1, 0, 0, 7) - 24000;
+  cmd_write(tb_cycle_of(w), CQM_REG_CTRL, 3);
+  odu_header_t q = header(0, 1);
+  q.tagged = 1, q.tci = 100;
+  q.destination = 0x0A0B0C0D0E0Full;
+  uplane_frame(&frame, &q, 0, 0, 7, 1, 0, 12);
+  send(w + 3000, &frame, 0, 0);
+  flush(0);
+
+  /* Corrupt U-plane: a slotId outside the numerology, a payload ending inside a section */
+  cmd_write(tb_cycle_of(air(1, 0, 0, 8) - 26000), CQM_REG_CTRL, 0);
+  cmd_write(tb_cycle_of(air(1, 0, 0, 8) - 25990), CQM_REG_VLAN_CTRL, 1);
+  odu_header_t bad_slot = header(0, 1);
+  uplane_frame(&frame, &bad_slot, 0, 2, 8, 1, 0, 12);
+  send(air(1, 0, 0, 8) - 20000, &frame, 0, 0);
+  odu_header_t short_size = header(0, 1);
+  short_size.size_adjust = -10;
+  uplane_frame(&frame, &short_size, 0, 0, 8, 1, 0, 12);
+  send(air(1, 0, 0, 8) - 19000, &frame, 0, 0);
+  flush(0);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 8: BAD FCS AND ABORT */
+static void test_abort(void) {
+  renumber = 0;
+  setup_t s = {1, 24, 2000, 1, 0x00, 80};
+  odu_frame_t frame;
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 2, 0, 24, 11, 3);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+
+  uint8_t seq = sequence[1][0];
+  odu_header_t h = header(0, 1);
+  uplane_frame(&frame, &h, 0, 0, 3, 2, 0, 24);
+  send(air(1, 0, 0, 3) - 20000, &frame, 1, 0);
+
+  h = header(0, 1);
+  uplane_frame(&frame, &h, 0, 0, 4, 2, 0, 24);
+  send(air(1, 0, 0, 4) - 20000, &frame, 0, 6);
+  h.seq_id = (uint8_t)(seq + 1);
+  uplane_frame(&frame, &h, 0, 0, 4, 2, 0, 24);
+  send(air(1, 0, 0, 4) - 16000, &frame, 0, 0);
+
+  h = header(0, 1);
+  uplane_frame(&frame, &h, 0, 0, 5, 2, 0, 24);
+  send(air(1, 0, 0, 5) - 20000, &frame, 0, 0);
+
+  h = header(0, 1);
+  uplane_frame(&frame, &h, 0, 0, 6, 2, 0, 24);
+  send(air(1, 0, 0, 6) - 20000, &frame, 1, 0);
+  send(air(1, 0, 0, 6) - 16000, &frame, 0, 0);
+
+  /* Aborted C-plane, its U-plane finds no section */
+  odu_header_t c1 = header(2, 0);
+  cplane_frame(&frame, &c1, 0, 1, 2, 4, 0, 24, 12, 5);
+  send(air(1, 0, 1, 2) - 30000, &frame, 0, 3);
+  h = header(0, 1);
+  uplane_frame(&frame, &h, 0, 1, 2, 4, 0, 24);
+  send(air(1, 0, 1, 2) - 20000, &frame, 0, 0);
+  cplane_frame(&frame, &c1, 0, 1, 3, 4, 0, 24, 11, 5);
+  send(air(1, 0, 1, 3) - 30000, &frame, 0, 0);
+  h = header(0, 1);
+  uplane_frame(&frame, &h, 0, 1, 3, 4, 0, 24);
+  send(air(1, 0, 1, 3) - 20000, &frame, 0, 0);
+  flush(0);
+
+  /* Interrupt pin follows IRQ_STATUS and IRQ_ENABLE */
+  uint64_t w = tb_cycle_of(air(1, 0, 1, 4));
+  cmd_write(w, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_ABORT);
+  cmd_irq(w + 50, 1);
+  cmd_read(w + 60, CQM_REG_IRQ_STATUS);
+  cmd_write(w + 70, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_ABORT);
+  cmd_irq(w + 120, 0);
+  finish(air(1, 0, 1, 6));
+}
+
+/* TEST 3: DL AND UL C-PLANE WINDOW EDGES */
+static void test_cp_window(void) {
+  setup_t s = {1, 24, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  const int64_t offset[6] = {-1, 0, 1, -1, 0, 1};
+  uint64_t dl_early = ns_cycles(NS_T2A_MAX_UP) + ns_cycles(NS_TCP_ADV_DL);
+  uint64_t dl_late = ns_cycles(NS_T2A_MIN_UP) + ns_cycles(NS_TCP_ADV_DL);
+  uint64_t ul_early = ns_cycles(NS_T2A_MAX_CP_UL), ul_late = ns_cycles(NS_T2A_MIN_CP_UL);
+  setup(&s, 1, SETUP_CYCLE);
+  cmd_write(SETUP_CYCLE + 20, CQM_REG_EAXC_UL, eaxc_value());
+
+  /* One DL C-plane a symbol at each edge, then U-plane for every symbol */
+  for (int i = 0; i < 6; i++) {
+    int symbol = 3 + i;
+    uint64_t t = air(1, 0, 0, symbol);
+    uint64_t arrival = (i < 3 ? t - dl_early : t - dl_late) + offset[i];
+    odu_header_t c = header(2, 0);
+    cplane_frame(&frame, &c, 0, 0, symbol, 10 + i, 0, 24, 1, 20 + i);
+    send(arrival, &frame, 0, 0);
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, symbol, 10 + i, 0, 24);
+    send(t - 10000, &frame, 0, 0);
+  }
+
+  /* UL C-plane at each edge of slot 1, two sections each */
+  for (int i = 0; i < 6; i++) {
+    int symbol = 3 + i;
+    uint64_t t = air(1, 0, 1, symbol);
+    uint64_t arrival = (i < 3 ? t - ul_early : t - ul_late) + offset[i];
+    csec_t sections[2] = {{1, 0, 12, 1, 5, 0xFFF, 0, 0}, {2, 12, 12, 1, 6, 0xFFF, 0, 0}};
+    odu_header_t c = header(2, 2);
+    cplane_sections(&frame, &c, 0, 0, 1, symbol, sections, 2);
+    send(arrival, &frame, 0, 0);
+  }
+
+  /* DL type 0 and UL type 3 for PRACH, on time */
+  csec_t idle = {20, 0, 24, 2, 0, 0xFFF, 0, 0};
+  cplane_type = 0;
+  frame_structure = 0xC1;
+  odu_header_t t0 = header(2, 0);
+  cplane_sections(&frame, &t0, 1, 0, 1, 10, &idle, 1);
+  send(air(1, 0, 1, 10) - 25000, &frame, 0, 0);
+  csec_t prach = {21, 0, 12, 1, 7, 0xFFF, 0, 1};
+  cplane_type = 3;
+  frame_structure = 0xDC;
+  odu_header_t t3 = header(2, 2);
+  cplane_sections(&frame, &t3, 0, 0, 1, 11, &prach, 1);
+  send(air(1, 0, 1, 11) - 20000, &frame, 0, 0);
+  cplane_type = 1;
+  flush(1);
+  finish(air(1, 0, 1, 13));
+}
+
+/* TEST 4: FRAMEID 255 TO 0 WITH A SECOND ROLLOVER INSIDE THE WINDOW */
+static void test_frame_wrap(void) {
+  setup_t s = {1, 24, 2000, 0, 0x91, 80};
+  odu_frame_t frame;
+  uint64_t rollover = (TOD_SECONDS + 1) * CQM_CYCLES_PER_SECOND;
+  uint64_t frame0 = rollover + 20000;
+  uint64_t t0 = frame0 - CQM_CYCLES_PER_FRAME - 40000;
+  cqm_local_to_ptp(t0, &tod_seconds, &tod_ns);
+  first_frame = 255;
+  setup(&s, 1, SETUP_CYCLE);
+
+  /* Last symbols of frame 255 */
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 9, 1, 10, 1, 0, 24, 4, 40);
+  send(air(1, 9, 1, 10) - 30000, &frame, 0, 0);
+  for (int symbol = 10; symbol < 14; symbol++) {
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 9, 1, symbol, 1, 0, 24);
+    send(air(1, 9, 1, symbol) - 12000, &frame, 0, 0);
+  }
+
+  /* Frame 0, sent while the reference frame is still 255 */
+  frame_id = 0;
+  c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 0, 2, 0, 24, 14, 41);
+  send(frame0 - 30000, &frame, 0, 0);
+  const struct {
+    int symbol;
+    int64_t from_air;
+  } plan[] = {{0, -24577}, {0, -22000}, {0, -4914}, {1, -24576}, {2, -4915}, {3, -15000}};
+  for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, plan[i].symbol, 2, 0, 24);
+    send(air_in(1, 1, 0, 0, plan[i].symbol) + plan[i].from_air, &frame, 0, 0);
+  }
+  flush(1);
+  finish(air_in(1, 1, 0, 0, 6));
+}
+
+/* TEST 5: TOD STEPS AT 1PPS */
+static void test_tod_step(void) {
+  setup_t s = {1, 24, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  uint64_t seconds;
+  uint32_t ns;
+  setup(&s, 1, SETUP_CYCLE);
+
+  /* A pulse that agrees with counting is not a step */
+  uint64_t pulse = sc.pps_cycle + 100000;
+  cqm_local_to_ptp(local_of(pulse + 1), &seconds, &ns);
+  cmd_pps(pulse, seconds, ns);
+  cmd_read(pulse + 100, CQM_REG_TIME_STEP_LO);
+  cmd_read(pulse + 101, CQM_REG_IRQ_STATUS);
+
+  /* Steps of about +1 us and -2 us, placed clear of any release */
+  const int64_t steps[2] = {491, -983};
+  for (int k = 0; k < 2; k++) {
+    uint64_t local;
+    pulse += 60000;
+    for (;;) {
+      local = local_of(pulse + 1) + (uint64_t)steps[k];
+      if (!release_between(1, s.latency, local + CQM_FIRST_RELEASE_GAP - 300,
+                           local + CQM_FIRST_RELEASE_GAP + CQM_DERIVE_CYCLES + 300) &&
+          !release_between(1, s.latency, local_of(pulse) - 1500, local_of(pulse) + 1500))
+        break;
+      pulse += 500;
+    }
+    cqm_local_to_ptp(local, &seconds, &ns);
+    cmd_pps(pulse, seconds, ns);
+    sc.t0 = local;
+    sc.pps_cycle = pulse;
+    cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+    cmd_read(pulse + 301, CQM_REG_TIME_STEP_HI);
+    cmd_read(pulse + 302, CQM_REG_IRQ_STATUS);
+    cmd_write(pulse + 303, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_TIME_STEP);
+  }
+
+  /* Traffic on the stepped timeline */
+  uint64_t after = local_of(pulse) + 60000;
+  int subframe = (int)((after - boundary) / CQM_CYCLES_PER_SUBFRAME) + 1;
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, subframe, 0, 0, 3, 0, 24, 14, 50);
+  send(air(1, subframe, 0, 0) - 30000, &frame, 0, 0);
+  for (int symbol = 1; symbol < 6; symbol++) {
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, subframe, 0, symbol, 3, 0, 24);
+    send(air(1, subframe, 0, symbol) - 15000, &frame, 0, 0);
+  }
+  flush(1);
+  finish(air(1, subframe, 0, 8));
+}
+
+/* TEST 6: SEQ_ID PER DU_PORT */
+static void test_seq_id(void) {
+  renumber = 0;
+  setup_t s = {1, 48, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  const struct {
+    int port;
+    uint8_t seq;
+  } order[] = {{0, 0}, {1, 100}, {0, 1},  {0, 2},   {1, 101}, {0, 5},  {0, 3},   {1, 101}, {0, 3},
+               {0, 4}, {1, 99},  {0, 40}, {1, 102}, {0, 0},   {0, 41}, {1, 140}, {0, 39},  {1, 250}};
+  setup(&s, 1, SETUP_CYCLE);
+  cmd_write(SETUP_CYCLE + 20, CQM_REG_EAXC_FIELDS, 0x4462);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 48, 11, 8);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send(air(1, 0, 0, 3) - 29000, &frame, 0, 0); /* duplicate C-plane */
+
+  uint64_t t = air(1, 0, 0, 4) - ns_cycles(NS_T2A_MAX_UP) + 10;
+  for (unsigned i = 0; i < sizeof(order) / sizeof(order[0]); i++) {
+    odu_header_t u = header_for(0, 1, 0, (uint16_t)(EAXC_ID | order[i].port << 14));
+    u.seq_id = order[i].seq;
+    uplane_frame(&frame, &u, 0, 0, 3 + (i & 1), 1, (int)(i / 2), 1);
+    send(t + 40 * i, &frame, 0, 0);
+  }
+  flush(1);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 9: EACH DOMAIN'S RESET ALONE UNDER TRAFFIC */
+static void test_resets(void) {
+  renumber = 0;
+  setup_t s = {1, 24, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  const int length = 20;
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 24, 11, 6);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  for (int symbol = 3; symbol < 6; symbol++) {
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, symbol, 1, 0, 24);
+    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+  }
+  flush(1);
+
+  /* MAC reset inside a U-plane frame, then the same frame in the first cycle after */
+  uint64_t start = air(1, 0, 0, 8) - 20000;
+  odu_header_t u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 8, 1, 0, 24);
+  cmd_frame(start, &frame, 0, 0);
+  cmd_lost();
+  uint64_t reset = tb_cycle_of(start) + 60;
+  cmd_reset(reset, RESET_MAC, length);
+  sc.mac_free = local_of(reset);
+  cmd_frame(local_of(reset + length), &frame, 0, 0);
+  uint64_t check = reset + 3000;
+  cmd_read(check, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_ABORT));
+  cmd_read(check, CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLU, 1, CQM_ONTIME));
+  cmd_read(check, CQM_REG_IRQ_STATUS);
+
+  /* Radio reset inside a U-plane frame; APB and a frame in the first cycle after */
+  start = air(1, 0, 0, 10) - 20000;
+  u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 10, 1, 0, 24);
+  cmd_frame(start, &frame, 0, 0);
+  cmd_lost();
+  reset = tb_cycle_of(start) + 60;
+  cmd_reset(reset, RESET_RADIO, length);
+  cmd_read(reset + length, CQM_REG_ID);
+  cmd_read(reset + length, CQM_REG_ETHERTYPE);
+  cmd_read(reset + length, CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLU, 1, CQM_ONTIME));
+  cmd_write(reset + length, CQM_REG_VLAN_VID + 12, 77);
+  cmd_read(reset + length, CQM_REG_VLAN_VID + 12);
+  sc.mac_free = local_of(reset);
+  cmd_frame(local_of(reset + length), &frame, 0, 0);
+
+  /* A new alignment and traffic on it */
+  tod_seconds = TOD_SECONDS + 2;
+  setup(&s, 1, reset + 1000);
+  c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 2, 0, 24, 11, 7);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  for (int symbol = 3; symbol < 6; symbol++) {
+    u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, symbol, 2, 0, 24);
+    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+  }
+  flush(1);
+  finish(air(1, 0, 0, 8));
+}
+
+/* TEST 10: SEVERAL SECTIONS PER PACKET, A 273-PRB SECTION SPLIT BY MTU 1500 */
+static void test_sections(void) {
+  setup_t s = {1, 273, 2000, 1, 0x00, 90};
+  odu_frame_t frame;
+  setup(&s, 1, SETUP_CYCLE);
+
+  /* Three sections with extensions and a sparse reMask */
+  csec_t sections[3] = {{1, 0, 100, 11, 11, 0xFFF, 0, 2},
+                        {2, 100, 100, 11, 12, 0xAAA, 0, 0},
+                        {3, 200, 73, 11, 13, 0xFFF, 0, 1}};
+  odu_header_t c = header(2, 0);
+  cplane_sections(&frame, &c, 1, 0, 0, 3, sections, 3);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  for (int symbol = 3; symbol < 6; symbol++) {
+    usec_t mixed[3] = {{3, 200 + symbol, 30, 0x91}, {1, symbol, 20, 0x00}, {2, 100 + 2 * symbol, 20, 0xC1}};
+    odu_header_t u = header(0, 1);
+    uplane_sections(&frame, &u, 0, 0, symbol, mixed, 3);
+    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+  }
+
+  /* Whole-carrier section, fragments in shuffled order */
+  odu_header_t whole = header(2, 0);
+  cplane_frame(&frame, &whole, 0, 1, 0, 7, 0, 273, 14, 70);
+  send(air(1, 0, 1, 0) - 30000, &frame, 0, 0);
+  const uint8_t comps[3] = {0x00, 0x91, 0x01};
+  for (int symbol = 0; symbol < 3; symbol++) {
+    int per_packet = (1500 - 18) / odu_prb_bytes(comps[symbol]);
+    int fragments = (273 + per_packet - 1) / per_packet;
+    for (int k = 0; k < fragments; k++) {
+      int piece = (k * 7 + symbol) % fragments;
+      int first = piece * per_packet;
+      int count = first + per_packet > 273 ? 273 - first : per_packet;
+      usec_t fragment = {7, first, count, comps[symbol]};
+      odu_header_t u = header(0, 1);
+      uplane_sections(&frame, &u, 0, 1, symbol, &fragment, 1);
+      send(air(1, 0, 1, symbol) - 20000 + 300 * k, &frame, 0, 0);
+    }
+  }
+  flush(0);
+  finish(air(1, 0, 1, 6));
+}
+
+/* TEST 11: U-PLANE BEFORE ITS C-PLANE */
+static void test_up_before_cp(void) {
+  setup_t s = {1, 24, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 5, 1, 0, 12);
+  send(air(1, 0, 0, 5) - 24000, &frame, 0, 0);
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 5, 1, 0, 12, 9, 15);
+  send(air(1, 0, 0, 5) - 18000, &frame, 0, 0);
+  u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 5, 1, 0, 12);
+  send(air(1, 0, 0, 5) - 10000, &frame, 0, 0);
+  u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 6, 1, 0, 12);
+  send(air(1, 0, 0, 6) - 20000, &frame, 0, 0);
+
+  /* Second section of symbol 8 comes after its U-plane */
+  u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 8, 2, 12, 12);
+  send(air(1, 0, 0, 8) - 24000, &frame, 0, 0);
+  c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 8, 2, 12, 12, 1, 16);
+  send(air(1, 0, 0, 8) - 18000, &frame, 0, 0);
+  u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 8, 1, 0, 12);
+  send(air(1, 0, 0, 8) - 12000, &frame, 0, 0);
+
+  /* Outside the section's PRBs */
+  u = header(0, 1);
+  uplane_frame(&frame, &u, 0, 0, 9, 1, 0, 14);
+  send(air(1, 0, 0, 9) - 12000, &frame, 0, 0);
+  flush(1);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 12: OVERLAPPING AND DUPLICATED FRAGMENTS */
+static void test_overlap(void) {
+  setup_t s = {1, 24, 2000, 1, 0x00, 80};
+  odu_frame_t frame;
+  const struct {
+    int symbol, first, count;
+  } plan[] = {{3, 0, 10}, {3, 5, 10}, {4, 5, 10}, {4, 0, 10}, {5, 0, 10}, {5, 0, 10},
+              {6, 0, 4},  {6, 8, 4},  {6, 0, 12}, {7, 20, 4}, {7, 0, 24}};
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 24, 11, 4);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
+    usec_t section = {1, plan[i].first, plan[i].count, (uint8_t)(i & 1 ? 0x91 : 0x00)};
+    odu_header_t u = header(0, 1);
+    int order = 0;
+    for (unsigned j = 0; j < i; j++) order += plan[j].symbol == plan[i].symbol;
+    uplane_sections(&frame, &u, 0, 0, plan[i].symbol, &section, 1);
+    send(air(1, 0, 0, plan[i].symbol) - 22000 + 1500 * order, &frame, 0, 0);
+  }
+  flush(1);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 13: BACK-TO-BACK MINIMUM C-PLANE FRAMES, THEN EVERY SECTION */
+static void test_cp_burst(void) {
+  setup_t s = {1, 64, 2000, 0, 0x00, 90};
+  odu_frame_t frame;
+  usec_t all[32];
+  setup(&s, 1, SETUP_CYCLE);
+
+  for (int i = 0; i < 33; i++) {
+    odu_header_t c = header(2, 0);
+    cplane_frame(&frame, &c, 0, 1, 0, i, (2 * i) % 64, 2, 14, 100 + i);
+    send(air(1, 0, 1, 0) - 36000, &frame, 0, 0);
+  }
+  for (int i = 0; i < 32; i++) all[i] = (usec_t){31 - i, 2 * (31 - i), 2, 0};
+  for (int symbol = 0; symbol < 14; symbol++) {
+    odu_header_t u = header(0, 1);
+    uplane_sections(&frame, &u, 0, 1, symbol, all, 32);
+    send(air(1, 0, 1, symbol) - 15000, &frame, 0, 0);
+  }
+  flush(0);
+  finish(air(1, 1, 0, 0));
+}
+
+/* TEST 14: LATE, ABORTED AND CORRUPT C-PLANE FOLLOWED AT ONCE BY U-PLANE */
+static void test_cp_late_abort(void) {
+  setup_t s = {1, 24, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  uint64_t late = ns_cycles(NS_T2A_MIN_UP) + ns_cycles(NS_TCP_ADV_DL);
+  setup(&s, 1, SETUP_CYCLE);
+
+  for (int i = 0; i < 4; i++) {
+    int symbol = 3 + i;
+    uint64_t t = air(1, 0, 0, symbol);
+    odu_header_t c = header(2, 0);
+    csec_t section = {i, 0, 24, i == 3 ? 0 : 1, 30 + i, 0xFFF, 0, 0};
+    cplane_sections(&frame, &c, 1, 0, 0, symbol, &section, 1);
+    send(i == 0 ? t - late + 1 : t - late - 100, &frame, 0, i == 1 ? 4 : 0);
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, symbol, i, 0, 24);
+    send(i == 0 ? t - late + 1 : t - late - 100, &frame, 0, 0);
+  }
+  flush(0);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 15: 9,000-BYTE FRAMES ENDING ON THE LATE EDGE */
+static void test_jumbo_late(void) {
+  setup_t s = {1, 273, 0, 0, 0x00, 90};
+  odu_frame_t low, high;
+  s.latency = (uint32_t)(ns_cycles(NS_T2A_MIN_UP) - CQM_T_PROC);
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&low, &c, 0, 0, 3, 1, 0, 273, 11, 90);
+  send(air(1, 0, 0, 3) - 30000, &low, 0, 0);
+  for (int symbol = 3; symbol < 9; symbol++) {
+    uint64_t edge = up_late_edge(air(1, 0, 0, symbol));
+    odu_header_t a = header(0, 1);
+    uplane_frame(&low, &a, 0, 0, symbol, 1, 0, 187);
+    odu_header_t b = header(0, 1);
+    uplane_frame(&high, &b, 0, 0, symbol, 1, 187, 86);
+    if (symbol & 1) {
+      send(edge - mac_duration(low.length), &low, 0, 0);
+      send(edge, &high, 0, 0);
+    } else {
+      send(edge - mac_duration(high.length), &high, 0, 0);
+      send(edge, &low, 0, 0);
+    }
+  }
+  flush(1);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 16: STREAMS RELEASED BACK TO BACK, MIXED NUMEROLOGY */
+static void test_streams(void) {
+  setup_t s = {1, 100, 2000, 0, 0x91, 100};
+  odu_frame_t frame;
+  const struct {
+    int mu, prbs;
+    uint32_t latency;
+  } stream[4] = {{1, 100, 2000}, {1, 100, 1700}, {1, 100, 1400}, {0, 50, 1100}};
+  setup(&s, 0, SETUP_CYCLE);
+  for (int n = 1; n < 4; n++) {
+    uint64_t c = SETUP_CYCLE + 10 + 4 * n;
+    int code = n << 2 | stream[n].mu;
+    cmd_write(c, CQM_REG_EAXC_DL + 4 * n,
+              entry_value((uint16_t)(EAXC_ID + n), 1 << stream[n].mu, stream[n].mu));
+    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * code, (uint32_t)stream[n].prbs | 1u << 31);
+    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * code, stream[n].latency);
+  }
+  commit_default_windows(sc.pps_cycle + 400);
+
+  for (int n = 0; n < 4; n++) {
+    int mu = stream[n].mu;
+    uint16_t eaxc = (uint16_t)(EAXC_ID + n);
+    odu_header_t c = header_for(2, 0, n, eaxc);
+    csec_t section = {n + 1, 0, stream[n].prbs, 14 - 3, 200 + n, 0xFFF, 0, 0};
+    cplane_sections(&frame, &c, 1, 0, 0, 3, &section, 1);
+    send(air(mu, 0, 0, 3) - 30000, &frame, 0, 0);
+    for (int symbol = 3; symbol < 7; symbol++) {
+      odu_header_t u = header_for(0, 1, n, eaxc);
+      uplane_frame(&frame, &u, 0, 0, symbol, n + 1, 0, stream[n].prbs);
+      send(air(mu, 0, 0, symbol) - 15000, &frame, 0, 0);
+    }
+  }
+  flush(0);
+  finish(air(0, 0, 0, 8));
+}
+
+/* Sends one symbol's sections packed into frames of at most mtu bytes of Ethernet payload */
+static void send_symbol(int subframe, int slot, int symbol, const usec_t *sections, int count, int mtu,
+                        uint64_t arrival) {
+  usec_t packet[ODU_MAX_SECTIONS];
+  odu_frame_t frame;
+  int used = 0, room = mtu - 12;
+  for (int i = 0; i < count; i++) {
+    int first = sections[i].start_prb, left = sections[i].num_prb;
+    int prb_bytes = odu_prb_bytes(cfg.up_comp ? sections[i].comp : cfg.static_comp);
+    while (left > 0) {
+      int fit = (room - 4 - 2 * cfg.up_comp) / prb_bytes;
+      if (fit <= 0) {
+        odu_header_t h = header(0, 1);
+        uplane_sections(&frame, &h, subframe, slot, symbol, packet, used);
+        send(arrival, &frame, 0, 0);
+        used = 0;
+        room = mtu - 12;
+        continue;
+      }
+      int take = fit < left ? fit : left;
+      packet[used] = sections[i];
+      packet[used].start_prb = first;
+      packet[used].num_prb = take;
+      used++;
+      room -= 4 + 2 * cfg.up_comp + take * prb_bytes;
+      first += take;
+      left -= take;
+    }
+  }
+  if (used) {
+    odu_header_t h = header(0, 1);
+    uplane_sections(&frame, &h, subframe, slot, symbol, packet, used);
+    send(arrival, &frame, 0, 0);
+  }
+}
+
+/* WORKLOAD: 273-PRB 30 KHZ CARRIER, 16-QAM IN 9-BIT BFP, MTU 1500 AND 9000 */
+static void test_carrier_273(void) {
+  setup_t s = {1, 273, 2000, 1, 0x00, 90};
+  odu_frame_t frame;
+  const usec_t ranges[3] = {{1, 0, 100, 0x91}, {2, 100, 100, 0x91}, {3, 200, 73, 0x91}};
+  qam_scale = 2000;
+  setup(&s, 1, SETUP_CYCLE);
+
+  for (int k = 0; k < 2; k++) {
+    int subframe = k, slot = 1 - k;
+    csec_t sections[3];
+    for (int i = 0; i < 3; i++)
+      sections[i] = (csec_t){ranges[i].id, ranges[i].start_prb, ranges[i].num_prb, 14, 300 + i, 0xFFF, 0, 0};
+    odu_header_t c = header(2, 0);
+    cplane_sections(&frame, &c, 1, subframe, slot, 0, sections, 3);
+    send(air(1, subframe, slot, 0) - 30000, &frame, 0, 0);
+    for (int symbol = 0; symbol < 14; symbol++)
+      send_symbol(subframe, slot, symbol, ranges, 3, k ? 9000 : 1500, air(1, subframe, slot, symbol) - 20000);
+  }
+  flush(0);
+  finish(air(1, 1, 0, 13) + 5000);
+}
+
+/* WORKLOAD: 150-PRB GRID OF 50 PRBS AT 15, 30 AND 60 KHZ ON ONE EAXC */
+static void test_mixed_150(void) {
+  setup_t s = {1, 50, 1850, 0, 0x91, 90};
+  odu_frame_t frame;
+  const uint32_t latency[3] = {1700, 1850, 2000};
+  const int first_symbol[3] = {3, 3, 6};
+  qam_scale = 1500;
+  setup(&s, 0, SETUP_CYCLE);
+  cmd_write(SETUP_CYCLE + 10, CQM_REG_EAXC_DL, entry_value(EAXC_ID, 7, 1));
+  for (int mu = 0; mu < 3; mu++) {
+    cmd_write(SETUP_CYCLE + 11 + 2 * mu, CQM_REG_STREAM_DL + 4 * mu, 50u | 1u << 31);
+    cmd_write(SETUP_CYCLE + 12 + 2 * mu, CQM_REG_LATENCY_DL + 4 * mu, latency[mu]);
+  }
+  commit_default_windows(sc.pps_cycle + 400);
+
+  for (int mu = 0; mu < 3; mu++) {
+    csec_t section = {10 + mu, 0, 50, 14 - first_symbol[mu], 400 + mu, 0xFFF, 0, 0};
+    cplane_type = mu == 1 ? 1 : 3;
+    frame_structure = 0xC0 | mu;
+    odu_header_t c = header(2, 0);
+    cplane_sections(&frame, &c, 1, 0, 0, first_symbol[mu], &section, 1);
+    send(air(mu, 0, 0, first_symbol[mu]) - 30000, &frame, 0, 0);
+    for (int symbol = first_symbol[mu]; symbol < 14; symbol++) {
+      odu_header_t u = header(0, 1);
+      uplane_frame(&frame, &u, 0, 0, symbol, 10 + mu, 0, 50);
+      send(air(mu, 0, 0, symbol) - 15000, &frame, 0, 0);
+    }
+  }
+  flush(0);
+  finish(air(0, 0, 0, 13) + 5000);
+}
+
+/* LOAD: 8 STREAMS OF 273 PRBS IN 9-BIT BFP, BACK TO BACK UP TO THE LATE EDGE */
+static void test_full_load(void) {
+  setup_t s = {1, 273, 0, 0, 0x91, 100};
+  enum { STREAMS = 8, BEATS = 3 * 273 };
+  odu_frame_t frame[STREAMS];
+  uint32_t latency[STREAMS];
+  for (int n = 0; n < STREAMS; n++) latency[n] = 2000 + BEATS * (STREAMS - 1 - n);
+  window_min_up = (uint32_t)first_ns_above(latency[0] + CQM_T_PROC - 1);
+  window_max_up = 100000;
+  s.latency = latency[0];
+  qam_scale = 1800;
+  setup(&s, 0, SETUP_CYCLE);
+  for (int n = 1; n < STREAMS; n++) {
+    uint64_t c = SETUP_CYCLE + 10 + 3 * n;
+    cmd_write(c, CQM_REG_EAXC_DL + 4 * n, entry_value((uint16_t)(EAXC_ID + n), 2, 1));
+    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
+    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+  }
+  commit_default_windows(sc.pps_cycle + 400);
+
+  for (int n = 0; n < STREAMS; n++) {
+    odu_header_t c = header_for(2, 0, n, (uint16_t)(EAXC_ID + n));
+    cplane_frame(&frame[0], &c, 0, 0, 4, 1, 0, 273, 10, 500 + n);
+    send(air(1, 0, 0, 4) - ns_cycles(window_max_up) - ns_cycles(NS_TCP_ADV_DL) + 100 + 200 * n, &frame[0], 0,
+         0);
+  }
+  for (int symbol = 4; symbol < 14; symbol++) {
+    uint64_t arrival = up_late_edge_of(air(1, 0, 0, symbol), window_min_up);
+    for (int n = 0; n < STREAMS; n++) {
+      odu_header_t u = header_for(0, 1, n, (uint16_t)(EAXC_ID + n));
+      uplane_frame(&frame[n], &u, 0, 0, symbol, 1, 0, 273);
+    }
+    for (int n = STREAMS - 1; n >= 0; n--) {
+      send(arrival, &frame[n], 0, 0);
+      if (n) arrival -= mac_duration(frame[n - 1].length);
+    }
+  }
+  flush(1);
+  finish(air(1, 0, 1, 0) + 5000);
+}
+
+/* BUFFER EXHAUSTION: 6 UNCOMPRESSED 273-PRB STREAMS ARRIVING EARLY IN A WIDE WINDOW */
+static void test_exhaust(void) {
+  setup_t s = {1, 273, 0, 0, 0x00, 100};
+  enum { STREAMS = 6, BEATS = 3 * 273 };
+  odu_frame_t frame;
+  uint32_t latency[STREAMS];
+  for (int n = 0; n < STREAMS; n++) latency[n] = 2000 + BEATS * (STREAMS - 1 - n);
+  window_min_up = 20000;
+  window_max_up = 400000;
+  s.latency = latency[0];
+  setup(&s, 0, SETUP_CYCLE);
+  for (int n = 1; n < STREAMS; n++) {
+    uint64_t c = SETUP_CYCLE + 10 + 3 * n;
+    cmd_write(c, CQM_REG_EAXC_DL + 4 * n, entry_value((uint16_t)(EAXC_ID + n), 2, 1));
+    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
+    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+  }
+  commit_default_windows(sc.pps_cycle + 400);
+  cmd_write(sc.pps_cycle + 500, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_EXHAUST);
+
+  for (int slot = 1; slot < 3; slot++) {
+    int subframe = slot / 2, sl = slot % 2;
+    for (int n = 0; n < STREAMS; n++) {
+      odu_header_t c = header_for(2, 0, n, (uint16_t)(EAXC_ID + n));
+      cplane_frame(&frame, &c, subframe, sl, 0, 1, 0, 273, 14, 600 + n);
+      send(air(1, subframe, sl, 0) - 200000, &frame, 0, 0);
+    }
+    for (int symbol = 0; symbol < 14; symbol++) {
+      for (int n = 0; n < STREAMS; n++) {
+        for (int half = 0; half < 2; half++) {
+          odu_header_t u = header_for(0, 1, n, (uint16_t)(EAXC_ID + n));
+          uplane_frame(&frame, &u, subframe, sl, symbol, 1, half ? 180 : 0, half ? 93 : 180);
+          send(air(1, subframe, sl, symbol) - 190000, &frame, 0, 0);
+        }
+      }
+    }
+  }
+  flush(0);
+  cmd_irq(tb_cycle_of(air(1, 1, 0, 13)), 1);
+  finish(air(1, 1, 0, 13) + 5000);
+}
+
+/* SECTION TABLE: OVERLAPS, SAME SECTIONID, SYMBOL INCREMENTS, A CORRUPT SECTION */
+static void test_rows(void) {
+  setup_t s = {1, 48, 2000, 0, 0x00, 80};
+  odu_frame_t frame;
+  setup(&s, 1, SETUP_CYCLE);
+
+  /* Rejected sections against the message's own and an earlier message */
+  csec_t first[3] = {
+      {1, 0, 12, 7, 1, 0xFFF, 0, 0}, {2, 12, 12, 7, 2, 0xFFF, 0, 0}, {1, 30, 6, 2, 3, 0xFFF, 0, 0}};
+  odu_header_t c = header(2, 0);
+  cplane_sections(&frame, &c, 1, 0, 1, 0, first, 3);
+  send(air(1, 0, 1, 0) - 30000, &frame, 0, 0);
+  csec_t second[3] = {
+      {3, 6, 12, 3, 4, 0xFFF, 0, 0}, {1, 40, 4, 1, 5, 0xFFF, 0, 0}, {4, 40, 8, 8, 6, 0xFFF, 0, 0}};
+  c = header(2, 0);
+  cplane_sections(&frame, &c, 1, 0, 1, 6, second, 3);
+  send(air(1, 0, 1, 6) - 30000, &frame, 0, 0);
+
+  /* Sections start one symbol apart */
+  csec_t stepped[3] = {
+      {5, 24, 4, 1, 8, 0xFFF, 0, 0}, {6, 24, 4, 1, 9, 0xFFF, 1, 0}, {7, 24, 4, 1, 10, 0xF0F, 1, 0}};
+  c = header(2, 0);
+  cplane_sections(&frame, &c, 1, 0, 1, 8, stepped, 3);
+  send(air(1, 0, 1, 8) - 30000, &frame, 0, 0);
+
+  /* A section past symbol 13 */
+  csec_t corrupt[2] = {{8, 28, 4, 2, 11, 0xFFF, 0, 0}, {9, 32, 4, 4, 12, 0xFFF, 0, 0}};
+  c = header(2, 0);
+  cplane_sections(&frame, &c, 1, 0, 1, 11, corrupt, 2);
+  send(air(1, 0, 1, 11) - 30000, &frame, 0, 0);
+
+  for (int symbol = 0; symbol < 14; symbol++) {
+    usec_t all[9] = {{1, 0, 12, 0}, {2, 12, 12, 0}, {3, 6, 12, 0}, {4, 40, 8, 0}, {5, 24, 4, 0},
+                     {6, 24, 4, 0}, {7, 24, 4, 0},  {8, 28, 4, 0}, {9, 32, 4, 0}};
+    odu_header_t u = header(0, 1);
+    uplane_sections(&frame, &u, 0, 1, symbol, all, 9);
+    send(air(1, 0, 1, symbol) - 15000, &frame, 0, 0);
+  }
+  flush(0);
+  finish(air(1, 1, 0, 0));
+}
+
+/* TEST 17: REGISTERS */
+
+static void test_registers(void) {
+  setup_t s = {1, 12, 2000, 0, 0x00, 100};
+  uint64_t c = 2;
+  static const uint32_t simple[] = {
+      CQM_REG_ID,        CQM_REG_CTRL,      CQM_REG_STATUS,    CQM_REG_IRQ_STATUS,   CQM_REG_IRQ_ENABLE,
+      CQM_REG_MAC_DA_LO, CQM_REG_MAC_DA_HI, CQM_REG_ETHERTYPE, CQM_REG_VLAN_CTRL,    CQM_REG_EAXC_FIELDS,
+      CQM_REG_EPOCH_LO,  CQM_REG_EPOCH_HI,  CQM_REG_WIN_CTRL,  CQM_REG_TIME_STEP_LO, CQM_REG_TIME_STEP_HI};
+
+  /* Reset values */
+  for (unsigned i = 0; i < sizeof(simple) / sizeof(simple[0]); i++) cmd_read(c++, simple[i]);
+  for (uint32_t a = CQM_REG_VLAN_VID; a <= CQM_REG_TA3_MAX; a += 4)
+    if (a < 0x40 || a >= CQM_REG_T2A_MIN_UP) cmd_read(c++, a);
+  for (uint32_t a = CQM_REG_EAXC_DL; a < CQM_REG_EAXC_UL + 0x40; a += 4) cmd_read(c++, a);
+  for (uint32_t a = CQM_REG_STREAM_DL; a < CQM_REG_LATENCY_DL + 0x100; a += 4) cmd_read(c++, a);
+
+  /* Field masks */
+  static const uint32_t masked[] = {CQM_REG_CTRL,         CQM_REG_IRQ_ENABLE,    CQM_REG_MAC_DA_LO,
+                                    CQM_REG_MAC_DA_HI,    CQM_REG_ETHERTYPE,     CQM_REG_VLAN_CTRL,
+                                    CQM_REG_VLAN_VID + 8, CQM_REG_T2A_MAX_CP_UL, CQM_REG_LATENCY_DL + 4 * 6};
+  for (unsigned i = 0; i < sizeof(masked) / sizeof(masked[0]); i++) {
+    cmd_write(c++, masked[i], 0xFFFFFFFFu);
+    cmd_read(c++, masked[i]);
+    cmd_write(c++, masked[i], 0x5A5A5A5Au);
+    cmd_read(c++, masked[i]);
+  }
+  cmd_write(c++, CQM_REG_EAXC_FIELDS, 0xFFFF4440u);
+  cmd_read(c++, CQM_REG_EAXC_FIELDS);
+
+  /* EAXC_FIELDS widths must add up to 16 with at most 2 DU_port bits */
+  static const uint32_t fields[] = {0x4462, 0x4461, 0x4453, 0x3364, 0x0F01, 0x4444, 0xFFFF5542u, 0x0000};
+  for (unsigned i = 0; i < sizeof(fields) / sizeof(fields[0]); i++) {
+    cmd_write(c++, CQM_REG_EAXC_FIELDS, fields[i]);
+    cmd_read(c++, CQM_REG_EAXC_FIELDS);
+  }
+  cmd_write(c++, CQM_REG_EAXC_UL + 4 * 9, 0xAB8F1234u); /* reserved bit 23 set */
+  cmd_read(c++, CQM_REG_EAXC_UL + 4 * 9);
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * 9, 0x7FFFFE00u | CQM_MAX_PRB);
+  cmd_read(c++, CQM_REG_STREAM_DL + 4 * 9);
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * 9, 1);
+  cmd_read(c++, CQM_REG_STREAM_DL + 4 * 9);
+
+  /* PSLVERR, and nothing changes */
+  cmd_write(c++, CQM_REG_ID, 0);
+  cmd_write(c++, CQM_REG_STATUS, 3);
+  cmd_write(c++, 0x000C, 1);
+  cmd_read(c++, 0x000C);
+  cmd_read(c++, 0x0044);
+  cmd_write(c++, 0x0600, 1);
+  cmd_read(c++, 0x0600);
+  cmd_read(c++, 0x4000);
+  cmd_write(c++, CQM_REG_COUNTER, 0);
+  cmd_write(c++, CQM_REG_TIME_LO, 0);
+  cmd_write(c++, CQM_REG_TIME_STEP_HI, 0);
+  cmd_write(c++, CQM_REG_BUF_STATUS, 0);
+  cmd_apb(c++, CQM_REG_CTRL, 1, 0, 0x3, 0);
+  cmd_apb(c++, CQM_REG_CTRL, 1, 0, 0x0, 0);
+  cmd_read(c++, CQM_REG_CTRL);
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * 3, 12u | 1u << 31);
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * 4, 0);
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * 4, 274);
+  cmd_read(c++, CQM_REG_STREAM_DL + 4 * 4);
+  cmd_write(c++, CQM_REG_LATENCY_DL + 4 * 7, 5);
+  cmd_read(c++, CQM_REG_LATENCY_DL + 4 * 7);
+  cmd_write(c++, CQM_REG_EAXC_DL + 4, 0x00370011u);     /* DEF_MU 3 */
+  cmd_write(c++, CQM_REG_EAXC_DL + 4, 0x00250011u);     /* DEF_MU 2, mask 0b010 */
+  cmd_write(c++, CQM_REG_EAXC_UL + 4 * 2, 0x00270011u); /* DEF_MU 2, mask 0b011 */
+  cmd_read(c++, CQM_REG_EAXC_DL + 4);
+  cmd_read(c++, CQM_REG_EAXC_UL + 4 * 2);
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * 9, 0);
+  cmd_write(c++, CQM_REG_LATENCY_DL + 4 * 6, 0);
+  cmd_write(c++, CQM_REG_CTRL, 0);
+  cmd_write(c++, CQM_REG_IRQ_ENABLE, 0);
+  cmd_write(c++, CQM_REG_MAC_DA_LO, 0);
+  cmd_write(c++, CQM_REG_MAC_DA_HI, 0);
+  cmd_write(c++, CQM_REG_ETHERTYPE, 0xAEFE);
+  cmd_write(c++, CQM_REG_VLAN_CTRL, 1);
+
+  /* Stream and time, then window commits */
+  setup(&s, 0, 4 * c + 100);
+  uint64_t latency_floor = s.latency + CQM_T_PROC;
+  uint64_t max_up = 14ull * (CQM_SYMBOL_BASE >> 1);
+  c = sc.pps_cycle + 300;
+  cmd_read(c++, CQM_REG_STATUS);
+  cmd_read(c++, CQM_REG_TIME_STEP_LO);
+
+  struct {
+    uint32_t min_up, max_up, tcp;
+  } sets[] = {
+      {NS_T2A_MAX_UP + 3, NS_T2A_MAX_UP, NS_TCP_ADV_DL},                   /* min above max */
+      {(uint32_t)first_ns_above(latency_floor - 1) - 1, NS_T2A_MAX_UP, 0}, /* below the floor */
+      {(uint32_t)first_ns_above(latency_floor - 1), (uint32_t)first_ns_above(max_up), 0},
+      {NS_T2A_MIN_UP, (uint32_t)first_ns_above(max_up) - 1, 0},
+      {NS_T2A_MIN_UP, (uint32_t)first_ns_above(max_up) - 1, 0},
+      {(uint32_t)first_ns_above(latency_floor - 1), (uint32_t)first_ns_above(max_up) - 1, 0},
+  };
+
+  /* Tcp_adv_dl just past and just inside the sum limit, whether the sum is taken in ns or in cycles */
+  uint64_t sum_limit = 42ull * (CQM_SYMBOL_BASE >> 1);
+  uint32_t max_ns = sets[3].max_up, tcp = 0;
+  while (cqm_ns_to_cycles(max_ns) + cqm_ns_to_cycles(tcp) <= sum_limit ||
+         cqm_ns_to_cycles((uint64_t)max_ns + tcp) <= sum_limit)
+    tcp++;
+  sets[3].tcp = tcp;
+  while (cqm_ns_to_cycles(max_ns) + cqm_ns_to_cycles(tcp) > sum_limit ||
+         cqm_ns_to_cycles((uint64_t)max_ns + tcp) > sum_limit)
+    tcp--;
+  sets[4].tcp = tcp;
+  for (unsigned i = 0; i < sizeof(sets) / sizeof(sets[0]); i++) {
+    cmd_write(c++, CQM_REG_T2A_MIN_UP, sets[i].min_up);
+    cmd_write(c++, CQM_REG_T2A_MAX_UP, sets[i].max_up);
+    cmd_write(c++, CQM_REG_TCP_ADV_DL, sets[i].tcp);
+    cmd_write(c++, CQM_REG_WIN_CTRL, 1);
+    cmd_read(c + 10, CQM_REG_WIN_CTRL);
+    cmd_read(c + 11, CQM_REG_IRQ_STATUS);
+    cmd_write(c + 12, CQM_REG_IRQ_STATUS, 0x7F);
+    c += 20;
+  }
+  cmd_read(c++, CQM_REG_STATUS);
+  for (uint32_t a = CQM_REG_T2A_MIN_UP; a <= CQM_REG_TA3_MAX; a += 4) cmd_read(c++, a);
+
+  /* Switch at the boundary raises the interrupt */
+  cmd_write(c++, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_WIN_SWITCH);
+  cmd_irq(c + 20, 0);
+  uint64_t after = tb_cycle_of(boundary) + 100;
+  cmd_irq(after, 1);
+  cmd_read(after + 1, CQM_REG_WIN_CTRL);
+  cmd_read(after + 2, CQM_REG_STATUS);
+  cmd_read(after + 3, CQM_REG_IRQ_STATUS);
+  cmd_write(after + 4, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_WIN_SWITCH);
+  cmd_irq(after + 60, 0);
+  cmd_read(after + 61, CQM_REG_IRQ_STATUS);
+  cmd_read_counters(after + 100);
+}
+
+/* TEST LIST */
+static const struct {
+  const char *name;
+  void (*run)(void);
+} tests[] = {
+    {"end_to_end", test_end_to_end},
+    {"up_window", test_up_window},
+    {"cp_window", test_cp_window},
+    {"frame_wrap", test_frame_wrap},
+    {"tod_step", test_tod_step},
+    {"seq_id", test_seq_id},
+    {"filters", test_filters},
+    {"abort", test_abort},
+    {"resets", test_resets},
+    {"sections", test_sections},
+    {"up_before_cp", test_up_before_cp},
+    {"overlap", test_overlap},
+    {"cp_burst", test_cp_burst},
+    {"cp_late_abort", test_cp_late_abort},
+    {"jumbo_late", test_jumbo_late},
+    {"streams", test_streams},
+    {"full_load", test_full_load},
+    {"exhaust", test_exhaust},
+    {"rows", test_rows},
+    {"carrier_273", test_carrier_273},
+    {"mixed_150", test_mixed_150},
+    {"registers", test_registers},
+};
+
+int run_scenario(const char *name) {
+  queued = 0;
+  last_arrival = 0;
+  tod_seconds = TOD_SECONDS;
+  tod_ns = 0;
+  first_frame = 1000;
+  cplane_type = 1;
+  frame_structure = 0;
+  qam_scale = 0;
+  window_min_up = 0;
+  window_max_up = 0;
+  renumber = 1;
+  memset(wire_sequence, 0, sizeof(wire_sequence));
+  for (unsigned i = 0; i < sizeof(tests) / sizeof(tests[0]); i++) {
+    if (strcmp(name, tests[i].name) == 0) {
+      tests[i].run();
+      return 1;
+    }
+  }
+  return 0;
+}
