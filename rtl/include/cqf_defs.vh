@@ -1,6 +1,9 @@
 // Shared widths, counts, encodings and time constants of the block
 // (included inside module bodies)
 
+// Every unit uses a subset of these constants.
+/* verilator lint_off UNUSEDPARAM */
+
 // TIME BASE
 localparam integer CQF_TIME_W       = 64;          // local time, radio cycles
 localparam integer CQF_WIN_W        = 32;          // modular window arithmetic
@@ -202,3 +205,5 @@ localparam integer CQF_WH_W         = CQF_MH_W + 3 * CQF_WR_W; // mu n result at
 
 // CONVERTER
 localparam integer CQF_NS2CYC_LAT   = 4;
+
+/* verilator lint_on UNUSEDPARAM */

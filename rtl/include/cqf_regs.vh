@@ -1,5 +1,8 @@
 // Register offsets (byte addresses on the APB port)
 
+// Only csr uses most of these.
+/* verilator lint_off UNUSEDPARAM */
+
 localparam [15:0] CQF_REG_ID            = 16'h0000;
 localparam [15:0] CQF_REG_CTRL          = 16'h0004;
 localparam [15:0] CQF_REG_STATUS        = 16'h0008;
@@ -42,3 +45,5 @@ localparam integer CQF_EAXC_F_UPCOMP    = 22;
 localparam integer CQF_EAXC_F_STATIC_LO = 24;
 localparam integer CQF_STREAM_F_EN      = 31;
 localparam integer CQF_LATENCY_W        = 20;
+
+/* verilator lint_on UNUSEDPARAM */
