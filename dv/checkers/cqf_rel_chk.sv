@@ -1,0 +1,171 @@
+module cqf_rel_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 63:0] time_now,
+    input logic         bf_tvalid,
+    input logic         bf_tready,
+    input logic [127:0] bf_tdata,
+    input logic         bf_first,
+    input logic         bf_tlast,
+    input logic [  5:0] bf_stream,
+    input logic [  7:0] bf_frame,
+    input logic [  3:0] bf_subframe,
+    input logic [  3:0] bf_slot,
+    input logic [  3:0] bf_symbol,
+    input logic [  8:0] bf_prb,
+    input logic [ 14:0] bf_beam,
+    input logic [ 31:0] head_release,
+    input logic         rd_seal_valid,
+    input logic         rd_seal_ready,
+    input logic [  9:0] rd_seal_ctx,
+    input logic [ 15:0] rd_seal_tag,
+    input logic [ 31:0] rd_seal_release,
+    input logic         rd_desc_valid,
+    input logic         rd_desc_ready,
+    input logic         rd_blk_req_valid,
+    input logic         rd_blk_req_ready,
+    input logic [ 12:0] rd_blk_req_addr,
+    input logic         rd_free_valid,
+    input logic         rd_free_ready,
+    input logic [  9:0] rd_free_ctx,
+    input logic         rel_ev_valid,
+    input logic         rel_ev_ready,
+    input logic [ 10:0] rel_ev_id,
+    input logic [  7:0] rel_ev_inc,
+    input logic [  2:0] blkq_count,
+    input logic         out_push,
+    input logic         out_push_ready,
+    input logic [  2:0] reserved,
+    input logic         head_is_current
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // HANDSHAKE STABILITY
+  a_bf_stable :
+  assert property (bf_tvalid && !bf_tready |=> bf_tvalid && $stable(
+      {bf_tdata, bf_first, bf_tlast, bf_stream, bf_frame, bf_subframe,
+                            bf_slot, bf_symbol, bf_prb, bf_beam}
+  ));
+  a_seal_stable :
+  assert property (rd_seal_valid && !rd_seal_ready |=> rd_seal_valid && $stable(
+      {rd_seal_ctx, rd_seal_tag, rd_seal_release}
+  ));
+  a_req_stable :
+  assert property (rd_blk_req_valid && !rd_blk_req_ready |=> rd_blk_req_valid && $stable(
+      rd_blk_req_addr
+  ));
+  a_free_stable :
+  assert property (rd_free_valid && !rd_free_ready |=> rd_free_valid && $stable(rd_free_ctx));
+  a_ev_stable :
+  assert property (rel_ev_valid && !rel_ev_ready |=> rel_ev_valid && $stable(
+      {rel_ev_id, rel_ev_inc}
+  ));
+
+  // NOTHING BEFORE ITS RELEASE
+  a_not_early :
+  assert property (bf_tvalid && bf_first |-> $signed(time_now[31:0] - head_release) >= 0);
+
+  // PRB ORDER WITHIN A SYMBOL
+  logic [8:0] next_prb_q;
+  logic [1:0] beat_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_prb_q <= '0;
+      beat_q     <= '0;
+    end else if (bf_tvalid && bf_tready) begin
+      beat_q     <= (beat_q == 2'd2) ? 2'd0 : beat_q + 2'd1;
+      next_prb_q <= bf_tlast ? 9'd0 : (beat_q == 2'd2) ? bf_prb + 9'd1 : bf_prb;
+    end
+  end
+  a_prb_order :
+  assert property (bf_tvalid |-> (bf_prb == next_prb_q) && (bf_first == (bf_prb == 9'd0 && beat_q == 2'd0)));
+  a_last_on_boundary :
+  assert property (bf_tvalid && bf_tlast |-> beat_q == 2'd2);
+
+  // NO SYMBOL RELEASED TWICE
+  logic [19:0] last_id_q[64];
+  logic [63:0] seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else if (bf_tvalid && bf_tready && bf_first) begin
+      seen_q[bf_stream]    <= 1'b1;
+      last_id_q[bf_stream] <= {bf_frame, bf_subframe, bf_slot, bf_symbol};
+    end
+  end
+  a_no_repeat :
+  assert property (bf_tvalid && bf_first && seen_q[bf_stream] |->
+      last_id_q[bf_stream] != {bf_frame, bf_subframe, bf_slot, bf_symbol});
+
+  // CONTEXTS SEALED ONCE, FREED ONCE
+  logic [1023:0] sealed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sealed_q <= '0;
+    end else begin
+      if (rd_free_valid && rd_free_ready) sealed_q[rd_free_ctx] <= 1'b0;
+      if (rd_seal_valid && rd_seal_ready) sealed_q[rd_seal_ctx] <= 1'b1;
+    end
+  end
+  a_seal_once :
+  assert property (rd_seal_valid && rd_seal_ready |-> !sealed_q[rd_seal_ctx]);
+  a_free_sealed :
+  assert property (rd_free_valid && rd_free_ready |-> sealed_q[rd_free_ctx]);
+  a_seal_tag :
+  assert property (rd_seal_valid |-> rd_seal_ctx[3:0] == rd_seal_tag[3:0]);
+
+  // QUEUES
+  a_blkq_bound :
+  assert property (blkq_count <= 3'd4 && reserved <= 3'd4);
+  a_out_room :
+  assert property (out_push |-> out_push_ready);
+  a_desc_after_seal :
+  assert property (rd_desc_ready |-> !rd_seal_valid);
+  a_head_symbol :
+  assert property (bf_tvalid |-> head_is_current);
+
+endmodule
+
+bind cqf_rel cqf_rel_chk u_rel_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .time_now        (time_now),
+    .bf_tvalid       (bf_tvalid),
+    .bf_tready       (bf_tready),
+    .bf_tdata        (bf_tdata),
+    .bf_first        (bf_first),
+    .bf_tlast        (bf_tlast),
+    .bf_stream       (bf_stream),
+    .bf_frame        (bf_frame),
+    .bf_subframe     (bf_subframe),
+    .bf_slot         (bf_slot),
+    .bf_symbol       (bf_symbol),
+    .bf_prb          (bf_prb),
+    .bf_beam         (bf_beam),
+    .head_release    (u_dec.cur[69:38]),
+    .rd_seal_valid   (rd_seal_valid),
+    .rd_seal_ready   (rd_seal_ready),
+    .rd_seal_ctx     (rd_seal_ctx),
+    .rd_seal_tag     (rd_seal_tag),
+    .rd_seal_release (rd_seal_release),
+    .rd_desc_valid   (rd_desc_valid),
+    .rd_desc_ready   (rd_desc_ready),
+    .rd_blk_req_valid(rd_blk_req_valid),
+    .rd_blk_req_ready(rd_blk_req_ready),
+    .rd_blk_req_addr (rd_blk_req_addr),
+    .rd_free_valid   (rd_free_valid),
+    .rd_free_ready   (rd_free_ready),
+    .rd_free_ctx     (rd_free_ctx),
+    .rel_ev_valid    (rel_ev_valid),
+    .rel_ev_ready    (rel_ev_ready),
+    .rel_ev_id       (rel_ev_id),
+    .rel_ev_inc      (rel_ev_inc),
+    .blkq_count      (u_dec.blkq_count_q),
+    .out_push        (u_dec.s2_valid_q),
+    .out_push_ready  (u_dec.out_in_ready),
+    .reserved        (u_fetch.reserved_q),
+    .head_is_current (u_dec.out_data[156:154] == u_dec.ent0_seq && u_dec.ent_valid_q[0])
+);

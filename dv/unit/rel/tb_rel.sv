@@ -1,0 +1,1014 @@
+module tb_rel;
+
+  // CONSTANTS OF THE SPECIFICATION
+  localparam longint unsigned SUBFRAME = 491520;
+  localparam int LEAD = 512;
+  localparam int START_GAP = 4096;
+  localparam int SYM_MU0 = 35072;
+  localparam int LONG_CP = 256;
+  localparam int REL_LATE_ID = 11'h600 + 20;
+  localparam int REL_MISSED_ID = 11'h600 + 21;
+  localparam int BLOCKS = 8192;
+
+  // TEST SETTINGS
+  string           test_name;
+  int              seed;
+  longint unsigned run_cycles;
+  int              ready_pct;
+  int              stall_every;  // symbols between long beamformer stalls, 0 for none
+  int              stall_len;
+  bit              uncompressed_only;
+  longint unsigned epoch;
+  longint unsigned start_time;
+
+  // CLOCK AND RESET
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic [  63:0] cfg_stream_dl_en;
+  logic [ 575:0] cfg_stream_dl_nprb;
+  logic [1279:0] cfg_latency_dl;
+  logic [  63:0] time_now;
+  logic          time_valid;
+  logic [   2:0] time_sym_stb;
+  logic [  47:0] time_sym_abs;
+  logic [  95:0] time_sym_air;
+  logic [  17:0] time_sym_pos;
+  logic [  11:0] time_sym_subframe;
+  logic [  11:0] time_sym_slot;
+  logic [  11:0] time_sym_symbol;
+  logic [  23:0] time_sym_frame;
+  logic          time_step_stb;
+  logic          rd_seal_valid;
+  logic          rd_seal_ready;
+  logic [   9:0] rd_seal_ctx;
+  logic [  15:0] rd_seal_tag;
+  logic [  31:0] rd_seal_release;
+  logic          rd_desc_valid;
+  logic          rd_desc_ready;
+  logic [  79:0] rd_desc_data;
+  logic          rd_desc_last;
+  logic          rd_desc_empty;
+  logic          rd_blk_req_valid;
+  logic          rd_blk_req_ready;
+  logic [  12:0] rd_blk_req_addr;
+  logic          rd_blk_valid;
+  logic          rd_blk_ready;
+  logic [ 511:0] rd_blk_data;
+  logic [  12:0] rd_blk_next;
+  logic          rd_free_valid;
+  logic          rd_free_ready;
+  logic [   9:0] rd_free_ctx;
+  logic          rel_retire_valid;
+  logic [   5:0] rel_retire_stream;
+  logic [  15:0] rel_retire_slot;
+  logic          bf_tvalid;
+  logic          bf_tready;
+  logic [ 127:0] bf_tdata;
+  logic          bf_first;
+  logic          bf_tlast;
+  logic [   5:0] bf_stream;
+  logic [   1:0] bf_mu;
+  logic [   7:0] bf_frame;
+  logic [   3:0] bf_subframe;
+  logic [   3:0] bf_slot;
+  logic [   3:0] bf_symbol;
+  logic [   8:0] bf_prb;
+  logic [  14:0] bf_beam;
+  logic          rel_ev_valid;
+  logic          rel_ev_ready;
+  logic [  10:0] rel_ev_id;
+  logic [   7:0] rel_ev_inc;
+  logic          rel_irq_missed;
+
+  cqf_rel dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_stream_dl_en  (cfg_stream_dl_en),
+      .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
+      .cfg_latency_dl    (cfg_latency_dl),
+      .time_now          (time_now),
+      .time_valid        (time_valid),
+      .time_sym_stb      (time_sym_stb),
+      .time_sym_abs      (time_sym_abs),
+      .time_sym_air      (time_sym_air),
+      .time_sym_pos      (time_sym_pos),
+      .time_sym_subframe (time_sym_subframe),
+      .time_sym_slot     (time_sym_slot),
+      .time_sym_symbol   (time_sym_symbol),
+      .time_sym_frame    (time_sym_frame),
+      .time_step_stb     (time_step_stb),
+      .rd_seal_valid     (rd_seal_valid),
+      .rd_seal_ready     (rd_seal_ready),
+      .rd_seal_ctx       (rd_seal_ctx),
+      .rd_seal_tag       (rd_seal_tag),
+      .rd_seal_release   (rd_seal_release),
+      .rd_desc_valid     (rd_desc_valid),
+      .rd_desc_ready     (rd_desc_ready),
+      .rd_desc_data      (rd_desc_data),
+      .rd_desc_last      (rd_desc_last),
+      .rd_desc_empty     (rd_desc_empty),
+      .rd_blk_req_valid  (rd_blk_req_valid),
+      .rd_blk_req_ready  (rd_blk_req_ready),
+      .rd_blk_req_addr   (rd_blk_req_addr),
+      .rd_blk_valid      (rd_blk_valid),
+      .rd_blk_ready      (rd_blk_ready),
+      .rd_blk_data       (rd_blk_data),
+      .rd_blk_next       (rd_blk_next),
+      .rd_free_valid     (rd_free_valid),
+      .rd_free_ready     (rd_free_ready),
+      .rd_free_ctx       (rd_free_ctx),
+      .rel_retire_valid  (rel_retire_valid),
+      .rel_retire_stream (rel_retire_stream),
+      .rel_retire_slot   (rel_retire_slot),
+      .bf_tvalid         (bf_tvalid),
+      .bf_tready         (bf_tready),
+      .bf_tdata          (bf_tdata),
+      .bf_first          (bf_first),
+      .bf_tlast          (bf_tlast),
+      .bf_stream         (bf_stream),
+      .bf_mu             (bf_mu),
+      .bf_frame          (bf_frame),
+      .bf_subframe       (bf_subframe),
+      .bf_slot           (bf_slot),
+      .bf_symbol         (bf_symbol),
+      .bf_prb            (bf_prb),
+      .bf_beam           (bf_beam),
+      .rel_ev_valid      (rel_ev_valid),
+      .rel_ev_ready      (rel_ev_ready),
+      .rel_ev_id         (rel_ev_id),
+      .rel_ev_inc        (rel_ev_inc),
+      .rel_irq_missed    (rel_irq_missed)
+  );
+
+  // ERRORS
+  int errors = 0;
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // RANDOM NUMBERS
+  // Xorshift generators, one for the buffer model and one for the beamformer model, so a
+  // seed gives the same run whatever order a simulator runs the two blocks in.
+  int unsigned rng_buf = 1;
+  int unsigned rng_bf = 1;
+  function automatic int unsigned xorshift(inout int unsigned st);
+    st ^= st << 13;
+    st ^= st >> 17;
+    st ^= st << 5;
+    return st;
+  endfunction
+
+  function automatic int unsigned rand32();
+    return xorshift(rng_buf);
+  endfunction
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'(xorshift(rng_buf) % (hi - lo + 1));
+  endfunction
+
+  function automatic int bf_range(int lo, int hi);
+    return lo + int'(xorshift(rng_bf) % (hi - lo + 1));
+  endfunction
+
+  // TIME BASE MODEL
+  function automatic int sym_len(int mu, int n);
+    int half = 7 << mu;
+    return (SYM_MU0 >> mu) + (((n == 0) || (n == half)) ? LONG_CP : 0);
+  endfunction
+
+  function automatic longint unsigned sym_offset(int mu, int n);
+    int half = 7 << mu;
+    longint unsigned len = SYM_MU0 >> mu;
+    return n * len + LONG_CP * ((n >= 1) + (n >= half + 1));
+  endfunction
+
+  // symbol of numerology mu on air at local time t: subframe count and index in it
+  function automatic void sym_at(longint unsigned t, int mu, output longint unsigned sfc,
+                                 output int n);
+    longint unsigned rel = t - epoch;
+    longint unsigned off;
+    int half = 7 << mu;
+    longint unsigned len = SYM_MU0 >> mu;
+    sfc = rel / SUBFRAME;
+    off = rel % SUBFRAME;
+    if (off < len + LONG_CP) n = 0;
+    else if (off < half * len + LONG_CP) n = int'((off - LONG_CP) / len);
+    else if (off < (half + 1) * len + 2 * LONG_CP) n = half;
+    else n = int'((off - 2 * LONG_CP) / len);
+  endfunction
+
+  function automatic longint unsigned abs_slot_of(longint unsigned sfc, int mu, int n);
+    return (sfc << mu) + n / 14;
+  endfunction
+
+  always_comb begin
+    for (int mu = 0; mu < 3; mu++) begin
+      longint unsigned sfc;
+      int n;
+      longint unsigned start;
+      longint unsigned aslot;
+      sym_at(time_now, mu, sfc, n);
+      start                      = epoch + sfc * SUBFRAME + sym_offset(mu, n);
+      aslot                      = abs_slot_of(sfc, mu, n);
+      time_sym_stb[mu]           = (start == time_now);
+      time_sym_abs[mu*16+:16]    = 16'(aslot * 14 + n % 14);
+      time_sym_air[mu*32+:32]    = start[31:0];
+      time_sym_pos[mu*6+:6]      = 6'(n);
+      time_sym_subframe[mu*4+:4] = 4'(sfc % 10);
+      time_sym_slot[mu*4+:4]     = 4'(n / 14);
+      time_sym_symbol[mu*4+:4]   = 4'(n % 14);
+      time_sym_frame[mu*8+:8]    = 8'((sfc / 10) % 256);
+    end
+  end
+
+  // EXPECTED SYMBOLS
+  typedef struct {
+    int              stream;
+    int              mu;
+    longint unsigned sfc;
+    int              n;
+    longint unsigned air;
+    longint unsigned rel_cycle;
+    int              len;
+    bit [15:0]       abs_sym;
+    bit [15:0]       abs_slot;
+    int              nprb;
+    int              seals;
+    int              frees;
+    bit              resolved;
+  } sym_t;
+
+  sym_t                   syms      [ $];
+  int                     sym_by_key[int];
+  bit              [31:0] exp_re    [int] [];
+  bit              [14:0] exp_beam  [int] [];
+
+  // per stream: enabled, next expected symbol
+  bit                     st_on     [64];
+  int                     st_lat    [64];
+  int                     st_nprb   [64];
+  longint unsigned        st_sfc    [64];
+  int                     st_n      [64];
+
+  function automatic int key_of(int stream, bit [15:0] abs_sym);
+    return stream * 65536 + abs_sym;
+  endfunction
+
+  // The enable is driven in mid cycle, so the DUT first sees it with this cycle's time.
+  // A stream enabled before the timeline is valid starts from the valid edge instead.
+  task automatic enable_stream(int stream, int latency, int nprb, longint unsigned at = 0,
+                               longint unsigned valid_edge = 0, bit immediate = 0);
+    longint unsigned sfc;
+    int n;
+    longint unsigned moment;
+    int mu = stream % 4;
+    if (!immediate) @(negedge clk);
+    while (at != 0 && time_now < at) @(negedge clk);
+    moment = (valid_edge != 0) ? valid_edge : time_now;
+    cfg_latency_dl[stream*20+:20] = 20'(latency);
+    cfg_stream_dl_nprb[stream*9+:9] = 9'(nprb);
+    cfg_stream_dl_en[stream] = 1'b1;
+    st_lat[stream] = latency;
+    st_nprb[stream] = nprb;
+    // first symbol whose release is at least the start gap after the enable
+    sym_at(moment, mu, sfc, n);
+    while (epoch + sfc * SUBFRAME + sym_offset(
+        mu, n
+    ) - latency < moment + START_GAP) begin
+      n++;
+      if (n == (14 << mu)) begin
+        n = 0;
+        sfc++;
+      end
+    end
+    st_sfc[stream] = sfc;
+    st_n[stream]   = n;
+    st_on[stream]  = 1'b1;
+  endtask
+
+  // Symbols are listed once their release is 2,000 cycles ahead, so the list is in release order.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 64; s++) begin
+        if (st_on[s]) begin
+          automatic int mu = s % 4;
+          automatic longint unsigned air = epoch + st_sfc[s] * SUBFRAME + sym_offset(mu, st_n[s]);
+          if (air - st_lat[s] <= time_now + 2000) begin
+            sym_t e;
+            automatic longint unsigned aslot = abs_slot_of(st_sfc[s], mu, st_n[s]);
+            e.stream = s;
+            e.mu = mu;
+            e.sfc = st_sfc[s];
+            e.n = st_n[s];
+            e.air = air;
+            e.rel_cycle = air - st_lat[s];
+            e.len = sym_len(mu, st_n[s]);
+            e.abs_slot = 16'(aslot);
+            e.abs_sym = 16'(aslot * 14 + st_n[s] % 14);
+            e.nprb = st_nprb[s];
+            e.seals = 0;
+            e.frees = 0;
+            e.resolved = 0;
+            if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle)
+              fail("test setup: releases overlap");
+            sym_by_key[key_of(s, e.abs_sym)] = syms.size();
+            syms.push_back(e);
+            st_n[s]++;
+            if (st_n[s] == (14 << mu)) begin
+              st_n[s] = 0;
+              st_sfc[s]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // BUFFER READER MODEL
+  bit [511:0] blk_mem           [BLOCKS];
+  bit [ 12:0] blk_link          [BLOCKS];
+  bit         blk_used          [BLOCKS];
+  int         blk_ptr = 0;
+  int         ctx_sym           [  1024];
+  bit         ctx_sealed        [  1024];
+  int         ctx_blocks        [  1024]                         [$];
+  bit [ 81:0] desc_q            [     $];  // {empty, last, data}
+  int         blocks_in_use = 0;
+
+  function automatic int alloc_block();
+    for (int k = 0; k < BLOCKS; k++) begin
+      int b = (blk_ptr + k) % BLOCKS;
+      if (!blk_used[b]) begin
+        blk_used[b] = 1'b1;
+        blk_ptr = (b + 1) % BLOCKS;
+        blocks_in_use++;
+        return b;
+      end
+    end
+    $fatal(1, "buffer model out of blocks");
+    return 0;
+  endfunction
+
+  function automatic bit [7:0] pick_comp();
+    bit [7:0] list[10] = '{8'h00, 8'h81, 8'h91, 8'hA1, 8'hB1, 8'hC1, 8'hD1, 8'hE1, 8'hF1, 8'h01};
+    if (uncompressed_only) return 8'h00;
+    return list[rand_range(0, 9)];
+  endfunction
+
+  // Builds one fragment's bytes and the values the beamformer must see for it.
+  task automatic make_fragment(int si, int start, int num, bit [7:0] comp, bit [11:0] remask,
+                               bit [14:0] beam, ref byte unsigned bytes[$]);
+    bit bfp = (comp[3:0] == 4'd1);
+    int w = bfp ? ((comp[7:4] == 0) ? 16 : int'(comp[7:4])) : 16;
+    for (int p = start; p < start + num; p++) begin
+      bit bits[$];
+      bit [3:0] e;
+      bits.delete();
+      e = bfp ? 4'(rand_range(0, 15)) : 4'd0;
+      exp_beam[si][p] = beam;
+      if (bfp) bytes.push_back({4'(rand32()), e});
+      for (int re = 0; re < 12; re++) begin
+        bit [15:0] iq[2];
+        for (int c = 0; c < 2; c++) begin
+          bit [15:0] mant = 16'(rand32()) & 16'((1 << w) - 1);
+          bit [31:0] wide = 32'(signed'(mant << (16 - w))) >>> (16 - w);
+          if (w == 16) wide = 32'(mant);
+          iq[c] = 16'(wide << e);
+          for (int b = w - 1; b >= 0; b--) bits.push_back(mant[b]);
+        end
+        exp_re[si][p*12+re] = remask[11-re] ? {iq[1], iq[0]} : 32'd0;
+      end
+      for (int k = 0; k < bits.size(); k += 8) begin
+        byte unsigned v = 0;
+        for (int b = 0; b < 8; b++) v = (v << 1) | bits[k+b];
+        bytes.push_back(v);
+      end
+    end
+  endtask
+
+  // Lays out a sealed symbol: fragments at random PRB ranges, in random arrival order.
+  task automatic fill_context(int si, int ctx);
+    int nprb = syms[si].nprb;
+    int p = 0;
+    bit [79:0] descs[$];
+    exp_re[si]   = new[nprb * 12];
+    exp_beam[si] = new[nprb];
+    for (int k = 0; k < nprb * 12; k++) exp_re[si][k] = 32'd0;
+    for (int k = 0; k < nprb; k++) exp_beam[si][k] = 15'd0;
+    if (rand_range(0, 9) != 0) begin
+      while (p < nprb && descs.size() < 64) begin
+        if (rand_range(0, 3) == 0) begin
+          p += rand_range(1, 12);
+        end else begin
+          int num = rand_range(1, (nprb - p < 40) ? nprb - p : 40);
+          bit [7:0] comp = pick_comp();
+          bit [11:0] remask = (rand_range(0, 1) == 0) ? 12'hFFF : 12'(rand32());
+          bit [14:0] beam = 15'(rand32());
+          byte unsigned bytes[$];
+          int first, prev;
+          make_fragment(si, p, num, comp, remask, beam, bytes);
+          first = alloc_block();
+          prev  = first;
+          ctx_blocks[ctx].push_back(first);
+          for (int k = 0; k < bytes.size(); k++) begin
+            if (k > 0 && k % 64 == 0) begin
+              int b = alloc_block();
+              blk_link[prev] = 13'(b);
+              ctx_blocks[ctx].push_back(b);
+              prev = b;
+            end
+            blk_mem[prev][511-8*(k%64)-:8] = bytes[k];
+          end
+          blk_link[prev] = 13'(rand32());
+          descs.push_back({14'(bytes.size()), 13'(first), beam, remask, comp, 9'(num), 9'(p)});
+          p += num;
+        end
+      end
+    end
+    for (int k = descs.size() - 1; k > 0; k--) begin
+      automatic int j = rand_range(0, k);
+      automatic bit [79:0] t = descs[k];
+      descs[k] = descs[j];
+      descs[j] = t;
+    end
+    if (descs.size() == 0) begin
+      desc_q.push_back({1'b1, 1'b1, 80'(rand32())});
+    end else begin
+      foreach (descs[k]) desc_q.push_back({1'b0, k == descs.size() - 1, descs[k]});
+    end
+  endtask
+
+  // reader handshakes
+  typedef struct {
+    longint unsigned due;
+    int              addr;
+  } ret_t;
+  ret_t rets[$];
+  longint unsigned last_due = 0;
+  bit retire_due = 0;
+  int retire_stream;
+  longint unsigned seal_lag_max = 0;
+  longint unsigned seal_wait = 0;
+  bit [15:0] retire_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_seal_ready    <= 1'b0;
+      rd_desc_valid    <= 1'b0;
+      rd_blk_req_ready <= 1'b0;
+      rd_blk_valid     <= 1'b0;
+      rd_free_ready    <= 1'b0;
+    end else begin
+      // retire follows the seal of symbol 13 in the next cycle
+      if (retire_due) begin
+        if (!rel_retire_valid || rel_retire_stream != retire_stream || rel_retire_slot != retire_slot)
+          fail($sformatf(
+               "retire missing or wrong for stream %0d slot %0d", retire_stream, retire_slot));
+        retire_due = 0;
+      end else if (rel_retire_valid) begin
+        fail("retire without a sealed symbol 13");
+      end
+
+      // seal
+      if (rd_seal_valid && rd_seal_ready) begin
+        automatic int ctx = rd_seal_ctx;
+        automatic int k = key_of(rd_seal_ctx[9:4], rd_seal_tag);
+        if (!sym_by_key.exists(k)) begin
+          fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
+        end else begin
+          automatic int si = sym_by_key[k];
+          if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
+          if (rd_seal_release != syms[si].rel_cycle[31:0]) fail("seal release cycle wrong");
+          if (time_now < syms[si].rel_cycle - LEAD) fail("seal earlier than release - LEAD");
+          // the seal is presented LEAD cycles ahead unless a stall has put the unit behind
+          if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
+            seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
+          if (stall_len == 0 && time_now - seal_wait != syms[si].rel_cycle - LEAD)
+            fail($sformatf(
+                 "seal of stream %0d symbol %0d presented %0d cycles after release - LEAD",
+                 syms[si].stream,
+                 rd_seal_tag,
+                 time_now - seal_wait - (syms[si].rel_cycle - LEAD)
+                 ));
+          if (syms[si].seals != 0) fail("symbol sealed twice");
+          if (ctx_sealed[ctx]) fail("context sealed while still sealed");
+          syms[si].seals++;
+          ctx_sealed[ctx] = 1'b1;
+          ctx_sym[ctx] = si;
+          fill_context(si, ctx);
+          if (syms[si].n % 14 == 13) begin
+            retire_due = 1;
+            retire_stream = syms[si].stream;
+            retire_slot = syms[si].abs_slot;
+          end
+        end
+      end
+      if (rd_seal_valid && rd_seal_ready) seal_wait = 0;
+      else if (rd_seal_valid) seal_wait++;
+      rd_seal_ready <= (rand_range(0, 3) != 0);
+
+      // descriptors
+      if (rd_desc_valid && rd_desc_ready) begin
+        void'(desc_q.pop_front());
+      end
+      if (!rd_desc_valid || rd_desc_ready) begin
+        if (desc_q.size() > 0 && rand_range(0, 4) != 0) begin
+          rd_desc_valid <= 1'b1;
+          {rd_desc_empty, rd_desc_last, rd_desc_data} <= desc_q[0];
+        end else begin
+          rd_desc_valid <= 1'b0;
+          {rd_desc_empty, rd_desc_last, rd_desc_data} <= 82'(rand32());
+        end
+      end
+
+      // block reads return in order after 1 to 3 cycles
+      if (rd_blk_req_valid && rd_blk_req_ready) begin
+        ret_t r;
+        r.due = time_now + rand_range(1, 3);
+        if (r.due <= last_due) r.due = last_due + 1;
+        last_due = r.due;
+        r.addr   = rd_blk_req_addr;
+        if (!blk_used[r.addr]) fail($sformatf("read of a free block %0d", r.addr));
+        rets.push_back(r);
+      end
+      rd_blk_req_ready <= (rand_range(0, 4) != 0);
+      if (rd_blk_valid && rd_blk_ready) begin
+        void'(rets.pop_front());
+      end
+      if (!rd_blk_valid || rd_blk_ready) begin
+        automatic int idx = (rd_blk_valid && rd_blk_ready) ? 1 : 0;
+        if (rets.size() > idx && rets[idx].due <= time_now + 1) begin
+          rd_blk_valid <= 1'b1;
+          rd_blk_data  <= blk_mem[rets[idx].addr];
+          rd_blk_next  <= blk_link[rets[idx].addr];
+        end else begin
+          rd_blk_valid <= 1'b0;
+        end
+      end
+
+      // free
+      if (rd_free_valid && rd_free_ready) begin
+        automatic int ctx = rd_free_ctx;
+        if (!ctx_sealed[ctx]) begin
+          fail($sformatf("free of context %0d that is not sealed", ctx));
+        end else begin
+          syms[ctx_sym[ctx]].frees++;
+          ctx_sealed[ctx] = 1'b0;
+          for (int k = 0; k < ctx_blocks[ctx].size(); k++) begin
+            blk_used[ctx_blocks[ctx][k]] = 1'b0;
+            blocks_in_use--;
+          end
+          ctx_blocks[ctx].delete();
+        end
+      end
+      rd_free_ready <= (rand_range(0, 2) != 0);
+    end
+  end
+
+  // BEAMFORMER MODEL AND SCOREBOARD
+  int                      released = 0;
+  int                      exp_late = 0;
+  int                      exp_missed = 0;
+  int                      sb_idx = 0;  // first symbol not yet resolved
+  int                      cur = -1;  // symbol on the port
+  int                      beat = 0;
+  bit                      presented = 0;
+  bit                      in_symbol = 0;
+  longint unsigned         prev_end = 0;
+  int                      stall_left = 0;
+  int                      since_stall = 0;
+  logic            [127:0] hold_data;
+  logic                    hold_pending = 0;
+  int                      ev_late = 0;
+  int                      ev_missed = 0;
+  int                      irq_missed = 0;
+
+  // A symbol never seen on the port must have been unable to start within its length.
+  function automatic void resolve_missed(int si);
+    longint unsigned earliest = (prev_end + 1 > syms[si].rel_cycle) ? prev_end + 1 : syms[si].rel_cycle;
+    if (earliest - syms[si].rel_cycle < syms[si].len)
+      fail($sformatf(
+           "stream %0d symbol %0d missing from the port (release %0d)",
+           syms[si].stream,
+           syms[si].abs_sym,
+           syms[si].rel_cycle
+           ));
+    exp_missed++;
+    syms[si].resolved = 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bf_tready    <= 1'b0;
+      rel_ev_ready <= 1'b0;
+    end else begin
+      // handshake stability
+      if (hold_pending && (!bf_tvalid || bf_tdata !== hold_data))
+        fail("bf beat changed before it was taken");
+      hold_pending = bf_tvalid && !bf_tready;
+      hold_data = bf_tdata;
+      if (in_symbol && bf_tready && !bf_tvalid)
+        fail("idle cycle inside a symbol while bf_tready is high");
+
+      if (bf_tvalid && !presented) begin
+        // the first presentation of a symbol
+        automatic int found = -1;
+        if (!bf_first) fail("symbol does not begin with bf_first");
+        for (int k = sb_idx; k < syms.size(); k++) begin
+          if (!syms[k].resolved && syms[k].stream == bf_stream && syms[k].n % 14 == bf_symbol
+              && syms[k].n / 14 == bf_slot && syms[k].sfc % 10 == bf_subframe
+              && (syms[k].sfc / 10) % 256 == bf_frame) begin
+            found = k;
+            break;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected symbol on the port, stream %0d", bf_stream));
+          $fatal(1, "scoreboard lost");
+        end
+        for (int k = sb_idx; k < found; k++) if (!syms[k].resolved) resolve_missed(k);
+        begin
+          automatic
+          longint unsigned
+          expect_at = (prev_end + 1 > syms[found].rel_cycle) ? prev_end + 1 : syms[found].rel_cycle;
+          if (time_now != expect_at)
+            fail($sformatf(
+                 "stream %0d symbol %0d presented at %0d, expected %0d (release %0d)",
+                 bf_stream,
+                 syms[found].abs_sym,
+                 time_now,
+                 expect_at,
+                 syms[found].rel_cycle
+                 ));
+          if (expect_at - syms[found].rel_cycle >= syms[found].len)
+            fail("symbol presented that could not start within its length");
+          if (time_now > syms[found].rel_cycle) exp_late++;
+        end
+        cur = found;
+        beat = 0;
+        presented = 1;
+        syms[found].resolved = 1;
+        while (sb_idx < syms.size() && syms[sb_idx].resolved) sb_idx++;
+      end
+
+      if (bf_tvalid && bf_tready) begin
+        automatic int p = beat / 3;
+        automatic int b = beat % 3;
+        if (bf_stream != syms[cur].stream || bf_mu != syms[cur].mu) fail("beat stream or mu wrong");
+        if (bf_prb != p) fail($sformatf("beat PRB %0d, expected %0d", bf_prb, p));
+        if (bf_first != (beat == 0)) fail("bf_first wrong");
+        if (bf_tlast != (beat == 3 * syms[cur].nprb - 1)) fail("bf_tlast wrong");
+        if (bf_beam != exp_beam[cur][p])
+          fail($sformatf("PRB %0d beamId %0h, expected %0h", p, bf_beam, exp_beam[cur][p]));
+        for (int re = 0; re < 4; re++) begin
+          if (bf_tdata[32*re+:32] != exp_re[cur][p*12+b*4+re])
+            fail($sformatf(
+                 "stream %0d symbol %0d PRB %0d RE %0d: %08h, expected %08h",
+                 bf_stream,
+                 syms[cur].abs_sym,
+                 p,
+                 b * 4 + re,
+                 bf_tdata[32*re+:32],
+                 exp_re[cur][p*12+b*4+re]
+                 ));
+        end
+        beat++;
+        in_symbol = 1;
+        if (bf_tlast) begin
+          in_symbol = 0;
+          presented = 0;
+          prev_end  = time_now;
+          released++;
+          exp_re.delete(cur);
+          exp_beam.delete(cur);
+          since_stall++;
+        end
+      end
+
+      // at least the release of each expected symbol must have been seen or its window passed
+      while (sb_idx < syms.size() && !presented && !syms[sb_idx].resolved
+             && time_now >= syms[sb_idx].rel_cycle + syms[sb_idx].len + 64
+             && time_now >= prev_end + 1 + syms[sb_idx].len + 64) begin
+        resolve_missed(sb_idx);
+        while (sb_idx < syms.size() && syms[sb_idx].resolved) sb_idx++;
+      end
+
+      // backpressure
+      if (stall_every != 0 && since_stall >= stall_every && in_symbol) begin
+        stall_left  = stall_len;
+        since_stall = 0;
+      end
+      if (stall_left > 0) begin
+        stall_left--;
+        bf_tready <= 1'b0;
+      end else begin
+        bf_tready <= (bf_range(1, 100) <= ready_pct);
+      end
+
+      // counters
+      if (rel_ev_valid && rel_ev_ready) begin
+        if (rel_ev_id == REL_LATE_ID) ev_late += rel_ev_inc;
+        else if (rel_ev_id == REL_MISSED_ID) ev_missed += rel_ev_inc;
+        else fail($sformatf("unknown counter event %0h", rel_ev_id));
+        if (rel_ev_inc == 0) fail("counter event of zero");
+      end
+      if (rel_irq_missed) irq_missed++;
+      rel_ev_ready <= (bf_range(0, 3) != 0);
+    end
+  end
+
+  // TIME
+  always @(posedge clk) begin
+    if (rst_n) time_now <= time_now + 1;
+  end
+
+  // STIMULUS
+  // late_edge is left out of the default list, see the notes of this bench.
+  localparam string TESTS[7] = '{"single", "mixed", "b2b", "bfp", "start", "step", "late"};
+
+  task automatic setup_test();
+    ready_pct = 100;
+    stall_every = 0;
+    stall_len = 0;
+    uncompressed_only = 0;
+    run_cycles = 200000;
+    case (test_name)
+      "single": begin
+        uncompressed_only = 1;
+        run_cycles = 420000;
+      end
+      "mixed": begin
+        ready_pct  = 97;
+        run_cycles = 320000;
+      end
+      "b2b": begin
+        run_cycles = 200000;
+      end
+      "bfp": begin
+        ready_pct  = 85;
+        run_cycles = 200000;
+      end
+      "start": begin
+        run_cycles = 200000;
+      end
+      "step": begin
+        run_cycles = 200000;
+      end
+      "late": begin
+        ready_pct   = 90;
+        stall_every = 4;
+        stall_len   = 20000;
+        run_cycles  = 300000;
+      end
+      "late_edge": begin
+        // stalls that end near the window end of a symbol already queued behind
+        ready_pct   = 90;
+        stall_every = 5;
+        stall_len   = 9000;
+        run_cycles  = 300000;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  // Waits for the given number of stream 2 symbols, then loads local time with a step
+  // of delta cycles and holds the timeline invalid for 200 cycles, as a re-derivation does.
+  // Nothing released may be released again, and the symbols after the step keep their
+  // release cycles.
+  task automatic step_time(int symbols, longint signed delta);
+    int seen = 0;
+    while (seen < symbols) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'd2) seen++;
+    end
+    repeat (1000) @(negedge clk);
+    time_valid = 1'b0;
+    time_now = time_now + 64'(delta);
+    time_step_stb = 1'b1;
+    @(negedge clk);
+    time_step_stb = 1'b0;
+    repeat (200) @(negedge clk);
+    time_valid = 1'b1;
+  endtask
+
+  task automatic enable_streams();
+    case (test_name)
+      "single": enable_stream(6'd2, 2000, 273);  // entry 0, 60 kHz
+      "b2b": begin
+        // the second release starts exactly as the first symbol's last beat leaves
+        enable_stream(6'd1, 2000, 273);
+        enable_stream(6'd5, 2000 - 819, 273);
+        enable_stream(6'd9, 2000 - 2 * 819, 200);
+      end
+      "bfp": begin
+        enable_stream(6'd2, 1500, 100);
+        enable_stream(6'd21, 2500, 273);
+      end
+      "start": begin
+        // releases exactly on and one cycle short of the start gap
+        longint unsigned sfc;
+        int n;
+        longint unsigned first_air;
+        sym_at(time_now + 20000, 2, sfc, n);
+        first_air = epoch + sfc * SUBFRAME + sym_offset(2, n);
+        enable_stream(6'd6, 1700, 50, first_air - 1700 - START_GAP + 1);
+        enable_stream(6'd2, 1500, 50, first_air - 1500 - START_GAP);
+        enable_stream(6'd9, 2500, 100);
+        // a latency of more than a subframe, so the start search jumps whole subframes
+        enable_stream(6'd17, 600123, 10);
+      end
+      "step": begin
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd9, 2600, 50);
+        // steps 1,000 cycles after a release, far from any symbol being queued
+        step_time(4, -6000);
+        step_time(4, 491);
+        step_time(4, -491);
+      end
+      "late", "late_edge": begin
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd6, 2000 - 180, 60);
+        enable_stream(6'd10, 2000 - 360, 40);
+      end
+      default:  ;
+    endcase
+  endtask
+
+  // RESET CHECKS
+  // From the first clock edge in reset, so a random start state has been cleared.
+  logic reset_held = 1'b0;
+  always @(posedge clk) begin
+    reset_held <= !rst_n;
+    if (!rst_n && reset_held && (bf_tvalid || rd_seal_valid || rd_desc_ready || rd_blk_req_valid || rd_blk_ready
+                   || rd_free_valid || rel_retire_valid || rel_ev_valid || rel_irq_missed))
+      fail("a port is active while the unit is in reset");
+  end
+
+  // WATCHDOG
+  longint unsigned test_cycles = 0;
+  always @(posedge clk) begin
+    test_cycles++;
+    if (test_cycles > run_cycles + 100000)
+      $fatal(1, "watchdog: %s ran past its cycle limit", test_name);
+  end
+
+  // Clears the models and the scoreboard while the unit is held in reset.
+  task automatic clear_bench();
+    syms.delete();
+    sym_by_key.delete();
+    exp_re.delete();
+    exp_beam.delete();
+    desc_q.delete();
+    rets.delete();
+    for (int k = 0; k < 64; k++) st_on[k] = 1'b0;
+    for (int k = 0; k < 1024; k++) begin
+      ctx_sealed[k] = 1'b0;
+      ctx_blocks[k].delete();
+    end
+    for (int k = 0; k < BLOCKS; k++) blk_used[k] = 1'b0;
+    blk_ptr       = 0;
+    blocks_in_use = 0;
+    last_due      = 0;
+    retire_due    = 0;
+    seal_lag_max  = 0;
+    seal_wait     = 0;
+    released      = 0;
+    exp_late      = 0;
+    exp_missed    = 0;
+    sb_idx        = 0;
+    cur           = -1;
+    beat          = 0;
+    presented     = 0;
+    in_symbol     = 0;
+    prev_end      = 0;
+    stall_left    = 0;
+    since_stall   = 0;
+    hold_pending  = 0;
+    ev_late       = 0;
+    ev_missed     = 0;
+    irq_missed    = 0;
+    test_cycles   = 0;
+  endtask
+
+  // One test. The reset before it lands in the middle of the previous test's traffic.
+  task automatic run_one(string name);
+    int errors_before = errors;
+    test_cycles = 0;
+    test_name   = name;
+    setup_test();
+    @(negedge clk);
+    rst_n = 1'b0;
+    time_valid = 1'b0;
+    cfg_stream_dl_en = '0;
+    cfg_stream_dl_nprb = '0;
+    cfg_latency_dl = '0;
+    repeat (3) @(negedge clk);
+    clear_bench();
+    time_now = start_time;
+    // late_edge keeps the frame phase in which its stalls end at a queued symbol's window end
+    if (test_name == "late_edge") epoch = 64'h0000_0000_F000_0000 - 64'd7 * SUBFRAME;
+    else epoch = start_time - (64'd256 * 64'd4915200 - 64'd100000);
+    if (test_name == "mixed") begin
+      // timeline valid and the first stream enabled in the first cycle out of reset
+      rst_n = 1'b1;
+      time_valid = 1'b1;
+      enable_stream(6'd6, 3000, 50, 0, 0, 1);
+      repeat (300) @(posedge clk);
+      enable_stream(6'd9, 2500, 100);  // entry 2, 30 kHz
+      repeat (700) @(posedge clk);
+      enable_stream(6'd12, 1800, 106);  // entry 3, 15 kHz
+    end else begin
+      rst_n = 1'b1;
+      repeat (20) @(posedge clk);
+      if (test_name == "start") begin
+        // enabled before the timeline is valid, so the valid edge is the start moment
+        @(negedge clk);
+        cfg_latency_dl[13*20+:20] = 20'd3000;
+        cfg_stream_dl_nprb[13*9+:9] = 9'd20;
+        cfg_stream_dl_en[13] = 1'b1;
+        repeat (10) @(negedge clk);
+        time_valid = 1'b1;
+        enable_stream(6'd13, 3000, 20, 0, time_now);
+      end else begin
+        @(negedge clk);
+        time_valid = 1'b1;
+      end
+      repeat (100) @(posedge clk);
+      enable_streams();
+    end
+    while (time_now < start_time + run_cycles) @(posedge clk);
+
+    // stop the stalls, let the port catch up, then check every symbol whose window has passed
+    stall_every = 0;
+    ready_pct   = 100;
+    repeat (40000) @(posedge clk);
+    foreach (syms[k]) begin
+      if (syms[k].rel_cycle + syms[k].len + 1000 < time_now) begin
+        if (!syms[k].resolved)
+          fail($sformatf("symbol %0d of stream %0d never resolved", syms[k].abs_sym, syms[k].stream
+               ));
+        if (syms[k].seals != 1)
+          fail($sformatf(
+               "symbol %0d of stream %0d sealed %0d times",
+               syms[k].abs_sym,
+               syms[k].stream,
+               syms[k].seals
+               ));
+        if (syms[k].frees != 1)
+          fail($sformatf(
+               "symbol %0d of stream %0d freed %0d times",
+               syms[k].abs_sym,
+               syms[k].stream,
+               syms[k].frees
+               ));
+      end
+    end
+    if (ev_late != exp_late)
+      fail($sformatf("REL_LATE counted %0d, expected %0d", ev_late, exp_late));
+    if (ev_missed != exp_missed)
+      fail($sformatf("REL_MISSED counted %0d, expected %0d", ev_missed, exp_missed));
+    if (irq_missed != exp_missed)
+      fail($sformatf("rel_irq_missed pulsed %0d times, expected %0d", irq_missed, exp_missed));
+    if (stall_len == 0 && exp_missed != 0) fail("symbols missed without backpressure stalls");
+    if (stall_len != 0 && (exp_late == 0 || exp_missed == 0))
+      fail("stalls made no late or missed release");
+    $display(
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d seal_lag_max=%0d errors=%0d",
+        test_name, seed, syms.size(), released, exp_late, exp_missed, seal_lag_max,
+        errors - errors_before);
+  endtask
+
+  initial begin
+    string only;
+    // the simulator seed picks the bench seed unless +seed= gives it
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom % 100000) + 1;
+    rng_buf = 32'h9E37_79B9 ^ seed;
+    rng_bf  = 32'h7F4A_7C15 ^ (seed * 3);
+    if (rng_buf == 0) rng_buf = 1;
+    if (rng_bf == 0) rng_bf = 1;
+    // Every test but late_edge starts 100,000 cycles before frameId 255 turns to 0, and
+    // local time crosses 2^32 65,536 cycles in.
+    start_time    = 64'h0000_0000_FFFF_0000;
+    epoch         = start_time - (64'd256 * 64'd4915200 - 64'd100000);
+    time_now      = start_time;
+    time_valid    = 1'b0;
+    time_step_stb = 1'b0;
+    run_cycles    = 200000;
+    clear_bench();
+    repeat (5) @(posedge clk);
+    if ($value$plusargs("test=%s", only)) begin
+      run_one(only);
+    end else begin
+      foreach (TESTS[k]) run_one(TESTS[k]);
+    end
+    if (errors != 0) $fatal(1, "test tb_rel failed with %0d errors", errors);
+    $display("test tb_rel passed");
+    $finish;
+  end
+
+endmodule

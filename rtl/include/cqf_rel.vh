@@ -1,0 +1,109 @@
+// Local constants of the release unit (included inside module bodies)
+
+// SCHEDULER
+localparam [31:0]  REL_START_GAP_CYC = 32'd4096;   // first release after enable or timeline valid
+localparam [31:0]  REL_HORIZON_CYC  = 32'd96;      // one sweep plus pipeline and stall margin
+localparam integer REL_STAMP_W      = 8;           // visit distance from an enable edge
+localparam integer REL_QUEUE_DEPTH  = 8;           // sorted seal queue
+localparam [14:0]  REL_INV7_MOD15   = 15'd28087;   // 7 * 28087 = 1 mod 2^15
+localparam [5:0]   REL_MU_INVALID   = 6'd3;
+
+// STREAM STATE, LSB first
+localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]
+localparam integer REL_ST_SLOT_LO   = 4;           // [7:4]
+localparam integer REL_ST_SUBF_LO   = 8;           // [11:8]
+localparam integer REL_ST_FRAME_LO  = 12;          // [19:12]
+localparam integer REL_ST_POS_LO    = 20;          // [25:20]
+localparam integer REL_ST_AIR_LO    = 26;          // [57:26]
+localparam integer REL_ST_SLOTABS_LO = 58;         // [73:58]
+localparam integer REL_ST_ABS_LO    = 74;          // [89:74]
+localparam integer REL_ST_TARGET_LO = 90;          // [121:90] earliest air time while seeking
+localparam integer REL_ST_FLOOR_LO  = 122;         // [137:122] first symbol not yet released
+localparam integer REL_ST_FLOOR_EN  = 138;
+localparam integer REL_ST_SEEK      = 139;
+localparam integer REL_ST_W         = 140;
+
+// JOB AND SYMBOL RECORD, LSB first
+localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]
+localparam integer REL_JOB_ABS_LO   = 6;           // [21:6]
+localparam integer REL_JOB_SLOTABS_LO = 22;        // [37:22]
+localparam integer REL_JOB_REL_LO   = 38;          // [69:38] release cycle
+localparam integer REL_JOB_FRAME_LO = 70;          // [77:70]
+localparam integer REL_JOB_SUBF_LO  = 78;          // [81:78]
+localparam integer REL_JOB_SLOT_LO  = 82;          // [85:82]
+localparam integer REL_JOB_SYMBOL_LO = 86;         // [89:86]
+localparam integer REL_JOB_LONG     = 90;          // first symbol of a half subframe
+localparam integer REL_JOB_W        = 91;
+localparam integer REL_SEQ_W        = 3;           // walk tag, twice the symbols in flight
+localparam integer REL_NUM_SEQ      = 8;
+localparam integer REL_SYM_W        = REL_JOB_W + REL_SEQ_W; // {seq, job}
+
+// READ DESCRIPTOR FIELDS
+localparam integer REL_RD_START_LO  = 0;           // [8:0]
+localparam integer REL_RD_NUM_LO    = 9;           // [17:9]
+localparam integer REL_RD_COMP_LO   = 18;          // [25:18]
+localparam integer REL_RD_REMASK_LO = 26;          // [37:26]
+localparam integer REL_RD_BEAM_LO   = 38;          // [52:38]
+localparam integer REL_RD_BLOCK_LO  = 53;          // [65:53]
+localparam integer REL_RD_BYTES_LO  = 66;          // [79:66]
+
+// MATCH ARRAY
+localparam integer REL_BANKS        = 2;
+localparam integer REL_MATCH_IDX_W  = 6;
+localparam integer REL_MATCH_N      = 64;
+localparam integer REL_END_W        = 10;          // startPrb + numPrb
+localparam integer REL_PAY_W        = 71;          // descriptor without startPrb, plus block and bytes
+localparam integer REL_PAY_NUM_LO   = 0;           // [8:0]
+localparam integer REL_PAY_COMP_LO  = 9;           // [16:9]
+localparam integer REL_PAY_REMASK_LO = 17;         // [28:17]
+localparam integer REL_PAY_BEAM_LO  = 29;          // [43:29]
+localparam integer REL_PAY_BLOCK_LO = 44;          // [56:44]
+localparam integer REL_PAY_BYTES_LO = 57;          // [70:57]
+
+// SEGMENT, walker to decoder, LSB first
+localparam integer REL_SEG_ZERO     = 0;
+localparam integer REL_SEG_PRB_LO   = 1;           // [9:1] first PRB
+localparam integer REL_SEG_COUNT_LO = 10;          // [18:10] PRBs
+localparam integer REL_SEG_COMP_LO  = 19;          // [26:19]
+localparam integer REL_SEG_REMASK_LO = 27;         // [38:27]
+localparam integer REL_SEG_BEAM_LO  = 39;          // [53:39]
+localparam integer REL_SEG_LAST     = 54;          // last segment of the symbol
+localparam integer REL_SEG_SEQ_LO   = 55;          // [57:55]
+localparam integer REL_SEG_REL_LO   = 58;          // [89:58] release cycle
+localparam integer REL_SEG_LONG     = 90;
+localparam integer REL_SEG_MU_LO    = 91;          // [92:91]
+localparam integer REL_SEG_W        = 93;
+
+// BLOCK REQUEST LIST, walker to fetcher
+localparam integer REL_REQ_FRAG     = 0;
+localparam integer REL_REQ_BLOCK_LO = 1;           // [13:1]
+localparam integer REL_REQ_COUNT_LO = 14;          // [22:14] blocks
+localparam integer REL_REQ_END      = 23;          // free the context after this entry
+localparam integer REL_REQ_CTX_LO   = 24;          // [33:24]
+localparam integer REL_REQ_SEQ_LO   = 34;          // [36:34]
+localparam integer REL_REQ_W        = 37;
+localparam integer REL_BLK_COUNT_W  = 9;
+
+// IN FLIGHT, one per block request or context free, in request order
+localparam integer REL_FL_LINK      = 0;           // the chain waits for this block's link
+localparam integer REL_FL_FREE      = 1;           // no request, free the context
+localparam integer REL_FL_CTX_LO    = 2;           // [11:2]
+localparam integer REL_FL_SEQ_LO    = 12;          // [14:12]
+localparam integer REL_FL_W         = 15;
+
+// DECODER AND OUTPUT
+localparam integer REL_BLKQ_DEPTH   = 4;           // block words held or requested
+localparam integer REL_BEAT_BYTES_MAX = 17;        // exponent plus 16 mantissa bytes
+localparam integer REL_OUT_DEPTH    = 64;
+localparam integer REL_OUT_ADDR_W   = 6;
+localparam integer REL_BEAT_DATA_W  = 128;
+localparam integer REL_BEAT_PRB_LO  = 128;         // [136:128]
+localparam integer REL_BEAT_BEAM_LO = 137;         // [151:137]
+localparam integer REL_BEAT_FIRST   = 152;
+localparam integer REL_BEAT_LAST    = 153;
+localparam integer REL_BEAT_SEQ_LO  = 154;         // [156:154]
+localparam integer REL_BEAT_W       = 157;
+localparam [3:0]   REL_UNCOMP_W     = 4'd0;        // udCompHdr width code 0 is 16 bits
+
+// EVENTS
+localparam integer REL_EV_ACC_W     = 16;

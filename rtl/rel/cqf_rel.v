@@ -1,0 +1,241 @@
+// Release unit: streams every enabled downlink symbol to the beamformer on its release cycle.
+module cqf_rel (
+    input wire clk,
+    input wire rst_n,
+    input wire [63:0] cfg_stream_dl_en,
+    input wire [575:0] cfg_stream_dl_nprb,
+    input wire [1279:0] cfg_latency_dl,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [63:0] time_now,  // release arithmetic is modulo 2^32
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire time_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [2:0] time_sym_stb,  // the sweep reads the published symbol instead
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [47:0] time_sym_abs,
+    input wire [95:0] time_sym_air,
+    input wire [17:0] time_sym_pos,
+    input wire [11:0] time_sym_subframe,
+    input wire [11:0] time_sym_slot,
+    input wire [11:0] time_sym_symbol,
+    input wire [23:0] time_sym_frame,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire time_step_stb,  // a step drops time_valid, which restarts every timeline
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire rd_seal_valid,
+    input wire rd_seal_ready,
+    output wire [9:0] rd_seal_ctx,
+    output wire [15:0] rd_seal_tag,
+    output wire [31:0] rd_seal_release,
+    input wire rd_desc_valid,
+    output wire rd_desc_ready,
+    input wire [79:0] rd_desc_data,
+    input wire rd_desc_last,
+    input wire rd_desc_empty,
+    output wire rd_blk_req_valid,
+    input wire rd_blk_req_ready,
+    output wire [12:0] rd_blk_req_addr,
+    input wire rd_blk_valid,
+    output wire rd_blk_ready,
+    input wire [511:0] rd_blk_data,
+    input wire [12:0] rd_blk_next,
+    output wire rd_free_valid,
+    input wire rd_free_ready,
+    output wire [9:0] rd_free_ctx,
+    output wire rel_retire_valid,
+    output wire [5:0] rel_retire_stream,
+    output wire [15:0] rel_retire_slot,
+    output wire bf_tvalid,
+    input wire bf_tready,
+    output wire [127:0] bf_tdata,
+    output wire bf_first,
+    output wire bf_tlast,
+    output wire [5:0] bf_stream,
+    output wire [1:0] bf_mu,
+    output wire [7:0] bf_frame,
+    output wire [3:0] bf_subframe,
+    output wire [3:0] bf_slot,
+    output wire [3:0] bf_symbol,
+    output wire [8:0] bf_prb,
+    output wire [14:0] bf_beam,
+    output reg rel_ev_valid,
+    input wire rel_ev_ready,
+    output reg [10:0] rel_ev_id,
+    output reg [7:0] rel_ev_inc,
+    output reg rel_irq_missed
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_rel.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  wire [         31:0] now = time_now[31:0];
+
+  wire                 job_valid;
+  wire                 job_ready;
+  wire [REL_JOB_W-1:0] job_data;
+  wire                 skip_valid;
+  wire [         15:0] skip_count;
+  wire                 seg_valid;
+  wire                 seg_ready;
+  wire [REL_SEG_W-1:0] seg_data;
+  wire                 sym_valid;
+  wire                 sym_ready;
+  wire [REL_SYM_W-1:0] sym_data;
+  wire [          1:0] blk_release;
+  wire                 load_missed;
+  wire                 walk_missed;
+  wire [          2:0] blk_seq;
+  wire                 dec_drop_valid;
+  wire [          2:0] dec_drop_seq;
+  wire                 walk_tag_valid;
+  wire [          2:0] walk_tag;
+  wire                 out_late;
+  wire                 out_missed;
+
+  cqf_rel_sched u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_stream_dl_en (cfg_stream_dl_en),
+      .cfg_latency_dl   (cfg_latency_dl),
+      .sched_now        (now),
+      .time_valid       (time_valid),
+      .time_sym_abs     (time_sym_abs),
+      .time_sym_air     (time_sym_air),
+      .time_sym_pos     (time_sym_pos),
+      .time_sym_subframe(time_sym_subframe),
+      .time_sym_slot    (time_sym_slot),
+      .time_sym_symbol  (time_sym_symbol),
+      .time_sym_frame   (time_sym_frame),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_data         (job_data),
+      .skip_valid       (skip_valid),
+      .skip_count       (skip_count)
+  );
+
+  cqf_rel_fetch u_fetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fetch_now         (now),
+      .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_data          (job_data),
+      .rd_seal_valid     (rd_seal_valid),
+      .rd_seal_ready     (rd_seal_ready),
+      .rd_seal_ctx       (rd_seal_ctx),
+      .rd_seal_tag       (rd_seal_tag),
+      .rd_seal_release   (rd_seal_release),
+      .rd_desc_valid     (rd_desc_valid),
+      .rd_desc_ready     (rd_desc_ready),
+      .rd_desc_data      (rd_desc_data),
+      .rd_desc_last      (rd_desc_last),
+      .rd_desc_empty     (rd_desc_empty),
+      .rd_blk_req_valid  (rd_blk_req_valid),
+      .rd_blk_req_ready  (rd_blk_req_ready),
+      .rd_blk_req_addr   (rd_blk_req_addr),
+      .rd_blk_valid      (rd_blk_valid),
+      .rd_blk_ready      (rd_blk_ready),
+      .rd_blk_next       (rd_blk_next),
+      .rd_free_valid     (rd_free_valid),
+      .rd_free_ready     (rd_free_ready),
+      .rd_free_ctx       (rd_free_ctx),
+      .rel_retire_valid  (rel_retire_valid),
+      .rel_retire_stream (rel_retire_stream),
+      .rel_retire_slot   (rel_retire_slot),
+      .seg_valid         (seg_valid),
+      .seg_ready         (seg_ready),
+      .seg_data          (seg_data),
+      .sym_valid         (sym_valid),
+      .sym_ready         (sym_ready),
+      .sym_data          (sym_data),
+      .blk_release       (blk_release),
+      .blk_seq           (blk_seq),
+      .dec_drop_valid    (dec_drop_valid),
+      .dec_drop_seq      (dec_drop_seq),
+      .walk_tag_valid    (walk_tag_valid),
+      .walk_tag          (walk_tag),
+      .load_missed       (load_missed),
+      .walk_missed       (walk_missed)
+  );
+
+  cqf_rel_dec u_dec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dec_now       (now),
+      .time_valid    (time_valid),
+      .blk_push      (rd_blk_valid && rd_blk_ready),
+      .blk_data      (rd_blk_data),
+      .blk_seq       (blk_seq),
+      .blk_release   (blk_release),
+      .seg_valid     (seg_valid),
+      .seg_ready     (seg_ready),
+      .seg_data      (seg_data),
+      .sym_valid     (sym_valid),
+      .sym_ready     (sym_ready),
+      .sym_data      (sym_data),
+      .bf_tvalid     (bf_tvalid),
+      .bf_tready     (bf_tready),
+      .bf_tdata      (bf_tdata),
+      .bf_first      (bf_first),
+      .bf_tlast      (bf_tlast),
+      .bf_stream     (bf_stream),
+      .bf_mu         (bf_mu),
+      .bf_frame      (bf_frame),
+      .bf_subframe   (bf_subframe),
+      .bf_slot       (bf_slot),
+      .bf_symbol     (bf_symbol),
+      .bf_prb        (bf_prb),
+      .bf_beam       (bf_beam),
+      .out_late      (out_late),
+      .out_missed    (out_missed),
+      .dec_drop_valid(dec_drop_valid),
+      .dec_drop_seq  (dec_drop_seq),
+      .walk_tag_valid(walk_tag_valid),
+      .walk_tag      (walk_tag)
+  );
+
+  // EVENT ACCUMULATORS
+  // Events are summed while the counter port is busy and sent as increments of up to 255.
+  localparam [REL_EV_ACC_W-1:0] ACC_MAX = {REL_EV_ACC_W{1'b1}};
+  localparam [REL_EV_ACC_W-1:0] INC_MAX = 16'd255;
+
+  reg [REL_EV_ACC_W-1:0] late_acc_q;
+  reg [REL_EV_ACC_W-1:0] missed_acc_q;
+  wire ev_load = !rel_ev_valid || rel_ev_ready;
+  wire send_missed = ev_load && (missed_acc_q != {REL_EV_ACC_W{1'b0}});
+  wire send_late = ev_load && !send_missed && (late_acc_q != {REL_EV_ACC_W{1'b0}});
+  wire [REL_EV_ACC_W-1:0] missed_part = (missed_acc_q > INC_MAX) ? INC_MAX : missed_acc_q;
+  wire [REL_EV_ACC_W-1:0] late_part = (late_acc_q > INC_MAX) ? INC_MAX : late_acc_q;
+  wire [REL_EV_ACC_W-1:0] missed_add = (skip_valid ? skip_count : {REL_EV_ACC_W{1'b0}})
+                                     + {{(REL_EV_ACC_W - 1) {1'b0}}, load_missed}
+                                     + {{(REL_EV_ACC_W - 1) {1'b0}}, walk_missed}
+                                     + {{(REL_EV_ACC_W - 1) {1'b0}}, out_missed};
+  wire [REL_EV_ACC_W-1:0] missed_left = missed_acc_q - (send_missed ? missed_part : {REL_EV_ACC_W{1'b0}});
+  wire [REL_EV_ACC_W:0] missed_sum = {1'b0, missed_left} + {1'b0, missed_add};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_acc_q     <= {REL_EV_ACC_W{1'b0}};
+      missed_acc_q   <= {REL_EV_ACC_W{1'b0}};
+      rel_ev_valid   <= 1'b0;
+      rel_ev_id      <= {CQF_CNT_IDX_W{1'b0}};
+      rel_ev_inc     <= 8'd0;
+      rel_irq_missed <= 1'b0;
+    end else begin
+      late_acc_q <= late_acc_q - (send_late ? late_part : {REL_EV_ACC_W{1'b0}})
+                  + {{(REL_EV_ACC_W - 1) {1'b0}}, out_late};
+      missed_acc_q <= missed_sum[REL_EV_ACC_W] ? ACC_MAX : missed_sum[REL_EV_ACC_W-1:0];
+      if (ev_load) begin
+        rel_ev_valid <= send_missed || send_late;
+        rel_ev_id    <= {CQF_PLANE_GLOBAL, send_missed ? CQF_CG_REL_MISSED : CQF_CG_REL_LATE};
+        rel_ev_inc   <= send_missed ? missed_part[7:0] : late_part[7:0];
+      end
+      rel_irq_missed <= skip_valid || load_missed || walk_missed || out_missed;
+    end
+  end
+
+endmodule

@@ -1,0 +1,657 @@
+// Seals each due symbol, loads its descriptors into a match array and fetches its blocks in PRB order.
+module cqf_rel_fetch (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 31:0] fetch_now,
+    input  wire [575:0] cfg_stream_dl_nprb,
+    input  wire         job_valid,
+    output wire         job_ready,
+    input  wire [ 90:0] job_data,
+    output wire         rd_seal_valid,
+    input  wire         rd_seal_ready,
+    output wire [  9:0] rd_seal_ctx,
+    output wire [ 15:0] rd_seal_tag,
+    output wire [ 31:0] rd_seal_release,
+    input  wire         rd_desc_valid,
+    output wire         rd_desc_ready,
+    input  wire [ 79:0] rd_desc_data,
+    input  wire         rd_desc_last,
+    input  wire         rd_desc_empty,
+    output wire         rd_blk_req_valid,
+    input  wire         rd_blk_req_ready,
+    output wire [ 12:0] rd_blk_req_addr,
+    input  wire         rd_blk_valid,
+    output wire         rd_blk_ready,
+    input  wire [ 12:0] rd_blk_next,
+    output wire         rd_free_valid,
+    input  wire         rd_free_ready,
+    output wire [  9:0] rd_free_ctx,
+    output reg          rel_retire_valid,
+    output reg  [  5:0] rel_retire_stream,
+    output reg  [ 15:0] rel_retire_slot,
+    output wire         seg_valid,
+    input  wire         seg_ready,
+    output wire [ 92:0] seg_data,
+    output wire         sym_valid,
+    input  wire         sym_ready,
+    output wire [ 93:0] sym_data,
+    input  wire [  1:0] blk_release,         // block words the decoder dropped this cycle
+    output wire [  2:0] blk_seq,
+    input  wire         dec_drop_valid,
+    input  wire [  2:0] dec_drop_seq,
+    output wire         walk_tag_valid,
+    output wire [  2:0] walk_tag,
+    output reg          load_missed,
+    output wire         walk_missed
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_rel.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOTS = REL_BANKS * REL_MATCH_N;
+  localparam integer SLOT_W = REL_MATCH_IDX_W + 1;
+  localparam integer REC_W = REL_JOB_W + 1;  // {bank, job}
+
+  // LOADER
+  localparam [2:0] LD_IDLE = 3'd0;
+  localparam [2:0] LD_SEAL = 3'd2;
+  localparam [2:0] LD_DESC = 3'd3;
+  localparam [2:0] LD_HAND = 3'd4;
+
+  reg [2:0] ld_state_q;
+  reg [REL_JOB_W-1:0] ld_job_q;
+  reg ld_bank_q;
+  reg ld_skip_q;
+  reg ld_banked_q;
+  reg [REL_MATCH_IDX_W:0] ld_count_q;
+  reg [REL_BANKS-1:0] bank_busy_q;
+  wire bank_done;
+  wire bank_done_id;
+  wire bank_skip;
+  wire bank_skip_id;
+
+  wire [5:0] ld_stream = ld_job_q[REL_JOB_STREAM_LO+:6];
+  wire [15:0] ld_abs = ld_job_q[REL_JOB_ABS_LO+:16];
+  wire [31:0] ld_release = ld_job_q[REL_JOB_REL_LO+:32];
+
+  // A job whose window has already passed needs no bank, so a backlog after a long
+  // beamformer stall is cleared while the banks are still held.
+  wire [31:0] job_release = job_data[REL_JOB_REL_LO+:32];
+  wire [               31:0] job_len = (CQF_SYM_CYC_MU0 >> job_data[REL_JOB_STREAM_LO+:2])
+                                    + (job_data[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  wire job_hopeless = $signed(fetch_now - job_release) >= $signed(job_len);
+  wire skip_free_ready;
+
+  assign job_ready       = (ld_state_q == LD_IDLE) && (!bank_busy_q[ld_bank_q] || job_hopeless);
+  assign rd_seal_valid   = (ld_state_q == LD_SEAL);
+  assign rd_seal_ctx     = {ld_stream, ld_abs[3:0]};
+  assign rd_seal_tag     = ld_abs;
+  assign rd_seal_release = ld_release;
+  assign rd_desc_ready   = (ld_state_q == LD_DESC);
+
+  wire desc_take = rd_desc_valid && rd_desc_ready;
+  wire desc_end = desc_take && (rd_desc_last || rd_desc_empty);
+  wire desc_store = desc_take && !rd_desc_empty && !ld_skip_q && !ld_count_q[REL_MATCH_IDX_W];
+  wire [SLOT_W-1:0] desc_slot = {ld_bank_q, ld_count_q[REL_MATCH_IDX_W-1:0]};
+  wire [8:0] desc_start = rd_desc_data[REL_RD_START_LO+:9];
+  wire [8:0] desc_num = rd_desc_data[REL_RD_NUM_LO+:9];
+
+  wire rec_push;
+  wire rec_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_state_q        <= LD_IDLE;
+      ld_bank_q         <= 1'b0;
+      ld_skip_q         <= 1'b0;
+      ld_banked_q       <= 1'b0;
+      ld_count_q        <= {(REL_MATCH_IDX_W + 1) {1'b0}};
+      bank_busy_q       <= {REL_BANKS{1'b0}};
+      rel_retire_valid  <= 1'b0;
+      rel_retire_stream <= 6'd0;
+      rel_retire_slot   <= 16'd0;
+      load_missed       <= 1'b0;
+    end else begin
+      rel_retire_valid <= 1'b0;
+      load_missed      <= 1'b0;
+      if (bank_done) begin
+        bank_busy_q[bank_done_id] <= 1'b0;
+      end
+      if (bank_skip) begin
+        bank_busy_q[bank_skip_id] <= 1'b0;
+      end
+      case (ld_state_q)
+        LD_IDLE: begin
+          if (job_valid && job_ready) begin
+            if (!job_hopeless) begin
+              bank_busy_q[ld_bank_q] <= 1'b1;
+            end
+            ld_banked_q <= !job_hopeless;
+            ld_skip_q   <= job_hopeless;
+            ld_count_q  <= {(REL_MATCH_IDX_W + 1) {1'b0}};
+            ld_state_q  <= LD_SEAL;
+          end
+        end
+        LD_SEAL: begin
+          if (rd_seal_ready) begin
+            // The slot's section row retires when its last symbol is sealed.
+            if (ld_job_q[REL_JOB_SYMBOL_LO+:4] == 4'd13) begin
+              rel_retire_valid  <= 1'b1;
+              rel_retire_stream <= ld_stream;
+              rel_retire_slot   <= ld_job_q[REL_JOB_SLOTABS_LO+:16];
+            end
+            ld_state_q <= LD_DESC;
+          end
+        end
+        LD_DESC: begin
+          if (desc_store) begin
+            ld_count_q <= ld_count_q + 1'b1;
+          end
+          if (desc_end) begin
+            ld_state_q <= LD_HAND;
+          end
+        end
+        default: begin
+          if (ld_skip_q) begin
+            if (skip_free_ready) begin
+              load_missed <= 1'b1;
+              if (ld_banked_q) begin
+                bank_busy_q[ld_bank_q] <= 1'b0;
+              end
+              ld_state_q <= LD_IDLE;
+            end
+          end else if (rec_ready) begin
+            ld_bank_q  <= !ld_bank_q;
+            ld_state_q <= LD_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_valid && job_ready) begin
+      ld_job_q <= job_data;
+    end
+  end
+
+  assign rec_push = (ld_state_q == LD_HAND) && !ld_skip_q;
+  wire skip_free_push = (ld_state_q == LD_HAND) && ld_skip_q;
+
+  // MATCH ARRAY
+  reg [8:0] cam_start_q[0:SLOTS-1];
+  reg [REL_END_W-1:0] cam_end_q[0:SLOTS-1];
+  reg [SLOTS-1:0] cam_valid_q;
+  reg cam_clear_q;  // the bank just taken is cleared before its first write
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cam_valid_q <= {SLOTS{1'b0}};
+      cam_clear_q <= 1'b0;
+    end else begin
+      cam_clear_q <= job_valid && job_ready && !job_hopeless;
+      if (cam_clear_q) begin
+        for (k = 0; k < REL_MATCH_N; k = k + 1) begin
+          cam_valid_q[{ld_bank_q, k[REL_MATCH_IDX_W-1:0]}] <= 1'b0;
+        end
+      end
+      if (desc_store) begin
+        cam_valid_q[desc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_store) begin
+      cam_start_q[desc_slot] <= desc_start;
+      cam_end_q[desc_slot]   <= {1'b0, desc_start} + {1'b0, desc_num};
+    end
+  end
+
+  wire [REL_PAY_W-1:0] pay_wr_data = {
+    rd_desc_data[REL_RD_BYTES_LO+:14],
+    rd_desc_data[REL_RD_BLOCK_LO+:13],
+    rd_desc_data[REL_RD_BEAM_LO+:15],
+    rd_desc_data[REL_RD_REMASK_LO+:12],
+    rd_desc_data[REL_RD_COMP_LO+:8],
+    desc_num
+  };
+  wire [REL_PAY_W-1:0] pay_rd_data;
+  wire walk_fire;
+  reg [SLOT_W-1:0] walk_slot;
+
+  cqf_ram_1r1w #(
+      .DEPTH (SLOTS),
+      .WIDTH (REL_PAY_W),
+      .ADDR_W(SLOT_W)
+  ) u_payload (
+      .clk        (clk),
+      .ram_wr_en  (desc_store),
+      .ram_wr_addr(desc_slot),
+      .ram_wr_data(pay_wr_data),
+      .ram_rd_en  (walk_fire),
+      .ram_rd_addr(walk_slot),
+      .ram_rd_data(pay_rd_data)
+  );
+
+  // SYMBOL RECORDS, loader to walker
+  wire             rec_valid;
+  wire             rec_pop;
+  wire [REC_W-1:0] rec_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      1:0] rec_count;  // two banks bound the records in flight
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_fifo #(
+      .WIDTH (REC_W),
+      .DEPTH (REL_BANKS),
+      .ADDR_W(1)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (rec_push),
+      .fifo_in_ready (rec_ready),
+      .fifo_in_data  ({ld_bank_q, ld_job_q}),
+      .fifo_out_valid(rec_valid),
+      .fifo_out_ready(rec_pop),
+      .fifo_out_data (rec_data),
+      .fifo_count    (rec_count)
+  );
+
+  // WALKER
+  localparam integer SEG_DEPTH = 4;
+  localparam integer REQ_DEPTH = 4;
+
+  wire [2:0] seg_count;
+  wire [2:0] req_count;
+  wire sym_in_ready;
+  reg walking_q;
+  reg walk_bank_q;
+  reg [8:0] walk_p_q;
+  reg [8:0] walk_nprb_q;
+  reg [9:0] walk_ctx_q;
+  reg [REL_SEQ_W-1:0] walk_seq_q;
+  reg [31:0] walk_release_q;
+  reg walk_long_q;
+  reg [1:0] walk_mu_q;
+  reg w1_valid_q;
+  reg w1_hit_q;
+  reg w1_last_q;
+  reg [8:0] w1_p_q;
+  reg [9:0] w1_ctx_q;
+
+  wire rec_bank = rec_data[REL_JOB_W];
+  wire [5:0] rec_stream = rec_data[REL_JOB_STREAM_LO+:6];
+  wire [3:0] rec_ctx_sym = rec_data[REL_JOB_ABS_LO+:4];
+  wire       room = ({1'b0, seg_count} + {3'd0, w1_valid_q} < SEG_DEPTH[3:0])
+                 && ({1'b0, req_count} + {3'd0, w1_valid_q} < REQ_DEPTH[3:0]);
+  // A symbol still waiting for the walker when its window has passed is dropped here,
+  // before any of its beats can hold up the port.
+  reg rec_seen_q;
+  reg rec_late_q;
+  wire [31:0] rec_release = rec_data[REL_JOB_REL_LO+:32];
+  wire [31:0] rec_len = (CQF_SYM_CYC_MU0 >> rec_stream[1:0])
+                      + (rec_data[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  wire skip_pending = rec_valid && rec_seen_q && rec_late_q;
+  wire skip_start = skip_pending && !w1_valid_q && room;
+  wire walk_start = !walking_q && rec_valid && rec_seen_q && !rec_late_q && sym_in_ready;
+  assign walk_missed = skip_start;
+  assign walk_tag_valid = walk_start;
+  assign walk_tag = walk_seq_q + 1'b1;
+  assign rec_pop = skip_start || walk_start;
+  assign walk_fire = walking_q && room && !skip_pending;
+
+  reg                           hit_any;
+  reg     [      REL_END_W-1:0] hit_end;
+  reg     [REL_MATCH_IDX_W-1:0] hit_idx;
+  integer                       j;
+
+  // Fragments are disjoint, so at most one entry hits and an OR tree selects it.
+  always @(*) begin
+    hit_any = 1'b0;
+    hit_end = {REL_END_W{1'b0}};
+    hit_idx = {REL_MATCH_IDX_W{1'b0}};
+    for (j = 0; j < REL_MATCH_N; j = j + 1) begin
+      if (cam_valid_q[{walk_bank_q, j[REL_MATCH_IDX_W-1:0]}]
+          && (cam_start_q[{walk_bank_q, j[REL_MATCH_IDX_W-1:0]}] == walk_p_q)) begin
+        hit_any = 1'b1;
+        hit_end = hit_end | cam_end_q[{walk_bank_q, j[REL_MATCH_IDX_W-1:0]}];
+        hit_idx = hit_idx | j[REL_MATCH_IDX_W-1:0];
+      end
+    end
+    walk_slot = {walk_bank_q, hit_idx};
+  end
+
+  // A walk whose symbol the decoder has dropped ends at once, to free its bank.
+  reg                  walk_abort_q;
+  wire                 walk_hit = hit_any && !walk_abort_q;
+  wire [REL_END_W-1:0] walk_next = walk_hit ? hit_end : {1'b0, walk_p_q} + 1'b1;
+  wire                 walk_last = (walk_next >= {1'b0, walk_nprb_q}) || walk_abort_q;
+
+  assign bank_done    = walk_fire && walk_last;
+  assign bank_done_id = walk_bank_q;
+  assign bank_skip    = skip_start;
+  assign bank_skip_id = rec_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walking_q <= 1'b0;
+      w1_valid_q <= 1'b0;
+      walk_seq_q <= {REL_SEQ_W{1'b0}};
+      rec_seen_q <= 1'b0;
+      rec_late_q <= 1'b0;
+      walk_abort_q <= 1'b0;
+    end else begin
+      if (walk_start || (walk_fire && walk_last)) begin
+        walk_abort_q <= 1'b0;
+      end else if (walking_q && dec_drop_valid && (dec_drop_seq == walk_seq_q)) begin
+        walk_abort_q <= 1'b1;
+      end
+      rec_seen_q <= rec_valid && !rec_pop;
+      rec_late_q <= $signed(fetch_now - rec_release) >= $signed(rec_len - 32'd1);
+      w1_valid_q <= walk_fire;
+      if (walk_start) begin
+        walking_q  <= 1'b1;
+        walk_seq_q <= walk_seq_q + 1'b1;
+      end else if (walk_fire && walk_last) begin
+        walking_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_start) begin
+      walk_bank_q <= rec_bank;
+      walk_p_q    <= 9'd0;
+      walk_nprb_q <= cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
+      walk_ctx_q  <= {rec_stream, rec_ctx_sym};
+      walk_release_q <= rec_release;
+      walk_long_q <= rec_data[REL_JOB_LONG];
+      walk_mu_q   <= rec_stream[1:0];
+    end else if (walk_fire) begin
+      walk_p_q <= walk_next[8:0];
+    end
+    if (walk_fire) begin
+      w1_hit_q  <= walk_hit;
+      w1_last_q <= walk_last;
+      w1_p_q    <= walk_p_q;
+      w1_ctx_q  <= walk_ctx_q;
+    end
+  end
+
+  // SEGMENTS AND BLOCK LISTS
+  wire [13:0] pay_bytes = pay_rd_data[REL_PAY_BYTES_LO+:14];
+  wire [REL_BLK_COUNT_W-1:0] pay_blocks = {1'b0, pay_bytes[13:6]} + {8'd0, |pay_bytes[5:0]};
+  wire [REL_SEG_W-1:0] seg_in = {
+    walk_mu_q,
+    walk_long_q,
+    walk_release_q,
+    walk_seq_q,
+    w1_last_q,
+    pay_rd_data[REL_PAY_BEAM_LO+:15],
+    pay_rd_data[REL_PAY_REMASK_LO+:12],
+    pay_rd_data[REL_PAY_COMP_LO+:8],
+    w1_hit_q ? pay_rd_data[REL_PAY_NUM_LO+:9] : 9'd1,
+    w1_p_q,
+    !w1_hit_q
+  };
+  wire req_push = (w1_valid_q && (w1_hit_q || w1_last_q)) || skip_start;
+  wire [ REL_REQ_W-1:0] req_in = skip_start
+      ? {{REL_SEQ_W{1'b0}}, rec_stream, rec_ctx_sym, 1'b1, {REL_BLK_COUNT_W{1'b0}}, 13'd0, 1'b0}
+      : {walk_seq_q, w1_ctx_q, w1_last_q, pay_blocks, pay_rd_data[REL_PAY_BLOCK_LO+:13], w1_hit_q};
+  wire req_valid;
+  wire req_pop;
+  wire [REL_REQ_W-1:0] req_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire seg_in_ready;  // room is checked before the walker fires
+  wire req_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_fifo #(
+      .WIDTH (REL_SEG_W),
+      .DEPTH (SEG_DEPTH),
+      .ADDR_W(2)
+  ) u_segments (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (w1_valid_q),
+      .fifo_in_ready (seg_in_ready),
+      .fifo_in_data  (seg_in),
+      .fifo_out_valid(seg_valid),
+      .fifo_out_ready(seg_ready),
+      .fifo_out_data (seg_data),
+      .fifo_count    (seg_count)
+  );
+
+  cqf_fifo #(
+      .WIDTH (REL_REQ_W),
+      .DEPTH (REQ_DEPTH),
+      .ADDR_W(2)
+  ) u_requests (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (req_push),
+      .fifo_in_ready (req_in_ready),
+      .fifo_in_data  (req_in),
+      .fifo_out_valid(req_valid),
+      .fifo_out_ready(req_pop),
+      .fifo_out_data (req_data),
+      .fifo_count    (req_count)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] sym_count;  // the decoder holds at most the streaming and the next symbol
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_fifo #(
+      .WIDTH (REL_SYM_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_symbols (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (walk_start),
+      .fifo_in_ready (sym_in_ready),
+      .fifo_in_data  ({walk_seq_q + 1'b1, rec_data[REL_JOB_W-1:0]}),
+      .fifo_out_valid(sym_valid),
+      .fifo_out_ready(sym_ready),
+      .fifo_out_data (sym_data),
+      .fifo_count    (sym_count)
+  );
+
+  // BLOCK REQUESTS
+  localparam [1:0] GEN_IDLE = 2'd0;
+  localparam [1:0] GEN_ISSUE = 2'd1;
+  localparam [1:0] GEN_FREE = 2'd2;
+  localparam integer FLIGHT_DEPTH = 8;
+
+  reg [1:0] gen_state_q;
+  reg [12:0] gen_addr_q;
+  reg gen_have_addr_q;
+  reg [REL_BLK_COUNT_W-1:0] gen_left_q;
+  reg [2:0] reserved_q;  // block words requested and not yet dropped
+  wire [3:0] flight_count;
+  wire flight_valid;
+  wire [REL_FL_W-1:0] flight_data;
+  wire flight_pop;
+  wire link_take;
+
+  wire req_frag = req_data[REL_REQ_FRAG];
+  wire req_end = req_data[REL_REQ_END];
+  wire [9:0] req_ctx = req_data[REL_REQ_CTX_LO+:10];
+  wire [REL_SEQ_W-1:0] req_seq = req_data[REL_REQ_SEQ_LO+:REL_SEQ_W];
+  wire flight_room = (flight_count < FLIGHT_DEPTH[3:0]);
+
+  // The rest of a dropped symbol is not read. A chain waiting for a link is left only
+  // once the link is back, so no late link can land on the next chain.
+  // A request already presented is held until taken.
+  reg [REL_NUM_SEQ-1:0] drop_mask_q;
+  reg req_held_q;
+  wire gen_drop = drop_mask_q[req_seq] && !req_held_q;
+  wire abandon = (gen_state_q == GEN_ISSUE) && gen_have_addr_q && gen_drop;
+  wire issue_ok = (gen_state_q == GEN_ISSUE) && gen_have_addr_q && !gen_drop
+               && (reserved_q < REL_BLKQ_DEPTH[2:0]) && flight_room;
+  wire issue = issue_ok && rd_blk_req_ready;
+  wire issue_final = issue && (gen_left_q == {{(REL_BLK_COUNT_W - 1) {1'b0}}, 1'b1});
+  wire free_push = (gen_state_q == GEN_FREE) && flight_room;
+  assign req_pop = ((issue_final || abandon) && !req_end) || free_push;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_mask_q <= {REL_NUM_SEQ{1'b0}};
+      req_held_q  <= 1'b0;
+    end else begin
+      req_held_q <= rd_blk_req_valid && !rd_blk_req_ready;
+      if (walk_start) begin
+        drop_mask_q[walk_seq_q+1'b1] <= 1'b0;
+      end
+      if (dec_drop_valid) begin
+        drop_mask_q[dec_drop_seq] <= 1'b1;
+      end
+    end
+  end
+  assign rd_blk_req_valid = issue_ok;
+  assign rd_blk_req_addr  = gen_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_state_q     <= GEN_IDLE;
+      gen_have_addr_q <= 1'b0;
+      gen_left_q      <= {REL_BLK_COUNT_W{1'b0}};
+      gen_addr_q      <= 13'd0;
+      reserved_q      <= 3'd0;
+    end else begin
+      reserved_q <= reserved_q + {2'd0, issue} - {1'b0, blk_release};
+      case (gen_state_q)
+        GEN_IDLE: begin
+          if (req_valid) begin
+            gen_addr_q      <= req_data[REL_REQ_BLOCK_LO+:13];
+            gen_left_q      <= req_data[REL_REQ_COUNT_LO+:REL_BLK_COUNT_W];
+            gen_have_addr_q <= req_frag;
+            gen_state_q     <= req_frag ? GEN_ISSUE : GEN_FREE;
+          end
+        end
+        GEN_ISSUE: begin
+          if (abandon) begin
+            gen_have_addr_q <= 1'b0;
+            gen_state_q     <= req_end ? GEN_FREE : GEN_IDLE;
+          end else if (issue) begin
+            gen_left_q      <= gen_left_q - 1'b1;
+            gen_have_addr_q <= 1'b0;
+            if (issue_final) begin
+              gen_state_q <= req_end ? GEN_FREE : GEN_IDLE;
+            end
+          end
+          if (link_take) begin
+            gen_addr_q      <= rd_blk_next;
+            gen_have_addr_q <= 1'b1;
+          end
+        end
+        default: begin
+          if (free_push) begin
+            gen_state_q <= GEN_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // IN FLIGHT
+  wire                flight_push = issue || free_push;
+  wire [REL_FL_W-1:0] flight_in = {req_seq, req_ctx, free_push, !issue_final};
+  wire                flight_is_free = flight_data[REL_FL_FREE];
+  wire                free_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                flight_in_ready;  // flight_room gates every push
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_fifo #(
+      .WIDTH (REL_FL_W),
+      .DEPTH (FLIGHT_DEPTH),
+      .ADDR_W(3)
+  ) u_flight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (flight_push),
+      .fifo_in_ready (flight_in_ready),
+      .fifo_in_data  (flight_in),
+      .fifo_out_valid(flight_valid),
+      .fifo_out_ready(flight_pop),
+      .fifo_out_data (flight_data),
+      .fifo_count    (flight_count)
+  );
+
+  assign rd_blk_ready = flight_valid && !flight_is_free;
+  wire blk_take = rd_blk_valid && rd_blk_ready;
+  assign link_take  = blk_take && flight_data[REL_FL_LINK];
+  assign flight_pop = blk_take || (flight_valid && flight_is_free && free_ready);
+  assign blk_seq    = flight_data[REL_FL_SEQ_LO+:REL_SEQ_W];
+
+  // FREES
+  // Frees come from the end of a fetched symbol or from the loader for a skipped one.
+  wire       walk_free_valid;
+  wire [9:0] walk_free_ctx;
+  wire       walk_free_pop;
+  wire       skip_free_valid;
+  wire [9:0] skip_free_ctx;
+  wire       skip_free_pop;
+  reg        free_hold_q;  // a presented free keeps its source until taken
+  reg        free_src_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] free_count;
+  wire [1:0] skip_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_fifo #(
+      .WIDTH (CQF_CTX_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_free (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (flight_valid && flight_is_free),
+      .fifo_in_ready (free_ready),
+      .fifo_in_data  (flight_data[REL_FL_CTX_LO+:10]),
+      .fifo_out_valid(walk_free_valid),
+      .fifo_out_ready(walk_free_pop),
+      .fifo_out_data (walk_free_ctx),
+      .fifo_count    (free_count)
+  );
+
+  cqf_fifo #(
+      .WIDTH (CQF_CTX_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_skip_free (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (skip_free_push),
+      .fifo_in_ready (skip_free_ready),
+      .fifo_in_data  ({ld_stream, ld_abs[3:0]}),
+      .fifo_out_valid(skip_free_valid),
+      .fifo_out_ready(skip_free_pop),
+      .fifo_out_data (skip_free_ctx),
+      .fifo_count    (skip_free_count)
+  );
+
+  wire free_src = free_hold_q ? free_src_q : !walk_free_valid;
+  assign rd_free_valid = free_src ? skip_free_valid : walk_free_valid;
+  assign rd_free_ctx   = free_src ? skip_free_ctx : walk_free_ctx;
+  assign walk_free_pop = !free_src && rd_free_ready;
+  assign skip_free_pop = free_src && rd_free_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_hold_q <= 1'b0;
+      free_src_q  <= 1'b0;
+    end else begin
+      free_hold_q <= rd_free_valid && !rd_free_ready;
+      free_src_q  <= free_src;
+    end
+  end
+
+endmodule

@@ -1,0 +1,499 @@
+// Per-stream release timelines, swept round robin into a queue ordered by seal time.
+module cqf_rel_sched (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [  63:0] cfg_stream_dl_en,
+    input  wire [1279:0] cfg_latency_dl,
+    input  wire [  31:0] sched_now,
+    input  wire          time_valid,
+    input  wire [  47:0] time_sym_abs,
+    input  wire [  95:0] time_sym_air,
+    input  wire [  17:0] time_sym_pos,
+    input  wire [  11:0] time_sym_subframe,
+    input  wire [  11:0] time_sym_slot,
+    input  wire [  11:0] time_sym_symbol,
+    input  wire [  23:0] time_sym_frame,
+    output wire          job_valid,
+    input  wire          job_ready,
+    output wire [  90:0] job_data,
+    output reg           skip_valid,
+    output reg  [  15:0] skip_count
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_regs.vh"
+  `include "cqf_rel.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NS = CQF_NUM_STREAM;
+
+  // EDGES THAT RESTART A TIMELINE
+  reg     [         NS-1:0] en_q;
+  reg                       time_valid_q;
+  reg     [         NS-1:0] pend_q;
+  reg     [REL_STAMP_W-1:0] stamp_q                                  [0:NS-1];
+  reg     [         NS-1:0] active_q;
+
+  reg     [            5:0] scan_q;
+  wire                      stall;
+  wire                      advance = !stall;
+  wire    [         NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
+  wire                      valid_rise = time_valid && !time_valid_q;
+  integer                   s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_q         <= {NS{1'b0}};
+      time_valid_q <= 1'b0;
+      pend_q       <= {NS{1'b0}};
+      for (s = 0; s < NS; s = s + 1) begin
+        stamp_q[s] <= {REL_STAMP_W{1'b0}};
+      end
+    end else begin
+      en_q         <= cfg_stream_dl_en;
+      time_valid_q <= time_valid;
+      if (advance) begin
+        pend_q[scan_q] <= 1'b0;
+      end
+      for (s = 0; s < NS; s = s + 1) begin
+        if (en_rise[s] || valid_rise) begin
+          pend_q[s]  <= 1'b1;
+          stamp_q[s] <= sched_now[REL_STAMP_W-1:0];
+        end
+      end
+    end
+  end
+
+  // VISIT, STAGE 0
+  wire [            1:0] scan_mu = scan_q[1:0];
+  wire [           19:0] scan_latency = cfg_latency_dl[scan_q*CQF_LATENCY_W+:CQF_LATENCY_W];
+  wire [REL_STAMP_W-1:0] scan_delta = sched_now[REL_STAMP_W-1:0] - stamp_q[scan_q];
+  // published symbol of the stream's numerology; code 3 is never enabled
+  reg  [           15:0] pub_abs;
+  reg  [            3:0] pub_symbol;
+  reg  [           31:0] pub_air;
+  reg  [            5:0] pub_pos;
+  reg  [            3:0] pub_subframe;
+  reg  [            3:0] pub_slot;
+  reg  [            7:0] pub_frame;
+  always @(*) begin
+    case (scan_mu)
+      2'd1: begin
+        pub_abs      = time_sym_abs[16+:16];
+        pub_symbol   = time_sym_symbol[4+:4];
+        pub_air      = time_sym_air[32+:32];
+        pub_pos      = time_sym_pos[6+:6];
+        pub_subframe = time_sym_subframe[4+:4];
+        pub_slot     = time_sym_slot[4+:4];
+        pub_frame    = time_sym_frame[8+:8];
+      end
+      2'd2: begin
+        pub_abs      = time_sym_abs[32+:16];
+        pub_symbol   = time_sym_symbol[8+:4];
+        pub_air      = time_sym_air[64+:32];
+        pub_pos      = time_sym_pos[12+:6];
+        pub_subframe = time_sym_subframe[8+:4];
+        pub_slot     = time_sym_slot[8+:4];
+        pub_frame    = time_sym_frame[16+:8];
+      end
+      default: begin
+        pub_abs      = time_sym_abs[0+:16];
+        pub_symbol   = time_sym_symbol[0+:4];
+        pub_air      = time_sym_air[0+:32];
+        pub_pos      = time_sym_pos[0+:6];
+        pub_subframe = time_sym_subframe[0+:4];
+        pub_slot     = time_sym_slot[0+:4];
+        pub_frame    = time_sym_frame[0+:8];
+      end
+    endcase
+  end
+  // Bit 0 of the offset is always zero, because 14 divides it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] pub_offset = pub_abs - {12'd0, pub_symbol};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg         v1_valid_q;
+  reg  [ 5:0] v1_stream_q;
+  reg         v1_en_q;
+  reg         v1_pend_q;
+  reg         v1_active_q;
+  reg         v1_tvalid_q;
+  reg  [31:0] v1_bias_q;  // now + LEAD + latency
+  reg  [31:0] v1_target_q;  // restart moment + gap + latency
+  reg  [31:0] v1_latlead_q;  // latency + LEAD + 1
+  reg  [19:0] v1_latency_q;
+  reg  [15:0] v1_c_abs_q;
+  reg  [14:0] v1_c_offset_q;  // (abs - symbolId) / 2, a multiple of 7
+  reg  [31:0] v1_c_air_q;
+  reg  [ 5:0] v1_c_pos_q;
+  reg  [ 3:0] v1_c_subframe_q;
+  reg  [ 3:0] v1_c_slot_q;
+  reg  [ 3:0] v1_c_symbol_q;
+  reg  [ 7:0] v1_c_frame_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q      <= 6'd0;
+      v1_valid_q  <= 1'b0;
+      v1_stream_q <= 6'd0;
+      v1_en_q     <= 1'b0;
+      v1_pend_q   <= 1'b0;
+      v1_active_q <= 1'b0;
+      v1_tvalid_q <= 1'b0;
+    end else if (advance) begin
+      scan_q      <= scan_q + 6'd1;
+      v1_valid_q  <= 1'b1;
+      v1_stream_q <= scan_q;
+      v1_en_q     <= cfg_stream_dl_en[scan_q] && (scan_mu != REL_MU_INVALID[1:0]);
+      v1_pend_q   <= pend_q[scan_q];
+      v1_active_q <= active_q[scan_q];
+      v1_tvalid_q <= time_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      v1_bias_q <= sched_now + CQF_LEAD_CYC + {12'd0, scan_latency};
+      v1_target_q     <= sched_now - {{(32 - REL_STAMP_W) {1'b0}}, scan_delta}
+                         + REL_START_GAP_CYC + {12'd0, scan_latency};
+      // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
+      v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, scan_latency};
+      v1_latency_q <= scan_latency;
+      v1_c_abs_q <= pub_abs;
+      v1_c_offset_q <= pub_offset[15:1];
+      v1_c_air_q <= pub_air;
+      v1_c_pos_q <= pub_pos;
+      v1_c_subframe_q <= pub_subframe;
+      v1_c_slot_q <= pub_slot;
+      v1_c_symbol_q <= pub_symbol;
+      v1_c_frame_q <= pub_frame;
+    end
+  end
+
+  // STATE RAM
+  wire [REL_ST_W-1:0] st_rd;
+  wire                st_wr_en;
+  wire [         5:0] st_wr_addr;
+  wire [REL_ST_W-1:0] st_wr_data;
+
+  cqf_ram_1r1w #(
+      .DEPTH (NS),
+      .WIDTH (REL_ST_W),
+      .ADDR_W(CQF_STREAM_W)
+  ) u_state (
+      .clk        (clk),
+      .ram_wr_en  (st_wr_en),
+      .ram_wr_addr(st_wr_addr),
+      .ram_wr_data(st_wr_data),
+      .ram_rd_en  (advance),
+      .ram_rd_addr(scan_q),
+      .ram_rd_data(st_rd)
+  );
+
+  // VISIT, STAGE 1
+  wire [         1:0] v1_mu = v1_stream_q[1:0];
+  wire [        31:0] st_air = st_rd[REL_ST_AIR_LO+:32];
+  wire [        15:0] st_abs = st_rd[REL_ST_ABS_LO+:16];
+  wire [         5:0] st_pos = st_rd[REL_ST_POS_LO+:6];
+  wire [        31:0] st_target = st_rd[REL_ST_TARGET_LO+:32];
+  wire [        15:0] st_floor = st_rd[REL_ST_FLOOR_LO+:16];
+  wire [         5:0] half_pos = 6'd7 << v1_mu;
+  wire                st_long = (st_pos == 6'd0) || (st_pos == half_pos);
+  wire [        31:0] sym_len = (CQF_SYM_CYC_MU0 >> v1_mu) + (st_long ? CQF_LONG_CP_CYC : 32'd0);
+  wire [        15:0] sym_per_subframe = 16'd14 << v1_mu;
+  // abs slot = (abs - symbolId) / 14, taken as a product with the inverse of 7. Bit 15
+  // cannot be recovered from a 16-bit symbol count and is taken as zero.
+  wire [        14:0] c_slot_low = v1_c_offset_q * REL_INV7_MOD15;
+
+  reg                 v2_valid_q;
+  reg  [         5:0] v2_stream_q;
+  reg                 v2_en_q;
+  reg                 v2_pend_q;
+  reg                 v2_active_q;
+  reg                 v2_tvalid_q;
+  reg  [REL_ST_W-1:0] v2_st_q;
+  reg                 v2_long_q;
+  reg  [        31:0] v2_air_step_q;
+  reg  [        31:0] v2_air_jump_q;
+  reg  [        31:0] v2_release_q;
+  reg  [        31:0] v2_seal_q;
+  reg                 v2_seal_due_q;
+  reg                 v2_target_met_q;
+  reg                 v2_target_jump_ok_q;
+  reg  [        15:0] v2_floor_diff_q;
+  reg                 v2_floor_jump_behind_q;
+  reg  [        31:0] v2_target_q;
+  reg  [        15:0] v2_c_abs_q;
+  reg  [        15:0] v2_c_slotabs_q;
+  reg  [        31:0] v2_c_air_q;
+  reg  [         5:0] v2_c_pos_q;
+  reg  [         3:0] v2_c_subframe_q;
+  reg  [         3:0] v2_c_slot_q;
+  reg  [         3:0] v2_c_symbol_q;
+  reg  [         7:0] v2_c_frame_q;
+
+  wire [        31:0] seal_diff = st_air - v1_bias_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v2_valid_q <= 1'b0;
+    end else if (advance) begin
+      v2_valid_q <= v1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      v2_stream_q            <= v1_stream_q;
+      v2_en_q                <= v1_en_q;
+      v2_pend_q              <= v1_pend_q;
+      v2_active_q            <= v1_active_q;
+      v2_tvalid_q            <= v1_tvalid_q;
+      v2_st_q                <= st_rd;
+      v2_long_q              <= st_long;
+      v2_air_step_q          <= st_air + sym_len;
+      v2_air_jump_q          <= st_air + CQF_SUBFRAME_CYC;
+      v2_release_q           <= st_air - {12'd0, v1_latency_q};
+      v2_seal_q              <= st_air - v1_latlead_q;
+      v2_seal_due_q          <= $signed(seal_diff) < $signed(REL_HORIZON_CYC);
+      v2_target_met_q        <= $signed(st_air - st_target) >= 0;
+      v2_target_jump_ok_q    <= $signed(st_air + CQF_SUBFRAME_CYC - st_target) < 0;
+      v2_floor_diff_q        <= st_abs - st_floor;
+      v2_floor_jump_behind_q <= $signed(st_abs + sym_per_subframe - st_floor) < 0;
+      v2_target_q            <= v1_target_q;
+      v2_c_abs_q             <= v1_c_abs_q;
+      v2_c_slotabs_q         <= {1'b0, c_slot_low};
+      v2_c_air_q             <= v1_c_air_q;
+      v2_c_pos_q             <= v1_c_pos_q;
+      v2_c_subframe_q        <= v1_c_subframe_q;
+      v2_c_slot_q            <= v1_c_slot_q;
+      v2_c_symbol_q          <= v1_c_symbol_q;
+      v2_c_frame_q           <= v1_c_frame_q;
+    end
+  end
+
+  // VISIT, STAGE 2
+  wire [ 1:0] v2_mu = v2_stream_q[1:0];
+  wire [ 3:0] st_symbol = v2_st_q[REL_ST_SYMBOL_LO+:4];
+  wire [ 3:0] st_slot = v2_st_q[REL_ST_SLOT_LO+:4];
+  wire [ 3:0] st_subframe = v2_st_q[REL_ST_SUBF_LO+:4];
+  wire [ 7:0] st_frame = v2_st_q[REL_ST_FRAME_LO+:8];
+  wire [ 5:0] st2_pos = v2_st_q[REL_ST_POS_LO+:6];
+  wire [15:0] st_slotabs = v2_st_q[REL_ST_SLOTABS_LO+:16];
+  wire [15:0] st2_abs = v2_st_q[REL_ST_ABS_LO+:16];
+  wire        st_floor_en = v2_st_q[REL_ST_FLOOR_EN];
+  wire        st_seek = v2_st_q[REL_ST_SEEK];
+  wire [ 5:0] last_pos = (6'd14 << v2_mu) - 6'd1;
+  wire        pos_wrap = (st2_pos == last_pos);
+  wire        last_symbol = (st_symbol == 4'd13);
+  wire        last_subframe = (st_subframe == 4'd9);
+  wire [ 3:0] next_subframe = last_subframe ? 4'd0 : st_subframe + 4'd1;
+  wire [ 7:0] next_frame = last_subframe ? st_frame + 8'd1 : st_frame;
+
+  wire        floor_ahead = st_floor_en && v2_floor_diff_q[15];
+  wire        floor_jump_ahead = st_floor_en && v2_floor_jump_behind_q;
+  wire        seek_done = v2_target_met_q && !floor_ahead;
+  wire        seek_jump = v2_target_jump_ok_q || floor_jump_ahead;
+
+  localparam [2:0] ACT_NONE = 3'd0;
+  localparam [2:0] ACT_OFF = 3'd1;
+  localparam [2:0] ACT_START = 3'd2;
+  localparam [2:0] ACT_FOUND = 3'd3;
+  localparam [2:0] ACT_JUMP = 3'd4;
+  localparam [2:0] ACT_STEP = 3'd5;
+  localparam [2:0] ACT_RELEASE = 3'd6;
+
+  reg [2:0] action;
+  always @(*) begin
+    action = ACT_NONE;
+    if (v2_valid_q) begin
+      if (!v2_en_q) begin
+        action = ACT_OFF;
+      end else if (!v2_tvalid_q) begin
+        action = ACT_NONE;
+      end else if (v2_pend_q) begin
+        action = ACT_START;
+      end else if (!v2_active_q) begin
+        action = ACT_NONE;
+      end else if (st_seek) begin
+        if (seek_done) begin
+          action = ACT_FOUND;
+        end else if (seek_jump) begin
+          action = ACT_JUMP;
+        end else begin
+          action = ACT_STEP;
+        end
+      end else if (v2_seal_due_q) begin
+        action = ACT_RELEASE;
+      end
+    end
+  end
+
+  // Step one symbol or jump one subframe, which keeps the position in the subframe.
+  reg [REL_ST_W-1:0] st_next;
+  always @(*) begin
+    st_next = v2_st_q;
+    case (action)
+      ACT_START: begin
+        st_next[REL_ST_SYMBOL_LO+:4]   = v2_c_symbol_q;
+        st_next[REL_ST_SLOT_LO+:4]     = v2_c_slot_q;
+        st_next[REL_ST_SUBF_LO+:4]     = v2_c_subframe_q;
+        st_next[REL_ST_FRAME_LO+:8]    = v2_c_frame_q;
+        st_next[REL_ST_POS_LO+:6]      = v2_c_pos_q;
+        st_next[REL_ST_AIR_LO+:32]     = v2_c_air_q;
+        st_next[REL_ST_SLOTABS_LO+:16] = v2_c_slotabs_q;
+        st_next[REL_ST_ABS_LO+:16]     = v2_c_abs_q;
+        st_next[REL_ST_TARGET_LO+:32]  = v2_target_q;
+        st_next[REL_ST_SEEK]           = 1'b1;
+        // A stream that was running keeps its first unreleased symbol as a floor.
+        if (st_seek) begin
+          st_next[REL_ST_FLOOR_EN] = st_floor_en && v2_active_q;
+        end else begin
+          st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
+          st_next[REL_ST_FLOOR_EN]     = v2_active_q;
+        end
+      end
+      ACT_FOUND: begin
+        st_next[REL_ST_SEEK]     = 1'b0;
+        st_next[REL_ST_FLOOR_EN] = 1'b0;
+      end
+      ACT_JUMP: begin
+        st_next[REL_ST_AIR_LO+:32]     = v2_air_jump_q;
+        st_next[REL_ST_ABS_LO+:16]     = st2_abs + (16'd14 << v2_mu);
+        st_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + (16'd1 << v2_mu);
+        st_next[REL_ST_SUBF_LO+:4]     = next_subframe;
+        st_next[REL_ST_FRAME_LO+:8]    = next_frame;
+      end
+      ACT_STEP, ACT_RELEASE: begin
+        st_next[REL_ST_AIR_LO+:32] = v2_air_step_q;
+        st_next[REL_ST_ABS_LO+:16] = st2_abs + 16'd1;
+        st_next[REL_ST_POS_LO+:6] = pos_wrap ? 6'd0 : st2_pos + 6'd1;
+        st_next[REL_ST_SYMBOL_LO+:4] = last_symbol ? 4'd0 : st_symbol + 4'd1;
+        if (last_symbol) begin
+          st_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + 16'd1;
+          st_next[REL_ST_SLOT_LO+:4]     = pos_wrap ? 4'd0 : st_slot + 4'd1;
+        end
+        if (pos_wrap) begin
+          st_next[REL_ST_SUBF_LO+:4]  = next_subframe;
+          st_next[REL_ST_FRAME_LO+:8] = next_frame;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // JOB HOLD
+  reg                  hold_valid_q;
+  reg  [REL_JOB_W-1:0] hold_job_q;
+  reg  [         31:0] hold_seal_q;
+  wire                 hold_take;
+  assign stall = (action == ACT_RELEASE) && hold_valid_q;
+
+  wire [REL_JOB_W-1:0] new_job = {
+    v2_long_q,
+    st_symbol,
+    st_slot,
+    st_subframe,
+    st_frame,
+    v2_release_q,
+    st_slotabs,
+    st2_abs,
+    v2_stream_q
+  };
+
+  assign st_wr_en   = !stall && (action != ACT_NONE) && (action != ACT_OFF);
+  assign st_wr_addr = v2_stream_q;
+  assign st_wr_data = st_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q     <= {NS{1'b0}};
+      hold_valid_q <= 1'b0;
+      skip_valid   <= 1'b0;
+      skip_count   <= 16'd0;
+    end else begin
+      skip_valid <= 1'b0;
+      if (action == ACT_OFF) begin
+        active_q[v2_stream_q] <= 1'b0;
+      end
+      if (action == ACT_START) begin
+        active_q[v2_stream_q] <= 1'b1;
+      end
+      // Symbols passed over after a time step are counted, not released.
+      if (action == ACT_FOUND && st_floor_en && !v2_floor_diff_q[15] && (v2_floor_diff_q != 16'd0)) begin
+        skip_valid <= 1'b1;
+        skip_count <= v2_floor_diff_q;
+      end
+      if (hold_take) begin
+        hold_valid_q <= 1'b0;
+      end
+      if (action == ACT_RELEASE && !stall) begin
+        hold_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (action == ACT_RELEASE && !stall) begin
+      hold_job_q  <= new_job;
+      hold_seal_q <= v2_seal_q;
+    end
+  end
+
+  // SORTED SEAL QUEUE
+  reg [REL_QUEUE_DEPTH-1:0] q_valid_q;
+  reg [REL_JOB_W-1:0] q_job_q[0:REL_QUEUE_DEPTH-1];
+  reg [31:0] q_seal_q[0:REL_QUEUE_DEPTH-1];
+  wire head_due = q_valid_q[0] && ($signed(sched_now - q_seal_q[0]) >= 0);
+  wire pop = head_due && job_ready;
+  assign hold_take = hold_valid_q && !pop && !q_valid_q[REL_QUEUE_DEPTH-1];
+  assign job_valid = head_due;
+  assign job_data  = q_job_q[0];
+
+  reg [REL_QUEUE_DEPTH-1:0] go_right;
+  reg [REL_QUEUE_DEPTH-1:0] insert_here;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < REL_QUEUE_DEPTH; i = i + 1) begin
+      go_right[i] = !q_valid_q[i] || ($signed(hold_seal_q - q_seal_q[i]) < 0);
+    end
+    insert_here = go_right & ~{go_right[REL_QUEUE_DEPTH-2:0], 1'b0};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid_q <= {REL_QUEUE_DEPTH{1'b0}};
+    end else if (pop) begin
+      q_valid_q <= {1'b0, q_valid_q[REL_QUEUE_DEPTH-1:1]};
+    end else if (hold_take) begin
+      q_valid_q <= {q_valid_q[REL_QUEUE_DEPTH-2:0], 1'b1};
+    end
+  end
+
+  // Entries shift up on a pop and make room below an insert.
+  always @(posedge clk) begin
+    if (pop) begin
+      for (i = 0; i < REL_QUEUE_DEPTH - 1; i = i + 1) begin
+        q_job_q[i]  <= q_job_q[i+1];
+        q_seal_q[i] <= q_seal_q[i+1];
+      end
+    end else if (hold_take) begin
+      if (insert_here[0]) begin
+        q_job_q[0]  <= hold_job_q;
+        q_seal_q[0] <= hold_seal_q;
+      end
+      for (i = 1; i < REL_QUEUE_DEPTH; i = i + 1) begin
+        if (insert_here[i]) begin
+          q_job_q[i]  <= hold_job_q;
+          q_seal_q[i] <= hold_seal_q;
+        end else if (go_right[i]) begin
+          q_job_q[i]  <= q_job_q[i-1];
+          q_seal_q[i] <= q_seal_q[i-1];
+        end
+      end
+    end
+  end
+
+endmodule
