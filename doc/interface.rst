@@ -241,7 +241,9 @@ the frame and counts it once under the counter named.
 The length is known only at the frame's end, so a message that fails it
 has been passed on and is aborted there. Bytes after the payload are
 padding and are ignored. A delay message with a length error counts under
-``LENGTH`` and not ``DELAY_DROP``.
+``LENGTH`` and not ``DELAY_DROP``. A type 0 or 2 message that ends before
+its application header is complete is passed on with the missing bytes
+read as zero, and its payload size decides the rest as above.
 
 Every frame that ends with ``mac_rx_tuser`` set, is cut by the ingress
 FIFO filling, or is cut by a reset is counted once under ``ABORT``, and
@@ -524,9 +526,12 @@ Every enabled downlink stream releases every symbol of its numerology.
 The release cycle of a symbol is its air time minus the stream's
 ``LATENCY``. The stream's first released symbol after it is enabled, or
 after the timeline becomes valid, is the first whose release cycle is at
-least 4,096 cycles later. Latencies must be set so that releases do not
-overlap: each release cycle is no earlier than the previous release cycle
-plus the previous symbol's beat count.
+least 4,096 cycles later. After a step, each running stream restarts by this
+rule but never before its first unreleased symbol. Each symbol in between is
+discarded like a missed one, with one increment of ``REL_MISSED`` per symbol.
+Latencies must be set so that releases do not overlap: each release cycle is
+no earlier than the previous release cycle plus the previous symbol's beat
+count.
 
 A symbol is ``3 * NUM_PRB`` beats, PRB 0 first, REs ascending. A PRB that
 was stored is sent with its data, decompressed, and beamId of its
