@@ -411,11 +411,16 @@ stored. A message whose payload ends inside a section or an extension, an
 extension with ``extLen`` 0, or an unsupported section type is corrupt as
 a whole and stores nothing. Type 0 sections get the same checks.
 
-Type 0 messages are checked and counted and store nothing. Sections of
-on-time uplink messages are counted under ``UL_SECTION`` and dropped, as
-the uplink path is not built yet. ``EXTENSION`` counts the extensions of
-every message that is not corrupt as a whole, early and late ones
-included.
+Type 0 messages are checked and counted and store nothing; their
+sections get every section check except udCompHdr. Sections of on-time
+uplink messages are counted under ``UL_SECTION`` and dropped, as the
+uplink path is not built yet, and they get no section checks. Early and
+late messages and messages without a stream are not parsed. ``EXTENSION``
+counts the extensions of on-time messages of either direction that are not
+corrupt as a whole. ``extLen`` counts the whole extension, header included,
+in 4-byte words. It is 16 bits wide for extension types 11, 19 and 20,
+and 8 bits otherwise. symInc of the first section is ignored. A message
+that is corrupt as a whole counts only ``CORRUPT``.
 
 Section table
 ~~~~~~~~~~~~~
@@ -443,7 +448,9 @@ sections added:
      - section stored
 
 Stored sections take effect when the message ends good and are dropped
-with it otherwise. A message counts once per stream under ``ONTIME``,
+with it otherwise. A message is judged stale against the row as it stands
+when its insert reads it. If the release of the row's last symbol seals the
+slot while an insert to it is pending, the insert is dropped. A message counts once per stream under ``ONTIME``,
 ``EARLY``, ``LATE`` or ``CORRUPT`` of the DL C-plane, after which its
 rejected sections count as above. Sections of two messages are checked in
 ticket order, each message against the table with every earlier message

@@ -1,0 +1,170 @@
+module cqf_cpl_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        win_cp_valid,
+    input logic        win_cp_ready,
+    input logic [63:0] win_cp_data,
+    input logic [ 7:0] win_cp_keep,
+    input logic        win_cp_first,
+    input logic        win_cp_last,
+    input logic        win_cp_ok,
+    input logic        upl_lk_valid,
+    input logic        upl_lk_ready,
+    input logic [ 5:0] upl_lk_stream,
+    input logic [15:0] upl_lk_slot,
+    input logic [11:0] upl_lk_section_id,
+    input logic [ 3:0] upl_lk_symbol,
+    input logic        cpl_lk_rsp_valid,
+    input logic        cpl_lk_rsp_hit,
+    input logic [89:0] cpl_lk_rsp_entry,
+    input logic [15:0] cpl_resolved_ticket,
+    input logic        cpl_ev_valid,
+    input logic        cpl_ev_ready,
+    input logic [10:0] cpl_ev_id,
+    input logic [ 7:0] cpl_ev_inc,
+    input logic [ 2:0] table_state,
+    input logic        ram_en,
+    input logic        ram_we,
+    input logic        item_valid,
+    input logic        item_ready,
+    input logic        item_start,
+    input logic        item_end,
+    input logic        held_valid,
+    input logic [ 7:0] held_row,
+    input logic [ 7:0] msg_row
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_cpl.vh"
+
+  // INGRESS HANDSHAKE
+  property hold_beat;
+    @(posedge clk) disable iff (!rst_n)
+      win_cp_valid && !win_cp_ready |=> !rst_n || win_cp_valid
+        && $stable(
+        {win_cp_data, win_cp_keep, win_cp_first, win_cp_last, win_cp_ok}
+    );
+  endproperty
+  a_hold_beat :
+  assume property (hold_beat);
+
+  // LOOKUP REQUEST AND RESPONSE
+  property hold_lookup;
+    @(posedge clk) disable iff (!rst_n)
+      upl_lk_valid && !upl_lk_ready |=> !rst_n || upl_lk_valid
+        && $stable(
+        {upl_lk_stream, upl_lk_slot, upl_lk_section_id, upl_lk_symbol}
+    );
+  endproperty
+  a_hold_lookup :
+  assume property (hold_lookup);
+
+  // An insert takes the port at most once while a lookup waits.
+  a_lookup_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) upl_lk_valid && !upl_lk_ready && $past(
+      rst_n
+  ) |=> upl_lk_ready);
+  a_rsp_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upl_lk_valid && upl_lk_ready |-> ##2 !rst_n || cpl_lk_rsp_valid);
+  a_rsp_only_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_lk_rsp_valid |-> $past(
+      upl_lk_valid && upl_lk_ready, 2
+  ));
+  a_hit_entry_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_lk_rsp_valid && cpl_lk_rsp_hit |-> cpl_lk_rsp_entry[CQF_EN_VALID]);
+  a_miss_entry_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_lk_rsp_valid && !cpl_lk_rsp_hit |-> cpl_lk_rsp_entry == '0);
+
+  // EVENTS
+  a_ev_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_ev_valid && !cpl_ev_ready |=> !rst_n || cpl_ev_valid && $stable(
+      {cpl_ev_id, cpl_ev_inc}
+  ));
+  a_ev_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_ev_valid |-> cpl_ev_inc != 8'd0);
+
+  // TICKETS
+  a_resolve_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && cpl_resolved_ticket != $past(
+      cpl_resolved_ticket
+  ) |-> $past(
+      table_state
+  ) == CPL_TS_FIN);
+
+  // RAM PORT AND ITEM ORDER
+  a_write_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ram_we |-> ram_en && table_state == CPL_TS_WRITE);
+  a_start_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    item_valid && item_ready && table_state == CPL_TS_IDLE |-> item_start);
+  a_no_start_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    item_valid && item_ready && table_state == CPL_TS_RUN |-> !item_start);
+
+  // The held copy may only stand for a row once its own write has landed.
+  a_held_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_state == CPL_TS_WRITE && !ram_we |-> !held_valid || held_row != msg_row);
+
+  // RESET
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_closed :
+      assert (!win_cp_ready && !upl_lk_ready && !cpl_ev_valid && !cpl_lk_rsp_valid);
+    end
+  end
+
+  // COVERAGE
+  c_lookup_vs_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    upl_lk_valid && !upl_lk_ready && table_state == CPL_TS_WRITE);
+  c_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    table_state == CPL_TS_IDLE && held_valid ##1 table_state == CPL_TS_RUN);
+  c_end_item :
+  cover property (@(posedge clk) disable iff (!rst_n) item_valid && item_ready && item_end);
+
+endmodule
+
+bind cqf_cpl cqf_cpl_chk u_cpl_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .win_cp_valid       (win_cp_valid),
+    .win_cp_ready       (win_cp_ready),
+    .win_cp_data        (win_cp_data),
+    .win_cp_keep        (win_cp_keep),
+    .win_cp_first       (win_cp_first),
+    .win_cp_last        (win_cp_last),
+    .win_cp_ok          (win_cp_ok),
+    .upl_lk_valid       (upl_lk_valid),
+    .upl_lk_ready       (upl_lk_ready),
+    .upl_lk_stream      (upl_lk_stream),
+    .upl_lk_slot        (upl_lk_slot),
+    .upl_lk_section_id  (upl_lk_section_id),
+    .upl_lk_symbol      (upl_lk_symbol),
+    .cpl_lk_rsp_valid   (cpl_lk_rsp_valid),
+    .cpl_lk_rsp_hit     (cpl_lk_rsp_hit),
+    .cpl_lk_rsp_entry   (cpl_lk_rsp_entry),
+    .cpl_resolved_ticket(cpl_resolved_ticket),
+    .cpl_ev_valid       (cpl_ev_valid),
+    .cpl_ev_ready       (cpl_ev_ready),
+    .cpl_ev_id          (cpl_ev_id),
+    .cpl_ev_inc         (cpl_ev_inc),
+    .table_state        (u_table.state_q),
+    .ram_en             (u_table.ram_en),
+    .ram_we             (u_table.ram_we),
+    .item_valid         (iq_valid),
+    .item_ready         (iq_ready),
+    .item_start         (tq_start),
+    .item_end           (tq_end),
+    .held_valid         (u_table.held_valid_q),
+    .held_row           (u_table.held_row_q),
+    .msg_row            (u_table.msg_row)
+);

@@ -1,0 +1,451 @@
+// C-plane message parser, two payload words per beat, with section checks.
+module cqf_cpl_parse (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         win_cp_valid,
+    output wire         win_cp_ready,
+    input  wire [ 63:0] win_cp_data,
+    input  wire [  7:0] win_cp_keep,
+    input  wire         win_cp_first,
+    input  wire         win_cp_last,
+    input  wire         win_cp_ok,
+    input  wire [447:0] win_cp_hdr,
+    input  wire [511:0] cfg_eaxc_dl,
+    input  wire [511:0] cfg_eaxc_ul,
+    input  wire [575:0] cfg_stream_dl_nprb,
+    output wire         item_valid,
+    input  wire         item_ready,
+    output wire         item_start,
+    output wire         item_sec,
+    output wire         item_end,
+    output wire [ 15:0] item_ticket,
+    output wire [  5:0] item_stream,
+    output wire [ 15:0] item_slot,
+    output wire         item_dir,
+    output wire         item_store,
+    output wire [ 89:0] item_entry,
+    output wire [  8:0] item_prb_last,
+    output wire [  3:0] item_sym_last,
+    output wire         item_ok,
+    output wire         item_commit,
+    output wire [  2:0] item_kind,
+    output wire [ 15:0] item_ext,
+    output wire [  7:0] item_ul_sec
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_regs.vh"
+  `include "cqf_cpl.vh"
+
+  // MESSAGE HEADER FIELDS
+  wire                      hdr_dir = win_cp_hdr[CQF_MH_DIR];
+  wire [    CQF_EAXC_W-1:0] hdr_eaxc = win_cp_hdr[CQF_MH_EAXC_LO+:CQF_EAXC_W];
+  wire [CQF_EAXC_IDX_W-1:0] hdr_entry = win_cp_hdr[CQF_MH_EIDX_LO+:CQF_EAXC_IDX_W];
+  wire [    CQF_NUM_MU-1:0] hdr_mu_mask = win_cp_hdr[CQF_MH_MUMASK_LO+:CQF_NUM_MU];
+  wire [              15:0] hdr_ticket = win_cp_hdr[CQF_MH_TICKET_LO+:16];
+  wire [               5:0] hdr_start_sym = win_cp_hdr[CQF_MH_SYM_LO+:6];
+  wire [               7:0] hdr_stype = win_cp_hdr[CQF_MH_STYPE_LO+:8];
+  wire [               7:0] hdr_nsec = win_cp_hdr[CQF_MH_NSEC_LO+:8];
+  wire [              15:0] hdr_len = win_cp_hdr[CQF_MH_LEN_LO+:16];
+
+  wire                      type0 = (hdr_stype == CPL_STYPE_0);
+  wire                      type3 = (hdr_stype == CPL_STYPE_3);
+  wire                      type_ok = type0 || type3 || (hdr_stype == CPL_STYPE_1);
+
+  // STREAM SELECTION
+  wire [      CQF_MU_W-1:0] def_mu_dl = cfg_eaxc_dl[hdr_entry*32+CQF_EAXC_F_DEFMU_LO+:CQF_MU_W];
+  wire [      CQF_MU_W-1:0] def_mu_ul = cfg_eaxc_ul[hdr_entry*32+CQF_EAXC_F_DEFMU_LO+:CQF_MU_W];
+  wire [      CQF_MU_W-1:0] def_mu = hdr_dir ? def_mu_dl : def_mu_ul;
+  reg  [      CQF_MU_W-1:0] sel_mu;
+  reg  [               1:0] sel_verdict;
+  reg  [     CQF_ABS_W-1:0] sel_slot;
+
+  always @(*) begin
+    if (hdr_mu_mask[0]) begin
+      sel_mu = 2'd0;
+    end else if (hdr_mu_mask[1]) begin
+      sel_mu = 2'd1;
+    end else if (hdr_mu_mask[2]) begin
+      sel_mu = 2'd2;
+    end else begin
+      sel_mu = def_mu;
+    end
+    case (sel_mu)
+      2'd1: begin
+        sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_VERDICT_LO+:2];
+        sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+      end
+      2'd2: begin
+        sel_verdict = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_VERDICT_LO+:2];
+        sel_slot    = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+      end
+      default: begin
+        sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_VERDICT_LO+:2];
+        sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+      end
+    endcase
+  end
+
+  wire [1:0] verdict = (hdr_mu_mask == {CQF_NUM_MU{1'b0}}) ? CQF_VERDICT_NONE : sel_verdict;
+  wire [CQF_STREAM_W-1:0] start_stream = {hdr_entry, sel_mu};
+  wire [CQF_ABS_W-1:0] start_slot = sel_slot;
+  wire [CQF_NUM_PRB_W-1:0] start_nprb = cfg_stream_dl_nprb[start_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
+
+  reg [2:0] start_kind;
+  always @(*) begin
+    case (verdict)
+      CQF_VERDICT_ONTIME: start_kind = type_ok ? CQF_CK_ONTIME : CQF_CK_CORRUPT;
+      CQF_VERDICT_EARLY:  start_kind = CQF_CK_EARLY;
+      CQF_VERDICT_LATE:   start_kind = CQF_CK_LATE;
+      default:            start_kind = CQF_CK_CORRUPT;
+    endcase
+  end
+
+  wire start_parse = (start_kind == CQF_CK_ONTIME);
+  wire start_store = start_parse && hdr_dir && !type0;
+  wire start_check = start_parse && hdr_dir;
+
+  // MESSAGE CONTEXT
+  reg [2:0] msg_kind_q;
+  reg [CQF_STREAM_W-1:0] msg_stream_q;
+  reg [CQF_ABS_W-1:0] msg_slot_q;
+  reg [15:0] msg_ticket_q;
+  reg msg_dir_q;
+  reg msg_store_q;
+  reg msg_check_q;
+  reg [CQF_NUM_PRB_W-1:0] msg_nprb_q;
+  reg [CQF_EAXC_W-1:0] msg_eaxc_q;
+  reg [15:0] msg_rem_q;
+
+  // PARSE STATE
+  reg [CPL_PS_W-1:0] ps_state_q;
+  reg [CPL_NSEC_W-1:0] ps_sec_left_q;
+  reg [CPL_SKIP_W-1:0] ps_skip_left_q;
+  reg [31:0] ps_w0_q;
+  reg [31:0] ps_w1_q;
+  reg [CPL_SSYM_W-1:0] ps_sym_q;
+  reg ps_first_sec_q;
+  reg [CQF_COMP_W-1:0] ps_comp_q;
+  reg [CPL_EXTCNT_W-1:0] ps_ext_cnt_q;
+  reg [CPL_NSEC_W-1:0] ps_sec_cnt_q;
+  reg ps_bad_q;
+  reg ps_ext_more_q;
+
+  wire first = win_cp_first;
+  wire [CPL_PS_W-1:0] in_state = first ? (start_parse ? CPL_PS_HDR0 : CPL_PS_DONE) : ps_state_q;
+  wire [CPL_NSEC_W-1:0] in_sec_left = first ? hdr_nsec : ps_sec_left_q;
+  wire [CPL_SKIP_W-1:0] in_skip_left = first ? {CPL_SKIP_W{1'b0}} : ps_skip_left_q;
+  wire [31:0] in_w0 = first ? 32'd0 : ps_w0_q;
+  wire [31:0] in_w1 = first ? 32'd0 : ps_w1_q;
+  wire [CPL_SSYM_W-1:0] in_sym = first ? {CPL_SSYM_W{1'b0}} : ps_sym_q;
+  wire in_first_sec = first ? 1'b1 : ps_first_sec_q;
+  wire [CQF_COMP_W-1:0] in_comp = first ? {CQF_COMP_W{1'b0}} : ps_comp_q;
+  wire [CPL_EXTCNT_W-1:0] in_ext_cnt = first ? {CPL_EXTCNT_W{1'b0}} : ps_ext_cnt_q;
+  wire [CPL_NSEC_W-1:0] in_sec_cnt = first ? {CPL_NSEC_W{1'b0}} : ps_sec_cnt_q;
+  wire in_bad = first ? 1'b0 : ps_bad_q;
+  wire in_ext_more = first ? 1'b0 : ps_ext_more_q;
+
+  // WORD PRESENCE
+  wire [15:0] in_rem = first ? hdr_len : msg_rem_q;
+  wire hi_present = (&win_cp_keep[7:4]) && (in_rem >= 16'd4);
+  wire lo_present = (&win_cp_keep[3:0]) && (in_rem >= 16'd8);
+  wire [15:0] next_rem = (in_rem >= 16'd8) ? in_rem - 16'd8 : 16'd0;
+
+  // TWO WORD STEPS
+  wire [CPL_PS_W-1:0] hi_state;
+  wire [CPL_NSEC_W-1:0] hi_sec_left;
+  wire [CPL_SKIP_W-1:0] hi_skip_left;
+  wire [31:0] hi_w0;
+  wire [31:0] hi_w1;
+  wire [CPL_SSYM_W-1:0] hi_sym;
+  wire hi_first_sec;
+  wire [CQF_COMP_W-1:0] hi_comp;
+  wire [CPL_EXTCNT_W-1:0] hi_ext_cnt;
+  wire [CPL_NSEC_W-1:0] hi_sec_cnt;
+  wire hi_bad;
+  wire hi_ext_more;
+  wire hi_sec_done;
+
+  wire [CPL_PS_W-1:0] lo_state;
+  wire [CPL_NSEC_W-1:0] lo_sec_left;
+  wire [CPL_SKIP_W-1:0] lo_skip_left;
+  wire [31:0] lo_w0;
+  wire [31:0] lo_w1;
+  wire [CPL_SSYM_W-1:0] lo_sym;
+  wire lo_first_sec;
+  wire [CQF_COMP_W-1:0] lo_comp;
+  wire [CPL_EXTCNT_W-1:0] lo_ext_cnt;
+  wire [CPL_NSEC_W-1:0] lo_sec_cnt;
+  wire lo_bad;
+  wire lo_ext_more;
+  wire lo_sec_done;
+
+  cqf_cpl_word u_word_hi (
+      .word           (win_cp_data[63:32]),
+      .word_present   (hi_present),
+      .type0          (type0),
+      .type3          (type3),
+      .start_symbol_id(hdr_start_sym),
+      .state_in       (in_state),
+      .sec_left_in    (in_sec_left),
+      .skip_left_in   (in_skip_left),
+      .sec_w0_in      (in_w0),
+      .sec_w1_in      (in_w1),
+      .sym_in         (in_sym),
+      .first_sec_in   (in_first_sec),
+      .comp_in        (in_comp),
+      .ext_cnt_in     (in_ext_cnt),
+      .sec_cnt_in     (in_sec_cnt),
+      .bad_in         (in_bad),
+      .ext_more_in    (in_ext_more),
+      .state_out      (hi_state),
+      .sec_left_out   (hi_sec_left),
+      .skip_left_out  (hi_skip_left),
+      .sec_w0_out     (hi_w0),
+      .sec_w1_out     (hi_w1),
+      .sym_out        (hi_sym),
+      .first_sec_out  (hi_first_sec),
+      .comp_out       (hi_comp),
+      .ext_cnt_out    (hi_ext_cnt),
+      .sec_cnt_out    (hi_sec_cnt),
+      .bad_out        (hi_bad),
+      .ext_more_out   (hi_ext_more),
+      .sec_done       (hi_sec_done)
+  );
+
+  cqf_cpl_word u_word_lo (
+      .word           (win_cp_data[31:0]),
+      .word_present   (lo_present),
+      .type0          (type0),
+      .type3          (type3),
+      .start_symbol_id(hdr_start_sym),
+      .state_in       (hi_state),
+      .sec_left_in    (hi_sec_left),
+      .skip_left_in   (hi_skip_left),
+      .sec_w0_in      (hi_w0),
+      .sec_w1_in      (hi_w1),
+      .sym_in         (hi_sym),
+      .first_sec_in   (hi_first_sec),
+      .comp_in        (hi_comp),
+      .ext_cnt_in     (hi_ext_cnt),
+      .sec_cnt_in     (hi_sec_cnt),
+      .bad_in         (hi_bad),
+      .ext_more_in    (hi_ext_more),
+      .state_out      (lo_state),
+      .sec_left_out   (lo_sec_left),
+      .skip_left_out  (lo_skip_left),
+      .sec_w0_out     (lo_w0),
+      .sec_w1_out     (lo_w1),
+      .sym_out        (lo_sym),
+      .first_sec_out  (lo_first_sec),
+      .comp_out       (lo_comp),
+      .ext_cnt_out    (lo_ext_cnt),
+      .sec_cnt_out    (lo_sec_cnt),
+      .bad_out        (lo_bad),
+      .ext_more_out   (lo_ext_more),
+      .sec_done       (lo_sec_done)
+  );
+
+  // BEAT INTAKE
+  reg  s1_valid_q;
+  reg  run_q;
+  wire s1_ready = run_q && (!s1_valid_q || item_ready);
+  wire beat = win_cp_valid && s1_ready;
+  wire beat_item = first || hi_sec_done || lo_sec_done || win_cp_last;
+
+  assign win_cp_ready = s1_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_kind_q     <= 3'd0;
+      msg_stream_q   <= {CQF_STREAM_W{1'b0}};
+      msg_slot_q     <= {CQF_ABS_W{1'b0}};
+      msg_ticket_q   <= 16'd0;
+      msg_dir_q      <= 1'b0;
+      msg_store_q    <= 1'b0;
+      msg_check_q    <= 1'b0;
+      msg_nprb_q     <= {CQF_NUM_PRB_W{1'b0}};
+      msg_eaxc_q     <= {CQF_EAXC_W{1'b0}};
+      msg_rem_q      <= 16'd0;
+      ps_state_q     <= CPL_PS_DONE;
+      ps_sec_left_q  <= {CPL_NSEC_W{1'b0}};
+      ps_skip_left_q <= {CPL_SKIP_W{1'b0}};
+      ps_w0_q        <= 32'd0;
+      ps_w1_q        <= 32'd0;
+      ps_sym_q       <= {CPL_SSYM_W{1'b0}};
+      ps_first_sec_q <= 1'b1;
+      ps_comp_q      <= {CQF_COMP_W{1'b0}};
+      ps_ext_cnt_q   <= {CPL_EXTCNT_W{1'b0}};
+      ps_sec_cnt_q   <= {CPL_NSEC_W{1'b0}};
+      ps_bad_q       <= 1'b0;
+      ps_ext_more_q  <= 1'b0;
+    end else if (beat) begin
+      if (first) begin
+        msg_kind_q   <= start_kind;
+        msg_stream_q <= start_stream;
+        msg_slot_q   <= start_slot;
+        msg_ticket_q <= hdr_ticket;
+        msg_dir_q    <= hdr_dir;
+        msg_store_q  <= start_store;
+        msg_check_q  <= start_check;
+        msg_nprb_q   <= start_nprb;
+        msg_eaxc_q   <= hdr_eaxc;
+      end
+      msg_rem_q      <= next_rem;
+      ps_state_q     <= lo_state;
+      ps_sec_left_q  <= lo_sec_left;
+      ps_skip_left_q <= lo_skip_left;
+      ps_w0_q        <= lo_w0;
+      ps_w1_q        <= lo_w1;
+      ps_sym_q       <= lo_sym;
+      ps_first_sec_q <= lo_first_sec;
+      ps_comp_q      <= lo_comp;
+      ps_ext_cnt_q   <= lo_ext_cnt;
+      ps_sec_cnt_q   <= lo_sec_cnt;
+      ps_bad_q       <= lo_bad;
+      ps_ext_more_q  <= lo_ext_more;
+    end
+  end
+
+  // ITEM REGISTER
+  reg                     s1_start_q;
+  reg                     s1_sec_q;
+  reg                     s1_end_q;
+  reg [              2:0] s1_kind_q;
+  reg [ CQF_STREAM_W-1:0] s1_stream_q;
+  reg [    CQF_ABS_W-1:0] s1_slot_q;
+  reg [             15:0] s1_ticket_q;
+  reg                     s1_dir_q;
+  reg                     s1_store_q;
+  reg                     s1_check_q;
+  reg [CQF_NUM_PRB_W-1:0] s1_nprb_q;
+  reg [   CQF_EAXC_W-1:0] s1_eaxc_q;
+  reg [             31:0] s1_w0_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [             31:0] s1_w1_q;  // ef is consumed by the word parser
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [   CPL_SSYM_W-1:0] s1_sym_q;
+  reg [   CQF_COMP_W-1:0] s1_comp_q;
+  reg                     s1_ok_q;
+  reg                     s1_bad_q;
+  reg [ CPL_EXTCNT_W-1:0] s1_ext_q;
+  reg [   CPL_NSEC_W-1:0] s1_sec_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_ready) begin
+      s1_valid_q <= beat && beat_item;
+    end
+  end
+
+  // Payload fields are not reset, so the item register stays a plain data path.
+  always @(posedge clk) begin
+    if (beat && beat_item) begin
+      s1_start_q   <= first;
+      s1_sec_q     <= hi_sec_done || lo_sec_done;
+      s1_end_q     <= win_cp_last;
+      s1_kind_q    <= first ? start_kind : msg_kind_q;
+      s1_stream_q  <= first ? start_stream : msg_stream_q;
+      s1_slot_q    <= first ? start_slot : msg_slot_q;
+      s1_ticket_q  <= first ? hdr_ticket : msg_ticket_q;
+      s1_dir_q     <= first ? hdr_dir : msg_dir_q;
+      s1_store_q   <= first ? start_store : msg_store_q;
+      s1_check_q   <= first ? start_check : msg_check_q;
+      s1_nprb_q    <= first ? start_nprb : msg_nprb_q;
+      s1_eaxc_q    <= first ? hdr_eaxc : msg_eaxc_q;
+      s1_w0_q      <= hi_sec_done ? hi_w0 : lo_w0;
+      s1_w1_q      <= hi_sec_done ? hi_w1 : lo_w1;
+      s1_sym_q     <= hi_sec_done ? hi_sym : lo_sym;
+      s1_comp_q    <= hi_sec_done ? hi_comp : lo_comp;
+      s1_ok_q      <= win_cp_ok;
+      s1_bad_q     <= lo_bad || (lo_state != CPL_PS_DONE);
+      s1_ext_q     <= lo_ext_cnt;
+      s1_sec_cnt_q <= lo_sec_cnt;
+    end
+  end
+
+  // SECTION FIELDS
+  wire [CQF_SECTION_ID_W-1:0] sec_id = s1_w0_q[CPL_W0_SECID_LO+:CQF_SECTION_ID_W];
+  wire sec_rb = s1_w0_q[CPL_W0_RB];
+  wire [CPL_STARTPRBC_W-1:0] sec_start = s1_w0_q[CPL_W0_START_LO+:CPL_STARTPRBC_W];
+  wire [CPL_NUMPRBC_W-1:0] sec_num = s1_w0_q[CPL_W0_NUM_LO+:CPL_NUMPRBC_W];
+  wire [CQF_REMASK_W-1:0] sec_remask = s1_w1_q[CPL_W1_REMASK_LO+:CQF_REMASK_W];
+  wire [CQF_SYM_W-1:0] sec_nsym = s1_w1_q[CPL_W1_NSYM_LO+:CQF_SYM_W];
+  wire [CQF_BEAM_W-1:0] sec_beam = s1_w1_q[CPL_W1_BEAM_LO+:CQF_BEAM_W];
+
+  // PRB RANGE
+  wire [CPL_STARTPRBC_W-1:0] nprb_ext = {1'b0, s1_nprb_q};
+  wire start_past = (sec_start >= nprb_ext);
+  wire [CPL_STARTPRBC_W:0] end_excl = {1'b0, sec_start} + {3'b000, sec_num};
+  wire num_all = (sec_num == {CPL_NUMPRBC_W{1'b0}});
+  wire prb_bad = start_past || (!num_all && (end_excl > {1'b0, nprb_ext}));
+  wire [CQF_NUM_PRB_W-1:0]   num_resolved = num_all ? s1_nprb_q - sec_start[CQF_NUM_PRB_W-1:0] : {1'b0, sec_num};
+  wire [CQF_PRB_W-1:0]       prb_last = num_all ? s1_nprb_q - 9'd1 : sec_start[CQF_PRB_W-1:0] + {1'b0, sec_num} - 9'd1;
+
+  // SYMBOL RANGE
+  wire [CPL_SSYM_W:0] sym_end_excl = {1'b0, s1_sym_q} + {2'b00, sec_nsym};
+  wire sym_bad = (sec_nsym == {CQF_SYM_W{1'b0}}) || (sym_end_excl > {1'b0, CPL_LAST_SYM} + 6'd1);
+  wire [CQF_SYM_W-1:0] sym_last = sym_end_excl[CQF_SYM_W-1:0] - 4'd1;
+
+  // udCompHdr
+  wire comp_u16 = (s1_comp_q == CQF_COMP_HDR_U16);
+  wire comp_bfp = (s1_comp_q[3:0] == CQF_COMP_METH_BFP) && (s1_comp_q[7] || (s1_comp_q[7:4] == 4'd0));
+  wire comp_bad = s1_store_q && !(comp_u16 || comp_bfp);
+
+  wire sec_bad = sec_rb || sym_bad || prb_bad || comp_bad;
+
+  // MESSAGE VERDICT
+  reg prep_bad_q;
+  wire sec_rejected = s1_sec_q && s1_check_q && sec_bad;
+  wire any_sec_bad = (prep_bad_q && !s1_start_q) || sec_rejected;
+  wire ontime = (s1_kind_q == CQF_CK_ONTIME);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_bad_q <= 1'b0;
+    end else if (s1_valid_q && item_ready) begin
+      prep_bad_q <= any_sec_bad && !s1_end_q;
+    end
+  end
+
+  // ITEM OUT
+  assign item_valid = s1_valid_q;
+  assign item_start = s1_start_q;
+  assign item_sec = s1_sec_q && s1_store_q && !sec_bad;
+  assign item_end = s1_end_q;
+  assign item_ticket = s1_ticket_q;
+  assign item_stream = s1_stream_q;
+  assign item_slot = s1_slot_q;
+  assign item_dir = s1_dir_q;
+  assign item_store = s1_store_q;
+  assign item_prb_last = prb_last;
+  assign item_sym_last = sym_last;
+  assign item_ok = s1_ok_q;
+  assign item_commit = s1_ok_q && s1_store_q && !s1_bad_q;
+  assign item_kind = (ontime && (s1_bad_q || any_sec_bad)) ? CQF_CK_CORRUPT : s1_kind_q;
+  assign item_ext = s1_bad_q ? {CPL_EXTCNT_W{1'b0}} : s1_ext_q;
+  assign item_ul_sec = (s1_dir_q || s1_bad_q) ? {CPL_NSEC_W{1'b0}} : s1_sec_cnt_q;
+
+  assign item_entry = {
+    1'b1,
+    sec_id,
+    sec_start[CQF_PRB_W-1:0],
+    num_resolved,
+    sec_remask,
+    s1_sym_q[CQF_SYM_W-1:0],
+    sec_nsym,
+    sec_beam,
+    s1_comp_q,
+    s1_eaxc_q
+  };
+
+endmodule

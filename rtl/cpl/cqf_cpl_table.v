@@ -1,0 +1,432 @@
+// Downlink section table: row insert and merge, lookups, retires and ticket resolution.
+module cqf_cpl_table (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        item_valid,
+    output wire        item_ready,
+    input  wire        item_start,
+    input  wire        item_sec,
+    input  wire        item_end,
+    input  wire [15:0] item_ticket,
+    input  wire [ 5:0] item_stream,
+    input  wire [15:0] item_slot,
+    input  wire        item_dir,
+    input  wire        item_store,
+    input  wire [89:0] item_entry,
+    input  wire [ 8:0] item_prb_last,
+    input  wire [ 3:0] item_sym_last,
+    input  wire        item_ok,
+    input  wire        item_commit,
+    input  wire [ 2:0] item_kind,
+    input  wire [15:0] item_ext,
+    input  wire [ 7:0] item_ul_sec,
+    input  wire        upl_lk_valid,
+    output wire        upl_lk_ready,
+    input  wire [ 5:0] upl_lk_stream,
+    input  wire [15:0] upl_lk_slot,
+    input  wire [11:0] upl_lk_section_id,
+    input  wire [ 3:0] upl_lk_symbol,
+    output wire        cpl_lk_rsp_valid,
+    output wire        cpl_lk_rsp_hit,
+    output wire [89:0] cpl_lk_rsp_entry,
+    input  wire        rel_retire_valid,
+    input  wire [ 5:0] rel_retire_stream,
+    input  wire [15:0] rel_retire_slot,
+    output wire [15:0] cpl_resolved_ticket,
+    output wire        sum_valid,
+    input  wire        sum_ready,
+    output wire [ 1:0] sum_plane,
+    output wire [ 5:0] sum_stream,
+    output wire [ 2:0] sum_kind,
+    output wire [15:0] sum_ext,
+    output wire [ 7:0] sum_stale,
+    output wire [ 7:0] sum_full,
+    output wire [ 7:0] sum_overlap,
+    output wire [ 7:0] sum_ul_sec
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_cpl.vh"
+
+  localparam integer N = CQF_ROW_SECTIONS;
+  localparam integer EW = CQF_ENTRY_W;
+
+  integer i;
+
+  // ROW FLAGS
+  reg [CQF_ABS_W-1:0] row_tag_q[0:CQF_NUM_ROW-1];
+  reg [CQF_NUM_ROW-1:0] row_live_q;
+
+  // MESSAGE CONTEXT
+  reg [CPL_TS_W-1:0] state_q;
+  reg [15:0] msg_ticket_q;
+  reg [CQF_STREAM_W-1:0] msg_stream_q;
+  reg [CQF_ABS_W-1:0] msg_slot_q;
+  reg msg_dir_q;
+  reg msg_store_q;
+  reg msg_row_live_q;
+  reg msg_stale_q;
+  reg msg_retired_q;
+  reg msg_stored_q;
+  reg msg_ok_q;
+  reg msg_commit_q;
+  reg [2:0] msg_kind_q;
+  reg [CPL_EXTCNT_W-1:0] msg_ext_q;
+  reg [CPL_NSEC_W-1:0] msg_ul_sec_q;
+  reg [CPL_NSEC_W-1:0] cnt_stale_q;
+  reg [CPL_NSEC_W-1:0] cnt_full_q;
+  reg [CPL_NSEC_W-1:0] cnt_overlap_q;
+  reg [15:0] resolved_q;
+  reg run_q;
+
+  wire [CQF_ROW_IDX_W-1:0] msg_row = {msg_stream_q, msg_slot_q[1:0]};
+  wire [CQF_ROW_IDX_W-1:0] start_row = {item_stream, item_slot[1:0]};
+
+  // WORKING ROW
+  reg [EW-1:0] work_entry_q[0:N-1];
+  reg [CQF_PRB_W-1:0] work_prb_last_q[0:N-1];
+  reg [CQF_SYM_W-1:0] work_sym_last_q[0:N-1];
+  reg held_valid_q;
+  reg [CQF_ROW_IDX_W-1:0] held_row_q;
+
+  // RAM PORT
+  wire ram_en;
+  wire ram_we;
+  wire [CQF_ROW_IDX_W-1:0] ram_addr;
+  reg [CPL_ROW_W-1:0] ram_wdata;
+  wire [CPL_ROW_W-1:0] ram_rdata;
+
+  cqf_ram_sp #(
+      .DEPTH (CQF_NUM_ROW),
+      .WIDTH (CPL_ROW_W),
+      .ADDR_W(CQF_ROW_IDX_W)
+  ) u_row_ram (
+      .clk      (clk),
+      .ram_en   (ram_en),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
+      .ram_wdata(ram_wdata),
+      .ram_rdata(ram_rdata)
+  );
+
+  // ARBITRATION
+  reg lk_prio_q;
+  wire ins_req = (state_q == CPL_TS_READ) || ((state_q == CPL_TS_WRITE) && !msg_retired_q);
+  wire lk_grant = upl_lk_valid && upl_lk_ready;
+  wire ins_grant = ins_req && !lk_grant;
+  wire [CQF_ROW_IDX_W-1:0] lk_row = {upl_lk_stream, upl_lk_slot[1:0]};
+
+  assign upl_lk_ready = run_q && (!ins_req || lk_prio_q);
+  assign ram_en       = lk_grant || ins_grant;
+  assign ram_we       = ins_grant && (state_q == CPL_TS_WRITE);
+  assign ram_addr     = lk_grant ? lk_row : msg_row;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      ram_wdata[i*EW+:EW] = work_entry_q[i];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_prio_q <= 1'b0;
+      run_q     <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+      if (lk_grant && ins_req) begin
+        lk_prio_q <= 1'b0;
+      end else if (ins_grant && upl_lk_valid) begin
+        lk_prio_q <= 1'b1;
+      end
+    end
+  end
+
+  // INSERT CHECK
+  wire [CQF_SECTION_ID_W-1:0] new_id = item_entry[CQF_EN_SECID_LO+:CQF_SECTION_ID_W];
+  wire [CQF_PRB_W-1:0] new_start = item_entry[CQF_EN_START_LO+:CQF_PRB_W];
+  wire [CQF_SYM_W-1:0] new_ssym = item_entry[CQF_EN_SSYM_LO+:CQF_SYM_W];
+  reg [N-1:0] work_valid;
+  reg [N-1:0] clash;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      work_valid[i] = work_entry_q[i][CQF_EN_VALID];
+      clash[i] = work_valid[i]
+          && (work_entry_q[i][CQF_EN_SSYM_LO+:CQF_SYM_W] <= item_sym_last)
+          && (new_ssym <= work_sym_last_q[i])
+          && ((work_entry_q[i][CQF_EN_SECID_LO+:CQF_SECTION_ID_W] == new_id)
+              || ((work_entry_q[i][CQF_EN_START_LO+:CQF_PRB_W] <= item_prb_last)
+                  && (new_start <= work_prb_last_q[i])));
+    end
+  end
+
+  wire [N-1:0] free_onehot = ~work_valid & (work_valid + {{(N - 1) {1'b0}}, 1'b1});
+  wire row_full = &work_valid;
+
+  reg [1:0] row_check;
+  always @(*) begin
+    if (msg_stale_q) begin
+      row_check = CPL_RC_STALE;
+    end else if (row_full) begin
+      row_check = CPL_RC_FULL;
+    end else if (|clash) begin
+      row_check = CPL_RC_OVERLAP;
+    end else begin
+      row_check = CPL_RC_STORE;
+    end
+  end
+
+  // CONTROL
+  wire pop = item_valid && item_ready;
+  wire pop_start = pop && (state_q == CPL_TS_IDLE) && item_start;
+  wire pop_run = pop && (state_q == CPL_TS_RUN);
+  wire sec_store = pop_run && item_sec && (row_check == CPL_RC_STORE);
+  wire bypass = held_valid_q && (held_row_q == start_row);
+  wire retire_hit = rel_retire_valid && (state_q != CPL_TS_IDLE)
+      && ({rel_retire_stream, rel_retire_slot[1:0]} == msg_row) && (rel_retire_slot == msg_slot_q);
+  wire retire_at_start = rel_retire_valid && ({rel_retire_stream, rel_retire_slot[1:0]} == start_row)
+      && (rel_retire_slot == item_slot);
+  wire finish = (state_q == CPL_TS_FIN) && (!msg_ok_q || sum_ready);
+  wire write_done = (state_q == CPL_TS_WRITE) && (msg_retired_q || ins_grant);
+
+  assign item_ready = run_q && ((state_q == CPL_TS_IDLE) || (state_q == CPL_TS_RUN));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= CPL_TS_IDLE;
+      msg_ticket_q   <= 16'd0;
+      msg_stream_q   <= {CQF_STREAM_W{1'b0}};
+      msg_slot_q     <= {CQF_ABS_W{1'b0}};
+      msg_dir_q      <= 1'b0;
+      msg_store_q    <= 1'b0;
+      msg_row_live_q <= 1'b0;
+      msg_stale_q    <= 1'b0;
+      msg_retired_q  <= 1'b0;
+      msg_stored_q   <= 1'b0;
+      msg_ok_q       <= 1'b0;
+      msg_commit_q   <= 1'b0;
+      msg_kind_q     <= 3'd0;
+      msg_ext_q      <= {CPL_EXTCNT_W{1'b0}};
+      msg_ul_sec_q   <= {CPL_NSEC_W{1'b0}};
+      cnt_stale_q    <= {CPL_NSEC_W{1'b0}};
+      cnt_full_q     <= {CPL_NSEC_W{1'b0}};
+      cnt_overlap_q  <= {CPL_NSEC_W{1'b0}};
+      resolved_q     <= 16'd0;
+      held_valid_q   <= 1'b0;
+      held_row_q     <= {CQF_ROW_IDX_W{1'b0}};
+    end else begin
+      if (retire_hit) begin
+        msg_retired_q <= 1'b1;
+      end
+
+      case (state_q)
+        CPL_TS_IDLE: begin
+          if (pop_start) begin
+            msg_ticket_q  <= item_ticket;
+            msg_stream_q  <= item_stream;
+            msg_slot_q    <= item_slot;
+            msg_dir_q     <= item_dir;
+            msg_store_q   <= item_store;
+            msg_retired_q <= retire_at_start;
+            msg_stored_q  <= 1'b0;
+            cnt_stale_q   <= {CPL_NSEC_W{1'b0}};
+            cnt_full_q    <= {CPL_NSEC_W{1'b0}};
+            cnt_overlap_q <= {CPL_NSEC_W{1'b0}};
+            msg_stale_q   <= row_live_q[start_row] && (row_tag_q[start_row] != item_slot);
+            if (item_end) begin
+              msg_ok_q     <= item_ok;
+              msg_commit_q <= 1'b0;
+              msg_kind_q   <= item_kind;
+              msg_ext_q    <= item_ext;
+              msg_ul_sec_q <= item_ul_sec;
+              state_q      <= CPL_TS_FIN;
+            end else if (item_store && !bypass) begin
+              state_q <= CPL_TS_READ;
+            end else begin
+              state_q <= CPL_TS_RUN;
+            end
+          end
+        end
+
+        CPL_TS_READ: begin
+          if (ins_grant) begin
+            msg_row_live_q <= row_live_q[msg_row];
+            msg_stale_q    <= row_live_q[msg_row] && (row_tag_q[msg_row] != msg_slot_q);
+            state_q        <= CPL_TS_LOAD;
+          end
+        end
+
+        CPL_TS_LOAD: begin
+          held_valid_q <= 1'b1;
+          held_row_q   <= msg_row;
+          state_q      <= CPL_TS_RUN;
+        end
+
+        CPL_TS_RUN: begin
+          if (pop_run && item_sec) begin
+            case (row_check)
+              CPL_RC_STALE:   cnt_stale_q <= cnt_stale_q + 1'b1;
+              CPL_RC_FULL:    cnt_full_q <= cnt_full_q + 1'b1;
+              CPL_RC_OVERLAP: cnt_overlap_q <= cnt_overlap_q + 1'b1;
+              default:        msg_stored_q <= 1'b1;
+            endcase
+          end
+          if (pop_run && item_end) begin
+            msg_ok_q     <= item_ok;
+            msg_commit_q <= item_commit;
+            msg_kind_q   <= item_kind;
+            msg_ext_q    <= item_ext;
+            msg_ul_sec_q <= item_ul_sec;
+            if (item_commit && (msg_stored_q || sec_store)) begin
+              state_q <= CPL_TS_WRITE;
+            end else begin
+              state_q <= CPL_TS_FIN;
+            end
+            // The working copy now holds sections that never reach the RAM.
+            if (msg_store_q) begin
+              held_valid_q <= 1'b0;
+            end
+          end
+        end
+
+        CPL_TS_WRITE: begin
+          if (write_done) begin
+            held_valid_q <= !msg_retired_q;
+            state_q      <= CPL_TS_FIN;
+          end
+        end
+
+        CPL_TS_FIN: begin
+          if (finish) begin
+            resolved_q <= msg_ticket_q + 16'd1;
+            state_q    <= CPL_TS_IDLE;
+          end
+        end
+
+        default: state_q <= CPL_TS_IDLE;
+      endcase
+    end
+  end
+
+  // WORKING ROW UPDATE
+  always @(posedge clk) begin
+    if (pop_start && item_store && bypass && !row_live_q[start_row]) begin
+      for (i = 0; i < N; i = i + 1) begin
+        work_entry_q[i][CQF_EN_VALID] <= 1'b0;
+      end
+    end
+
+    if (state_q == CPL_TS_LOAD) begin
+      for (i = 0; i < N; i = i + 1) begin
+        work_entry_q[i] <= ram_rdata[i*EW+:EW];
+        work_entry_q[i][CQF_EN_VALID] <= ram_rdata[i*EW+CQF_EN_VALID] && msg_row_live_q;
+        work_prb_last_q[i] <= ram_rdata[i*EW+CQF_EN_START_LO+:CQF_PRB_W]
+            + ram_rdata[i*EW+CQF_EN_NUM_LO+:CQF_NUM_PRB_W] - 9'd1;
+        work_sym_last_q[i] <= ram_rdata[i*EW+CQF_EN_SSYM_LO+:CQF_SYM_W]
+            + ram_rdata[i*EW+CQF_EN_NSYM_LO+:CQF_SYM_W] - 4'd1;
+      end
+    end
+
+    if (sec_store) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (free_onehot[i]) begin
+          work_entry_q[i]    <= item_entry;
+          work_prb_last_q[i] <= item_prb_last;
+          work_sym_last_q[i] <= item_sym_last;
+        end
+      end
+    end
+  end
+
+  // ROW TAGS AND LIVE FLAGS
+  wire [CQF_ROW_IDX_W-1:0] retire_row = {rel_retire_stream, rel_retire_slot[1:0]};
+  wire row_write = ram_we;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_live_q <= {CQF_NUM_ROW{1'b0}};
+      for (i = 0; i < CQF_NUM_ROW; i = i + 1) begin
+        row_tag_q[i] <= {CQF_ABS_W{1'b0}};
+      end
+    end else begin
+      if (row_write) begin
+        row_live_q[msg_row] <= 1'b1;
+        row_tag_q[msg_row]  <= msg_slot_q;
+      end
+      // A retire in the cycle of a write for the same slot wins, so a sealed slot never stays live.
+      if (rel_retire_valid && (row_tag_q[retire_row] == rel_retire_slot)) begin
+        row_live_q[retire_row] <= 1'b0;
+      end
+      if (rel_retire_valid && row_write && (retire_row == msg_row) && (rel_retire_slot == msg_slot_q)) begin
+        row_live_q[retire_row] <= 1'b0;
+      end
+    end
+  end
+
+  // LOOKUP
+  reg lk1_valid_q;
+  reg lk1_tag_ok_q;
+  reg [CQF_SECTION_ID_W-1:0] lk1_id_q;
+  reg [CQF_SYM_W-1:0] lk1_sym_q;
+  reg rsp_valid_q;
+  reg rsp_hit_q;
+  reg [EW-1:0] rsp_entry_q;
+
+  reg [N-1:0] lk_match;
+  reg [EW-1:0] lk_entry;
+  reg [CQF_SYM_W:0] lk_sym_end;
+
+  always @(*) begin
+    lk_entry = {EW{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      lk_sym_end = {1'b0, ram_rdata[i*EW+CQF_EN_SSYM_LO+:CQF_SYM_W]}
+          + {1'b0, ram_rdata[i*EW+CQF_EN_NSYM_LO+:CQF_SYM_W]};
+      lk_match[i] = ram_rdata[i*EW+CQF_EN_VALID]
+          && (ram_rdata[i*EW+CQF_EN_SECID_LO+:CQF_SECTION_ID_W] == lk1_id_q)
+          && (ram_rdata[i*EW+CQF_EN_SSYM_LO+:CQF_SYM_W] <= lk1_sym_q)
+          && ({1'b0, lk1_sym_q} < lk_sym_end);
+      lk_entry = lk_entry | ({EW{lk_match[i]}} & ram_rdata[i*EW+:EW]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk1_valid_q  <= 1'b0;
+      lk1_tag_ok_q <= 1'b0;
+      lk1_id_q     <= {CQF_SECTION_ID_W{1'b0}};
+      lk1_sym_q    <= {CQF_SYM_W{1'b0}};
+      rsp_valid_q  <= 1'b0;
+      rsp_hit_q    <= 1'b0;
+      rsp_entry_q  <= {EW{1'b0}};
+    end else begin
+      lk1_valid_q <= lk_grant;
+      if (lk_grant) begin
+        lk1_tag_ok_q <= row_live_q[lk_row] && (row_tag_q[lk_row] == upl_lk_slot);
+        lk1_id_q     <= upl_lk_section_id;
+        lk1_sym_q    <= upl_lk_symbol;
+      end
+      rsp_valid_q <= lk1_valid_q;
+      if (lk1_valid_q) begin
+        rsp_hit_q   <= lk1_tag_ok_q && (|lk_match);
+        rsp_entry_q <= lk1_tag_ok_q ? lk_entry : {EW{1'b0}};
+      end
+    end
+  end
+
+  assign cpl_lk_rsp_valid    = rsp_valid_q;
+  assign cpl_lk_rsp_hit      = rsp_hit_q;
+  assign cpl_lk_rsp_entry    = rsp_entry_q;
+  assign cpl_resolved_ticket = resolved_q;
+
+  // SUMMARY
+  assign sum_valid           = (state_q == CPL_TS_FIN) && msg_ok_q;
+  assign sum_plane           = msg_dir_q ? CQF_PLANE_DLC : CQF_PLANE_ULC;
+  assign sum_stream          = msg_stream_q;
+  assign sum_kind            = msg_kind_q;
+  assign sum_ext             = msg_ext_q;
+  assign sum_stale           = msg_commit_q ? cnt_stale_q : {CPL_NSEC_W{1'b0}};
+  assign sum_full            = msg_commit_q ? cnt_full_q : {CPL_NSEC_W{1'b0}};
+  assign sum_overlap         = msg_commit_q ? cnt_overlap_q : {CPL_NSEC_W{1'b0}};
+  assign sum_ul_sec          = msg_ul_sec_q;
+
+endmodule
