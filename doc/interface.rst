@@ -475,12 +475,17 @@ with an unsupported udCompHdr, is corrupt and stores nothing.
 Matching
 ~~~~~~~~
 
-The message is bound to one stream: the first of its entry's streams, in
-ascending numerology, whose table has an entry with the first section's
+The message is bound to one stream: the first of its entry's enabled
+streams, in ascending numerology, whose table has an entry with the first section's
 sectionId that covers the message's symbol in its resolved slot. If none
-has, it is bound to the default stream. It counts once under ``ONTIME``,
-``EARLY``, ``LATE`` or ``CORRUPT`` of that stream's U-plane. Early and late
-messages store nothing.
+has, or the message has no section, it is bound to the default stream,
+enabled or not. It counts once under ``ONTIME``, ``EARLY``, ``LATE`` or
+``CORRUPT`` of that stream's U-plane. A corrupt message (including one
+whose verdict is not defined) counts only ``CORRUPT``, whatever its
+verdict. Early and late messages store nothing. A payload shorter than the
+4-byte application header, or one that ends inside a section header, is
+corrupt. ``numPrbu`` 0 with ``startPrbu`` at or past the carrier's end
+covers no PRB and counts ``UP_RANGE``.
 
 In an on-time message every section is matched in the bound stream's row.
 A section without a matching entry is counted under ``UP_NOMATCH``, and

@@ -1,0 +1,481 @@
+// Section header walk, stream binding and lookup issue for downlink U-plane messages.
+module cqf_upl_parse (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         parse_enable,
+    // messages from win
+    input  wire         win_up_valid,
+    output wire         win_up_ready,
+    input  wire [ 63:0] win_up_data,
+    input  wire [  7:0] win_up_keep,
+    input  wire         win_up_first,
+    input  wire         win_up_last,
+    input  wire         win_up_ok,
+    input  wire [447:0] win_up_hdr,
+    // configuration
+    input  wire [ 63:0] cfg_stream_dl_en,
+    input  wire [575:0] cfg_stream_dl_nprb,
+    input  wire [511:0] cfg_eaxc_dl,
+    input  wire [ 15:0] cpl_resolved_ticket,
+    // raw beats to the mover
+    output wire         beat_valid,
+    input  wire         beat_ready,
+    output wire [ 73:0] beat_data,
+    // lookup port
+    output wire         upl_lk_valid,
+    input  wire         upl_lk_ready,
+    output wire [  5:0] upl_lk_stream,
+    output wire [ 15:0] upl_lk_slot,
+    output wire [ 11:0] upl_lk_section_id,
+    output wire [  3:0] upl_lk_symbol,
+    input  wire         cpl_lk_rsp_valid,
+    input  wire         cpl_lk_rsp_hit,
+    input  wire [ 89:0] cpl_lk_rsp_entry,
+    // records and lookup responses to the resolver
+    output reg          rec_valid,
+    input  wire         rec_ready,
+    output reg  [ 63:0] rec_data,
+    output wire         rsp_valid,
+    input  wire         rsp_ready,
+    output wire [ 90:0] rsp_data,
+    input  wire [  3:0] rsp_count
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_regs.vh"
+  `include "cqf_upl.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [3:0] S_APP = 4'd0;
+  localparam [3:0] S_FIRST = 4'd1;
+  localparam [3:0] S_TICKET = 4'd2;
+  localparam [3:0] S_LOOKUP = 4'd3;
+  localparam [3:0] S_COLLECT = 4'd4;
+  localparam [3:0] S_MSG = 4'd5;
+  localparam [3:0] S_SEC = 4'd7;
+  localparam [3:0] S_CALC = 4'd8;
+  localparam [3:0] S_SIZE = 4'd9;
+  localparam [3:0] S_PUSH = 4'd10;
+  localparam [3:0] S_DATA = 4'd11;
+  localparam [3:0] S_DRAIN = 4'd12;
+  localparam [3:0] S_END = 4'd13;
+
+  reg  [ 3:0] state_q;
+
+  // BYTE WINDOW
+  reg  [ 3:0] take;
+  reg         window_done;
+  wire        window_in_ready;
+  wire [ 4:0] count;
+  wire        ended;
+  // rb, symInc and the bytes after the header are not used here, and the mover takes the end status.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] head;
+  wire        window_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_upl_window u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .window_in_valid(win_up_valid && beat_ready && parse_enable),
+      .window_in_ready(window_in_ready),
+      .window_in_data (win_up_data),
+      .window_in_keep (win_up_keep),
+      .window_in_last (win_up_last),
+      .window_in_ok   (win_up_ok),
+      .window_take    (take),
+      .window_done    (window_done),
+      .window_head    (head),
+      .window_count   (count),
+      .window_ended   (ended),
+      .window_ok      (window_ok)
+  );
+
+  assign win_up_ready = window_in_ready && beat_ready && parse_enable;
+  assign beat_valid = win_up_valid && window_in_ready && parse_enable;
+  assign beat_data = {win_up_data, win_up_keep, win_up_last, win_up_ok};
+
+  // MESSAGE HEADER
+  reg     [ 3:0] entry_q;
+  reg     [ 2:0] mu_mask_q;
+  reg     [15:0] ticket_q;
+  reg     [31:0] sof_q;
+  reg     [ 3:0] symbol_q;
+  reg     [ 5:0] verdict_q;
+  reg     [47:0] abs_sym_q;
+  reg     [47:0] abs_slot_q;
+  // mu 3 is never used and reads as no verdict
+  wire    [ 7:0] verdict_all = {CQF_VERDICT_NONE, verdict_q};
+  wire    [63:0] abs_sym_all = {16'd0, abs_sym_q};
+  wire    [63:0] abs_slot_all = {16'd0, abs_slot_q};
+  integer        mu;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q    <= 4'd0;
+      mu_mask_q  <= 3'd0;
+      ticket_q   <= 16'd0;
+      sof_q      <= 32'd0;
+      symbol_q   <= 4'd0;
+      verdict_q  <= 6'd0;
+      abs_sym_q  <= 48'd0;
+      abs_slot_q <= 48'd0;
+    end else if (win_up_valid && win_up_ready && win_up_first) begin
+      entry_q   <= win_up_hdr[CQF_MH_EIDX_LO+:CQF_EAXC_IDX_W];
+      mu_mask_q <= win_up_hdr[CQF_MH_MUMASK_LO+:CQF_NUM_MU];
+      ticket_q  <= win_up_hdr[CQF_MH_TICKET_LO+:16];
+      sof_q     <= win_up_hdr[CQF_MH_ARRIVAL_LO+:32];
+      symbol_q  <= win_up_hdr[CQF_MH_SYM_LO+:CQF_SYM_W];
+      for (mu = 0; mu < CQF_NUM_MU; mu = mu + 1) begin
+        verdict_q[2*mu+:2] <= win_up_hdr[CQF_MH_W+CQF_WR_W*mu+CQF_WR_VERDICT_LO+:2];
+        abs_sym_q[16*mu+:16] <= win_up_hdr[CQF_MH_W+CQF_WR_W*mu+CQF_WR_ABS_SYM_LO+:16];
+        abs_slot_q[16*mu+:16] <= win_up_hdr[CQF_MH_W+CQF_WR_W*mu+CQF_WR_ABS_SLOT_LO+:16];
+      end
+    end
+  end
+
+  // ENTRY CONFIGURATION
+  wire [31:0] eaxc = cfg_eaxc_dl[32*entry_q+:32];
+  wire [ 1:0] def_mu = eaxc[CQF_EAXC_F_DEFMU_LO+:2];
+  wire        up_comp = eaxc[CQF_EAXC_F_UPCOMP];
+  wire [ 7:0] static_comp = eaxc[CQF_EAXC_F_STATIC_LO+:8];
+  wire [ 2:0] stream_en = cfg_stream_dl_en[4*entry_q+:3];
+  wire [ 2:0] hdr_len = up_comp ? UPL_SEC_COMP_HDR_BYTES : UPL_SEC_HDR_BYTES;
+
+  // LOOKUP REQUEST
+  reg         lk_valid_q;
+  reg  [ 5:0] lk_stream_q;
+  reg  [15:0] lk_slot_q;
+  reg  [11:0] lk_section_q;
+  reg  [11:0] section_id_q;
+  reg  [ 3:0] sec_outstanding_q;  // section lookups not yet answered
+  wire        lk_free = !lk_valid_q || upl_lk_ready;
+  wire        rsp_is_binding = cpl_lk_rsp_valid && (sec_outstanding_q == 4'd0);
+  wire [ 4:0] rsp_committed = {1'b0, rsp_count} + {1'b0, sec_outstanding_q};
+  wire        sec_credit = rsp_committed < UPL_RSP_DEPTH[4:0];
+  reg         lk_load;
+  reg         lk_load_sec;
+  reg  [ 1:0] lk_load_mu;
+
+  assign upl_lk_valid = lk_valid_q;
+  assign upl_lk_stream = lk_stream_q;
+  assign upl_lk_slot = lk_slot_q;
+  assign upl_lk_section_id = lk_section_q;
+  assign upl_lk_symbol = symbol_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_valid_q   <= 1'b0;
+      lk_stream_q  <= 6'd0;
+      lk_slot_q    <= 16'd0;
+      lk_section_q <= 12'd0;
+    end else if (lk_load) begin
+      lk_valid_q   <= 1'b1;
+      lk_stream_q  <= {entry_q, lk_load_mu};
+      lk_slot_q    <= abs_slot_all[16*lk_load_mu+:16];
+      lk_section_q <= lk_load_sec ? section_id_q : head[63:52];
+    end else if (upl_lk_ready) begin
+      lk_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_outstanding_q <= 4'd0;
+    end else begin
+      sec_outstanding_q <= sec_outstanding_q + {3'd0, lk_load && lk_load_sec}
+          - {3'd0, cpl_lk_rsp_valid && !rsp_is_binding};
+    end
+  end
+
+  // BINDING
+  reg  [ 2:0] cand_q;  // candidates not yet looked up
+  reg  [ 1:0] issued_q;
+  reg  [ 1:0] answered_q;
+  reg  [ 5:0] issued_mu_q;
+  wire [ 7:0] issued_mu_all = {2'd0, issued_mu_q};
+  reg         found_q;
+  reg  [ 1:0] found_mu_q;
+  reg  [89:0] found_entry_q;
+  reg  [ 1:0] bound_mu_q;
+  reg         has_first_q;
+  reg         first_sec_q;
+  reg         corrupt_q;
+  wire [ 1:0] next_mu = cand_q[0] ? 2'd0 : (cand_q[1] ? 2'd1 : 2'd2);
+  wire [ 1:0] answer_mu = issued_mu_all[2*answered_q+:2];
+  wire [ 1:0] bound_verdict = verdict_all[2*bound_mu_q+:2];
+  wire        ontime = (bound_verdict == CQF_VERDICT_ONTIME);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] ticket_lead = cpl_resolved_ticket - ticket_q;  // only the sign is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        ticket_ok = !ticket_lead[15];
+  reg  [ 2:0] kind;
+
+  always @(*) begin
+    case (bound_verdict)
+      CQF_VERDICT_ONTIME: kind = CQF_CK_ONTIME;
+      CQF_VERDICT_EARLY:  kind = CQF_CK_EARLY;
+      CQF_VERDICT_LATE:   kind = CQF_CK_LATE;
+      default:            kind = CQF_CK_CORRUPT;
+    endcase
+  end
+
+  // SECTION FIELDS
+  reg [UPL_NPRB_W-1:0] start_q;
+  reg [UPL_SEC_NUM_W-1:0] num_field_q;
+  reg [7:0] comp_q;
+  reg [UPL_NPRB_W-1:0] num_prb_q;
+  reg [UPL_SIZE_W-1:0] size_q;
+  reg [UPL_BYTES_W-1:0] bytes_q;
+  reg [8:0] nprb_q;  // carrier of the bound stream
+  reg [UPL_BYTES_W-1:0] remain_q;
+  wire [3:0] comp_width = comp_q[7:4];
+  wire        comp_bfp = (comp_q[3:0] == CQF_COMP_METH_BFP)
+      && ((comp_width >= 4'd8) || (comp_width == 4'd0));
+  wire comp_ok = (comp_q == CQF_COMP_HDR_U16) || comp_bfp;
+  wire [4:0] bfp_width = (comp_width == 4'd0) ? 5'd16 : {1'b0, comp_width};
+  wire [ 5:0] prb_size = comp_bfp ? ({bfp_width, 1'b0} + {1'b0, bfp_width} + 6'd1)
+      : UPL_PRB_BYTES_U16[5:0];
+  wire [UPL_BYTES_W-1:0] data_take8 = (remain_q < UPL_BEAT_REMAIN) ? remain_q : UPL_BEAT_REMAIN;
+  wire [3:0] data_take = ({9'd0, count} < data_take8) ? count[3:0] : data_take8[3:0];
+  wire [UPL_BYTES_W-1:0] section_bytes = num_prb_q * size_q;  // at most 273 x 49
+  wire [3:0] drain_take = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
+
+  // RECORD PUSH AND STATE
+  reg rec_push;
+  reg [63:0] rec_next;
+  reg bind_rsp_push;
+  wire rec_free = !rec_valid || rec_ready;
+
+  assign rsp_valid = (cpl_lk_rsp_valid && !rsp_is_binding) || bind_rsp_push;
+  assign rsp_data  = bind_rsp_push ? {found_q, found_entry_q} : {cpl_lk_rsp_hit, cpl_lk_rsp_entry};
+
+  always @(*) begin
+    take          = 4'd0;
+    window_done   = 1'b0;
+    lk_load       = 1'b0;
+    lk_load_sec   = 1'b0;
+    lk_load_mu    = next_mu;
+    rec_push      = 1'b0;
+    rec_next      = 64'd0;
+    bind_rsp_push = 1'b0;
+    case (state_q)
+      S_APP: begin
+        if (count >= UPL_APP_HDR_BYTES) begin
+          take = UPL_APP_HDR_BYTES[3:0];
+        end
+      end
+      S_LOOKUP: begin
+        lk_load = lk_free && (cand_q != 3'd0);
+      end
+      S_MSG: begin
+        rec_push = rec_free;
+        rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_MSG;
+        rec_next[UPL_RM_CTX_LO+:CQF_CTX_W] = {entry_q, bound_mu_q, abs_sym_all[16*bound_mu_q+:4]};
+        rec_next[UPL_RM_TAG_LO+:16] = abs_sym_all[16*bound_mu_q+:16];
+        rec_next[UPL_RM_SOF_LO+:32] = sof_q;
+        rec_next[UPL_RM_KIND_LO+:3] = kind;
+        rec_next[UPL_RM_ONTIME] = ontime;
+      end
+      S_SEC: begin
+        if (count >= {2'd0, hdr_len}) begin
+          take = {1'b0, hdr_len};
+        end
+      end
+      S_PUSH: begin
+        // The first section takes the binding answer instead of a lookup of its own.
+        rec_push = rec_free && (!ontime || (first_sec_q ? (rsp_ready && !cpl_lk_rsp_valid)
+            : (lk_free && sec_credit)));
+        bind_rsp_push = rec_push && ontime && first_sec_q;
+        lk_load = rec_push && ontime && !first_sec_q;
+        lk_load_sec = 1'b1;
+        lk_load_mu = bound_mu_q;
+        rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_SEC;
+        rec_next[UPL_RS_START_LO+:UPL_NPRB_W] = start_q;
+        rec_next[UPL_RS_NUM_LO+:UPL_NPRB_W] = num_prb_q;
+        rec_next[UPL_RS_COMP_LO+:8] = comp_q;
+        rec_next[UPL_RS_SIZE_LO+:UPL_SIZE_W] = size_q;
+        rec_next[UPL_RS_HDR_LO+:UPL_HDR_LEN_W] = hdr_len;
+        rec_next[UPL_RS_BYTES_LO+:UPL_BYTES_W] = bytes_q;
+        rec_next[UPL_RS_LOOKUP] = ontime;
+      end
+      S_DATA: begin
+        take = data_take;
+      end
+      S_DRAIN: begin
+        take = drain_take;
+        window_done = ended && (count == {1'b0, drain_take});
+      end
+      S_END: begin
+        rec_push = rec_free;
+        rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_END;
+        rec_next[UPL_RE_CORRUPT] = corrupt_q;
+      end
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid <= 1'b0;
+      rec_data  <= 64'd0;
+    end else if (rec_push) begin
+      rec_valid <= 1'b1;
+      rec_data  <= rec_next;
+    end else if (rec_ready) begin
+      rec_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= S_APP;
+      cand_q        <= 3'd0;
+      issued_q      <= 2'd0;
+      answered_q    <= 2'd0;
+      issued_mu_q   <= 6'd0;
+      found_q       <= 1'b0;
+      found_mu_q    <= 2'd0;
+      found_entry_q <= 90'd0;
+      bound_mu_q    <= 2'd0;
+      has_first_q   <= 1'b0;
+      first_sec_q   <= 1'b0;
+      corrupt_q     <= 1'b0;
+      section_id_q  <= 12'd0;
+      start_q       <= {UPL_NPRB_W{1'b0}};
+      num_field_q   <= {UPL_SEC_NUM_W{1'b0}};
+      comp_q        <= 8'd0;
+      num_prb_q     <= {UPL_NPRB_W{1'b0}};
+      size_q        <= {UPL_SIZE_W{1'b0}};
+      bytes_q       <= {UPL_BYTES_W{1'b0}};
+      nprb_q        <= 9'd0;
+      remain_q      <= {UPL_BYTES_W{1'b0}};
+    end else begin
+      // binding answers, in request order
+      if (rsp_is_binding) begin
+        answered_q <= answered_q + 2'd1;
+        if (cpl_lk_rsp_hit && !found_q) begin
+          found_q       <= 1'b1;
+          found_mu_q    <= answer_mu;
+          found_entry_q <= cpl_lk_rsp_entry;
+        end
+      end
+      if (lk_load && !lk_load_sec) begin
+        cand_q                     <= cand_q & ~(3'd1 << next_mu);
+        issued_q                   <= issued_q + 2'd1;
+        issued_mu_q[2*issued_q+:2] <= next_mu;
+      end
+
+      case (state_q)
+        S_APP: begin
+          corrupt_q   <= 1'b0;
+          found_q     <= 1'b0;
+          issued_q    <= 2'd0;
+          answered_q  <= 2'd0;
+          has_first_q <= 1'b0;
+          if (count >= UPL_APP_HDR_BYTES) begin
+            state_q <= S_FIRST;
+          end else if (ended) begin
+            corrupt_q <= 1'b1;
+            state_q   <= S_COLLECT;
+          end
+        end
+        S_FIRST: begin
+          cand_q <= mu_mask_q & stream_en;
+          if (count >= {2'd0, hdr_len}) begin
+            has_first_q <= 1'b1;
+            state_q     <= S_TICKET;
+          end else if (ended) begin
+            corrupt_q <= (count != 5'd0);
+            state_q   <= S_COLLECT;
+          end
+        end
+        S_TICKET: begin
+          if (ticket_ok) begin
+            state_q <= S_LOOKUP;
+          end
+        end
+        S_LOOKUP: begin
+          if (cand_q == 3'd0) begin
+            state_q <= S_COLLECT;
+          end
+        end
+        S_COLLECT: begin
+          if (!cpl_lk_rsp_valid && (answered_q == issued_q)) begin
+            bound_mu_q <= found_q ? found_mu_q : def_mu;
+            nprb_q     <= cfg_stream_dl_nprb[9*{entry_q, (found_q?found_mu_q : def_mu)}+:9];
+            state_q    <= S_MSG;
+          end
+        end
+        S_MSG: begin
+          if (rec_free) begin
+            first_sec_q <= has_first_q;
+            state_q     <= has_first_q ? S_SEC : S_END;
+          end
+        end
+        S_SEC: begin
+          if (count >= {2'd0, hdr_len}) begin
+            section_id_q <= head[63:52];
+            start_q      <= {head[49:48], head[47:40]};
+            num_field_q  <= head[39:32];
+            comp_q       <= up_comp ? head[31:24] : static_comp;
+            state_q      <= S_CALC;
+          end else if (ended) begin
+            corrupt_q <= (count != 5'd0);
+            state_q   <= S_END;
+          end
+        end
+        S_CALC: begin
+          size_q <= prb_size;
+          if (num_field_q != {UPL_SEC_NUM_W{1'b0}}) begin
+            num_prb_q <= {2'd0, num_field_q};
+          end else if (start_q < {1'b0, nprb_q}) begin
+            num_prb_q <= {1'b0, nprb_q} - start_q;
+          end else begin
+            num_prb_q <= {UPL_NPRB_W{1'b0}};
+          end
+          if (comp_ok) begin
+            state_q <= S_SIZE;
+          end else begin
+            corrupt_q <= 1'b1;
+            state_q   <= S_END;
+          end
+        end
+        S_SIZE: begin
+          bytes_q <= section_bytes;
+          state_q <= S_PUSH;
+        end
+        S_PUSH: begin
+          if (rec_push) begin
+            first_sec_q <= 1'b0;
+            remain_q    <= bytes_q;
+            state_q     <= S_DATA;
+          end
+        end
+        S_DATA: begin
+          remain_q <= remain_q - {10'd0, data_take};
+          if (remain_q == {10'd0, data_take}) begin
+            state_q <= S_SEC;
+          end else if (ended && (count == 5'd0)) begin
+            corrupt_q <= 1'b1;
+            state_q   <= S_END;
+          end
+        end
+        S_END: begin
+          if (rec_free) begin
+            state_q <= S_DRAIN;
+          end
+        end
+        S_DRAIN: begin
+          if (window_done) begin
+            state_q <= S_APP;
+          end
+        end
+        default: state_q <= S_APP;
+      endcase
+    end
+  end
+
+endmodule

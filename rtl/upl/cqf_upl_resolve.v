@@ -1,0 +1,370 @@
+// Section matching against the occupancy map, planning one fragment per run of new PRBs.
+module cqf_upl_resolve (
+    input  wire        clk,
+    input  wire        rst_n,
+    output wire        resolve_ready,  // occupancy map cleared after reset
+    // records and lookup responses from the parser
+    input  wire        rec_valid,
+    output reg         rec_ready,
+    input  wire [63:0] rec_data,
+    input  wire        rsp_valid,
+    output reg         rsp_ready,
+    input  wire [90:0] rsp_data,
+    // ops to the mover
+    output reg         op_valid,
+    input  wire        op_ready,
+    output reg  [76:0] op_data,
+    // fragment answers and message ends from the mover
+    input  wire        frag_valid,
+    input  wire        frag_admitted,
+    input  wire [ 8:0] frag_start,
+    input  wire [ 8:0] frag_num,
+    input  wire        msg_done,
+    input  wire        msg_commit
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_upl.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [3:0] R_SWEEP = 4'd0;
+  localparam [3:0] R_IDLE = 4'd1;
+  localparam [3:0] R_READ = 4'd2;
+  localparam [3:0] R_DROP = 4'd3;
+  localparam [3:0] R_CHECK = 4'd4;
+  localparam [3:0] R_MASK = 4'd5;
+  localparam [3:0] R_WALK = 4'd6;
+  localparam [3:0] R_EMIT = 4'd7;
+  localparam [3:0] R_END = 4'd8;
+  localparam integer GROUPS = 18;  // 16-bit groups covering the map
+  localparam integer PAD_W = 16 * GROUPS;
+
+  reg [3:0] state_q;
+  reg [CQF_CTX_W-1:0] sweep_q;
+
+  // MESSAGE STATE
+  reg open_q;  // a message is with the mover
+  reg [CQF_CTX_W-1:0] ctx_q;
+  reg [15:0] tag_q;
+  reg [31:0] sof_q;
+  reg [2:0] kind_q;
+  reg ontime_q;
+  reg corrupt_q;
+  reg [UPL_MAP_W-1:0] taken_q;
+  reg [UPL_MAP_W-1:0] pending_q;
+  wire [511:0] taken_all = {{(512 - UPL_MAP_W) {1'b0}}, taken_q};
+  reg [UPL_EVCNT_W-1:0] nomatch_q;
+  reg [UPL_EVCNT_W-1:0] range_q;
+  reg [UPL_EVCNT_W-1:0] dup_q;
+
+  // SECTION STATE
+  reg [UPL_NPRB_W-1:0] start_q;
+  reg [UPL_NPRB_W-1:0] num_q;
+  reg [7:0] comp_q;
+  reg [UPL_SIZE_W-1:0] size_q;
+  reg [UPL_HDR_LEN_W-1:0] hdr_len_q;
+  reg [UPL_BYTES_W-1:0] bytes_q;
+  reg hit_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [89:0] entry_q;  // sectionId, symbols and eAxC were matched by the table
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [8:0] pos_q;
+  reg [8:0] run_start_q;
+  reg [8:0] run_len_q;
+  reg run_taken_q;
+
+  wire [1:0] rec_type = rec_data[UPL_REC_TYPE_LO+:2];
+  wire [10:0] sec_end = {1'b0, start_q} + {1'b0, num_q};
+  wire [8:0] entry_start = entry_q[CQF_EN_START_LO+:CQF_PRB_W];
+  wire [9:0] entry_end = {1'b0, entry_start} + {1'b0, entry_q[CQF_EN_NUM_LO+:CQF_NUM_PRB_W]};
+  wire        in_range = (num_q != {UPL_NPRB_W{1'b0}}) && (start_q >= {1'b0, entry_start})
+      && (sec_end <= {1'b0, entry_end});
+  wire [UPL_DESC_W-1:0] desc = {
+    entry_q[CQF_EN_BEAM_LO+:CQF_BEAM_W],
+    entry_q[CQF_EN_REMASK_LO+:CQF_REMASK_W],
+    comp_q,
+    run_len_q,
+    run_start_q
+  };
+  wire [UPL_BYTES_W-1:0] run_bytes = run_len_q * size_q;  // at most 273 x 49
+
+  // OCCUPANCY RAM
+  reg ram_wr_en;
+  reg [CQF_CTX_W-1:0] ram_wr_addr;
+  reg [UPL_OCC_W-1:0] ram_wr_data;
+  wire ram_rd_en = (state_q == R_IDLE) && rec_valid && (rec_type == UPL_REC_MSG) && !open_q;
+  wire [UPL_OCC_W-1:0] ram_rd_data;
+
+  // Reads come only between messages and writes only at a message end or during the clear, so one port
+  // serves both.
+  cqf_ram_sp #(
+      .DEPTH (CQF_NUM_CTX),
+      .WIDTH (UPL_OCC_W),
+      .ADDR_W(CQF_CTX_W)
+  ) u_occupancy (
+      .clk      (clk),
+      .ram_en   (ram_wr_en || ram_rd_en),
+      .ram_we   (ram_wr_en),
+      .ram_addr (ram_wr_en ? ram_wr_addr : rec_data[UPL_RM_CTX_LO+:CQF_CTX_W]),
+      .ram_wdata(ram_wr_data),
+      .ram_rdata(ram_rd_data)
+  );
+
+  always @(*) begin
+    ram_wr_en   = 1'b0;
+    ram_wr_addr = ctx_q;
+    ram_wr_data = {tag_q, taken_q};
+    if (state_q == R_SWEEP) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = sweep_q;
+      ram_wr_data = {UPL_OCC_W{1'b0}};
+    end else if (msg_done && msg_commit) begin
+      ram_wr_en = 1'b1;
+    end
+  end
+
+  assign resolve_ready = (state_q != R_SWEEP);
+
+  // PRB MASKS
+  reg [UPL_MAP_W-1:0] sec_mask;
+  reg [UPL_MAP_W-1:0] frag_mask;
+  wire [9:0] frag_end = {1'b0, frag_start} + {1'b0, frag_num};
+  reg [PAD_W-1:0] change;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < UPL_MAP_W; i = i + 1) begin
+      sec_mask[i]  = (i >= start_q) && (i < sec_end);
+      frag_mask[i] = (i >= frag_start) && (i < frag_end);
+    end
+  end
+
+  // NEXT RUN BOUNDARY
+  reg              pos_taken;
+  reg [GROUPS-1:0] group_any;
+  reg [       4:0] group_sel;
+  reg [      15:0] group_bits;
+  reg [       3:0] offset;
+  reg [       8:0] run_end;
+
+  always @(*) begin
+    pos_taken = taken_all[pos_q];
+    change = {PAD_W{1'b0}};
+    for (i = 0; i < UPL_MAP_W; i = i + 1) begin
+      change[i] = (taken_q[i] != pos_taken) && (i > pos_q) && (i < sec_end);
+    end
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      group_any[i] = |change[16*i+:16];
+    end
+    group_sel = 5'd0;
+    for (i = GROUPS - 1; i >= 0; i = i - 1) begin
+      if (group_any[i]) group_sel = i[4:0];
+    end
+    group_bits = change[16*group_sel+:16];
+    offset = 4'd0;
+    for (i = 15; i >= 0; i = i - 1) begin
+      if (group_bits[i]) offset = i[3:0];
+    end
+    run_end = (|group_any) ? {group_sel, offset} : sec_end[8:0];
+  end
+
+  // OP OUT AND RECORD POP
+  always @(*) begin
+    op_valid  = 1'b0;
+    op_data   = {UPL_OP_W{1'b0}};
+    rec_ready = 1'b0;
+    rsp_ready = 1'b0;
+    case (state_q)
+      R_IDLE: begin
+        if (rec_valid) begin
+          case (rec_type)
+            UPL_REC_MSG: rec_ready = !open_q;
+            UPL_REC_SEC: begin
+              rec_ready = !ontime_q || rsp_valid;
+              rsp_ready = ontime_q && rec_data[UPL_RS_LOOKUP];
+            end
+            default: rec_ready = 1'b1;
+          endcase
+        end
+      end
+      R_READ: begin
+        op_valid = 1'b1;
+        op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_BEGIN;
+        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = {9'd0, UPL_APP_HDR_BYTES};
+        op_data[UPL_OB_CTX_LO+:CQF_CTX_W] = ctx_q;
+        op_data[UPL_OB_TAG_LO+:16] = tag_q;
+        op_data[UPL_OB_SOF_LO+:32] = sof_q;
+        op_data[UPL_OB_KIND_LO+:3] = kind_q;
+      end
+      R_DROP: begin
+        op_valid = 1'b1;
+        op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_SKIP;
+        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = bytes_q + {11'd0, hdr_len_q};
+      end
+      R_MASK: begin
+        op_valid = !(|(sec_mask & pending_q));
+        op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_SKIP;
+        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = {11'd0, hdr_len_q};
+      end
+      R_EMIT: begin
+        op_valid = 1'b1;
+        op_data[UPL_OP_TYPE_LO+:2] = run_taken_q ? UPL_OP_SKIP : UPL_OP_FRAG;
+        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = run_bytes;
+        op_data[UPL_DESC_W-1:0] = desc;
+      end
+      R_END: begin
+        op_valid = 1'b1;
+        op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_END;
+        op_data[UPL_OE_CORRUPT] = corrupt_q;
+        op_data[UPL_OE_NOMATCH_LO+:UPL_EVCNT_W] = nomatch_q;
+        op_data[UPL_OE_RANGE_LO+:UPL_EVCNT_W] = range_q;
+        op_data[UPL_OE_DUP_LO+:UPL_EVCNT_W] = dup_q;
+      end
+      default: ;
+    endcase
+  end
+
+  // SECTION WALK
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= R_SWEEP;
+      sweep_q     <= {CQF_CTX_W{1'b0}};
+      open_q      <= 1'b0;
+      ctx_q       <= {CQF_CTX_W{1'b0}};
+      tag_q       <= 16'd0;
+      sof_q       <= 32'd0;
+      kind_q      <= 3'd0;
+      ontime_q    <= 1'b0;
+      corrupt_q   <= 1'b0;
+      nomatch_q   <= {UPL_EVCNT_W{1'b0}};
+      range_q     <= {UPL_EVCNT_W{1'b0}};
+      dup_q       <= {UPL_EVCNT_W{1'b0}};
+      start_q     <= {UPL_NPRB_W{1'b0}};
+      num_q       <= {UPL_NPRB_W{1'b0}};
+      comp_q      <= 8'd0;
+      size_q      <= {UPL_SIZE_W{1'b0}};
+      hdr_len_q   <= {UPL_HDR_LEN_W{1'b0}};
+      bytes_q     <= {UPL_BYTES_W{1'b0}};
+      hit_q       <= 1'b0;
+      entry_q     <= 90'd0;
+      pos_q       <= 9'd0;
+      run_start_q <= 9'd0;
+      run_len_q   <= 9'd0;
+      run_taken_q <= 1'b0;
+    end else begin
+      if (msg_done) begin
+        open_q <= 1'b0;
+      end
+      case (state_q)
+        R_SWEEP: begin
+          sweep_q <= sweep_q + 1'b1;
+          if (sweep_q == {CQF_CTX_W{1'b1}}) begin
+            state_q <= R_IDLE;
+          end
+        end
+        R_IDLE: begin
+          if (rec_valid && rec_ready) begin
+            case (rec_type)
+              UPL_REC_MSG: begin
+                ctx_q     <= rec_data[UPL_RM_CTX_LO+:CQF_CTX_W];
+                tag_q     <= rec_data[UPL_RM_TAG_LO+:16];
+                sof_q     <= rec_data[UPL_RM_SOF_LO+:32];
+                kind_q    <= rec_data[UPL_RM_KIND_LO+:3];
+                ontime_q  <= rec_data[UPL_RM_ONTIME];
+                nomatch_q <= {UPL_EVCNT_W{1'b0}};
+                range_q   <= {UPL_EVCNT_W{1'b0}};
+                dup_q     <= {UPL_EVCNT_W{1'b0}};
+                state_q   <= R_READ;
+              end
+              UPL_REC_SEC: begin
+                start_q   <= rec_data[UPL_RS_START_LO+:UPL_NPRB_W];
+                num_q     <= rec_data[UPL_RS_NUM_LO+:UPL_NPRB_W];
+                comp_q    <= rec_data[UPL_RS_COMP_LO+:8];
+                size_q    <= rec_data[UPL_RS_SIZE_LO+:UPL_SIZE_W];
+                hdr_len_q <= rec_data[UPL_RS_HDR_LO+:UPL_HDR_LEN_W];
+                bytes_q   <= rec_data[UPL_RS_BYTES_LO+:UPL_BYTES_W];
+                hit_q     <= rsp_data[90];
+                entry_q   <= rsp_data[89:0];
+                state_q   <= ontime_q ? R_CHECK : R_DROP;
+              end
+              default: begin
+                corrupt_q <= rec_data[UPL_RE_CORRUPT];
+                state_q   <= R_END;
+              end
+            endcase
+          end
+        end
+        R_READ: begin
+          if (op_ready) begin
+            open_q  <= 1'b1;
+            state_q <= R_IDLE;
+          end
+        end
+        R_DROP: begin
+          if (op_ready) begin
+            state_q <= R_IDLE;
+          end
+        end
+        R_CHECK: begin
+          if (!hit_q) begin
+            nomatch_q <= nomatch_q + 1'b1;
+            state_q   <= R_DROP;
+          end else if (!in_range) begin
+            range_q <= range_q + 1'b1;
+            state_q <= R_DROP;
+          end else begin
+            state_q <= R_MASK;
+          end
+        end
+        R_MASK: begin
+          if (op_valid && op_ready) begin
+            if (|(sec_mask & taken_q)) begin
+              dup_q <= dup_q + 1'b1;
+            end
+            pos_q   <= start_q[8:0];
+            state_q <= R_WALK;
+          end
+        end
+        R_WALK: begin
+          run_start_q <= pos_q;
+          run_len_q   <= run_end - pos_q;
+          run_taken_q <= pos_taken;
+          pos_q       <= run_end;
+          state_q     <= R_EMIT;
+        end
+        R_EMIT: begin
+          if (op_ready) begin
+            state_q <= (pos_q == sec_end[8:0]) ? R_IDLE : R_WALK;
+          end
+        end
+        R_END: begin
+          if (op_ready) begin
+            state_q <= R_IDLE;
+          end
+        end
+        default: state_q <= R_IDLE;
+      endcase
+    end
+  end
+
+  // PENDING AND STORED PRBS
+  always @(posedge clk) begin
+    if (state_q == R_READ) begin
+      taken_q   <= (ram_rd_data[UPL_MAP_W+:16] == tag_q) ? ram_rd_data[UPL_MAP_W-1:0]
+          : {UPL_MAP_W{1'b0}};
+      pending_q <= {UPL_MAP_W{1'b0}};
+    end else begin
+      if (state_q == R_MASK && op_valid && op_ready) begin
+        pending_q <= (pending_q | (sec_mask & ~taken_q)) & ~({UPL_MAP_W{frag_valid}} & frag_mask);
+      end else if (frag_valid) begin
+        pending_q <= pending_q & ~frag_mask;
+      end
+      if (frag_valid && frag_admitted) begin
+        taken_q <= taken_q | frag_mask;
+      end
+    end
+  end
+
+endmodule
