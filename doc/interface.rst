@@ -42,8 +42,10 @@ Clocks and resets
 - A reset of ``clk_radio`` clears every register, counter, table and
   buffer. A reset of ``clk_mac`` alone clears only the MAC side.
 - No port accepts a transfer while the logic behind it is in reset. After
-  ``rst_radio_n`` is released, APB accesses complete normally from the
-  first cycle on. After either reset is released, ``mac_rx_tready`` rises
+  ``rst_radio_n`` is released, the registers stay in reset for two more
+  cycles of ``clk_radio``. An APB access started in that time is held with
+  ``pready`` low until they leave it, at most 3 wait cycles, and then
+  completes normally. After either reset is released, ``mac_rx_tready`` rises
   within 16 cycles of ``clk_mac`` once both sides have seen the release.
 
 Ports
@@ -369,7 +371,10 @@ Window sets
 ~~~~~~~~~~~
 
 The window registers are a shadow set. Writing 1 to ``WIN_CTRL.COMMIT``
-checks the set. If it breaks a limit below it is refused, ``WIN_CTRL.REFUSED``
+checks the set, which takes at most 100 cycles, with ``WIN_CTRL.PENDING``
+set from the commit until the set is refused or takes effect. A commit
+while another is pending drops the pending set and checks the new one; if
+the pending set takes effect in the cycle of the commit, it does so first. If it breaks a limit below it is refused, ``WIN_CTRL.REFUSED``
 is set and ``IRQ_WIN_REFUSED`` raised. Otherwise it takes effect at the
 next frame boundary, when the previous active set is kept as the previous
 set, and ``IRQ_WIN_SWITCH`` is raised. Until the first commit both sets are
@@ -378,10 +383,13 @@ downlink stream, ``S = 35,072 / 2^mu_max`` and ``L_max`` the largest
 downstream latency of an enabled downlink stream:
 
 - ``T2a_min_up <= T2a_max_up``, ``T2a_min_cp_ul <= T2a_max_cp_ul``,
-  ``Ta3_min <= Ta3_max``;
+  ``Ta3_min <= Ta3_max``, compared in ns (the other limits are compared in
+  cycles, with each value converted on its own);
 - ``T2a_min_up >= L_max + T_proc`` (cycles, ``T_proc`` = 2,560);
 - ``T2a_max_up <= 14 * S``;
 - ``T2a_max_up + Tcp_adv_dl <= 42 * S``.
+
+With no enabled downlink stream, ``mu_max`` and ``L_max`` are 0.
 
 Downlink C-plane
 ----------------
@@ -679,8 +687,9 @@ completes with ``pslverr``. Reserved bits read as zero.
 Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
 not add up to 16 or whose DU_port width is above 2, or a write to a
 ``STREAM_DL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
-``DEF_MU`` not in ``MU_MASK``) completes with ``pslverr`` and changes
-nothing. Writes to registers at stream codes with mu = 3 do the same.
+``DEF_MU`` not in ``MU_MASK``, whether or not the entry is enabled)
+completes with ``pslverr`` and changes nothing. Writes to registers at
+stream codes with mu = 3 do the same; reads there return 0.
 
 Counters
 --------

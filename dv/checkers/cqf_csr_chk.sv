@@ -1,0 +1,131 @@
+module cqf_csr_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready,
+    input logic        pslverr,
+    input logic [ 5:0] ev_valid,
+    input logic [ 5:0] ev_ready,
+    input logic [65:0] ev_id,
+    input logic [47:0] ev_inc,
+    input logic [ 6:0] irq_status,
+    input logic [ 6:0] irq_enable,
+    input logic        irq
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire setup = psel && !penable;
+  wire access = psel && penable;
+  wire counter_addr = (paddr[15:13] == 3'b001);
+
+  // APB REQUESTER RULES
+  wire [52:0] request = {paddr, pwrite, pwdata, pstrb};
+
+  a_setup_then_access :
+  assert property (setup |=> access);
+  a_setup_stable :
+  assert property (setup |=> $stable(request));
+  a_wait_stable :
+  assert property (access && !pready |=> access && $stable(request));
+
+  // APB COMPLETER RULES
+  a_slverr_at_end :
+  assert property (pslverr |-> access && pready);
+  // A request whose setup phase fell in reset waits one cycle in its access phase.
+  a_wait_only_counter_read :
+  assert property (access && !pready && $past(setup) |-> !pwrite && counter_addr);
+  a_counter_read_bound :
+  assert property (setup && !pwrite && counter_addr |-> ##[1:16] pready);
+  a_access_bound :
+  assert property (access |-> ##[0:17] pready);
+
+  // EVENT PORTS
+  a_one_grant :
+  assert property ($onehot0(ev_ready));
+  a_ready_needs_valid :
+  assert property ((ev_ready & ~ev_valid) == 6'd0);
+
+  for (genvar p = 0; p < 6; p++) begin : g_port
+    a_valid_holds :
+    assert property (ev_valid[p] && !ev_ready[p] |=> ev_valid[p]);
+    a_id_holds :
+    assert property (ev_valid[p] && !ev_ready[p] |=> $stable(ev_id[11*p+:11]));
+    a_inc_holds :
+    assert property (ev_valid[p] && !ev_ready[p] |=> $stable(ev_inc[8*p+:8]));
+    a_served :
+    assert property (ev_valid[p] |-> ##[0:12] ev_ready[p]);
+  end
+
+  // INTERRUPTS
+  a_irq_level :
+  assert property (irq == $past(|(irq_status & irq_enable)));
+
+endmodule
+
+module cqf_csr_wset_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] state,
+    input logic       land_tag,
+    input logic       conv_out_valid,
+    input logic       wset_commit,
+    input logic       wset_irq_switch,
+    input logic       wset_irq_refused
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  `include "cqf_csr.vh"
+
+  wire checking = (state == CSR_WS_SCAN) || (state == CSR_WS_LIMIT) || (state == CSR_WS_DECIDE);
+
+  // CONVERTER AND OUTCOMES
+  a_tag_matches_converter :
+  assert property (land_tag |-> conv_out_valid);
+  a_one_outcome :
+  assert property (!(wset_irq_switch && wset_irq_refused));
+  a_check_bounded :
+  assert property (wset_commit ##1 !wset_commit [* 80] |-> !checking);
+
+endmodule
+
+bind cqf_csr cqf_csr_chk u_csr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .ev_valid({owd_ev_valid, rel_ev_valid, upl_ev_valid, cpl_ev_valid, time_ev_valid, rx_ev_valid}),
+    .ev_ready({owd_ev_ready, rel_ev_ready, upl_ev_ready, cpl_ev_ready, time_ev_ready, rx_ev_ready}),
+    .ev_id({owd_ev_id, rel_ev_id, upl_ev_id, cpl_ev_id, time_ev_id, rx_ev_id}),
+    .ev_inc({owd_ev_inc, rel_ev_inc, upl_ev_inc, cpl_ev_inc, time_ev_inc, rx_ev_inc}),
+    .irq_status(irq_status_q),
+    .irq_enable(irq_enable_q),
+    .irq(irq)
+);
+
+bind cqf_csr_wset cqf_csr_wset_chk u_wset_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state           (state_q),
+    .land_tag        (tag_valid_q[3]),
+    .conv_out_valid  (conv_out_valid),
+    .wset_commit     (wset_commit),
+    .wset_irq_switch (wset_irq_switch),
+    .wset_irq_refused(wset_irq_refused)
+);

@@ -1,0 +1,493 @@
+// APB4 register file, counters, window sets and interrupts of the block.
+module cqf_csr (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          psel,
+    input  wire          penable,
+    input  wire          pwrite,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  15:0] paddr,               // byte lanes ignored, accesses are whole words
+    input  wire [  31:0] pwdata,
+    input  wire [   3:0] pstrb,
+    input  wire [   2:0] pprot,               // every access is allowed
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire          pready,
+    output wire [  31:0] prdata,
+    output wire          pslverr,
+    output wire          cfg_promisc,
+    output wire          cfg_bcast,
+    output wire [  47:0] cfg_mac_da,
+    output wire [  15:0] cfg_ethertype,
+    output wire          cfg_vlan_untagged,
+    output wire          cfg_vlan_tagged,
+    output wire [   3:0] cfg_vlan_vid_en,
+    output wire [  47:0] cfg_vlan_vid,
+    output wire [  15:0] cfg_eaxc_fields,
+    output wire [ 511:0] cfg_eaxc_dl,
+    output wire [ 511:0] cfg_eaxc_ul,
+    output wire [  63:0] cfg_stream_dl_en,
+    output wire [ 575:0] cfg_stream_dl_nprb,
+    output wire [1279:0] cfg_latency_dl,
+    output reg  [  63:0] cfg_epoch,
+    output reg           cfg_epoch_stb,
+    output wire [ 223:0] cfg_wset_active,
+    output wire [ 223:0] cfg_wset_prev,
+    output wire [  63:0] cfg_wset_switch,
+    input  wire [  63:0] time_now,
+    input  wire          time_valid,
+    input  wire          time_frame_stb,
+    input  wire [  63:0] time_frame_start,
+    input  wire          time_step_stb,
+    input  wire [  63:0] time_step_size,
+    input  wire [  12:0] buf_used_blocks,
+    input  wire [  12:0] buf_peak_blocks,
+    input  wire          rx_ev_valid,
+    output wire          rx_ev_ready,
+    input  wire [  10:0] rx_ev_id,
+    input  wire [   7:0] rx_ev_inc,
+    input  wire          time_ev_valid,
+    output wire          time_ev_ready,
+    input  wire [  10:0] time_ev_id,
+    input  wire [   7:0] time_ev_inc,
+    input  wire          cpl_ev_valid,
+    output wire          cpl_ev_ready,
+    input  wire [  10:0] cpl_ev_id,
+    input  wire [   7:0] cpl_ev_inc,
+    input  wire          upl_ev_valid,
+    output wire          upl_ev_ready,
+    input  wire [  10:0] upl_ev_id,
+    input  wire [   7:0] upl_ev_inc,
+    input  wire          rel_ev_valid,
+    output wire          rel_ev_ready,
+    input  wire [  10:0] rel_ev_id,
+    input  wire [   7:0] rel_ev_inc,
+    input  wire          owd_ev_valid,
+    output wire          owd_ev_ready,
+    input  wire [  10:0] owd_ev_id,
+    input  wire [   7:0] owd_ev_inc,
+    input  wire          time_irq_step,
+    input  wire          buf_irq_exhaust,
+    input  wire          rx_irq_overflow,
+    input  wire          rel_irq_missed,
+    input  wire          rx_irq_abort,
+    output reg           irq
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_regs.vh"
+  `include "cqf_csr.vh"
+
+  localparam integer WORD_W = 32;
+
+  // REGISTERS
+  reg [1:0] ctrl_q;
+  reg [CSR_NUM_IRQ-1:0] irq_status_q;
+  reg [CSR_NUM_IRQ-1:0] irq_enable_q;
+  reg [47:0] mac_da_q;
+  reg [15:0] ethertype_q;
+  reg [1:0] vlan_mode_q;
+  reg [CSR_NUM_VID-1:0] vlan_vid_en_q;
+  reg [CSR_VID_W-1:0] vlan_vid_q[0:CSR_NUM_VID-1];
+  reg [15:0] eaxc_fields_q;
+  reg [WORD_W-1:0] epoch_lo_q;
+  reg [WORD_W-1:0] wshadow_q[0:CQF_WIN_PARAMS-1];
+  reg [WORD_W-1:0] time_hi_q;
+  reg [CQF_TIME_W-1:0] time_step_q;
+  reg [WORD_W-1:0] eaxc_dl_q[0:CQF_NUM_EAXC-1];
+  reg [WORD_W-1:0] eaxc_ul_q[0:CQF_NUM_EAXC-1];
+  reg [CQF_NUM_PRB_W-1:0] stream_nprb_q[0:CQF_NUM_STREAM-1];
+  reg [CQF_NUM_STREAM-1:0] stream_en_q;
+  reg [CQF_LATENCY_W-1:0] latency_q[0:CQF_NUM_STREAM-1];
+
+  wire wset_pending;
+  wire wset_refused;
+  wire wset_irq_refused;
+  wire wset_irq_switch;
+
+  // ADDRESS DECODE
+  wire [15:0] word_addr = {paddr[15:2], 2'b00};
+  wire [CQF_EAXC_IDX_W-1:0] entry_index = paddr[5:2];
+  wire [CQF_STREAM_W-1:0] stream_index = paddr[7:2];
+  wire [2:0] param_index = paddr[4:2];
+  wire [1:0] vid_index = paddr[3:2];
+  wire stream_mu_reserved = (paddr[3:2] == CSR_MU_RESERVED[1:0]);
+
+  wire in_eaxc_dl = (paddr[15:6] == CQF_REG_EAXC_DL0[15:6]);
+  wire in_eaxc_ul = (paddr[15:6] == CQF_REG_EAXC_UL0[15:6]);
+  wire in_stream = (paddr[15:8] == CQF_REG_STREAM_DL0[15:8]);
+  wire in_latency = (paddr[15:8] == CQF_REG_LATENCY_DL0[15:8]);
+  wire in_counter = (paddr[15:13] == CQF_REG_COUNTER0[15:13]);
+  wire in_vid = (paddr[15:4] == CQF_REG_VLAN_VID0[15:4]);
+  wire in_wshadow = (paddr[15:5] == CQF_REG_T2A_MIN_UP[15:5]) && (word_addr != CQF_REG_WIN_CTRL);
+
+  // VALUE CHECKS
+  wire [CQF_NUM_PRB_W-1:0] wr_nprb = pwdata[CQF_NUM_PRB_W-1:0];
+  wire nprb_bad = (wr_nprb == {CQF_NUM_PRB_W{1'b0}}) || (wr_nprb > CQF_MAX_PRB[CQF_NUM_PRB_W-1:0]);
+  wire [2:0] wr_mu_mask = pwdata[CQF_EAXC_F_MUMASK_LO+:3];
+  wire [1:0] wr_def_mu = pwdata[CQF_EAXC_F_DEFMU_LO+:2];
+  wire [3:0] wr_mu_padded = {1'b0, wr_mu_mask};
+  wire def_mu_bad = (wr_def_mu == CSR_MU_RESERVED[1:0]) || !wr_mu_padded[wr_def_mu];
+
+  // Index 7 is WIN_CTRL, so the shadow set is padded for the read mux.
+  wire [CQF_WSET_W-1:0] wset_shadow_ns;
+  wire [CQF_WSET_W+WORD_W-1:0] wshadow_padded = {{WORD_W{1'b0}}, wset_shadow_ns};
+
+  // SETUP PHASE: READ MUX AND ERRORS
+  // A request is captured once, normally in its setup phase. One whose setup
+  // phase fell in reset is captured in its access phase and waits a cycle.
+  reg  held_q;
+  wire apb_setup = psel && !held_q;
+  wire apb_access = psel && penable && held_q;
+
+  reg [WORD_W-1:0] rd_value;
+  reg addr_hit;
+  reg addr_ro;
+  reg value_bad;
+
+  always @(*) begin
+    rd_value  = {WORD_W{1'b0}};
+    addr_hit  = 1'b1;
+    addr_ro   = 1'b0;
+    value_bad = 1'b0;
+    if (in_counter) begin
+      addr_ro = 1'b1;
+    end else if (in_eaxc_dl) begin
+      rd_value  = eaxc_dl_q[entry_index];
+      value_bad = def_mu_bad;
+    end else if (in_eaxc_ul) begin
+      rd_value  = eaxc_ul_q[entry_index];
+      value_bad = def_mu_bad;
+    end else if (in_stream) begin
+      rd_value[CQF_NUM_PRB_W-1:0] = stream_nprb_q[stream_index];
+      rd_value[CQF_STREAM_F_EN]   = stream_en_q[stream_index];
+      value_bad                   = nprb_bad || stream_mu_reserved;
+    end else if (in_latency) begin
+      rd_value[CQF_LATENCY_W-1:0] = latency_q[stream_index];
+      value_bad                   = stream_mu_reserved;
+    end else if (in_vid) begin
+      rd_value[CSR_VID_W-1:0] = vlan_vid_q[vid_index];
+    end else if (in_wshadow) begin
+      rd_value = wshadow_padded[param_index*WORD_W+:WORD_W];
+    end else begin
+      case (word_addr)
+        CQF_REG_ID: begin
+          rd_value = CQF_ID_VALUE;
+          addr_ro  = 1'b1;
+        end
+        CQF_REG_CTRL:        rd_value[1:0] = ctrl_q;
+        CQF_REG_STATUS: begin
+          rd_value[CSR_STATUS_VALID]   = time_valid;
+          rd_value[CSR_STATUS_PENDING] = wset_pending;
+          addr_ro                      = 1'b1;
+        end
+        CQF_REG_IRQ_STATUS:  rd_value[CSR_NUM_IRQ-1:0] = irq_status_q;
+        CQF_REG_IRQ_ENABLE:  rd_value[CSR_NUM_IRQ-1:0] = irq_enable_q;
+        CQF_REG_MAC_DA_LO:   rd_value = mac_da_q[31:0];
+        CQF_REG_MAC_DA_HI:   rd_value[15:0] = mac_da_q[47:32];
+        CQF_REG_ETHERTYPE:   rd_value[15:0] = ethertype_q;
+        CQF_REG_VLAN_CTRL: begin
+          rd_value[1:0] = vlan_mode_q;
+          rd_value[CSR_VLAN_CTRL_VIDEN_LO+:CSR_NUM_VID] = vlan_vid_en_q;
+        end
+        CQF_REG_EAXC_FIELDS: begin
+          rd_value[15:0] = eaxc_fields_q;
+          value_bad      = fields_bad;
+        end
+        CQF_REG_EPOCH_LO:    rd_value = epoch_lo_q;
+        CQF_REG_EPOCH_HI:    rd_value = cfg_epoch[63:32];
+        CQF_REG_WIN_CTRL: begin
+          rd_value[CSR_WIN_CTRL_PENDING] = wset_pending;
+          rd_value[CSR_WIN_CTRL_REFUSED] = wset_refused;
+        end
+        CQF_REG_TIME_LO: begin
+          rd_value = time_now[31:0];
+          addr_ro  = 1'b1;
+        end
+        CQF_REG_TIME_HI: begin
+          rd_value = time_hi_q;
+          addr_ro  = 1'b1;
+        end
+        CQF_REG_TIME_STEP_LO: begin
+          rd_value = time_step_q[31:0];
+          addr_ro  = 1'b1;
+        end
+        CQF_REG_TIME_STEP_HI: begin
+          rd_value = time_step_q[63:32];
+          addr_ro  = 1'b1;
+        end
+        CQF_REG_BUF_STATUS: begin
+          rd_value[CQF_BLK_IDX_W-1:0] = buf_used_blocks;
+          rd_value[CSR_BUF_PEAK_LO+:CQF_BLK_IDX_W] = buf_peak_blocks;
+          addr_ro = 1'b1;
+        end
+        default:             addr_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // eAxC ID split: widths add up to 16, DU_port at most 2 bits
+  wire [5:0] fields_sum = {2'b00, pwdata[3:0]} + {2'b00, pwdata[7:4]} + {2'b00, pwdata[11:8]} +
+      {2'b00, pwdata[15:12]};
+  wire fields_bad = (fields_sum != 6'd16) || (pwdata[3:0] > CQF_DU_PORT_MAX_W[3:0]);
+
+  wire setup_err = pwrite ? (!addr_hit || addr_ro || value_bad || (pstrb != 4'hF)) : !addr_hit;
+  wire setup_cnt_read = apb_setup && !pwrite && in_counter;
+
+  // APB RESPONSE
+  reg [WORD_W-1:0] prdata_q;
+  reg err_q;
+  reg cnt_wait_q;
+  reg cnt_req_q;
+  reg [CQF_CNT_IDX_W-1:0] cnt_index_q;
+  wire cnt_rsp_valid;
+  wire [WORD_W-1:0] cnt_rsp_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q    <= {WORD_W{1'b0}};
+      err_q       <= 1'b0;
+      cnt_wait_q  <= 1'b0;
+      cnt_req_q   <= 1'b0;
+      cnt_index_q <= {CQF_CNT_IDX_W{1'b0}};
+      time_hi_q   <= {WORD_W{1'b0}};
+      held_q      <= 1'b0;
+    end else begin
+      cnt_req_q <= setup_cnt_read;
+      if (apb_setup) begin
+        held_q <= 1'b1;
+      end else if (apb_access && pready) begin
+        held_q <= 1'b0;
+      end
+      if (apb_setup) begin
+        prdata_q <= pwrite ? {WORD_W{1'b0}} : rd_value;
+        err_q    <= setup_err;
+      end
+      if (setup_cnt_read) begin
+        cnt_wait_q  <= 1'b1;
+        cnt_index_q <= paddr[CQF_CNT_IDX_W+1:2];
+      end else if (cnt_rsp_valid) begin
+        cnt_wait_q <= 1'b0;
+        prdata_q   <= cnt_rsp_data;
+      end
+      if (apb_setup && !pwrite && (word_addr == CQF_REG_TIME_LO)) begin
+        time_hi_q <= time_now[63:32];
+      end
+    end
+  end
+
+  assign pready  = held_q && !cnt_wait_q;
+  assign prdata  = prdata_q;
+  assign pslverr = apb_access && pready && err_q;
+
+  // ACCESS PHASE: WRITES
+  wire wr_fire = apb_access && pready && pwrite && !err_q;
+  wire wr_eaxc_dl = wr_fire && in_eaxc_dl;
+  wire wr_eaxc_ul = wr_fire && in_eaxc_ul;
+  wire wr_stream = wr_fire && in_stream;
+  wire wr_latency = wr_fire && in_latency;
+  wire wr_vid = wr_fire && in_vid;
+  wire wr_wshadow = wr_fire && in_wshadow;
+  wire wr_single = wr_fire && !in_eaxc_dl && !in_eaxc_ul && !in_stream && !in_latency &&
+      !in_vid && !in_wshadow;
+  wire wset_commit = wr_single && (word_addr == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q        <= 2'b00;
+      irq_enable_q  <= {CSR_NUM_IRQ{1'b0}};
+      mac_da_q      <= 48'd0;
+      ethertype_q   <= CQF_ETHERTYPE_ECPRI;
+      vlan_mode_q   <= CSR_VLAN_CTRL_RESET[1:0];
+      vlan_vid_en_q <= {CSR_NUM_VID{1'b0}};
+      eaxc_fields_q <= CSR_EAXC_FIELDS_RESET;
+      epoch_lo_q    <= {WORD_W{1'b0}};
+      cfg_epoch     <= {CQF_TIME_W{1'b0}};
+      cfg_epoch_stb <= 1'b0;
+    end else begin
+      cfg_epoch_stb <= 1'b0;
+      if (wr_single) begin
+        case (word_addr)
+          CQF_REG_CTRL:        ctrl_q <= pwdata[1:0];
+          CQF_REG_IRQ_ENABLE:  irq_enable_q <= pwdata[CSR_NUM_IRQ-1:0];
+          CQF_REG_MAC_DA_LO:   mac_da_q[31:0] <= pwdata;
+          CQF_REG_MAC_DA_HI:   mac_da_q[47:32] <= pwdata[15:0];
+          CQF_REG_ETHERTYPE:   ethertype_q <= pwdata[15:0];
+          CQF_REG_VLAN_CTRL: begin
+            vlan_mode_q   <= pwdata[1:0];
+            vlan_vid_en_q <= pwdata[CSR_VLAN_CTRL_VIDEN_LO+:CSR_NUM_VID];
+          end
+          CQF_REG_EAXC_FIELDS: eaxc_fields_q <= pwdata[15:0];
+          CQF_REG_EPOCH_LO:    epoch_lo_q <= pwdata;
+          CQF_REG_EPOCH_HI: begin
+            cfg_epoch     <= {pwdata, epoch_lo_q};
+            cfg_epoch_stb <= 1'b1;
+          end
+          default:             ;
+        endcase
+      end
+    end
+  end
+
+  // VLAN IDS AND WINDOW SHADOW
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < CSR_NUM_VID; i = i + 1) begin
+        vlan_vid_q[i] <= {CSR_VID_W{1'b0}};
+      end
+      for (i = 0; i < CQF_WIN_PARAMS; i = i + 1) begin
+        wshadow_q[i] <= {WORD_W{1'b0}};
+      end
+    end else begin
+      if (wr_vid) begin
+        vlan_vid_q[vid_index] <= pwdata[CSR_VID_W-1:0];
+      end
+      if (wr_wshadow) begin
+        wshadow_q[param_index] <= pwdata;
+      end
+    end
+  end
+
+  // EAXC TABLES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < CQF_NUM_EAXC; i = i + 1) begin
+        eaxc_dl_q[i] <= {WORD_W{1'b0}};
+        eaxc_ul_q[i] <= {WORD_W{1'b0}};
+      end
+    end else begin
+      if (wr_eaxc_dl) begin
+        eaxc_dl_q[entry_index] <= pwdata & CSR_EAXC_MASK;
+      end
+      if (wr_eaxc_ul) begin
+        eaxc_ul_q[entry_index] <= pwdata & CSR_EAXC_MASK;
+      end
+    end
+  end
+
+  // STREAMS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_en_q <= {CQF_NUM_STREAM{1'b0}};
+      for (i = 0; i < CQF_NUM_STREAM; i = i + 1) begin
+        stream_nprb_q[i] <= {CQF_NUM_PRB_W{1'b0}};
+        latency_q[i]     <= {CQF_LATENCY_W{1'b0}};
+      end
+    end else begin
+      if (wr_stream) begin
+        stream_nprb_q[stream_index] <= wr_nprb;
+        stream_en_q[stream_index]   <= pwdata[CQF_STREAM_F_EN];
+      end
+      if (wr_latency) begin
+        latency_q[stream_index] <= pwdata[CQF_LATENCY_W-1:0];
+      end
+    end
+  end
+
+  // TIME STEP
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_step_q <= {CQF_TIME_W{1'b0}};
+    end else if (time_step_stb) begin
+      time_step_q <= time_step_size;
+    end
+  end
+
+  // INTERRUPTS
+  wire [CSR_NUM_IRQ-1:0] irq_cause;
+  assign irq_cause[CQF_IRQ_TIME_STEP]   = time_irq_step;
+  assign irq_cause[CQF_IRQ_EXHAUST]     = buf_irq_exhaust;
+  assign irq_cause[CQF_IRQ_OVERFLOW]    = rx_irq_overflow;
+  assign irq_cause[CQF_IRQ_REL_MISS]    = rel_irq_missed;
+  assign irq_cause[CQF_IRQ_WIN_REFUSED] = wset_irq_refused;
+  assign irq_cause[CQF_IRQ_WIN_SWITCH]  = wset_irq_switch;
+  assign irq_cause[CQF_IRQ_ABORT]       = rx_irq_abort;
+
+  wire wr_irq_clear = wr_single && (word_addr == CQF_REG_IRQ_STATUS);
+  wire [CSR_NUM_IRQ-1:0] irq_clear = wr_irq_clear ? pwdata[CSR_NUM_IRQ-1:0] : {CSR_NUM_IRQ{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= {CSR_NUM_IRQ{1'b0}};
+      irq          <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_cause;
+      irq          <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // CONFIGURATION OUTPUTS
+  assign cfg_promisc       = ctrl_q[0];
+  assign cfg_bcast         = ctrl_q[1];
+  assign cfg_mac_da        = mac_da_q;
+  assign cfg_ethertype     = ethertype_q;
+  assign cfg_vlan_untagged = vlan_mode_q[0];
+  assign cfg_vlan_tagged   = vlan_mode_q[CSR_VLAN_CTRL_TAGGED];
+  assign cfg_vlan_vid_en   = vlan_vid_en_q;
+  assign cfg_eaxc_fields   = eaxc_fields_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < CSR_NUM_VID; g = g + 1) begin : g_vid
+      assign cfg_vlan_vid[g*CSR_VID_W+:CSR_VID_W] = vlan_vid_q[g];
+    end
+    for (g = 0; g < CQF_NUM_EAXC; g = g + 1) begin : g_eaxc
+      assign cfg_eaxc_dl[g*WORD_W+:WORD_W] = eaxc_dl_q[g];
+      assign cfg_eaxc_ul[g*WORD_W+:WORD_W] = eaxc_ul_q[g];
+    end
+    for (g = 0; g < CQF_NUM_STREAM; g = g + 1) begin : g_stream
+      if ((g % 4) == 3) begin : g_reserved
+        assign cfg_stream_dl_en[g] = 1'b0;
+      end else begin : g_used
+        assign cfg_stream_dl_en[g] = stream_en_q[g] && eaxc_dl_q[g/4][CQF_EAXC_F_EN] &&
+            eaxc_dl_q[g/4][CQF_EAXC_F_MUMASK_LO+(g%4)];
+      end
+      assign cfg_stream_dl_nprb[g*CQF_NUM_PRB_W+:CQF_NUM_PRB_W] = stream_nprb_q[g];
+      assign cfg_latency_dl[g*CQF_LATENCY_W+:CQF_LATENCY_W]     = latency_q[g];
+    end
+  endgenerate
+
+  // WINDOW SETS
+  generate
+    for (g = 0; g < CQF_WIN_PARAMS; g = g + 1) begin : g_wshadow
+      assign wset_shadow_ns[g*WORD_W+:WORD_W] = wshadow_q[g];
+    end
+  endgenerate
+
+  cqf_csr_wset u_wset (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wset_commit     (wset_commit),
+      .wset_shadow_ns  (wset_shadow_ns),
+      .wset_stream_en  (cfg_stream_dl_en),
+      .wset_latency    (cfg_latency_dl),
+      .time_frame_stb  (time_frame_stb),
+      .time_frame_start(time_frame_start),
+      .cfg_wset_active (cfg_wset_active),
+      .cfg_wset_prev   (cfg_wset_prev),
+      .cfg_wset_switch (cfg_wset_switch),
+      .wset_pending    (wset_pending),
+      .wset_refused    (wset_refused),
+      .wset_irq_refused(wset_irq_refused),
+      .wset_irq_switch (wset_irq_switch)
+  );
+
+  // COUNTERS
+  cqf_csr_cnt u_cnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cnt_ev_valid({
+        owd_ev_valid, rel_ev_valid, upl_ev_valid, cpl_ev_valid, time_ev_valid, rx_ev_valid
+      }),
+      .cnt_ev_ready({
+        owd_ev_ready, rel_ev_ready, upl_ev_ready, cpl_ev_ready, time_ev_ready, rx_ev_ready
+      }),
+      .cnt_ev_id({owd_ev_id, rel_ev_id, upl_ev_id, cpl_ev_id, time_ev_id, rx_ev_id}),
+      .cnt_ev_inc({owd_ev_inc, rel_ev_inc, upl_ev_inc, cpl_ev_inc, time_ev_inc, rx_ev_inc}),
+      .cnt_rd_valid(cnt_req_q),
+      .cnt_rd_index(cnt_index_q),
+      .cnt_rsp_valid(cnt_rsp_valid),
+      .cnt_rsp_data(cnt_rsp_data)
+  );
+
+endmodule

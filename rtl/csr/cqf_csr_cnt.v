@@ -1,0 +1,191 @@
+// Counter RAM with a read-modify-write pipeline fed by the unit event ports.
+module cqf_csr_cnt (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 5:0] cnt_ev_valid,
+    output wire [ 5:0] cnt_ev_ready,
+    input  wire [65:0] cnt_ev_id,
+    input  wire [47:0] cnt_ev_inc,
+    input  wire        cnt_rd_valid,
+    input  wire [10:0] cnt_rd_index,
+    output reg         cnt_rsp_valid,
+    output reg  [31:0] cnt_rsp_data
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_csr.vh"
+
+  // ROUND ROBIN
+  localparam integer PORT_SLOTS = 1 << CSR_EV_IDX_W;
+
+  wire [PORT_SLOTS-1:0] valid_padded = {{(PORT_SLOTS - CSR_NUM_EV) {1'b0}}, cnt_ev_valid};
+  wire [PORT_SLOTS*CQF_CNT_IDX_W-1:0] id_padded = {
+    {((PORT_SLOTS - CSR_NUM_EV) * CQF_CNT_IDX_W) {1'b0}}, cnt_ev_id
+  };
+  wire [PORT_SLOTS*CSR_EV_INC_W-1:0] inc_padded = {
+    {((PORT_SLOTS - CSR_NUM_EV) * CSR_EV_INC_W) {1'b0}}, cnt_ev_inc
+  };
+  localparam [CSR_EV_IDX_W:0] NUM_EV_WIDE = CSR_NUM_EV[CSR_EV_IDX_W:0];
+  localparam [CSR_EV_IDX_W-1:0] NUM_EV_NARROW = CSR_NUM_EV[CSR_EV_IDX_W-1:0];
+
+  reg [CSR_EV_IDX_W-1:0] rr_ptr_q;
+  reg [CSR_EV_IDX_W-1:0] grant_index;
+  reg grant_any;
+  reg [CSR_EV_IDX_W:0] port_sum;
+  reg [CSR_EV_IDX_W-1:0] port;
+  integer k;
+
+  always @(*) begin
+    grant_index = {CSR_EV_IDX_W{1'b0}};
+    grant_any   = 1'b0;
+    for (k = CSR_NUM_EV - 1; k >= 0; k = k - 1) begin
+      port_sum = {1'b0, rr_ptr_q} + k[CSR_EV_IDX_W:0];
+      port = (port_sum >= NUM_EV_WIDE) ? port_sum[CSR_EV_IDX_W-1:0] - NUM_EV_NARROW :
+          port_sum[CSR_EV_IDX_W-1:0];
+      if (valid_padded[port]) begin
+        grant_index = port;
+        grant_any   = 1'b1;
+      end
+    end
+  end
+
+  wire [CSR_NUM_EV-1:0] grant = {{(CSR_NUM_EV - 1) {1'b0}}, grant_any} << grant_index;
+
+  // A pending APB read takes the slot, so no event is accepted in that cycle.
+  assign cnt_ev_ready = cnt_rd_valid ? {CSR_NUM_EV{1'b0}} : grant;
+
+  wire take_event = grant_any && !cnt_rd_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_ptr_q <= {CSR_EV_IDX_W{1'b0}};
+    end else if (take_event) begin
+      rr_ptr_q <= (grant_index == CSR_LAST_EV) ? {CSR_EV_IDX_W{1'b0}} : grant_index + 1'b1;
+    end
+  end
+
+  // STAGE 1: RAM READ
+  reg                      s1_valid_q;
+  reg                      s1_read_q;
+  reg  [CQF_CNT_IDX_W-1:0] s1_id_q;
+  reg  [ CSR_EV_INC_W-1:0] s1_inc_q;
+
+  reg                      s2_valid_q;
+  reg                      s2_read_q;
+  reg  [CQF_CNT_IDX_W-1:0] s2_id_q;
+  reg  [ CSR_EV_INC_W-1:0] s2_inc_q;
+  reg                      s2_live_q;
+  reg                      s2_fwd3_q;
+  reg                      s2_fwd4_q;
+
+  reg                      s3_valid_q;
+  reg  [CQF_CNT_IDX_W-1:0] s3_id_q;
+  reg  [    CSR_CNT_W-1:0] s3_sum_q;
+
+  reg  [    CSR_CNT_W-1:0] s4_sum_q;
+
+  reg  [  CQF_NUM_CNT-1:0] live_q;  // counter written since reset
+  wire [    CSR_CNT_W-1:0] ram_rd_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_read_q  <= 1'b0;
+      s1_id_q    <= {CQF_CNT_IDX_W{1'b0}};
+      s1_inc_q   <= {CSR_EV_INC_W{1'b0}};
+    end else begin
+      s1_valid_q <= cnt_rd_valid || grant_any;
+      s1_read_q  <= cnt_rd_valid;
+      if (cnt_rd_valid) begin
+        s1_id_q  <= cnt_rd_index;
+        s1_inc_q <= {CSR_EV_INC_W{1'b0}};
+      end else if (grant_any) begin
+        s1_id_q  <= id_padded[grant_index*CQF_CNT_IDX_W+:CQF_CNT_IDX_W];
+        s1_inc_q <= inc_padded[grant_index*CSR_EV_INC_W+:CSR_EV_INC_W];
+      end
+    end
+  end
+
+  // STAGE 2: FORWARD AND ADD
+  // The RAM read of stage 1 misses the writes of the two operations ahead
+  // of it, so their sums are forwarded from stages 3 and 4.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_read_q  <= 1'b0;
+      s2_id_q    <= {CQF_CNT_IDX_W{1'b0}};
+      s2_inc_q   <= {CSR_EV_INC_W{1'b0}};
+      s2_live_q  <= 1'b0;
+      s2_fwd3_q  <= 1'b0;
+      s2_fwd4_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_read_q  <= s1_read_q;
+      s2_id_q    <= s1_id_q;
+      s2_inc_q   <= s1_inc_q;
+      s2_live_q  <= live_q[s1_id_q];
+      s2_fwd3_q  <= s2_valid_q && !s2_read_q && (s2_id_q == s1_id_q);
+      s2_fwd4_q  <= s3_valid_q && (s3_id_q == s1_id_q);
+    end
+  end
+
+  reg [CSR_CNT_W-1:0] s2_base;
+
+  always @(*) begin
+    if (s2_fwd3_q) begin
+      s2_base = s3_sum_q;
+    end else if (s2_fwd4_q) begin
+      s2_base = s4_sum_q;
+    end else if (s2_live_q) begin
+      s2_base = ram_rd_data;
+    end else begin
+      s2_base = {CSR_CNT_W{1'b0}};
+    end
+  end
+
+  // STAGE 3: WRITE BACK
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q    <= 1'b0;
+      s3_id_q       <= {CQF_CNT_IDX_W{1'b0}};
+      s3_sum_q      <= {CSR_CNT_W{1'b0}};
+      s4_sum_q      <= {CSR_CNT_W{1'b0}};
+      cnt_rsp_valid <= 1'b0;
+      cnt_rsp_data  <= {CSR_CNT_W{1'b0}};
+    end else begin
+      s3_valid_q    <= s2_valid_q && !s2_read_q;
+      s3_id_q       <= s2_id_q;
+      s3_sum_q      <= s2_base + {{(CSR_CNT_W - CSR_EV_INC_W) {1'b0}}, s2_inc_q};
+      s4_sum_q      <= s3_sum_q;
+      cnt_rsp_valid <= s2_valid_q && s2_read_q;
+      if (s2_valid_q && s2_read_q) begin
+        cnt_rsp_data <= s2_base;
+      end
+    end
+  end
+
+  // Counters have no reset in the RAM, so a flag per counter marks those
+  // written since reset and the others read as zero.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= {CQF_NUM_CNT{1'b0}};
+    end else if (s3_valid_q) begin
+      live_q[s3_id_q] <= 1'b1;
+    end
+  end
+
+  cqf_ram_1r1w #(
+      .DEPTH (CQF_NUM_CNT),
+      .WIDTH (CSR_CNT_W),
+      .ADDR_W(CQF_CNT_IDX_W)
+  ) u_cnt_ram (
+      .clk        (clk),
+      .ram_wr_en  (s3_valid_q),
+      .ram_wr_addr(s3_id_q),
+      .ram_wr_data(s3_sum_q),
+      .ram_rd_en  (s1_valid_q),
+      .ram_rd_addr(s1_id_q),
+      .ram_rd_data(ram_rd_data)
+  );
+
+endmodule

@@ -1,0 +1,249 @@
+// Window set commit: limit check, conversion to cycles and switch at a frame boundary.
+module cqf_csr_wset (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          wset_commit,
+    input  wire [ 223:0] wset_shadow_ns,
+    input  wire [  63:0] wset_stream_en,
+    input  wire [1279:0] wset_latency,
+    input  wire          time_frame_stb,
+    input  wire [  63:0] time_frame_start,
+    output reg  [ 223:0] cfg_wset_active,
+    output reg  [ 223:0] cfg_wset_prev,
+    output reg  [  63:0] cfg_wset_switch,
+    output wire          wset_pending,
+    output reg           wset_refused,
+    output reg           wset_irq_refused,
+    output reg           wset_irq_switch
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_regs.vh"
+  `include "cqf_csr.vh"
+
+  localparam integer PARAM_IDX_W = 3;
+  localparam integer SCAN_W = CQF_STREAM_W + 1;
+
+  reg [2:0] state_q;
+  reg [CQF_WSET_W-1:0] snap_ns_q;  // set being checked, ns
+  reg [CQF_WSET_W-1:0] armed_q;  // same set, cycles
+  reg [SCAN_W-1:0] scan_q;
+  reg [CQF_LATENCY_W-1:0] lat_max_q;
+  reg [CQF_MU_W-1:0] mu_max_q;
+  reg [PARAM_IDX_W-1:0] issue_q;
+  reg [PARAM_IDX_W:0] landed_q;
+  reg conv_valid_q;
+  reg [CQF_WIN_W-1:0] conv_ns_q;
+  reg [PARAM_IDX_W-1:0] conv_index_q;
+  reg [CQF_NS2CYC_LAT-1:0] tag_valid_q;
+  reg [CQF_NS2CYC_LAT*PARAM_IDX_W-1:0] tag_index_q;
+
+  reg order_ok_q;
+  reg min_ok_q;
+  reg max_ok_q;
+  reg sum_ok_q;
+
+  wire conv_out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CQF_TIME_W-1:0] conv_out_cyc;  // window values stay below 2^32 cycles
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wset_pending = (state_q != CSR_WS_IDLE);
+
+  // NS TO CYCLES
+  wire issue = (state_q == CSR_WS_SCAN) && (issue_q != CQF_WIN_PARAMS[PARAM_IDX_W-1:0]);
+  wire [PARAM_IDX_W-1:0] land_index = tag_index_q[(CQF_NS2CYC_LAT-1)*PARAM_IDX_W+:PARAM_IDX_W];
+  wire land = tag_valid_q[CQF_NS2CYC_LAT-1] && conv_out_valid;
+
+  // The index runs one past the last parameter, so the set is padded.
+  wire [CQF_WSET_W+CQF_WIN_W-1:0] snap_padded = {{CQF_WIN_W{1'b0}}, snap_ns_q};
+  wire [CQF_WIN_W-1:0] issue_ns = snap_padded[issue_q*CQF_WIN_W+:CQF_WIN_W];
+
+  cqf_ns2cyc u_ns2cyc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .conv_in_valid (conv_valid_q),
+      .conv_in_sec   ({CQF_PTP_SEC_W{1'b0}}),
+      .conv_in_ns    (conv_ns_q),
+      .conv_out_valid(conv_out_valid),
+      .conv_out_cyc  (conv_out_cyc)
+  );
+
+  // The converter input is registered because its first stage multiplies.
+  // A restart clears the tags, so results still in the converter from an
+  // earlier commit are dropped when they come out.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      conv_valid_q <= 1'b0;
+      conv_ns_q    <= {CQF_WIN_W{1'b0}};
+      conv_index_q <= {PARAM_IDX_W{1'b0}};
+      tag_valid_q  <= {CQF_NS2CYC_LAT{1'b0}};
+      tag_index_q  <= {(CQF_NS2CYC_LAT * PARAM_IDX_W) {1'b0}};
+    end else begin
+      conv_valid_q <= issue && !wset_commit;
+      conv_ns_q    <= issue_ns;
+      conv_index_q <= issue_q;
+      if (wset_commit) begin
+        tag_valid_q <= {CQF_NS2CYC_LAT{1'b0}};
+      end else begin
+        tag_valid_q <= {tag_valid_q[CQF_NS2CYC_LAT-2:0], conv_valid_q};
+        tag_index_q <= {tag_index_q[(CQF_NS2CYC_LAT-1)*PARAM_IDX_W-1:0], conv_index_q};
+      end
+    end
+  end
+
+  // STREAM SCAN
+  wire [CQF_STREAM_W-1:0] scan_stream = scan_q[CQF_STREAM_W-1:0];
+  wire scan_done = scan_q[SCAN_W-1];
+  wire [CQF_LATENCY_W-1:0] scan_latency = wset_latency[scan_stream*CQF_LATENCY_W+:CQF_LATENCY_W];
+  wire [CQF_MU_W-1:0] scan_mu = scan_stream[CQF_MU_W-1:0];
+  wire scan_hit = (state_q == CSR_WS_SCAN) && !scan_done && wset_stream_en[scan_stream];
+
+  // The selected stream is registered before it is compared.
+  reg scan_hit_q;
+  reg [CQF_LATENCY_W-1:0] scan_latency_q;
+  reg [CQF_MU_W-1:0] scan_mu_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_hit_q     <= 1'b0;
+      scan_latency_q <= {CQF_LATENCY_W{1'b0}};
+      scan_mu_q      <= {CQF_MU_W{1'b0}};
+    end else begin
+      scan_hit_q     <= scan_hit && !wset_commit;
+      scan_latency_q <= scan_latency;
+      scan_mu_q      <= scan_mu;
+    end
+  end
+
+  // LIMITS
+  wire [CQF_WIN_W-1:0] min_up_ns = snap_ns_q[CQF_WP_T2A_MIN_UP*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] max_up_ns = snap_ns_q[CQF_WP_T2A_MAX_UP*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] min_ul_ns = snap_ns_q[CQF_WP_T2A_MIN_CP_UL*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] max_ul_ns = snap_ns_q[CQF_WP_T2A_MAX_CP_UL*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] ta3_min_ns = snap_ns_q[CQF_WP_TA3_MIN*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] ta3_max_ns = snap_ns_q[CQF_WP_TA3_MAX*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] min_up_cyc = armed_q[CQF_WP_T2A_MIN_UP*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] max_up_cyc = armed_q[CQF_WP_T2A_MAX_UP*CQF_WIN_W+:CQF_WIN_W];
+  wire [CQF_WIN_W-1:0] cp_adv_cyc = armed_q[CQF_WP_TCP_ADV_DL*CQF_WIN_W+:CQF_WIN_W];
+
+  reg  [CQF_WIN_W-1:0] lim_max_up;
+  reg  [  CQF_WIN_W:0] lim_cp_sum;
+
+  always @(*) begin
+    case (mu_max_q)
+      2'd0: begin
+        lim_max_up = CSR_LIM_MAX_UP_MU0;
+        lim_cp_sum = CSR_LIM_CP_SUM_MU0;
+      end
+      2'd1: begin
+        lim_max_up = CSR_LIM_MAX_UP_MU1;
+        lim_cp_sum = CSR_LIM_CP_SUM_MU1;
+      end
+      default: begin
+        lim_max_up = CSR_LIM_MAX_UP_MU2;
+        lim_cp_sum = CSR_LIM_CP_SUM_MU2;
+      end
+    endcase
+  end
+
+  wire [CQF_WIN_W:0] cp_sum = {1'b0, max_up_cyc} + {1'b0, cp_adv_cyc};
+  wire [CQF_WIN_W:0] min_need = {{(CQF_WIN_W + 1 - CQF_LATENCY_W) {1'b0}}, lat_max_q} + {1'b0, CQF_TPROC_CYC};
+  wire accept = order_ok_q && min_ok_q && max_ok_q && sum_ok_q;
+
+  // SEQUENCE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q          <= CSR_WS_IDLE;
+      snap_ns_q        <= {CQF_WSET_W{1'b0}};
+      armed_q          <= {CQF_WSET_W{1'b0}};
+      scan_q           <= {SCAN_W{1'b0}};
+      lat_max_q        <= {CQF_LATENCY_W{1'b0}};
+      mu_max_q         <= {CQF_MU_W{1'b0}};
+      issue_q          <= {PARAM_IDX_W{1'b0}};
+      landed_q         <= {(PARAM_IDX_W + 1) {1'b0}};
+      order_ok_q       <= 1'b0;
+      min_ok_q         <= 1'b0;
+      max_ok_q         <= 1'b0;
+      sum_ok_q         <= 1'b0;
+      cfg_wset_active  <= {CQF_WSET_W{1'b0}};
+      cfg_wset_prev    <= {CQF_WSET_W{1'b0}};
+      cfg_wset_switch  <= {CQF_TIME_W{1'b0}};
+      wset_refused     <= 1'b0;
+      wset_irq_refused <= 1'b0;
+      wset_irq_switch  <= 1'b0;
+    end else begin
+      wset_irq_refused <= 1'b0;
+      wset_irq_switch  <= 1'b0;
+
+      if (issue) begin
+        issue_q <= issue_q + 1'b1;
+      end
+      if (land) begin
+        armed_q[land_index*CQF_WIN_W+:CQF_WIN_W] <= conv_out_cyc[CQF_WIN_W-1:0];
+        landed_q <= landed_q + 1'b1;
+      end
+      if (scan_hit_q) begin
+        if (scan_latency_q > lat_max_q) begin
+          lat_max_q <= scan_latency_q;
+        end
+        if (scan_mu_q > mu_max_q) begin
+          mu_max_q <= scan_mu_q;
+        end
+      end
+
+      case (state_q)
+        CSR_WS_SCAN: begin
+          if (!scan_done) begin
+            scan_q <= scan_q + 1'b1;
+          end else if (landed_q == CQF_WIN_PARAMS[PARAM_IDX_W:0]) begin
+            state_q <= CSR_WS_LIMIT;
+          end
+        end
+        CSR_WS_LIMIT: begin
+          order_ok_q <= (min_up_ns <= max_up_ns) && (min_ul_ns <= max_ul_ns) &&
+              (ta3_min_ns <= ta3_max_ns);
+          min_ok_q <= ({1'b0, min_up_cyc} >= min_need);
+          max_ok_q <= (max_up_cyc <= lim_max_up);
+          sum_ok_q <= (cp_sum <= lim_cp_sum);
+          state_q <= CSR_WS_DECIDE;
+        end
+        CSR_WS_DECIDE: begin
+          if (accept) begin
+            state_q <= CSR_WS_ARMED;
+          end else begin
+            state_q          <= CSR_WS_IDLE;
+            wset_refused     <= 1'b1;
+            wset_irq_refused <= 1'b1;
+          end
+        end
+        CSR_WS_ARMED: begin
+          if (time_frame_stb) begin
+            cfg_wset_prev   <= cfg_wset_active;
+            cfg_wset_active <= armed_q;
+            cfg_wset_switch <= time_frame_start;
+            wset_irq_switch <= 1'b1;
+            state_q         <= CSR_WS_IDLE;
+          end
+        end
+        default: begin
+          state_q <= CSR_WS_IDLE;
+        end
+      endcase
+
+      // A commit restarts the check with the current shadow set and drops
+      // any set that was armed and has not switched yet.
+      if (wset_commit) begin
+        state_q      <= CSR_WS_SCAN;
+        snap_ns_q    <= wset_shadow_ns;
+        scan_q       <= {SCAN_W{1'b0}};
+        lat_max_q    <= {CQF_LATENCY_W{1'b0}};
+        mu_max_q     <= {CQF_MU_W{1'b0}};
+        issue_q      <= {PARAM_IDX_W{1'b0}};
+        landed_q     <= {(PARAM_IDX_W + 1) {1'b0}};
+        wset_refused <= 1'b0;
+      end
+    end
+  end
+
+endmodule
