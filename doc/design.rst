@@ -122,7 +122,8 @@ Ports: ``clk``, ``rst_n``, ``tod_valid``, ``tod_sec[47:0]``,
 ``time_frame_id[7:0]``, ``time_frame_cnt[31:0]``,
 ``time_frame_start[63:0]``, per numerology ``mu`` (flattened, entry
 ``mu`` at ``[mu*W +: W]``) ``time_sym_stb[2:0]``, ``time_sym_abs[47:0]``
-(16 bits each), ``time_sym_air[95:0]`` (low 32 bits of the symbol's start),
+(16 bits each), ``time_sym_aslot[47:0]`` (16 bits each, absolute slot),
+``time_sym_air[95:0]`` (low 32 bits of the symbol's start),
 ``time_sym_pos[17:0]`` (6 bits, symbol index within the subframe),
 ``time_sym_subframe[11:0]``, ``time_sym_slot[11:0]``,
 ``time_sym_symbol[11:0]`` (4 bits each), and ``time_step_stb``,

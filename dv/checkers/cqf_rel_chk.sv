@@ -2,6 +2,10 @@ module cqf_rel_chk (
     input logic         clk,
     input logic         rst_n,
     input logic [ 63:0] time_now,
+    input logic         time_valid,
+    input logic [ 47:0] time_sym_abs,
+    input logic [ 47:0] time_sym_aslot,
+    input logic [ 11:0] time_sym_symbol,
     input logic         bf_tvalid,
     input logic         bf_tready,
     input logic [127:0] bf_tdata,
@@ -36,7 +40,11 @@ module cqf_rel_chk (
     input logic         out_push,
     input logic         out_push_ready,
     input logic [  2:0] reserved,
-    input logic         head_is_current
+    input logic         head_is_current,
+    input logic [  6:0] out_count,
+    input logic         head_dropped,
+    input logic         rewind,
+    input logic         rewind_is_tail
 );
 
   default clocking @(posedge clk);
@@ -63,6 +71,13 @@ module cqf_rel_chk (
   assert property (rel_ev_valid && !rel_ev_ready |=> rel_ev_valid && $stable(
       {rel_ev_id, rel_ev_inc}
   ));
+
+  // ABSOLUTE SLOT AGAINST ABSOLUTE SYMBOL
+  for (genvar m = 0; m < 3; m++) begin : g_aslot
+    a_aslot :
+    assert property (time_valid |-> time_sym_abs[m*16+:16] ==
+        16'(time_sym_aslot[m*16+:16] * 14 + time_sym_symbol[m*4+:4]));
+  end
 
   // NOTHING BEFORE ITS RELEASE
   a_not_early :
@@ -126,6 +141,12 @@ module cqf_rel_chk (
   assert property (rd_desc_ready |-> !rd_seal_valid);
   a_head_symbol :
   assert property (bf_tvalid |-> head_is_current);
+  a_out_bound :
+  assert property (out_count <= 7'd64);
+  a_no_dropped_beat :
+  assert property (bf_tvalid |-> !head_dropped);
+  a_rewind_tail :
+  assert property (rewind |-> rewind_is_tail);
 
 endmodule
 
@@ -133,6 +154,10 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .time_now        (time_now),
+    .time_valid      (time_valid),
+    .time_sym_abs    (time_sym_abs),
+    .time_sym_aslot  (time_sym_aslot),
+    .time_sym_symbol (time_sym_symbol),
     .bf_tvalid       (bf_tvalid),
     .bf_tready       (bf_tready),
     .bf_tdata        (bf_tdata),
@@ -164,8 +189,12 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .rel_ev_id       (rel_ev_id),
     .rel_ev_inc      (rel_ev_inc),
     .blkq_count      (u_dec.blkq_count_q),
-    .out_push        (u_dec.s2_valid_q),
+    .out_push        (u_dec.out_push),
     .out_push_ready  (u_dec.out_in_ready),
     .reserved        (u_fetch.reserved_q),
-    .head_is_current (u_dec.out_data[156:154] == u_dec.ent0_seq && u_dec.ent_valid_q[0])
+    .head_is_current (u_dec.out_data[156:154] == u_dec.ent0_seq && u_dec.ent_valid_q[0]),
+    .out_count       (u_dec.out_count),
+    .head_dropped    (u_dec.dropped_q[u_dec.out_data[156:154]]),
+    .rewind          (u_dec.rewind),
+    .rewind_is_tail  (u_dec.has_beats_q[u_dec.ent1_seq] && u_dec.drop_mask_q[u_dec.ent1_seq])
 );

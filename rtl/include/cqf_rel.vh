@@ -5,8 +5,8 @@ localparam [31:0]  REL_START_GAP_CYC = 32'd4096;   // first release after enable
 localparam [31:0]  REL_HORIZON_CYC  = 32'd96;      // one sweep plus pipeline and stall margin
 localparam integer REL_STAMP_W      = 8;           // visit distance from an enable edge
 localparam integer REL_QUEUE_DEPTH  = 8;           // sorted seal queue
-localparam [14:0]  REL_INV7_MOD15   = 15'd28087;   // 7 * 28087 = 1 mod 2^15
 localparam [5:0]   REL_MU_INVALID   = 6'd3;
+localparam [15:0]  REL_FLUSH_SYMS   = 16'd64;      // symbols past a restart floor that may hold data
 
 // STREAM STATE, LSB first
 localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]
@@ -33,10 +33,13 @@ localparam integer REL_JOB_SUBF_LO  = 78;          // [81:78]
 localparam integer REL_JOB_SLOT_LO  = 82;          // [85:82]
 localparam integer REL_JOB_SYMBOL_LO = 86;         // [89:86]
 localparam integer REL_JOB_LONG     = 90;          // first symbol of a half subframe
-localparam integer REL_JOB_W        = 91;
+localparam integer REL_JOB_SKIP     = 91;          // passed over after a restart, sealed and freed only
+localparam integer REL_JOB_W        = 92;
 localparam integer REL_SEQ_W        = 3;           // walk tag, twice the symbols in flight
 localparam integer REL_NUM_SEQ      = 8;
-localparam integer REL_SYM_W        = REL_JOB_W + REL_SEQ_W; // {seq, job}
+localparam integer REL_SYM_SEQ_LO   = REL_JOB_W;
+localparam integer REL_SYM_NPRB_LO  = REL_JOB_W + REL_SEQ_W;
+localparam integer REL_SYM_W        = REL_JOB_W + REL_SEQ_W + CQF_NUM_PRB_W; // {numPrb, seq, job}
 
 // READ DESCRIPTOR FIELDS
 localparam integer REL_RD_START_LO  = 0;           // [8:0]

@@ -13,15 +13,14 @@ module cqf_rel (
     input wire [2:0] time_sym_stb,  // the sweep reads the published symbol instead
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [47:0] time_sym_abs,
+    input wire [47:0] time_sym_aslot,
     input wire [95:0] time_sym_air,
     input wire [17:0] time_sym_pos,
     input wire [11:0] time_sym_subframe,
     input wire [11:0] time_sym_slot,
     input wire [11:0] time_sym_symbol,
     input wire [23:0] time_sym_frame,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire time_step_stb,  // a step drops time_valid, which restarts every timeline
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire time_step_stb,
     output wire rd_seal_valid,
     input wire rd_seal_ready,
     output wire [9:0] rd_seal_ctx,
@@ -103,12 +102,14 @@ module cqf_rel (
       .sched_now        (now),
       .time_valid       (time_valid),
       .time_sym_abs     (time_sym_abs),
+      .time_sym_aslot   (time_sym_aslot),
       .time_sym_air     (time_sym_air),
       .time_sym_pos     (time_sym_pos),
       .time_sym_subframe(time_sym_subframe),
       .time_sym_slot    (time_sym_slot),
       .time_sym_symbol  (time_sym_symbol),
       .time_sym_frame   (time_sym_frame),
+      .time_step_stb    (time_step_stb),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_data         (job_data),

@@ -13,7 +13,7 @@ module cqf_rel_dec (
     input  wire [ 92:0] seg_data,
     input  wire         sym_valid,
     output wire         sym_ready,
-    input  wire [ 93:0] sym_data,
+    input  wire [103:0] sym_data,
     output wire         bf_tvalid,
     input  wire         bf_tready,
     output wire [127:0] bf_tdata,
@@ -107,7 +107,8 @@ module cqf_rel_dec (
   // A symbol whose first beat could reach the port only after its window has passed
   // is dropped before it is written, with its blocks, so it never holds up the next.
   wire seg_sym_start = (seg_prb == 9'd0) && (prb_idx_q == 9'd0) && (beat_q == 2'd0);
-  wire drop_start = seg_valid && seg_seen_q && seg_sym_start && seg_late_q && !drop_mask_q[seg_seq];
+  wire drop_start = seg_valid && seg_seen_q && seg_sym_start && seg_late_q && !drop_mask_q[seg_seq]
+                  && !port_drop;
   wire seg_dropped = drop_mask_q[seg_seq];
   wire head_blk_dropped = (blkq_count_q != 3'd0) && drop_mask_q[blkq_seq_q[0]];
   assign dec_drop_valid = drop_start || port_drop;
@@ -299,29 +300,89 @@ module cqf_rel_dec (
     end
   end
 
-  // OUTPUT FIFO
-  wire                  out_valid;
-  wire                  out_pop;
+  // OUTPUT QUEUE
+  // A dropped symbol leaves the queue in one step. While its beats are the newest,
+  // the write pointer moves back over them, so the next symbol is decoded behind the
+  // one on the port. Otherwise the read pointer jumps past them when it gets there.
+  localparam integer PTR_W = REL_OUT_ADDR_W + 1;
+
+  reg [REL_BEAT_W-1:0] out_mem_q[0:REL_OUT_DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr_q;
+  reg [PTR_W-1:0] rd_ptr_q;
+  reg [PTR_W-1:0] sym_start_q[0:REL_NUM_SEQ-1];
+  reg [PTR_W-1:0] sym_end_q[0:REL_NUM_SEQ-1];
+  reg [REL_NUM_SEQ-1:0] has_beats_q;  // by walk tag
+  reg [REL_SEQ_W-1:0] tail_seq_q;  // tag of the newest beat
+  reg [PTR_W-1:0] rd_next;
+  wire rewind;
+  wire out_valid;
+  wire out_pop;
   wire [REL_BEAT_W-1:0] out_data;
+  wire [REL_SEQ_W-1:0] ent0_seq;
+  wire [REL_SEQ_W-1:0] ent1_seq;
+  wire remove0;
+  wire remove1;
+  wire ent0_dropped;
+
+  // Beats of a symbol dropped at the port are not written from the next cycle on.
+  wire out_push = s2_valid_q && !drop_mask_q[s2_seq_q];
+  wire [PTR_W-1:0] push_ptr = rewind ? sym_start_q[ent1_seq] : wr_ptr_q;
+  wire [REL_BEAT_W-1:0] out_in = {s2_seq_q, s2_last_q, s2_first_q, s2_beam_q, s2_prb_q, beat_data};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                  out_in_ready;  // out_room reserves a place for every beat in flight
+  wire out_in_ready;  // out_room reserves a place for every beat in flight
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cqf_fifo #(
-      .WIDTH (REL_BEAT_W),
-      .DEPTH (REL_OUT_DEPTH),
-      .ADDR_W(REL_OUT_ADDR_W)
-  ) u_out (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (s2_valid_q),
-      .fifo_in_ready (out_in_ready),
-      .fifo_in_data  ({s2_seq_q, s2_last_q, s2_first_q, s2_beam_q, s2_prb_q, beat_data}),
-      .fifo_out_valid(out_valid),
-      .fifo_out_ready(out_pop),
-      .fifo_out_data (out_data),
-      .fifo_count    (out_count)
-  );
+  assign out_in_ready = (out_count != REL_OUT_DEPTH[PTR_W-1:0]);
+  assign out_count = wr_ptr_q - rd_ptr_q;
+  assign out_valid = (wr_ptr_q != rd_ptr_q);
+  assign out_data = out_mem_q[rd_ptr_q[REL_OUT_ADDR_W-1:0]];
+
+  always @(posedge clk) begin
+    if (out_push) begin
+      out_mem_q[push_ptr[REL_OUT_ADDR_W-1:0]] <= out_in;
+    end
+  end
+
+  always @(*) begin
+    rd_next = rd_ptr_q + {{(PTR_W - 1) {1'b0}}, out_pop};
+    if (remove0 && ent0_dropped && has_beats_q[ent0_seq]) begin
+      rd_next = sym_end_q[ent0_seq];
+    end
+    if (remove1 && has_beats_q[ent1_seq] && !rewind) begin
+      rd_next = sym_end_q[ent1_seq];
+    end
+  end
+
+  integer t;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q    <= {PTR_W{1'b0}};
+      rd_ptr_q    <= {PTR_W{1'b0}};
+      has_beats_q <= {REL_NUM_SEQ{1'b0}};
+      tail_seq_q  <= {REL_SEQ_W{1'b0}};
+      for (t = 0; t < REL_NUM_SEQ; t = t + 1) begin
+        sym_start_q[t] <= {PTR_W{1'b0}};
+        sym_end_q[t]   <= {PTR_W{1'b0}};
+      end
+    end else begin
+      wr_ptr_q <= push_ptr + {{(PTR_W - 1) {1'b0}}, out_push};
+      rd_ptr_q <= rd_next;
+      if (walk_tag_valid) begin
+        has_beats_q[walk_tag] <= 1'b0;
+      end
+      if (rewind) begin
+        has_beats_q[ent1_seq] <= 1'b0;
+      end
+      if (out_push) begin
+        has_beats_q[s2_seq_q] <= 1'b1;
+        tail_seq_q            <= s2_seq_q;
+        sym_end_q[s2_seq_q]   <= push_ptr + 1'b1;
+        if (!has_beats_q[s2_seq_q]) begin
+          sym_start_q[s2_seq_q] <= push_ptr;
+        end
+      end
+    end
+  end
 
   // SYMBOLS AT THE OUTPUT
   // Release flags are computed a cycle ahead from the next head entry, so the next
@@ -332,39 +393,44 @@ module cqf_rel_dec (
   reg open_q;
   reg exact_q;
   reg too_late_q;
+  reg late1_q;  // the second entry can no longer start within its window
   reg started_q;
-  reg discard_q;
+  reg [10:0] left_q;  // beats of the started symbol not yet taken
 
-  wire [REL_SEQ_W-1:0] ent0_seq = ent_q[0][REL_JOB_W+:REL_SEQ_W];
-  wire [REL_SEQ_W-1:0] ent1_seq = ent_q[1][REL_JOB_W+:REL_SEQ_W];
+  assign ent0_seq = ent_q[0][REL_SYM_SEQ_LO+:REL_SEQ_W];
+  assign ent1_seq = ent_q[1][REL_SYM_SEQ_LO+:REL_SEQ_W];
+  wire [8:0] ent0_nprb = ent_q[0][REL_SYM_NPRB_LO+:9];
+  wire [10:0] ent0_beats = {2'd0, ent0_nprb} + {1'b0, ent0_nprb, 1'b0};
   wire head_first = out_valid && out_data[REL_BEAT_FIRST];
   wire head_last = out_data[REL_BEAT_LAST];
-  wire [REL_SEQ_W-1:0] head_seq = out_data[REL_BEAT_SEQ_LO+:REL_SEQ_W];
-  wire head_mine = out_valid && (head_seq == ent0_seq);
-  wire ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
+  assign ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
   wire ent1_dropped = ent_valid_q[1] && dropped_q[ent1_seq];
-  wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q && !discard_q;
+  wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
   wire first_ok = waiting && time_valid && open_q && !too_late_q;
   wire missed_now = waiting && too_late_q;
+  // The entry behind one still on the port is missed once its window has passed.
+  wire missed_next = ent_valid_q[1] && !ent1_dropped && late1_q && !missed_now;
   assign bf_tvalid = (started_q && out_valid) || first_ok;
-  // A symbol found missed only at the port is drained here and cut off in the decoder.
-  assign out_pop   = (bf_tvalid && bf_tready) || (discard_q && head_mine);
-  wire discard_cut = discard_q && out_valid && !head_mine;
-  wire cur_done = (out_pop && head_last) || discard_cut;
-  assign port_drop = missed_now;
-  assign port_drop_seq = ent0_seq;
+  assign out_pop   = bf_tvalid && bf_tready;
+  wire cur_done = out_pop && head_last;
+  assign port_drop = missed_now || missed_next;
+  assign port_drop_seq = missed_now ? ent0_seq : ent1_seq;
+  assign rewind = ent1_dropped && has_beats_q[ent1_seq] && (tail_seq_q == ent1_seq);
 
-  // Dropped symbols leave without a beat, two at most in one cycle.
-  wire remove0 = cur_done || ent0_dropped;
-  wire remove1 = remove0 && ent1_dropped;
-  wire [1:0] ent_left = remove1 ? 2'b00 : remove0 ? {1'b0, ent_valid_q[1]} : ent_valid_q;
+  // Dropped symbols leave without a beat, two at most in one cycle. A dropped second
+  // entry with no beats left in the queue leaves at once.
+  assign remove0 = cur_done || ent0_dropped;
+  assign remove1 = ent1_dropped && (remove0 || !has_beats_q[ent1_seq] || rewind);
+  wire keep0 = ent_valid_q[0] && !remove0;
+  wire keep1 = ent_valid_q[1] && !remove1;
+  wire [1:0] ent_left = keep0 ? {keep1, 1'b1} : {1'b0, keep1};
   assign sym_ready = !ent_left[1];
   wire sym_take = sym_valid && sym_ready;
   reg [REL_SYM_W-1:0] ent_next[0:1];
   reg [1:0] ent_valid_next;
 
   always @(*) begin
-    ent_next[0] = remove0 ? ent_q[1] : ent_q[0];
+    ent_next[0] = keep0 ? ent_q[0] : ent_q[1];
     ent_next[1] = ent_q[1];
     ent_valid_next = ent_left;
     if (sym_take) begin
@@ -383,6 +449,16 @@ module cqf_rel_dec (
   wire [31:0] head_len = (CQF_SYM_CYC_MU0 >> head_next[REL_JOB_STREAM_LO+:2])
                        + (head_next[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
 
+  // The second entry cannot start before the beats left of the first have gone, nor
+  // within the next two cycles. The flag is used a cycle later, so it is kept only
+  // while both entries stay in place.
+  wire [REL_SYM_W-1:0] second = ent_q[1];
+  wire [10:0] beats_ahead = (started_q && (left_q > 11'd2)) ? left_q : 11'd2;
+  wire [31:0] second_ahead = dec_now - second[REL_JOB_REL_LO+:32] + {21'd0, beats_ahead};
+  wire [31:0] second_len = (CQF_SYM_CYC_MU0 >> second[REL_JOB_STREAM_LO+:2])
+                         + (second[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  wire second_missed = $signed(second_ahead) >= $signed(second_len);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_valid_q <= 2'b00;
@@ -390,13 +466,14 @@ module cqf_rel_dec (
       open_q      <= 1'b0;
       exact_q     <= 1'b0;
       too_late_q  <= 1'b0;
+      late1_q     <= 1'b0;
       started_q   <= 1'b0;
-      discard_q   <= 1'b0;
+      left_q      <= 11'd0;
       out_late    <= 1'b0;
       out_missed  <= 1'b0;
     end else begin
       ent_valid_q <= ent_valid_next;
-      if (ent0_dropped) begin
+      if (remove0 && ent0_dropped) begin
         dropped_q[ent0_seq] <= 1'b0;
       end
       if (remove1) begin
@@ -405,22 +482,25 @@ module cqf_rel_dec (
       if (drop_start) begin
         dropped_q[seg_seq] <= 1'b1;
       end
-      open_q     <= $signed(ahead) >= -1;
-      exact_q    <= (ahead == 32'hFFFF_FFFF);
+      if (port_drop) begin
+        dropped_q[port_drop_seq] <= 1'b1;
+      end
+      open_q <= $signed(ahead) >= -1;
+      exact_q <= (ahead == 32'hFFFF_FFFF);
       too_late_q <= $signed(ahead) >= $signed(head_len - 32'd1);
+      late1_q <= ent_valid_q[1] && !remove0 && !remove1 && second_missed;
       if (cur_done) begin
         started_q <= 1'b0;
-        discard_q <= 1'b0;
-      end else begin
-        if (first_ok) begin
-          started_q <= 1'b1;
-        end
-        if (missed_now) begin
-          discard_q <= 1'b1;
-        end
+      end else if (first_ok) begin
+        started_q <= 1'b1;
+      end
+      if (first_ok) begin
+        left_q <= ent0_beats - {10'd0, out_pop};
+      end else if (out_pop) begin
+        left_q <= left_q - 11'd1;
       end
       out_late   <= first_ok && !exact_q;
-      out_missed <= missed_now || drop_start;
+      out_missed <= port_drop || drop_start;
     end
   end
 

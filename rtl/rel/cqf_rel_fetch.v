@@ -6,7 +6,7 @@ module cqf_rel_fetch (
     input  wire [575:0] cfg_stream_dl_nprb,
     input  wire         job_valid,
     output wire         job_ready,
-    input  wire [ 90:0] job_data,
+    input  wire [ 91:0] job_data,
     output wire         rd_seal_valid,
     input  wire         rd_seal_ready,
     output wire [  9:0] rd_seal_ctx,
@@ -34,7 +34,7 @@ module cqf_rel_fetch (
     output wire [ 92:0] seg_data,
     output wire         sym_valid,
     input  wire         sym_ready,
-    output wire [ 93:0] sym_data,
+    output wire [103:0] sym_data,
     input  wire [  1:0] blk_release,         // block words the decoder dropped this cycle
     output wire [  2:0] blk_seq,
     input  wire         dec_drop_valid,
@@ -77,12 +77,14 @@ module cqf_rel_fetch (
   wire [15:0] ld_abs = ld_job_q[REL_JOB_ABS_LO+:16];
   wire [31:0] ld_release = ld_job_q[REL_JOB_REL_LO+:32];
 
-  // A job whose window has already passed needs no bank, so a backlog after a long
-  // beamformer stall is cleared while the banks are still held.
+  // A job whose window has already passed, or that a restart passed over, needs no
+  // bank, so a backlog after a long beamformer stall is cleared while the banks are
+  // still held.
   wire [31:0] job_release = job_data[REL_JOB_REL_LO+:32];
   wire [               31:0] job_len = (CQF_SYM_CYC_MU0 >> job_data[REL_JOB_STREAM_LO+:2])
                                     + (job_data[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
-  wire job_hopeless = $signed(fetch_now - job_release) >= $signed(job_len);
+  wire job_overdue = $signed(fetch_now - job_release) >= $signed(job_len);
+  wire job_hopeless = job_overdue || job_data[REL_JOB_SKIP];
   wire skip_free_ready;
 
   assign job_ready       = (ld_state_q == LD_IDLE) && (!bank_busy_q[ld_bank_q] || job_hopeless);
@@ -287,6 +289,7 @@ module cqf_rel_fetch (
   wire rec_bank = rec_data[REL_JOB_W];
   wire [5:0] rec_stream = rec_data[REL_JOB_STREAM_LO+:6];
   wire [3:0] rec_ctx_sym = rec_data[REL_JOB_ABS_LO+:4];
+  wire [8:0] rec_nprb = cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
   wire       room = ({1'b0, seg_count} + {3'd0, w1_valid_q} < SEG_DEPTH[3:0])
                  && ({1'b0, req_count} + {3'd0, w1_valid_q} < REQ_DEPTH[3:0]);
   // A symbol still waiting for the walker when its window has passed is dropped here,
@@ -367,7 +370,7 @@ module cqf_rel_fetch (
     if (walk_start) begin
       walk_bank_q <= rec_bank;
       walk_p_q    <= 9'd0;
-      walk_nprb_q <= cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
+      walk_nprb_q <= rec_nprb;
       walk_ctx_q  <= {rec_stream, rec_ctx_sym};
       walk_release_q <= rec_release;
       walk_long_q <= rec_data[REL_JOB_LONG];
@@ -456,7 +459,7 @@ module cqf_rel_fetch (
       .rst_n         (rst_n),
       .fifo_in_valid (walk_start),
       .fifo_in_ready (sym_in_ready),
-      .fifo_in_data  ({walk_seq_q + 1'b1, rec_data[REL_JOB_W-1:0]}),
+      .fifo_in_data  ({rec_nprb, walk_seq_q + 1'b1, rec_data[REL_JOB_W-1:0]}),
       .fifo_out_valid(sym_valid),
       .fifo_out_ready(sym_ready),
       .fifo_out_data (sym_data),

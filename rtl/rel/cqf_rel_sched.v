@@ -7,15 +7,17 @@ module cqf_rel_sched (
     input  wire [  31:0] sched_now,
     input  wire          time_valid,
     input  wire [  47:0] time_sym_abs,
+    input  wire [  47:0] time_sym_aslot,
     input  wire [  95:0] time_sym_air,
     input  wire [  17:0] time_sym_pos,
     input  wire [  11:0] time_sym_subframe,
     input  wire [  11:0] time_sym_slot,
     input  wire [  11:0] time_sym_symbol,
     input  wire [  23:0] time_sym_frame,
+    input  wire          time_step_stb,
     output wire          job_valid,
     input  wire          job_ready,
-    output wire [  90:0] job_data,
+    output wire [  91:0] job_data,
     output reg           skip_valid,
     output reg  [  15:0] skip_count
 );
@@ -33,8 +35,10 @@ module cqf_rel_sched (
   reg     [         NS-1:0] en_q;
   reg                       time_valid_q;
   reg     [         NS-1:0] pend_q;
-  reg     [REL_STAMP_W-1:0] stamp_q                                  [0:NS-1];
+  reg     [REL_STAMP_W-1:0] stamp_q                                               [0:NS-1];
   reg     [         NS-1:0] active_q;
+  reg                       step_seen_q;  // a step while the timeline was invalid
+  reg                       after_step_q;  // the last restart follows a step
 
   reg     [            5:0] scan_q;
   wire                      stall;
@@ -48,12 +52,20 @@ module cqf_rel_sched (
       en_q         <= {NS{1'b0}};
       time_valid_q <= 1'b0;
       pend_q       <= {NS{1'b0}};
+      step_seen_q  <= 1'b0;
+      after_step_q <= 1'b0;
       for (s = 0; s < NS; s = s + 1) begin
         stamp_q[s] <= {REL_STAMP_W{1'b0}};
       end
     end else begin
       en_q         <= cfg_stream_dl_en;
       time_valid_q <= time_valid;
+      if (valid_rise) begin
+        after_step_q <= step_seen_q || time_step_stb;
+        step_seen_q  <= 1'b0;
+      end else if (time_step_stb) begin
+        step_seen_q <= 1'b1;
+      end
       if (advance) begin
         pend_q[scan_q] <= 1'b0;
       end
@@ -72,6 +84,7 @@ module cqf_rel_sched (
   wire [REL_STAMP_W-1:0] scan_delta = sched_now[REL_STAMP_W-1:0] - stamp_q[scan_q];
   // published symbol of the stream's numerology; code 3 is never enabled
   reg  [           15:0] pub_abs;
+  reg  [           15:0] pub_aslot;
   reg  [            3:0] pub_symbol;
   reg  [           31:0] pub_air;
   reg  [            5:0] pub_pos;
@@ -82,6 +95,7 @@ module cqf_rel_sched (
     case (scan_mu)
       2'd1: begin
         pub_abs      = time_sym_abs[16+:16];
+        pub_aslot    = time_sym_aslot[16+:16];
         pub_symbol   = time_sym_symbol[4+:4];
         pub_air      = time_sym_air[32+:32];
         pub_pos      = time_sym_pos[6+:6];
@@ -91,6 +105,7 @@ module cqf_rel_sched (
       end
       2'd2: begin
         pub_abs      = time_sym_abs[32+:16];
+        pub_aslot    = time_sym_aslot[32+:16];
         pub_symbol   = time_sym_symbol[8+:4];
         pub_air      = time_sym_air[64+:32];
         pub_pos      = time_sym_pos[12+:6];
@@ -100,6 +115,7 @@ module cqf_rel_sched (
       end
       default: begin
         pub_abs      = time_sym_abs[0+:16];
+        pub_aslot    = time_sym_aslot[0+:16];
         pub_symbol   = time_sym_symbol[0+:4];
         pub_air      = time_sym_air[0+:32];
         pub_pos      = time_sym_pos[0+:6];
@@ -109,29 +125,25 @@ module cqf_rel_sched (
       end
     endcase
   end
-  // Bit 0 of the offset is always zero, because 14 divides it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] pub_offset = pub_abs - {12'd0, pub_symbol};
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         v1_valid_q;
-  reg  [ 5:0] v1_stream_q;
-  reg         v1_en_q;
-  reg         v1_pend_q;
-  reg         v1_active_q;
-  reg         v1_tvalid_q;
-  reg  [31:0] v1_bias_q;  // now + LEAD + latency
-  reg  [31:0] v1_target_q;  // restart moment + gap + latency
-  reg  [31:0] v1_latlead_q;  // latency + LEAD + 1
-  reg  [19:0] v1_latency_q;
-  reg  [15:0] v1_c_abs_q;
-  reg  [14:0] v1_c_offset_q;  // (abs - symbolId) / 2, a multiple of 7
-  reg  [31:0] v1_c_air_q;
-  reg  [ 5:0] v1_c_pos_q;
-  reg  [ 3:0] v1_c_subframe_q;
-  reg  [ 3:0] v1_c_slot_q;
-  reg  [ 3:0] v1_c_symbol_q;
-  reg  [ 7:0] v1_c_frame_q;
+  reg        v1_valid_q;
+  reg [ 5:0] v1_stream_q;
+  reg        v1_en_q;
+  reg        v1_pend_q;
+  reg        v1_active_q;
+  reg        v1_tvalid_q;
+  reg [31:0] v1_bias_q;  // now + LEAD + latency
+  reg [31:0] v1_target_q;  // restart moment + gap + latency
+  reg [31:0] v1_latlead_q;  // latency + LEAD + 1
+  reg [19:0] v1_latency_q;
+  reg [15:0] v1_c_abs_q;
+  reg [15:0] v1_c_aslot_q;
+  reg [31:0] v1_c_air_q;
+  reg [ 5:0] v1_c_pos_q;
+  reg [ 3:0] v1_c_subframe_q;
+  reg [ 3:0] v1_c_slot_q;
+  reg [ 3:0] v1_c_symbol_q;
+  reg [ 7:0] v1_c_frame_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,7 +174,7 @@ module cqf_rel_sched (
       v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, scan_latency};
       v1_latency_q <= scan_latency;
       v1_c_abs_q <= pub_abs;
-      v1_c_offset_q <= pub_offset[15:1];
+      v1_c_aslot_q <= pub_aslot;
       v1_c_air_q <= pub_air;
       v1_c_pos_q <= pub_pos;
       v1_c_subframe_q <= pub_subframe;
@@ -203,9 +215,6 @@ module cqf_rel_sched (
   wire                st_long = (st_pos == 6'd0) || (st_pos == half_pos);
   wire [        31:0] sym_len = (CQF_SYM_CYC_MU0 >> v1_mu) + (st_long ? CQF_LONG_CP_CYC : 32'd0);
   wire [        15:0] sym_per_subframe = 16'd14 << v1_mu;
-  // abs slot = (abs - symbolId) / 14, taken as a product with the inverse of 7. Bit 15
-  // cannot be recovered from a 16-bit symbol count and is taken as zero.
-  wire [        14:0] c_slot_low = v1_c_offset_q * REL_INV7_MOD15;
 
   reg                 v2_valid_q;
   reg  [         5:0] v2_stream_q;
@@ -223,6 +232,7 @@ module cqf_rel_sched (
   reg                 v2_target_met_q;
   reg                 v2_target_jump_ok_q;
   reg  [        15:0] v2_floor_diff_q;
+  reg                 v2_pub_behind_q;  // published symbol before the stream's position
   reg                 v2_floor_jump_behind_q;
   reg  [        31:0] v2_target_q;
   reg  [        15:0] v2_c_abs_q;
@@ -235,6 +245,7 @@ module cqf_rel_sched (
   reg  [         7:0] v2_c_frame_q;
 
   wire [        31:0] seal_diff = st_air - v1_bias_q;
+  wire                pub_behind = $signed(v1_c_abs_q - st_abs) < 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,10 +272,11 @@ module cqf_rel_sched (
       v2_target_met_q        <= $signed(st_air - st_target) >= 0;
       v2_target_jump_ok_q    <= $signed(st_air + CQF_SUBFRAME_CYC - st_target) < 0;
       v2_floor_diff_q        <= st_abs - st_floor;
+      v2_pub_behind_q        <= pub_behind;
       v2_floor_jump_behind_q <= $signed(st_abs + sym_per_subframe - st_floor) < 0;
       v2_target_q            <= v1_target_q;
       v2_c_abs_q             <= v1_c_abs_q;
-      v2_c_slotabs_q         <= {1'b0, c_slot_low};
+      v2_c_slotabs_q         <= v1_c_aslot_q;
       v2_c_air_q             <= v1_c_air_q;
       v2_c_pos_q             <= v1_c_pos_q;
       v2_c_subframe_q        <= v1_c_subframe_q;
@@ -297,6 +309,16 @@ module cqf_rel_sched (
   wire        seek_done = v2_target_met_q && !floor_ahead;
   wire        seek_jump = v2_target_jump_ok_q || floor_jump_ahead;
 
+  // Past the floor of a running stream every symbol is passed over. The first ones and
+  // those near the target can hold data, so they are sealed and freed. The rest are
+  // counted a subframe at a time.
+  wire        past_floor = st_floor_en && !v2_floor_diff_q[15];
+  wire        near_floor = (v2_floor_diff_q < REL_FLUSH_SYMS);
+  wire        pass_skip = past_floor && (near_floor || !v2_target_jump_ok_q);
+  wire        will_floor = v2_active_q && (!st_seek || st_floor_en);
+  // An epoch write renumbers the symbols, so only a step keeps the old place.
+  wire        keep_place = will_floor && after_step_q && !v2_pub_behind_q;
+
   localparam [2:0] ACT_NONE = 3'd0;
   localparam [2:0] ACT_OFF = 3'd1;
   localparam [2:0] ACT_START = 3'd2;
@@ -304,6 +326,7 @@ module cqf_rel_sched (
   localparam [2:0] ACT_JUMP = 3'd4;
   localparam [2:0] ACT_STEP = 3'd5;
   localparam [2:0] ACT_RELEASE = 3'd6;
+  localparam [2:0] ACT_SKIP = 3'd7;
 
   reg [2:0] action;
   always @(*) begin
@@ -320,6 +343,8 @@ module cqf_rel_sched (
       end else if (st_seek) begin
         if (seek_done) begin
           action = ACT_FOUND;
+        end else if (pass_skip) begin
+          action = ACT_SKIP;
         end else if (seek_jump) begin
           action = ACT_JUMP;
         end else begin
@@ -337,19 +362,26 @@ module cqf_rel_sched (
     st_next = v2_st_q;
     case (action)
       ACT_START: begin
-        st_next[REL_ST_SYMBOL_LO+:4]   = v2_c_symbol_q;
-        st_next[REL_ST_SLOT_LO+:4]     = v2_c_slot_q;
-        st_next[REL_ST_SUBF_LO+:4]     = v2_c_subframe_q;
-        st_next[REL_ST_FRAME_LO+:8]    = v2_c_frame_q;
-        st_next[REL_ST_POS_LO+:6]      = v2_c_pos_q;
-        st_next[REL_ST_AIR_LO+:32]     = v2_c_air_q;
-        st_next[REL_ST_SLOTABS_LO+:16] = v2_c_slotabs_q;
-        st_next[REL_ST_ABS_LO+:16]     = v2_c_abs_q;
-        st_next[REL_ST_TARGET_LO+:32]  = v2_target_q;
-        st_next[REL_ST_SEEK]           = 1'b1;
+        // A running stream that the published symbol has not fallen behind keeps its
+        // place, so the symbols it passes over can still be sealed.
+        if (!keep_place) begin
+          st_next[REL_ST_SYMBOL_LO+:4]   = v2_c_symbol_q;
+          st_next[REL_ST_SLOT_LO+:4]     = v2_c_slot_q;
+          st_next[REL_ST_SUBF_LO+:4]     = v2_c_subframe_q;
+          st_next[REL_ST_FRAME_LO+:8]    = v2_c_frame_q;
+          st_next[REL_ST_POS_LO+:6]      = v2_c_pos_q;
+          st_next[REL_ST_AIR_LO+:32]     = v2_c_air_q;
+          st_next[REL_ST_SLOTABS_LO+:16] = v2_c_slotabs_q;
+          st_next[REL_ST_ABS_LO+:16]     = v2_c_abs_q;
+        end
+        st_next[REL_ST_TARGET_LO+:32] = v2_target_q;
+        st_next[REL_ST_SEEK]          = 1'b1;
         // A stream that was running keeps its first unreleased symbol as a floor.
         if (st_seek) begin
           st_next[REL_ST_FLOOR_EN] = st_floor_en && v2_active_q;
+          if (past_floor) begin
+            st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
+          end
         end else begin
           st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
           st_next[REL_ST_FLOOR_EN]     = v2_active_q;
@@ -366,7 +398,7 @@ module cqf_rel_sched (
         st_next[REL_ST_SUBF_LO+:4]     = next_subframe;
         st_next[REL_ST_FRAME_LO+:8]    = next_frame;
       end
-      ACT_STEP, ACT_RELEASE: begin
+      ACT_STEP, ACT_RELEASE, ACT_SKIP: begin
         st_next[REL_ST_AIR_LO+:32] = v2_air_step_q;
         st_next[REL_ST_ABS_LO+:16] = st2_abs + 16'd1;
         st_next[REL_ST_POS_LO+:6] = pos_wrap ? 6'd0 : st2_pos + 6'd1;
@@ -389,9 +421,11 @@ module cqf_rel_sched (
   reg  [REL_JOB_W-1:0] hold_job_q;
   reg  [         31:0] hold_seal_q;
   wire                 hold_take;
-  assign stall = (action == ACT_RELEASE) && hold_valid_q;
+  wire                 emit = (action == ACT_RELEASE) || (action == ACT_SKIP);
+  assign stall = emit && hold_valid_q;
 
   wire [REL_JOB_W-1:0] new_job = {
+    action == ACT_SKIP,
     v2_long_q,
     st_symbol,
     st_slot,
@@ -421,22 +455,21 @@ module cqf_rel_sched (
       if (action == ACT_START) begin
         active_q[v2_stream_q] <= 1'b1;
       end
-      // Symbols passed over after a time step are counted, not released.
-      if (action == ACT_FOUND && st_floor_en && !v2_floor_diff_q[15] && (v2_floor_diff_q != 16'd0)) begin
+      if (action == ACT_JUMP && past_floor) begin
         skip_valid <= 1'b1;
-        skip_count <= v2_floor_diff_q;
+        skip_count <= 16'd14 << v2_mu;
       end
       if (hold_take) begin
         hold_valid_q <= 1'b0;
       end
-      if (action == ACT_RELEASE && !stall) begin
+      if (emit && !stall) begin
         hold_valid_q <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (action == ACT_RELEASE && !stall) begin
+    if (emit && !stall) begin
       hold_job_q  <= new_job;
       hold_seal_q <= v2_seal_q;
     end

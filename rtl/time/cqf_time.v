@@ -16,6 +16,7 @@ module cqf_time (
     output wire [63:0] time_frame_start,
     output wire [ 2:0] time_sym_stb,
     output wire [47:0] time_sym_abs,
+    output wire [47:0] time_sym_aslot,
     output wire [95:0] time_sym_air,
     output wire [17:0] time_sym_pos,
     output wire [11:0] time_sym_subframe,
@@ -233,6 +234,7 @@ module cqf_time (
   reg [SymW-1:0] der_left_q[0:CQF_NUM_MU-1];
   reg [31:0] der_air_q[0:CQF_NUM_MU-1];
   reg [CQF_ABS_W-1:0] der_abs_q[0:CQF_NUM_MU-1];
+  reg [CQF_ABS_W-1:0] der_aslot_q[0:CQF_NUM_MU-1];
   reg [3:0] der_slot_q[0:CQF_NUM_MU-1];
   reg [3:0] der_symbol_q[0:CQF_NUM_MU-1];
   reg der_stb_q[0:CQF_NUM_MU-1];
@@ -262,6 +264,7 @@ module cqf_time (
   reg [          3:0] pick_slot;
   reg [          3:0] pick_symbol;
   reg [CQF_ABS_W-1:0] pick_abs;
+  reg [CQF_ABS_W-1:0] pick_aslot;
 
   always @(*) begin
     if (der_cp_q) begin
@@ -284,6 +287,7 @@ module cqf_time (
     end
     pick_symbol = pick_n[3:0] - pick_slot * SymPerSlot[3:0];
     pick_abs = ((der_base_q * {{(CQF_ABS_W - PosW) {1'b0}}, SymPerSlot}) << mu_q) + {{(CQF_ABS_W - PosW) {1'b0}}, pick_n};
+    pick_aslot = (der_base_q << mu_q) + {{(CQF_ABS_W - 4) {1'b0}}, pick_slot};
   end
 
   // DERIVATION SEQUENCE
@@ -397,6 +401,7 @@ module cqf_time (
           der_left_q[mu]   <= pick_len - der_elapsed_q;
           der_air_q[mu]    <= target_q[31:0] - {{(32 - SymW) {1'b0}}, der_elapsed_q};
           der_abs_q[mu]    <= pick_abs;
+          der_aslot_q[mu]  <= pick_aslot;
           der_slot_q[mu]   <= pick_slot;
           der_symbol_q[mu] <= pick_symbol;
           der_stb_q[mu]    <= (der_elapsed_q == {SymW{1'b0}});
@@ -439,6 +444,7 @@ module cqf_time (
   reg [SymW-1:0] sym_left_q[0:CQF_NUM_MU-1];
   reg [31:0] sym_air_q[0:CQF_NUM_MU-1];
   reg [CQF_ABS_W-1:0] sym_abs_q[0:CQF_NUM_MU-1];
+  reg [CQF_ABS_W-1:0] sym_aslot_q[0:CQF_NUM_MU-1];
   reg [3:0] sym_slot_q[0:CQF_NUM_MU-1];
   reg [3:0] sym_symbol_q[0:CQF_NUM_MU-1];
   reg sym_stb_q[0:CQF_NUM_MU-1];
@@ -494,6 +500,7 @@ module cqf_time (
         sym_left_q[mu]   <= sym_len(mu[CQF_MU_W-1:0]) + LongCp;
         sym_air_q[mu]    <= 32'd0;
         sym_abs_q[mu]    <= {CQF_ABS_W{1'b0}};
+        sym_aslot_q[mu]  <= {CQF_ABS_W{1'b0}};
         sym_slot_q[mu]   <= 4'd0;
         sym_symbol_q[mu] <= 4'd0;
         sym_stb_q[mu]    <= 1'b0;
@@ -505,6 +512,7 @@ module cqf_time (
           sym_left_q[mu]   <= der_left_q[mu];
           sym_air_q[mu]    <= der_air_q[mu];
           sym_abs_q[mu]    <= der_abs_q[mu];
+          sym_aslot_q[mu]  <= der_aslot_q[mu];
           sym_slot_q[mu]   <= der_slot_q[mu];
           sym_symbol_q[mu] <= der_symbol_q[mu];
           sym_stb_q[mu]    <= der_stb_q[mu];
@@ -513,6 +521,7 @@ module cqf_time (
           sym_left_q[mu]   <= sym_len(mu[CQF_MU_W-1:0]) + LongCp;
           sym_air_q[mu]    <= now_inc[31:0];
           sym_abs_q[mu]    <= {CQF_ABS_W{1'b0}};
+          sym_aslot_q[mu]  <= {CQF_ABS_W{1'b0}};
           sym_slot_q[mu]   <= 4'd0;
           sym_symbol_q[mu] <= 4'd0;
           sym_stb_q[mu]    <= 1'b1;
@@ -520,6 +529,10 @@ module cqf_time (
           sym_stb_q[mu] <= 1'b1;
           sym_air_q[mu] <= now_inc[31:0];
           sym_abs_q[mu] <= sym_abs_q[mu] + 1'b1;
+          // The last symbol of a subframe is symbol 13 as well, so the wrap needs no case of its own.
+          if (sym_symbol_q[mu] == LastSymbol) begin
+            sym_aslot_q[mu] <= sym_aslot_q[mu] + 1'b1;
+          end
           if (sym_n_q[mu] == last_pos(mu[CQF_MU_W-1:0])) begin
             sym_n_q[mu]      <= {PosW{1'b0}};
             sym_slot_q[mu]   <= 4'd0;
@@ -553,6 +566,7 @@ module cqf_time (
     for (m = 0; m < CQF_NUM_MU; m = m + 1) begin : g_sym_out
       assign time_sym_stb[m]           = sym_stb_q[m] && valid_q;
       assign time_sym_abs[m*16+:16]    = sym_abs_q[m];
+      assign time_sym_aslot[m*16+:16]  = sym_aslot_q[m];
       assign time_sym_air[m*32+:32]    = sym_air_q[m];
       assign time_sym_pos[m*6+:6]      = sym_n_q[m];
       assign time_sym_subframe[m*4+:4] = sf_q;

@@ -34,6 +34,7 @@ module tb_rel;
   logic          time_valid;
   logic [   2:0] time_sym_stb;
   logic [  47:0] time_sym_abs;
+  logic [  47:0] time_sym_aslot;
   logic [  95:0] time_sym_air;
   logic [  17:0] time_sym_pos;
   logic [  11:0] time_sym_subframe;
@@ -93,6 +94,7 @@ module tb_rel;
       .time_valid        (time_valid),
       .time_sym_stb      (time_sym_stb),
       .time_sym_abs      (time_sym_abs),
+      .time_sym_aslot    (time_sym_aslot),
       .time_sym_air      (time_sym_air),
       .time_sym_pos      (time_sym_pos),
       .time_sym_subframe (time_sym_subframe),
@@ -217,6 +219,7 @@ module tb_rel;
       aslot                      = abs_slot_of(sfc, mu, n);
       time_sym_stb[mu]           = (start == time_now);
       time_sym_abs[mu*16+:16]    = 16'(aslot * 14 + n % 14);
+      time_sym_aslot[mu*16+:16]  = 16'(aslot);
       time_sym_air[mu*32+:32]    = start[31:0];
       time_sym_pos[mu*6+:6]      = 6'(n);
       time_sym_subframe[mu*4+:4] = 4'(sfc % 10);
@@ -241,19 +244,24 @@ module tb_rel;
     int              seals;
     int              frees;
     bit              resolved;
+    bit              passed;     // passed over after a time step
   } sym_t;
 
-  sym_t                   syms      [ $];
-  int                     sym_by_key[int];
-  bit              [31:0] exp_re    [int] [];
-  bit              [14:0] exp_beam  [int] [];
+  sym_t                   syms        [ $];
+  int                     sym_by_key  [int];
+  bit              [31:0] exp_re      [int] [];
+  bit              [14:0] exp_beam    [int] [];
 
   // per stream: enabled, next expected symbol
-  bit                     st_on     [64];
-  int                     st_lat    [64];
-  int                     st_nprb   [64];
-  longint unsigned        st_sfc    [64];
-  int                     st_n      [64];
+  bit                     st_on       [64];
+  int                     st_lat      [64];
+  int                     st_nprb     [64];
+  longint unsigned        st_sfc      [64];
+  int                     st_n        [64];
+
+  // symbols released in this window are passed over after the last time step
+  longint unsigned        pass_lo = 0;
+  longint unsigned        pass_hi = 0;
 
   function automatic int key_of(int stream, bit [15:0] abs_sym);
     return stream * 65536 + abs_sym;
@@ -314,7 +322,9 @@ module tb_rel;
             e.seals = 0;
             e.frees = 0;
             e.resolved = 0;
-            if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle)
+            e.passed = (e.rel_cycle > pass_lo) && (e.rel_cycle < pass_hi);
+            // after a forward step the list catches up with symbols that are all passed over
+            if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle && !e.passed)
               fail("test setup: releases overlap");
             sym_by_key[key_of(s, e.abs_sym)] = syms.size();
             syms.push_back(e);
@@ -455,6 +465,8 @@ module tb_rel;
   longint unsigned seal_lag_max = 0;
   longint unsigned seal_wait = 0;
   bit [15:0] retire_slot;
+  int retires_below = 0;  // 60 kHz retires with absolute slot bit 15 clear and set
+  int retires_above = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -469,6 +481,10 @@ module tb_rel;
         if (!rel_retire_valid || rel_retire_stream != retire_stream || rel_retire_slot != retire_slot)
           fail($sformatf(
                "retire missing or wrong for stream %0d slot %0d", retire_stream, retire_slot));
+        if (retire_stream % 4 == 2) begin
+          if (retire_slot[15]) retires_above++;
+          else retires_below++;
+        end
         retire_due = 0;
       end else if (rel_retire_valid) begin
         fail("retire without a sealed symbol 13");
@@ -488,7 +504,8 @@ module tb_rel;
           // the seal is presented LEAD cycles ahead unless a stall has put the unit behind
           if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
-          if (stall_len == 0 && time_now - seal_wait != syms[si].rel_cycle - LEAD)
+          if (stall_len == 0 && !syms[si].passed
+              && time_now - seal_wait != syms[si].rel_cycle - LEAD)
             fail($sformatf(
                  "seal of stream %0d symbol %0d presented %0d cycles after release - LEAD",
                  syms[si].stream,
@@ -574,6 +591,7 @@ module tb_rel;
   int                      released = 0;
   int                      exp_late = 0;
   int                      exp_missed = 0;
+  int                      exp_passed = 0;
   int                      sb_idx = 0;  // first symbol not yet resolved
   int                      cur = -1;  // symbol on the port
   int                      beat = 0;
@@ -591,7 +609,8 @@ module tb_rel;
   // A symbol never seen on the port must have been unable to start within its length.
   function automatic void resolve_missed(int si);
     longint unsigned earliest = (prev_end + 1 > syms[si].rel_cycle) ? prev_end + 1 : syms[si].rel_cycle;
-    if (earliest - syms[si].rel_cycle < syms[si].len)
+    if (syms[si].passed) exp_passed++;
+    else if (earliest - syms[si].rel_cycle < syms[si].len)
       fail($sformatf(
            "stream %0d symbol %0d missing from the port (release %0d)",
            syms[si].stream,
@@ -647,6 +666,7 @@ module tb_rel;
                  ));
           if (expect_at - syms[found].rel_cycle >= syms[found].len)
             fail("symbol presented that could not start within its length");
+          if (syms[found].passed) fail("symbol presented that a time step passed over");
           if (time_now > syms[found].rel_cycle) exp_late++;
         end
         cur = found;
@@ -728,8 +748,18 @@ module tb_rel;
   end
 
   // STIMULUS
-  // late_edge is left out of the default list, see the notes of this bench.
-  localparam string TESTS[7] = '{"single", "mixed", "b2b", "bfp", "start", "step", "late"};
+  localparam string TESTS[10] = '{
+      "single",
+      "mixed",
+      "b2b",
+      "bfp",
+      "start",
+      "step",
+      "step_far",
+      "late",
+      "late_edge",
+      "aslot"
+  };
 
   task automatic setup_test();
     ready_pct = 100;
@@ -759,6 +789,12 @@ module tb_rel;
       "step": begin
         run_cycles = 200000;
       end
+      "step_far": begin
+        run_cycles = 600000;
+      end
+      "aslot": begin
+        run_cycles = 260000;
+      end
       "late": begin
         ready_pct   = 90;
         stall_every = 4;
@@ -780,13 +816,24 @@ module tb_rel;
   // of delta cycles and holds the timeline invalid for 200 cycles, as a re-derivation does.
   // Nothing released may be released again, and the symbols after the step keep their
   // release cycles.
+  // Symbols released after the step and before the start gap from the valid edge are
+  // passed over. Those queued before the step are missed as well when the step is
+  // longer than a symbol.
   task automatic step_time(int symbols, longint signed delta);
     int seen = 0;
+    longint unsigned step_at;
     while (seen < symbols) begin
       @(posedge clk);
       if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'd2) seen++;
     end
     repeat (1000) @(negedge clk);
+    step_at = time_now;
+    pass_lo = step_at;
+    pass_hi = step_at + 64'(delta) + 201 + START_GAP;
+    foreach (syms[k]) begin
+      if (!syms[k].resolved && syms[k].rel_cycle > pass_lo && syms[k].rel_cycle < pass_hi)
+        syms[k].passed = 1;
+    end
     time_valid = 1'b0;
     time_now = time_now + 64'(delta);
     time_step_stb = 1'b1;
@@ -829,6 +876,19 @@ module tb_rel;
         step_time(4, -6000);
         step_time(4, 491);
         step_time(4, -491);
+      end
+      "step_far": begin
+        // forward steps past several symbols, with data in the contexts passed over
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd9, 2600, 50);
+        step_time(4, 20000);
+        step_time(4, 300000);
+      end
+      "aslot": begin
+        // one 60 kHz stream runs across slot 32,768, the other starts after it
+        enable_stream(6'd2, 2000, 40);
+        enable_stream(6'd5, 2500, 30);
+        enable_stream(6'd6, 1500, 20, start_time + 110000);
       end
       "late", "late_edge": begin
         enable_stream(6'd2, 2000, 60);
@@ -875,11 +935,16 @@ module tb_rel;
     blocks_in_use = 0;
     last_due      = 0;
     retire_due    = 0;
+    retires_below = 0;
+    retires_above = 0;
     seal_lag_max  = 0;
     seal_wait     = 0;
     released      = 0;
     exp_late      = 0;
     exp_missed    = 0;
+    exp_passed    = 0;
+    pass_lo       = 0;
+    pass_hi       = 0;
     sb_idx        = 0;
     cur           = -1;
     beat          = 0;
@@ -912,6 +977,8 @@ module tb_rel;
     time_now = start_time;
     // late_edge keeps the frame phase in which its stalls end at a queued symbol's window end
     if (test_name == "late_edge") epoch = 64'h0000_0000_F000_0000 - 64'd7 * SUBFRAME;
+    // the 60 kHz absolute slot passes 32,768 (subframe 8,192) 100,000 cycles in
+    else if (test_name == "aslot") epoch = start_time - (64'd8192 * SUBFRAME - 64'd100000);
     else epoch = start_time - (64'd256 * 64'd4915200 - 64'd100000);
     if (test_name == "mixed") begin
       // timeline valid and the first stream enabled in the first cycle out of reset
@@ -974,12 +1041,20 @@ module tb_rel;
       fail($sformatf("REL_MISSED counted %0d, expected %0d", ev_missed, exp_missed));
     if (irq_missed != exp_missed)
       fail($sformatf("rel_irq_missed pulsed %0d times, expected %0d", irq_missed, exp_missed));
-    if (stall_len == 0 && exp_missed != 0) fail("symbols missed without backpressure stalls");
+    if (stall_len == 0 && exp_missed != exp_passed)
+      fail("symbols missed without backpressure stalls");
+    if (test_name == "step_far" && exp_passed == 0) fail("no symbol passed over");
+    if (test_name == "aslot" && (retires_below == 0 || retires_above == 0))
+      fail($sformatf(
+           "60 kHz retires did not cross slot 32768 (%0d below, %0d above)",
+           retires_below,
+           retires_above
+           ));
     if (stall_len != 0 && (exp_late == 0 || exp_missed == 0))
       fail("stalls made no late or missed release");
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d seal_lag_max=%0d errors=%0d",
-        test_name, seed, syms.size(), released, exp_late, exp_missed, seal_lag_max,
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d seal_lag_max=%0d errors=%0d",
+        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, seal_lag_max,
         errors - errors_before);
   endtask
 
@@ -991,7 +1066,7 @@ module tb_rel;
     rng_bf  = 32'h7F4A_7C15 ^ (seed * 3);
     if (rng_buf == 0) rng_buf = 1;
     if (rng_bf == 0) rng_bf = 1;
-    // Every test but late_edge starts 100,000 cycles before frameId 255 turns to 0, and
+    // Every test but late_edge and aslot starts 100,000 cycles before frameId 255 turns to 0, and
     // local time crosses 2^32 65,536 cycles in.
     start_time    = 64'h0000_0000_FFFF_0000;
     epoch         = start_time - (64'd256 * 64'd4915200 - 64'd100000);
