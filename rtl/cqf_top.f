@@ -1,0 +1,41 @@
++incdir+rtl/include
+rtl/common/cqf_afifo.v
+rtl/common/cqf_fifo.v
+rtl/common/cqf_ram_1r1w.v
+rtl/common/cqf_ram_sp.v
+rtl/common/cqf_rst_sync.v
+rtl/common/cqf_sync.v
+rtl/time/cqf_ns2cyc.v
+rtl/time/cqf_time.v
+rtl/rx/cqf_rx.v
+rtl/rx/cqf_rx_check.v
+rtl/rx/cqf_rx_out.v
+rtl/rx/cqf_rx_parse.v
+rtl/rx/cqf_rx_wr.v
+rtl/win/cqf_win.v
+rtl/win/cqf_win_resolve.v
+rtl/cpl/cqf_cpl.v
+rtl/cpl/cqf_cpl_event.v
+rtl/cpl/cqf_cpl_parse.v
+rtl/cpl/cqf_cpl_table.v
+rtl/cpl/cqf_cpl_word.v
+rtl/upl/cqf_upl.v
+rtl/upl/cqf_upl_event.v
+rtl/upl/cqf_upl_move.v
+rtl/upl/cqf_upl_parse.v
+rtl/upl/cqf_upl_resolve.v
+rtl/upl/cqf_upl_window.v
+rtl/buf/cqf_buf.v
+rtl/buf/cqf_buf_credq.v
+rtl/buf/cqf_buf_list.v
+rtl/buf/cqf_buf_rd.v
+rtl/buf/cqf_buf_wdata.v
+rtl/rel/cqf_rel.v
+rtl/rel/cqf_rel_dec.v
+rtl/rel/cqf_rel_fetch.v
+rtl/rel/cqf_rel_sched.v
+rtl/owd/cqf_dly_drop.v
+rtl/csr/cqf_csr.v
+rtl/csr/cqf_csr_cnt.v
+rtl/csr/cqf_csr_wset.v
+rtl/top/cqf_top.v

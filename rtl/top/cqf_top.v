@@ -1,0 +1,720 @@
+// Fronthaul termination top level: ingress, windows, downlink path and registers.
+module cqf_top (
+    // clocks and resets
+    input  wire         clk_mac,
+    input  wire         rst_mac_n,
+    input  wire         clk_radio,
+    input  wire         rst_radio_n,
+    // MAC RX, clk_mac
+    input  wire         mac_rx_tvalid,
+    output wire         mac_rx_tready,
+    input  wire [63:0]  mac_rx_tdata,
+    input  wire [7:0]   mac_rx_tkeep,
+    input  wire         mac_rx_tlast,
+    input  wire         mac_rx_tuser,
+    input  wire [79:0]  mac_rx_sof_ts,
+    // MAC TX, clk_mac (idle)
+    output wire         mac_tx_tvalid,
+    input  wire         mac_tx_tready,
+    output wire [63:0]  mac_tx_tdata,
+    output wire [7:0]   mac_tx_tkeep,
+    output wire         mac_tx_tlast,
+    output wire         mac_tx_tuser,
+    output wire [7:0]   mac_tx_tag,
+    input  wire         mac_txts_valid,
+    input  wire [7:0]   mac_txts_tag,
+    input  wire [79:0]  mac_txts_ts,
+    // beamformer, clk_radio
+    output wire         bf_tvalid,
+    input  wire         bf_tready,
+    output wire [127:0] bf_tdata,
+    output wire         bf_first,
+    output wire         bf_tlast,
+    output wire [5:0]   bf_stream,
+    output wire [1:0]   bf_mu,
+    output wire [7:0]   bf_frame,
+    output wire [3:0]   bf_subframe,
+    output wire [3:0]   bf_slot,
+    output wire [3:0]   bf_symbol,
+    output wire [8:0]   bf_prb,
+    output wire [14:0]  bf_beam,
+    // FFT and PRACH, clk_radio (idle)
+    input  wire         fft_tvalid,
+    output wire         fft_tready,
+    input  wire [127:0] fft_tdata,
+    input  wire         fft_tlast,
+    input  wire [5:0]   fft_stream,
+    input  wire [7:0]   fft_frame,
+    input  wire [3:0]   fft_subframe,
+    input  wire [3:0]   fft_slot,
+    input  wire [3:0]   fft_symbol,
+    input  wire [8:0]   fft_prb,
+    input  wire         prach_tvalid,
+    output wire         prach_tready,
+    input  wire [127:0] prach_tdata,
+    input  wire         prach_tlast,
+    input  wire [5:0]   prach_stream,
+    input  wire [7:0]   prach_frame,
+    input  wire [3:0]   prach_subframe,
+    input  wire [3:0]   prach_slot,
+    input  wire [3:0]   prach_symbol,
+    input  wire [8:0]   prach_prb,
+    // uplink section commands, clk_radio (idle)
+    output wire         ulcmd_tvalid,
+    input  wire         ulcmd_tready,
+    output wire [5:0]   ulcmd_stream,
+    output wire [7:0]   ulcmd_section_type,
+    output wire [7:0]   ulcmd_frame,
+    output wire [3:0]   ulcmd_subframe,
+    output wire [3:0]   ulcmd_slot,
+    output wire [3:0]   ulcmd_start_symbol,
+    output wire [3:0]   ulcmd_num_symbol,
+    output wire [11:0]  ulcmd_section_id,
+    output wire [8:0]   ulcmd_start_prb,
+    output wire [8:0]   ulcmd_num_prb,
+    output wire [11:0]  ulcmd_remask,
+    output wire [14:0]  ulcmd_beam,
+    output wire [23:0]  ulcmd_freq_offset,
+    output wire [7:0]   ulcmd_frame_structure,
+    output wire [15:0]  ulcmd_time_offset,
+    output wire [15:0]  ulcmd_cp_length,
+    // time, clk_radio
+    input  wire         tod_valid,
+    input  wire [47:0]  tod_sec,
+    input  wire [31:0]  tod_ns,
+    input  wire         pps,
+    // APB4, clk_radio
+    input  wire         psel,
+    input  wire         penable,
+    input  wire         pwrite,
+    input  wire [15:0]  paddr,
+    input  wire [31:0]  pwdata,
+    input  wire [3:0]   pstrb,
+    input  wire [2:0]   pprot,
+    output wire         pready,
+    output wire [31:0]  prdata,
+    output wire         pslverr,
+    output wire         irq
+);
+
+  `include "cqf_defs.vh"
+
+  // RESETS
+  wire rst_mac_sync_n;
+  wire rst_radio_sync_n;
+
+  cqf_rst_sync u_rst_mac (
+      .clk      (clk_mac),
+      .rst_in_n (rst_mac_n),
+      .rst_out_n(rst_mac_sync_n)
+  );
+
+  cqf_rst_sync u_rst_radio (
+      .clk      (clk_radio),
+      .rst_in_n (rst_radio_n),
+      .rst_out_n(rst_radio_sync_n)
+  );
+
+  // CONFIGURATION
+  wire                    cfg_promisc;
+  wire                    cfg_bcast;
+  wire [47:0]             cfg_mac_da;
+  wire [15:0]             cfg_ethertype;
+  wire                    cfg_vlan_untagged;
+  wire                    cfg_vlan_tagged;
+  wire [3:0]              cfg_vlan_vid_en;
+  wire [47:0]             cfg_vlan_vid;
+  wire [15:0]             cfg_eaxc_fields;
+  wire [511:0]            cfg_eaxc_dl;
+  wire [511:0]            cfg_eaxc_ul;
+  wire [63:0]             cfg_stream_dl_en;
+  wire [575:0]            cfg_stream_dl_nprb;
+  wire [1279:0]           cfg_latency_dl;
+  wire [63:0]             cfg_epoch;
+  wire                    cfg_epoch_stb;
+  wire [CQF_WSET_W-1:0]   cfg_wset_active;
+  wire [CQF_WSET_W-1:0]   cfg_wset_prev;
+  wire [63:0]             cfg_wset_switch;
+
+  // TIME BASE
+  wire [63:0]             time_now;
+  wire                    time_valid;
+  wire                    time_frame_stb;
+  wire [7:0]              time_frame_id;
+  wire [31:0]             time_frame_cnt;
+  wire [63:0]             time_frame_start;
+  wire [2:0]              time_sym_stb;
+  wire [47:0]             time_sym_abs;
+  wire [47:0]             time_sym_aslot;
+  wire [95:0]             time_sym_air;
+  wire [17:0]             time_sym_pos;
+  wire [11:0]             time_sym_subframe;
+  wire [11:0]             time_sym_slot;
+  wire [11:0]             time_sym_symbol;
+  wire [23:0]             time_sym_frame;
+  wire                    time_step_stb;
+  wire [63:0]             time_step_size;
+
+  // MESSAGE BUSES
+  wire                    rx_msg_valid;
+  wire                    rx_msg_ready;
+  wire [63:0]             rx_msg_data;
+  wire [7:0]              rx_msg_keep;
+  wire                    rx_msg_first;
+  wire                    rx_msg_last;
+  wire                    rx_msg_ok;
+  wire [CQF_MH_W-1:0]     rx_msg_hdr;
+
+  wire                    win_cp_valid;
+  wire                    win_cp_ready;
+  wire [63:0]             win_cp_data;
+  wire [7:0]              win_cp_keep;
+  wire                    win_cp_first;
+  wire                    win_cp_last;
+  wire                    win_cp_ok;
+  wire [CQF_WH_W-1:0]     win_cp_hdr;
+
+  wire                    win_up_valid;
+  wire                    win_up_ready;
+  wire [63:0]             win_up_data;
+  wire [7:0]              win_up_keep;
+  wire                    win_up_first;
+  wire                    win_up_last;
+  wire                    win_up_ok;
+  wire [CQF_WH_W-1:0]     win_up_hdr;
+
+  wire                    win_dl_valid;
+  wire                    win_dl_ready;
+  wire [63:0]             win_dl_data;
+  wire [7:0]              win_dl_keep;
+  wire                    win_dl_first;
+  wire                    win_dl_last;
+  wire                    win_dl_ok;
+  wire [CQF_WH_W-1:0]     win_dl_hdr;
+
+  // SECTION LOOKUP AND RETIRE
+  wire                    upl_lk_valid;
+  wire                    upl_lk_ready;
+  wire [5:0]              upl_lk_stream;
+  wire [15:0]             upl_lk_slot;
+  wire [11:0]             upl_lk_section_id;
+  wire [3:0]              upl_lk_symbol;
+  wire                    cpl_lk_rsp_valid;
+  wire                    cpl_lk_rsp_hit;
+  wire [CQF_ENTRY_W-1:0]  cpl_lk_rsp_entry;
+  wire [15:0]             cpl_resolved_ticket;
+  wire                    rel_retire_valid;
+  wire [5:0]              rel_retire_stream;
+  wire [15:0]             rel_retire_slot;
+
+  // BUFFER WRITER
+  wire                    upl_wr_open_valid;
+  wire                    upl_wr_open_ready;
+  wire [9:0]              upl_wr_open_ctx;
+  wire [15:0]             upl_wr_open_tag;
+  wire [52:0]             upl_wr_open_desc;
+  wire [13:0]             upl_wr_open_bytes;
+  wire [31:0]             upl_wr_open_sof;
+  wire                    upl_wr_rsp_valid;
+  wire [2:0]              upl_wr_rsp_code;
+  wire                    upl_wr_data_valid;
+  wire                    upl_wr_data_ready;
+  wire [63:0]             upl_wr_data;
+  wire                    upl_wr_data_last;
+  wire                    upl_wr_end_valid;
+  wire                    upl_wr_end_ready;
+  wire                    upl_wr_end_commit;
+
+  // BUFFER READER
+  wire                    rd_seal_valid;
+  wire                    rd_seal_ready;
+  wire [9:0]              rd_seal_ctx;
+  wire [15:0]             rd_seal_tag;
+  wire [31:0]             rd_seal_release;
+  wire                    rd_desc_valid;
+  wire                    rd_desc_ready;
+  wire [79:0]             rd_desc_data;
+  wire                    rd_desc_last;
+  wire                    rd_desc_empty;
+  wire                    rd_blk_req_valid;
+  wire                    rd_blk_req_ready;
+  wire [12:0]             rd_blk_req_addr;
+  wire                    rd_blk_valid;
+  wire                    rd_blk_ready;
+  wire [511:0]            rd_blk_data;
+  wire [12:0]             rd_blk_next;
+  wire                    rd_free_valid;
+  wire                    rd_free_ready;
+  wire [9:0]              rd_free_ctx;
+  wire [12:0]             buf_used_blocks;
+  wire [12:0]             buf_peak_blocks;
+
+  // COUNTER EVENTS AND INTERRUPT CAUSES
+  wire                    rx_ev_valid;
+  wire                    rx_ev_ready;
+  wire [10:0]             rx_ev_id;
+  wire [7:0]              rx_ev_inc;
+  wire                    time_ev_valid;
+  wire                    time_ev_ready;
+  wire [10:0]             time_ev_id;
+  wire [7:0]              time_ev_inc;
+  wire                    cpl_ev_valid;
+  wire                    cpl_ev_ready;
+  wire [10:0]             cpl_ev_id;
+  wire [7:0]              cpl_ev_inc;
+  wire                    upl_ev_valid;
+  wire                    upl_ev_ready;
+  wire [10:0]             upl_ev_id;
+  wire [7:0]              upl_ev_inc;
+  wire                    rel_ev_valid;
+  wire                    rel_ev_ready;
+  wire [10:0]             rel_ev_id;
+  wire [7:0]              rel_ev_inc;
+  wire                    owd_ev_valid;
+  wire                    owd_ev_ready;
+  wire [10:0]             owd_ev_id;
+  wire [7:0]              owd_ev_inc;
+  wire                    time_irq_step;
+  wire                    buf_irq_exhaust;
+  wire                    rx_irq_overflow;
+  wire                    rx_irq_abort;
+  wire                    rel_irq_missed;
+
+  // INGRESS
+  cqf_rx u_rx (
+      .clk_mac          (clk_mac),
+      .clk_radio        (clk_radio),
+      .rst_mac_n        (rst_mac_sync_n),
+      .rst_radio_n      (rst_radio_sync_n),
+      .rst_mac_raw_n    (rst_mac_n),
+      .rst_radio_raw_n  (rst_radio_n),
+      .mac_rx_tvalid    (mac_rx_tvalid),
+      .mac_rx_tready    (mac_rx_tready),
+      .mac_rx_tdata     (mac_rx_tdata),
+      .mac_rx_tkeep     (mac_rx_tkeep),
+      .mac_rx_tlast     (mac_rx_tlast),
+      .mac_rx_tuser     (mac_rx_tuser),
+      .mac_rx_sof_ts    (mac_rx_sof_ts),
+      .cfg_promisc      (cfg_promisc),
+      .cfg_bcast        (cfg_bcast),
+      .cfg_mac_da       (cfg_mac_da),
+      .cfg_ethertype    (cfg_ethertype),
+      .cfg_vlan_untagged(cfg_vlan_untagged),
+      .cfg_vlan_tagged  (cfg_vlan_tagged),
+      .cfg_vlan_vid_en  (cfg_vlan_vid_en),
+      .cfg_vlan_vid     (cfg_vlan_vid),
+      .cfg_eaxc_fields  (cfg_eaxc_fields),
+      .cfg_eaxc_dl      (cfg_eaxc_dl),
+      .cfg_eaxc_ul      (cfg_eaxc_ul),
+      .rx_msg_valid     (rx_msg_valid),
+      .rx_msg_ready     (rx_msg_ready),
+      .rx_msg_data      (rx_msg_data),
+      .rx_msg_keep      (rx_msg_keep),
+      .rx_msg_first     (rx_msg_first),
+      .rx_msg_last      (rx_msg_last),
+      .rx_msg_ok        (rx_msg_ok),
+      .rx_msg_hdr       (rx_msg_hdr),
+      .rx_ev_valid      (rx_ev_valid),
+      .rx_ev_ready      (rx_ev_ready),
+      .rx_ev_id         (rx_ev_id),
+      .rx_ev_inc        (rx_ev_inc),
+      .rx_irq_overflow  (rx_irq_overflow),
+      .rx_irq_abort     (rx_irq_abort)
+  );
+
+  // TIME BASE
+  cqf_time u_time (
+      .clk              (clk_radio),
+      .rst_n            (rst_radio_sync_n),
+      .tod_valid        (tod_valid),
+      .tod_sec          (tod_sec),
+      .tod_ns           (tod_ns),
+      .pps              (pps),
+      .cfg_epoch        (cfg_epoch),
+      .cfg_epoch_stb    (cfg_epoch_stb),
+      .time_now         (time_now),
+      .time_valid       (time_valid),
+      .time_frame_stb   (time_frame_stb),
+      .time_frame_id    (time_frame_id),
+      .time_frame_cnt   (time_frame_cnt),
+      .time_frame_start (time_frame_start),
+      .time_sym_stb     (time_sym_stb),
+      .time_sym_abs     (time_sym_abs),
+      .time_sym_aslot   (time_sym_aslot),
+      .time_sym_air     (time_sym_air),
+      .time_sym_pos     (time_sym_pos),
+      .time_sym_subframe(time_sym_subframe),
+      .time_sym_slot    (time_sym_slot),
+      .time_sym_symbol  (time_sym_symbol),
+      .time_sym_frame   (time_sym_frame),
+      .time_step_stb    (time_step_stb),
+      .time_step_size   (time_step_size),
+      .time_ev_valid    (time_ev_valid),
+      .time_ev_ready    (time_ev_ready),
+      .time_ev_id       (time_ev_id),
+      .time_ev_inc      (time_ev_inc),
+      .time_irq_step    (time_irq_step)
+  );
+
+  // WINDOWS
+  cqf_win u_win (
+      .clk             (clk_radio),
+      .rst_n           (rst_radio_sync_n),
+      .rx_msg_valid    (rx_msg_valid),
+      .rx_msg_ready    (rx_msg_ready),
+      .rx_msg_data     (rx_msg_data),
+      .rx_msg_keep     (rx_msg_keep),
+      .rx_msg_first    (rx_msg_first),
+      .rx_msg_last     (rx_msg_last),
+      .rx_msg_ok       (rx_msg_ok),
+      .rx_msg_hdr      (rx_msg_hdr),
+      .cfg_wset_active (cfg_wset_active),
+      .cfg_wset_prev   (cfg_wset_prev),
+      .cfg_wset_switch (cfg_wset_switch),
+      .time_frame_start(time_frame_start),
+      .time_frame_id   (time_frame_id),
+      .time_frame_cnt  (time_frame_cnt),
+      .time_valid      (time_valid),
+      .win_cp_valid    (win_cp_valid),
+      .win_cp_ready    (win_cp_ready),
+      .win_cp_data     (win_cp_data),
+      .win_cp_keep     (win_cp_keep),
+      .win_cp_first    (win_cp_first),
+      .win_cp_last     (win_cp_last),
+      .win_cp_ok       (win_cp_ok),
+      .win_cp_hdr      (win_cp_hdr),
+      .win_up_valid    (win_up_valid),
+      .win_up_ready    (win_up_ready),
+      .win_up_data     (win_up_data),
+      .win_up_keep     (win_up_keep),
+      .win_up_first    (win_up_first),
+      .win_up_last     (win_up_last),
+      .win_up_ok       (win_up_ok),
+      .win_up_hdr      (win_up_hdr),
+      .win_dl_valid    (win_dl_valid),
+      .win_dl_ready    (win_dl_ready),
+      .win_dl_data     (win_dl_data),
+      .win_dl_keep     (win_dl_keep),
+      .win_dl_first    (win_dl_first),
+      .win_dl_last     (win_dl_last),
+      .win_dl_ok       (win_dl_ok),
+      .win_dl_hdr      (win_dl_hdr)
+  );
+
+  // C-PLANE
+  cqf_cpl u_cpl (
+      .clk                (clk_radio),
+      .rst_n              (rst_radio_sync_n),
+      .win_cp_valid       (win_cp_valid),
+      .win_cp_ready       (win_cp_ready),
+      .win_cp_data        (win_cp_data),
+      .win_cp_keep        (win_cp_keep),
+      .win_cp_first       (win_cp_first),
+      .win_cp_last        (win_cp_last),
+      .win_cp_ok          (win_cp_ok),
+      .win_cp_hdr         (win_cp_hdr),
+      .cfg_stream_dl_en   (cfg_stream_dl_en),
+      .cfg_stream_dl_nprb (cfg_stream_dl_nprb),
+      .cfg_eaxc_dl        (cfg_eaxc_dl),
+      .cfg_eaxc_ul        (cfg_eaxc_ul),
+      .upl_lk_valid       (upl_lk_valid),
+      .upl_lk_ready       (upl_lk_ready),
+      .upl_lk_stream      (upl_lk_stream),
+      .upl_lk_slot        (upl_lk_slot),
+      .upl_lk_section_id  (upl_lk_section_id),
+      .upl_lk_symbol      (upl_lk_symbol),
+      .cpl_lk_rsp_valid   (cpl_lk_rsp_valid),
+      .cpl_lk_rsp_hit     (cpl_lk_rsp_hit),
+      .cpl_lk_rsp_entry   (cpl_lk_rsp_entry),
+      .rel_retire_valid   (rel_retire_valid),
+      .rel_retire_stream  (rel_retire_stream),
+      .rel_retire_slot    (rel_retire_slot),
+      .cpl_resolved_ticket(cpl_resolved_ticket),
+      .cpl_ev_valid       (cpl_ev_valid),
+      .cpl_ev_ready       (cpl_ev_ready),
+      .cpl_ev_id          (cpl_ev_id),
+      .cpl_ev_inc         (cpl_ev_inc)
+  );
+
+  // DOWNLINK U-PLANE
+  cqf_upl u_upl (
+      .clk                (clk_radio),
+      .rst_n              (rst_radio_sync_n),
+      .win_up_valid       (win_up_valid),
+      .win_up_ready       (win_up_ready),
+      .win_up_data        (win_up_data),
+      .win_up_keep        (win_up_keep),
+      .win_up_first       (win_up_first),
+      .win_up_last        (win_up_last),
+      .win_up_ok          (win_up_ok),
+      .win_up_hdr         (win_up_hdr),
+      .cfg_stream_dl_en   (cfg_stream_dl_en),
+      .cfg_stream_dl_nprb (cfg_stream_dl_nprb),
+      .cfg_eaxc_dl        (cfg_eaxc_dl),
+      .upl_lk_valid       (upl_lk_valid),
+      .upl_lk_ready       (upl_lk_ready),
+      .upl_lk_stream      (upl_lk_stream),
+      .upl_lk_slot        (upl_lk_slot),
+      .upl_lk_section_id  (upl_lk_section_id),
+      .upl_lk_symbol      (upl_lk_symbol),
+      .cpl_lk_rsp_valid   (cpl_lk_rsp_valid),
+      .cpl_lk_rsp_hit     (cpl_lk_rsp_hit),
+      .cpl_lk_rsp_entry   (cpl_lk_rsp_entry),
+      .cpl_resolved_ticket(cpl_resolved_ticket),
+      .upl_wr_open_valid  (upl_wr_open_valid),
+      .upl_wr_open_ready  (upl_wr_open_ready),
+      .upl_wr_open_ctx    (upl_wr_open_ctx),
+      .upl_wr_open_tag    (upl_wr_open_tag),
+      .upl_wr_open_desc   (upl_wr_open_desc),
+      .upl_wr_open_bytes  (upl_wr_open_bytes),
+      .upl_wr_open_sof    (upl_wr_open_sof),
+      .upl_wr_rsp_valid   (upl_wr_rsp_valid),
+      .upl_wr_rsp_code    (upl_wr_rsp_code),
+      .upl_wr_data_valid  (upl_wr_data_valid),
+      .upl_wr_data_ready  (upl_wr_data_ready),
+      .upl_wr_data        (upl_wr_data),
+      .upl_wr_data_last   (upl_wr_data_last),
+      .upl_wr_end_valid   (upl_wr_end_valid),
+      .upl_wr_end_ready   (upl_wr_end_ready),
+      .upl_wr_end_commit  (upl_wr_end_commit),
+      .upl_ev_valid       (upl_ev_valid),
+      .upl_ev_ready       (upl_ev_ready),
+      .upl_ev_id          (upl_ev_id),
+      .upl_ev_inc         (upl_ev_inc)
+  );
+
+  // DOWNLINK BUFFER
+  cqf_buf #(
+      .BLOCKS(CQF_DL_BLOCKS)
+  ) u_dl_buf (
+      .clk             (clk_radio),
+      .rst_n           (rst_radio_sync_n),
+      .wr_open_valid   (upl_wr_open_valid),
+      .wr_open_ready   (upl_wr_open_ready),
+      .wr_open_ctx     (upl_wr_open_ctx),
+      .wr_open_tag     (upl_wr_open_tag),
+      .wr_open_desc    (upl_wr_open_desc),
+      .wr_open_bytes   (upl_wr_open_bytes),
+      .wr_open_sof     (upl_wr_open_sof),
+      .wr_rsp_valid    (upl_wr_rsp_valid),
+      .wr_rsp_code     (upl_wr_rsp_code),
+      .wr_data_valid   (upl_wr_data_valid),
+      .wr_data_ready   (upl_wr_data_ready),
+      .wr_data         (upl_wr_data),
+      .wr_data_last    (upl_wr_data_last),
+      .wr_end_valid    (upl_wr_end_valid),
+      .wr_end_ready    (upl_wr_end_ready),
+      .wr_end_commit   (upl_wr_end_commit),
+      .rd_seal_valid   (rd_seal_valid),
+      .rd_seal_ready   (rd_seal_ready),
+      .rd_seal_ctx     (rd_seal_ctx),
+      .rd_seal_tag     (rd_seal_tag),
+      .rd_seal_release (rd_seal_release),
+      .rd_desc_valid   (rd_desc_valid),
+      .rd_desc_ready   (rd_desc_ready),
+      .rd_desc_data    (rd_desc_data),
+      .rd_desc_last    (rd_desc_last),
+      .rd_desc_empty   (rd_desc_empty),
+      .rd_blk_req_valid(rd_blk_req_valid),
+      .rd_blk_req_ready(rd_blk_req_ready),
+      .rd_blk_req_addr (rd_blk_req_addr),
+      .rd_blk_valid    (rd_blk_valid),
+      .rd_blk_ready    (rd_blk_ready),
+      .rd_blk_data     (rd_blk_data),
+      .rd_blk_next     (rd_blk_next),
+      .rd_free_valid   (rd_free_valid),
+      .rd_free_ready   (rd_free_ready),
+      .rd_free_ctx     (rd_free_ctx),
+      .buf_used_blocks (buf_used_blocks),
+      .buf_peak_blocks (buf_peak_blocks),
+      .buf_irq_exhaust (buf_irq_exhaust)
+  );
+
+  // RELEASE
+  cqf_rel u_rel (
+      .clk               (clk_radio),
+      .rst_n             (rst_radio_sync_n),
+      .cfg_stream_dl_en  (cfg_stream_dl_en),
+      .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
+      .cfg_latency_dl    (cfg_latency_dl),
+      .time_now          (time_now),
+      .time_valid        (time_valid),
+      .time_sym_stb      (time_sym_stb),
+      .time_sym_abs      (time_sym_abs),
+      .time_sym_aslot    (time_sym_aslot),
+      .time_sym_air      (time_sym_air),
+      .time_sym_pos      (time_sym_pos),
+      .time_sym_subframe (time_sym_subframe),
+      .time_sym_slot     (time_sym_slot),
+      .time_sym_symbol   (time_sym_symbol),
+      .time_sym_frame    (time_sym_frame),
+      .time_step_stb     (time_step_stb),
+      .rd_seal_valid     (rd_seal_valid),
+      .rd_seal_ready     (rd_seal_ready),
+      .rd_seal_ctx       (rd_seal_ctx),
+      .rd_seal_tag       (rd_seal_tag),
+      .rd_seal_release   (rd_seal_release),
+      .rd_desc_valid     (rd_desc_valid),
+      .rd_desc_ready     (rd_desc_ready),
+      .rd_desc_data      (rd_desc_data),
+      .rd_desc_last      (rd_desc_last),
+      .rd_desc_empty     (rd_desc_empty),
+      .rd_blk_req_valid  (rd_blk_req_valid),
+      .rd_blk_req_ready  (rd_blk_req_ready),
+      .rd_blk_req_addr   (rd_blk_req_addr),
+      .rd_blk_valid      (rd_blk_valid),
+      .rd_blk_ready      (rd_blk_ready),
+      .rd_blk_data       (rd_blk_data),
+      .rd_blk_next       (rd_blk_next),
+      .rd_free_valid     (rd_free_valid),
+      .rd_free_ready     (rd_free_ready),
+      .rd_free_ctx       (rd_free_ctx),
+      .rel_retire_valid  (rel_retire_valid),
+      .rel_retire_stream (rel_retire_stream),
+      .rel_retire_slot   (rel_retire_slot),
+      .bf_tvalid         (bf_tvalid),
+      .bf_tready         (bf_tready),
+      .bf_tdata          (bf_tdata),
+      .bf_first          (bf_first),
+      .bf_tlast          (bf_tlast),
+      .bf_stream         (bf_stream),
+      .bf_mu             (bf_mu),
+      .bf_frame          (bf_frame),
+      .bf_subframe       (bf_subframe),
+      .bf_slot           (bf_slot),
+      .bf_symbol         (bf_symbol),
+      .bf_prb            (bf_prb),
+      .bf_beam           (bf_beam),
+      .rel_ev_valid      (rel_ev_valid),
+      .rel_ev_ready      (rel_ev_ready),
+      .rel_ev_id         (rel_ev_id),
+      .rel_ev_inc        (rel_ev_inc),
+      .rel_irq_missed    (rel_irq_missed)
+  );
+
+  // DELAY MESSAGES
+  cqf_dly_drop u_dly_drop (
+      .clk         (clk_radio),
+      .rst_n       (rst_radio_sync_n),
+      .win_dl_valid(win_dl_valid),
+      .win_dl_ready(win_dl_ready),
+      .win_dl_last (win_dl_last),
+      .win_dl_ok   (win_dl_ok),
+      .owd_ev_valid(owd_ev_valid),
+      .owd_ev_ready(owd_ev_ready),
+      .owd_ev_id   (owd_ev_id),
+      .owd_ev_inc  (owd_ev_inc)
+  );
+
+  // REGISTERS
+  cqf_csr u_csr (
+      .clk               (clk_radio),
+      .rst_n             (rst_radio_sync_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (pready),
+      .prdata            (prdata),
+      .pslverr           (pslverr),
+      .cfg_promisc       (cfg_promisc),
+      .cfg_bcast         (cfg_bcast),
+      .cfg_mac_da        (cfg_mac_da),
+      .cfg_ethertype     (cfg_ethertype),
+      .cfg_vlan_untagged (cfg_vlan_untagged),
+      .cfg_vlan_tagged   (cfg_vlan_tagged),
+      .cfg_vlan_vid_en   (cfg_vlan_vid_en),
+      .cfg_vlan_vid      (cfg_vlan_vid),
+      .cfg_eaxc_fields   (cfg_eaxc_fields),
+      .cfg_eaxc_dl       (cfg_eaxc_dl),
+      .cfg_eaxc_ul       (cfg_eaxc_ul),
+      .cfg_stream_dl_en  (cfg_stream_dl_en),
+      .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
+      .cfg_latency_dl    (cfg_latency_dl),
+      .cfg_epoch         (cfg_epoch),
+      .cfg_epoch_stb     (cfg_epoch_stb),
+      .cfg_wset_active   (cfg_wset_active),
+      .cfg_wset_prev     (cfg_wset_prev),
+      .cfg_wset_switch   (cfg_wset_switch),
+      .time_now          (time_now),
+      .time_valid        (time_valid),
+      .time_frame_stb    (time_frame_stb),
+      .time_frame_start  (time_frame_start),
+      .time_step_stb     (time_step_stb),
+      .time_step_size    (time_step_size),
+      .buf_used_blocks   (buf_used_blocks),
+      .buf_peak_blocks   (buf_peak_blocks),
+      .rx_ev_valid       (rx_ev_valid),
+      .rx_ev_ready       (rx_ev_ready),
+      .rx_ev_id          (rx_ev_id),
+      .rx_ev_inc         (rx_ev_inc),
+      .time_ev_valid     (time_ev_valid),
+      .time_ev_ready     (time_ev_ready),
+      .time_ev_id        (time_ev_id),
+      .time_ev_inc       (time_ev_inc),
+      .cpl_ev_valid      (cpl_ev_valid),
+      .cpl_ev_ready      (cpl_ev_ready),
+      .cpl_ev_id         (cpl_ev_id),
+      .cpl_ev_inc        (cpl_ev_inc),
+      .upl_ev_valid      (upl_ev_valid),
+      .upl_ev_ready      (upl_ev_ready),
+      .upl_ev_id         (upl_ev_id),
+      .upl_ev_inc        (upl_ev_inc),
+      .rel_ev_valid      (rel_ev_valid),
+      .rel_ev_ready      (rel_ev_ready),
+      .rel_ev_id         (rel_ev_id),
+      .rel_ev_inc        (rel_ev_inc),
+      .owd_ev_valid      (owd_ev_valid),
+      .owd_ev_ready      (owd_ev_ready),
+      .owd_ev_id         (owd_ev_id),
+      .owd_ev_inc        (owd_ev_inc),
+      .time_irq_step     (time_irq_step),
+      .buf_irq_exhaust   (buf_irq_exhaust),
+      .rx_irq_overflow   (rx_irq_overflow),
+      .rel_irq_missed    (rel_irq_missed),
+      .rx_irq_abort      (rx_irq_abort),
+      .irq               (irq)
+  );
+
+  // UPLINK AND EGRESS, NOT BUILT
+  assign mac_tx_tvalid         = 1'b0;
+  assign mac_tx_tdata          = 64'd0;
+  assign mac_tx_tkeep          = 8'd0;
+  assign mac_tx_tlast          = 1'b0;
+  assign mac_tx_tuser          = 1'b0;
+  assign mac_tx_tag            = 8'd0;
+  assign fft_tready            = 1'b0;
+  assign prach_tready          = 1'b0;
+  assign ulcmd_tvalid          = 1'b0;
+  assign ulcmd_stream          = 6'd0;
+  assign ulcmd_section_type    = 8'd0;
+  assign ulcmd_frame           = 8'd0;
+  assign ulcmd_subframe        = 4'd0;
+  assign ulcmd_slot            = 4'd0;
+  assign ulcmd_start_symbol    = 4'd0;
+  assign ulcmd_num_symbol      = 4'd0;
+  assign ulcmd_section_id      = 12'd0;
+  assign ulcmd_start_prb       = 9'd0;
+  assign ulcmd_num_prb         = 9'd0;
+  assign ulcmd_remask          = 12'd0;
+  assign ulcmd_beam            = 15'd0;
+  assign ulcmd_freq_offset     = 24'd0;
+  assign ulcmd_frame_structure = 8'd0;
+  assign ulcmd_time_offset     = 16'd0;
+  assign ulcmd_cp_length       = 16'd0;
+
+  // The idle inputs and the delay messages' payload have no reader until the
+  // uplink, egress and delay measurement are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_idle = &{1'b0, mac_tx_tready, mac_txts_valid, mac_txts_tag, mac_txts_ts,
+                       fft_tvalid, fft_tdata, fft_tlast, fft_stream, fft_frame, fft_subframe,
+                       fft_slot, fft_symbol, fft_prb, prach_tvalid, prach_tdata, prach_tlast,
+                       prach_stream, prach_frame, prach_subframe, prach_slot, prach_symbol,
+                       prach_prb, ulcmd_tready, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr,
+                       time_frame_id, time_frame_cnt};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
