@@ -41,7 +41,7 @@ module cqf_csr_chk (
   assert property (pslverr |-> access && pready);
   // A request whose setup phase fell in reset waits one cycle in its access phase.
   a_wait_only_counter_read :
-  assert property (access && !pready && $past(setup) |-> !pwrite && counter_addr);
+  assert property (access && !pready && $past(setup && rst_n) |-> !pwrite && counter_addr);
   a_counter_read_bound :
   assert property (setup && !pwrite && counter_addr |-> ##[1:16] pready);
   a_access_bound :

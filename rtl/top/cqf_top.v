@@ -713,8 +713,7 @@ module cqf_top (
                        fft_tvalid, fft_tdata, fft_tlast, fft_stream, fft_frame, fft_subframe,
                        fft_slot, fft_symbol, fft_prb, prach_tvalid, prach_tdata, prach_tlast,
                        prach_stream, prach_frame, prach_subframe, prach_slot, prach_symbol,
-                       prach_prb, ulcmd_tready, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr,
-                       time_frame_id, time_frame_cnt};
+                       prach_prb, ulcmd_tready, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
