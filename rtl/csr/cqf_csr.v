@@ -132,6 +132,11 @@ module cqf_csr (
   wire [CQF_WSET_W-1:0] wset_shadow_ns;
   wire [CQF_WSET_W+WORD_W-1:0] wshadow_padded = {{WORD_W{1'b0}}, wset_shadow_ns};
 
+  // eAxC ID split: widths add up to 16, DU_port at most 2 bits
+  wire [5:0] fields_sum = {2'b00, pwdata[3:0]} + {2'b00, pwdata[7:4]} + {2'b00, pwdata[11:8]} +
+      {2'b00, pwdata[15:12]};
+  wire fields_bad = (fields_sum != 6'd16) || (pwdata[3:0] > CQF_DU_PORT_MAX_W[3:0]);
+
   // SETUP PHASE: READ MUX AND ERRORS
   // A request is captured once, normally in its setup phase. One whose setup
   // phase fell in reset is captured in its access phase and waits a cycle.
@@ -224,11 +229,6 @@ module cqf_csr (
       endcase
     end
   end
-
-  // eAxC ID split: widths add up to 16, DU_port at most 2 bits
-  wire [5:0] fields_sum = {2'b00, pwdata[3:0]} + {2'b00, pwdata[7:4]} + {2'b00, pwdata[11:8]} +
-      {2'b00, pwdata[15:12]};
-  wire fields_bad = (fields_sum != 6'd16) || (pwdata[3:0] > CQF_DU_PORT_MAX_W[3:0]);
 
   wire setup_err = pwrite ? (!addr_hit || addr_ro || value_bad || (pstrb != 4'hF)) : !addr_hit;
   wire setup_cnt_read = apb_setup && !pwrite && in_counter;
