@@ -25,20 +25,20 @@ First review
      - Every forwarded C-plane message reaches cpl, which resolves it
        whatever its fate; U-plane messages carry the count of earlier
        tickets.
-     - TEST_DR1
+     - ``cp_late_abort``
    * - A reset of one domain leaves the other side of a crossing with stale
        pointers, or shifts every later egress timestamp match by one.
      - high
      - Both sides of each crossing are reset together and reopen after a
        reset-status handshake; egress frames carry a tag.
-     - TEST_DR2 (ingress side); egress not built
+     - ``resets``, ``reset_edges`` (ingress side); egress not built
    * - Mixed numerology on one eAxC ID is rejected, so two thirds of the
        150-PRB grid goes out as zeros.
      - high
      - Local streams are (eAxC entry, numerology) pairs; type 3 selects by
        frameStructure, type 1 takes the default stream, U-plane binds to
        the stream whose section matches.
-     - planned (mixed-grid workload)
+     - ``mixed_150``
    * - The UL capture buffer of 4,096 blocks is exceeded at full load.
      - high
      - 320 KiB (5,120 blocks).
@@ -48,26 +48,26 @@ First review
      - medium
      - A row stops being live when rel seals its slot's last symbol, which
        does not depend on the window set.
-     - planned (window switch straddling a frame boundary)
+     - ``win_switch``
    * - Admission on exhaustion depends on beamformer backpressure, which the
        model cannot see.
      - medium
      - Admission by reservation in arrival order as of the arrival time,
        credited 8,192 cycles after each release cycle.
-     - buffer unit bench; top-level exhaustion test planned
+     - buffer unit bench, ``exhaust``
    * - Overlapping U-plane fragments hide stored PRBs from the walker.
      - medium
      - First arrival wins per PRB; upl stores only new PRBs, one fragment
        per run, from a per-context occupancy map.
-     - TEST_DR7
+     - ``overlap``
    * - Back-to-back C-plane inserts to one row lose the first insert.
      - medium
      - A row read with a write pending takes the pending copy or waits.
-     - TEST_DR8
+     - ``cp_burst``
    * - Back-to-back releases share one match array.
      - medium
      - The match array and descriptor staging are double-buffered.
-     - TEST_DR9
+     - ``streams``, ``full_load``
    * - All 8 UL jobs of a symbol become eligible together, so a narrow Ta3
        makes packets late at full load.
      - medium
@@ -76,7 +76,7 @@ First review
    * - T_proc was computed in the wrong clock and did not close with LEAD.
      - medium
      - T_proc is 2,560 cycles and LEAD 512, from the pipeline.
-     - TEST_DR11
+     - ``jumbo_late``
    * - A one-step delay Request cannot carry its own egress time.
      - medium
      - One-step Requests launch on a scheduled cycle on the 1,536-cycle
@@ -110,16 +110,16 @@ Second review
      - high
      - 16 eAxC entries per direction, each with up to three numerologies,
        and every per-stream structure sized for 64 stream codes.
-     - TEST_MU
+     - ``mixed_150``
    * - SEQ_ID state shared between DU_ports drops valid messages as
        duplicates.
      - medium
      - SEQ_ID state per plane, entry and DU_port value (up to four).
-     - TEST_SEQ
+     - ``seq_id``
    * - A reset of one domain lets the other side read a stale beat before
        it sees the reset.
      - high
      - Each side's crossing logic is reset asynchronously by either
        domain's reset, so pointers and the open state clear in the same
        instant.
-     - TEST_DR2
+     - ``reset_edges``
