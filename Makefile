@@ -37,3 +37,7 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+.PHONY: formal
+formal:
+	formal/run.sh formal/proofs.list

@@ -361,3 +361,162 @@ bind cqf_buf cqf_buf_chk #(
     .res_descs_q     (res_descs_q),
     .credq_count     (credq_count)
 );
+
+// Every item of a free list is in exactly one place: never handed out, on the
+// linked list, in the prefetch FIFO, or held by the client.
+module cqf_buf_list_chk #(
+    parameter int ITEMS = 6144,
+    parameter int IDX_W = 13,
+    parameter int CNT_W = 14,
+    parameter int PF_AW = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             list_ret_valid,
+    input logic [IDX_W-1:0] list_ret_head,
+    input logic [IDX_W-1:0] list_ret_tail,
+    input logic [CNT_W-1:0] list_ret_count,
+    input logic             list_alloc_valid,
+    input logic             list_alloc_ready,
+    input logic [IDX_W-1:0] list_alloc_index,
+    input logic [CNT_W-1:0] list_free_count,
+    input logic [  PF_AW:0] list_prefetch_count,
+    input logic             ram_wr_en,
+    input logic [IDX_W-1:0] ram_wr_addr,
+    input logic [IDX_W-1:0] ram_wr_data,
+    input logic             pop_linked,
+    input logic             pop_virgin,
+    input logic [IDX_W-1:0] head_q,
+    input logic [CNT_W-1:0] linked_q,
+    input logic [CNT_W-1:0] virgin_q,
+    input logic [IDX_W-1:0] live_head
+);
+
+  typedef enum logic [1:0] {
+    OWN_VIRGIN,
+    OWN_LINKED,
+    OWN_PREFETCH,
+    OWN_CLIENT
+  } owner_e;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // OWNERSHIP MODEL
+  owner_e             owner          [ITEMS];
+  int                 position       [ITEMS];  // place on the linked list, counted from list_base
+  int                 list_base;
+  logic   [IDX_W-1:0] link_shadow    [ITEMS];
+  int                 linked_count;
+  int                 prefetch_count;
+  int                 client_count;
+  logic               take;
+  logic               chain_ok;
+
+  assign take = list_alloc_valid && list_alloc_ready;
+
+  // Walks a returned chain through the link shadow and checks that the client
+  // held every item once and that the chain ends at the tail.
+  function automatic bit chain_owned(input logic [IDX_W-1:0] head, input logic [IDX_W-1:0] tail,
+                                     input int count);
+    bit seen[int];
+    logic [IDX_W-1:0] node;
+    if (count < 1 || count > ITEMS) return 1'b0;
+    node = head;
+    for (int step = 0; step < count; step++) begin
+      if (int'(node) >= ITEMS || owner[node] != OWN_CLIENT || seen.exists(int'(node))) return 1'b0;
+      seen[int'(node)] = 1'b1;
+      if (step == count - 1) return node == tail;
+      node = link_shadow[node];
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    chain_ok = !list_ret_valid || chain_owned(list_ret_head, list_ret_tail, int'(list_ret_count));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int item = 0; item < ITEMS; item++) owner[item] <= OWN_VIRGIN;
+      linked_count   <= 0;
+      prefetch_count <= 0;
+      client_count   <= 0;
+      list_base      <= 0;
+    end else begin
+      automatic int returned = 0;
+      if (list_ret_valid && chain_ok) begin
+        automatic logic [IDX_W-1:0] node = list_ret_head;
+        for (int step = 0; step < int'(list_ret_count); step++) begin
+          owner[node] <= OWN_LINKED;
+          position[node] <= list_base - int'(list_ret_count) + step;
+          node = link_shadow[node];
+        end
+        returned = int'(list_ret_count);
+      end
+      list_base <= list_base - returned + (pop_linked ? 1 : 0);
+      if (pop_virgin && int'(virgin_q) < ITEMS) owner[virgin_q[IDX_W-1:0]] <= OWN_PREFETCH;
+      if (pop_linked) owner[head_q] <= OWN_PREFETCH;
+      if (take && int'(list_alloc_index) < ITEMS) owner[list_alloc_index] <= OWN_CLIENT;
+      linked_count   <= linked_count + returned - (pop_linked ? 1 : 0);
+      prefetch_count <= prefetch_count + ((pop_virgin || pop_linked) ? 1 : 0) - (take ? 1 : 0);
+      client_count   <= client_count + (take ? 1 : 0) - returned;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_wr_en) link_shadow[ram_wr_addr] <= ram_wr_data;
+  end
+
+  // PROPERTIES
+  a_virgin_pop :
+  assert property (pop_virgin |-> int'(virgin_q) < ITEMS && owner[virgin_q[IDX_W-1:0]] == OWN_VIRGIN);
+  a_linked_pop :
+  assert property (pop_linked |-> int'(head_q) < ITEMS && owner[head_q] == OWN_LINKED);
+  a_alloc_owner :
+  assert property (list_alloc_valid |-> int'(list_alloc_index) < ITEMS
+                   && owner[list_alloc_index] == OWN_PREFETCH);
+  a_return_owner :
+  assert property (list_ret_valid |-> chain_ok);
+  a_linked_count :
+  assert property (int'(linked_q) == linked_count);
+  a_live_head :
+  assert property (linked_q != '0 |-> int'(live_head) < ITEMS && owner[live_head] == OWN_LINKED
+                   && position[live_head] == list_base);
+  a_prefetch_count :
+  assert property (int'(list_prefetch_count) == prefetch_count);
+  a_virgin_count :
+  assert property (int'(virgin_q) <= ITEMS);
+  a_conserved :
+  assert property (int'(list_free_count) + int'(list_prefetch_count) + client_count == ITEMS);
+
+endmodule
+
+bind cqf_buf_list cqf_buf_list_chk #(
+    .ITEMS(ITEMS),
+    .IDX_W(IDX_W),
+    .CNT_W(CNT_W),
+    .PF_AW(PF_AW)
+) u_cqf_buf_list_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .list_ret_valid     (list_ret_valid),
+    .list_ret_head      (list_ret_head),
+    .list_ret_tail      (list_ret_tail),
+    .list_ret_count     (list_ret_count),
+    .list_alloc_valid   (list_alloc_valid),
+    .list_alloc_ready   (list_alloc_ready),
+    .list_alloc_index   (list_alloc_index),
+    .list_free_count    (list_free_count),
+    .list_prefetch_count(list_prefetch_count),
+    .ram_wr_en          (ram_wr_en),
+    .ram_wr_addr        (ram_wr_addr),
+    .ram_wr_data        (ram_wr_data),
+    .pop_linked         (pop_linked),
+    .pop_virgin         (pop_virgin),
+    .head_q             (head_q),
+    .linked_q           (linked_q),
+    .virgin_q           (virgin_q),
+    .live_head          (live_head)
+);

@@ -154,3 +154,141 @@ bind cqf_win cqf_win_chk u_win_chk (
     .result_out_valid(result_out_valid),
     .result_valid    (result_valid)
 );
+
+// The resolver's result follows the window rules: the reference frame is the
+// one containing the arrival, d takes the frameId in [-128, 127], and both
+// edges are on time.
+module cqf_win_resolve_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         res_in_valid,
+    input logic [  1:0] res_in_mu,
+    input logic [  1:0] res_in_plane,
+    input logic [ 63:0] res_in_arrival,
+    input logic [  7:0] res_in_frame,
+    input logic [  3:0] res_in_subframe,
+    input logic [  5:0] res_in_slot,
+    input logic [  5:0] res_in_symbol,
+    input logic [159:0] res_in_wset_active,
+    input logic [159:0] res_in_wset_prev,
+    input logic [ 63:0] res_in_wset_switch,
+    input logic [ 31:0] res_in_frame_start,
+    input logic [  7:0] res_in_frame_id,
+    input logic [ 15:0] res_in_frame_cnt,
+    input logic         res_in_time_valid,
+    input logic         res_out_valid,
+    input logic [ 65:0] res_out_result
+);
+
+  localparam int Latency = 6;
+  localparam logic [31:0] FrameCycles = 32'd4915200;
+  localparam logic [31:0] SubframeCycles = 32'd491520;
+
+  typedef struct packed {
+    logic        valid;
+    logic        fields_ok;
+    logic        in_reach;    // the reference frame is within one frame of the current one
+    logic [1:0]  verdict;
+    logic [31:0] air;
+    logic [15:0] abs_slot;
+    logic [15:0] abs_symbol;
+  } expect_t;
+
+  // EXPECTED RESULT
+  expect_t expected;
+
+  always_comb begin
+    logic        [ 31:0] ref_start;
+    logic        [ 15:0] ref_count;
+    logic        [  7:0] ref_id;
+    logic signed [  7:0] delta;
+    logic        [  5:0] sym_index;
+    logic        [ 31:0] sym_start;
+    logic        [159:0] wset;
+    logic        [ 31:0] window_min;
+    logic        [ 31:0] window_max;
+    logic        [ 31:0] arrival;
+
+    arrival = res_in_arrival[31:0];
+    expected = '0;
+    expected.valid = res_in_valid;
+    ref_start = res_in_frame_start;
+    ref_count = res_in_frame_cnt;
+    ref_id = res_in_frame_id;
+    for (int step = -1; step <= 1; step++) begin
+      if (arrival - (res_in_frame_start + step * FrameCycles) < FrameCycles) begin
+        expected.in_reach = 1'b1;
+        ref_start = res_in_frame_start + step * FrameCycles;
+        ref_count = res_in_frame_cnt + 16'(step);
+        ref_id = res_in_frame_id + 8'(step);
+      end
+    end
+    delta = res_in_frame - ref_id;
+
+    expected.fields_ok = res_in_subframe <= 4'd9 && res_in_slot < (6'd1 << res_in_mu)
+                      && res_in_symbol <= 6'd13 && res_in_mu != 2'd3;
+    sym_index = res_in_slot * 6'd14 + res_in_symbol;
+    sym_start = 32'(sym_index) * (32'd35072 >> res_in_mu)
+              + 32'd256 * (32'(sym_index >= 6'd1) + 32'(sym_index >= (6'd7 << res_in_mu) + 6'd1));
+    expected.air = ref_start + 32'(delta) * FrameCycles + 32'(res_in_subframe) * SubframeCycles
+                 + sym_start;
+    expected.abs_slot = (((ref_count + 16'(delta)) * 16'd10 + 16'(res_in_subframe)) << res_in_mu)
+                      + 16'(res_in_slot);
+    expected.abs_symbol = expected.abs_slot * 16'd14 + 16'(res_in_symbol);
+
+    wset = (res_in_arrival >= res_in_wset_switch) ? res_in_wset_active : res_in_wset_prev;
+    case (res_in_plane)
+      2'd0: begin
+        window_min = wset[0+:32] + wset[64+:32];
+        window_max = wset[32+:32] + wset[64+:32];
+      end
+      2'd2: begin
+        window_min = wset[96+:32];
+        window_max = wset[128+:32];
+      end
+      default: begin
+        window_min = wset[0+:32];
+        window_max = wset[32+:32];
+      end
+    endcase
+    if (res_in_plane == 2'd3 || !expected.fields_ok) expected.verdict = 2'd3;
+    else if (!res_in_time_valid) expected.verdict = 2'd2;
+    else if ($signed(arrival - (expected.air - window_max)) < 0) expected.verdict = 2'd1;
+    else if ($signed(arrival - (expected.air - window_min)) > 0) expected.verdict = 2'd2;
+    else expected.verdict = 2'd0;
+  end
+
+  // PIPELINE
+  expect_t pipe_q[Latency];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < Latency; stage++) pipe_q[stage] <= '0;
+    end else begin
+      pipe_q[0] <= expected;
+      for (int stage = 1; stage < Latency; stage++) pipe_q[stage] <= pipe_q[stage-1];
+    end
+  end
+
+  // PROPERTIES
+  expect_t out_expected;
+  logic    checked;
+  assign out_expected = pipe_q[Latency-1];
+  assign checked = out_expected.valid && out_expected.in_reach;
+
+  a_res_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) res_out_valid == out_expected.valid);
+  a_res_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked |-> res_out_result[1:0] == out_expected.verdict);
+  a_res_air :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && out_expected.fields_ok |-> res_out_result[65:34] == out_expected.air);
+  a_res_abs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && out_expected.fields_ok |-> res_out_result[33:18] == out_expected.abs_slot
+      && res_out_result[17:2] == out_expected.abs_symbol);
+
+endmodule
+
+bind cqf_win_resolve cqf_win_resolve_chk u_win_resolve_chk (.*);
