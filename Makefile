@@ -41,3 +41,9 @@ clean:
 .PHONY: formal
 formal:
 	formal/run.sh formal/proofs.list
+
+include tools/synth.mk
+
+.PHONY: synth
+synth:
+	$(SYNTH)
