@@ -199,7 +199,11 @@ is ``absolute slot * 14 + symbolId`` modulo 2^16.
 After a step or an epoch write the frame and symbol counters are derived
 again, which takes at most 200 cycles. Until the first alignment after
 reset, and while counters are derived, the timeline is invalid: messages
-that arrive are judged late, and nothing is released.
+judged in that time are judged late, and nothing is released. A message is
+judged when it reaches the window check, a few tens of cycles after its
+arrival, so a message that arrives just before a step or an epoch write
+may be judged late, and the model cannot say which. Tests keep arrivals
+1,024 cycles clear of these edges.
 
 Ingress
 -------
@@ -769,8 +773,8 @@ Interrupts
 ----------
 
 ``IRQ_STATUS`` bits are set by their cause, cleared by writing 1, and
-``irq`` is high while any bit set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``. A cause in the same cycle as its clear stays set.
+``irq`` follows, one cycle later, whether any bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``. A cause in the same cycle as its clear stays set.
 
 .. list-table::
    :header-rows: 1
