@@ -681,9 +681,12 @@ module cqf_rx_check (
           ev0_valid = 1'b1;
           ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_UP_DIR};
         end
+        // The length check comes before the duplicate check, and is only
+        // known at the frame end.
         CQF_RX_WHY_DUP: begin
           ev0_valid = 1'b1;
-          ev0_id    = seq_ev_base | {8'd0, CQF_CK_DUPLICATE};
+          ev0_id    = end_length_bad_q ? {CQF_PLANE_GLOBAL, CQF_CG_LENGTH}
+                                       : seq_ev_base | {8'd0, CQF_CK_DUPLICATE};
         end
         default: begin
           if (end_length_bad_q) begin
