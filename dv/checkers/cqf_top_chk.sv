@@ -156,6 +156,58 @@ module cqf_top_chk (
   assert property (@(posedge clk_radio) disable iff (!rst_radio_n) !$isunknown(irq))
   else $error("irq unknown");
 
+  // PORT COVER POINTS
+  localparam int RadioPoints = 6;
+  localparam int MacPoints = 2;
+  localparam string RadioName[RadioPoints] = '{
+      "bf_stall",
+      "bf_symbols_back_to_back",
+      "bf_nonzero_beam",
+      "irq_rise",
+      "apb_slverr",
+      "apb_wait"
+  };
+  localparam string MacName[MacPoints] = '{"mac_rx_ready_low", "mac_rx_bad_frame"};
+  // The counts start at zero once and are only added to, across resets
+  /* verilator lint_off PROCASSINIT */
+  longint radio_hits[RadioPoints] = '{default: 0};
+  longint mac_hits[MacPoints] = '{default: 0};
+  /* verilator lint_on PROCASSINIT */
+  logic bf_last_seen_q;
+  logic irq_q;
+
+  always @(posedge clk_radio) begin
+    if (rst_radio_n) begin
+      if (bf_tvalid && !bf_tready) radio_hits[0] <= radio_hits[0] + 1;
+      if (bf_tvalid && bf_tready && bf_first && bf_last_seen_q) radio_hits[1] <= radio_hits[1] + 1;
+      if (bf_tvalid && bf_tready && bf_beam != 0) radio_hits[2] <= radio_hits[2] + 1;
+      if (irq && !irq_q) radio_hits[3] <= radio_hits[3] + 1;
+      if (psel && penable && pready && pslverr) radio_hits[4] <= radio_hits[4] + 1;
+      if (psel && penable && !pready) radio_hits[5] <= radio_hits[5] + 1;
+    end
+    bf_last_seen_q <= bf_tvalid && bf_tready && bf_tlast;
+    irq_q <= irq;
+  end
+
+  always @(posedge clk_mac) begin
+    if (rst_mac_n && rst_radio_n) begin
+      if (mac_rx_tvalid && !mac_rx_tready) mac_hits[0] <= mac_hits[0] + 1;
+      if (mac_rx_tvalid && mac_rx_tready && mac_rx_tlast && mac_rx_tuser)
+        mac_hits[1] <= mac_hits[1] + 1;
+    end
+  end
+
+  final begin
+    automatic string never = "";
+    for (int i = 0; i < RadioPoints; i++) begin
+      if (radio_hits[i] == 0) never = {never, " ", RadioName[i]};
+    end
+    for (int i = 0; i < MacPoints; i++) begin
+      if (mac_hits[i] == 0) never = {never, " ", MacName[i]};
+    end
+    $display("cover: port points never hit:%s", never);
+  end
+
 endmodule
 
 bind cqf_top cqf_top_chk u_cqf_top_chk (.*);

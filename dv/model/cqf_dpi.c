@@ -11,6 +11,10 @@
 #define CLK_RADIO_PS 2034
 #define CLK_MAC_PS 2560
 #define COUNTER_READ_LIMIT 16
+#define TIME_READ_SLACK 3
+#define RESET_HOLD_CYCLES 2 /* registers stay in reset after rst_radio_n is released */
+#define RESET_WAIT_LIMIT 3
+#define CREDIT_SLACK 64
 
 scenario_t sc;
 
@@ -20,6 +24,7 @@ static sent_frame_t *frames;
 static int frame_count;
 static FILE *pcap;
 static char belief_path[512];
+static char cover_path[512];
 static int errors, reports, max_reports = DEFAULT_REPORTS;
 
 /* Beamformer checker state */
@@ -31,7 +36,26 @@ static struct {
   uint64_t next_from; /* local time from which the next symbol is sought */
   uint64_t last_accept;
   uint64_t symbols;
+  uint64_t last_air[CQM_STREAMS]; /* air time of each stream's last symbol, plus one */
 } bf;
+
+static long long radio_released = -1000; /* first cycle after the last radio reset */
+
+/* TIME_LO capture for the following TIME_HI read */
+static struct {
+  int valid;
+  uint64_t value;
+} time_capture;
+
+/* Counters and beats left open while the ingress may overflow */
+static struct {
+  uint32_t observed[CQM_COUNTERS];
+  uint8_t seen[CQM_COUNTERS];
+  uint32_t irq_status;
+  int irq_seen;
+  uint64_t zero_beats;
+  uint64_t refused_beats;
+} loose;
 
 /* Timeline as the testbench drives it */
 static struct {
@@ -90,6 +114,8 @@ void cmd_pps(uint64_t cycle, uint64_t seconds, uint32_t nanoseconds) {
 
 void cmd_irq(uint64_t cycle, int level) { add(CMD_IRQ, cycle)->data = level; }
 
+void cmd_bf_ready(uint64_t cycle, int percent) { add(CMD_BF, cycle)->data = (uint32_t)percent; }
+
 void cmd_reset(uint64_t cycle, int domains, int length) {
   command_t *c = add(CMD_RESET, cycle);
   c->address = (uint32_t)domains;
@@ -133,6 +159,9 @@ uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_
 void cmd_read_counters(uint64_t cycle) {
   for (int i = 0; i < CQM_COUNTERS; i++) cmd_read(cycle, CQM_REG_COUNTER + 4 * i);
   cmd_read(cycle, CQM_REG_IRQ_STATUS);
+  cmd_read(cycle, CQM_REG_BUF_STATUS);
+  cmd_read(cycle, CQM_REG_TIME_LO);
+  cmd_read(cycle, CQM_REG_TIME_HI);
 }
 
 static int by_cycle(const void *x, const void *y) {
@@ -148,11 +177,16 @@ int cqf_start(const char *test, int seed, const char *pcap_path) {
   memset(&sc, 0, sizeof(sc));
   memset(&bf, 0, sizeof(bf));
   memset(&timeline, 0, sizeof(timeline));
+  memset(&time_capture, 0, sizeof(time_capture));
+  memset(&loose, 0, sizeof(loose));
+  radio_released = -1000;
   sc.seed = seed;
   sc.random = 0x12345u + (uint32_t)seed * 2654435761u;
   sc.bf_ready_percent = 100;
   if (getenv("CQM_REPORTS")) max_reports = atoi(getenv("CQM_REPORTS"));
   pcap = pcap_path && pcap_path[0] ? odu_pcap_open(pcap_path) : NULL;
+  cover_path[0] = 0;
+  if (pcap_path && pcap_path[0]) snprintf(cover_path, sizeof(cover_path), "%s.cover", pcap_path);
   if (pcap) {
     FILE *belief;
     snprintf(belief_path, sizeof(belief_path), "%s.json", pcap_path);
@@ -215,6 +249,7 @@ void cqf_pps_done(long long cycle) {
   if (!timeline.aligned) {
     cqm_align(local_after);
   } else if (base != timeline.base) {
+    cqm_step_discard((uint64_t)((int64_t)cycle + timeline.base), local_after);
     cqm_time_step(base - timeline.base, local_after);
   }
   if (!timeline.aligned || base != timeline.base) bf.next_from = local_after;
@@ -224,12 +259,14 @@ void cqf_pps_done(long long cycle) {
 
 /* DPI: RESET */
 void cqf_reset_done(long long cycle, int domains) {
-  (void)cycle;
   if (!(domains & RESET_RADIO)) return;
+  radio_released = cycle;
   cqm_reset();
+  time_capture.valid = 0;
   timeline.aligned = 0;
   bf.active = 0;
   bf.seen_any = 0;
+  memset(bf.last_air, 0, sizeof(bf.last_air));
 }
 
 /* DPI: FRAMES */
@@ -259,6 +296,56 @@ void cqf_frame_beat(int handle, int beat, long long *data, int *keep, int *last,
   *user = *last && (f->bad || f->cut_beats);
 }
 
+/* Counters that a frame cut by the ingress FIFO changes */
+static int loose_counter(uint32_t address) {
+  int index;
+  if (!sc.overflow_possible || address < CQM_REG_COUNTER) return 0;
+  index = (int)((address - CQM_REG_COUNTER) >> 2);
+  if ((index >> 9) == CQM_PLANE_DLU) return 1;
+  switch (index - CQM_GLOBAL(0)) {
+    case CQM_ABORT:
+    case CQM_OVERFLOW:
+    case CQM_DL_EXHAUST:
+    case CQM_DL_DESC:
+    case CQM_CTX_BUSY:
+    case CQM_CTX_SEALED:
+    case CQM_UP_NOMATCH:
+    case CQM_UP_DUP_PRB:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+/* Reads that the specification bounds rather than fixes */
+static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long long cycle, int strict) {
+  if (address == CQM_REG_TIME_LO) {
+    uint32_t behind = (uint32_t)t - rdata;
+    if (behind > TIME_READ_SLACK) {
+      report("TIME_LO 0x%08x at cycle %lld, local time low word 0x%08x", rdata, cycle, (uint32_t)t);
+      time_capture.valid = 0;
+      return;
+    }
+    time_capture.valid = 1;
+    time_capture.value = t - behind;
+  } else if (address == CQM_REG_TIME_HI) {
+    if (time_capture.valid && rdata != (uint32_t)(time_capture.value >> 32))
+      report("TIME_HI 0x%08x at cycle %lld, captured 0x%08x", rdata, cycle,
+             (uint32_t)(time_capture.value >> 32));
+  } else if (address == CQM_REG_BUF_STATUS) {
+    uint32_t low, high, peak;
+    int peak_exact;
+    uint32_t in_use = rdata & 0x1FFF, peak_read = (rdata >> 16) & 0x1FFF;
+    cqm_buf_bounds(t, CREDIT_SLACK, strict, &low, &high, &peak, &peak_exact);
+    if (in_use < low || in_use > high)
+      report("BUF_STATUS blocks in use %u at cycle %lld, expected %u to %u", in_use, cycle, low, high);
+    if (peak_exact ? peak_read != peak : peak_read < peak)
+      report("BUF_STATUS peak %u at cycle %lld, expected %s%u", peak_read, cycle,
+             peak_exact ? "" : "at least ", peak);
+    if ((rdata & 0xE000E000u) != 0) report("BUF_STATUS reserved bits 0x%08x", rdata);
+  }
+}
+
 /* DPI: APB */
 int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, int slverr, int waits) {
   command_t *c = &commands[command_next - 1];
@@ -266,13 +353,36 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   uint64_t t = timeline.aligned ? (uint64_t)((int64_t)cycle + timeline.base) : 0;
   cqm_access_t expect = cqm_apb((uint32_t)address, write, (uint32_t)data, c->strobe, t, timeline.aligned);
   int counter = !write && (uint32_t)address >= CQM_REG_COUNTER;
+  if (getenv("CQM_APB_TRACE"))
+    fprintf(stdout, "apb %s 0x%04x at %lld: 0x%08x, model 0x%08x%s\n", write ? "write" : "read",
+            (unsigned)address, cycle, (uint32_t)(write ? data : rdata), expect.value,
+            slverr ? ", pslverr" : "");
   if (slverr != expect.slverr)
     report("%s 0x%04x: pslverr %d", write ? "write" : "read", (unsigned)address, slverr);
-  if (!write && !expect.slverr && expect.exact && c->flags == APB_CHECK && (uint32_t)rdata != expect.value) {
+  if (!write && loose_counter((uint32_t)address)) {
+    int index = (int)(((uint32_t)address - CQM_REG_COUNTER) >> 2);
+    loose.observed[index] = (uint32_t)rdata;
+    loose.seen[index] = 1;
+    return errors - before;
+  }
+  if (!write && (uint32_t)address == CQM_REG_IRQ_STATUS && sc.overflow_possible) {
+    uint32_t open_bits = 1u << CQM_IRQ_OVERFLOW | 1u << CQM_IRQ_ABORT;
+    loose.irq_status = (uint32_t)rdata;
+    loose.irq_seen = 1;
+    if (((uint32_t)rdata ^ expect.value) & ~open_bits)
+      report("read IRQ_STATUS expected 0x%08x outside the overflow bits, got 0x%08x", expect.value,
+             (uint32_t)rdata);
+    return errors - before;
+  }
+  if (!write && !expect.slverr && timeline.aligned && c->flags != APB_IGNORE_DATA)
+    check_bounded((uint32_t)address, (uint32_t)rdata, t, cycle, c->flags == APB_STRICT_CREDIT);
+  if (!write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA &&
+      (uint32_t)rdata != expect.value) {
     report("read 0x%04x expected 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,
            (uint32_t)rdata, cycle);
   }
-  if (waits > (counter ? COUNTER_READ_LIMIT : 0))
+  int after_reset = cycle - 1 < radio_released + RESET_HOLD_CYCLES;
+  if (waits > (counter ? COUNTER_READ_LIMIT : after_reset ? RESET_WAIT_LIMIT : 0))
     report("access 0x%04x: %d wait cycles", (unsigned)address, waits);
   return errors - before;
 }
@@ -319,10 +429,16 @@ int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data
     if (found == 2) report("scenario places a first release where it is ambiguous, cycle %lld", presented);
     uint64_t release_cycle = (uint64_t)((int64_t)bf.symbol.release - timeline.base);
     if (!release_cycle_ok((uint64_t)presented, release_cycle)) {
-      report("stream %d frame %d sf %d slot %d symbol %d: first beat at %lld, release cycle %lld",
+      report("stream %d frame %d sf %d slot %d symbol %d: first beat at %lld, release cycle %lld, "
+             "last beat before at %lld",
              bf.symbol.stream, bf.symbol.frame, bf.symbol.subframe, bf.symbol.slot, bf.symbol.symbol,
-             presented, (long long)release_cycle);
+             presented, (long long)release_cycle, bf.seen_any ? (long long)bf.last_accept : -1ll);
     }
+    if (bf.last_air[bf.symbol.stream] && bf.symbol.air < bf.last_air[bf.symbol.stream])
+      report("stream %d frame %d sf %d slot %d symbol %d released again or out of order at %lld",
+             bf.symbol.stream, bf.symbol.frame, bf.symbol.subframe, bf.symbol.slot, bf.symbol.symbol,
+             presented);
+    bf.last_air[bf.symbol.stream] = bf.symbol.air + 1;
     cqm_symbol_done(&bf.symbol, (uint64_t)presented != release_cycle);
     bf.active = 1;
     bf.beat = 0;
@@ -343,6 +459,21 @@ int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data
       symbol != s->symbol)
     report("bf sideband stream %d mu %d frame %d sf %d slot %d symbol %d, expected %d %d %d %d %d %d", stream,
            mu, frame, subframe, slot, symbol, s->stream, s->mu, s->frame, s->subframe, s->slot, s->symbol);
+  /* A cut frame leaves zeros where data was due, or room for data the model saw refused */
+  if (sc.overflow_possible) {
+    cqm_beat_t offered;
+    int zeros = beam == 0 && !data[0] && !data[1] && !data[2] && !data[3];
+    if (zeros && (expect.beam || expect.re[0] || expect.re[1] || expect.re[2] || expect.re[3])) {
+      loose.zero_beats++;
+      expect.beam = 0;
+      for (int k = 0; k < 4; k++) expect.re[k] = 0;
+    } else if (cqm_symbol_beat_offered(s, bf.beat, &offered) && beam == offered.beam &&
+               (uint32_t)data[0] == offered.re[0] && (uint32_t)data[1] == offered.re[1] &&
+               (uint32_t)data[2] == offered.re[2] && (uint32_t)data[3] == offered.re[3]) {
+      loose.refused_beats++;
+      expect = offered;
+    }
+  }
   if (prb != expect.prb || beam != expect.beam)
     report("bf prb %d beam %d, expected %d %d", prb, beam, expect.prb, expect.beam);
   for (int k = 0; k < 4; k++) {
@@ -366,6 +497,65 @@ int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data
   return errors - before;
 }
 
+/* Every frame the ingress cut left a U-plane verdict for an abort, and nothing else changed */
+static void check_overflow(void) {
+  const int abort_index = CQM_GLOBAL(CQM_ABORT), overflow_index = CQM_GLOBAL(CQM_OVERFLOW);
+  int64_t verdicts_model = 0, verdicts_seen = 0;
+  uint32_t overflow, cut;
+  if (!loose.seen[abort_index] || !loose.seen[overflow_index] || !loose.irq_seen) {
+    report("overflow check: counters or IRQ_STATUS never read");
+    return;
+  }
+  overflow = loose.observed[overflow_index];
+  cut = loose.observed[abort_index] - cqm_counter(abort_index);
+  fprintf(stdout,
+          "model: %u frames cut by the ingress FIFO, %llu beats released as zeros, %llu with refused data\n",
+          overflow, (unsigned long long)loose.zero_beats, (unsigned long long)loose.refused_beats);
+  if (cut != overflow) report("ABORT rose by %u over the model, OVERFLOW is %u", cut, overflow);
+  cqm_cover_observed(overflow_index, overflow, loose.irq_status & (1u << CQM_IRQ_OVERFLOW));
+  cqm_cover_observed(abort_index, cut, 0);
+  if (((loose.irq_status >> CQM_IRQ_OVERFLOW) & 1) != (overflow != 0))
+    report("IRQ_OVERFLOW %u with OVERFLOW %u", (loose.irq_status >> CQM_IRQ_OVERFLOW) & 1, overflow);
+  if (((loose.irq_status >> CQM_IRQ_ABORT) & 1) != (loose.observed[abort_index] != 0))
+    report("IRQ_ABORT %u with ABORT %u", (loose.irq_status >> CQM_IRQ_ABORT) & 1,
+           loose.observed[abort_index]);
+  for (int stream = 0; stream < CQM_STREAMS; stream++) {
+    for (int kind = CQM_ONTIME; kind <= CQM_CORRUPT; kind++) {
+      int index = CQM_COUNTER(CQM_PLANE_DLU, stream, kind);
+      verdicts_model += cqm_counter(index);
+      verdicts_seen += loose.observed[index];
+    }
+  }
+  if (verdicts_model - verdicts_seen != (int64_t)overflow)
+    report("U-plane verdicts %lld, model %lld, with %u frames cut", (long long)verdicts_seen,
+           (long long)verdicts_model, overflow);
+  if ((loose.zero_beats || loose.refused_beats) && !overflow)
+    report("%llu beats released as zeros and %llu with refused data, with no frame cut",
+           (unsigned long long)loose.zero_beats, (unsigned long long)loose.refused_beats);
+}
+
+/* Cover points go to a file beside the pcap, and the ones this test never hit are listed */
+static void write_cover(void) {
+  char line[128], never[4096];
+  size_t used = 0;
+  int total = 0, missed;
+  FILE *out = cover_path[0] ? fopen(cover_path, "w+") : tmpfile();
+  if (!out) return;
+  missed = cqm_cover_report(out);
+  never[0] = 0;
+  rewind(out);
+  while (fgets(line, sizeof(line), out)) {
+    char name[96];
+    unsigned long long hits;
+    if (sscanf(line, "cover %95s %llu", name, &hits) != 2) continue;
+    total++;
+    if (hits == 0 && used + strlen(name) + 2 < sizeof(never))
+      used += (size_t)snprintf(never + used, sizeof(never) - used, " %s", name);
+  }
+  fclose(out);
+  fprintf(stdout, "model: %d of %d cover points hit; never hit:%s\n", total - missed, total, never);
+}
+
 /* DPI: END */
 int cqf_finish(long long cycle) {
   cqm_symbol_t next;
@@ -378,9 +568,11 @@ int cqf_finish(long long cycle) {
     }
   }
   if (cqm_internal_errors()) report("model ran out of room %d times", cqm_internal_errors());
+  if (sc.overflow_possible) check_overflow();
   if (command_next < command_count) report("run ended after %d of %d commands", command_next, command_count);
   for (int i = 0; i < CQM_COUNTERS; i++)
     if (cqm_counter(i)) fprintf(stdout, "model: counter 0x%03x = %u\n", i, cqm_counter(i));
+  write_cover();
   fprintf(stdout, "model: %llu symbols checked, %d frames, %d errors\n", (unsigned long long)bf.symbols,
           frame_count, errors);
   return errors;

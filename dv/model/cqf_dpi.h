@@ -11,12 +11,13 @@
 extern "C" {
 #endif
 
-enum { CMD_END, CMD_WAIT, CMD_APB, CMD_FRAME, CMD_PPS, CMD_RESET, CMD_IRQ };
+enum { CMD_END, CMD_WAIT, CMD_APB, CMD_FRAME, CMD_PPS, CMD_RESET, CMD_IRQ, CMD_BF };
 enum { RESET_RADIO = 1, RESET_MAC = 2 };
 
 /* Reads compare with the model unless told otherwise */
 #define APB_CHECK 0
 #define APB_IGNORE_DATA 1
+#define APB_STRICT_CREDIT 2 /* BUF_STATUS: credits come back when due, not at the next admission */
 
 typedef struct {
   int kind;
@@ -48,6 +49,7 @@ typedef struct {
   uint64_t mac_free; /* local time at which the MAC is idle again */
   int bf_ready_percent;
   uint64_t watchdog;
+  int overflow_possible; /* ingress may cut frames, see cqf_finish */
   char dissector_prefs[512]; /* key:value lines for the U-plane dissector */
 } scenario_t;
 
@@ -61,6 +63,7 @@ void cmd_apb(uint64_t cycle, uint32_t address, int write, uint32_t data, uint32_
 void cmd_read(uint64_t cycle, uint32_t address);
 void cmd_pps(uint64_t cycle, uint64_t seconds, uint32_t nanoseconds);
 void cmd_irq(uint64_t cycle, int level);
+void cmd_bf_ready(uint64_t cycle, int percent);
 uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
 void cmd_reset(uint64_t cycle, int domains, int length);
 void cmd_lost(void);

@@ -44,12 +44,16 @@ typedef struct {
   uint8_t stored[CQM_MAX_PRB];
   uint16_t beam[CQM_MAX_PRB];
   uint32_t re[CQM_MAX_PRB][12];
+  uint8_t offered[CQM_MAX_PRB]; /* refused data, for runs where the ingress may cut frames */
+  uint16_t offered_beam[CQM_MAX_PRB];
+  uint32_t offered_re[CQM_MAX_PRB][12];
 } store_t;
 
 typedef struct {
   int seen;
   uint8_t expected;
   uint32_t history; /* bit i: value expected-1-i received */
+  int span;         /* history bits at or above it stand for values below the first */
 } seq_state_t;
 
 static struct {
@@ -71,8 +75,33 @@ static struct {
   row_t row[CQM_STREAMS][CQM_ROWS];
   store_t store[STORES];
   seq_state_t seq[3][CQM_ENTRIES][4];
+  uint64_t commit_at;
+  int committed;
+  uint32_t peak_blocks;
+  uint64_t last_judged; /* arrival of the last fragment judged for admission */
+  int bad_frames;
   int internal_errors;
 } m;
+
+/* COVER POINTS */
+#define COVER_LIST(X)                                                                                 \
+  X(SEQ_FIRST) X(SEQ_NEXT) X(SEQ_GAP) X(SEQ_DUPLICATE) X(SEQ_REORDER) X(SEQ_FAR_BEHIND)                 \
+  X(SEQ_BELOW_FIRST) X(CSEC_RB) X(CSEC_NUM_SYMBOL) X(CSEC_PAST_13) X(CSEC_PRB_RANGE) X(CSEC_COMP)       \
+  X(CSEC_TYPE0) X(CMSG_SHORT_HEADER) X(CMSG_NO_STREAM) X(CMSG_TYPE) X(CMSG_RESOLVE)                     \
+  X(CMSG_SHORT_SECTION) X(CMSG_EXT_SHORT) X(CMSG_EXT_ZERO) X(CMSG_PRACH_DEFAULT)                        \
+  X(UMSG_RESOLVE) X(UMSG_SHORT) X(UMSG_COMP) X(UMSG_BOUND_OTHER_MU) X(UMSG_EMPTY_SECTION)             \
+  X(UMSG_DEFAULT_BIND) X(EDGE_EARLY_EXACT) X(EDGE_LATE_EXACT) X(EDGE_EARLY_MINUS_1) X(EDGE_LATE_PLUS_1) \
+  X(INVALID_TIMELINE) X(PREVIOUS_SET) X(CREDIT_RETURNED) X(FRAGMENT_SPLIT) X(IRQ_TIME_STEP)             \
+  X(IRQ_EXHAUST) X(IRQ_OVERFLOW) X(IRQ_REL_MISS) X(IRQ_WIN_REFUSED) X(IRQ_WIN_SWITCH) X(IRQ_ABORT)      \
+  X(PSLVERR_VALUE) X(PSLVERR_ADDRESS) X(PSLVERR_STROBE) X(LENGTH_DELAY)
+#define COVER_ENUM(name) COVER_##name,
+#define COVER_NAME(name) #name,
+enum { COVER_LIST(COVER_ENUM) COVER_POINTS };
+static const char *const cover_names[] = {COVER_LIST(COVER_NAME)};
+static uint32_t cover_hits[COVER_POINTS];
+static uint32_t counter_totals[CQM_COUNTERS]; /* counter events of earlier resets */
+
+static void cover(int point) { cover_hits[point]++; }
 
 /* TIME */
 uint64_t cqm_ns_to_cycles(uint64_t ns) { return ns * 1536u / 3125u; }
@@ -117,12 +146,19 @@ void cqm_align(uint64_t local_after) {
 
 static int trace = -1;
 
+#define COMMIT_CHECK_CYCLES 100
+
+static int commit_in_check(uint64_t t) { return m.committed && t - m.commit_at <= COMMIT_CHECK_CYCLES; }
+
 static void count(int index) {
   if (trace) printf("model: counter 0x%03x\n", index);
   m.counter[index]++;
 }
 
-static void raise_irq(int bit) { m.irq_status |= 1u << bit; }
+static void raise_irq(int bit) {
+  m.irq_status |= 1u << bit;
+  cover(COVER_IRQ_TIME_STEP + bit);
+}
 
 void cqm_time_step(int64_t step, uint64_t local_after) {
   m.time_step = step;
@@ -167,9 +203,15 @@ static void commit(uint64_t t) {
     if (m.latency_dl[s] > latency_max) latency_max = m.latency_dl[s];
   }
   uint64_t symbol = symbol_length(mu_max);
-  ok = c[W_T2A_MIN_UP] <= c[W_T2A_MAX_UP] && c[W_T2A_MIN_CP_UL] <= c[W_T2A_MAX_CP_UL] &&
-       c[W_TA3_MIN] <= c[W_TA3_MAX] && c[W_T2A_MIN_UP] >= latency_max + CQM_T_PROC &&
+  const uint32_t *ns = m.shadow;
+  ok = ns[W_T2A_MIN_UP] <= ns[W_T2A_MAX_UP] && ns[W_T2A_MIN_CP_UL] <= ns[W_T2A_MAX_CP_UL] &&
+       ns[W_TA3_MIN] <= ns[W_TA3_MAX] && c[W_T2A_MIN_UP] >= latency_max + CQM_T_PROC &&
        c[W_T2A_MAX_UP] <= 14 * symbol && c[W_T2A_MAX_UP] + c[W_TCP_ADV_DL] <= 42 * symbol;
+
+  /* A new commit drops the pending set, and its outcome shows within the check time */
+  m.pending_valid = 0;
+  m.commit_at = t;
+  m.committed = 1;
   if (!ok) {
     m.refused = 1;
     raise_irq(CQM_IRQ_WIN_REFUSED);
@@ -186,6 +228,7 @@ static void commit(uint64_t t) {
 
 /* RESET */
 void cqm_reset(void) {
+  for (int i = 0; i < CQM_COUNTERS; i++) counter_totals[i] += m.counter[i];
   memset(&m, 0, sizeof(m));
   trace = getenv("CQM_TRACE") != NULL;
   m.ethertype = 0xAEFE;
@@ -214,6 +257,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
 
   if (timeline_known) advance(t);
   if (write && strobe != 0xF) {
+    cover(COVER_PSLVERR_STROBE);
     r.slverr = 1;
     return r;
   }
@@ -237,6 +281,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       return r;
     }
     if ((s & 3) == 3 || (is_stream && ((data & 0x1FF) == 0 || (data & 0x1FF) > CQM_MAX_PRB))) {
+      cover(COVER_PSLVERR_VALUE);
       r.slverr = 1;
       return r;
     }
@@ -252,6 +297,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       return r;
     }
     if (!eaxc_value_ok(data)) {
+      cover(COVER_PSLVERR_VALUE);
       r.slverr = 1;
       return r;
     }
@@ -281,10 +327,12 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       }
       r.value = (timeline_known && timeline_valid(t)) | (m.pending_valid << 1);
       if (m.aligned && timeline_known && t >= m.valid_lo && t < m.valid_hi) r.exact = 0;
+      if (commit_in_check(t)) r.exact = 0;
       return r;
     case CQM_REG_IRQ_STATUS:
       if (write) m.irq_status &= ~data;
       r.value = m.irq_status;
+      if (!write && commit_in_check(t)) r.exact = 0;
       return r;
     case CQM_REG_IRQ_ENABLE:
       target = &m.irq_enable;
@@ -307,6 +355,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       break;
     case CQM_REG_EAXC_FIELDS:
       if (write && !eaxc_fields_ok(data)) {
+        cover(COVER_PSLVERR_VALUE);
         r.slverr = 1;
         return r;
       }
@@ -329,6 +378,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
         return r;
       }
       r.value = (m.pending_valid << 1) | (m.refused << 2);
+      if (commit_in_check(t)) r.exact = 0;
       return r;
     case CQM_REG_TIME_LO:
     case CQM_REG_TIME_HI:
@@ -345,6 +395,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       break;
   }
   if (!target) {
+    cover(COVER_PSLVERR_ADDRESS);
     r.slverr = 1;
     return r;
   }
@@ -382,32 +433,39 @@ static int seq_check(int plane, int entry, int port, uint8_t value) {
   int d = (int8_t)(uint8_t)(value - state->expected);
   /* The values below the first one count as received */
   if (!state->seen) {
+    cover(COVER_SEQ_FIRST);
     state->seen = 1;
     state->expected = value + 1;
     state->history = 0xFFFFFFFFu;
+    state->span = 1;
     return 1;
   }
   if (d >= 0) {
     int shift = d + 1;
+    cover(d ? COVER_SEQ_GAP : COVER_SEQ_NEXT);
     int missing = shift > 32 ? shift - 32 : 0;
     for (int bit = 31; bit > 31 - shift && bit >= 0; bit--)
       if (!((state->history >> bit) & 1)) missing++;
     m.counter[CQM_COUNTER(plane, code, CQM_MISSING)] += missing;
     state->history = shift >= 32 ? 0 : state->history << shift;
     state->history |= 1;
+    state->span = state->span + shift > 32 ? 32 : state->span + shift;
     state->expected = value + 1;
     return 1;
   }
   if (d >= -32) {
     int bit = -d - 1;
     if ((state->history >> bit) & 1) {
+      cover(bit >= state->span ? COVER_SEQ_BELOW_FIRST : COVER_SEQ_DUPLICATE);
       count(CQM_COUNTER(plane, code, CQM_DUPLICATE));
       return 0;
     }
     state->history |= 1u << bit;
+    cover(COVER_SEQ_REORDER);
     count(CQM_COUNTER(plane, code, CQM_REORDER));
     return 1;
   }
+  cover(COVER_SEQ_FAR_BEHIND);
   count(CQM_COUNTER(plane, code, CQM_REORDER));
   return 1;
 }
@@ -440,9 +498,17 @@ static resolved_t resolve(uint64_t a, int mu, int frame, int subframe, int slot,
 static int judge(uint64_t a, uint64_t air, uint64_t early_offset, uint64_t late_offset) {
   uint32_t early_edge = (uint32_t)(air - early_offset);
   uint32_t late_edge = (uint32_t)(air - late_offset);
-  if (!timeline_valid(a)) return 1;
-  if ((int32_t)((uint32_t)a - early_edge) < 0) return -1;
-  if ((int32_t)((uint32_t)a - late_edge) > 0) return 1;
+  if (!timeline_valid(a)) {
+    cover(COVER_INVALID_TIMELINE);
+    return 1;
+  }
+  int32_t from_early = (int32_t)((uint32_t)a - early_edge), from_late = (int32_t)((uint32_t)a - late_edge);
+  if (from_early == 0) cover(COVER_EDGE_EARLY_EXACT);
+  if (from_early == -1) cover(COVER_EDGE_EARLY_MINUS_1);
+  if (from_late == 0) cover(COVER_EDGE_LATE_EXACT);
+  if (from_late == 1) cover(COVER_EDGE_LATE_PLUS_1);
+  if (from_early < 0) return -1;
+  if (from_late > 0) return 1;
   return 0;
 }
 
@@ -494,7 +560,10 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
   csection_t section[256];
   int sections = 0, extensions = 0, bad_sections = 0;
 
-  if (end - p < 8) corrupt = 1;
+  if (end - p < 8) {
+    corrupt = 1;
+    cover(COVER_CMSG_SHORT_HEADER);
+  }
   int frame = corrupt ? 0 : p[1];
   int subframe = corrupt ? 0 : p[2] >> 4;
   int slot = corrupt ? 0 : (be16(p + 2) >> 6) & 0x3F;
@@ -511,25 +580,47 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
       corrupt = 1;
     } else {
       int fs = p[8] & 0xF;
-      if (fs < 3 && ((mu_mask >> fs) & 1))
+      if (fs < 3 && ((mu_mask >> fs) & 1)) {
         mu = fs;
-      else if (direction || type != 3 || fs < 12)
+      } else if (direction || type != 3 || fs < 12) {
         corrupt = 1;
+        cover(COVER_CMSG_NO_STREAM);
+      } else {
+        cover(COVER_CMSG_PRACH_DEFAULT);
+      }
       comp = type == 3 ? p[11] : 0;
     }
   } else if (type == 1) {
     comp = p[6];
-  } else {
+  } else if (!corrupt) {
     corrupt = 1;
+    cover(COVER_CMSG_TYPE);
   }
   int stream = (entry << 2) | mu;
   int carrier = stream_prbs(stream);
 
   resolved_t where = resolve(a, mu, frame, subframe, slot, start_symbol);
-  if (!where.ok) corrupt = 1;
-  int comp_bad = type != 0 && !comp_supported(comp);
+  if (!where.ok && !corrupt) {
+    corrupt = 1;
+    cover(COVER_CMSG_RESOLVE);
+  }
+  if (corrupt) {
+    count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
+    return;
+  }
 
-  /* Sections */
+  /* Early and late messages are not parsed further */
+  const window_set_t *w = window_at(a);
+  int verdict = direction ? judge(a, where.air, w->cycles[W_T2A_MAX_UP] + w->cycles[W_TCP_ADV_DL],
+                                  w->cycles[W_T2A_MIN_UP] + w->cycles[W_TCP_ADV_DL])
+                          : judge(a, where.air, w->cycles[W_T2A_MAX_CP_UL], w->cycles[W_T2A_MIN_CP_UL]);
+  if (verdict != 0) {
+    count(CQM_COUNTER(plane, stream, timing_kind(verdict)));
+    return;
+  }
+
+  /* Sections. Type 0 has no udCompHdr, and uplink sections get no section checks. */
+  int comp_bad = type != 0 && !comp_supported(comp);
   const uint8_t *q = p + header;
   int section_bytes = type == 3 ? 12 : 8;
   int previous_start = start_symbol;
@@ -537,6 +628,7 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
     csection_t *c = &section[sections++];
     if (end - q < section_bytes) {
       corrupt = 1;
+      cover(COVER_CMSG_SHORT_SECTION);
       break;
     }
     unsigned head = be24(q);
@@ -552,37 +644,45 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
     c->start_symbol = s == 0 ? start_symbol : previous_start + c->sym_inc;
     previous_start = c->start_symbol;
     q += section_bytes;
+
+    /* extLen is in 4-byte words, header included, and 16 bits wide for types 11, 19 and 20 */
     while (ef) {
-      if (end - q < 2 || q[1] == 0 || end - q < 4 * q[1]) {
+      int ext_type = end - q >= 1 ? q[0] & 0x7F : 0;
+      int wide = ext_type == 11 || ext_type == 19 || ext_type == 20;
+      int length = end - q < (wide ? 3 : 2) ? -1 : wide ? (int)be16(q + 1) : q[1];
+      if (length <= 0 || end - q < 4 * length) {
         corrupt = 1;
+        cover(length == 0 ? COVER_CMSG_EXT_ZERO : COVER_CMSG_EXT_SHORT);
         break;
       }
       ef = q[0] >> 7;
-      q += 4 * q[1];
+      q += 4 * length;
       extensions++;
     }
     if (c->num_prb == 0) c->num_prb = carrier - c->start_prb;
+    c->rejected = 0;
+    if (!direction) continue;
     c->rejected = comp_bad || c->rb || c->num_symbol == 0 || c->start_symbol + c->num_symbol > 14 ||
-                  (direction && (c->num_prb <= 0 || c->start_prb + c->num_prb > carrier));
+                  c->num_prb <= 0 || c->start_prb + c->num_prb > carrier;
     bad_sections += c->rejected;
+    if (comp_bad) cover(COVER_CSEC_COMP);
+    if (c->rb) cover(COVER_CSEC_RB);
+    if (c->num_symbol == 0) cover(COVER_CSEC_NUM_SYMBOL);
+    if (c->start_symbol + c->num_symbol > 14) cover(COVER_CSEC_PAST_13);
+    if (c->num_prb <= 0 || c->start_prb + c->num_prb > carrier) cover(COVER_CSEC_PRB_RANGE);
+    if (c->rejected && type == 0) cover(COVER_CSEC_TYPE0);
   }
-
   if (corrupt) {
     count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
     return;
   }
 
-  const window_set_t *w = window_at(a);
-  int verdict = direction ? judge(a, where.air, w->cycles[W_T2A_MAX_UP] + w->cycles[W_TCP_ADV_DL],
-                                  w->cycles[W_T2A_MIN_UP] + w->cycles[W_TCP_ADV_DL])
-                          : judge(a, where.air, w->cycles[W_T2A_MAX_CP_UL], w->cycles[W_T2A_MIN_CP_UL]);
-  /* A section failing its own checks is dropped alone. An on-time message holding one counts as
-     corrupt, while early and late ones keep their verdict. */
-  count(CQM_COUNTER(plane, stream, bad_sections && verdict == 0 ? CQM_CORRUPT : timing_kind(verdict)));
+  /* A section failing its own checks is dropped alone, and its message counts as corrupt */
+  count(CQM_COUNTER(plane, stream, bad_sections ? CQM_CORRUPT : CQM_ONTIME));
   m.counter[CQM_COUNTER(plane, stream, CQM_EXTENSION)] += extensions;
-  if (verdict != 0 || type == 0) return;
+  if (type == 0) return;
   if (!direction) {
-    m.counter[CQM_GLOBAL(CQM_UL_SECTION)] += sections - bad_sections;
+    m.counter[CQM_GLOBAL(CQM_UL_SECTION)] += sections;
     return;
   }
 
@@ -650,9 +750,14 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   int blocks = (bytes + 63) / 64;
   int blocks_used = 0, descriptors_used = 0;
   store_t *own = store_find(stream, air, 0, a);
+  m.last_judged = a;
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
-    if (!s->used || (int64_t)(a - (s->release + CQM_CREDIT_DELAY)) >= 0) continue;
+    if (!s->used) continue;
+    if ((int64_t)(a - (s->release + CQM_CREDIT_DELAY)) >= 0) {
+      if (s->blocks && (int64_t)(a - (s->release + CQM_CREDIT_DELAY)) < 100000) cover(COVER_CREDIT_RETURNED);
+      continue;
+    }
     blocks_used += s->blocks;
     descriptors_used += s->descriptors;
     if (s != own && s->stream == stream && s->context == context && s->descriptors &&
@@ -683,6 +788,7 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   own->context = context;
   own->blocks += blocks;
   own->descriptors += 1;
+  if ((uint32_t)(blocks_used + blocks) > m.peak_blocks) m.peak_blocks = (uint32_t)(blocks_used + blocks);
   return 1;
 }
 
@@ -731,10 +837,11 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
   if (!corrupt && end - p >= 7) {
     uint16_t first_id = be24(p + 4) >> 12;
     for (int candidate = 0; candidate < 3; candidate++) {
-      if (!((mu_mask >> candidate) & 1)) continue;
+      if (!((mu_mask >> candidate) & 1) || !stream_enabled((entry << 2) | candidate)) continue;
       resolved_t where = resolve(a, candidate, frame, subframe, slot, symbol);
       if (where.ok && row_lookup((entry << 2) | candidate, &where, first_id, symbol, a)) {
         mu = candidate;
+        cover(mu == def_mu ? COVER_UMSG_DEFAULT_BIND : COVER_UMSG_BOUND_OTHER_MU);
         break;
       }
     }
@@ -742,7 +849,10 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
   int stream = (entry << 2) | mu;
   int carrier = stream_prbs(stream);
   resolved_t where = resolve(a, mu, frame, subframe, slot, symbol);
-  if (!where.ok) corrupt = 1;
+  if (!where.ok && !corrupt) {
+    corrupt = 1;
+    cover(COVER_UMSG_RESOLVE);
+  }
 
   /* Parse sections */
   struct {
@@ -756,6 +866,7 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
   while (!corrupt && q < end) {
     if (end - q < 4 || sections == 256) {
       corrupt = 1;
+      cover(COVER_UMSG_SHORT);
       break;
     }
     unsigned head = be24(q);
@@ -772,13 +883,18 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
       comp = q[0];
       q += 2;
     }
-    if (!comp_supported(comp) || section[sections].num_prb <= 0) {
+    if (!comp_supported(comp)) {
       corrupt = 1;
+      cover(COVER_UMSG_COMP);
       break;
     }
+
+    /* numPrbu 0 from at or past the carrier's end covers no PRB */
+    if (section[sections].num_prb < 0) section[sections].num_prb = 0;
     int bytes = section[sections].num_prb * (comp ? 3 * (comp >> 4 ? comp >> 4 : 16) + 1 : 48);
     if (end - q < bytes) {
       corrupt = 1;
+      cover(COVER_UMSG_SHORT);
       break;
     }
     section[sections].comp = comp;
@@ -800,6 +916,11 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
   for (int s = 0; s < sections; s++) {
     const row_entry_t *e = row_lookup(stream, &where, section[s].id, symbol, a);
     int first = section[s].start_prb, last = first + section[s].num_prb;
+    if (section[s].num_prb == 0) {
+      cover(COVER_UMSG_EMPTY_SECTION);
+      count(CQM_GLOBAL(CQM_UP_RANGE));
+      continue;
+    }
     if (!e) {
       count(CQM_GLOBAL(CQM_UP_NOMATCH));
       continue;
@@ -820,6 +941,7 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
       }
       int run_end = prb;
       while (run_end < last && !(existing && existing->stored[run_end])) run_end++;
+      if (prb != first || run_end != last) cover(COVER_FRAGMENT_SPLIT);
       if (admit(stream, where.air, where.abs_symbol & 15, (run_end - prb) * prb_bytes, a)) {
         store_t *store = store_find(stream, where.air, 0, a);
         existing = store;
@@ -830,6 +952,15 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
           for (int k = 0; k < 12; k++)
             if (!((e->re_mask >> (11 - k)) & 1)) store->re[r][k] = 0;
         }
+      } else {
+        store_t *shadow = store_find(stream, where.air, 1, a);
+        for (int r = prb; shadow && r < run_end; r++) {
+          shadow->offered[r] = 1;
+          shadow->offered_beam[r] = e->beam;
+          unpack_prb(section[s].data + (r - first) * prb_bytes, section[s].comp, shadow->offered_re[r]);
+          for (int k = 0; k < 12; k++)
+            if (!((e->re_mask >> (11 - k)) & 1)) shadow->offered_re[r][k] = 0;
+        }
       }
       prb = run_end;
     }
@@ -839,9 +970,13 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
 
 /* INGRESS */
 void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
+  /* Stamped just before a switch, so the design sees it after the switch */
+  if (m.pending_valid && (int64_t)(a - m.pending_at) < 0 && (int64_t)(a + 2000 - m.pending_at) >= 0)
+    cover(COVER_PREVIOUS_SET);
   advance(a);
   if (trace) printf("model: frame at %llu, %d bytes%s\n", (unsigned long long)a, length, good ? "" : ", bad");
   if (!good) {
+    m.bad_frames++;
     count(CQM_GLOBAL(CQM_ABORT));
     raise_irq(CQM_IRQ_ABORT);
     return;
@@ -892,8 +1027,10 @@ void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
   }
   int size = be16(e + 2);
   if (type == 5) {
-    if (size > remaining)
+    if (size > remaining) {
+      cover(COVER_LENGTH_DELAY);
       count(CQM_GLOBAL(CQM_LENGTH));
+    }
     else
       count(CQM_GLOBAL(CQM_DELAY_DROP));
     return;
@@ -959,6 +1096,24 @@ static uint64_t stream_next(int s, uint64_t not_before, cqm_symbol_t *out) {
   }
 }
 
+/* After a step each running stream restarts by the first-release rule but never before its first
+   unreleased symbol, and every symbol in between is discarded as a missed one. Symbols up to the
+   pulse's local time on the old timeline count as released. */
+void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    cqm_symbol_t next, restart;
+    if (!stream_enabled(s) || (s & 3) == 3 || !m.aligned) continue;
+    if ((int64_t)(first_release(s, m.valid_hi) - old_local) > 0) continue;
+    stream_next(s, old_local + 1, &next);
+    stream_next(s, first_release(s, local_after + CQM_DERIVE_CYCLES), &restart);
+    while ((int64_t)(next.release - restart.release) < 0) {
+      count(CQM_GLOBAL(CQM_REL_MISSED));
+      raise_irq(CQM_IRQ_REL_MISS);
+      stream_next(s, next.release + 1, &next);
+    }
+  }
+}
+
 /* Returns 1 and the next symbol, or 2 when the first release of a stream
    falls where the model cannot tell whether it is released. */
 int cqm_next_symbol(uint64_t not_before, cqm_symbol_t *symbol) {
@@ -996,6 +1151,41 @@ void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
   }
 }
 
+/* Blocks in use at t lie between the stores whose credit is not yet due at t and those whose
+   credit was not yet due slack cycles earlier. Unless strict, a credit may also stay out until the
+   next fragment is judged. The peak is exact only while no frame ended bad, because an aborted
+   message may hold blocks for a while. */
+void cqm_buf_bounds(uint64_t t, uint32_t slack, int strict, uint32_t *low, uint32_t *high, uint32_t *peak,
+                    int *peak_exact) {
+  uint64_t returned_by = t - slack;
+  if (!strict && m.last_judged && (int64_t)(m.last_judged - returned_by) < 0) returned_by = m.last_judged;
+  *low = *high = 0;
+  for (int i = 0; i < STORES; i++) {
+    const store_t *s = &m.store[i];
+    if (!s->used) continue;
+    uint64_t due = s->release + CQM_CREDIT_DELAY;
+    if ((int64_t)(t - due) < 0) *low += (uint32_t)s->blocks;
+    if ((int64_t)(returned_by - due) < 0) *high += (uint32_t)s->blocks;
+  }
+  *peak = m.peak_blocks;
+  *peak_exact = m.bad_frames == 0;
+}
+
+/* The beat as it would be had a refused fragment been stored, or 0 if none was offered */
+int cqm_symbol_beat_offered(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
+  int prb = beat / 3, part = beat % 3;
+  for (int i = 0; i < STORES; i++) {
+    const store_t *store = &m.store[i];
+    if (!store->used || store->stream != symbol->stream || store->air != symbol->air || !store->offered[prb])
+      continue;
+    out->prb = prb;
+    out->beam = store->offered_beam[prb];
+    for (int k = 0; k < 4; k++) out->re[k] = store->offered_re[prb][4 * part + k];
+    return 1;
+  }
+  return 0;
+}
+
 void cqm_symbol_done(const cqm_symbol_t *symbol, int late) {
   (void)symbol;
   if (late) count(CQM_GLOBAL(CQM_REL_LATE));
@@ -1008,6 +1198,52 @@ void cqm_symbol_missed(const cqm_symbol_t *symbol) {
 }
 
 uint32_t cqm_symbol_length(int mu) { return symbol_length(mu); }
+
+/* Counter events seen at the design's registers that the model cannot predict */
+void cqm_cover_observed(int index, uint32_t events, uint32_t irq_bits) {
+  counter_totals[index] += events;
+  for (int bit = CQM_IRQ_TIME_STEP; bit <= CQM_IRQ_ABORT; bit++)
+    if ((irq_bits >> bit) & 1) cover(COVER_IRQ_TIME_STEP + bit);
+}
+
+/* Writes one line per cover point with its hits, and returns how many were never hit. Counter
+   kinds are covered per plane over all streams, global counters one by one. Left out: EXTENSION
+   of the U-plane, which has no extensions, CTX_BUSY and CTX_SEALED, which the window limits rule
+   out, and ROW_STALE, which the limit on T2a_max_up + Tcp_adv_dl rules out. */
+int cqm_cover_report(FILE *out) {
+  static const char *const kinds[8] = {"ONTIME",    "EARLY",   "LATE",    "CORRUPT",
+                                       "DUPLICATE", "MISSING", "REORDER", "EXTENSION"};
+  static const char *const planes[3] = {"DLC", "DLU", "ULC"};
+  static const char *const globals[27] = {
+      "FILTER_DA",  "FILTER_VLAN", "FILTER_ETYPE", "ECPRI_HDR",  "ECPRI_TYPE", "UNKNOWN_EAXC", "ABORT",
+      "OVERFLOW",   "LENGTH",      "DELAY_DROP",   NULL,         "DL_EXHAUST", "DL_DESC",      "CTX_BUSY",
+      "CTX_SEALED", "ROW_FULL",    "ROW_OVERLAP",  "ROW_STALE",  "UP_NOMATCH", "UP_RANGE",     "REL_LATE",
+      "REL_MISSED", "TIME_STEP",   "UP_DIR",       "UL_SECTION", "UP_DUP_PRB", "SEQ_SUBSEQ"};
+  int missed = 0;
+  for (int plane = 0; plane < 3; plane++) {
+    for (int kind = 0; kind < 8; kind++) {
+      uint64_t hits = 0;
+      if (plane == CQM_PLANE_DLU && kind == CQM_EXTENSION) continue;
+      for (int stream = 0; stream < CQM_STREAMS; stream++) {
+        int index = CQM_COUNTER(plane, stream, kind);
+        hits += counter_totals[index] + m.counter[index];
+      }
+      fprintf(out, "cover %s_%s %llu\n", planes[plane], kinds[kind], (unsigned long long)hits);
+      missed += hits == 0;
+    }
+  }
+  for (int id = 0; id < 27; id++) {
+    if (!globals[id] || id == CQM_CTX_BUSY || id == CQM_CTX_SEALED || id == CQM_ROW_STALE) continue;
+    uint64_t hits = (uint64_t)counter_totals[CQM_GLOBAL(id)] + m.counter[CQM_GLOBAL(id)];
+    fprintf(out, "cover COUNT_%s %llu\n", globals[id], (unsigned long long)hits);
+    missed += hits == 0;
+  }
+  for (int point = 0; point < COVER_POINTS; point++) {
+    fprintf(out, "cover %s %u\n", cover_names[point], cover_hits[point]);
+    missed += cover_hits[point] == 0;
+  }
+  return missed;
+}
 
 int cqm_enabled_streams(void) {
   int n = 0;

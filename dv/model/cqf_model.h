@@ -2,6 +2,7 @@
 #define CQF_MODEL_H
 
 #include <stdint.h>
+#include <stdio.h>
 
 #ifdef __cplusplus
 extern "C" {
@@ -142,6 +143,7 @@ typedef struct {
 void cqm_reset(void);
 void cqm_align(uint64_t local_after);
 void cqm_time_step(int64_t step, uint64_t local_after);
+void cqm_step_discard(uint64_t old_local, uint64_t local_after);
 int cqm_irq(uint64_t local);
 uint64_t cqm_ns_to_cycles(uint64_t ns);
 uint64_t cqm_ptp_to_local(uint64_t seconds, uint32_t nanoseconds);
@@ -154,9 +156,14 @@ void cqm_frame(const uint8_t *bytes, int length, uint64_t arrival, int good);
 uint64_t cqm_air_time(int mu, uint64_t frame_count, int subframe, int symbol_in_subframe);
 int cqm_next_symbol(uint64_t not_before, cqm_symbol_t *symbol);
 void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out);
+int cqm_symbol_beat_offered(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out);
 void cqm_symbol_done(const cqm_symbol_t *symbol, int late);
 void cqm_symbol_missed(const cqm_symbol_t *symbol);
 uint32_t cqm_symbol_length(int mu);
+int cqm_cover_report(FILE *out);
+void cqm_cover_observed(int index, uint32_t events, uint32_t irq_bits);
+void cqm_buf_bounds(uint64_t t, uint32_t slack, int strict, uint32_t *low, uint32_t *high, uint32_t *peak,
+                    int *peak_exact);
 void cqm_set_valid_from(uint64_t local);
 uint64_t cqm_epoch(void);
 uint32_t cqm_counter(int index);

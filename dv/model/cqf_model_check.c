@@ -114,7 +114,7 @@ int main(void) {
   EXPECT("pending", rd(CQM_REG_WIN_CTRL), 2);
   wr(CQM_REG_T2A_MIN_UP, 9277, 2000); /* 4559 cycles */
   wr(CQM_REG_WIN_CTRL, 1, 2000);
-  EXPECT("refused below floor", rd(CQM_REG_WIN_CTRL), 6);
+  EXPECT("refused below floor, pending set dropped", rd(CQM_REG_WIN_CTRL), 4);
   wr(CQM_REG_T2A_MIN_UP, 9278, 2000); /* 4560 cycles */
   wr(CQM_REG_WIN_CTRL, 1, 2000);
   EXPECT("accepted at floor", rd(CQM_REG_WIN_CTRL), 2);

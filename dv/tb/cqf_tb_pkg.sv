@@ -10,6 +10,7 @@ package cqf_tb_pkg;
   localparam int CmdPps = 4;
   localparam int CmdReset = 5;
   localparam int CmdIrq = 6;
+  localparam int CmdBf = 7;
 
   // MODEL AND SCENARIO
   import "DPI-C" function int cqf_start(

@@ -392,6 +392,7 @@ module tb;
     repeat (ResetCycles) @(posedge clk_radio);
     rst_radio_n <= 1'b1;
     rst_mac_n   <= 1'b1;
+    cqf_reset_done(cycle + 1, 3);
 
     forever begin
       cqf_next(kind, when, address, write, data, strobe);
@@ -422,6 +423,10 @@ module tb;
             errors++;
             $error("irq differs from the model at cycle %0d", when);
           end
+        end
+        CmdBf: begin
+          at_cycle(when);
+          ready_percent = data;
         end
         default: $fatal(1, "unknown command %0d", kind);
       endcase

@@ -310,7 +310,7 @@ static void commit_default_windows(uint64_t c) {
   cmd_write(c++, CQM_REG_TA3_MIN, NS_TA3_MIN);
   cmd_write(c++, CQM_REG_TA3_MAX, NS_TA3_MAX);
   cmd_write(c++, CQM_REG_WIN_CTRL, 1);
-  cmd_read(c + 10, CQM_REG_WIN_CTRL);
+  cmd_read(c + 110, CQM_REG_WIN_CTRL);
   cmd_read(tb_cycle_of(boundary) + 200, CQM_REG_WIN_CTRL);
 }
 
@@ -1338,10 +1338,10 @@ static void test_registers(void) {
     cmd_write(c++, CQM_REG_T2A_MAX_UP, sets[i].max_up);
     cmd_write(c++, CQM_REG_TCP_ADV_DL, sets[i].tcp);
     cmd_write(c++, CQM_REG_WIN_CTRL, 1);
-    cmd_read(c + 10, CQM_REG_WIN_CTRL);
-    cmd_read(c + 11, CQM_REG_IRQ_STATUS);
-    cmd_write(c + 12, CQM_REG_IRQ_STATUS, 0x7F);
-    c += 20;
+    cmd_read(c + 110, CQM_REG_WIN_CTRL);
+    cmd_read(c + 111, CQM_REG_IRQ_STATUS);
+    cmd_write(c + 112, CQM_REG_IRQ_STATUS, 0x7F);
+    c += 120;
   }
   cmd_read(c++, CQM_REG_STATUS);
   for (uint32_t a = CQM_REG_T2A_MIN_UP; a <= CQM_REG_TA3_MAX; a += 4) cmd_read(c++, a);
@@ -1358,6 +1358,635 @@ static void test_registers(void) {
   cmd_irq(after + 60, 0);
   cmd_read(after + 61, CQM_REG_IRQ_STATUS);
   cmd_read_counters(after + 100);
+}
+
+/* CLOCK CONVERSIONS FOR RESETS */
+#define MAC_TO_RADIO(mac_cycles) (((uint64_t)(mac_cycles) * 2560 + 2033) / 2034)
+
+static void write_config(uint64_t c) {
+  cmd_write(c, CQM_REG_MAC_DA_LO, (uint32_t)OWN_DA);
+  cmd_write(c, CQM_REG_MAC_DA_HI, (uint32_t)(OWN_DA >> 32));
+  cmd_write(c, CQM_REG_EAXC_DL, eaxc_value());
+  cmd_write(c, CQM_REG_STREAM_DL + 4 * stream_code(), (uint32_t)cfg.num_prb | 1u << 31);
+  cmd_write(c, CQM_REG_LATENCY_DL + 4 * stream_code(), cfg.latency);
+}
+
+static void read_ingress_counters(uint64_t c) {
+  cmd_read(c, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_ABORT));
+  cmd_read(c, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_FILTER_DA));
+  cmd_read(c, CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLU, stream_code(), CQM_ONTIME));
+  cmd_read(c, CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLU, stream_code(), CQM_LATE));
+  cmd_read(c, CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLU, 3, CQM_DUPLICATE));
+  cmd_read(c, CQM_REG_IRQ_STATUS);
+}
+
+/* TEST 18: EACH RESET ALONE AT EIGHT MAC PHASES OF A FRAME IN FLIGHT */
+static void test_reset_edges(void) {
+  renumber = 0;
+  setup_t s = {1, 24, 2000, 0, 0x00, 100};
+  odu_frame_t frame;
+  const int length = 20;
+  const int phases = 8;
+  const int lead = 40; /* MAC cycles into the frame, so its first beats have reached the core */
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 2, 1, 0, 24, 12, 21);
+  send(air(1, 0, 0, 2) - 30000, &frame, 0, 0);
+  odu_header_t first = header(0, 1);
+  uplane_frame(&frame, &first, 0, 0, 2, 1, 0, 24);
+  send(air(1, 0, 0, 2) - 15000, &frame, 0, 0);
+  flush(1);
+
+  /* MAC reset, then the same message again from the first cycle after it */
+  for (int phase = 0; phase < phases; phase++) {
+    int symbol = 3 + phase;
+    uint64_t start = air(1, 0, 0, symbol) - 20000;
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, symbol, 1, 0, 24);
+    cmd_frame(start, &frame, 0, 0);
+    cmd_lost();
+    uint64_t reset = tb_cycle_of(start) + MAC_TO_RADIO(lead + phase);
+    cmd_reset(reset, RESET_MAC, length);
+    sc.mac_free = local_of(reset);
+    cmd_frame(local_of(reset + length), &frame, 0, 0);
+    cmd_read(reset + length, CQM_REG_ID);
+    read_ingress_counters(reset + 3000);
+  }
+
+  /* Radio reset, then registers and a message from the first cycle after */
+  uint64_t start = air(1, 0, 0, 3 + phases) - 20000;
+  for (int phase = 0; phase < phases; phase++) {
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, 13, 1, 0, 24);
+    cmd_frame(start, &frame, 0, 0);
+    cmd_lost();
+    uint64_t reset = tb_cycle_of(start) + MAC_TO_RADIO(lead + phase);
+    cmd_reset(reset, RESET_RADIO, length);
+    cmd_read(reset + length, CQM_REG_ID);
+    cmd_read(reset + length, CQM_REG_ETHERTYPE);
+    write_config(reset + length);
+    cmd_read(reset + length, CQM_REG_EAXC_DL);
+    sc.mac_free = local_of(reset);
+    memset(sequence, 0, sizeof(sequence));
+    odu_header_t after = header(0, 1);
+    uplane_frame(&frame, &after, 0, 0, 13, 1, 0, 24);
+    cmd_frame(local_of(reset + length), &frame, 0, 0);
+    read_ingress_counters(reset + 3000);
+    start = local_of(reset + 4000);
+  }
+
+  /* A new alignment, and every message judged normally */
+  tod_seconds = TOD_SECONDS + 2;
+  setup(&s, 1, tb_cycle_of(start) + 1000);
+  c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 3, 2, 0, 24, 11, 22);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  for (int symbol = 3; symbol < 7; symbol++) {
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, 0, 0, symbol, 2, 0, 24);
+    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+  }
+  flush(1);
+  finish(air(1, 0, 0, 8));
+}
+
+/* Commits a window set at cycle c. Edges are given in cycles and written as the smallest ns giving them. */
+static void commit_cycles(uint64_t c, uint64_t min_up, uint64_t max_up) {
+  cmd_write(c++, CQM_REG_T2A_MIN_UP, (uint32_t)first_ns_above(min_up - 1));
+  cmd_write(c++, CQM_REG_T2A_MAX_UP, (uint32_t)first_ns_above(max_up - 1));
+  cmd_write(c++, CQM_REG_TCP_ADV_DL, NS_TCP_ADV_DL);
+  cmd_write(c++, CQM_REG_T2A_MIN_CP_UL, NS_T2A_MIN_CP_UL);
+  cmd_write(c++, CQM_REG_T2A_MAX_CP_UL, NS_T2A_MAX_CP_UL);
+  cmd_write(c++, CQM_REG_TA3_MIN, NS_TA3_MIN);
+  cmd_write(c++, CQM_REG_TA3_MAX, NS_TA3_MAX);
+  cmd_write(c++, CQM_REG_WIN_CTRL, 1);
+  cmd_read(c + 110, CQM_REG_WIN_CTRL);
+}
+
+static void uplane_at(uint64_t arrival, int frames, int subframe, int slot, int symbol, int id, int first,
+                      int count) {
+  odu_frame_t frame;
+  int saved = frame_id;
+  frame_id = (int)((first_frame + (uint64_t)frames) & 0xFF);
+  odu_header_t u = header(0, 1);
+  uplane_frame(&frame, &u, subframe, slot, symbol, id, first, count);
+  frame_id = saved;
+  cmd_frame(arrival, &frame, 0, 0);
+}
+
+/* TEST 19: WINDOW SWITCH AT A FRAME BOUNDARY WITH MESSAGES ON BOTH SIDES */
+static void test_win_switch(void) {
+  renumber = 0;
+  setup_t s = {1, 24, 2000, 0, 0x00, 100};
+  odu_frame_t frame;
+  const uint64_t prb_frame = mac_duration(30 + 4 * 48); /* one frame of 4 uncompressed PRBs */
+  const int at_boundary = sc.seed % 2 == 0;             /* even seeds stamp a message on the boundary */
+  setup(&s, 0, SETUP_CYCLE);
+
+  /* Set A: late edge of symbol 1 of the next frame one cycle before its boundary */
+  uint64_t next = boundary + CQM_CYCLES_PER_FRAME;
+  uint64_t last_before = at_boundary ? next - prb_frame : next - 1;
+  uint64_t first_after = last_before + prb_frame;
+  uint64_t late_a = air_in(1, 1, 0, 0, 1) - last_before;
+  uint64_t early_b = air_in(1, 1, 0, 0, 13) - first_after;
+  uint64_t late_b = late_a + 1000, early_a = early_b - 1000;
+  commit_cycles(sc.pps_cycle + 400, late_a, early_a);
+  cmd_read(tb_cycle_of(boundary) + 200, CQM_REG_WIN_CTRL);
+
+  /* The first switch, from the zero set: a message just before is early, just after on time */
+  uplane_at(boundary - 1, 0, 0, 0, 2, 9, 0, 4);
+  uplane_at(boundary - 1 + prb_frame, 0, 0, 0, 2, 9, 4, 4);
+
+  /* Set B from the next boundary on */
+  commit_cycles(tb_cycle_of(boundary) + 1000, late_b, early_b);
+  cmd_read(tb_cycle_of(next) - 100, CQM_REG_STATUS);
+  cmd_read(tb_cycle_of(next) + 300, CQM_REG_WIN_CTRL);
+  cmd_read(tb_cycle_of(next) + 301, CQM_REG_IRQ_STATUS);
+
+  /* C-plane for every symbol of slot 0 of the next frame, sent under set A */
+  frame_id = (int)((first_frame + 1) & 0xFF);
+  odu_header_t c = header(2, 0);
+  cplane_frame(&frame, &c, 0, 0, 1, 3, 0, 24, 13, 33);
+  frame_id = (int)(first_frame & 0xFF);
+  cmd_frame(next - 40000, &frame, 0, 0);
+
+  /* Before the boundary: on time under A only near the late edge */
+  uplane_at(last_before - 2 * prb_frame, 1, 0, 0, 1, 3, 8, 4);
+  uplane_at(last_before - prb_frame, 1, 0, 0, 1, 3, 4, 4);
+  uplane_at(last_before, 1, 0, 0, 1, 3, 0, 4);
+
+  /* From the boundary: on time under B only near the early edge */
+  uplane_at(first_after, 1, 0, 0, 13, 3, 0, 4);
+  uplane_at(first_after + prb_frame, 1, 0, 0, 13, 3, 4, 4);
+  uplane_at(first_after + 2 * prb_frame, 1, 0, 0, 1, 3, 12, 4);
+  uplane_at(first_after + 3 * prb_frame, 1, 0, 0, 13, 3, 8, 4);
+
+  /* Well inside both sets */
+  uplane_at(air_in(1, 1, 0, 0, 3) - 15000, 1, 0, 0, 3, 3, 0, 24);
+  finish(air_in(1, 1, 0, 1, 0));
+}
+
+/* Picks a 1PPS cycle near the wanted one, clear of releases at the pulse and at the first release after
+   it. With discard set, a release must also fall between them, so that the restart passes over it. */
+static uint64_t step_pulse(uint64_t wanted, int64_t step, const setup_t *s, int discard) {
+  uint64_t pulse = wanted;
+  for (;;) {
+    uint64_t local = local_of(pulse + 1) + (uint64_t)step;
+    int between = release_between(s->mu, s->latency, local_of(pulse) + 1500,
+                                  local + CQM_FIRST_RELEASE_GAP - 500);
+    if (discard && !between) {
+      pulse -= 250;
+      continue;
+    }
+    if (!release_between(s->mu, s->latency, local + CQM_FIRST_RELEASE_GAP - 300,
+                         local + CQM_FIRST_RELEASE_GAP + CQM_DERIVE_CYCLES + 300) &&
+        !release_between(s->mu, s->latency, local_of(pulse) - 1500, local_of(pulse) + 1500) &&
+        !release_between(s->mu, 20000, local_of(pulse) - 1500, local_of(pulse) + 1500) &&
+        !release_between(s->mu, 30000, local_of(pulse) - 1500, local_of(pulse) + 1500))
+      return pulse;
+    pulse -= 250;
+  }
+}
+
+/* Queues the messages of one slot whose arrival falls in [low, high) */
+static void slot_traffic(int slot_index, uint64_t low, uint64_t high) {
+  odu_frame_t frame;
+  int subframe = slot_index / 2, slot = slot_index % 2;
+  uint64_t arrival = air(1, subframe, slot, 0) - 30000;
+  if (arrival >= low && arrival < high) {
+    odu_header_t c = header(2, 0);
+    cplane_frame(&frame, &c, subframe, slot, 0, slot_index, 0, 24, 14, 60 + slot_index);
+    send(arrival, &frame, 0, 0);
+  }
+  for (int symbol = 0; symbol < 14; symbol++) {
+    arrival = air(1, subframe, slot, symbol) - 20000;
+    if (arrival < low || arrival >= high) continue;
+    odu_header_t u = header(0, 1);
+    uplane_frame(&frame, &u, subframe, slot, symbol, slot_index, 0, 24);
+    send(arrival, &frame, 0, 0);
+  }
+}
+
+/* TEST 20: 1 US TOD STEPS FORWARD AND BACK UNDER TRAFFIC */
+static void test_tod_step_traffic(void) {
+  setup_t s = {1, 24, 2000, 0, 0x00, 100};
+  const int64_t steps[2] = {491, -491};
+  const int quiet_slot[2] = {3, 6};
+  const int last_slot = 8;
+  uint64_t seconds, low = 0;
+  uint32_t ns;
+  setup(&s, 1, SETUP_CYCLE);
+
+  /* Each pulse falls late in a slot without traffic, between the next slot's first messages and the rest */
+  for (int k = 0; k <= 2; k++) {
+    uint64_t pulse = 0, high = UINT64_MAX;
+    if (k < 2) {
+      int after = quiet_slot[k] + 1;
+      uint64_t wanted = tb_cycle_of(air(1, after / 2, after % 2, 0) - 10000);
+      pulse = step_pulse(wanted, steps[k], &s, sc.seed % 2 == 0);
+      high = local_of(pulse);
+    }
+    for (int slot_index = 2; slot_index <= last_slot; slot_index++)
+      if (slot_index != quiet_slot[0] && slot_index != quiet_slot[1]) slot_traffic(slot_index, low, high);
+    flush(0);
+    if (k == 2) break;
+
+    uint64_t local = local_of(pulse + 1) + (uint64_t)steps[k];
+    cqm_local_to_ptp(local, &seconds, &ns);
+    cmd_pps(pulse, seconds, ns);
+    sc.t0 = local;
+    sc.pps_cycle = pulse;
+    low = local;
+    cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+    cmd_read(pulse + 301, CQM_REG_TIME_STEP_HI);
+    cmd_read(pulse + 302, CQM_REG_IRQ_STATUS);
+    cmd_write(pulse + 303, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_TIME_STEP);
+    cmd_read(pulse + 400, CQM_REG_TIME_LO);
+    cmd_read(pulse + 401, CQM_REG_TIME_HI);
+  }
+  finish(air(1, last_slot / 2, last_slot % 2, 13) + 5000);
+}
+
+/* TEST 21: BUFFER OCCUPANCY AND LOCAL TIME ACROSS A LOW-WORD WRAP */
+static void test_buf_time(void) {
+  renumber = 0;
+  setup_t s = {1, 48, 2000, 1, 0x00, 100};
+  odu_frame_t frame;
+  uint64_t wrap = ((TOD_SECONDS * CQM_CYCLES_PER_SECOND >> 32) + 1) << 32;
+  uint64_t t0 = wrap - 300000;
+  cqm_local_to_ptp(t0, &tod_seconds, &tod_ns);
+  setup(&s, 1, SETUP_CYCLE);
+
+  /* Local time around a wrap of the low word, where TIME_HI must hold the word captured with TIME_LO */
+  uint64_t w = tb_cycle_of(wrap);
+  cmd_read(w - 6, CQM_REG_TIME_LO);
+  cmd_read(w + 20, CQM_REG_TIME_HI);
+  cmd_read(w + 40, CQM_REG_TIME_HI);
+  cmd_read(w + 60, CQM_REG_TIME_LO);
+  cmd_read(w + 80, CQM_REG_TIME_HI);
+  cmd_apb(w + 100, CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+
+  /* Fragments of 18, 18, 5 and 3 blocks for symbols 3 and 4 */
+  csec_t section = {1, 0, 48, 11, 44, 0xFFF, 0, 0};
+  odu_header_t c = header(2, 0);
+  cplane_sections(&frame, &c, 1, 0, 0, 3, &section, 1);
+  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  const usec_t pieces[4] = {{1, 0, 24, 0x00}, {1, 24, 24, 0x00}, {1, 0, 10, 0x91}, {1, 10, 3, 0xF1}};
+  for (int i = 0; i < 4; i++) {
+    int symbol = i < 2 ? 3 : 4;
+    odu_header_t u = header(0, 1);
+    uplane_sections(&frame, &u, 0, 0, symbol, &pieces[i], 1);
+    send(air(1, 0, 0, symbol) - 20000 + 400 * (i & 1), &frame, 0, 0);
+  }
+  flush(1);
+
+  /* Quiet reads: symbol 3 admitted, both admitted, one context credited back, both credited back */
+  uint64_t release3 = air(1, 0, 0, 3) - s.latency, release4 = air(1, 0, 0, 4) - s.latency;
+  cmd_apb(tb_cycle_of(release3 - 1000), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+  cmd_apb(tb_cycle_of(release3 + 3000), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+  cmd_apb(tb_cycle_of(release3 + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+  cmd_apb(tb_cycle_of(release4 + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+
+  /* A larger second wave in slot 1 raises the peak */
+  c = header(2, 0);
+  section.num_symbol = 2;
+  cplane_sections(&frame, &c, 1, 0, 1, 8, &section, 1);
+  send(air(1, 0, 1, 8) - 30000, &frame, 0, 0);
+  for (int symbol = 8; symbol < 10; symbol++) {
+    usec_t whole = {1, 0, 48, 0x00};
+    odu_header_t u = header(0, 1);
+    uplane_sections(&frame, &u, 0, 1, symbol, &whole, 1);
+    send(air(1, 0, 1, symbol) - 20000, &frame, 0, 0);
+  }
+  flush(1);
+  cmd_apb(tb_cycle_of(air(1, 0, 1, 8) + 1500), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+  cmd_apb(tb_cycle_of(air(1, 0, 1, 9) - s.latency + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS, 0, 0, 0,
+          APB_STRICT_CREDIT);
+  finish(air(1, 0, 1, 12));
+}
+
+/* TEST 22: BEAMFORMER HELD OFF FAR PAST 7,680 CYCLES WHILE THE BUFFER IS FILLED AT LINE RATE */
+static void test_overflow(void) {
+  setup_t s = {1, 273, 0, 0, 0x00, 100};
+  enum { STREAMS = 6, BEATS = 3 * 273 };
+  odu_frame_t frame;
+  uint32_t latency[STREAMS];
+  for (int n = 0; n < STREAMS; n++) latency[n] = 2000 + BEATS * (STREAMS - 1 - n);
+  window_min_up = 20000;
+  window_max_up = 400000;
+  s.latency = latency[0];
+  sc.overflow_possible = 1;
+  setup(&s, 0, SETUP_CYCLE);
+  for (int n = 1; n < STREAMS; n++) {
+    uint64_t c = SETUP_CYCLE + 10 + 3 * n;
+    cmd_write(c, CQM_REG_EAXC_DL + 4 * n, entry_value((uint16_t)(EAXC_ID + n), 2, 1));
+    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
+    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+  }
+  commit_default_windows(sc.pps_cycle + 400);
+  cmd_write(sc.pps_cycle + 500, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_OVERFLOW);
+
+  /* Slot 1 is stored, and slot 2 arrives while slot 1 is released into a stalled beamformer */
+  for (int slot = 1; slot < 3; slot++) {
+    int subframe = slot / 2, sl = slot % 2;
+    for (int n = 0; n < STREAMS; n++) {
+      odu_header_t c = header_for(2, 0, n, (uint16_t)(EAXC_ID + n));
+      cplane_frame(&frame, &c, subframe, sl, 0, 1, 0, 273, 14, 700 + n);
+      send(air(1, subframe, sl, 0) - 208000, &frame, 0, 0);
+    }
+    for (int symbol = 0; symbol < 14; symbol++) {
+      for (int n = 0; n < STREAMS; n++) {
+        for (int half = 0; half < 2; half++) {
+          odu_header_t u = header_for(0, 1, n, (uint16_t)(EAXC_ID + n));
+          uplane_frame(&frame, &u, subframe, sl, symbol, 1, half ? 180 : 0, half ? 93 : 180);
+          send(air(1, subframe, sl, symbol) - 190000, &frame, 0, 0);
+        }
+      }
+    }
+  }
+  flush(0);
+  uint64_t stall = tb_cycle_of(air(1, 0, 1, 3) - latency[0] - 10);
+  cmd_bf_ready(stall, 0);
+  cmd_bf_ready(stall + 60000, 100);
+  finish(air(1, 1, 0, 13) + 5000);
+}
+
+/* Deliberately malformed frames are not held to the dissector's reading */
+static void unverified(odu_frame_t *frame) {
+  snprintf(frame->belief, sizeof(frame->belief), "{}");
+  frame->belief_length = 2;
+}
+
+typedef struct {
+  int id, start_prb, num_prb, num_symbol, rb, ext_words;
+} bad_csec_t;
+
+static void cplane_raw(odu_frame_t *frame, odu_header_t *h, int direction, int type, uint8_t comp,
+                       int start_symbol, const bad_csec_t *sections, int count) {
+  odu_cplane_t c;
+  memset(&c, 0, sizeof(c));
+  c.direction = (uint8_t)direction;
+  c.frame = (uint8_t)frame_id;
+  c.start_symbol = (uint8_t)start_symbol;
+  c.section_type = (uint8_t)type;
+  c.frame_structure = 0xC1;
+  c.cp_length = 144;
+  c.comp_hdr = comp;
+  c.num_sections = count;
+  for (int i = 0; i < count; i++) {
+    odu_csection_t *section = &c.section[i];
+    section->id = (uint16_t)sections[i].id;
+    section->start_prb = (uint16_t)sections[i].start_prb;
+    section->num_prb = (uint8_t)sections[i].num_prb;
+    section->re_mask = 0xFFF;
+    section->num_symbol = (uint8_t)sections[i].num_symbol;
+    section->beam = (uint16_t)(80 + sections[i].id);
+    section->rb = (uint8_t)sections[i].rb;
+    section->num_ext = sections[i].ext_words >= 0;
+    section->ext_words[0] = (uint8_t)(sections[i].ext_words < 0 ? 0 : sections[i].ext_words);
+  }
+  odu_begin(frame, h);
+  odu_add_cplane(frame, &c);
+  odu_finish(frame, h);
+}
+
+/* TEST 23: SECTION ERRORS, WHOLE-MESSAGE ERRORS AND THE ORDER OF THE LENGTH CHECK */
+static void test_csections(void) {
+  renumber = 0;
+  setup_t s = {1, 48, 2000, 0, 0x00, 100};
+  odu_frame_t frame;
+  const int none = -1;
+  setup(&s, 1, SETUP_CYCLE);
+  const uint32_t extension = CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLC, stream_code(), CQM_EXTENSION);
+  cmd_write(SETUP_CYCLE + 20, CQM_REG_EAXC_UL, eaxc_value());
+
+  /* On time with three faulty sections among five: the good ones are stored */
+  const bad_csec_t mixed[5] = {{1, 0, 6, 11, 0, none},
+                               {2, 12, 2, 11, 1, none},
+                               {3, 14, 2, 0, 0, none},
+                               {4, 40, 16, 11, 0, none},
+                               {5, 6, 6, 11, 0, 2}};
+  odu_header_t h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 1, 0x00, 3, mixed, 5);
+  send(air(1, 0, 0, 3) - 36000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 3) - 32000), extension);
+
+  /* Unsupported udCompHdr: every section is faulty, the extension still counts */
+  const bad_csec_t comp[1] = {{6, 16, 6, 11, 0, 1}};
+  h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 1, 0x71, 3, comp, 1);
+  send(air(1, 0, 0, 3) - 31000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 3) - 27000), extension);
+
+  /* Early and late messages holding a faulty section */
+  const bad_csec_t early_late[2] = {{7, 24, 2, 0, 0, none}, {8, 26, 2, 4, 0, 1}};
+  h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 1, 0x00, 4, early_late, 2);
+  send(air(1, 0, 0, 4) - 40000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 4) - 36000), extension);
+  h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 1, 0x00, 4, early_late, 2);
+  send(air(1, 0, 0, 4) - 15000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 4) - 11000), extension);
+
+  /* Type 0 with a faulty section, and an uplink message with one */
+  const bad_csec_t idle[2] = {{9, 30, 2, 2, 1, none}, {10, 32, 2, 2, 0, none}};
+  h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 0, 0x00, 5, idle, 2);
+  send(air(1, 0, 0, 5) - 30000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 5) - 26000), extension);
+  const bad_csec_t uplink[3] = {{11, 0, 4, 2, 0, none}, {12, 4, 4, 0, 0, none}, {13, 8, 4, 2, 0, 1}};
+  h = header(2, 2);
+  cplane_raw(&frame, &h, 0, 1, 0x00, 6, uplink, 3);
+  send(air(1, 0, 0, 6) - 15000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 6) - 11000), extension);
+
+  /* Corrupt as a whole: extLen 0, and a payload ending inside an extension */
+  const bad_csec_t zero_ext[2] = {{14, 34, 2, 6, 0, none}, {15, 36, 2, 6, 0, 0}};
+  h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 1, 0x00, 7, zero_ext, 2);
+  unverified(&frame);
+  send(air(1, 0, 0, 7) - 30000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 7) - 29500), extension);
+  const bad_csec_t long_ext[1] = {{16, 38, 2, 6, 0, 3}};
+  h = header(2, 0);
+  h.size_adjust = -6;
+  cplane_raw(&frame, &h, 1, 1, 0x00, 7, long_ext, 1);
+  unverified(&frame);
+  send(air(1, 0, 0, 7) - 25000, &frame, 0, 0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 7) - 21000), extension);
+
+  /* U-plane for every section above */
+  for (int symbol = 3; symbol < 9; symbol++) {
+    usec_t all[6] = {{1, 0, 6, 0}, {2, 12, 2, 0}, {5, 6, 6, 0}, {6, 16, 6, 0}, {8, 26, 2, 0}, {15, 36, 2, 0}};
+    odu_header_t u = header(0, 1);
+    uplane_sections(&frame, &u, 0, 0, symbol, all, 6);
+    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+  }
+  flush(0);
+  cmd_read(tb_cycle_of(air(1, 0, 0, 9)), extension);
+
+  /* Length errors after each earlier check, before the duplicate check */
+  uint64_t t = air(1, 0, 1, 3) - 20000;
+  const uint8_t delay[20] = {1, 0};
+  odu_header_t d = header(5, 1);
+  d.message_type = 5;
+  d.size_adjust = 100;
+  sequence[1][0]--;
+  odu_begin(&frame, &d);
+  odu_add_raw(&frame, delay, sizeof(delay));
+  odu_finish(&frame, &d);
+  send(t, &frame, 0, 0);
+  odu_header_t unknown = header(0, 1);
+  sequence[1][0]--;
+  unknown.eaxc = EAXC_ID + 0x100;
+  unknown.size_adjust = 100;
+  uplane_frame(&frame, &unknown, 0, 1, 3, 1, 0, 4);
+  send(t + 400, &frame, 0, 0);
+  odu_header_t up_dir = header(0, 1);
+  sequence[1][0]--;
+  up_dir.size_adjust = 100;
+  uplane_direction = 0;
+  uplane_frame(&frame, &up_dir, 0, 1, 3, 1, 0, 4);
+  uplane_direction = 1;
+  send(t + 800, &frame, 0, 0);
+  odu_header_t repeat = header(0, 1);
+  repeat.seq_id = (uint8_t)(repeat.seq_id - 2);
+  sequence[1][0]--;
+  repeat.size_adjust = 100;
+  uplane_frame(&frame, &repeat, 0, 1, 3, 1, 0, 4);
+  send(t + 1200, &frame, 0, 0);
+  odu_header_t cut_cplane = header(2, 0);
+  cut_cplane.size_adjust = 100;
+  const bad_csec_t lost[1] = {{17, 40, 8, 4, 0, none}};
+  cplane_raw(&frame, &cut_cplane, 1, 1, 0x00, 3, lost, 1);
+  send(air(1, 0, 1, 3) - 30000, &frame, 0, 0);
+  usec_t after = {17, 40, 8, 0};
+  odu_header_t u = header(0, 1);
+  uplane_sections(&frame, &u, 0, 1, 3, &after, 1);
+  send(t + 1600, &frame, 0, 0);
+  flush(0);
+  finish(air(1, 0, 1, 6));
+}
+
+/* A C-plane message that resolves to no symbol but still goes through the SEQ_ID check */
+static void unresolved_cplane(odu_frame_t *frame, int plane, int direction, uint8_t seq) {
+  odu_header_t h = header(2, plane);
+  csec_t section = {30, 0, 4, 1, 0, 0xFFF, 0, 0};
+  sequence[plane][0]--;
+  h.seq_id = seq;
+  cplane_sections(frame, &h, direction, 12, 0, 2, &section, 1);
+  unverified(frame);
+}
+
+/* TEST 24: WHOLE-MESSAGE C-PLANE ERRORS, U-PLANE udCompHdr, C-PLANE SEQ_ID AND DESCRIPTOR LIMIT */
+static void test_cmsg_errors(void) {
+  renumber = 0;
+  setup_t s = {1, 140, 2000, 1, 0x00, 100};
+  odu_frame_t frame;
+  setup(&s, 1, SETUP_CYCLE);
+  cmd_write(SETUP_CYCLE + 20, CQM_REG_EAXC_UL, eaxc_value());
+  uint64_t t = air(1, 0, 0, 6) - 30000;
+
+  /* Unsupported section type */
+  const bad_csec_t one[1] = {{20, 0, 4, 2, 0, -1}};
+  odu_header_t h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 5, 0x00, 6, one, 1);
+  unverified(&frame);
+  send(t, &frame, 0, 0);
+
+  /* Payload shorter than the common header, and ending inside the second section */
+  h = header(2, 0);
+  cplane_raw(&frame, &h, 1, 1, 0x00, 6, one, 1);
+  int size = frame.bytes[frame.ecpri_offset + 2] << 8 | frame.bytes[frame.ecpri_offset + 3];
+  h.size_adjust = 10 - size;
+  cplane_raw(&frame, &h, 1, 1, 0x00, 6, one, 1);
+  unverified(&frame);
+  send(t + 400, &frame, 0, 0);
+  const bad_csec_t two[2] = {{21, 0, 4, 2, 0, -1}, {22, 4, 4, 2, 0, -1}};
+  h = header(2, 0);
+  h.size_adjust = -4;
+  cplane_raw(&frame, &h, 1, 1, 0x00, 6, two, 2);
+  unverified(&frame);
+  send(t + 800, &frame, 0, 0);
+
+  /* Type 3 whose numerology has no stream */
+  csec_t section = {23, 8, 4, 2, 9, 0xFFF, 0, 0};
+  cplane_type = 3;
+  frame_structure = 0xC2;
+  h = header(2, 0);
+  cplane_sections(&frame, &h, 1, 0, 0, 6, &section, 1);
+  cplane_type = 1;
+  frame_structure = 0;
+  send(t + 1200, &frame, 0, 0);
+
+  /* U-plane with a 7-bit udCompHdr */
+  csec_t valid = {24, 0, 140, 8, 10, 0xFFF, 0, 0};
+  h = header(2, 0);
+  cplane_sections(&frame, &h, 1, 0, 0, 6, &valid, 1);
+  send(t + 1600, &frame, 0, 0);
+  usec_t seven = {24, 0, 4, 0x71};
+  odu_header_t u = header(0, 1);
+  uplane_sections(&frame, &u, 0, 0, 6, &seven, 1);
+  unverified(&frame);
+  send(air(1, 0, 0, 6) - 15000, &frame, 0, 0);
+
+  /* numPrbu 0 from the carrier's end covers no PRB */
+  usec_t empty[2] = {{24, 140, 0, 0x00}, {24, 20, 2, 0x00}};
+  u = header(0, 1);
+  uplane_sections(&frame, &u, 0, 0, 8, empty, 2);
+  unverified(&frame);
+  send(air(1, 0, 0, 8) - 15000, &frame, 0, 0);
+
+  /* 65 fragments of one symbol in three messages: the last finds the context full */
+  usec_t sparse[32];
+  for (int half = 0; half < 2; half++) {
+    for (int k = 0; k < 32; k++) sparse[k] = (usec_t){24, 64 * half + 2 * k, 1, 0x00};
+    u = header(0, 1);
+    uplane_sections(&frame, &u, 0, 0, 7, sparse, 32);
+    send(air(1, 0, 0, 7) - 18000 + 2000 * half, &frame, 0, 0);
+  }
+  usec_t last = {24, 128, 1, 0x00};
+  u = header(0, 1);
+  uplane_sections(&frame, &u, 0, 0, 7, &last, 1);
+  send(air(1, 0, 0, 7) - 14000, &frame, 0, 0);
+  flush(0);
+
+  /* SEQ_ID of both C-planes: in order, a gap, reordered, repeated, then far ahead */
+  const uint8_t order[6] = {10, 11, 13, 12, 12, 60};
+  uint64_t w = air(1, 0, 1, 0) - 60000;
+  for (int plane = 0; plane < 3; plane += 2) {
+    for (int i = 0; i < 6; i++) {
+      unresolved_cplane(&frame, plane, plane == 0, order[i]);
+      send(w, &frame, 0, 0);
+      w += 400;
+    }
+  }
+  flush(0);
+  finish(air(1, 0, 1, 0));
+}
+
+/* TEST 25: ONE U-PLANE MESSAGE OF 64 SECTIONS */
+static void test_many_sections(void) {
+  setup_t s = {1, 128, 2000, 0, 0x00, 100};
+  odu_frame_t frame;
+  usec_t sparse[ODU_MAX_SECTIONS];
+  setup(&s, 1, SETUP_CYCLE);
+
+  odu_header_t h = header(2, 0);
+  cplane_frame(&frame, &h, 0, 0, 4, 3, 0, 128, 2, 12);
+  send(air(1, 0, 0, 4) - 30000, &frame, 0, 0);
+  for (int k = 0; k < ODU_MAX_SECTIONS; k++) sparse[k] = (usec_t){3, 2 * k, 1, 0x00};
+  h = header(0, 1);
+  uplane_sections(&frame, &h, 0, 0, 4, sparse, ODU_MAX_SECTIONS);
+  send(air(1, 0, 0, 4) - 16000, &frame, 0, 0);
+  usec_t whole = {3, 0, 128, 0x00};
+  h = header(0, 1);
+  uplane_sections(&frame, &h, 0, 0, 5, &whole, 1);
+  send(air(1, 0, 0, 5) - 16000, &frame, 0, 0);
+  flush(1);
+  finish(air(1, 0, 0, 7));
 }
 
 /* TEST LIST */
@@ -1387,6 +2016,14 @@ static const struct {
     {"carrier_273", test_carrier_273},
     {"mixed_150", test_mixed_150},
     {"registers", test_registers},
+    {"reset_edges", test_reset_edges},
+    {"win_switch", test_win_switch},
+    {"tod_step_traffic", test_tod_step_traffic},
+    {"buf_time", test_buf_time},
+    {"overflow", test_overflow},
+    {"csections", test_csections},
+    {"cmsg_errors", test_cmsg_errors},
+    {"many_sections", test_many_sections},
 };
 
 int run_scenario(const char *name) {
