@@ -296,8 +296,9 @@ entry and DU_port value, each with its own state: the expected next value
    * - Case
      - Action
    * - first message of the state since reset
-     - accepted, ``E = SEQ_ID + 1``; the 32 values below it count as
-       received, so they are neither reordered nor missing
+     - accepted, ``E = SEQ_ID + 1``; every value of the history (the 32
+       values below ``E``) counts as received, so none of them is ever
+       reordered or missing
    * - ``d >= 0``
      - accepted, ``E = SEQ_ID + 1``; the values skipped count as not
        received
@@ -459,6 +460,8 @@ sections added:
    * - otherwise
      - section stored
 
+An on-time downlink message for a stream that is not enabled counts
+``CORRUPT`` and stores nothing, because its rows would never be released.
 Stored sections take effect when the message ends good and are dropped
 with it otherwise. A message is judged stale against the row as it stands
 when its insert reads it. If the release of the row's last symbol seals the
@@ -552,7 +555,8 @@ The release cycle of a symbol is its air time minus the stream's
 after the timeline becomes valid, is the first whose release cycle is at
 least 4,096 cycles later. After a step, each running stream restarts by this
 rule but never before its first unreleased symbol. Each symbol in between is
-discarded like a missed one, with one increment of ``REL_MISSED`` per symbol.
+discarded like a missed one, with one increment of ``REL_MISSED`` per symbol:
+its context is sealed, its data dropped and its blocks freed.
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
 count.
@@ -639,7 +643,7 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``EAXC_FIELDS``
      - RW
      - [3:0] DU_port, [7:4] BandSector, [11:8] CC, [15:12] RU_port widths;
-       after reset 0x4440 (no DU_port)
+       after reset 0x8440 (no DU_port)
    * - 0x0050, 0x0054
      - ``EPOCH_LO``, ``EPOCH_HI``
      - RW

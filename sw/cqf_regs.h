@@ -80,7 +80,7 @@
 #define CQF_EAXC_FIELDS_CC_MASK        (0xFu << 8)
 #define CQF_EAXC_FIELDS_RU_PORT_SHIFT  12u
 #define CQF_EAXC_FIELDS_RU_PORT_MASK   (0xFu << 12)
-#define CQF_EAXC_FIELDS_RESET          0x4440u
+#define CQF_EAXC_FIELDS_RESET          0x8440u
 
 /* WIN_CTRL */
 #define CQF_WIN_CTRL_COMMIT   (1u << 0)

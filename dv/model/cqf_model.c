@@ -233,7 +233,7 @@ void cqm_reset(void) {
   trace = getenv("CQM_TRACE") != NULL;
   m.ethertype = 0xAEFE;
   m.vlan_ctrl = 1;
-  m.eaxc_fields = 0x4440;
+  m.eaxc_fields = 0x8440;
 }
 
 /* REGISTERS */
@@ -616,6 +616,12 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
                           : judge(a, where.air, w->cycles[W_T2A_MAX_CP_UL], w->cycles[W_T2A_MIN_CP_UL]);
   if (verdict != 0) {
     count(CQM_COUNTER(plane, stream, timing_kind(verdict)));
+    return;
+  }
+
+  /* A downlink stream that is not enabled takes no sections */
+  if (direction && !stream_enabled(stream)) {
+    count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
     return;
   }
 

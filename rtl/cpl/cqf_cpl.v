@@ -39,11 +39,6 @@ module cqf_cpl (
   localparam integer ITEM_W = 3 + 16 + CQF_STREAM_W + CQF_ABS_W + 2 + CQF_ENTRY_W + CQF_PRB_W
       + CQF_SYM_W + 2 + 3 + CPL_EXTCNT_W + CPL_NSEC_W;
 
-  // Stream enables are not needed here: rows of a disabled stream are never retired by
-  // release, so its messages are still parsed and counted like any other.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [            63:0] unused_stream_en = cfg_stream_dl_en;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // PARSER
   wire                    pi_valid;
@@ -78,6 +73,7 @@ module cqf_cpl (
       .win_cp_hdr        (win_cp_hdr),
       .cfg_eaxc_dl       (cfg_eaxc_dl),
       .cfg_eaxc_ul       (cfg_eaxc_ul),
+      .cfg_stream_dl_en  (cfg_stream_dl_en),
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
       .item_valid        (pi_valid),
       .item_ready        (pi_ready),

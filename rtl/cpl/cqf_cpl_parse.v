@@ -12,6 +12,7 @@ module cqf_cpl_parse (
     input  wire [447:0] win_cp_hdr,
     input  wire [511:0] cfg_eaxc_dl,
     input  wire [511:0] cfg_eaxc_ul,
+    input  wire [ 63:0] cfg_stream_dl_en,
     input  wire [575:0] cfg_stream_dl_nprb,
     output wire         item_valid,
     input  wire         item_ready,
@@ -91,10 +92,13 @@ module cqf_cpl_parse (
   wire [CQF_ABS_W-1:0] start_slot = sel_slot;
   wire [CQF_NUM_PRB_W-1:0] start_nprb = cfg_stream_dl_nprb[start_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
 
+  // A downlink row of a disabled stream would never retire, so its sections are not taken.
+  wire start_enabled = !hdr_dir || cfg_stream_dl_en[start_stream];
+
   reg [2:0] start_kind;
   always @(*) begin
     case (verdict)
-      CQF_VERDICT_ONTIME: start_kind = type_ok ? CQF_CK_ONTIME : CQF_CK_CORRUPT;
+      CQF_VERDICT_ONTIME: start_kind = type_ok && start_enabled ? CQF_CK_ONTIME : CQF_CK_CORRUPT;
       CQF_VERDICT_EARLY:  start_kind = CQF_CK_EARLY;
       CQF_VERDICT_LATE:   start_kind = CQF_CK_LATE;
       default:            start_kind = CQF_CK_CORRUPT;

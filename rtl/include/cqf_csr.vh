@@ -16,7 +16,7 @@ localparam integer CSR_NUM_IRQ   = 7;
 // WRITABLE FIELDS AND RESET VALUES
 localparam [31:0] CSR_EAXC_MASK       = 32'hFF7F_FFFF;
 localparam [31:0] CSR_VLAN_CTRL_RESET = 32'h0000_0001;
-localparam [15:0] CSR_EAXC_FIELDS_RESET = 16'h4440;
+localparam [15:0] CSR_EAXC_FIELDS_RESET = 16'h8440;
 localparam integer CSR_VLAN_CTRL_TAGGED = 1;
 localparam integer CSR_VLAN_CTRL_VIDEN_LO = 4;
 localparam integer CSR_VID_W     = 12;
