@@ -1,15 +1,22 @@
-# Coquette-FHI build and checks. Tool commands are in tools/tools.mk.
+# Coquette-FHI build and checks. Tool commands are in tools/tools.mk and tools/synth.mk.
 
 include tools/tools.mk
+include tools/synth.mk
 
 TOP      := cqf_top
 RTL_LIST := rtl/cqf_top.f
 BUILD    := build
 JOBS     ?= $(shell nproc)
 
-.PHONY: ci lint elab test test-unit test-top mutants clean
+export SIM_CMD := $(SIM)
+export SIM_TOP_OPT
+export SIM_SEED_OPT
+export SIM_FLAGS := $(call SIM_RANDINIT,1,$(TOP))
+export JOBS
 
-ci: lint elab test mutants
+.PHONY: ci lint elab test test-unit test-top formal mutants coverage synth clean
+
+ci: lint elab test formal mutants
 
 lint:
 	verilator --lint-only -Wall -f $(RTL_LIST) --top-module $(TOP)
@@ -20,11 +27,6 @@ elab:
 
 test: test-unit test-top
 
-export SIM_CMD := $(SIM)
-export SIM_TOP_OPT
-export SIM_SEED_OPT
-export SIM_FLAGS := $(call SIM_RANDINIT,1,$(TOP))
-
 test-unit:
 	dv/scripts/run_unit.sh buf
 	dv/scripts/run_unit.sh rel
@@ -32,18 +34,18 @@ test-unit:
 test-top:
 	dv/scripts/run_all.sh dv/tests/tests.list
 
-mutants:
-	dv/mutants/run.sh
-
-clean:
-	rm -rf $(BUILD)
-
-.PHONY: formal
 formal:
 	formal/run.sh formal/proofs.list
 
-include tools/synth.mk
+mutants:
+	dv/mutants/run.sh
 
-.PHONY: synth
+# line and branch coverage of the top-level tests, kept in build/coverage
+coverage:
+	BUILD_DIR=$(BUILD)/coverage dv/scripts/coverage.sh dv/tests/tests.list
+
 synth:
 	$(SYNTH)
+
+clean:
+	rm -rf $(BUILD)
