@@ -123,7 +123,7 @@ bind cqf_csr_wset cqf_csr_wset_chk u_wset_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .state           (state_q),
-    .land_tag        (tag_valid_q[3]),
+    .land_tag        (tag_valid_q[TAG_DEPTH-1]),
     .conv_out_valid  (conv_out_valid),
     .wset_commit     (wset_commit),
     .wset_irq_switch (wset_irq_switch),

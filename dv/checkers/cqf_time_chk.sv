@@ -22,7 +22,7 @@ module cqf_time_chk (
     input logic [ 7:0] time_ev_inc
 );
 
-  localparam int NS2CYC_LAT = 4;
+  localparam int TOD_LEAD = 6;  // ToD capture to its pps, in cycles
   localparam int DERIVE_MAX = 200;
   localparam logic [3:0] StIdle = 4'd0;
   localparam logic [3:0] StSnap = 4'd1;
@@ -31,7 +31,7 @@ module cqf_time_chk (
   // ENVIRONMENT
   // The ToD word must be converted before the edge that uses it.
   a_tod_ahead_of_pps :
-  assert property (@(posedge clk) disable iff (!rst_n) tod_valid |=> !pps [* (NS2CYC_LAT + 1)]);
+  assert property (@(posedge clk) disable iff (!rst_n) tod_valid |=> !pps [* (TOD_LEAD - 1)]);
 
   // LOCAL TIME
   // Attempts start one cycle after reset, because the counter is still held in the release cycle.

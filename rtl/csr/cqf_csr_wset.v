@@ -23,6 +23,7 @@ module cqf_csr_wset (
 
   localparam integer PARAM_IDX_W = 3;
   localparam integer SCAN_W = CQF_STREAM_W + 1;
+  localparam integer TAG_DEPTH = CQF_NS2CYC_LAT - 1;  // after the issue register
 
   reg [2:0] state_q;
   reg [CQF_WSET_W-1:0] snap_ns_q;  // set being checked, ns
@@ -33,10 +34,9 @@ module cqf_csr_wset (
   reg [PARAM_IDX_W-1:0] issue_q;
   reg [PARAM_IDX_W:0] landed_q;
   reg conv_valid_q;
-  reg [CQF_WIN_W-1:0] conv_ns_q;
   reg [PARAM_IDX_W-1:0] conv_index_q;
-  reg [CQF_NS2CYC_LAT-1:0] tag_valid_q;
-  reg [CQF_NS2CYC_LAT*PARAM_IDX_W-1:0] tag_index_q;
+  reg [TAG_DEPTH-1:0] tag_valid_q;
+  reg [TAG_DEPTH*PARAM_IDX_W-1:0] tag_index_q;
 
   reg order_ok_q;
   reg min_ok_q;
@@ -52,42 +52,41 @@ module cqf_csr_wset (
 
   // NS TO CYCLES
   wire issue = (state_q == CSR_WS_SCAN) && (issue_q != CQF_WIN_PARAMS[PARAM_IDX_W-1:0]);
-  wire [PARAM_IDX_W-1:0] land_index = tag_index_q[(CQF_NS2CYC_LAT-1)*PARAM_IDX_W+:PARAM_IDX_W];
-  wire land = tag_valid_q[CQF_NS2CYC_LAT-1] && conv_out_valid;
+  wire [PARAM_IDX_W-1:0] land_index = tag_index_q[(TAG_DEPTH-1)*PARAM_IDX_W+:PARAM_IDX_W];
+  wire land = tag_valid_q[TAG_DEPTH-1] && conv_out_valid;
 
   // The index runs one past the last parameter, so the set is padded.
   wire [CQF_WSET_W+CQF_WIN_W-1:0] snap_padded = {{CQF_WIN_W{1'b0}}, snap_ns_q};
   wire [CQF_WIN_W-1:0] issue_ns = snap_padded[issue_q*CQF_WIN_W+:CQF_WIN_W];
+  wire conv_start = issue && !wset_commit;
 
   cqf_ns2cyc u_ns2cyc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .conv_in_valid (conv_valid_q),
+      .conv_in_valid (conv_start),
       .conv_in_sec   ({CQF_PTP_SEC_W{1'b0}}),
-      .conv_in_ns    (conv_ns_q),
+      .conv_in_ns    (issue_ns),
       .conv_out_valid(conv_out_valid),
       .conv_out_cyc  (conv_out_cyc)
   );
 
-  // The converter input is registered because its first stage multiplies.
-  // A restart clears the tags, so results still in the converter from an
-  // earlier commit are dropped when they come out.
+  // Each conversion carries a tag, first in the issue register and then in
+  // the tag shift register. A restart clears the tags, so results still in
+  // the converter from an earlier commit are dropped when they come out.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       conv_valid_q <= 1'b0;
-      conv_ns_q    <= {CQF_WIN_W{1'b0}};
       conv_index_q <= {PARAM_IDX_W{1'b0}};
-      tag_valid_q  <= {CQF_NS2CYC_LAT{1'b0}};
-      tag_index_q  <= {(CQF_NS2CYC_LAT * PARAM_IDX_W) {1'b0}};
+      tag_valid_q  <= {TAG_DEPTH{1'b0}};
+      tag_index_q  <= {(TAG_DEPTH * PARAM_IDX_W) {1'b0}};
     end else begin
-      conv_valid_q <= issue && !wset_commit;
-      conv_ns_q    <= issue_ns;
+      conv_valid_q <= conv_start;
       conv_index_q <= issue_q;
       if (wset_commit) begin
-        tag_valid_q <= {CQF_NS2CYC_LAT{1'b0}};
+        tag_valid_q <= {TAG_DEPTH{1'b0}};
       end else begin
-        tag_valid_q <= {tag_valid_q[CQF_NS2CYC_LAT-2:0], conv_valid_q};
-        tag_index_q <= {tag_index_q[(CQF_NS2CYC_LAT-1)*PARAM_IDX_W-1:0], conv_index_q};
+        tag_valid_q <= {tag_valid_q[TAG_DEPTH-2:0], conv_valid_q};
+        tag_index_q <= {tag_index_q[(TAG_DEPTH-1)*PARAM_IDX_W-1:0], conv_index_q};
       end
     end
   end

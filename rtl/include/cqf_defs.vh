@@ -204,6 +204,6 @@ localparam integer CQF_WR_W         = 66;
 localparam integer CQF_WH_W         = CQF_MH_W + 3 * CQF_WR_W; // mu n result at CQF_MH_W + n*CQF_WR_W
 
 // CONVERTER
-localparam integer CQF_NS2CYC_LAT   = 4;
+localparam integer CQF_NS2CYC_LAT   = 5;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -215,8 +215,15 @@ module cqf_rel (
                                      + {{(REL_EV_ACC_W - 1) {1'b0}}, load_missed}
                                      + {{(REL_EV_ACC_W - 1) {1'b0}}, walk_missed}
                                      + {{(REL_EV_ACC_W - 1) {1'b0}}, out_missed};
-  wire [REL_EV_ACC_W-1:0] missed_left = missed_acc_q - (send_missed ? missed_part : {REL_EV_ACC_W{1'b0}});
-  wire [REL_EV_ACC_W:0] missed_sum = {1'b0, missed_left} + {1'b0, missed_add};
+  // Both outcomes are summed ahead of the port handshake, which arrives late and
+  // only picks one of them.
+  wire [REL_EV_ACC_W-1:0] missed_left = missed_acc_q - missed_part;
+  wire [REL_EV_ACC_W:0] missed_keep_sum = {1'b0, missed_acc_q} + {1'b0, missed_add};
+  wire [REL_EV_ACC_W:0] missed_send_sum = {1'b0, missed_left} + {1'b0, missed_add};
+  wire [REL_EV_ACC_W-1:0] missed_keep = missed_keep_sum[REL_EV_ACC_W] ? ACC_MAX
+                                      : missed_keep_sum[REL_EV_ACC_W-1:0];
+  wire [REL_EV_ACC_W-1:0] missed_send = missed_send_sum[REL_EV_ACC_W] ? ACC_MAX
+                                      : missed_send_sum[REL_EV_ACC_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +236,7 @@ module cqf_rel (
     end else begin
       late_acc_q <= late_acc_q - (send_late ? late_part : {REL_EV_ACC_W{1'b0}})
                   + {{(REL_EV_ACC_W - 1) {1'b0}}, out_late};
-      missed_acc_q <= missed_sum[REL_EV_ACC_W] ? ACC_MAX : missed_sum[REL_EV_ACC_W-1:0];
+      missed_acc_q <= send_missed ? missed_send : missed_keep;
       if (ev_load) begin
         rel_ev_valid <= send_missed || send_late;
         rel_ev_id    <= {CQF_PLANE_GLOBAL, send_missed ? CQF_CG_REL_MISSED : CQF_CG_REL_LATE};

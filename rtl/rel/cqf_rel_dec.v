@@ -444,10 +444,29 @@ module cqf_rel_dec (
     end
   end
 
-  wire [REL_SYM_W-1:0] head_next = ent_next[0];
-  wire [31:0] ahead = dec_now - head_next[REL_JOB_REL_LO+:32];
-  wire [31:0] head_len = (CQF_SYM_CYC_MU0 >> head_next[REL_JOB_STREAM_LO+:2])
-                       + (head_next[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  // HEAD RELEASE FLAGS
+  // The flags are formed for every entry that can become the head and picked as
+  // the head is, because the pick waits for the port handshake.
+  function [2:0] head_flags;  // {open, exact, too late}
+    input [31:0] now;
+    input [REL_SYM_W-1:0] entry;
+    reg [31:0] ahead;
+    reg [31:0] length;
+    begin
+      ahead = now - entry[REL_JOB_REL_LO+:32];
+      length = (CQF_SYM_CYC_MU0 >> entry[REL_JOB_STREAM_LO+:2])
+             + (entry[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+      head_flags = {
+        $signed(ahead) >= -1, ahead == 32'hFFFF_FFFF, $signed(ahead) >= $signed(length - 32'd1)
+      };
+    end
+  endfunction
+
+  wire [2:0] flags_first = head_flags(dec_now, ent_q[0]);
+  wire [2:0] flags_second = head_flags(dec_now, ent_q[1]);
+  wire [2:0] flags_incoming = head_flags(dec_now, sym_data);
+  wire [2:0] flags_next = keep0 ? flags_first
+                        : (sym_take && !ent_left[0]) ? flags_incoming : flags_second;
 
   // The second entry cannot start before the beats left of the first have gone, nor
   // within the next two cycles. The flag is used a cycle later, so it is kept only
@@ -485,9 +504,7 @@ module cqf_rel_dec (
       if (port_drop) begin
         dropped_q[port_drop_seq] <= 1'b1;
       end
-      open_q <= $signed(ahead) >= -1;
-      exact_q <= (ahead == 32'hFFFF_FFFF);
-      too_late_q <= $signed(ahead) >= $signed(head_len - 32'd1);
+      {open_q, exact_q, too_late_q} <= flags_next;
       late1_q <= ent_valid_q[1] && !remove0 && !remove1 && second_missed;
       if (cur_done) begin
         started_q <= 1'b0;

@@ -30,6 +30,28 @@ module cqf_rel_sched (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NS = CQF_NUM_STREAM;
+  localparam integer WordW = 32;
+  localparam integer HalfW = WordW / 2;
+  localparam integer TargetLowW = CQF_LATENCY_W;  // target bits summed in stage 1
+  localparam integer TargetHighW = WordW - TargetLowW;
+
+  // SPLIT ADDER
+  // The upper half is formed for both carries and picked by the lower half,
+  // because a 32-bit ripple sum does not fit a stage at the slow corner.
+  function [WordW-1:0] add_split;
+    input [WordW-1:0] a;
+    input [WordW-1:0] b;
+    input carry_in;
+    reg [HalfW:0] low;
+    reg [WordW-HalfW-1:0] high_plain;
+    reg [WordW-HalfW-1:0] high_carry;
+    begin
+      low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + {{HalfW{1'b0}}, carry_in};
+      high_plain = a[WordW-1:HalfW] + b[WordW-1:HalfW];
+      high_carry = a[WordW-1:HalfW] + b[WordW-1:HalfW] + 1'b1;
+      add_split = {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
+    end
+  endfunction
 
   // EDGES THAT RESTART A TIMELINE
   reg     [         NS-1:0] en_q;
@@ -78,7 +100,7 @@ module cqf_rel_sched (
     end
   end
 
-  // VISIT, STAGE 0
+  // VISIT, SCAN
   wire [            1:0] scan_mu = scan_q[1:0];
   wire [           19:0] scan_latency = cfg_latency_dl[scan_q*CQF_LATENCY_W+:CQF_LATENCY_W];
   wire [REL_STAMP_W-1:0] scan_delta = sched_now[REL_STAMP_W-1:0] - stamp_q[scan_q];
@@ -126,61 +148,60 @@ module cqf_rel_sched (
     endcase
   end
 
-  reg        v1_valid_q;
-  reg [ 5:0] v1_stream_q;
-  reg        v1_en_q;
-  reg        v1_pend_q;
-  reg        v1_active_q;
-  reg        v1_tvalid_q;
-  reg [31:0] v1_bias_q;  // now + LEAD + latency
-  reg [31:0] v1_target_q;  // restart moment + gap + latency
-  reg [31:0] v1_latlead_q;  // latency + LEAD + 1
-  reg [19:0] v1_latency_q;
-  reg [15:0] v1_c_abs_q;
-  reg [15:0] v1_c_aslot_q;
-  reg [31:0] v1_c_air_q;
-  reg [ 5:0] v1_c_pos_q;
-  reg [ 3:0] v1_c_subframe_q;
-  reg [ 3:0] v1_c_slot_q;
-  reg [ 3:0] v1_c_symbol_q;
-  reg [ 7:0] v1_c_frame_q;
+  // VISIT, STAGE 0
+  reg                   v0_valid_q;
+  reg [            5:0] v0_stream_q;
+  reg                   v0_en_q;
+  reg                   v0_pend_q;
+  reg                   v0_active_q;
+  reg                   v0_tvalid_q;
+  reg [           31:0] v0_now_q;
+  reg [           31:0] v0_start_q;  // now + start gap
+  reg [REL_STAMP_W-1:0] v0_delta_q;
+  reg [           19:0] v0_latency_q;
+  reg [           15:0] v0_c_abs_q;
+  reg [           15:0] v0_c_aslot_q;
+  reg [           31:0] v0_c_air_q;
+  reg [            5:0] v0_c_pos_q;
+  reg [            3:0] v0_c_subframe_q;
+  reg [            3:0] v0_c_slot_q;
+  reg [            3:0] v0_c_symbol_q;
+  reg [            7:0] v0_c_frame_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_q      <= 6'd0;
-      v1_valid_q  <= 1'b0;
-      v1_stream_q <= 6'd0;
-      v1_en_q     <= 1'b0;
-      v1_pend_q   <= 1'b0;
-      v1_active_q <= 1'b0;
-      v1_tvalid_q <= 1'b0;
+      v0_valid_q  <= 1'b0;
+      v0_stream_q <= 6'd0;
+      v0_en_q     <= 1'b0;
+      v0_pend_q   <= 1'b0;
+      v0_active_q <= 1'b0;
+      v0_tvalid_q <= 1'b0;
     end else if (advance) begin
       scan_q      <= scan_q + 6'd1;
-      v1_valid_q  <= 1'b1;
-      v1_stream_q <= scan_q;
-      v1_en_q     <= cfg_stream_dl_en[scan_q] && (scan_mu != REL_MU_INVALID[1:0]);
-      v1_pend_q   <= pend_q[scan_q];
-      v1_active_q <= active_q[scan_q];
-      v1_tvalid_q <= time_valid;
+      v0_valid_q  <= 1'b1;
+      v0_stream_q <= scan_q;
+      v0_en_q     <= cfg_stream_dl_en[scan_q] && (scan_mu != REL_MU_INVALID[1:0]);
+      v0_pend_q   <= pend_q[scan_q];
+      v0_active_q <= active_q[scan_q];
+      v0_tvalid_q <= time_valid;
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      v1_bias_q <= sched_now + CQF_LEAD_CYC + {12'd0, scan_latency};
-      v1_target_q     <= sched_now - {{(32 - REL_STAMP_W) {1'b0}}, scan_delta}
-                         + REL_START_GAP_CYC + {12'd0, scan_latency};
-      // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
-      v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, scan_latency};
-      v1_latency_q <= scan_latency;
-      v1_c_abs_q <= pub_abs;
-      v1_c_aslot_q <= pub_aslot;
-      v1_c_air_q <= pub_air;
-      v1_c_pos_q <= pub_pos;
-      v1_c_subframe_q <= pub_subframe;
-      v1_c_slot_q <= pub_slot;
-      v1_c_symbol_q <= pub_symbol;
-      v1_c_frame_q <= pub_frame;
+      v0_now_q        <= sched_now;
+      v0_start_q      <= sched_now + REL_START_GAP_CYC;
+      v0_delta_q      <= scan_delta;
+      v0_latency_q    <= scan_latency;
+      v0_c_abs_q      <= pub_abs;
+      v0_c_aslot_q    <= pub_aslot;
+      v0_c_air_q      <= pub_air;
+      v0_c_pos_q      <= pub_pos;
+      v0_c_subframe_q <= pub_subframe;
+      v0_c_slot_q     <= pub_slot;
+      v0_c_symbol_q   <= pub_symbol;
+      v0_c_frame_q    <= pub_frame;
     end
   end
 
@@ -205,12 +226,78 @@ module cqf_rel_sched (
   );
 
   // VISIT, STAGE 1
+  // Bias and target are formed from the time captured at the scan.
+  reg                   v1_valid_q;
+  reg [            5:0] v1_stream_q;
+  reg                   v1_en_q;
+  reg                   v1_pend_q;
+  reg                   v1_active_q;
+  reg                   v1_tvalid_q;
+  reg [           31:0] v1_bias_q;  // now + LEAD + latency
+  // The target (restart moment + gap + latency) is summed over the latency
+  // bits in stage 1, and the upper bits take the signed carry in stage 2.
+  reg [ TargetLowW-1:0] v1_target_low_q;
+  reg [            1:0] v1_target_carry_q;  // -1, 0 or +1
+  reg [TargetHighW-1:0] v1_target_high_q;
+  reg [           31:0] v1_latlead_q;  // latency + LEAD + 1
+  reg [           19:0] v1_latency_q;
+  reg [   REL_ST_W-1:0] v1_st_q;
+  reg [           15:0] v1_c_abs_q;
+  reg [           15:0] v1_c_aslot_q;
+  reg [           31:0] v1_c_air_q;
+  reg [            5:0] v1_c_pos_q;
+  reg [            3:0] v1_c_subframe_q;
+  reg [            3:0] v1_c_slot_q;
+  reg [            3:0] v1_c_symbol_q;
+  reg [            7:0] v1_c_frame_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v1_valid_q  <= 1'b0;
+      v1_stream_q <= 6'd0;
+      v1_en_q     <= 1'b0;
+      v1_pend_q   <= 1'b0;
+      v1_active_q <= 1'b0;
+      v1_tvalid_q <= 1'b0;
+    end else if (advance) begin
+      v1_valid_q  <= v0_valid_q;
+      v1_stream_q <= v0_stream_q;
+      v1_en_q     <= v0_en_q;
+      v1_pend_q   <= v0_pend_q;
+      v1_active_q <= v0_active_q;
+      v1_tvalid_q <= v0_tvalid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      v1_bias_q <= v0_now_q + CQF_LEAD_CYC + {12'd0, v0_latency_q};
+      {v1_target_carry_q, v1_target_low_q} <= {2'b00, v0_start_q[TargetLowW-1:0]}
+                                             - {{(TargetLowW + 2 - REL_STAMP_W) {1'b0}}, v0_delta_q}
+                                             + {2'b00, v0_latency_q};
+      v1_target_high_q <= v0_start_q[WordW-1:TargetLowW];
+      // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
+      v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, v0_latency_q};
+      v1_latency_q <= v0_latency_q;
+      v1_st_q <= st_rd;
+      v1_c_abs_q <= v0_c_abs_q;
+      v1_c_aslot_q <= v0_c_aslot_q;
+      v1_c_air_q <= v0_c_air_q;
+      v1_c_pos_q <= v0_c_pos_q;
+      v1_c_subframe_q <= v0_c_subframe_q;
+      v1_c_slot_q <= v0_c_slot_q;
+      v1_c_symbol_q <= v0_c_symbol_q;
+      v1_c_frame_q <= v0_c_frame_q;
+    end
+  end
+
+  // VISIT, STAGE 1 ARITHMETIC
   wire [         1:0] v1_mu = v1_stream_q[1:0];
-  wire [        31:0] st_air = st_rd[REL_ST_AIR_LO+:32];
-  wire [        15:0] st_abs = st_rd[REL_ST_ABS_LO+:16];
-  wire [         5:0] st_pos = st_rd[REL_ST_POS_LO+:6];
-  wire [        31:0] st_target = st_rd[REL_ST_TARGET_LO+:32];
-  wire [        15:0] st_floor = st_rd[REL_ST_FLOOR_LO+:16];
+  wire [        31:0] st_air = v1_st_q[REL_ST_AIR_LO+:32];
+  wire [        15:0] st_abs = v1_st_q[REL_ST_ABS_LO+:16];
+  wire [         5:0] st_pos = v1_st_q[REL_ST_POS_LO+:6];
+  wire [        31:0] st_target = v1_st_q[REL_ST_TARGET_LO+:32];
+  wire [        15:0] st_floor = v1_st_q[REL_ST_FLOOR_LO+:16];
   wire [         5:0] half_pos = 6'd7 << v1_mu;
   wire                st_long = (st_pos == 6'd0) || (st_pos == half_pos);
   wire [        31:0] sym_len = (CQF_SYM_CYC_MU0 >> v1_mu) + (st_long ? CQF_LONG_CP_CYC : 32'd0);
@@ -244,7 +331,7 @@ module cqf_rel_sched (
   reg  [         3:0] v2_c_symbol_q;
   reg  [         7:0] v2_c_frame_q;
 
-  wire [        31:0] seal_diff = st_air - v1_bias_q;
+  wire [        31:0] seal_diff = add_split(st_air, ~v1_bias_q, 1'b1);
   wire                pub_behind = $signed(v1_c_abs_q - st_abs) < 0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -257,32 +344,35 @@ module cqf_rel_sched (
 
   always @(posedge clk) begin
     if (advance) begin
-      v2_stream_q            <= v1_stream_q;
-      v2_en_q                <= v1_en_q;
-      v2_pend_q              <= v1_pend_q;
-      v2_active_q            <= v1_active_q;
-      v2_tvalid_q            <= v1_tvalid_q;
-      v2_st_q                <= st_rd;
-      v2_long_q              <= st_long;
-      v2_air_step_q          <= st_air + sym_len;
-      v2_air_jump_q          <= st_air + CQF_SUBFRAME_CYC;
-      v2_release_q           <= st_air - {12'd0, v1_latency_q};
-      v2_seal_q              <= st_air - v1_latlead_q;
-      v2_seal_due_q          <= $signed(seal_diff) < $signed(REL_HORIZON_CYC);
-      v2_target_met_q        <= $signed(st_air - st_target) >= 0;
-      v2_target_jump_ok_q    <= $signed(st_air + CQF_SUBFRAME_CYC - st_target) < 0;
-      v2_floor_diff_q        <= st_abs - st_floor;
-      v2_pub_behind_q        <= pub_behind;
+      v2_stream_q <= v1_stream_q;
+      v2_en_q <= v1_en_q;
+      v2_pend_q <= v1_pend_q;
+      v2_active_q <= v1_active_q;
+      v2_tvalid_q <= v1_tvalid_q;
+      v2_st_q <= v1_st_q;
+      v2_long_q <= st_long;
+      v2_air_step_q <= st_air + sym_len;
+      v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
+      v2_release_q <= st_air - {12'd0, v1_latency_q};
+      v2_seal_q <= st_air - v1_latlead_q;
+      v2_seal_due_q <= $signed(seal_diff) < $signed(REL_HORIZON_CYC);
+      v2_target_met_q <= $signed(st_air - st_target) >= 0;
+      v2_target_jump_ok_q <= $signed(st_air + CQF_SUBFRAME_CYC - st_target) < 0;
+      v2_floor_diff_q <= st_abs - st_floor;
+      v2_pub_behind_q <= pub_behind;
       v2_floor_jump_behind_q <= $signed(st_abs + sym_per_subframe - st_floor) < 0;
-      v2_target_q            <= v1_target_q;
-      v2_c_abs_q             <= v1_c_abs_q;
-      v2_c_slotabs_q         <= v1_c_aslot_q;
-      v2_c_air_q             <= v1_c_air_q;
-      v2_c_pos_q             <= v1_c_pos_q;
-      v2_c_subframe_q        <= v1_c_subframe_q;
-      v2_c_slot_q            <= v1_c_slot_q;
-      v2_c_symbol_q          <= v1_c_symbol_q;
-      v2_c_frame_q           <= v1_c_frame_q;
+      v2_target_q <= {
+        v1_target_high_q + {{(TargetHighW - 2) {v1_target_carry_q[1]}}, v1_target_carry_q},
+        v1_target_low_q
+      };
+      v2_c_abs_q <= v1_c_abs_q;
+      v2_c_slotabs_q <= v1_c_aslot_q;
+      v2_c_air_q <= v1_c_air_q;
+      v2_c_pos_q <= v1_c_pos_q;
+      v2_c_subframe_q <= v1_c_subframe_q;
+      v2_c_slot_q <= v1_c_slot_q;
+      v2_c_symbol_q <= v1_c_symbol_q;
+      v2_c_frame_q <= v1_c_frame_q;
     end
   end
 

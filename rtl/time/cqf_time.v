@@ -71,6 +71,48 @@ module cqf_time (
 
   integer mu;
 
+  // QUARTER DECREMENT
+  // A 64-bit value minus one is formed per 16-bit quarter, and a quarter takes
+  // the borrow only when every quarter below it is zero. A full-width borrow
+  // chain does not fit a stage at the slow corner.
+  localparam integer QuarterW = 16;
+  localparam integer Quarters = CQF_TIME_W / QuarterW;
+
+  integer quarter;
+
+  function [CQF_TIME_W-1:0] quarter_dec;
+    input [CQF_TIME_W-1:0] value;
+    begin
+      for (quarter = 0; quarter < Quarters; quarter = quarter + 1) begin
+        quarter_dec[quarter*QuarterW+:QuarterW] = value[quarter*QuarterW+:QuarterW] - 1'b1;
+      end
+    end
+  endfunction
+
+  function [Quarters-1:0] quarter_zero;
+    input [CQF_TIME_W-1:0] value;
+    begin
+      for (quarter = 0; quarter < Quarters; quarter = quarter + 1) begin
+        quarter_zero[quarter] = (value[quarter*QuarterW+:QuarterW] == {QuarterW{1'b0}});
+      end
+    end
+  endfunction
+
+  function [CQF_TIME_W-1:0] quarter_pick;
+    input [CQF_TIME_W-1:0] value;
+    input [CQF_TIME_W-1:0] value_dec;
+    input [Quarters-1:0] value_zero;
+    reg borrow;
+    begin
+      borrow = 1'b1;
+      for (quarter = 0; quarter < Quarters; quarter = quarter + 1) begin
+        quarter_pick[quarter*QuarterW+:QuarterW] = borrow ? value_dec[quarter*QuarterW+:QuarterW]
+                                                          : value[quarter*QuarterW+:QuarterW];
+        borrow = borrow && value_zero[quarter];
+      end
+    end
+  endfunction
+
   // NUMEROLOGY HELPERS
   function [SymW-1:0] sym_len;
     input [CQF_MU_W-1:0] m;
@@ -115,9 +157,9 @@ module cqf_time (
       tod_expect_q <= {CQF_TIME_W{1'b1}};
     end else begin
       if (conv_valid) begin
-        tod_cyc_q <= conv_cyc;
+        tod_cyc_q    <= conv_cyc;
+        tod_expect_q <= quarter_pick(conv_cyc, quarter_dec(conv_cyc), quarter_zero(conv_cyc));
       end
-      tod_expect_q <= tod_cyc_q - 1'b1;
     end
   end
 
@@ -414,18 +456,24 @@ module cqf_time (
   // When the epoch lies ahead, t - EPOCH wraps through zero there and frame 0
   // restarts, which the running counters would not follow. The timeline is
   // reset to frame 0 in that cycle.
+  reg  [CQF_TIME_W-1:0] epoch_dec_q;
+  reg  [  Quarters-1:0] epoch_zero_q;
   reg  [CQF_TIME_W-1:0] epoch_last_q;
   wire                  epoch_hit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_q      <= {CQF_TIME_W{1'b0}};
+      epoch_dec_q  <= {CQF_TIME_W{1'b1}};
+      epoch_zero_q <= {Quarters{1'b1}};
       epoch_last_q <= {CQF_TIME_W{1'b1}};
     end else begin
       if (state_q == StSnap) begin
-        epoch_q <= cfg_epoch;
+        epoch_q      <= cfg_epoch;
+        epoch_dec_q  <= quarter_dec(cfg_epoch);
+        epoch_zero_q <= quarter_zero(cfg_epoch);
       end
-      epoch_last_q <= epoch_q - 1'b1;
+      epoch_last_q <= quarter_pick(epoch_q, epoch_dec_q, epoch_zero_q);
     end
   end
 

@@ -31,23 +31,44 @@ module cqf_win_resolve (
   localparam [3:0] LastSubframe = 4'd9;
   localparam [5:0] SymPerSlot = CQF_SYM_PER_SLOT[5:0];
   localparam [15:0] SubframesPerFrame = 16'd10;
+  localparam integer HalfW = W / 2;
+
+  // SPLIT ADDER
+  // The upper half is formed for both carries and picked by the lower half,
+  // because a 32-bit ripple sum does not fit a stage at the slow corner.
+  function [W-1:0] add_split;
+    input [W-1:0] a;
+    input [W-1:0] b;
+    input carry_in;
+    reg [HalfW:0] low;
+    reg [W-HalfW-1:0] high_plain;
+    reg [W-HalfW-1:0] high_carry;
+    begin
+      low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + {{HalfW{1'b0}}, carry_in};
+      high_plain = a[W-1:HalfW] + b[W-1:HalfW];
+      high_carry = a[W-1:HalfW] + b[W-1:HalfW] + 1'b1;
+      add_split = {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
+    end
+  endfunction
 
   // WINDOW OF THE PLANE
-  function [2*W-1:0] plane_window;  // {max, min}
+  // The downlink C-plane advance is added two stages later, so the first stage
+  // only selects fields of the configuration bus.
+  function [3*W-1:0] plane_window;  // {advance, max, min}
     input [1:0] plane;
     input [RxSetW-1:0] wset;
     reg [W-1:0] min_up;
     reg [W-1:0] max_up;
-    reg [W-1:0] adv_dl;
     begin
       min_up = wset[CQF_WP_T2A_MIN_UP*W+:W];
       max_up = wset[CQF_WP_T2A_MAX_UP*W+:W];
-      adv_dl = wset[CQF_WP_TCP_ADV_DL*W+:W];
       case (plane)
-        CQF_PLANE_DLC: plane_window = {max_up + adv_dl, min_up + adv_dl};
+        CQF_PLANE_DLC: plane_window = {wset[CQF_WP_TCP_ADV_DL*W+:W], max_up, min_up};
         CQF_PLANE_ULC:
-        plane_window = {wset[CQF_WP_T2A_MAX_CP_UL*W+:W], wset[CQF_WP_T2A_MIN_CP_UL*W+:W]};
-        default: plane_window = {max_up, min_up};
+        plane_window = {
+          {W{1'b0}}, wset[CQF_WP_T2A_MAX_CP_UL*W+:W], wset[CQF_WP_T2A_MIN_CP_UL*W+:W]
+        };
+        default: plane_window = {{W{1'b0}}, max_up, min_up};
       endcase
     end
   endfunction
@@ -71,8 +92,8 @@ module cqf_win_resolve (
   reg            switch_hi_gt_s1;
   reg            switch_hi_eq_s1;
   reg            switch_lo_ge_s1;
-  reg  [2*W-1:0] window_active_s1;
-  reg  [2*W-1:0] window_prev_s1;
+  reg  [3*W-1:0] window_active_s1;
+  reg  [3*W-1:0] window_prev_s1;
   wire [    5:0] slot_limit;
 
   assign slot_limit = 6'd1 << res_in_mu;
@@ -126,6 +147,7 @@ module cqf_win_resolve (
   reg               time_valid_s2;
   reg  [     W-1:0] win_min_s2;
   reg  [     W-1:0] win_max_s2;
+  reg  [     W-1:0] win_adv_s2;
   wire [       1:0] adjust;  // -1, 0 or +1 frames, two's complement
   wire [       7:0] delta;
   wire [      12:0] pos_odd;
@@ -161,25 +183,30 @@ module cqf_win_resolve (
     none_s2 <= none_s1;
     bad_s2 <= bad_s1;
     time_valid_s2 <= time_valid_s1;
-    {win_max_s2, win_min_s2} <= use_active ? window_active_s1 : window_prev_s1;
+    {win_adv_s2, win_max_s2, win_min_s2} <= use_active ? window_active_s1 : window_prev_s1;
   end
 
   // STAGE 3: FRAME AND SUBFRAME MULTIPLES
-  reg            valid_s3;
-  reg [MulW-1:0] frame_mul_s3;  // total * 75, signed
-  reg [     7:0] subframe_mul_s3;
-  reg [   W-1:0] base_s3;
-  reg [    15:0] frame_cnt_s3;
-  reg [   W-1:0] arrival_s3;
-  reg [     3:0] subframe_s3;
-  reg [     1:0] slot_s3;
-  reg [     3:0] symbol_s3;
-  reg [     1:0] mu_s3;
-  reg            none_s3;
-  reg            bad_s3;
-  reg            time_valid_s3;
-  reg [   W-1:0] win_min_s3;
-  reg [   W-1:0] win_max_s3;
+  reg               valid_s3;
+  reg [   MulW-1:0] frame_mul_s3;  // total * 75, signed
+  reg [        7:0] subframe_mul_s3;
+  reg [      W-1:0] base_s3;
+  reg [       15:0] frame_cnt_s3;
+  reg [        3:0] subframe_s3;
+  reg [        1:0] slot_s3;
+  reg [        3:0] symbol_s3;
+  reg [        1:0] mu_s3;
+  reg               none_s3;
+  reg               bad_s3;
+  reg               time_valid_s3;
+  // Each reach (arrival plus window edge) is summed half a word per stage, the
+  // lower half here and the upper half with its carry in stage 4.
+  reg [  HalfW+1:0] late_low_s3;
+  reg [  HalfW+1:0] early_low_s3;
+  reg [W-HalfW-1:0] arrival_high_s3;
+  reg [W-HalfW-1:0] win_min_high_s3;
+  reg [W-HalfW-1:0] win_max_high_s3;
+  reg [W-HalfW-1:0] win_adv_high_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +221,6 @@ module cqf_win_resolve (
     subframe_mul_s3 <= subframe_s2 * CQF_SUBFRAME_CYC_HI;
     base_s3 <= start_s2 + symbol_start_s2;
     frame_cnt_s3 <= frame_cnt_s2 + {{(16 - TotalW) {total_s2[TotalW-1]}}, total_s2};
-    arrival_s3 <= arrival_s2;
     subframe_s3 <= subframe_s2;
     slot_s3 <= slot_s2;
     symbol_s3 <= symbol_s2;
@@ -202,23 +228,28 @@ module cqf_win_resolve (
     none_s3 <= none_s2;
     bad_s3 <= bad_s2;
     time_valid_s3 <= time_valid_s2;
-    win_min_s3 <= win_min_s2;
-    win_max_s3 <= win_max_s2;
+    late_low_s3 <= {2'b00, arrival_s2[HalfW-1:0]} + {2'b00, win_min_s2[HalfW-1:0]}
+                 + {2'b00, win_adv_s2[HalfW-1:0]};
+    early_low_s3 <= {2'b00, arrival_s2[HalfW-1:0]} + {2'b00, win_max_s2[HalfW-1:0]}
+                  + {2'b00, win_adv_s2[HalfW-1:0]};
+    arrival_high_s3 <= arrival_s2[W-1:HalfW];
+    win_min_high_s3 <= win_min_s2[W-1:HalfW];
+    win_max_high_s3 <= win_max_s2[W-1:HalfW];
+    win_adv_high_s3 <= win_adv_s2[W-1:HalfW];
   end
 
   // STAGE 4: AIR TIME
   reg         valid_s4;
   reg [W-1:0] air_s4;
   reg [ 15:0] subframe_cnt_s4;  // (frame count * 10 + subframe) mod 2^16
-  reg [W-1:0] arrival_s4;
   reg [  1:0] slot_s4;
   reg [  3:0] symbol_s4;
   reg [  1:0] mu_s4;
   reg         none_s4;
   reg         bad_s4;
   reg         time_valid_s4;
-  reg [W-1:0] win_min_s4;
-  reg [W-1:0] win_max_s4;
+  reg [W-1:0] late_reach_s4;  // arrival plus window minimum
+  reg [W-1:0] early_reach_s4;  // arrival plus window maximum
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,28 +263,34 @@ module cqf_win_resolve (
     air_s4 <= base_s3 + {frame_mul_s3, {CQF_FRAME_CYC_SHIFT{1'b0}}}
             + {9'd0, subframe_mul_s3, {CQF_SUBFRAME_CYC_SHIFT{1'b0}}};
     subframe_cnt_s4 <= frame_cnt_s3 * SubframesPerFrame + {12'd0, subframe_s3};
-    arrival_s4 <= arrival_s3;
     slot_s4 <= slot_s3;
     symbol_s4 <= symbol_s3;
     mu_s4 <= mu_s3;
     none_s4 <= none_s3;
     bad_s4 <= bad_s3;
     time_valid_s4 <= time_valid_s3;
-    win_min_s4 <= win_min_s3;
-    win_max_s4 <= win_max_s3;
+    late_reach_s4 <= {
+      arrival_high_s3 + win_min_high_s3 + win_adv_high_s3
+          + {{(W - HalfW - 2) {1'b0}}, late_low_s3[HalfW+1:HalfW]},
+      late_low_s3[HalfW-1:0]
+    };
+    early_reach_s4 <= {
+      arrival_high_s3 + win_max_high_s3 + win_adv_high_s3
+          + {{(W - HalfW - 2) {1'b0}}, early_low_s3[HalfW+1:HalfW]},
+      early_low_s3[HalfW-1:0]
+    };
   end
 
-  // STAGE 5: DISTANCE TO AIR TIME, ABSOLUTE SLOT
+  // STAGE 5: MARGINS TO THE WINDOW EDGES, ABSOLUTE SLOT
   reg                 valid_s5;
-  reg [        W-1:0] distance_s5;  // arrival minus air time, signed
+  reg [        W-1:0] early_margin_s5;  // negative when before the early edge
+  reg [        W-1:0] late_margin_s5;  // positive when after the late edge
   reg [        W-1:0] air_s5;
   reg [CQF_ABS_W-1:0] abs_slot_s5;
   reg [          3:0] symbol_s5;
   reg                 none_s5;
   reg                 bad_s5;
   reg                 time_valid_s5;
-  reg [        W-1:0] win_min_s5;
-  reg [        W-1:0] win_max_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,38 +301,32 @@ module cqf_win_resolve (
   end
 
   always @(posedge clk) begin
-    distance_s5 <= arrival_s4 - air_s4;
+    early_margin_s5 <= add_split(early_reach_s4, ~air_s4, 1'b1);
+    late_margin_s5 <= add_split(late_reach_s4, ~air_s4, 1'b1);
     air_s5 <= air_s4;
     abs_slot_s5 <= (subframe_cnt_s4 << mu_s4) + {14'd0, slot_s4};
     symbol_s5 <= symbol_s4;
     none_s5 <= none_s4;
     bad_s5 <= bad_s4;
     time_valid_s5 <= time_valid_s4;
-    win_min_s5 <= win_min_s4;
-    win_max_s5 <= win_max_s4;
   end
 
   // STAGE 6: VERDICT
-  reg                  valid_s6;
-  reg  [          1:0] verdict_s6;
-  reg  [CQF_ABS_W-1:0] abs_symbol_s6;
-  reg  [CQF_ABS_W-1:0] abs_slot_s6;
-  reg  [        W-1:0] air_s6;
-  wire [        W-1:0] early_margin;  // negative when before the early edge
-  wire [        W-1:0] late_margin;  // positive when after the late edge
-  reg  [          1:0] verdict;
-
-  assign early_margin = distance_s5 + win_max_s5;
-  assign late_margin  = distance_s5 + win_min_s5;
+  reg                 valid_s6;
+  reg [          1:0] verdict_s6;
+  reg [CQF_ABS_W-1:0] abs_symbol_s6;
+  reg [CQF_ABS_W-1:0] abs_slot_s6;
+  reg [        W-1:0] air_s6;
+  reg [          1:0] verdict;
 
   always @(*) begin
     if (none_s5 || bad_s5) begin
       verdict = CQF_VERDICT_NONE;
     end else if (!time_valid_s5) begin
       verdict = CQF_VERDICT_LATE;
-    end else if (early_margin[W-1]) begin
+    end else if (early_margin_s5[W-1]) begin
       verdict = CQF_VERDICT_EARLY;
-    end else if (!late_margin[W-1] && (late_margin != {W{1'b0}})) begin
+    end else if (!late_margin_s5[W-1] && (late_margin_s5 != {W{1'b0}})) begin
       verdict = CQF_VERDICT_LATE;
     end else begin
       verdict = CQF_VERDICT_ONTIME;
