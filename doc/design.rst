@@ -142,7 +142,7 @@ Ports: ``clk``, ``rst_n``, ``tod_valid``, ``tod_sec[47:0]``,
 
 ``cqf_ns2cyc`` converts ``{sec[47:0], ns[31:0]}`` to
 ``sec * 491,520,000 + floor(ns * 1536 / 3125)`` modulo 2^64, in a pipeline
-of fixed latency ``NS2CYC_LAT`` (4 cycles), with a valid bit carried along.
+of fixed latency ``CQF_NS2CYC_LAT`` (5 cycles), with a valid bit carried along.
 It accepts any 32-bit ``ns``.
 
 Ingress (``cqf_rx``)
@@ -271,10 +271,13 @@ Parameter ``BLOCKS`` (6,144 downlink). Ports on ``clk_radio``:
      - fragment length in bytes
    * - ``wr_open_sof[31:0]``
      - arrival cycle of the message, for admission
+   * - ``time_now_lo[31:0]``
+     - low word of local time, for returning overdue credits
    * - ``wr_rsp_valid``, ``wr_rsp_code[2:0]``
      - one per open, in order: 0 admitted, 1 blocks exhausted, 2
-       descriptor pool empty, 3 context descriptor limit, 4 context held
-       by another symbol, 5 context sealed
+       descriptor pool empty, 3 context descriptor limit or 64 fragments
+       waiting for an end, 4 context held by another symbol, 5 context
+       sealed
    * - ``wr_data_valid``, ``wr_data_ready``, ``wr_data[63:0]``, ``wr_data_last``
      - the admitted fragment's bytes, first byte in ``[63:56]``
    * - ``wr_end_valid``, ``wr_end_ready``, ``wr_end_commit``
@@ -302,7 +305,8 @@ Requests are taken at most one per cycle, in the order seal, free, end,
 open, and take effect in that order. An end is taken only once every open
 before it has been answered and every admitted fragment has had its last
 beat. A fragment carries 1 to 16,383 bytes, sent only if admitted, as
-``ceil(bytes / 8)`` beats. At most 32 opens may be outstanding. A seal
+``ceil(bytes / 8)`` beats. At most 64 admitted fragments may wait for an
+end, and an open beyond that is refused with code 3. A seal
 succeeds only on an open context with the same tag, and seals come in
 release order. A free acts only on a sealed context and follows its last
 descriptor beat and block read. ``wr_rsp_valid`` comes at least 3 cycles
@@ -330,4 +334,4 @@ Converter (``cqf_ns2cyc``)
 Ports: ``clk``, ``rst_n``, ``conv_in_valid``, ``conv_in_sec[47:0]``,
 ``conv_in_ns[31:0]``, ``conv_out_valid``, ``conv_out_cyc[63:0]``. One
 conversion may start every cycle, and its result appears
-``CQF_NS2CYC_LAT`` = 4 cycles later.
+``CQF_NS2CYC_LAT`` = 5 cycles later. Its inputs need no register in front.

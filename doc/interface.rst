@@ -535,6 +535,12 @@ order, each as of its message's arrival time ``a``:
 - A refused fragment is dropped whole and nothing is overwritten. An
   admitted fragment whose message ends bad returns its blocks at once.
 
+A credit that no fragment has taken is also returned once the low 32 bits
+of local time are at least 65,536 cycles past its due time, compared
+modulo 2^32 as a signed difference. The blocks in use of ``BUF_STATUS``
+are the blocks reserved, so a credit comes off them when a fragment is
+judged after its due time, or at the latest 65,536 cycles after it is due.
+
 A fragment whose context is sealed while its message is still arriving is
 dropped at the message's end, and its blocks come back with the credit of
 that seal. An on-time message never meets this, because its late edge is

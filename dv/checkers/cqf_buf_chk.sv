@@ -12,6 +12,7 @@ module cqf_buf_chk #(
     input logic [ 52:0] wr_open_desc,
     input logic [ 13:0] wr_open_bytes,
     input logic [ 31:0] wr_open_sof,
+    input logic [ 31:0] time_now_lo,
     input logic         wr_rsp_valid,
     input logic [  2:0] wr_rsp_code,
     input logic         wr_data_valid,
@@ -59,16 +60,21 @@ module cqf_buf_chk #(
     input logic [ 12:0] cx_chain,
     input logic [  6:0] cx_dcnt,
     input logic [  9:0] c1_ctx_q,
-    input logic [  5:0] adm_ptr_q,
-    input logic [  5:0] end_ptr_q,
-    input logic [  5:0] inflight_q,
+    input logic [  6:0] adm_ptr_q,
+    input logic [  6:0] end_ptr_q,
+    input logic [  6:0] inflight_q,
     input logic         wd_frag_start,
     input logic         wd_frag_done,
     input logic [ 13:0] pend_bytes_dat,
     input logic [  8:0] pend_need_dat,
     input logic [ 13:0] res_blocks_q,
     input logic [ 13:0] res_descs_q,
-    input logic [ 11:0] credq_count
+    input logic [ 11:0] credq_count,
+    input logic         credq_head_valid,
+    input logic [ 31:0] credit_due,
+    input logic         apply_cred,
+    input logic         at_open,
+    input logic [ 31:0] cmd_time
 );
 
   default clocking cb @(posedge clk);
@@ -135,12 +141,8 @@ module cqf_buf_chk #(
   // WRITER RULES
   a_bytes_nonzero :
   assert property (wr_open_valid |-> wr_open_bytes != 14'd0);
-  a_pending_limit :
-  assert property (inflight_q <= 6'd32);
-  a_limit_closed :
-  assert property (inflight_q == 6'd32 |-> !wr_open_ready);
   a_ring_order :
-  assert property ((adm_ptr_q - end_ptr_q) <= 6'd32);
+  assert property ((adm_ptr_q - end_ptr_q) <= 7'd64);
   a_irq_code :
   assert property (buf_irq_exhaust == (wr_rsp_valid && (wr_rsp_code == 3'd1 || wr_rsp_code == 3'd2)));
   a_rsp_code :
@@ -156,6 +158,35 @@ module cqf_buf_chk #(
   assert property (int'(credq_count) <= int'(res_descs_q));
   a_end_once :
   assert property (end_step |-> e_link != e_return);
+
+  // CREDIT RETURN
+  // A credit leaves the queue for an open that arrived at or after its due cycle, or
+  // once local time is the margin past due. An overdue head leaves within two cycles.
+  localparam logic [31:0] MARGIN = 32'd65536;
+
+  function automatic bit late_by(input logic [31:0] later, input logic [31:0] earlier,
+                                 input logic [31:0] cycles);
+    logic [31:0] diff;
+    diff = later - earlier;
+    return !diff[31] && diff >= cycles;
+  endfunction
+
+  logic [31:0] time_prev;
+  logic        judged;
+  logic        overdue;
+  logic        head_overdue;
+  always_ff @(posedge clk) time_prev <= time_now_lo;
+  assign judged       = at_open && late_by(cmd_time, credit_due, 32'd0);
+  assign overdue      = late_by(time_prev, credit_due, MARGIN);
+  assign head_overdue = credq_head_valid && late_by(time_now_lo, credit_due, MARGIN);
+
+  a_credit_due :
+  assert property (apply_cred |-> judged || overdue);
+  a_credit_overdue :
+  assert property (head_overdue && !apply_cred ##1 head_overdue |-> ##[0:1] apply_cred);
+  // The late return is only safe while every open is judged within the margin.
+  a_open_in_margin :
+  assert property (at_open |-> !late_by(time_now_lo, cmd_time, MARGIN));
 
   // Seals must come in release order, or credits leave the queue out of order.
   logic [31:0] last_release;
@@ -274,8 +305,10 @@ module cqf_buf_chk #(
   // COVERAGE
   c_wait_blocks :
   cover property (wr_data_valid && !wr_data_ready && !blk_alloc_valid);
-  c_pend_full :
-  cover property (inflight_q == 6'd32);
+  c_ring_full :
+  cover property ((adm_ptr_q - end_ptr_q) == 7'd64);
+  c_credit_overdue :
+  cover property (apply_cred && !at_open);
   c_exhaust :
   cover property (wr_rsp_valid && wr_rsp_code == 3'd1);
   c_desc_empty :
@@ -287,7 +320,7 @@ module cqf_buf_chk #(
   c_sealed :
   cover property (wr_rsp_valid && wr_rsp_code == 3'd5);
   c_orphan :
-  cover property (end_step && e_return && e_link == 1'b0 && inflight_q != 6'd0);
+  cover property (end_step && e_return && e_link == 1'b0 && inflight_q != 7'd0);
 
 endmodule
 
@@ -304,6 +337,7 @@ bind cqf_buf cqf_buf_chk #(
     .wr_open_desc    (wr_open_desc),
     .wr_open_bytes   (wr_open_bytes),
     .wr_open_sof     (wr_open_sof),
+    .time_now_lo     (time_now_lo),
     .wr_rsp_valid    (wr_rsp_valid),
     .wr_rsp_code     (wr_rsp_code),
     .wr_data_valid   (wr_data_valid),
@@ -359,7 +393,12 @@ bind cqf_buf cqf_buf_chk #(
     .pend_need_dat   (pend_need[dat_slot]),
     .res_blocks_q    (res_blocks_q),
     .res_descs_q     (res_descs_q),
-    .credq_count     (credq_count)
+    .credq_count     (credq_count),
+    .credq_head_valid(credq_head_valid),
+    .credit_due      (credit_due),
+    .apply_cred      (apply_cred),
+    .at_open         (at_open),
+    .cmd_time        (cmd_time)
 );
 
 // Every item of a free list is in exactly one place: never handed out, on the

@@ -12,6 +12,7 @@ module cqf_buf #(
     input  wire [ 52:0] wr_open_desc,
     input  wire [ 13:0] wr_open_bytes,
     input  wire [ 31:0] wr_open_sof,
+    input  wire [ 31:0] time_now_lo,
     output wire         wr_rsp_valid,
     output wire [  2:0] wr_rsp_code,
     input  wire         wr_data_valid,
@@ -89,7 +90,9 @@ module cqf_buf #(
   wire [BUF_CMDQ_AW:0] cmdq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   reg  [ BUF_PEND_W:0] inflight_q;  // opens accepted and not yet refused or ended
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [ BUF_PEND_W:0] undecided_q;  // opens accepted and not yet answered
   reg  [ BUF_PEND_W:0] adm_ptr_q;
   reg  [ BUF_PEND_W:0] dat_ptr_q;
@@ -102,8 +105,7 @@ module cqf_buf #(
   assign wr_end_ready  = accept_base && !rd_seal_valid && !rd_free_valid &&
                          (undecided_q == {(BUF_PEND_W + 1){1'b0}}) &&
                          (dat_ptr_q == adm_ptr_q) && wd_idle;
-  assign wr_open_ready = accept_base && !rd_seal_valid && !rd_free_valid && !wr_end_valid &&
-                         (inflight_q != PEND_C);
+  assign wr_open_ready = accept_base && !rd_seal_valid && !rd_free_valid && !wr_end_valid;
 
   wire take_seal = rd_seal_valid && rd_seal_ready;
   wire take_free = rd_free_valid && rd_free_ready;
@@ -185,6 +187,13 @@ module cqf_buf #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire credit_ready = credq_head_valid && !credit_age[31];
 
+  // A credit no open has taken is returned CQF_CREDIT_MARGIN after it fell due, so its
+  // age never reaches the sign bit and the status falls while no fragment arrives. The
+  // compare is registered, which holds because the head only moves on a pop.
+  wire [31:0] credit_lag = time_now_lo - credit_due;
+  wire credit_overdue = !credit_lag[31] && (credit_lag >= CQF_CREDIT_MARGIN);
+  reg credit_stale_q;
+
   // CONTEXT ENGINE, STAGE 0
   // One operation every two cycles: the record is read in stage 0 and written
   // back in stage 1, so the next read always sees the last write.
@@ -197,7 +206,9 @@ module cqf_buf #(
   wire walk_busy;
 
   wire s0_free = !c1_q && !init_q;
-  wire apply_cred = s0_free && at_open && credit_ready;
+  wire credit_judged = s0_free && at_open && credit_ready;
+  wire credit_late = s0_free && credit_stale_q;
+  wire apply_cred = credit_judged || credit_late;
   wire group_done = (end_ptr_q == adm_ptr_q);
   wire end_empty = s0_free && at_end && group_done;
   wire issue = s0_free && !apply_cred && !end_empty &&
@@ -252,13 +263,18 @@ module cqf_buf #(
                                     {{(BUF_NEED_W - 1) {1'b0}}, |cmd_bytes[BUF_BLK_SHIFT-1:0]};
   wire [BUF_TOT_W-1:0] blocks_after = res_blocks_q + {{(BUF_TOT_W - BUF_NEED_W) {1'b0}}, open_need};
 
+  // Opens are never held back, so a message with more fragments than a context
+  // takes cannot stall its own end. The ring holds one context's limit, and a
+  // writer that mixes contexts before an end is refused once it is full.
+  wire ring_full = ((adm_ptr_q - end_ptr_q) == PEND_C);
+
   reg [2:0] open_code;
   always @(*) begin
     if (cx_live && !cx_tag_match) begin
       open_code = BUF_RSP_CTX_BUSY;
     end else if (cx_state == BUF_CTX_SEALED) begin
       open_code = BUF_RSP_CTX_SEALED;
-    end else if (cx_cnt >= CTX_DESC_MAX) begin
+    end else if ((cx_cnt >= CTX_DESC_MAX) || ring_full) begin
       open_code = BUF_RSP_DESC_LIMIT;
     end else if (blocks_after > BLOCKS_C) begin
       open_code = BUF_RSP_EXHAUST;
@@ -368,6 +384,14 @@ module cqf_buf #(
       .credq_empty     (credq_empty),
       .credq_count     (credq_count)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_stale_q <= 1'b0;
+    end else begin
+      credit_stale_q <= credq_head_valid && !apply_cred && credit_overdue;
+    end
+  end
 
   // RESERVATION TOTALS
   wire [BUF_TOT_W-1:0] cred_blocks = {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};

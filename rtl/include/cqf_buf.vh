@@ -35,10 +35,13 @@ localparam integer BUF_BEAT_IDX_W = 3;
 localparam integer BUF_BLK_SHIFT = 6;  // log2 of the block size in bytes
 
 // WRITER
-localparam integer BUF_PEND = 32;  // fragments open between two ends
-localparam integer BUF_PEND_W = 5;
+localparam integer BUF_PEND = 64;  // fragments open between two ends, one context's limit
+localparam integer BUF_PEND_W = 6;
 localparam integer BUF_CMDQ_DEPTH = 4;
 localparam integer BUF_CMDQ_AW = 2;
+
+// CREDITS
+localparam [31:0] CQF_CREDIT_MARGIN = 32'd65536;  // returned without an open this long after due
 
 // COMMAND, LSB first
 localparam integer BUF_CM_COMMIT = 0;

@@ -496,6 +496,7 @@ module cqf_top (
       .wr_open_desc    (upl_wr_open_desc),
       .wr_open_bytes   (upl_wr_open_bytes),
       .wr_open_sof     (upl_wr_open_sof),
+      .time_now_lo     (time_now[31:0]),
       .wr_rsp_valid    (upl_wr_rsp_valid),
       .wr_rsp_code     (upl_wr_rsp_code),
       .wr_data_valid   (upl_wr_data_valid),

@@ -8,7 +8,9 @@ module tb_buf;
   localparam int NUM_CTX = 1024;
   localparam int NUM_DESC = 2048;
   localparam int CREDIT_CYC = 8192;
-  localparam int WATCHDOG_CYC = 400000;
+  localparam int CREDIT_MARGIN = 65536;
+  localparam int RING = 64;
+  localparam int WATCHDOG_CYC = 600000;
   localparam int STALL_CYC = 40000;
 
   // CODES
@@ -32,6 +34,7 @@ module tb_buf;
   logic [ 52:0] wr_open_desc = '0;
   logic [ 13:0] wr_open_bytes = 14'd1;
   logic [ 31:0] wr_open_sof = '0;
+  logic [ 31:0] time_now_lo;
   logic         wr_rsp_valid;
   logic [  2:0] wr_rsp_code;
   logic         wr_data_valid = 1'b0;
@@ -82,6 +85,7 @@ module tb_buf;
       .wr_open_desc    (wr_open_desc),
       .wr_open_bytes   (wr_open_bytes),
       .wr_open_sof     (wr_open_sof),
+      .time_now_lo     (time_now_lo),
       .wr_rsp_valid    (wr_rsp_valid),
       .wr_rsp_code     (wr_rsp_code),
       .wr_data_valid   (wr_data_valid),
@@ -220,7 +224,7 @@ module tb_buf;
     end
     if (m_state[f.ctx] != ST_FREE && m_tag[f.ctx] != f.tag) code = RSP_BUSY;
     else if (m_state[f.ctx] == ST_SEALED) code = RSP_SEALED;
-    else if (m_count[f.ctx] >= 64) code = RSP_DESC_LIMIT;
+    else if (m_count[f.ctx] >= 64 || m_pending.size() >= RING) code = RSP_DESC_LIMIT;
     else if (m_res_blocks + f.need > BLOCKS) code = RSP_EXHAUST;
     else if (m_res_descs + 1 > NUM_DESC) code = RSP_DESC_EMPTY;
     else code = RSP_OK;
@@ -249,6 +253,17 @@ module tb_buf;
     exp_code.push_back(code);
     exp_used.push_back(m_res_blocks);
     exp_peak.push_back(m_peak);
+  endfunction
+
+  // A credit no open has taken comes back once local time is the margin past due.
+  function automatic void model_overdue(logic [31:0] time_now);
+    while (cq_due.size() > 0 && signed'(32'(time_now - 32'(cq_due[0]))) >= CREDIT_MARGIN) begin
+      m_res_blocks -= cq_blocks[0];
+      m_res_descs -= cq_descs[0];
+      void'(cq_due.pop_front());
+      void'(cq_blocks.pop_front());
+      void'(cq_descs.pop_front());
+    end
   endfunction
 
   function automatic void model_end(bit commit);
@@ -304,6 +319,7 @@ module tb_buf;
   always @(posedge clk) begin
     now <= now + 1;
     if (rst_n) begin
+      model_overdue(time_now_lo);
       if (rd_seal_valid && rd_seal_ready) begin
         model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
         last_progress <= now;
@@ -350,6 +366,11 @@ module tb_buf;
       if (rd_blk_valid && rd_blk_ready) last_progress <= now;
     end
   end
+
+  // LOCAL TIME
+  // Local time follows the cycle count, and a scenario may move it ahead in steps.
+  int unsigned time_skip = 0;
+  assign time_now_lo = 32'(now) + 32'(time_skip);
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -854,47 +875,43 @@ module tb_buf;
     drain_all();
   endtask
 
-  // The 33rd open of a group waits for the end.
+  // Opens are never held back: 64 fragments over four contexts wait for one end, and the
+  // next open is refused until that end is taken.
   task automatic run_pending_limit();
     bit ok;
     frag_c frags[$];
     frag_c extra;
     int code;
     pool(4, 1);
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < RING; i++) begin
       frags.push_back(make_frag(ctx_pool[i%4], ctx_symbol[ctx_pool[i%4]], range(1, 100)));
       send_open(frags[i], now, ok);
     end
     foreach (frags[i]) begin
       wait_code(code, ok);
-      if (code == RSP_OK) send_data(frags[i], 0, ok);
-    end
-    extra = make_frag(ctx_pool[0], ctx_symbol[ctx_pool[0]], 64);
-    extra.sof = now;
-    drv_open_frag = extra;
-    wr_open_ctx = 10'(extra.ctx);
-    wr_open_tag = 16'(extra.tag);
-    wr_open_bytes = 14'(extra.bytes);
-    wr_open_desc = extra.desc;
-    wr_open_sof = 32'(now);
-    wr_open_valid = 1;
-    repeat (50) begin
-      @(posedge clk);
-      if (wr_open_ready && dut.inflight_q == 6'd32) begin
-        $error("open accepted with 32 fragments pending");
+      if (code != RSP_OK) begin
+        $error("open %0d of %0d before the end: code %0d", i, RING, code);
         errors++;
       end
+      if (code == RSP_OK) send_data(frags[i], 0, ok);
     end
-    @(negedge clk);
-    wr_end_commit = 1;
-    wr_end_valid  = 1;
-    do @(posedge clk); while (!wr_end_ready);
-    @(negedge clk);
-    wr_end_valid = 0;
-    do @(posedge clk); while (!wr_open_ready);
-    @(negedge clk);
-    wr_open_valid = 0;
+
+    extra = make_frag(ctx_pool[0], ctx_symbol[ctx_pool[0]], 64);
+    send_open(extra, now, ok);
     wait_code(code, ok);
+    if (code != RSP_DESC_LIMIT) begin
+      $error("open with %0d fragments waiting: code %0d, expected %0d", RING, code, RSP_DESC_LIMIT);
+      errors++;
+    end
+    send_end(1, ok);
+
+    extra = make_frag(ctx_pool[1], ctx_symbol[ctx_pool[1]], 64);
+    send_open(extra, now, ok);
+    wait_code(code, ok);
+    if (code != RSP_OK) begin
+      $error("open after the end: code %0d", code);
+      errors++;
+    end
     if (code == RSP_OK) send_data(extra, 0, ok);
     send_end(0, ok);
     drain_all();
@@ -921,6 +938,103 @@ module tb_buf;
     send_message(1, 449, 512, due, 100, 0, 0, ok);
     send_message(1, 449, 512, due + 1, 100, 0, 0, ok);
     pool(2, 5);
+    drain_all();
+  endtask
+
+  task automatic fill_context(int ctx, int bytes);
+    bit ok;
+    int code;
+    frag_c f;
+    while (m_res_blocks + (bytes + 63) / 64 <= BLOCKS && m_count[ctx] < 64) begin
+      f = make_frag(ctx, ctx_symbol[ctx], bytes);
+      send_open(f, int'(time_now_lo), ok);
+      wait_code(code, ok);
+      if (code == RSP_OK) send_data(f, 0, ok);
+      send_end(1, ok);
+    end
+  endtask
+
+  task automatic step_time(int unsigned cycles);
+    @(negedge clk);
+    time_skip += cycles;
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic expect_used(int used, string when);
+    if (int'(buf_used_blocks) != used || m_res_blocks != used) begin
+      $error("%s: blocks in use %0d, model %0d, expected %0d", when, buf_used_blocks, m_res_blocks,
+             used);
+      errors++;
+    end
+  endtask
+
+  // Credits with no traffic: a full buffer is read out and local time runs on past 2^31
+  // cycles with no open, then a full-size open must still be admitted. Then the margin
+  // edge: the status holds the blocks until the credit is 65,536 cycles overdue.
+  task automatic run_idle_credit();
+    bit ok;
+    int code;
+    int due;
+    int held;
+    int fill_bytes = (BLOCKS * 2 > 16320) ? 16320 : BLOCKS * 2;
+    frag_c f;
+    apply_reset(2);
+    wait_open();
+    pool(2, 13);
+
+    // credits queued, nothing arrives for more than 2^31 cycles
+    fill_context(ctx_pool[0], fill_bytes);
+    read_context(ctx_pool[0], ctx_symbol[ctx_pool[0]], 0, ok);
+    ctx_symbol[ctx_pool[0]] += 16;
+    held = m_res_blocks;
+    if (held == 0 || held + (fill_bytes + 63) / 64 <= BLOCKS) begin
+      $error("buffer not filled before the idle period: %0d blocks held", held);
+      errors++;
+    end
+    step_time(32'h4000_0000);
+    expect_used(0, "idle after 2^30 cycles");
+    step_time(32'h4000_0000);
+    step_time(32'h4010_0000);
+    f = make_frag(ctx_pool[1], ctx_symbol[ctx_pool[1]], fill_bytes);
+    send_open(f, int'(time_now_lo), ok);
+    wait_code(code, ok);
+    if (code != RSP_OK) begin
+      $error("open after 2^31 idle cycles: code %0d, expected %0d", code, RSP_OK);
+      errors++;
+    end
+    if (code == RSP_OK) send_data(f, 0, ok);
+    send_end(0, ok);
+    step_time(32'h3FF0_0000);
+    expect_used(0, "idle after a full turn of the low time word");
+    drain_all();
+
+    // margin edge
+    f = make_frag(ctx_pool[0], ctx_symbol[ctx_pool[0]], fill_bytes);
+    send_open(f, int'(time_now_lo), ok);
+    wait_code(code, ok);
+    if (code == RSP_OK) send_data(f, 0, ok);
+    send_end(1, ok);
+    read_context(ctx_pool[0], ctx_symbol[ctx_pool[0]], 0, ok);
+    ctx_symbol[ctx_pool[0]] += 16;
+    due  = release_clock + CREDIT_CYC;
+    held = m_res_blocks;
+    expect_used(held, "credit queued");
+    @(negedge clk);
+    time_skip += 32'(due + CREDIT_MARGIN - 40) - time_now_lo;
+    repeat (30) @(negedge clk);
+    expect_used(held, "credit 65,526 cycles overdue");
+    repeat (30) @(negedge clk);
+    expect_used(0, "credit 65,556 cycles overdue");
+    if (held == 0) begin
+      $error("no blocks held at the margin edge");
+      errors++;
+    end
+
+    // back to local time equal to the cycle count
+    apply_reset(2);
+    time_skip = 0;
+    wait_open();
+    release_clock = now;
     drain_all();
   endtask
 
@@ -1001,6 +1115,9 @@ module tb_buf;
     end
     if ((test == "all" && BLOCKS >= 2048) || test == "pool") begin
       run_desc_pool();
+    end
+    if (test == "all" || test == "idle") begin
+      run_idle_credit();
     end
     if (test == "all" || test == "reset") begin
       pool(8, 37);
