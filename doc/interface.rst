@@ -562,7 +562,8 @@ after the timeline becomes valid, is the first whose release cycle is at
 least 4,096 cycles later. After a step, each running stream restarts by this
 rule but never before its first unreleased symbol. Each symbol in between is
 discarded like a missed one, with one increment of ``REL_MISSED`` per symbol:
-its context is sealed, its data dropped and its blocks freed.
+its context is sealed, its data dropped and its blocks freed. Its count and
+``IRQ_REL_MISS`` come at the latest on its release cycle.
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
 count.
