@@ -42,19 +42,44 @@ module cqf_upl_chk (
 );
 
   // OUTSTANDING REQUESTS
+  localparam int OPEN_LIMIT = 32;  // opens the buffer can hold unanswered or awaiting data
   int lk_outstanding;
   int wr_outstanding;
   int data_left;  // admitted fragments whose data is still due
+  int open_bytes[$];  // opened fragments awaiting their answer, in open order
+  int admit_beats[$];  // admitted fragments awaiting data, in open order
+  int beat_count;  // beats already sent of the oldest admitted fragment
+  int head_beats;
+  always_comb head_beats = (admit_beats.size() != 0) ? admit_beats[0] : 0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_outstanding <= 0;
       wr_outstanding <= 0;
       data_left      <= 0;
+      beat_count     <= 0;
+      open_bytes.delete();
+      admit_beats.delete();
     end else begin
       lk_outstanding <= lk_outstanding + (upl_lk_valid && upl_lk_ready) - cpl_lk_rsp_valid;
       wr_outstanding <= wr_outstanding + (upl_wr_open_valid && upl_wr_open_ready) - upl_wr_rsp_valid;
       data_left <= data_left + (upl_wr_rsp_valid && upl_wr_rsp_code == 3'd0)
           - (upl_wr_data_valid && upl_wr_data_ready && upl_wr_data_last);
+      if (upl_wr_data_valid && upl_wr_data_ready) begin
+        if (upl_wr_data_last) begin
+          beat_count <= 0;
+          void'(admit_beats.pop_front());
+        end else begin
+          beat_count <= beat_count + 1;
+        end
+      end
+      if (upl_wr_rsp_valid && open_bytes.size() != 0) begin
+        if (upl_wr_rsp_code == 3'd0) admit_beats.push_back((open_bytes[0] + 7) / 8);
+        void'(open_bytes.pop_front());
+      end
+      if (upl_wr_open_valid && upl_wr_open_ready) begin
+        open_bytes.push_back(int'(upl_wr_open_bytes));
+      end
     end
   end
 
@@ -89,14 +114,23 @@ module cqf_upl_chk (
   ));
 
   // BUFFER WRITER ORDER
-  a_one_open :
+  // Opens run ahead of data, answers come in open order, and only admitted
+  // fragments send data, each whole before the next.
+  a_open_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upl_wr_open_valid |-> wr_outstanding == 0 && data_left == 0);
+    upl_wr_open_valid |-> wr_outstanding + data_left < OPEN_LIMIT);
+  a_wr_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) upl_wr_rsp_valid |-> wr_outstanding > 0);
   a_data_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n) upl_wr_data_valid |-> data_left == 1);
+  assert property (@(posedge clk) disable iff (!rst_n) upl_wr_data_valid |-> data_left > 0);
+  a_data_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upl_wr_data_valid |-> upl_wr_data_last == (beat_count + 1 == head_beats));
   a_end_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     upl_wr_end_valid |-> wr_outstanding == 0 && data_left == 0 && !upl_wr_data_valid);
+  a_end_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) upl_wr_end_valid |-> !upl_wr_open_valid);
   a_ev_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) upl_ev_valid |-> upl_ev_inc != 8'd0);
 
@@ -106,9 +140,9 @@ module cqf_upl_chk (
   a_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_in_valid |-> rsp_in_ready);
 
-  // NOTHING ENTERS WHILE THE MAP IS CLEARED
-  a_no_accept_clearing :
-  assert property (@(posedge clk) !resolve_ready |-> !win_up_ready);
+  // NOTHING IS STORED WHILE THE MAP IS CLEARED
+  a_no_store_clearing :
+  assert property (@(posedge clk) !resolve_ready |-> !upl_wr_open_valid);
 
   // A PRB IS EITHER STORED OR IN FLIGHT
   a_pending_disjoint :
@@ -120,6 +154,8 @@ module cqf_upl_chk (
   cover property (@(posedge clk) disable iff (!rst_n) upl_wr_rsp_valid && upl_wr_rsp_code != 3'd0);
   c_abort_end :
   cover property (@(posedge clk) disable iff (!rst_n) upl_wr_end_valid && !upl_wr_end_commit);
+  c_open_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) upl_wr_open_valid && upl_wr_data_valid);
   c_data_stall :
   cover property (@(posedge clk) disable iff (!rst_n) upl_wr_data_valid && !upl_wr_data_ready);
 

@@ -91,6 +91,11 @@ localparam integer UPL_REC_DEPTH = 8;
 localparam integer UPL_REC_ADDR_W = 3;
 localparam integer UPL_OP_DEPTH = 8;
 localparam integer UPL_OP_ADDR_W = 3;
+localparam integer UPL_QUEUE_W = 16;  // {type, bytes}, open stage to data stage
+localparam integer UPL_QUEUE_DEPTH = 8;
+localparam integer UPL_QUEUE_ADDR_W = 3;
+localparam integer UPL_FLIGHT_DEPTH = 8;  // fragments opened and not yet moved
+localparam integer UPL_FLIGHT_ADDR_W = 3;
 
 // buffer response codes
 localparam [2:0] UPL_WR_ADMIT = 3'd0;

@@ -51,7 +51,9 @@ module cqf_upl (
   `include "cqf_upl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                                resolve_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PARSER TO MOVER AND RESOLVER
   wire                                beat_in_valid;
@@ -106,7 +108,6 @@ module cqf_upl (
   cqf_upl_parse u_parse (
       .clk                (clk),
       .rst_n              (rst_n),
-      .parse_enable       (resolve_ready),
       .win_up_valid       (win_up_valid),
       .win_up_ready       (win_up_ready),
       .win_up_data        (win_up_data),

@@ -1,17 +1,17 @@
-// Byte mover that realigns fragment data and drives the buffer writer port.
+// Byte mover that opens fragments ahead of their data and drives the buffer writer port.
 module cqf_upl_move (
     input  wire        clk,
     input  wire        rst_n,
     // ops from the resolver
     input  wire        op_valid,
-    output reg         op_ready,
+    output wire        op_ready,
     input  wire [76:0] op_data,
     // raw message beats
     input  wire        beat_valid,
     output wire        beat_ready,
     input  wire [73:0] beat_data,
     // buffer writer port
-    output reg         upl_wr_open_valid,
+    output wire        upl_wr_open_valid,
     input  wire        upl_wr_open_ready,
     output wire [ 9:0] upl_wr_open_ctx,
     output wire [15:0] upl_wr_open_tag,
@@ -49,16 +49,123 @@ module cqf_upl_move (
   `include "cqf_upl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [2:0] M_IDLE = 3'd0;
-  localparam [2:0] M_SKIP = 3'd1;
-  localparam [2:0] M_OPEN = 3'd2;
-  localparam [2:0] M_RSP = 3'd3;
-  localparam [2:0] M_DATA = 3'd4;
-  localparam [2:0] M_DRAIN = 3'd5;
-  localparam [2:0] M_END = 3'd6;
-  localparam [2:0] M_EVENT = 3'd7;
+  localparam [2:0] D_IDLE = 3'd0;
+  localparam [2:0] D_SKIP = 3'd1;
+  localparam [2:0] D_DATA = 3'd2;
+  localparam [2:0] D_DRAIN = 3'd3;
+  localparam [2:0] D_END = 3'd4;
+  localparam [2:0] D_EVENT = 3'd5;
+  localparam integer FRAG_POS_W = 2 * CQF_PRB_W;  // {numPrb, startPrb}
 
-  reg  [ 2:0] state_q;
+  // MESSAGE STATE
+  reg [CQF_CTX_W-1:0] ctx_q;
+  reg [15:0] tag_q;
+  reg [31:0] sof_q;
+  reg [2:0] kind_q;
+  reg corrupt_q;
+  reg opened_q;  // a fragment was opened in this message
+  reg [UPL_EVCNT_W-1:0] count_q[0:UPL_EV_KINDS-1];
+  integer k;
+
+  // OPEN STAGE
+  wire [1:0] op_type = op_data[UPL_OP_TYPE_LO+:2];
+  wire [UPL_BYTES_W-1:0] op_bytes = op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W];
+  wire op_frag = (op_type == UPL_OP_FRAG);
+  wire op_begin = (op_type == UPL_OP_BEGIN);
+  wire queue_in_ready;
+  wire queue_out_valid;
+  wire queue_out_ready;
+  wire [UPL_QUEUE_W-1:0] queue_out_data;
+  reg [2:0] state_q;
+  reg [UPL_FLIGHT_ADDR_W:0] flight_q;
+  wire flight_room = (flight_q != UPL_FLIGHT_DEPTH[UPL_FLIGHT_ADDR_W:0]);
+
+  // A message begins only once the previous one has left the data stage, because its
+  // counts and context are shared by both stages.
+  wire data_busy = (state_q != D_IDLE) || queue_out_valid;
+  wire op_hold = op_begin && data_busy;
+  wire open_take = upl_wr_open_valid && upl_wr_open_ready;
+  wire op_take = op_valid && op_ready;
+
+  assign upl_wr_open_valid = op_valid && op_frag && queue_in_ready && flight_room;
+  assign op_ready = queue_in_ready && !op_hold && (!op_frag || (flight_room && upl_wr_open_ready));
+  assign upl_wr_open_ctx = ctx_q;
+  assign upl_wr_open_tag = tag_q;
+  assign upl_wr_open_desc = op_data[UPL_DESC_W-1:0];
+  assign upl_wr_open_bytes = op_bytes;
+  assign upl_wr_open_sof = sof_q;
+
+  // FIFO status that the flight limit makes redundant
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire answer_in_ready;
+  wire answer_out_valid;
+  wire verdict_in_ready;
+  wire [UPL_QUEUE_ADDR_W:0] queue_count;
+  wire [UPL_FLIGHT_ADDR_W:0] answer_count;
+  wire [UPL_FLIGHT_ADDR_W:0] verdict_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The application header of a begin op is skipped like any other header.
+  wire [1:0] queue_type = op_begin ? UPL_OP_SKIP : op_type;
+
+  cqf_fifo #(
+      .WIDTH (UPL_QUEUE_W),
+      .DEPTH (UPL_QUEUE_DEPTH),
+      .ADDR_W(UPL_QUEUE_ADDR_W)
+  ) u_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (op_valid && !op_hold && (!op_frag || open_take)),
+      .fifo_in_ready (queue_in_ready),
+      .fifo_in_data  ({queue_type, op_bytes}),
+      .fifo_out_valid(queue_out_valid),
+      .fifo_out_ready(queue_out_ready),
+      .fifo_out_data (queue_out_data),
+      .fifo_count    (queue_count)
+  );
+
+  // ANSWERS IN OPEN ORDER
+  wire [FRAG_POS_W-1:0] answer_out_data;
+  wire verdict_out_valid;
+  wire verdict_out_ready;
+  wire verdict_admitted;
+
+  cqf_fifo #(
+      .WIDTH (FRAG_POS_W),
+      .DEPTH (UPL_FLIGHT_DEPTH),
+      .ADDR_W(UPL_FLIGHT_ADDR_W)
+  ) u_answer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (open_take),
+      .fifo_in_ready (answer_in_ready),
+      .fifo_in_data  (op_data[FRAG_POS_W-1:0]),
+      .fifo_out_valid(answer_out_valid),
+      .fifo_out_ready(upl_wr_rsp_valid),
+      .fifo_out_data (answer_out_data),
+      .fifo_count    (answer_count)
+  );
+
+  cqf_fifo #(
+      .WIDTH (1),
+      .DEPTH (UPL_FLIGHT_DEPTH),
+      .ADDR_W(UPL_FLIGHT_ADDR_W)
+  ) u_verdict (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (upl_wr_rsp_valid),
+      .fifo_in_ready (verdict_in_ready),
+      .fifo_in_data  (frag_admitted),
+      .fifo_out_valid(verdict_out_valid),
+      .fifo_out_ready(verdict_out_ready),
+      .fifo_out_data (verdict_admitted),
+      .fifo_count    (verdict_count)
+  );
+
+  assign frag_valid = upl_wr_rsp_valid;
+  assign frag_admitted = (upl_wr_rsp_code == UPL_WR_ADMIT);
+  assign frag_start = answer_out_data[CQF_PRB_W-1:0];
+  assign frag_num = answer_out_data[CQF_PRB_W+:CQF_NUM_PRB_W];
 
   // BYTE WINDOW
   reg  [ 3:0] take;
@@ -85,35 +192,16 @@ module cqf_upl_move (
       .window_ok      (window_ok)
   );
 
-  // MESSAGE AND FRAGMENT STATE
-  reg     [  CQF_CTX_W-1:0] ctx_q;
-  reg     [           15:0] tag_q;
-  reg     [           31:0] sof_q;
-  reg     [            2:0] kind_q;
-  reg                       corrupt_q;
-  reg                       opened_q;  // a fragment was opened in this message
-  reg     [ UPL_DESC_W-1:0] desc_q;
-  reg     [UPL_BYTES_W-1:0] frag_bytes_q;
-  reg     [UPL_BYTES_W-1:0] remain_q;
-  reg     [UPL_EVCNT_W-1:0] count_q                                            [0:UPL_EV_KINDS-1];
-  wire    [            1:0] op_type = op_data[UPL_OP_TYPE_LO+:2];
-  wire    [UPL_BYTES_W-1:0] op_bytes = op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W];
-  wire                      commit = window_ok && !corrupt_q;
-  integer                   k;
+  // DATA STAGE
+  reg  [UPL_BYTES_W-1:0] remain_q;
+  wire                   commit = window_ok && !corrupt_q;
+  wire [            1:0] next_type = queue_out_data[UPL_QUEUE_W-1-:2];
+  wire [UPL_BYTES_W-1:0] next_bytes = queue_out_data[UPL_BYTES_W-1:0];
+  wire                   next_frag = (next_type == UPL_OP_FRAG);
 
-  assign upl_wr_open_ctx = ctx_q;
-  assign upl_wr_open_tag = tag_q;
-  assign upl_wr_open_desc = desc_q;
-  assign upl_wr_open_bytes = frag_bytes_q;
-  assign upl_wr_open_sof = sof_q;
   assign upl_wr_data_last = (remain_q <= UPL_BEAT_REMAIN);
   assign upl_wr_end_commit = commit;
-
-  assign frag_valid = (state_q == M_RSP) && upl_wr_rsp_valid;
-  assign frag_admitted = (upl_wr_rsp_code == UPL_WR_ADMIT);
-  assign frag_start = desc_q[CQF_PRB_W-1:0];
-  assign frag_num = desc_q[CQF_PRB_W+:CQF_NUM_PRB_W];
-  assign msg_done = (state_q == M_EVENT) && (event_ready || !window_ok);
+  assign msg_done = (state_q == D_EVENT) && (event_ready || !window_ok);
   assign msg_commit = commit;
 
   assign event_stream = ctx_q[CQF_CTX_W-1-:CQF_STREAM_W];
@@ -131,6 +219,7 @@ module cqf_upl_move (
   wire [ 3:0] avail = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
   wire [ 3:0] skip_take = (avail < need) ? avail : need;
   wire        data_ready_out = (count >= {1'b0, need}) || ended;
+  wire        data_take = upl_wr_data_valid && upl_wr_data_ready;
   reg  [63:0] byte_mask;
 
   always @(*) begin
@@ -139,132 +228,129 @@ module cqf_upl_move (
     end
   end
 
+  // The next op is loaded in the cycle the current one finishes, so fragments follow each other
+  // without a gap. A fragment waits here for its answer.
+  wire skip_done = exhausted || (remain_q == {10'd0, skip_take});
+  wire data_done = data_take && (remain_q == {10'd0, need});
+  wire op_free = (state_q == D_IDLE) || ((state_q == D_SKIP) && skip_done) ||
+      ((state_q == D_DATA) && data_done);
+  wire load = op_free && queue_out_valid && (!next_frag || verdict_out_valid);
+
+  assign queue_out_ready   = load;
+  assign verdict_out_ready = load && next_frag;
+
   always @(*) begin
     take              = 4'd0;
-    op_ready          = 1'b0;
-    upl_wr_open_valid = 1'b0;
     upl_wr_data_valid = 1'b0;
     upl_wr_data       = head & byte_mask;
     upl_wr_end_valid  = 1'b0;
     event_valid       = 1'b0;
     case (state_q)
-      M_IDLE:  op_ready = 1'b1;
-      M_SKIP:  take = skip_take;
-      M_OPEN:  upl_wr_open_valid = 1'b1;
-      M_DATA: begin
+      D_SKIP:  take = skip_take;
+      D_DATA: begin
         upl_wr_data_valid = data_ready_out;
         take = (data_ready_out && upl_wr_data_ready) ? skip_take : 4'd0;
       end
-      M_DRAIN: take = avail;
-      M_END:   upl_wr_end_valid = 1'b1;
-      M_EVENT: event_valid = window_ok;
+      D_DRAIN: take = avail;
+      D_END:   upl_wr_end_valid = 1'b1;
+      D_EVENT: event_valid = window_ok;
       default: ;
     endcase
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= M_IDLE;
-      ctx_q        <= {CQF_CTX_W{1'b0}};
-      tag_q        <= 16'd0;
-      sof_q        <= 32'd0;
-      kind_q       <= 3'd0;
-      corrupt_q    <= 1'b0;
-      opened_q     <= 1'b0;
-      desc_q       <= {UPL_DESC_W{1'b0}};
-      frag_bytes_q <= {UPL_BYTES_W{1'b0}};
-      remain_q     <= {UPL_BYTES_W{1'b0}};
+      state_q  <= D_IDLE;
+      remain_q <= {UPL_BYTES_W{1'b0}};
+    end else begin
+      case (state_q)
+        D_SKIP:  remain_q <= exhausted ? {UPL_BYTES_W{1'b0}} : remain_q - {10'd0, skip_take};
+        // A cut message still finishes the fragment, padded with zeros.
+        D_DATA: begin
+          if (data_take) begin
+            remain_q <= remain_q - {10'd0, need};
+          end
+        end
+        D_DRAIN: begin
+          if (ended && (count == {1'b0, avail})) begin
+            state_q <= opened_q ? D_END : D_EVENT;
+          end
+        end
+        D_END: begin
+          if (upl_wr_end_ready) begin
+            state_q <= D_EVENT;
+          end
+        end
+        D_EVENT: begin
+          if (msg_done) begin
+            state_q <= D_IDLE;
+          end
+        end
+        default: ;
+      endcase
+
+      if (op_free) begin
+        state_q <= D_IDLE;
+      end
+      if (load) begin
+        remain_q <= next_bytes;
+        case (next_type)
+          UPL_OP_SKIP: state_q <= D_SKIP;
+          UPL_OP_FRAG: state_q <= verdict_admitted ? D_DATA : D_SKIP;
+          default:     state_q <= D_DRAIN;
+        endcase
+      end
+    end
+  end
+
+  // FLIGHT COUNT AND MESSAGE RECORDS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q  <= {(UPL_FLIGHT_ADDR_W + 1) {1'b0}};
+      ctx_q     <= {CQF_CTX_W{1'b0}};
+      tag_q     <= 16'd0;
+      sof_q     <= 32'd0;
+      kind_q    <= 3'd0;
+      corrupt_q <= 1'b0;
+      opened_q  <= 1'b0;
       for (k = 0; k < UPL_EV_KINDS; k = k + 1) begin
         count_q[k] <= {UPL_EVCNT_W{1'b0}};
       end
     end else begin
-      case (state_q)
-        M_IDLE: begin
-          if (op_valid) begin
-            remain_q <= op_bytes;
-            case (op_type)
-              UPL_OP_BEGIN: begin
-                ctx_q     <= op_data[UPL_OB_CTX_LO+:CQF_CTX_W];
-                tag_q     <= op_data[UPL_OB_TAG_LO+:16];
-                sof_q     <= op_data[UPL_OB_SOF_LO+:32];
-                kind_q    <= op_data[UPL_OB_KIND_LO+:3];
-                corrupt_q <= 1'b0;
-                opened_q  <= 1'b0;
-                for (k = 0; k < UPL_EV_KINDS; k = k + 1) begin
-                  count_q[k] <= {UPL_EVCNT_W{1'b0}};
-                end
-                state_q <= M_SKIP;
-              end
-              UPL_OP_SKIP: state_q <= M_SKIP;
-              UPL_OP_FRAG: begin
-                desc_q       <= op_data[UPL_DESC_W-1:0];
-                frag_bytes_q <= op_bytes;
-                state_q      <= M_OPEN;
-              end
-              default: begin
-                corrupt_q  <= op_data[UPL_OE_CORRUPT];
-                count_q[UPL_EVK_NOMATCH] <= op_data[UPL_OE_NOMATCH_LO+:UPL_EVCNT_W];
-                count_q[UPL_EVK_RANGE] <= op_data[UPL_OE_RANGE_LO+:UPL_EVCNT_W];
-                count_q[UPL_EVK_DUP] <= op_data[UPL_OE_DUP_LO+:UPL_EVCNT_W];
-                state_q    <= M_DRAIN;
-              end
-            endcase
-          end
+      flight_q <= flight_q + {{UPL_FLIGHT_ADDR_W{1'b0}}, open_take}
+          - {{UPL_FLIGHT_ADDR_W{1'b0}}, verdict_out_ready};
+
+      if (op_take && op_begin) begin
+        ctx_q     <= op_data[UPL_OB_CTX_LO+:CQF_CTX_W];
+        tag_q     <= op_data[UPL_OB_TAG_LO+:16];
+        sof_q     <= op_data[UPL_OB_SOF_LO+:32];
+        kind_q    <= op_data[UPL_OB_KIND_LO+:3];
+        corrupt_q <= 1'b0;
+        opened_q  <= 1'b0;
+        for (k = 0; k < UPL_EV_KINDS; k = k + 1) begin
+          count_q[k] <= {UPL_EVCNT_W{1'b0}};
         end
-        M_SKIP: begin
-          // Bytes past the message end are counted off without data.
-          if (exhausted || (remain_q == {10'd0, skip_take})) begin
-            remain_q <= {UPL_BYTES_W{1'b0}};
-            state_q  <= M_IDLE;
-          end else begin
-            remain_q <= remain_q - {10'd0, skip_take};
-          end
-        end
-        M_OPEN: begin
-          if (upl_wr_open_ready) begin
-            opened_q <= 1'b1;
-            state_q  <= M_RSP;
-          end
-        end
-        M_RSP: begin
-          if (upl_wr_rsp_valid) begin
-            case (upl_wr_rsp_code)
-              UPL_WR_NO_BLOCK, UPL_WR_NO_DESC:
-              count_q[UPL_EVK_EXHAUST] <= count_q[UPL_EVK_EXHAUST] + 1'b1;
-              UPL_WR_CTX_DESC: count_q[UPL_EVK_DESC] <= count_q[UPL_EVK_DESC] + 1'b1;
-              UPL_WR_CTX_BUSY: count_q[UPL_EVK_BUSY] <= count_q[UPL_EVK_BUSY] + 1'b1;
-              UPL_WR_CTX_SEALED: count_q[UPL_EVK_SEALED] <= count_q[UPL_EVK_SEALED] + 1'b1;
-              default: ;
-            endcase
-            state_q <= (upl_wr_rsp_code == UPL_WR_ADMIT) ? M_DATA : M_SKIP;
-          end
-        end
-        M_DATA: begin
-          // A cut message still finishes the fragment, padded with zeros.
-          if (upl_wr_data_valid && upl_wr_data_ready) begin
-            remain_q <= remain_q - {10'd0, need};
-            if (remain_q == {10'd0, need}) begin
-              state_q <= M_IDLE;
-            end
-          end
-        end
-        M_DRAIN: begin
-          if (ended && (count == {1'b0, avail})) begin
-            state_q <= opened_q ? M_END : M_EVENT;
-          end
-        end
-        M_END: begin
-          if (upl_wr_end_ready) begin
-            state_q <= M_EVENT;
-          end
-        end
-        M_EVENT: begin
-          if (msg_done) begin
-            state_q <= M_IDLE;
-          end
-        end
-        default: state_q <= M_IDLE;
-      endcase
+      end
+      if (op_take && (op_type == UPL_OP_END)) begin
+        corrupt_q <= op_data[UPL_OE_CORRUPT];
+        count_q[UPL_EVK_NOMATCH] <= op_data[UPL_OE_NOMATCH_LO+:UPL_EVCNT_W];
+        count_q[UPL_EVK_RANGE] <= op_data[UPL_OE_RANGE_LO+:UPL_EVCNT_W];
+        count_q[UPL_EVK_DUP] <= op_data[UPL_OE_DUP_LO+:UPL_EVCNT_W];
+      end
+      if (open_take) begin
+        opened_q <= 1'b1;
+      end
+
+      if (upl_wr_rsp_valid) begin
+        case (upl_wr_rsp_code)
+          UPL_WR_NO_BLOCK, UPL_WR_NO_DESC:
+          count_q[UPL_EVK_EXHAUST] <= count_q[UPL_EVK_EXHAUST] + 1'b1;
+          UPL_WR_CTX_DESC: count_q[UPL_EVK_DESC] <= count_q[UPL_EVK_DESC] + 1'b1;
+          UPL_WR_CTX_BUSY: count_q[UPL_EVK_BUSY] <= count_q[UPL_EVK_BUSY] + 1'b1;
+          UPL_WR_CTX_SEALED: count_q[UPL_EVK_SEALED] <= count_q[UPL_EVK_SEALED] + 1'b1;
+          default: ;
+        endcase
+      end
     end
   end
 

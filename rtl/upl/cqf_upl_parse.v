@@ -2,7 +2,6 @@
 module cqf_upl_parse (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire         parse_enable,
     // messages from win
     input  wire         win_up_valid,
     output wire         win_up_ready,
@@ -55,9 +54,7 @@ module cqf_upl_parse (
   localparam [3:0] S_COLLECT = 4'd4;
   localparam [3:0] S_MSG = 4'd5;
   localparam [3:0] S_SEC = 4'd7;
-  localparam [3:0] S_CALC = 4'd8;
   localparam [3:0] S_SIZE = 4'd9;
-  localparam [3:0] S_PUSH = 4'd10;
   localparam [3:0] S_DATA = 4'd11;
   localparam [3:0] S_DRAIN = 4'd12;
   localparam [3:0] S_END = 4'd13;
@@ -79,7 +76,7 @@ module cqf_upl_parse (
   cqf_upl_window u_window (
       .clk            (clk),
       .rst_n          (rst_n),
-      .window_in_valid(win_up_valid && beat_ready && parse_enable),
+      .window_in_valid(win_up_valid && beat_ready),
       .window_in_ready(window_in_ready),
       .window_in_data (win_up_data),
       .window_in_keep (win_up_keep),
@@ -93,8 +90,8 @@ module cqf_upl_parse (
       .window_ok      (window_ok)
   );
 
-  assign win_up_ready = window_in_ready && beat_ready && parse_enable;
-  assign beat_valid = win_up_valid && window_in_ready && parse_enable;
+  assign win_up_ready = window_in_ready && beat_ready;
+  assign beat_valid = win_up_valid && window_in_ready;
   assign beat_data = {win_up_data, win_up_keep, win_up_last, win_up_ok};
 
   // MESSAGE HEADER
@@ -224,17 +221,21 @@ module cqf_upl_parse (
 
   // SECTION FIELDS
   reg [UPL_NPRB_W-1:0] start_q;
-  reg [UPL_SEC_NUM_W-1:0] num_field_q;
   reg [7:0] comp_q;
   reg [UPL_NPRB_W-1:0] num_prb_q;
   reg [UPL_SIZE_W-1:0] size_q;
   reg [UPL_BYTES_W-1:0] bytes_q;
   reg [8:0] nprb_q;  // carrier of the bound stream
   reg [UPL_BYTES_W-1:0] remain_q;
-  wire [3:0] comp_width = comp_q[7:4];
-  wire        comp_bfp = (comp_q[3:0] == CQF_COMP_METH_BFP)
+  reg sec_pending_q;  // section record waiting for its push
+  wire [7:0] sec_comp = up_comp ? head[31:24] : static_comp;
+  wire [UPL_NPRB_W-1:0] sec_start = {head[49:48], head[47:40]};
+  wire [UPL_SEC_NUM_W-1:0] sec_num_field = head[39:32];
+  reg [UPL_NPRB_W-1:0] sec_num_prb;
+  wire [3:0] comp_width = sec_comp[7:4];
+  wire        comp_bfp = (sec_comp[3:0] == CQF_COMP_METH_BFP)
       && ((comp_width >= 4'd8) || (comp_width == 4'd0));
-  wire comp_ok = (comp_q == CQF_COMP_HDR_U16) || comp_bfp;
+  wire comp_ok = (sec_comp == CQF_COMP_HDR_U16) || comp_bfp;
   wire [4:0] bfp_width = (comp_width == 4'd0) ? 5'd16 : {1'b0, comp_width};
   wire [ 5:0] prb_size = comp_bfp ? ({bfp_width, 1'b0} + {1'b0, bfp_width} + 6'd1)
       : UPL_PRB_BYTES_U16[5:0];
@@ -242,6 +243,16 @@ module cqf_upl_parse (
   wire [3:0] data_take = ({9'd0, count} < data_take8) ? count[3:0] : data_take8[3:0];
   wire [UPL_BYTES_W-1:0] section_bytes = num_prb_q * size_q;  // at most 273 x 49
   wire [3:0] drain_take = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
+
+  always @(*) begin
+    if (sec_num_field != {UPL_SEC_NUM_W{1'b0}}) begin
+      sec_num_prb = {2'd0, sec_num_field};
+    end else if (sec_start < {1'b0, nprb_q}) begin
+      sec_num_prb = {1'b0, nprb_q} - sec_start;
+    end else begin
+      sec_num_prb = {UPL_NPRB_W{1'b0}};
+    end
+  end
 
   // RECORD PUSH AND STATE
   reg rec_push;
@@ -280,26 +291,9 @@ module cqf_upl_parse (
         rec_next[UPL_RM_ONTIME] = ontime;
       end
       S_SEC: begin
-        if (count >= {2'd0, hdr_len}) begin
+        if (!sec_pending_q && (count >= {2'd0, hdr_len})) begin
           take = {1'b0, hdr_len};
         end
-      end
-      S_PUSH: begin
-        // The first section takes the binding answer instead of a lookup of its own.
-        rec_push = rec_free && (!ontime || (first_sec_q ? (rsp_ready && !cpl_lk_rsp_valid)
-            : (lk_free && sec_credit)));
-        bind_rsp_push = rec_push && ontime && first_sec_q;
-        lk_load = rec_push && ontime && !first_sec_q;
-        lk_load_sec = 1'b1;
-        lk_load_mu = bound_mu_q;
-        rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_SEC;
-        rec_next[UPL_RS_START_LO+:UPL_NPRB_W] = start_q;
-        rec_next[UPL_RS_NUM_LO+:UPL_NPRB_W] = num_prb_q;
-        rec_next[UPL_RS_COMP_LO+:8] = comp_q;
-        rec_next[UPL_RS_SIZE_LO+:UPL_SIZE_W] = size_q;
-        rec_next[UPL_RS_HDR_LO+:UPL_HDR_LEN_W] = hdr_len;
-        rec_next[UPL_RS_BYTES_LO+:UPL_BYTES_W] = bytes_q;
-        rec_next[UPL_RS_LOOKUP] = ontime;
       end
       S_DATA: begin
         take = data_take;
@@ -309,12 +303,32 @@ module cqf_upl_parse (
         window_done = ended && (count == {1'b0, drain_take});
       end
       S_END: begin
-        rec_push = rec_free;
+        rec_push = rec_free && !sec_pending_q;
         rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_END;
         rec_next[UPL_RE_CORRUPT] = corrupt_q;
       end
       default: ;
     endcase
+
+    // The section record goes out while its data is skipped, so the walk does not wait for it.
+    // The first section takes the binding answer instead of a lookup of its own.
+    if (sec_pending_q) begin
+      rec_push = rec_free && (!ontime || (first_sec_q ? (rsp_ready && !cpl_lk_rsp_valid)
+          : (lk_free && sec_credit)));
+      bind_rsp_push = rec_push && ontime && first_sec_q;
+      lk_load = rec_push && ontime && !first_sec_q;
+      lk_load_sec = 1'b1;
+      lk_load_mu = bound_mu_q;
+      rec_next = 64'd0;
+      rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_SEC;
+      rec_next[UPL_RS_START_LO+:UPL_NPRB_W] = start_q;
+      rec_next[UPL_RS_NUM_LO+:UPL_NPRB_W] = num_prb_q;
+      rec_next[UPL_RS_COMP_LO+:8] = comp_q;
+      rec_next[UPL_RS_SIZE_LO+:UPL_SIZE_W] = size_q;
+      rec_next[UPL_RS_HDR_LO+:UPL_HDR_LEN_W] = hdr_len;
+      rec_next[UPL_RS_BYTES_LO+:UPL_BYTES_W] = bytes_q;
+      rec_next[UPL_RS_LOOKUP] = ontime;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -345,14 +359,19 @@ module cqf_upl_parse (
       corrupt_q     <= 1'b0;
       section_id_q  <= 12'd0;
       start_q       <= {UPL_NPRB_W{1'b0}};
-      num_field_q   <= {UPL_SEC_NUM_W{1'b0}};
       comp_q        <= 8'd0;
       num_prb_q     <= {UPL_NPRB_W{1'b0}};
       size_q        <= {UPL_SIZE_W{1'b0}};
       bytes_q       <= {UPL_BYTES_W{1'b0}};
       nprb_q        <= 9'd0;
       remain_q      <= {UPL_BYTES_W{1'b0}};
+      sec_pending_q <= 1'b0;
     end else begin
+      if (sec_pending_q && rec_push) begin
+        sec_pending_q <= 1'b0;
+        first_sec_q   <= 1'b0;
+      end
+
       // binding answers, in request order
       if (rsp_is_binding) begin
         answered_q <= answered_q + 2'd1;
@@ -416,43 +435,28 @@ module cqf_upl_parse (
           end
         end
         S_SEC: begin
-          if (count >= {2'd0, hdr_len}) begin
+          if (!sec_pending_q && (count >= {2'd0, hdr_len})) begin
             section_id_q <= head[63:52];
-            start_q      <= {head[49:48], head[47:40]};
-            num_field_q  <= head[39:32];
-            comp_q       <= up_comp ? head[31:24] : static_comp;
-            state_q      <= S_CALC;
-          end else if (ended) begin
+            start_q      <= sec_start;
+            num_prb_q    <= sec_num_prb;
+            comp_q       <= sec_comp;
+            size_q       <= prb_size;
+            if (comp_ok) begin
+              state_q <= S_SIZE;
+            end else begin
+              corrupt_q <= 1'b1;
+              state_q   <= S_END;
+            end
+          end else if (!sec_pending_q && ended) begin
             corrupt_q <= (count != 5'd0);
             state_q   <= S_END;
           end
         end
-        S_CALC: begin
-          size_q <= prb_size;
-          if (num_field_q != {UPL_SEC_NUM_W{1'b0}}) begin
-            num_prb_q <= {2'd0, num_field_q};
-          end else if (start_q < {1'b0, nprb_q}) begin
-            num_prb_q <= {1'b0, nprb_q} - start_q;
-          end else begin
-            num_prb_q <= {UPL_NPRB_W{1'b0}};
-          end
-          if (comp_ok) begin
-            state_q <= S_SIZE;
-          end else begin
-            corrupt_q <= 1'b1;
-            state_q   <= S_END;
-          end
-        end
         S_SIZE: begin
-          bytes_q <= section_bytes;
-          state_q <= S_PUSH;
-        end
-        S_PUSH: begin
-          if (rec_push) begin
-            first_sec_q <= 1'b0;
-            remain_q    <= bytes_q;
-            state_q     <= S_DATA;
-          end
+          bytes_q       <= section_bytes;
+          remain_q      <= section_bytes;
+          sec_pending_q <= 1'b1;
+          state_q       <= S_DATA;
         end
         S_DATA: begin
           remain_q <= remain_q - {10'd0, data_take};
@@ -464,7 +468,7 @@ module cqf_upl_parse (
           end
         end
         S_END: begin
-          if (rec_free) begin
+          if (rec_free && !sec_pending_q) begin
             state_q <= S_DRAIN;
           end
         end

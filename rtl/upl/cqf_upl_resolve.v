@@ -29,7 +29,6 @@ module cqf_upl_resolve (
   `include "cqf_upl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [3:0] R_SWEEP = 4'd0;
   localparam [3:0] R_IDLE = 4'd1;
   localparam [3:0] R_READ = 4'd2;
   localparam [3:0] R_DROP = 4'd3;
@@ -42,6 +41,7 @@ module cqf_upl_resolve (
   localparam integer PAD_W = 16 * GROUPS;
 
   reg [3:0] state_q;
+  reg sweeping_q;
   reg [CQF_CTX_W-1:0] sweep_q;
 
   // MESSAGE STATE
@@ -94,11 +94,12 @@ module cqf_upl_resolve (
   reg ram_wr_en;
   reg [CQF_CTX_W-1:0] ram_wr_addr;
   reg [UPL_OCC_W-1:0] ram_wr_data;
-  wire ram_rd_en = (state_q == R_IDLE) && rec_valid && (rec_type == UPL_REC_MSG) && !open_q;
+  wire ram_rd_en = (state_q == R_IDLE) && rec_valid && (rec_type == UPL_REC_MSG) && !open_q &&
+      !sweeping_q;
   wire [UPL_OCC_W-1:0] ram_rd_data;
 
   // Reads come only between messages and writes only at a message end or during the clear, so one port
-  // serves both.
+  // serves both. Only on-time messages touch the map, and they wait for the clear to finish.
   cqf_ram_sp #(
       .DEPTH (CQF_NUM_CTX),
       .WIDTH (UPL_OCC_W),
@@ -116,16 +117,16 @@ module cqf_upl_resolve (
     ram_wr_en   = 1'b0;
     ram_wr_addr = ctx_q;
     ram_wr_data = {tag_q, taken_q};
-    if (state_q == R_SWEEP) begin
+    if (sweeping_q) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_q;
       ram_wr_data = {UPL_OCC_W{1'b0}};
-    end else if (msg_done && msg_commit) begin
+    end else if (msg_done && msg_commit && ontime_q) begin
       ram_wr_en = 1'b1;
     end
   end
 
-  assign resolve_ready = (state_q != R_SWEEP);
+  assign resolve_ready = !sweeping_q;
 
   // PRB MASKS
   reg [UPL_MAP_W-1:0] sec_mask;
@@ -180,7 +181,7 @@ module cqf_upl_resolve (
       R_IDLE: begin
         if (rec_valid) begin
           case (rec_type)
-            UPL_REC_MSG: rec_ready = !open_q;
+            UPL_REC_MSG: rec_ready = !open_q && !(sweeping_q && rec_data[UPL_RM_ONTIME]);
             UPL_REC_SEC: begin
               rec_ready = !ontime_q || rsp_valid;
               rsp_ready = ontime_q && rec_data[UPL_RS_LOOKUP];
@@ -229,7 +230,8 @@ module cqf_upl_resolve (
   // SECTION WALK
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= R_SWEEP;
+      state_q     <= R_IDLE;
+      sweeping_q  <= 1'b1;
       sweep_q     <= {CQF_CTX_W{1'b0}};
       open_q      <= 1'b0;
       ctx_q       <= {CQF_CTX_W{1'b0}};
@@ -257,13 +259,16 @@ module cqf_upl_resolve (
       if (msg_done) begin
         open_q <= 1'b0;
       end
-      case (state_q)
-        R_SWEEP: begin
-          sweep_q <= sweep_q + 1'b1;
-          if (sweep_q == {CQF_CTX_W{1'b1}}) begin
-            state_q <= R_IDLE;
-          end
+      // Messages that are not on time pass while the map is cleared, so the
+      // ingress keeps draining in the first cycles after a reset.
+      if (sweeping_q) begin
+        sweep_q <= sweep_q + 1'b1;
+        if (sweep_q == {CQF_CTX_W{1'b1}}) begin
+          sweeping_q <= 1'b0;
         end
+      end
+
+      case (state_q)
         R_IDLE: begin
           if (rec_valid && rec_ready) begin
             case (rec_type)
