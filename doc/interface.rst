@@ -586,8 +586,23 @@ its data discarded and counted ``REL_MISSED``, raising ``IRQ_REL_MISS``.
 When the release of symbol 13 of a slot is sealed, the stream's row for
 that slot stops being live.
 
-A stream's ``LATENCY`` may be changed only while it is disabled. Disabling
-a stream under traffic and enabling it again is not supported yet.
+A stream's ``LATENCY`` may be changed only while it is disabled.
+
+Disabling a stream under traffic is not built yet. It is to work as a
+flush: no new section or fragment is stored for the stream, its contexts,
+blocks and descriptors are freed, its rows and reservations cleared, and
+done is reported, after which it may be enabled again, starting by the
+start rule above. Until then, software must stop a stream's traffic and
+let its last slot be released before disabling it.
+
+Uplink packet build
+-------------------
+
+The uplink path is not built yet. Its packets are to follow this rule: a
+section is split at PRB boundaries to fit the configured MTU, and no
+emitted section carries more than 255 PRBs unless it covers the whole
+carrier and is sent with ``numPrbu`` 0. A 273-PRB section at 11-bit BFP and
+MTU 9,000, for example, goes out as 255 and 18 PRBs.
 
 Registers
 ---------

@@ -1,0 +1,98 @@
+Test plan
+=========
+
+The top-level tests drive ``cqf_top`` from a C O-DU generator through
+SystemVerilog models of the MAC, servo and beamformer, and compare every
+decision, counter, register read and released beat with the C reference
+model, which is written from ``interface.rst`` alone. Each generated frame
+is written to a pcap and decoded by tshark, whose fields must match what
+the generator meant to send. Every test starts the design from a random
+initial state, has a cycle watchdog, and runs with the bound checkers of
+every unit. The list with its seeds is ``dv/tests/tests.list``; ``make
+test-top`` runs it.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``end_to_end``
+     - one stream uncompressed over several slots, every symbol's content
+       and first-beat cycle
+   * - ``up_window``, ``cp_window``
+     - arrivals one cycle before, on and after every edge of the DL
+       U-plane, DL C-plane and UL C-plane windows
+   * - ``frame_wrap``
+     - frameId 255 to 0 with a ToD second rollover inside a window
+   * - ``tod_step``, ``tod_step_traffic``
+     - ToD steps at 1PPS, alone and 1 us forward and back under traffic
+   * - ``seq_id``
+     - SEQ_ID duplicates, gaps, reordering and missing values per DU_port
+   * - ``filters``
+     - every filter drop and its counter
+   * - ``abort``
+     - bad FCS and MAC abort in the middle of U-plane traffic
+   * - ``resets``, ``reset_edges``
+     - each domain's reset alone under traffic and at eight MAC phases of
+       a frame, then a frame and an APB access right after
+   * - ``sections``, ``many_sections``
+     - several sections per packet in any order, a 273-PRB section split by
+       MTU 1500, one message of 64 sections
+   * - ``up_before_cp``
+     - U-plane before its C-plane, released as zeros
+   * - ``overlap``
+     - overlapping and duplicated fragments in both orders
+   * - ``cp_burst``
+     - back-to-back minimum-size C-plane frames for one slot, then
+       U-plane for every section
+   * - ``cp_late_abort``
+     - late, aborted and corrupt C-plane followed at once by U-plane
+   * - ``jumbo_late``
+     - 9,000-byte frames whose SOF is on the late edge, released in full
+   * - ``streams``
+     - streams of three numerologies released back to back
+   * - ``carrier_273``
+     - the 273-PRB 30 kHz carrier of the fronthaul modelling reference
+       (section 3.2.1) in 9-bit BFP at MTU 1500 and 9000
+   * - ``mixed_150``
+     - the 150-PRB grid at 15, 30 and 60 kHz on one eAxC ID (section
+       3.2.2 of the same reference)
+   * - ``full_load``
+     - 8 streams of 273 PRBs in 9-bit BFP at 30 kHz, back to back up to
+       the late edge of T2a
+   * - ``exhaust``, ``overflow``
+     - buffer exhaustion with every drop predicted, and the ingress cut
+       when the beamformer is held off far past the stated bound
+   * - ``buf_time``
+     - buffer occupancy and local time across a low-word wrap
+   * - ``rows``, ``csections``, ``cmsg_errors``
+     - section table checks, section and whole-message errors, the length
+       check order, the descriptor limit
+   * - ``win_switch``
+     - a window commit taking effect at a frame boundary with messages on
+       both sides of it
+   * - ``registers``
+     - reset values, read and write, every ``pslverr`` case, window
+       commits accepted and refused
+
+Unit benches run for the buffer (``dv/unit/buf``) and the release unit
+(``dv/unit/rel``). Formal proofs (``make formal``) cover frameId resolution
+and the buffer free lists.
+
+Planned
+-------
+
+These cases are in the plan and not yet written, because the part they
+test is not built or the test is still to come:
+
+- all 16 downlink eAxC entries configured with the 150-PRB grid on one of
+  them (18 local streams);
+- disabling a downlink stream under traffic and enabling it again;
+- uplink C-plane, capture and egress, including a 273-PRB uplink section
+  at 11-bit BFP and MTU 9,000, split into sections of at most 255 PRBs;
+- egress timestamps matched by tag across a reset of either domain;
+- delay measurement.
