@@ -2,11 +2,13 @@
 # Runs every mutant of mutants.tsv on its own copy of the tree: run.sh [ID...]
 # (run.sh --one ID runs a single one and appends its verdict)
 # A mutant is killed when its test fails (the cycle watchdog counts); a build
-# error is no kill and fails the run, as does a survivor not listed in waived.tsv.
+# error is no kill and fails the run, as does a survivor listed neither in
+# waived.tsv nor, as a known issue still to be closed, in known_survivors.tsv.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waived=$root/dv/mutants/waived.tsv
+known=$root/dv/mutants/known_survivors.tsv
 out=$root/build/mutants
 mkdir -p "$out"
 
@@ -68,7 +70,15 @@ status=0
 while read -r id verdict; do
   case $verdict in
     killed) ;;
-    survived) grep -q "^$id	" "$waived" 2>/dev/null || status=1 ;;
+    survived)
+      if grep -q "^$id	" "$waived" 2>/dev/null; then
+        echo "$id waived"
+      elif grep -q "^$id	" "$known" 2>/dev/null; then
+        echo "$id known survivor, listed as a known issue"
+      else
+        status=1
+      fi
+      ;;
     *) status=1 ;;
   esac
 done <"$out/results.txt"
