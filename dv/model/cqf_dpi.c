@@ -318,7 +318,7 @@ static int loose_counter(uint32_t address) {
 }
 
 /* Reads that the specification bounds rather than fixes */
-static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long long cycle, int strict) {
+static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long long cycle) {
   if (address == CQM_REG_TIME_LO) {
     uint32_t behind = (uint32_t)t - rdata;
     if (behind > TIME_READ_SLACK) {
@@ -336,7 +336,9 @@ static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long lon
     uint32_t low, high, peak;
     int peak_exact;
     uint32_t in_use = rdata & 0x1FFF, peak_read = (rdata >> 16) & 0x1FFF;
-    cqm_buf_bounds(t, CREDIT_SLACK, strict, &low, &high, &peak, &peak_exact);
+    cqm_buf_bounds(t, CREDIT_SLACK, &low, &high, &peak, &peak_exact);
+    if (getenv("CQM_APB_TRACE"))
+      fprintf(stdout, "apb BUF_STATUS at %lld: in use %u to %u\n", cycle, low, high);
     if (in_use < low || in_use > high)
       report("BUF_STATUS blocks in use %u at cycle %lld, expected %u to %u", in_use, cycle, low, high);
     if (peak_exact ? peak_read != peak : peak_read < peak)
@@ -375,7 +377,7 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
     return errors - before;
   }
   if (!write && !expect.slverr && timeline.aligned && c->flags != APB_IGNORE_DATA)
-    check_bounded((uint32_t)address, (uint32_t)rdata, t, cycle, c->flags == APB_STRICT_CREDIT);
+    check_bounded((uint32_t)address, (uint32_t)rdata, t, cycle);
   if (!write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA &&
       (uint32_t)rdata != expect.value) {
     report("read 0x%04x expected 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,

@@ -17,7 +17,6 @@ enum { RESET_RADIO = 1, RESET_MAC = 2 };
 /* Reads compare with the model unless told otherwise */
 #define APB_CHECK 0
 #define APB_IGNORE_DATA 1
-#define APB_STRICT_CREDIT 2 /* BUF_STATUS: credits come back when due, not at the next admission */
 
 typedef struct {
   int kind;

@@ -1157,21 +1157,24 @@ void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
   }
 }
 
-/* Blocks in use at t lie between the stores whose credit is not yet due at t and those whose
-   credit was not yet due slack cycles earlier. Unless strict, a credit may also stay out until the
-   next fragment is judged. The peak is exact only while no frame ended bad, because an aborted
-   message may hold blocks for a while. */
-void cqm_buf_bounds(uint64_t t, uint32_t slack, int strict, uint32_t *low, uint32_t *high, uint32_t *peak,
+/* Blocks in use at t lie between the stores whose credit is not yet due at t and those whose credit
+   neither a fragment judged at or after its due time nor the 65,536-cycle timeout has taken back, each
+   with slack cycles allowed. The timeout compares the low words of local time as a signed difference.
+   The peak is exact only while no frame ended bad, because an aborted message may hold blocks for
+   a while. */
+void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak,
                     int *peak_exact) {
-  uint64_t returned_by = t - slack;
-  if (!strict && m.last_judged && (int64_t)(m.last_judged - returned_by) < 0) returned_by = m.last_judged;
+  uint64_t judged_by = t - slack;
+  if (m.last_judged && (int64_t)(m.last_judged - judged_by) < 0) judged_by = m.last_judged;
   *low = *high = 0;
   for (int i = 0; i < STORES; i++) {
     const store_t *s = &m.store[i];
     if (!s->used) continue;
     uint64_t due = s->release + CQM_CREDIT_DELAY;
+    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)due);
     if ((int64_t)(t - due) < 0) *low += (uint32_t)s->blocks;
-    if ((int64_t)(returned_by - due) < 0) *high += (uint32_t)s->blocks;
+    if ((int64_t)(judged_by - due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
+      *high += (uint32_t)s->blocks;
   }
   *peak = m.peak_blocks;
   *peak_exact = m.bad_frames == 0;

@@ -18,6 +18,7 @@ extern "C" {
 #define CQM_FIRST_RELEASE_GAP 4096u
 #define CQM_LEAD 512u
 #define CQM_CREDIT_DELAY 8192u
+#define CQM_CREDIT_TIMEOUT 65536u
 #define CQM_T_PROC 2560u
 
 /* SIZES */
@@ -162,7 +163,7 @@ void cqm_symbol_missed(const cqm_symbol_t *symbol);
 uint32_t cqm_symbol_length(int mu);
 int cqm_cover_report(FILE *out);
 void cqm_cover_observed(int index, uint32_t events, uint32_t irq_bits);
-void cqm_buf_bounds(uint64_t t, uint32_t slack, int strict, uint32_t *low, uint32_t *high, uint32_t *peak,
+void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak,
                     int *peak_exact);
 void cqm_set_valid_from(uint64_t local);
 uint64_t cqm_epoch(void);

@@ -11,6 +11,7 @@
 #define OWN_DA 0x020000AABBCCull
 #define ODU_SA 0x020011223344ull
 #define MAX_QUEUE 2048
+#define COUNTER_SETTLE 1100 /* a counter read includes every event at least 1,024 cycles old */
 
 /* WINDOW SET IN NS */
 #define NS_T2A_MIN_UP 10000
@@ -1600,10 +1601,14 @@ static void test_tod_step_traffic(void) {
     low = local;
     cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
     cmd_read(pulse + 301, CQM_REG_TIME_STEP_HI);
-    cmd_read(pulse + 302, CQM_REG_IRQ_STATUS);
-    cmd_write(pulse + 303, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_TIME_STEP);
     cmd_read(pulse + 400, CQM_REG_TIME_LO);
     cmd_read(pulse + 401, CQM_REG_TIME_HI);
+
+    /* A symbol passed over may be counted as late as its release cycle, so wait for the restart point */
+    uint64_t settled = pulse + 1 + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP + 50;
+    cmd_read(settled, CQM_REG_IRQ_STATUS);
+    cmd_write(settled + 1, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_TIME_STEP);
+    cmd_read(settled + COUNTER_SETTLE, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_REL_MISSED));
   }
   finish(air(1, last_slot / 2, last_slot % 2, 13) + 5000);
 }
@@ -1625,7 +1630,7 @@ static void test_buf_time(void) {
   cmd_read(w + 40, CQM_REG_TIME_HI);
   cmd_read(w + 60, CQM_REG_TIME_LO);
   cmd_read(w + 80, CQM_REG_TIME_HI);
-  cmd_apb(w + 100, CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+  cmd_read(w + 100, CQM_REG_BUF_STATUS);
 
   /* Fragments of 18, 18, 5 and 3 blocks for symbols 3 and 4 */
   csec_t section = {1, 0, 48, 11, 44, 0xFFF, 0, 0};
@@ -1641,12 +1646,15 @@ static void test_buf_time(void) {
   }
   flush(1);
 
-  /* Quiet reads: symbol 3 admitted, both admitted, one context credited back, both credited back */
+  /* Quiet reads: both admitted, credits due with no fragment judged, then each taken back by time */
+  const uint64_t back = CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 200;
   uint64_t release3 = air(1, 0, 0, 3) - s.latency, release4 = air(1, 0, 0, 4) - s.latency;
-  cmd_apb(tb_cycle_of(release3 - 1000), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
-  cmd_apb(tb_cycle_of(release3 + 3000), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
-  cmd_apb(tb_cycle_of(release3 + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
-  cmd_apb(tb_cycle_of(release4 + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
+  cmd_read(tb_cycle_of(release3 - 1000), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release3 + 3000), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release3 + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release4 + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release3 + back), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release4 + back), CQM_REG_BUF_STATUS);
 
   /* A larger second wave in slot 1 raises the peak */
   c = header(2, 0);
@@ -1660,10 +1668,12 @@ static void test_buf_time(void) {
     send(air(1, 0, 1, symbol) - 20000, &frame, 0, 0);
   }
   flush(1);
-  cmd_apb(tb_cycle_of(air(1, 0, 1, 8) + 1500), CQM_REG_BUF_STATUS, 0, 0, 0, APB_STRICT_CREDIT);
-  cmd_apb(tb_cycle_of(air(1, 0, 1, 9) - s.latency + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS, 0, 0, 0,
-          APB_STRICT_CREDIT);
-  finish(air(1, 0, 1, 12));
+  uint64_t release8 = air(1, 0, 1, 8) - s.latency, release9 = air(1, 0, 1, 9) - s.latency;
+  cmd_read(tb_cycle_of(air(1, 0, 1, 8) + 1500), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release9 + CQM_CREDIT_DELAY + 200), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release8 + back), CQM_REG_BUF_STATUS);
+  cmd_read(tb_cycle_of(release9 + back), CQM_REG_BUF_STATUS);
+  finish(release9 + back + 1000);
 }
 
 /* TEST 22: BEAMFORMER HELD OFF FAR PAST 7,680 CYCLES WHILE THE BUFFER IS FILLED AT LINE RATE */
