@@ -110,3 +110,8 @@ localparam [3:0]   REL_UNCOMP_W     = 4'd0;        // udCompHdr width code 0 is 
 
 // EVENTS
 localparam integer REL_EV_ACC_W     = 16;
+
+// SYMBOL LENGTH
+function [31:0] rel_sym_len(input [1:0] mu, input long_cp);
+  rel_sym_len = (CQF_SYM_CYC_MU0 >> mu) + (long_cp ? CQF_LONG_CP_CYC : 32'd0);
+endfunction

@@ -88,8 +88,7 @@ module cqf_rel_dec (
   wire seg_last = seg_data[REL_SEG_LAST];
   wire [REL_SEQ_W-1:0] seg_seq = seg_data[REL_SEG_SEQ_LO+:REL_SEQ_W];
   wire [31:0] seg_release = seg_data[REL_SEG_REL_LO+:32];
-  wire [31:0] seg_len = (CQF_SYM_CYC_MU0 >> seg_data[REL_SEG_MU_LO+:2])
-                      + (seg_data[REL_SEG_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  wire [31:0] seg_len = rel_sym_len(seg_data[REL_SEG_MU_LO+:2], seg_data[REL_SEG_LONG]);
 
   reg [8:0] prb_idx_q;
   reg [1:0] beat_q;
@@ -454,8 +453,7 @@ module cqf_rel_dec (
     reg [31:0] length;
     begin
       ahead = now - entry[REL_JOB_REL_LO+:32];
-      length = (CQF_SYM_CYC_MU0 >> entry[REL_JOB_STREAM_LO+:2])
-             + (entry[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+      length = rel_sym_len(entry[REL_JOB_STREAM_LO+:2], entry[REL_JOB_LONG]);
       head_flags = {
         $signed(ahead) >= -1, ahead == 32'hFFFF_FFFF, $signed(ahead) >= $signed(length - 32'd1)
       };
@@ -474,8 +472,7 @@ module cqf_rel_dec (
   wire [REL_SYM_W-1:0] second = ent_q[1];
   wire [10:0] beats_ahead = (started_q && (left_q > 11'd2)) ? left_q : 11'd2;
   wire [31:0] second_ahead = dec_now - second[REL_JOB_REL_LO+:32] + {21'd0, beats_ahead};
-  wire [31:0] second_len = (CQF_SYM_CYC_MU0 >> second[REL_JOB_STREAM_LO+:2])
-                         + (second[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  wire [31:0] second_len = rel_sym_len(second[REL_JOB_STREAM_LO+:2], second[REL_JOB_LONG]);
   wire second_missed = $signed(second_ahead) >= $signed(second_len);
 
   always @(posedge clk or negedge rst_n) begin

@@ -81,8 +81,7 @@ module cqf_rel_fetch (
   // bank, so a backlog after a long beamformer stall is cleared while the banks are
   // still held.
   wire [31:0] job_release = job_data[REL_JOB_REL_LO+:32];
-  wire [               31:0] job_len = (CQF_SYM_CYC_MU0 >> job_data[REL_JOB_STREAM_LO+:2])
-                                    + (job_data[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  wire [31:0] job_len = rel_sym_len(job_data[REL_JOB_STREAM_LO+:2], job_data[REL_JOB_LONG]);
   wire job_overdue = $signed(fetch_now - job_release) >= $signed(job_len);
   wire job_hopeless = job_overdue || job_data[REL_JOB_SKIP];
   wire skip_free_ready;
@@ -297,8 +296,7 @@ module cqf_rel_fetch (
   reg rec_seen_q;
   reg rec_late_q;
   wire [31:0] rec_release = rec_data[REL_JOB_REL_LO+:32];
-  wire [31:0] rec_len = (CQF_SYM_CYC_MU0 >> rec_stream[1:0])
-                      + (rec_data[REL_JOB_LONG] ? CQF_LONG_CP_CYC : 32'd0);
+  wire [31:0] rec_len = rel_sym_len(rec_stream[1:0], rec_data[REL_JOB_LONG]);
   wire skip_pending = rec_valid && rec_seen_q && rec_late_q;
   wire skip_start = skip_pending && !w1_valid_q && room;
   wire walk_start = !walking_q && rec_valid && rec_seen_q && !rec_late_q && sym_in_ready;

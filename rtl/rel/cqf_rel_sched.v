@@ -300,7 +300,7 @@ module cqf_rel_sched (
   wire [        15:0] st_floor = v1_st_q[REL_ST_FLOOR_LO+:16];
   wire [         5:0] half_pos = 6'd7 << v1_mu;
   wire                st_long = (st_pos == 6'd0) || (st_pos == half_pos);
-  wire [        31:0] sym_len = (CQF_SYM_CYC_MU0 >> v1_mu) + (st_long ? CQF_LONG_CP_CYC : 32'd0);
+  wire [        31:0] sym_len = rel_sym_len(v1_mu, st_long);
   wire [        15:0] sym_per_subframe = 16'd14 << v1_mu;
 
   reg                 v2_valid_q;
