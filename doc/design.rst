@@ -44,9 +44,21 @@ bodies.
    * - csr
      - ``cqf_csr``
      - yes
-   * - ulc, ulp, tx, owd
-     -
-     - not yet; their top-level ports are held idle
+   * - ulc
+     - ``cqf_ulc``
+     - yes
+   * - ulp
+     - ``cqf_ulp_cap`` (capture), ``cqf_ulp_bld`` (packet build)
+     - yes
+   * - buf
+     - ``cqf_buf``
+     - capture buffer instance (5,120 blocks)
+   * - tx
+     - ``cqf_tx``
+     - yes
+   * - owd
+     - ``cqf_dly_drop``
+     - not yet; delay messages are counted and dropped
 
 Conventions
 -----------
@@ -103,6 +115,14 @@ access phase.
        ``cfg_wset_switch[63:0]``
      - window sets in cycles (``CQF_WP_*`` order, 32 bits each) and the
        cycle at which the active set took effect
+   * - ``cfg_stream_ul_en[63:0]``, ``cfg_stream_ul_nprb[575:0]``
+     - as the downlink buses, from ``STREAM_UL`` and ``EAXC_UL``
+   * - ``cfg_mac_sa[47:0]``, ``cfg_ul_da[47:0]``
+     - egress addresses
+   * - ``cfg_ul_vlan_en``, ``cfg_ul_vlan_tci[15:0]``
+     - egress tag enable and ``{PCP, 0, VID}``
+   * - ``cfg_ul_mtu[13:0]``
+     - ``UL_MTU``
 
 Local streams
 -------------
@@ -321,6 +341,109 @@ Ports: configuration (stream enables, ``numPrb`` and ``L_e`` per stream),
 the time base, the reader side of ``cqf_buf``, the retire port, the
 beamformer port of ``interface.rst``, ``rel_ev_*`` and
 ``rel_irq_missed``.
+
+Uplink sections (``cpl`` to ``cqf_ulc``)
+----------------------------------------
+
+cpl parses uplink messages with the downlink section checks and passes
+every section that passes them, then one end item per message, on a
+valid/ready port. Messages that are early, late, for a disabled stream or
+corrupt as a whole pass nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``cpl_ul_valid``, ``cpl_ul_ready``
+     - item handshake
+   * - ``cpl_ul_end``, ``cpl_ul_commit``
+     - 1: the message's end item, with ``commit`` set if it ended good; 0:
+       a section item
+   * - ``cpl_ul_stream[5:0]``, ``cpl_ul_aslot[15:0]``
+     - uplink stream and absolute slot (both items)
+   * - ``cpl_ul_frame[7:0]``, ``cpl_ul_subframe[3:0]``, ``cpl_ul_slot[3:0]``
+     - the message's frameId, subframeId and slotId
+   * - ``cpl_ul_sec[161:0]``
+     - the section, ``CQF_UI_*`` of ``cqf_ul.vh``
+
+ulc checks each section against its row (``ROW_*``), keeps the stored ones
+of the message pending, and at a committing end writes the row and sends
+them on ``ulcmd_*``, counting ``UL_SECTION``. Rows retire on the time
+base's slot strobes. Lookup port (capture to ulc):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``cap_lk_valid``, ``cap_lk_ready``
+     - request handshake
+   * - ``cap_lk_stream[5:0]``, ``cap_lk_aslot[15:0]``, ``cap_lk_symbol[3:0]``
+     - uplink stream, absolute slot and symbolId
+   * - ``ulc_lk_rsp_valid``
+     - one response per request, in order, no backpressure
+   * - ``ulc_lk_rsp_mask[31:0]``
+     - entries of the live row with this slot tag whose symbols include
+       the symbol
+   * - ``ulc_lk_rsp_sec[1599:0]``
+     - entry ``i`` at ``[50i +: 50]``, ``CQF_US_*``
+
+Capture (``cqf_ulp_cap``)
+-------------------------
+
+Ports: ``fft_*`` and ``prach_*`` of ``interface.rst``, the time base,
+``cfg_stream_ul_en``, ``cfg_stream_ul_nprb``, ``cfg_wset_active``, the
+lookup port, the writer port of the capture buffer (``cap_wr_*``, as
+upl's on the downlink buffer, with the descriptor of ``cqf_ul.vh``), the
+job port and ``cap_ev_*``.
+
+Job port (capture to tx): ``cap_job_valid``, ``cap_job_ready``,
+``cap_job_stream[5:0]`` and ``cap_job_data[99:0]`` (``CQF_JB_*``). A job is
+offered after the end of its packet has been committed to the buffer.
+
+Packet build (``cqf_ulp_bld``)
+------------------------------
+
+The builder makes one packet per request from tx and keeps the progress of
+up to ``CQF_TX_INPROG`` jobs, one per stream. On a job's first packet it
+seals the context (``rd_seal_release`` is the current cycle), loads the
+descriptors, and after the job's last block read frees the context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``tx_pkt_valid``, ``tx_pkt_ready``
+     - packet request
+   * - ``tx_pkt_stream[5:0]``, ``tx_pkt_first``, ``tx_pkt_job[99:0]``
+     - stream, first packet of the job, and the job (``CQF_JB_*``)
+   * - ``bld_eg_valid``, ``bld_eg_ready``, ``bld_eg_data[63:0]``,
+       ``bld_eg_keep[7:0]``, ``bld_eg_last``
+     - the frame from the destination address on, padded to 60 bytes, as
+       on ``mac_tx_*``
+   * - ``bld_eg_job_last``
+     - with ``bld_eg_last``: this packet ends its job
+
+Configuration: ``cfg_mac_sa``, ``cfg_ul_da``, ``cfg_ul_vlan_en``,
+``cfg_ul_vlan_tci``, ``cfg_ethertype``, ``cfg_ul_mtu``, ``cfg_eaxc_ul``,
+``cfg_stream_ul_nprb``.
+
+Egress (``cqf_tx``)
+-------------------
+
+Ports: ``clk_mac``, ``rst_mac_n``, ``clk_radio``, ``rst_radio_n`` (and the
+raw resets for the crossing), the job port, the packet request and frame
+ports of the builder, the MAC TX and timestamp ports of ``interface.rst``,
+``time_now``, ``tx_ev_*``.
+
+tx keeps a job FIFO per stream, picks by deadline among eligible heads,
+asks the builder for one packet at a time, and passes each frame through
+the egress crossing, which starts a frame toward the MAC only when it can
+be sent whole. Tags and the outstanding-frame table sit on the radio side;
+timestamps cross back through their own FIFO and are converted by a
+``cqf_ns2cyc``.
 
 Registers (``cqf_csr``)
 -----------------------

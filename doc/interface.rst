@@ -8,9 +8,10 @@ its symbol's release cycle, when it is streamed to the beamformer. This
 document specifies what is seen at the ports and registers. Field encodings
 are those of the eCPRI and O-RAN dissectors of tshark.
 
-The uplink C-plane, capture, egress and delay-measurement paths are not
-built yet. Their ports are listed below and held idle: they accept nothing
-and send nothing.
+Uplink IQ from the FFT and the PRACH extractor is compressed as it lands,
+held in a capture buffer and sent as U-plane packets inside the Ta3 window.
+Delay measurement is not built yet: delay messages are counted and
+dropped.
 
 Clocks and resets
 -----------------
@@ -92,18 +93,32 @@ Ports
      - mac
      - with the first beat: PTP time of the start of frame,
        ``{seconds[47:0], nanoseconds[31:0]}``
-   * - ``mac_tx_tvalid``, ``mac_tx_tready``, ``mac_tx_tdata[63:0]``,
-       ``mac_tx_tkeep[7:0]``, ``mac_tx_tlast``, ``mac_tx_tuser``,
-       ``mac_tx_tag[7:0]``
+   * - ``mac_tx_tvalid``, ``mac_tx_tready``
      - out, in
-     -
+     - 1
      - mac
-     - egress frames (idle)
-   * - ``mac_txts_valid``, ``mac_txts_tag[7:0]``, ``mac_txts_ts[79:0]``
+     - egress beat handshake
+   * - ``mac_tx_tdata``, ``mac_tx_tkeep``, ``mac_tx_tlast``
+     - out
+     - 64, 8, 1
+     - mac
+     - egress frame bytes, as on ingress
+   * - ``mac_tx_tuser``
+     - out
+     - 1
+     - mac
+     - with ``tlast``: drop the frame
+   * - ``mac_tx_tag``
+     - out
+     - 8
+     - mac
+     - with the first beat: the frame's tag
+   * - ``mac_txts_valid``, ``mac_txts_tag``, ``mac_txts_ts``
      - in
-     -
+     - 1, 8, 80
      - mac
-     - egress timestamp return (ignored)
+     - egress start-of-frame time of the frame with this tag, PTP format
+       as ``mac_rx_sof_ts``
    * - ``bf_tvalid``, ``bf_tready``
      - out, in
      - 1
@@ -135,16 +150,28 @@ Ports
      - 9, 15
      - radio
      - PRB of the beat and its beamId
-   * - ``fft_*``, ``prach_*``
+   * - ``fft_tvalid``, ``fft_tready``, ``fft_tdata[127:0]``, ``fft_tlast``
+     - in, out, in, in
+     -
+     - radio
+     - uplink IQ from the FFT, format of ``bf_tdata``
+   * - ``fft_stream[5:0]``, ``fft_frame[7:0]``, ``fft_subframe[3:0]``,
+       ``fft_slot[3:0]``, ``fft_symbol[3:0]``, ``fft_prb[8:0]``
      - in
      -
      - radio
-     - uplink IQ (idle: ``tready`` low)
-   * - ``ulcmd_*``
-     - out
+     - uplink stream, symbol and PRB of the beat (see Capture)
+   * - ``prach_*``
+     - as ``fft_*``
      -
      - radio
-     - uplink section commands (idle: ``tvalid`` low)
+     - PRACH IQ, same signals
+   * - ``ulcmd_tvalid``, ``ulcmd_tready`` and the fields of Section
+       commands
+     - out, in, out
+     -
+     - radio
+     - uplink section commands
    * - ``tod_valid``, ``tod_sec[47:0]``, ``tod_ns[31:0]``
      - in
      -
@@ -425,9 +452,8 @@ extension with ``extLen`` 0, or an unsupported section type is corrupt as
 a whole and stores nothing. Type 0 sections get the same checks.
 
 Type 0 messages are checked and counted and store nothing; their
-sections get every section check except udCompHdr. Sections of on-time
-uplink messages are counted under ``UL_SECTION`` and dropped, as the
-uplink path is not built yet, and they get no section checks. Early and
+sections get every section check except udCompHdr. Uplink messages
+are stored as in Uplink C-plane below. Early and
 late messages and messages without a stream are not parsed. ``EXTENSION``
 counts the extensions of on-time messages of either direction that are not
 corrupt as a whole. ``extLen`` counts the whole extension, header included,
@@ -595,14 +621,227 @@ done is reported, after which it may be enabled again, starting by the
 start rule above. Until then, software must stop a stream's traffic and
 let its last slot be released before disabling it.
 
-Uplink packet build
--------------------
+Uplink C-plane
+--------------
 
-The uplink path is not built yet. Its packets are to follow this rule: a
-section is split at PRB boundaries to fit the configured MTU, and no
-emitted section carries more than 255 PRBs unless it covers the whole
-carrier and is sent with ``numPrbu`` 0. A 273-PRB section at 11-bit BFP and
-MTU 9,000, for example, goes out as 255 and 18 PRBs.
+Uplink C-plane messages are judged against the UL C-plane window like
+downlink ones and parsed with the same section checks, against the carrier
+of ``NUM_PRB`` PRBs of ``STREAM_UL`` for the selected uplink stream. Type 1
+uses the entry's default stream. Type 3 selects the stream by the low four
+bits of frameStructure, except that a PRACH value (12 to 15) selects the
+default stream. A type 3 message reads frameStructure, cpLength and
+timeOffset from its common header and freqOffset from each section.
+An on-time uplink message for a stream that is not enabled in
+``STREAM_UL`` counts ``CORRUPT`` and stores nothing. Type 0 messages are
+checked and counted like downlink ones and store nothing.
+
+Each uplink stream has four rows, one per slot modulo 4, of 32 entries,
+checked with the cases of the downlink section table (``ROW_STALE``,
+``ROW_FULL``, ``ROW_OVERLAP``) against the row as it stands with the
+message's earlier sections added. A row is live from its first insert
+until local time reaches the start of the slot two after its own, at the
+stream's numerology. Every stored section counts ``UL_SECTION`` once and
+is sent on the section command port once the message has ended good, in
+message order.
+
+Section commands
+~~~~~~~~~~~~~~~~
+
+The ``ulcmd_*`` port tells the radio side what each stored uplink section
+asks for, ahead of its air time. It is a valid/ready port, one section per
+transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``ulcmd_stream``
+     - uplink local stream ``{n, mu}``
+   * - ``ulcmd_section_type``
+     - 1 or 3
+   * - ``ulcmd_frame``, ``ulcmd_subframe``, ``ulcmd_slot``
+     - frameId, subframeId and slotId of the message
+   * - ``ulcmd_start_symbol``, ``ulcmd_num_symbol``
+     - the section's first symbol (after symInc) and numSymbol
+   * - ``ulcmd_section_id``, ``ulcmd_remask``, ``ulcmd_beam``
+     - sectionId, reMask and beamId
+   * - ``ulcmd_start_prb``, ``ulcmd_num_prb``
+     - startPrbc and the resolved PRB count (1 to 273)
+   * - ``ulcmd_freq_offset``, ``ulcmd_frame_structure``,
+       ``ulcmd_time_offset``, ``ulcmd_cp_length``
+     - type 3 fields as received, 0 for type 1
+
+While ``ulcmd_tready`` is low the C-plane path stalls behind the next
+command. It must not stay low for more than 1,024 cycles at a time.
+
+Capture
+-------
+
+The FFT (``fft_*``) and the PRACH extractor (``prach_*``) deliver uplink
+IQ as packets, one per (stream, symbol). A beat holds 4 REs in the format
+of ``bf_tdata``. A PRB is three consecutive beats, REs ascending, and
+``*_prb`` on its first beat names it. The stream code, frameId,
+subframeId, slotId and symbolId are taken from the first beat of the
+packet, and ``*_tlast`` marks its last beat. PRBs must ascend within a
+packet. A packet may carry any subset of the carrier's PRBs. The two ports
+are served a packet at a time, alternating when both wait.
+
+A packet is resolved like a U-plane message at the cycle its first beat is
+taken: ``d = (frameId - f_r)`` modulo 256 into [-128, 127] against the
+frameId ``f_r`` of the frame containing that cycle, at the numerology of
+its stream. This gives the symbol's absolute slot, absolute symbol and air
+time. The packet is discarded whole and counted ``UL_CAP_DROP`` if its
+stream is not enabled in ``STREAM_UL``, if its subframeId, slotId or
+symbolId is out of range, if the timeline is invalid, or if its absolute
+symbol is not after the last symbol of the same stream that was captured
+(modulo 2^16, as a signed difference), so each stream's symbols are
+captured once and in order. A packet that is not discarded whole becomes
+its stream's last captured symbol, whether or not it keeps a PRB. While a
+packet is taken, its port's ``tready`` may go low at any beat.
+
+The packet's sections are those of the stream's row for its absolute slot,
+live when the packet's first beat is taken, whose symbols include its
+symbolId. A PRB inside one of them is kept, anything else is discarded
+without a count. A PRB whose number is not above the previous PRB of the
+packet, or at or past the carrier's end, is discarded and the packet is
+counted once under ``UL_CAP_ORDER``. Beats after ``tlast`` that do not
+complete a PRB are discarded the same way.
+
+Each kept PRB is compressed with the section's udCompHdr after the REs
+whose reMask bit is 0 (bit 11 is RE 0) are set to zero. Consecutive kept
+PRBs of one section form one fragment, so a section gives one fragment per
+run of PRBs that arrived.
+
+Compression
+~~~~~~~~~~~
+
+Uncompressed PRBs are 48 bytes, I then Q of each RE as 16-bit big-endian
+values. BFP with mantissa width ``w`` (8 to 16) works on the 24 values
+``v`` of a PRB:
+
+- ``m(v) = v`` for ``v >= 0`` and ``-v - 1`` otherwise, ``M`` is the
+  bitwise OR of the 24 ``m(v)``, and ``n`` the bit length of ``M`` (0 when
+  ``M`` is 0);
+- the exponent is ``e = max(0, n + 1 - w)``;
+- each mantissa is ``(v + r) >> e`` with ``r = 2^(e-1)`` for ``e > 0`` and
+  0 otherwise, the shift arithmetic, then saturated to
+  [``-2^(w-1)``, ``2^(w-1) - 1``].
+
+The PRB is one byte holding ``e`` in its low four bits, then the 24
+mantissas, I before Q, RE 0 first, most significant bit first, in ``3w``
+bytes.
+
+Capture buffer
+~~~~~~~~~~~~~~
+
+The capture buffer holds 5,120 blocks of 64 bytes and 2,048 descriptors,
+with contexts (stream, absolute symbol modulo 16), and admits fragments
+like the downlink buffer, each as of the cycle its packet's first beat was
+taken. The blocks and descriptors of a symbol come back as a credit due
+8,192 cycles after its job's first packet is started. A refused fragment is
+dropped whole and counted ``UL_EXHAUST``, and the symbol's other fragments
+are kept. The model does not predict refusals in the capture buffer, and
+tests keep its occupancy below the total. ``UL_BUF_STATUS`` gives its blocks
+in use and their peak.
+
+Jobs
+~~~~
+
+When the last beat of a packet that kept at least one fragment has been
+written, the symbol becomes a job of its stream, with eligible time
+``air + Ta3_min`` and deadline ``air + Ta3_max`` of the window set active
+at that cycle. A job whose fragments were all refused is dropped.
+
+Egress
+------
+
+Packet build
+~~~~~~~~~~~~
+
+A job is sent as one or more U-plane packets. Each is an Ethernet frame
+without FCS, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 6, 6
+     - destination ``UL_DA``, source ``MAC_SA``
+   * - 4
+     - 0x8100 and the tag ``{PCP, 0, VID}`` of ``UL_VLAN``, only when its
+       enable bit is set
+   * - 2
+     - ``ETHERTYPE``
+   * - 4
+     - eCPRI common header: 0x10, message type 0, payload size (bytes after
+       this header, padding excluded)
+   * - 2, 2
+     - ``ecpriPcid``, the eAxC ID of ``EAXC_UL[n]`` for stream ``{n, mu}``;
+       ``ecpriSeqid``, SEQ_ID then 0x80 (E = 1, subsequence 0)
+   * - 4
+     - dataDirection 0, payloadVersion 1, filterIndex 0, then frameId,
+       subframeId, slotId and symbolId of the captured symbol
+   * - per section
+     - sectionId, ``rb`` 0, ``symInc`` 0, startPrbu (10 bits), numPrbu
+       (8 bits); udCompHdr and a reserved zero byte if the entry's
+       ``UP_COMP`` bit is set; then the PRBs
+
+A frame shorter than 60 bytes is padded with zero bytes to 60. SEQ_ID
+counts per uplink entry from 0 after reset, one per packet in transmission
+order, so the streams of one entry share it.
+
+The fragments of the job are sent in capture order. Packets are filled in
+PRB order: each takes whole PRBs while the eCPRI common header and payload
+stay within ``UL_MTU`` bytes. A new section header, with the fragment's
+sectionId and its next PRB as startPrbu, starts with each fragment, with
+each packet, and after 255 PRBs of one section header. A section header
+is only emitted if at least one PRB follows it. A fragment that covers the
+whole carrier (startPrb 0, all ``NUM_PRB`` PRBs) and fits in one packet
+is sent with ``numPrbu`` 0. A 273-PRB fragment at 11-bit BFP with
+``UP_COMP`` set and ``UL_MTU`` 9,000, for example, goes out as sections of
+255 and 8 PRBs in the first packet and 10 PRBs in the second.
+
+Scheduling
+~~~~~~~~~~
+
+Each uplink stream's jobs are sent in capture order. A packet is started
+toward the MAC only at or after its job's eligible time. Whenever the
+egress is free to start a packet, it takes the job with the earliest
+deadline among the eligible jobs at the heads of the streams, ties going
+to the lower stream code. Deadlines are compared as signed 32-bit
+differences. Between two packets of one job another job may go, but at
+most four jobs are partly sent at a time, and while four are, only they
+can be taken. When a packet's first beat is presented to the MAC, no job
+with an earlier deadline has been eligible at the head of its stream, with
+its capture landed, for 4,096 cycles or more, unless four other jobs were
+partly sent. A frame is
+sent to the MAC without idle cycles between its first and last beat while
+``mac_tx_tready`` is high.
+
+Every frame carries an 8-bit tag on ``mac_tx_tag`` with its first beat,
+counting up from 0 after a reset of either domain. The MAC returns the
+frame's egress start-of-frame time with the same tag on ``mac_txts_*``,
+in frame order, at most 1,024 MAC cycles after the frame's last beat. A
+packet's egress time in cycles is that time converted like ToD. It
+counts ``UL_SENT`` of its stream, and also ``UL_LATE`` when its egress
+time is after ``air + Ta3_max``. A frame whose timestamp does not come
+back in that time, or is passed over by a later tag, counts ``TX_LOST``
+instead. A returned tag that matches no frame counts ``TX_TS_UNKNOWN``.
+
+At full load (8 streams of 273 PRBs at 9-bit BFP and 30 kHz) every packet
+leaves inside Ta3 when ``Ta3_max - Ta3_min`` is at least 30 us and every
+capture packet has landed by ``air + Ta3_min``.
+
+Resets and the egress
+~~~~~~~~~~~~~~~~~~~~~
+
+A reset of ``clk_radio`` alone ends a frame in flight toward the MAC with
+``mac_tx_tuser`` set on its last beat, so the MAC drops it. A reset of
+``clk_mac`` alone cuts the frame in flight, which is lost and counted
+``TX_LOST``; its job goes on with its next packet. Outstanding timestamps
+of either reset are dropped, and the tags restart from 0.
 
 Registers
 ---------
@@ -692,6 +931,27 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``BUF_STATUS``
      - RO
      - [12:0] blocks in use, [28:16] peak since reset
+   * - 0x0094
+     - ``UL_BUF_STATUS``
+     - RO
+     - [12:0] capture buffer blocks in use, [28:16] peak since reset
+   * - 0x00A0, 0x00A4
+     - ``MAC_SA_LO``, ``MAC_SA_HI``
+     - RW
+     - source address of egress frames, as ``MAC_DA``
+   * - 0x00A8, 0x00AC
+     - ``UL_DA_LO``, ``UL_DA_HI``
+     - RW
+     - destination address of uplink frames, as ``MAC_DA``
+   * - 0x00B0
+     - ``UL_VLAN``
+     - RW
+     - [11:0] VID, [15:13] PCP, [16] enable of the egress tag
+   * - 0x00B4
+     - ``UL_MTU``
+     - RW
+     - [13:0] bytes of eCPRI header and payload per packet, 1,500 after
+       reset, 256 to 9,000
    * - 0x0100 + 4n
      - ``EAXC_DL[n]``, n = 0 to 15
      - RW
@@ -710,14 +970,18 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``LATENCY_DL[s]``
      - RW
      - [19:0] downstream latency ``L_e`` in cycles
+   * - 0x0600 + 4s
+     - ``STREAM_UL[s]``
+     - RW
+     - as ``STREAM_DL``, for uplink stream ``s``
    * - 0x2000 + 4i
      - ``COUNTER[i]``, i = 0 to 2047
      - RO
      - 32-bit counter, wraps; index below
 
 Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
-not add up to 16 or whose DU_port width is above 2, or a write to a
-``STREAM_DL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
+not add up to 16 or whose DU_port width is above 2, a write to ``UL_MTU``
+outside 256 to 9,000, or a write to a ``STREAM_DL``, ``STREAM_UL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
 ``DEF_MU`` not in ``MU_MASK``, whether or not the entry is enabled)
 completes with ``pslverr`` and changes nothing. Writes to registers at
 stream codes with mu = 3 do the same; reads there return 0.
@@ -729,7 +993,8 @@ Counter ``i`` is ``{plane[1:0], stream[5:0], kind[2:0]}`` for planes 0
 (DL C-plane), 1 (DL U-plane) and 2 (UL C-plane), with kinds 0 ``ONTIME``,
 1 ``EARLY``, 2 ``LATE``, 3 ``CORRUPT``, 4 ``DUPLICATE``, 5 ``MISSING``,
 6 ``REORDER`` and 7 ``EXTENSION``. Kinds 4 to 6 sit at stream
-``{entry, 3}``. Plane 3 holds the global counters at ``0x600 + id``:
+``{entry, 3}``. In plane 2, kind 4 at an uplink stream with mu below 3
+counts ``UL_SENT`` and kind 5 ``UL_LATE`` (see Scheduling). Plane 3 holds the global counters at ``0x600 + id``:
 
 .. list-table::
    :header-rows: 1
@@ -786,11 +1051,21 @@ Counter ``i`` is ``{plane[1:0], stream[5:0], kind[2:0]}`` for planes 0
    * - 23
      - ``UP_DIR``
    * - 24
-     - ``UL_SECTION``
+     - ``UL_SECTION``, uplink sections stored
    * - 25
      - ``UP_DUP_PRB``
    * - 26
      - ``SEQ_SUBSEQ``
+   * - 27
+     - ``UL_CAP_DROP``
+   * - 28
+     - ``UL_CAP_ORDER``
+   * - 29
+     - ``UL_EXHAUST``
+   * - 30
+     - ``TX_LOST``
+   * - 31
+     - ``TX_TS_UNKNOWN``
 
 A counter read returns every event made at least 1,024 cycles before the
 read began. Events made later may or may not be included.

@@ -164,6 +164,14 @@ localparam [8:0]   CQF_CG_UP_DIR       = 9'd23;
 localparam [8:0]   CQF_CG_UL_SECTION   = 9'd24;
 localparam [8:0]   CQF_CG_UP_DUP_PRB   = 9'd25;
 localparam [8:0]   CQF_CG_SEQ_SUBSEQ   = 9'd26;
+localparam [8:0]   CQF_CG_UL_CAP_DROP  = 9'd27;
+localparam [8:0]   CQF_CG_UL_CAP_ORDER = 9'd28;
+localparam [8:0]   CQF_CG_UL_EXHAUST   = 9'd29;
+localparam [8:0]   CQF_CG_TX_LOST      = 9'd30;
+localparam [8:0]   CQF_CG_TX_TS_UNKNOWN = 9'd31;
+// uplink egress counts in plane 2 at streams with mu below 3
+localparam [2:0]   CQF_CK_UL_SENT   = 3'd4;
+localparam [2:0]   CQF_CK_UL_LATE   = 3'd5;
 
 // INTERRUPT CAUSES
 localparam integer CQF_IRQ_W         = 8;

@@ -29,10 +29,18 @@ localparam [15:0] CQF_REG_TIME_HI       = 16'h0084;
 localparam [15:0] CQF_REG_TIME_STEP_LO  = 16'h0088;
 localparam [15:0] CQF_REG_TIME_STEP_HI  = 16'h008C;
 localparam [15:0] CQF_REG_BUF_STATUS    = 16'h0090;
+localparam [15:0] CQF_REG_UL_BUF_STATUS = 16'h0094;
+localparam [15:0] CQF_REG_MAC_SA_LO     = 16'h00A0;
+localparam [15:0] CQF_REG_MAC_SA_HI     = 16'h00A4;
+localparam [15:0] CQF_REG_UL_DA_LO      = 16'h00A8;
+localparam [15:0] CQF_REG_UL_DA_HI      = 16'h00AC;
+localparam [15:0] CQF_REG_UL_VLAN       = 16'h00B0;
+localparam [15:0] CQF_REG_UL_MTU        = 16'h00B4;
 localparam [15:0] CQF_REG_EAXC_DL0      = 16'h0100;
 localparam [15:0] CQF_REG_EAXC_UL0      = 16'h0140;
 localparam [15:0] CQF_REG_STREAM_DL0    = 16'h0400;
 localparam [15:0] CQF_REG_LATENCY_DL0   = 16'h0500;
+localparam [15:0] CQF_REG_STREAM_UL0    = 16'h0600;
 localparam [15:0] CQF_REG_COUNTER0      = 16'h2000;
 
 localparam [31:0] CQF_ID_VALUE          = 32'h43514601;
@@ -45,5 +53,9 @@ localparam integer CQF_EAXC_F_UPCOMP    = 22;
 localparam integer CQF_EAXC_F_STATIC_LO = 24;
 localparam integer CQF_STREAM_F_EN      = 31;
 localparam integer CQF_LATENCY_W        = 20;
+localparam integer CQF_UL_VLAN_F_EN     = 16;
+localparam [13:0]  CQF_UL_MTU_RESET     = 14'd1500;
+localparam [13:0]  CQF_UL_MTU_MIN       = 14'd256;
+localparam [13:0]  CQF_UL_MTU_MAX       = 14'd9000;
 
 /* verilator lint_on UNUSEDPARAM */
