@@ -840,8 +840,9 @@ Resets and the egress
 A reset of ``clk_radio`` alone ends a frame in flight toward the MAC with
 ``mac_tx_tuser`` set on its last beat, so the MAC drops it. A reset of
 ``clk_mac`` alone cuts the frame in flight, which is lost and counted
-``TX_LOST``; its job goes on with its next packet. Outstanding timestamps
-of either reset are dropped, and the tags restart from 0.
+``TX_LOST``; its job goes on with its next packet. Every other frame whose
+timestamp was still outstanding also counts ``TX_LOST``, and the tags
+restart from 0.
 
 Registers
 ---------
