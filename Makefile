@@ -14,7 +14,7 @@ export SIM_SEED_OPT
 export SIM_FLAGS := $(call SIM_RANDINIT,1,$(TOP))
 export JOBS
 
-.PHONY: ci lint elab test test-unit test-top formal mutants coverage synth clean
+.PHONY: ci lint elab test test-unit test-model test-top formal mutants coverage synth clean
 
 ci: lint elab test formal mutants
 
@@ -27,9 +27,16 @@ elab:
 
 test: test-unit test-top
 
-test-unit:
+test-unit: test-model
 	dv/scripts/run_unit.sh buf
 	dv/scripts/run_unit.sh rel
+
+# self-test of the compression model
+test-model:
+	mkdir -p $(BUILD)/model
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model dv/model/cqf_bfp.c dv/model/cqf_bfp_check.c \
+	  -o $(BUILD)/model/cqf_bfp_check
+	$(BUILD)/model/cqf_bfp_check
 
 test-top:
 	dv/scripts/run_all.sh dv/tests/tests.list
