@@ -1,5 +1,7 @@
 #include "cqf_model.h"
 
+#include "cqf_bfp.h"
+
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -514,13 +516,7 @@ static int judge(uint64_t a, uint64_t air, uint64_t early_offset, uint64_t late_
 
 static int timing_kind(int verdict) { return verdict < 0 ? CQM_EARLY : verdict > 0 ? CQM_LATE : CQM_ONTIME; }
 
-static int comp_supported(uint8_t comp) {
-  int width = comp >> 4;
-  if (comp == 0x00) return 1;
-  if ((comp & 0xF) != 1) return 0;
-  if (width == 0) width = 16;
-  return width >= 8;
-}
+static int comp_supported(uint8_t comp) { return cqf_bfp_width(comp) >= 0; }
 
 /* ROWS */
 static uint64_t release_of(int stream, uint64_t air) { return air - m.latency_dl[stream]; }
@@ -799,30 +795,9 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
 }
 
 static void unpack_prb(const uint8_t *data, uint8_t comp, uint32_t *re) {
-  if (comp == 0x00) {
-    for (int k = 0; k < 12; k++) {
-      uint32_t i = be16(data + 4 * k), q = be16(data + 4 * k + 2);
-      re[k] = (q << 16) | i;
-    }
-    return;
-  }
-  int width = comp >> 4 ? comp >> 4 : 16;
-  int exponent = data[0] & 0xF;
-  const uint8_t *bits = data + 1;
-  int position = 0;
-  int32_t value[24];
-  for (int v = 0; v < 24; v++) {
-    uint32_t raw = 0;
-    for (int b = 0; b < width; b++, position++)
-      raw = (raw << 1) | ((bits[position >> 3] >> (7 - (position & 7))) & 1);
-    int32_t signed_value = (int32_t)(raw << (32 - width)) >> (32 - width);
-    value[v] = signed_value;
-  }
-  for (int k = 0; k < 12; k++) {
-    uint32_t i = (uint32_t)(value[2 * k] * (1 << exponent)) & 0xFFFF;
-    uint32_t q = (uint32_t)(value[2 * k + 1] * (1 << exponent)) & 0xFFFF;
-    re[k] = (q << 16) | i;
-  }
+  int16_t value[CQF_BFP_VALUES];
+  cqf_bfp_decompress_prb(data, comp, value);
+  for (int k = 0; k < 12; k++) re[k] = (uint32_t)(uint16_t)value[2 * k + 1] << 16 | (uint16_t)value[2 * k];
 }
 
 /* U-PLANE */
@@ -935,7 +910,7 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
       count(CQM_GLOBAL(CQM_UP_RANGE));
       continue;
     }
-    int prb_bytes = section[s].comp ? 3 * (section[s].comp >> 4 ? section[s].comp >> 4 : 16) + 1 : 48;
+    int prb_bytes = cqf_bfp_prb_bytes(section[s].comp);
     store_t *existing = store_find(stream, where.air, 0, a);
     int duplicate = 0;
     int prb = first;

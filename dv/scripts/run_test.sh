@@ -6,7 +6,7 @@ seed=${2:-1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD_DIR:-$root/build/dv}
 rtl_list=${RTL_LIST:-rtl/cqf_top.f}
-sources="dv/model/cqf_model.c dv/model/cqf_dpi.c dv/odu/cqf_odu.c dv/tests/cqf_tests.c"
+sources="dv/model/cqf_model.c dv/model/cqf_bfp.c dv/model/cqf_dpi.c dv/odu/cqf_odu.c dv/tests/cqf_tests.c"
 plusargs="+test=$test +seed=$seed +pcap=$build/$test.pcap"
 
 cd "$root"
