@@ -30,6 +30,8 @@ test: test-unit test-top
 test-unit: test-model
 	dv/scripts/run_unit.sh buf
 	dv/scripts/run_unit.sh rel
+	dv/scripts/run_unit.sh comp
+	BUILD_DIR=$(BUILD)/unit-randinit UNIT_FLAGS="$(call SIM_RANDINIT,2,cqf_ulp_comp)" dv/scripts/run_unit.sh comp 2
 
 # self-test of the compression model
 test-model:
