@@ -371,12 +371,26 @@ module tb_comp;
   else fail("comp_out data unknown while valid");
 
   // RESET CHECKS
-  // From the first edge in reset, so a random start state has been cleared.
+  // From the first edge in reset, so a random start state has been cleared. Each is reported once
+  // per reset.
   logic reset_held = 1'b0;
+  bit   ready_reported = 1'b0;
+  bit   valid_reported = 1'b0;
   always @(posedge clk) begin
     reset_held <= !rst_n;
-    if (!rst_n && reset_held && comp_in_ready !== 1'b0) fail("comp_in_ready not low in reset");
-    if (!rst_n && reset_held && comp_out_valid !== 1'b0) fail("comp_out_valid not low in reset");
+    if (rst_n) begin
+      ready_reported = 1'b0;
+      valid_reported = 1'b0;
+    end else if (reset_held) begin
+      if (comp_in_ready !== 1'b0 && !ready_reported) begin
+        ready_reported = 1'b1;
+        fail("comp_in_ready not low in reset");
+      end
+      if (comp_out_valid !== 1'b0 && !valid_reported) begin
+        valid_reported = 1'b1;
+        fail("comp_out_valid not low in reset");
+      end
+    end
   end
 
   // Asserts reset in mid-cycle under traffic and offers a new PRB in the first cycle after it.
