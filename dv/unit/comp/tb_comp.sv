@@ -371,24 +371,29 @@ module tb_comp;
   else fail("comp_out data unknown while valid");
 
   // RESET CHECKS
-  // From the first edge in reset, so a random start state has been cleared. Each is reported once
-  // per reset.
+  // The first reset is checked from its second edge, because the unit may start without an event
+  // on rst_n. Only the first fault of each kind is an error, so the rest of the run still checks
+  // data, and the end gives the number of resets that showed it.
   logic reset_held = 1'b0;
-  bit   ready_reported = 1'b0;
-  bit   valid_reported = 1'b0;
+  bit   reset_seen = 1'b0;
+  bit   ready_counted = 1'b0;
+  bit   valid_counted = 1'b0;
+  int   resets_ready_high = 0;
+  int   resets_valid_high = 0;
   always @(posedge clk) begin
     reset_held <= !rst_n;
     if (rst_n) begin
-      ready_reported = 1'b0;
-      valid_reported = 1'b0;
-    end else if (reset_held) begin
-      if (comp_in_ready !== 1'b0 && !ready_reported) begin
-        ready_reported = 1'b1;
-        fail("comp_in_ready not low in reset");
+      reset_seen    = reset_seen || reset_held;
+      ready_counted = 1'b0;
+      valid_counted = 1'b0;
+    end else if (reset_held || reset_seen) begin
+      if (comp_in_ready !== 1'b0 && !ready_counted) begin
+        ready_counted = 1'b1;
+        if (resets_ready_high++ == 0) fail("comp_in_ready not low in reset");
       end
-      if (comp_out_valid !== 1'b0 && !valid_reported) begin
-        valid_reported = 1'b1;
-        fail("comp_out_valid not low in reset");
+      if (comp_out_valid !== 1'b0 && !valid_counted) begin
+        valid_counted = 1'b1;
+        if (resets_valid_high++ == 0) fail("comp_out_valid not low in reset");
       end
     end
   end
@@ -509,8 +514,9 @@ module tb_comp;
       if (resets_with_output == 0 || resets_mid_prb == 0 || resets_stalled == 0)
         fail($sformatf("resets missed traffic: %0d with output due, %0d inside a PRB, %0d on a stalled output",
                        resets_with_output, resets_mid_prb, resets_stalled));
-      $display("RESULT resets=%0d with_output=%0d mid_prb=%0d stalled=%0d", resets, resets_with_output,
-               resets_mid_prb, resets_stalled);
+      $display("RESULT resets=%0d with_output=%0d mid_prb=%0d stalled=%0d ready_high=%0d valid_high=%0d",
+               resets, resets_with_output, resets_mid_prb, resets_stalled, resets_ready_high,
+               resets_valid_high);
     end
     if (only == "all") check_coverage();
 
