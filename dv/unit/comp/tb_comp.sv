@@ -77,7 +77,6 @@ module tb_comp;
   expect_t expected[$];
 
   // TEST KNOBS
-  string   phase_name = "none";
   int      gap_pct = 0;
   int      ready_pct = 100;
   int      stall_permille = 0;
@@ -444,7 +443,6 @@ module tb_comp;
     longint start = cycle;
     longint limit;
 
-    phase_name     = name;
     gap_pct        = gaps;
     ready_pct      = ready;
     stall_permille = stalls;
