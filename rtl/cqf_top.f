@@ -35,6 +35,12 @@ rtl/rel/cqf_rel_dec.v
 rtl/rel/cqf_rel_fetch.v
 rtl/rel/cqf_rel_sched.v
 rtl/owd/cqf_dly_drop.v
+rtl/ulp/cqf_ulp_comp.v
+rtl/ulp/cqf_ulp_cap_in.v
+rtl/ulp/cqf_ulp_cap_sel.v
+rtl/ulp/cqf_ulp_cap_pack.v
+rtl/ulp/cqf_ulp_cap_wr.v
+rtl/ulp/cqf_ulp_cap.v
 rtl/csr/cqf_csr.v
 rtl/csr/cqf_csr_cnt.v
 rtl/csr/cqf_csr_wset.v
