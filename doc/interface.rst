@@ -705,7 +705,8 @@ live when the packet's first beat is taken, whose symbols include its
 symbolId. A PRB inside one of them is kept, anything else is discarded
 without a count. A PRB whose number is not above the previous PRB of the
 packet, or at or past the carrier's end, is discarded and the packet is
-counted once under ``UL_CAP_ORDER``. Beats after ``tlast`` that do not
+counted once under ``UL_CAP_ORDER``. The previous PRB is the last one of
+the packet that passed this check. Beats at the end of a packet that do not
 complete a PRB are discarded the same way.
 
 Each kept PRB is compressed with the section's udCompHdr after the REs
