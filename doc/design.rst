@@ -402,6 +402,112 @@ Job port (capture to tx): ``cap_job_valid``, ``cap_job_ready``,
 ``cap_job_stream[5:0]`` and ``cap_job_data[99:0]`` (``CQF_JB_*``). A job is
 offered after the end of its packet has been committed to the buffer.
 
+The capture is a pipeline of five parts, each behind a valid/ready queue:
+
+- The front end (``cqf_ulp_cap_in``) holds the input port for a whole
+  packet and queues up to 16 beats. The first beat of a packet goes into a
+  second ``cqf_win_resolve`` in the cycle it is taken, with no window plane,
+  so only the absolute slot, absolute symbol and air time are used. Its
+  result meets the whole-packet checks and the table of each stream's last
+  captured symbol, and every packet that is kept then asks ulc for its
+  sections. At most four packets are between the port and the lookup, and
+  at most two lookup answers are in flight or held, because ulc cannot be
+  backpressured.
+- The selector (``cqf_ulp_cap_sel``) takes beats in three stages. Stage 0
+  checks the PRB order and compares the PRB with all 32 entries of the
+  answer, stage 1 picks the section and decides whether the PRB continues
+  the current run (next PRB number, same sectionId), and stage 2 feeds the
+  compressor. The order check compares with the last PRB that passed it. A
+  packet starts only after the previous one has left stage 2, which costs
+  about three cycles per packet and lets the packet record and its answer
+  stay at their queue heads.
+- The compressor (``cqf_ulp_comp``) is described below.
+- The packer (``cqf_ulp_cap_pack``) appends each compressed PRB to the
+  current run in the staging RAM, 16 bytes a cycle, and closes the run when
+  the next PRB does not continue it or the packet ends. A closed run goes to
+  the writer with its byte count and descriptor.
+- The writer (``cqf_ulp_cap_wr``) opens each closed run in the capture
+  buffer, up to four ahead of its data, reads the run back from the staging
+  RAM and sends it if it was admitted, or skips it. It never opens past a
+  packet end, because the buffer takes an end only after every open before
+  it has been answered and fed. Every packet that was taken at a port,
+  dropped ones included, gets one end with commit set. The job follows the
+  end if the packet kept a fragment, with ``air + Ta3_min`` and
+  ``air + Ta3_max`` from ``cfg_wset_active`` in the cycle the end is taken.
+
+A PRB record travels beside the compressor in an 8-entry queue. It carries
+the section fields, the run start flag and the packet end, and the drop and
+order flags of the packet. A kept PRB cut short by ``tlast`` is filled up
+to three beats with zeros, so the compressor never sees a partial PRB, and
+its record marks it for discard.
+
+Staging
+~~~~~~~
+
+A fragment's byte count must be known when it is opened, but a run's
+length is known only when the next PRB or the packet end arrives. We
+therefore stage every run in a RAM of 1,024 words of 16 bytes (16 KiB,
+``cqf_ram_1r1w``) before opening it. Each run starts on a word boundary
+and its bytes are packed without gaps, first byte highest. The largest run,
+273 PRBs of 16-bit BFP, is 13,377 bytes or 837 words, so the RAM always
+holds one whole run and part of the next. The packer waits while the RAM is
+full. Space is freed as the writer reads, so a run that is being filled can
+always grow into space left by the runs ahead of it, and no run waits for
+another that cannot close.
+
+The buffer's writer port takes 8 bytes a cycle, less than the compressor
+gives at 9-bit BFP (28 bytes every three cycles) and wider. Bursts
+are absorbed by the staging RAM and beyond that by ``tready``. At full load
+(8 streams of 273 PRBs at 9-bit BFP and 30 kHz) the port is busy for
+7,644 of the 17,536 cycles of a symbol. A 273-PRB run at 9-bit BFP is
+7,644 bytes (478 words), so two fit in the RAM and a run fills while the
+previous one drains.
+
+Counter events come from the writer through one output register:
+``UL_CAP_DROP`` and ``UL_CAP_ORDER`` at the packet's end, and
+``UL_EXHAUST`` for every refused open, whatever its response code, merged
+with ``cap_ev_inc`` up to 255.
+
+Compressor (``cqf_ulp_comp``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The compressor takes one beat a cycle and gives one PRB every three cycles
+while ``comp_out_ready`` is high. It applies reMask, forms the bitwise OR
+of the magnitudes as the beats arrive, and then takes four stages for the
+exponent, the rounding add, the shift with saturation, and the packing.
+Each width from 8 to 16 has its own fixed packing wiring, and the PRB's
+width selects one. The rule it implements is that of Compression in
+``interface.rst``. A udCompHdr other than 0x00 and BFP of widths 8 to 16 is
+packed as uncompressed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``comp_in_valid``, ``comp_in_ready``
+     - in, out
+     - beat handshake
+   * - ``comp_in_data[127:0]``
+     - in
+     - 4 REs, RE ``k`` at ``[32k+31:32k]``, I low, Q high
+   * - ``comp_in_last``
+     - in
+     - third beat of the PRB
+   * - ``comp_in_comp[7:0]``, ``comp_in_remask[11:0]``
+     - in
+     - udCompHdr and reMask (bit 11 is RE 0), the same on all three beats
+   * - ``comp_out_valid``, ``comp_out_ready``
+     - out, in
+     - PRB handshake
+   * - ``comp_out_data[391:0]``
+     - out
+     - the PRB's bytes, first byte in ``[391:384]``, unused low bytes zero
+   * - ``comp_out_bytes[5:0]``
+     - out
+     - 48 uncompressed, ``3w + 1`` for BFP of width ``w``
+
 Packet build (``cqf_ulp_bld``)
 ------------------------------
 
