@@ -29,8 +29,8 @@ module cqf_ulp_comp (
   reg             valid_s2;
   reg             valid_s3;
   reg             valid_s4;
-  reg             valid_s5;
-  wire            adv = !valid_s5 || comp_out_ready;
+  wire            out_room;
+  wire            adv = !valid_s4 || out_room;
 
   // ASSEMBLY
   reg     [  1:0] beat_q;
@@ -226,7 +226,7 @@ module cqf_ulp_comp (
     end
   end
 
-  // STAGE 5: PACKING
+  // PACKING AND OUTPUT
   // Every width has its own fixed wiring, and the PRB's width picks one.
   wire [OUT_W-9:0] packed_w[MIN_W:MAX_W];
 
@@ -246,8 +246,8 @@ module cqf_ulp_comp (
     end
   endgenerate
 
-  reg [OUT_W-1:0] out_s5;
-  reg [      5:0] bytes_s5;
+  reg [OUT_W-1:0] out_word;
+  reg [      5:0] out_bytes;
   reg [OUT_W-9:0] packed_pick;
 
   always @(*) begin
@@ -257,28 +257,36 @@ module cqf_ulp_comp (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s5 <= 1'b0;
-    end else if (adv) begin
-      valid_s5 <= valid_s4;
+  always @(*) begin
+    if (bfp_s4) begin
+      out_word  = {4'd0, exp_s4, packed_pick};
+      out_bytes = 6'd3 * {1'b0, width_s4} + 6'd1;
+    end else begin
+      out_word  = {packed_w[MAX_W], 8'd0};
+      out_bytes = U16_BYTES;
     end
   end
 
-  always @(posedge clk) begin
-    if (adv) begin
-      if (bfp_s4) begin
-        out_s5   <= {4'd0, exp_s4, packed_pick};
-        bytes_s5 <= 6'd3 * {1'b0, width_s4} + 6'd1;
-      end else begin
-        out_s5   <= {packed_w[MAX_W], 8'd0};
-        bytes_s5 <= U16_BYTES;
-      end
-    end
-  end
+  // The output queue decouples the stages from comp_out_ready, so the stall
+  // decision above depends on registers only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign comp_out_valid = valid_s5;
-  assign comp_out_data  = out_s5;
-  assign comp_out_bytes = bytes_s5;
+  cqf_fifo #(
+      .WIDTH (OUT_W + 6),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (valid_s4 && out_room),
+      .fifo_in_ready (out_room),
+      .fifo_in_data  ({out_bytes, out_word}),
+      .fifo_out_valid(comp_out_valid),
+      .fifo_out_ready(comp_out_ready),
+      .fifo_out_data ({comp_out_bytes, comp_out_data}),
+      .fifo_count    (out_count)
+  );
 
 endmodule
