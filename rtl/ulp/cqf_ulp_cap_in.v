@@ -202,41 +202,81 @@ module cqf_ulp_cap_in (
 
   // WHOLE-PACKET CHECKS
   // Each stream keeps its last captured absolute symbol, and a packet must be
-  // strictly after it as a signed 16-bit difference.
-  wire [5:0] aux_stream = aux_out[0+:6];
-  wire [31:0] aux_sof = aux_out[6+:32];
-  wire aux_en = aux_out[38];
-  wire [8:0] aux_nprb = aux_out[39+:9];
-  wire aux_bad = aux_out[48];
-  wire aux_time_valid = aux_out[49];
-  wire [7:0] aux_frame = aux_out[50+:8];
-  wire [3:0] aux_subframe = aux_out[58+:4];
-  wire [3:0] aux_slot = aux_out[62+:4];
-  wire [3:0] aux_symbol = aux_out[66+:4];
+  // strictly after it as a signed 16-bit difference. The table is read one
+  // stage ahead of the compare, so a write made in the cycle of that read is
+  // taken from the write register instead.
+  reg  [         AUX_W-1:0] aux_s1;
+  reg  [              65:0] res_s1;
+  reg                       valid_s1;
+  reg  [              15:0] read_sym_s1;
+  reg                       read_valid_s1;
+  reg                       wrote_q;
+  reg  [               5:0] wrote_stream_q;
+  reg  [              15:0] wrote_sym_q;
 
-  wire [15:0] res_sym = res_result[CQF_WR_ABS_SYM_LO+:CQF_ABS_W];
-  wire [15:0] res_slot = res_result[CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
-  wire [31:0] res_air = res_result[CQF_WR_AIR_LO+:CQF_WIN_W];
+  reg  [              15:0] last_sym_q                 [0:CQF_NUM_STREAM-1];
+  reg  [CQF_NUM_STREAM-1:0] last_valid_q;
+  wire [               5:0] res_stream = aux_out[0+:6];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= res_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    aux_s1        <= aux_out;
+    res_s1        <= res_result;
+    read_sym_s1   <= last_sym_q[res_stream];
+    read_valid_s1 <= last_valid_q[res_stream];
+  end
+
+  wire [5:0] aux_stream = aux_s1[0+:6];
+  wire [31:0] aux_sof = aux_s1[6+:32];
+  wire aux_en = aux_s1[38];
+  wire [8:0] aux_nprb = aux_s1[39+:9];
+  wire aux_bad = aux_s1[48];
+  wire aux_time_valid = aux_s1[49];
+  wire [7:0] aux_frame = aux_s1[50+:8];
+  wire [3:0] aux_subframe = aux_s1[58+:4];
+  wire [3:0] aux_slot = aux_s1[62+:4];
+  wire [3:0] aux_symbol = aux_s1[66+:4];
+
+  wire [15:0] res_sym = res_s1[CQF_WR_ABS_SYM_LO+:CQF_ABS_W];
+  wire [15:0] res_slot = res_s1[CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+  wire [31:0] res_air = res_s1[CQF_WR_AIR_LO+:CQF_WIN_W];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] res_verdict_unused = res_result[CQF_WR_VERDICT_LO+:2];  // no window here
+  wire [1:0] res_verdict_unused = res_s1[CQF_WR_VERDICT_LO+:2];  // no window here
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [15:0] last_sym_q[0:CQF_NUM_STREAM-1];
-  reg [CQF_NUM_STREAM-1:0] last_valid_q;
-  wire [15:0] since_last = res_sym - last_sym_q[aux_stream];
-  wire not_after = last_valid_q[aux_stream] && (since_last[15] || (since_last == 16'd0));
+  wire forward = wrote_q && (wrote_stream_q == aux_stream);
+  wire [15:0] last_sym = forward ? wrote_sym_q : read_sym_s1;
+  wire last_valid = forward || read_valid_s1;
+  wire [15:0] since_last = res_sym - last_sym;
+  wire not_after = last_valid && (since_last[15] || (since_last == 16'd0));
   wire drop = aux_bad || !aux_time_valid || !aux_en || not_after;
+  wire write = valid_s1 && !drop;
   integer s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_valid_q <= {CQF_NUM_STREAM{1'b0}};
+      last_valid_q   <= {CQF_NUM_STREAM{1'b0}};
+      wrote_q        <= 1'b0;
+      wrote_stream_q <= 6'd0;
+      wrote_sym_q    <= 16'd0;
       for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
         last_sym_q[s] <= 16'd0;
       end
-    end else if (res_valid && !drop) begin
-      last_valid_q[aux_stream] <= 1'b1;
-      last_sym_q[aux_stream]   <= res_sym;
+    end else begin
+      wrote_q <= write;
+      if (write) begin
+        last_valid_q[aux_stream] <= 1'b1;
+        last_sym_q[aux_stream]   <= res_sym;
+        wrote_stream_q           <= aux_stream;
+        wrote_sym_q              <= res_sym;
+      end
     end
   end
 
@@ -270,7 +310,7 @@ module cqf_ulp_cap_in (
   ) u_lkq (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (res_valid),
+      .fifo_in_valid (valid_s1),
       .fifo_in_ready (lkq_ready),
       .fifo_in_data  ({res_slot, pkt_record}),
       .fifo_out_valid(lkq_valid),

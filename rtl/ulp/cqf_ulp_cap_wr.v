@@ -137,6 +137,8 @@ module cqf_ulp_cap_wr (
   reg order_ev_q;
   reg job_valid_q;
   reg read_wait_q;  // a read returns this cycle
+  reg [31:0] air_q;
+  wire [31:0] ctx_air = ctx_data[ULP_PK_AIR_LO+:32];
 
   wire fl_end = flight_out[FLIGHT_W-1];
   wire fl_order = flight_out[FLIGHT_W-2];
@@ -208,6 +210,7 @@ module cqf_ulp_cap_wr (
       read_wait_q  <= 1'b0;
       admitted_q   <= 1'b0;
       end_wait_q   <= 1'b0;
+      air_q        <= 32'd0;
     end else begin
       read_wait_q <= stage_rd_en;
       if (stage_rd_en) begin
@@ -233,6 +236,7 @@ module cqf_ulp_cap_wr (
             end
           end else if (load_end) begin
             state_q <= D_END;
+            air_q   <= ctx_air;
           end
         end
         D_DATA: begin
@@ -260,7 +264,6 @@ module cqf_ulp_cap_wr (
   // Eligible time and deadline use the window set in force at the end.
   reg  [                  5:0] job_stream_q;
   reg  [         CQF_JB_W-1:0] job_data_q;
-  wire [                 31:0] ctx_air = ctx_data[ULP_PK_AIR_LO+:32];
   wire [                 31:0] ta3_min = cfg_wset_active[CQF_WP_TA3_MIN*32+:32];
   wire [                 31:0] ta3_max = cfg_wset_active[CQF_WP_TA3_MAX*32+:32];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -283,8 +286,8 @@ module cqf_ulp_cap_wr (
     if (end_take) begin
       job_stream_q <= ctx_stream;
       job_data_q <= {
-        ctx_air + ta3_max,
-        ctx_air + ta3_min,
+        air_q + ta3_max,
+        air_q + ta3_min,
         ctx_data[ULP_PK_SYMID_LO+:4],
         ctx_data[ULP_PK_SLOT_LO+:4],
         ctx_data[ULP_PK_SUBF_LO+:4],

@@ -157,6 +157,7 @@ module cqf_ulp_comp (
   reg     [             3:0] exp_s3;
   reg     [             4:0] width_s3;
   reg                        bfp_s3;
+  reg     [       SUM_W-1:0] high_s3;  // 2^(w-1) - 1
   reg     [       SUM_W-1:0] round;
   integer                    i;
 
@@ -181,6 +182,7 @@ module cqf_ulp_comp (
       exp_s3   <= exp_s2;
       width_s3 <= width_s2;
       bfp_s3   <= bfp_s2;
+      high_s3  <= ({{(SUM_W - 1) {1'b0}}, 1'b1} << (width_s2 - 5'd1)) - 1'b1;
     end
   end
 
@@ -191,16 +193,14 @@ module cqf_ulp_comp (
   reg                    bfp_s4;
   reg [VAL_W*VALUES-1:0] mant;
   reg [       SUM_W-1:0] shifted;
-  reg [       SUM_W-1:0] high;  // 2^(w-1) - 1
   reg [       SUM_W-1:0] low;  // -2^(w-1)
 
   always @(*) begin
-    high = ({{(SUM_W - 1) {1'b0}}, 1'b1} << (width_s3 - 5'd1)) - 1'b1;
-    low  = ~high;
+    low = ~high_s3;
     for (i = 0; i < VALUES; i = i + 1) begin
       shifted = $signed(sum_s3[SUM_W*i+:SUM_W]) >>> exp_s3;
-      if ($signed(shifted) > $signed(high)) begin
-        mant[VAL_W*i+:VAL_W] = high[VAL_W-1:0];
+      if ($signed(shifted) > $signed(high_s3)) begin
+        mant[VAL_W*i+:VAL_W] = high_s3[VAL_W-1:0];
       end else if ($signed(shifted) < $signed(low)) begin
         mant[VAL_W*i+:VAL_W] = low[VAL_W-1:0];
       end else begin
