@@ -414,8 +414,8 @@ The capture is a pipeline of five parts, each behind a valid/ready queue:
   at most two lookup answers are in flight or held, because ulc cannot be
   backpressured. The lookup is made some ten cycles after the first beat is
   taken. This cannot change its answer, because an uplink row stays live
-  for more than a slot after its symbols and its C-plane messages are late
-  before their air time.
+  for more than a slot after its symbols, and a C-plane message for the
+  slot that arrives after its air time is late.
 - The selector (``cqf_ulp_cap_sel``) takes beats in three stages. Stage 0
   checks the PRB order and compares the PRB with all 32 entries of the
   answer, stage 1 picks the section and decides whether the PRB continues

@@ -157,8 +157,31 @@ module cqf_ulp_cap_chk (
   ));
 
   // ONE PORT AT A TIME
+  // A packet keeps its port to the end, and between packets the port that
+  // was not served last wins when both wait.
+  logic in_pkt_q;
+  logic prach_pkt_q;  // the current or last packet came from PRACH
+  wire  fft_take = fft_tvalid && fft_tready;
+  wire  prach_take = prach_tvalid && prach_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_pkt_q    <= 1'b0;
+      prach_pkt_q <= 1'b0;
+    end else if (fft_take || prach_take) begin
+      in_pkt_q    <= !(fft_take ? fft_tlast : prach_tlast);
+      prach_pkt_q <= prach_take;
+    end
+  end
+
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(fft_tready && prach_tready));
+  a_port_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_pkt_q |-> (prach_pkt_q ? !fft_tready : !prach_tready));
+  a_port_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !in_pkt_q && fft_tvalid && prach_tvalid && (fft_take || prach_take) |-> prach_take == !prach_pkt_q);
 
   // LOOKUPS
   a_lk_rsp_expected :
