@@ -34,6 +34,11 @@ rtl/rel/cqf_rel.v
 rtl/rel/cqf_rel_dec.v
 rtl/rel/cqf_rel_fetch.v
 rtl/rel/cqf_rel_sched.v
+rtl/ulp/cqf_ulp_bld_ring.v
+rtl/ulp/cqf_ulp_bld_plan.v
+rtl/ulp/cqf_ulp_bld_read.v
+rtl/ulp/cqf_ulp_bld_emit.v
+rtl/ulp/cqf_ulp_bld.v
 rtl/owd/cqf_dly_drop.v
 rtl/csr/cqf_csr.v
 rtl/csr/cqf_csr_cnt.v
