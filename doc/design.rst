@@ -430,6 +430,94 @@ Configuration: ``cfg_mac_sa``, ``cfg_ul_da``, ``cfg_ul_vlan_en``,
 ``cfg_ul_vlan_tci``, ``cfg_ethertype``, ``cfg_ul_mtu``, ``cfg_eaxc_ul``,
 ``cfg_stream_ul_nprb``.
 
+The builder is a pipeline of four stages, so that the next packet is
+planned and its blocks are read while the current one is still leaving:
+
+- intake (``cqf_ulp_bld``) takes the request, allocates a progress slot on
+  a first packet, seals the context and stores its descriptors;
+- the planner (``cqf_ulp_bld_plan``) decides the packet's sections and
+  writes one record per section into a 128-entry ring
+  (``cqf_ulp_bld_ring``), then a packet record with the payload size;
+- the reader (``cqf_ulp_bld_read``) follows each section's blocks and frees
+  the context after a job's last block read;
+- the emitter (``cqf_ulp_bld_emit``) writes the headers, realigns the PRB
+  bytes and pads the frame.
+
+Progress slots
+~~~~~~~~~~~~~~
+
+There are ``CQF_TX_INPROG`` slots. A slot is taken by a job's first request
+and held until the reader frees the context, so a first request that finds
+no free slot waits at the intake. Later requests find their slot by stream.
+Every slot owns 64 entries of a 256-entry descriptor RAM, indexed by
+``{slot, descriptor}``, with startPrb, numPrb, udCompHdr, sectionId (read
+at ``CQF_UD_SECID_LO``) and the first block. A context holds at most 64
+descriptors, so a longer list is cut. The planner keeps, per slot, the
+descriptor count, the current descriptor and the PRBs and bytes of it
+already sent. The reader keeps, per slot, the block that holds the next byte
+of a fragment cut by the end of a packet, so the next packet reads that
+block again instead of walking the chain from its start.
+
+Planning
+~~~~~~~~
+
+A packet must be planned whole before its first beat, because the eCPRI
+payload size comes early in the header. The planner starts with a budget of
+``UL_MTU`` minus 12 bytes and works one section at a time:
+
+- the room is the budget less the section header (4 bytes, or 6 with
+  ``UP_COMP``);
+- the PRBs that fit are ``(room * R) >> 20`` with ``R = ceil(2^20 / b)``
+  from a table per PRB size ``b`` (48 uncompressed, ``3w + 1`` for BFP).
+  Every room below 2^14 gives the exact quotient, so no correction step is
+  needed;
+- the section takes the rest of the fragment when it fits and has at most
+  255 PRBs, or covers the whole carrier (sent with numPrbu 0), and
+  otherwise the smallest of the quotient, the rest of the fragment and 255;
+- a section that leaves no room for another header and one PRB ends the
+  packet.
+
+Each step is one register stage (subtract, multiply, compare, multiply), so
+a section takes eight cycles. This is well below the output time of a
+section of more than two PRBs. Only packets made of many one-PRB fragments
+are planned more slowly than they are sent.
+
+A section record carries the header fields, its PRB bytes, and where its
+bytes start: the fragment's first block, or the slot's resume block, or
+straight after the previous section when a 255-PRB limit split the
+fragment. A job's last packet adds a free record behind its sections. The
+ring holds more than the 65 sections one packet can have (64 fragments and
+one split), so the planner can always finish a packet while the previous
+one drains.
+
+Block reads
+~~~~~~~~~~~
+
+The reader has one block read in flight, because each link arrives with its
+block, and reads a block about every three cycles. It reads only when the
+four-word queue toward the emitter has room, so a returned block is always
+taken. The words a section needs follow from its start offset and length. A
+section that goes on in the block where the previous one ended does not
+read that block again.
+
+Realignment
+~~~~~~~~~~~
+
+The emitter cuts the frame into chunks of up to 8 bytes: the headers from a
+30-byte vector, each section header, then the PRB bytes. A PRB chunk never
+crosses the end of a block word or of a section. The realigner shifts the
+512-bit word at the head of the queue by the chunk's byte offset, and a
+packer merges the chunks into beats, carrying up to 7 bytes. The last chunk
+may leave a second beat, which is sent in the idle cycle before the next
+packet starts.
+
+A beat leaves nearly every cycle. A short chunk at the end of a block word
+costs one cycle, a section header one and the packet header five, so a
+packet of 9-bit BFP PRBs runs at more than 8/9 of a beat per cycle. The MAC
+drains at most 390.625/491.52 (0.79) of a beat per radio cycle. An
+eight-beat queue holds the output, and the emitter stops cutting chunks
+when it holds more than four beats.
+
 Egress (``cqf_tx``)
 -------------------
 
