@@ -477,10 +477,11 @@ payload size comes early in the header. The planner starts with a budget of
 - a section that leaves no room for another header and one PRB ends the
   packet.
 
-Each step is one register stage (subtract, multiply, compare, multiply), so
-a section takes eight cycles. This is well below the output time of a
-section of more than two PRBs. Only packets made of many one-PRB fragments
-are planned more slowly than they are sent.
+The steps are registered (subtract, four partial products of 4-bit slices
+of the room, their sum, compare, multiply), so a section takes nine cycles.
+This is well below the output time of a section of more than two PRBs.
+Only packets made of many one-PRB fragments are planned more slowly than
+they are sent.
 
 A section record carries the header fields, its PRB bytes, and where its
 bytes start: the fragment's first block, or the slot's resume block, or

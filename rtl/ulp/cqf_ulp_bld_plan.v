@@ -51,6 +51,7 @@ module cqf_ulp_bld_plan (
   localparam [3:0] PL_PUSH = 4'd7;
   localparam [3:0] PL_FREE = 4'd8;
   localparam [3:0] PL_FINISH = 4'd9;
+  localparam [3:0] PL_QUOT = 4'd10;
 
   reg [3:0] pl_state_q;
 
@@ -89,6 +90,7 @@ module cqf_ulp_bld_plan (
   reg [CQF_MTU_W:0] sc_whole_bytes_q;
   reg sc_carrier_q;
   reg [6:0] sc_hdr_prb_q;
+  reg [19:0] sc_prod_q[0:3];  // four-bit slices of the room times the reciprocal
   reg [CQF_NUM_PRB_W-1:0] sc_fit_q;
   reg sc_fits_all_q;
   reg [CQF_NUM_PRB_W-1:0] sc_take_q;
@@ -162,8 +164,11 @@ module cqf_ulp_bld_plan (
   wire frag_done = (sc_take_q == fr_remain_q);
   wire last_frag = (pl_idx_q + 1'b1 == pl_count_q);
   wire run_end = frag_done || !next_fits;
+  // The multiply is split into four slices of the room, summed one stage later.
+  wire [15:0] room_pad = {2'd0, sc_room_q[CQF_MTU_W-1:0]};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [29:0] quotient_full = sc_room_q[CQF_MTU_W-1:0] * fr_recip_q;
+  wire [29:0] quotient_full = {sc_prod_q[3][17:0], 12'd0} + {2'd0, sc_prod_q[2], 8'd0}
+      + {6'd0, sc_prod_q[1], 4'd0} + {10'd0, sc_prod_q[0]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CQF_NUM_PRB_W-1:0] quotient = quotient_full[RECIP_SHIFT+:CQF_NUM_PRB_W];
   wire [CQF_MTU_W-1:0] whole_bytes = {5'd0, fr_remain_q} * {8'd0, fr_prb_bytes_q};
@@ -226,7 +231,8 @@ module cqf_ulp_bld_plan (
         PL_READ: pl_state_q <= PL_DESC;
         PL_DESC: pl_state_q <= PL_CALC;
         PL_CALC: pl_state_q <= PL_DIV;
-        PL_DIV: pl_state_q <= PL_PICK;
+        PL_DIV: pl_state_q <= PL_QUOT;
+        PL_QUOT: pl_state_q <= PL_PICK;
         PL_PICK:
         pl_state_q <= (take_all || (take_part != {CQF_NUM_PRB_W{1'b0}})) ? PL_MUL : PL_FINISH;
         PL_MUL: pl_state_q <= PL_PUSH;
@@ -303,8 +309,13 @@ module cqf_ulp_bld_plan (
 
     // PRBs that fit
     if (pl_state_q == PL_DIV) begin
-      sc_fit_q      <= sc_room_q[CQF_MTU_W] ? {CQF_NUM_PRB_W{1'b0}} : quotient;
+      for (s = 0; s < 4; s = s + 1) begin
+        sc_prod_q[s] <= {16'd0, room_pad[s*4+:4]} * {4'd0, fr_recip_q};
+      end
       sc_fits_all_q <= !sc_room_q[CQF_MTU_W] && (sc_whole_bytes_q <= sc_room_q);
+    end
+    if (pl_state_q == PL_QUOT) begin
+      sc_fit_q <= sc_room_q[CQF_MTU_W] ? {CQF_NUM_PRB_W{1'b0}} : quotient;
     end
 
     if (pl_state_q == PL_PICK) begin
