@@ -85,18 +85,19 @@ module cqf_ulp_bld (
   reg [ULP_BLD_SLOT_W-1:0] match_slot;
   reg [ULP_BLD_SLOT_W-1:0] free_slot;
   reg free_any;
+  integer k;
   integer s;
 
   always @(*) begin
     match_slot = {ULP_BLD_SLOT_W{1'b0}};
     free_slot  = {ULP_BLD_SLOT_W{1'b0}};
     free_any   = 1'b0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (slot_open_q[s] && (slot_stream_q[s] == tx_pkt_stream)) begin
-        match_slot = s[ULP_BLD_SLOT_W-1:0];
+    for (k = SLOTS - 1; k >= 0; k = k - 1) begin
+      if (slot_open_q[k] && (slot_stream_q[k] == tx_pkt_stream)) begin
+        match_slot = k[ULP_BLD_SLOT_W-1:0];
       end
-      if (!slot_busy_q[s]) begin
-        free_slot = s[ULP_BLD_SLOT_W-1:0];
+      if (!slot_busy_q[k]) begin
+        free_slot = k[ULP_BLD_SLOT_W-1:0];
         free_any  = 1'b1;
       end
     end

@@ -192,6 +192,7 @@ module cqf_ulp_bld_plan (
   wire pkt_in_ready;
 
   integer s;
+  integer slice;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,8 +310,8 @@ module cqf_ulp_bld_plan (
 
     // PRBs that fit
     if (pl_state_q == PL_DIV) begin
-      for (s = 0; s < 4; s = s + 1) begin
-        sc_prod_q[s] <= {16'd0, room_pad[s*4+:4]} * {4'd0, fr_recip_q};
+      for (slice = 0; slice < 4; slice = slice + 1) begin
+        sc_prod_q[slice] <= {16'd0, room_pad[slice*4+:4]} * {4'd0, fr_recip_q};
       end
       sc_fits_all_q <= !sc_room_q[CQF_MTU_W] && (sc_whole_bytes_q <= sc_room_q);
     end
