@@ -7,3 +7,4 @@ dv/checkers/cqf_buf_chk.sv
 dv/checkers/cqf_rel_chk.sv
 dv/checkers/cqf_csr_chk.sv
 dv/checkers/cqf_ulp_cap_chk.sv
+dv/checkers/cqf_ulp_bld_chk.sv
