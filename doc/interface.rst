@@ -802,7 +802,8 @@ is only emitted if at least one PRB follows it. A fragment that covers the
 whole carrier (startPrb 0, all ``NUM_PRB`` PRBs) and fits in one packet
 is sent with ``numPrbu`` 0. A 273-PRB fragment at 11-bit BFP with
 ``UP_COMP`` set and ``UL_MTU`` 9,000, for example, goes out as sections of
-255 and 8 PRBs in the first packet and 10 PRBs in the second.
+255 and 9 PRBs in the first packet (exactly 9,000 bytes) and 9 PRBs in the
+second.
 
 Scheduling
 ~~~~~~~~~~

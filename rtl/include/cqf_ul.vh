@@ -24,7 +24,7 @@ localparam integer CQF_US_W         = 50;
 // The capture buffer's descriptor reuses the downlink layout of cqf_buf,
 // {beamId[14:0], reMask, udCompHdr, numPrb, startPrb}, with {3'b000,
 // sectionId} in the beamId field.
-localparam integer CQF_UD_SECID_LO  = 41;          // [52:41] sectionId
+localparam integer CQF_UD_SECID_LO  = 38;          // [49:38] sectionId
 
 // JOB, capture to tx, LSB first
 localparam integer CQF_JB_SYM_LO    = 0;           // [15:0] absolute symbol
