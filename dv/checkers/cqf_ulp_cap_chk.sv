@@ -49,8 +49,8 @@ module cqf_ulp_cap_chk (
 
   localparam int LOOKUP_LIMIT = 2;  // answers the capture can hold
   localparam int STAGE_WORDS = 1024;
-  localparam int CAP_ID_LO = 11'h600 + 27;  // UL_CAP_DROP, UL_CAP_ORDER, UL_EXHAUST
-  localparam int CAP_ID_HI = 11'h600 + 29;
+  localparam int CAP_ID_LO = 'h600 + 27;  // UL_CAP_DROP, UL_CAP_ORDER, UL_EXHAUST
+  localparam int CAP_ID_HI = 'h600 + 29;
 
   // OUTSTANDING WORK
   int lk_outstanding;
@@ -225,11 +225,11 @@ module cqf_ulp_cap_chk (
   // EVENTS
   a_ev_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cap_ev_valid |-> cap_ev_id >= CAP_ID_LO && cap_ev_id <= CAP_ID_HI && cap_ev_inc != 8'd0);
+    cap_ev_valid |-> int'(cap_ev_id) >= CAP_ID_LO && int'(cap_ev_id) <= CAP_ID_HI && cap_ev_inc != 8'd0);
 
   // STAGING RAM
   a_stage_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_used <= STAGE_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(stage_used) <= STAGE_WORDS);
 
   // COVERAGE
   c_both_wait :
@@ -239,7 +239,7 @@ module cqf_ulp_cap_chk (
   c_open_ahead :
   cover property (@(posedge clk) disable iff (!rst_n) cap_wr_open_valid && cap_wr_data_valid);
   c_stage_full :
-  cover property (@(posedge clk) disable iff (!rst_n) stage_used == STAGE_WORDS);
+  cover property (@(posedge clk) disable iff (!rst_n) int'(stage_used) == STAGE_WORDS);
 
 endmodule
 
