@@ -461,10 +461,10 @@ another that cannot close.
 The buffer's writer port takes 8 bytes a cycle, less than the compressor
 gives at 9-bit BFP (28 bytes every three cycles) and wider. Bursts
 are absorbed by the staging RAM and beyond that by ``tready``. At full load
-(8 streams of 273 PRBs at 9-bit BFP and 30 kHz) the port is busy for
-7,644 of the 17,536 cycles of a symbol. A 273-PRB run at 9-bit BFP is
-7,644 bytes (478 words), so two fit in the RAM and a run fills while the
-previous one drains.
+(8 streams of 273 PRBs at 9-bit BFP and 30 kHz) the port moves 61,152
+bytes per symbol, in 7,644 of its 17,536 cycles. One such run is 478
+words, so two fit in the RAM and a run fills while the previous one
+drains.
 
 Counter events come from the writer through one output register:
 ``UL_CAP_DROP`` and ``UL_CAP_ORDER`` at the packet's end, and
@@ -478,6 +478,8 @@ The compressor takes one beat a cycle and gives one PRB every three cycles
 while ``comp_out_ready`` is high. It applies reMask, forms the bitwise OR
 of the magnitudes as the beats arrive, and then takes four stages for the
 exponent, the rounding add, the shift with saturation, and the packing.
+The packed PRB waits in a two-entry output queue, so the stall of the
+stages depends on registers only.
 Each width from 8 to 16 has its own fixed packing wiring, and the PRB's
 width selects one. The rule it implements is that of Compression in
 ``interface.rst``. A udCompHdr other than 0x00 and BFP of widths 8 to 16 is
