@@ -41,8 +41,10 @@ module cqf_ulp_comp (
   reg     [ 14:0] beat_or;
   integer         k;
 
+  reg             live_q;  // out of reset, so no beat is taken while in it
+
   wire            final_beat = (beat_q == 2'd2) || comp_in_last;
-  assign comp_in_ready = !final_beat || adv;
+  assign comp_in_ready = live_q && (!final_beat || adv);
   wire take = comp_in_valid && comp_in_ready;
 
   // A value's magnitude is v for v >= 0 and -v - 1 below, which is v with its
@@ -64,6 +66,14 @@ module cqf_ulp_comp (
       end
       beat_or = beat_or | (masked[32*k+:15] ^ {15{masked[32*k+15]}})
                         | (masked[32*k+16+:15] ^ {15{masked[32*k+31]}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
     end
   end
 
