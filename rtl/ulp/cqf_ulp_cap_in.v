@@ -78,12 +78,21 @@ module cqf_ulp_cap_in (
   wire src_valid = pick_prach ? prach_tvalid : fft_tvalid;
   wire src_last = pick_prach ? prach_tlast : fft_tlast;
   wire first_room = (inflight_q != PKT_LIMIT) && aux_ready;
-  wire src_ready = beatq_ready && (in_pkt_q || first_room);
+  reg live_q;  // out of reset, so no beat is taken while in it
+  wire src_ready = live_q && beatq_ready && (in_pkt_q || first_room);
   wire take = src_valid && src_ready;
   wire take_first = take && !in_pkt_q;
 
   assign fft_tready   = !pick_prach && src_ready;
   assign prach_tready = pick_prach && src_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
