@@ -211,7 +211,8 @@ module cqf_ulp_cap_in (
 
   // WHOLE-PACKET CHECKS
   // Each stream keeps its last captured absolute symbol, and a packet must be
-  // strictly after it as a signed 16-bit difference. The table is read one
+  // strictly after it as a signed 16-bit difference. Disabling the stream
+  // forgets it. The table is read one
   // stage ahead of the compare, so a write made in the cycle of that read is
   // taken from the write register instead.
   reg  [         AUX_W-1:0] aux_s1;
@@ -280,6 +281,7 @@ module cqf_ulp_cap_in (
       end
     end else begin
       wrote_q <= write;
+      last_valid_q <= last_valid_q & cfg_stream_ul_en;
       if (write) begin
         last_valid_q[aux_stream] <= 1'b1;
         last_sym_q[aux_stream]   <= res_sym;
