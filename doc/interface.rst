@@ -642,7 +642,9 @@ message's earlier sections added. A row is live from its first insert
 until local time reaches the start of the slot two after its own, at the
 stream's numerology. Every stored section counts ``UL_SECTION`` once and
 is sent on the section command port once the message has ended good, in
-message order.
+message order. A stored section is seen by capture packets whose first beat
+is taken at least 1,024 cycles after the message's last beat; for a packet
+taken earlier it may or may not be seen.
 
 Section commands
 ~~~~~~~~~~~~~~~~
@@ -697,7 +699,10 @@ symbolId is out of range, if the timeline is invalid, or if its absolute
 symbol is not after the last symbol of the same stream that was captured
 (modulo 2^16, as a signed difference), so each stream's symbols are
 captured once and in order. A packet that is not discarded whole becomes
-its stream's last captured symbol, whether or not it keeps a PRB. While a
+its stream's last captured symbol, whether or not it keeps a PRB. A stream
+forgets its last captured symbol while it is disabled. As for messages,
+tests keep capture packets 1,024 cycles clear of a ToD step or an epoch
+write. While a
 packet is taken, its port's ``tready`` may go low at any beat.
 
 The packet's sections are those of the stream's row for its absolute slot,
@@ -740,10 +745,11 @@ The capture buffer holds 5,120 blocks of 64 bytes and 2,048 descriptors,
 with contexts (stream, absolute symbol modulo 16), and admits fragments
 like the downlink buffer, each as of the cycle its packet's first beat was
 taken. The blocks and descriptors of a symbol come back as a credit due
-8,192 cycles after its job's first packet is started. A refused fragment is
-dropped whole and counted ``UL_EXHAUST``, and the symbol's other fragments
-are kept. The model does not predict refusals in the capture buffer, and
-tests keep its occupancy below the total. ``UL_BUF_STATUS`` gives its blocks
+8,192 cycles after its context is sealed for the job's first packet. A
+refused fragment is dropped whole and counted ``UL_EXHAUST``, and the
+symbol's other fragments are kept. The model does not predict refusals in
+the capture buffer, so tests keep its blocks and descriptors in use below
+the totals and every symbol below 64 fragments. ``UL_BUF_STATUS`` gives its blocks
 in use and their peak.
 
 Jobs
@@ -752,7 +758,9 @@ Jobs
 When the last beat of a packet that kept at least one fragment has been
 written, the symbol becomes a job of its stream, with eligible time
 ``air + Ta3_min`` and deadline ``air + Ta3_max`` of the window set active
-at that cycle. A job whose fragments were all refused is dropped.
+when the job is queued, a few tens of cycles after that last beat. Tests
+keep the ends of capture packets 2,048 cycles clear of a window switch. A
+job whose fragments were all refused is dropped.
 
 Egress
 ------
@@ -817,8 +825,9 @@ differences. Between two packets of one job another job may go, but at
 most four jobs are partly sent at a time, and while four are, only they
 can be taken. When a packet's first beat is presented to the MAC, no job
 with an earlier deadline has been eligible at the head of its stream, with
-its capture landed, for 4,096 cycles or more, unless four other jobs were
-partly sent. A frame is
+its capture landed, for 8,192 cycles or more, unless four other jobs were
+partly sent. This holds, as does the full-load figure below, while
+``mac_tx_tready`` is low only between frames. A frame is
 sent to the MAC without idle cycles between its first and last beat while
 ``mac_tx_tready`` is high.
 
