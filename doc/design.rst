@@ -348,7 +348,12 @@ Uplink sections (``cpl`` to ``cqf_ulc``)
 cpl parses uplink messages with the downlink section checks and passes
 every section that passes them, then one end item per message, on a
 valid/ready port. Messages that are early, late, for a disabled stream or
-corrupt as a whole pass nothing.
+corrupt as a whole pass nothing. A message found corrupt as a whole only after some of
+its sections passed (payload ending inside a section or an extension,
+``extLen`` 0), or aborted, ends with ``commit`` clear. The parser's item
+register feeds both the table's item queue and a queue of four uplink
+items; an item holding a section and its message's end gives two uplink
+items.
 
 .. list-table::
    :header-rows: 1
@@ -369,8 +374,9 @@ corrupt as a whole pass nothing.
 
 ulc checks each section against its row (``ROW_*``), keeps the stored ones
 of the message pending, and at a committing end writes the row and sends
-them on ``ulcmd_*``, counting ``UL_SECTION``. Rows retire on the time
-base's slot strobes. Lookup port (capture to ulc):
+them on ``ulcmd_*``, counting ``UL_SECTION``. A row's liveness is computed
+from the time base's current absolute slot at its numerology
+(``time_sym_aslot``), see below. Lookup port (capture to ulc):
 
 .. list-table::
    :header-rows: 1
@@ -388,6 +394,44 @@ base's slot strobes. Lookup port (capture to ulc):
        the symbol
    * - ``ulc_lk_rsp_sec[1599:0]``
      - entry ``i`` at ``[50i +: 50]``, ``CQF_US_*``
+
+Section table (``cqf_ulc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Layout: 256 rows ``{stream, absolute slot mod 4}`` of 32 entries in one
+  ``cqf_ram_sp`` word per row. An entry is ``ULC_EN_*`` of ``cqf_ulc.vh``
+  (59 bits): the ``CQF_US_*`` fields (udCompHdr, reMask, resolved PRB
+  count, startPrbc, sectionId), start symbol, numSymbol and a valid bit.
+  Each row also has a slot tag and a valid flag in flops. beamId and
+  freqOffset are only needed by the commands and stay in the working copy.
+- Insert: at a message's first section item the row is read into a working
+  copy in flops (entries not live are cleared) and the message is judged
+  stale there. Each section is compared with all 32 entries and with the
+  section one stage ahead (compare stage, clash vector registered), then
+  the reduce stage picks ``ROW_STALE``, ``ROW_FULL``, ``ROW_OVERLAP`` or
+  stores it in the lowest free entry as pending; one section per cycle. At
+  a committing end with stored sections the copy is written back in one RAM
+  write that also sets the tag and valid flag; the pending entries then go
+  out on ``ulcmd_*`` lowest first, which is message order because a live
+  row fills from entry 0 and never loses an entry. An end that does not
+  commit drops the pending marks and counts nothing. The row counts and
+  ``UL_SECTION`` of a committed message go to ``ulc_ev_*`` as one event
+  each. The next message waits until the commands are sent.
+- Liveness: a row of absolute slot ``n`` is live while its valid flag is
+  set, its stream is enabled in ``cfg_stream_ul_en``, and the current slot
+  of its numerology is before ``n + 2`` (signed 16-bit distance; no row
+  dies while ``time_valid`` is low). A background sweep clears the flag of
+  one dead row per cycle so that the 16-bit distance cannot wrap back.
+- Insert and lookup on one row: they share the RAM port, and an insert
+  (row read or row write, one cycle each) wins; a lookup in that cycle is
+  taken the next cycle, so ``cap_lk_ready`` is low for at most one cycle at
+  a time. Because the RAM word, the tag and the valid flag change together
+  in the write cycle, a lookup sees the row either without the message's
+  sections (taken before the write) or with all of them (taken after).
+- Lookup: the RAM row is read in the request's cycle, the tag, liveness and
+  the symbol range of each entry are checked in the next, and the response
+  is registered: ``ulc_lk_rsp_valid`` two cycles after the request. Entries
+  outside the mask are returned as zero.
 
 Capture (``cqf_ulp_cap``)
 -------------------------

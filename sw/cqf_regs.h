@@ -28,10 +28,18 @@
 #define CQF_TIME_STEP_LO      0x0088u
 #define CQF_TIME_STEP_HI      0x008Cu
 #define CQF_BUF_STATUS        0x0090u
+#define CQF_UL_BUF_STATUS     0x0094u
+#define CQF_MAC_SA_LO         0x00A0u
+#define CQF_MAC_SA_HI         0x00A4u
+#define CQF_UL_DA_LO          0x00A8u
+#define CQF_UL_DA_HI          0x00ACu
+#define CQF_UL_VLAN           0x00B0u
+#define CQF_UL_MTU            0x00B4u
 #define CQF_EAXC_DL(n)        (0x0100u + 4u * (n))
 #define CQF_EAXC_UL(n)        (0x0140u + 4u * (n))
 #define CQF_STREAM_DL(s)      (0x0400u + 4u * (s))
 #define CQF_LATENCY_DL(s)     (0x0500u + 4u * (s))
+#define CQF_STREAM_UL(s)      (0x0600u + 4u * (s))
 #define CQF_COUNTER(i)        (0x2000u + 4u * (i))
 
 #define CQF_ID_VALUE          0x43514601u
@@ -87,11 +95,28 @@
 #define CQF_WIN_CTRL_PENDING  (1u << 1)
 #define CQF_WIN_CTRL_REFUSED  (1u << 2)
 
-/* BUF_STATUS */
+/* BUF_STATUS and UL_BUF_STATUS */
 #define CQF_BUF_USED_SHIFT    0u
 #define CQF_BUF_USED_MASK     (0x1FFFu << 0)
 #define CQF_BUF_PEAK_SHIFT    16u
 #define CQF_BUF_PEAK_MASK     (0x1FFFu << 16)
+
+/* MAC_SA_HI, UL_DA_HI: address bits [47:32] */
+#define CQF_MAC_SA_HI_MASK    0x0000FFFFu
+#define CQF_UL_DA_HI_MASK     0x0000FFFFu
+
+/* UL_VLAN, the egress tag {PCP, 0, VID} */
+#define CQF_UL_VLAN_VID_SHIFT 0u
+#define CQF_UL_VLAN_VID_MASK  (0xFFFu << 0)
+#define CQF_UL_VLAN_PCP_SHIFT 13u
+#define CQF_UL_VLAN_PCP_MASK  (0x7u << 13)
+#define CQF_UL_VLAN_EN        (1u << 16)
+
+/* UL_MTU: bytes of eCPRI header and payload per packet */
+#define CQF_UL_MTU_MASK       0x00003FFFu
+#define CQF_UL_MTU_RESET      1500u
+#define CQF_UL_MTU_MIN        256u
+#define CQF_UL_MTU_MAX        9000u
 
 /* EAXC_DL[n] and EAXC_UL[n] */
 #define CQF_EAXC_ID_SHIFT     0u
@@ -106,7 +131,7 @@
 #define CQF_EAXC_STATIC_COMP_SHIFT 24u
 #define CQF_EAXC_STATIC_COMP_MASK  (0xFFu << 24)
 
-/* STREAM_DL[s] and LATENCY_DL[s], s = {entry, mu} */
+/* STREAM_DL[s], STREAM_UL[s] and LATENCY_DL[s], s = {entry, mu} */
 #define CQF_STREAM(entry, mu) ((((entry) & 0xFu) << 2) | ((mu) & 0x3u))
 #define CQF_STREAM_NUM_PRB_SHIFT 0u
 #define CQF_STREAM_NUM_PRB_MASK  (0x1FFu << 0)
@@ -128,6 +153,9 @@
 #define CQF_CK_MISSING        5u
 #define CQF_CK_REORDER        6u
 #define CQF_CK_EXTENSION      7u
+/* plane 2 at uplink streams with mu below 3 */
+#define CQF_CK_UL_SENT        4u
+#define CQF_CK_UL_LATE        5u
 
 #define CQF_CNT_INDEX(plane, stream, kind) \
   ((((plane) & 0x3u) << 9) | (((stream) & 0x3Fu) << 3) | ((kind) & 0x7u))
@@ -162,5 +190,10 @@
 #define CQF_CG_UL_SECTION     24u
 #define CQF_CG_UP_DUP_PRB     25u
 #define CQF_CG_SEQ_SUBSEQ     26u
+#define CQF_CG_UL_CAP_DROP    27u
+#define CQF_CG_UL_CAP_ORDER   28u
+#define CQF_CG_UL_EXHAUST     29u
+#define CQF_CG_TX_LOST        30u
+#define CQF_CG_TX_TS_UNKNOWN  31u
 
 #endif

@@ -9,10 +9,10 @@ module cqf_csr_chk (
     input logic [ 3:0] pstrb,
     input logic        pready,
     input logic        pslverr,
-    input logic [ 5:0] ev_valid,
-    input logic [ 5:0] ev_ready,
-    input logic [65:0] ev_id,
-    input logic [47:0] ev_inc,
+    input logic [ 8:0] ev_valid,
+    input logic [ 8:0] ev_ready,
+    input logic [98:0] ev_id,
+    input logic [71:0] ev_inc,
     input logic [ 6:0] irq_status,
     input logic [ 6:0] irq_enable,
     input logic        irq
@@ -51,9 +51,9 @@ module cqf_csr_chk (
   a_one_grant :
   assert property ($onehot0(ev_ready));
   a_ready_needs_valid :
-  assert property ((ev_ready & ~ev_valid) == 6'd0);
+  assert property ((ev_ready & ~ev_valid) == 9'd0);
 
-  for (genvar p = 0; p < 6; p++) begin : g_port
+  for (genvar p = 0; p < 9; p++) begin : g_port
     a_valid_holds :
     assert property (ev_valid[p] && !ev_ready[p] |=> ev_valid[p]);
     a_id_holds :
@@ -61,7 +61,7 @@ module cqf_csr_chk (
     a_inc_holds :
     assert property (ev_valid[p] && !ev_ready[p] |=> $stable(ev_inc[8*p+:8]));
     a_served :
-    assert property (ev_valid[p] |-> ##[0:12] ev_ready[p]);
+    assert property (ev_valid[p] |-> ##[0:16] ev_ready[p]);
   end
 
   // INTERRUPTS
@@ -110,10 +110,14 @@ bind cqf_csr cqf_csr_chk u_csr_chk (
     .pstrb(pstrb),
     .pready(pready),
     .pslverr(pslverr),
-    .ev_valid({owd_ev_valid, rel_ev_valid, upl_ev_valid, cpl_ev_valid, time_ev_valid, rx_ev_valid}),
-    .ev_ready({owd_ev_ready, rel_ev_ready, upl_ev_ready, cpl_ev_ready, time_ev_ready, rx_ev_ready}),
-    .ev_id({owd_ev_id, rel_ev_id, upl_ev_id, cpl_ev_id, time_ev_id, rx_ev_id}),
-    .ev_inc({owd_ev_inc, rel_ev_inc, upl_ev_inc, cpl_ev_inc, time_ev_inc, rx_ev_inc}),
+    .ev_valid({tx_ev_valid, cap_ev_valid, ulc_ev_valid, owd_ev_valid, rel_ev_valid, upl_ev_valid,
+               cpl_ev_valid, time_ev_valid, rx_ev_valid}),
+    .ev_ready({tx_ev_ready, cap_ev_ready, ulc_ev_ready, owd_ev_ready, rel_ev_ready, upl_ev_ready,
+               cpl_ev_ready, time_ev_ready, rx_ev_ready}),
+    .ev_id({tx_ev_id, cap_ev_id, ulc_ev_id, owd_ev_id, rel_ev_id, upl_ev_id, cpl_ev_id, time_ev_id,
+            rx_ev_id}),
+    .ev_inc({tx_ev_inc, cap_ev_inc, ulc_ev_inc, owd_ev_inc, rel_ev_inc, upl_ev_inc, cpl_ev_inc,
+             time_ev_inc, rx_ev_inc}),
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
     .irq(irq)

@@ -1,4 +1,5 @@
-// C-plane unit: message parser, downlink section table and counter events.
+// C-plane unit: message parser, downlink section table, uplink section items and
+// counter events.
 module cqf_cpl (
     input  wire         clk,
     input  wire         rst_n,
@@ -12,6 +13,8 @@ module cqf_cpl (
     input  wire [447:0] win_cp_hdr,
     input  wire [ 63:0] cfg_stream_dl_en,
     input  wire [575:0] cfg_stream_dl_nprb,
+    input  wire [ 63:0] cfg_stream_ul_en,
+    input  wire [575:0] cfg_stream_ul_nprb,
     input  wire [511:0] cfg_eaxc_dl,
     input  wire [511:0] cfg_eaxc_ul,
     input  wire         upl_lk_valid,
@@ -27,6 +30,16 @@ module cqf_cpl (
     input  wire [  5:0] rel_retire_stream,
     input  wire [ 15:0] rel_retire_slot,
     output wire [ 15:0] cpl_resolved_ticket,
+    output wire         cpl_ul_valid,
+    input  wire         cpl_ul_ready,
+    output wire         cpl_ul_end,
+    output wire         cpl_ul_commit,
+    output wire [  5:0] cpl_ul_stream,
+    output wire [ 15:0] cpl_ul_aslot,
+    output wire [  7:0] cpl_ul_frame,
+    output wire [  3:0] cpl_ul_subframe,
+    output wire [  3:0] cpl_ul_slot,
+    output wire [161:0] cpl_ul_sec,
     output wire         cpl_ev_valid,
     input  wire         cpl_ev_ready,
     output wire [ 10:0] cpl_ev_id,
@@ -35,9 +48,11 @@ module cqf_cpl (
 
   `include "cqf_defs.vh"
   `include "cqf_cpl.vh"
+  `include "cqf_ul.vh"
 
   localparam integer ITEM_W = 3 + 16 + CQF_STREAM_W + CQF_ABS_W + 2 + CQF_ENTRY_W + CQF_PRB_W
       + CQF_SYM_W + 2 + 3 + CPL_EXTCNT_W + CPL_NSEC_W;
+  localparam integer UL_W = 2 + CQF_STREAM_W + CQF_ABS_W + 8 + 4 + 4 + CQF_UI_W;
 
 
   // PARSER
@@ -59,6 +74,16 @@ module cqf_cpl (
   wire [             2:0] pi_kind;
   wire [CPL_EXTCNT_W-1:0] pi_ext;
   wire [  CPL_NSEC_W-1:0] pi_ul_sec;
+  wire                    pu_valid;
+  wire                    pu_ready;
+  wire                    pu_end;
+  wire                    pu_commit;
+  wire [CQF_STREAM_W-1:0] pu_stream;
+  wire [   CQF_ABS_W-1:0] pu_aslot;
+  wire [             7:0] pu_frame;
+  wire [             3:0] pu_subframe;
+  wire [             3:0] pu_slot;
+  wire [    CQF_UI_W-1:0] pu_sec;
 
   cqf_cpl_parse u_parse (
       .clk               (clk),
@@ -75,6 +100,8 @@ module cqf_cpl (
       .cfg_eaxc_ul       (cfg_eaxc_ul),
       .cfg_stream_dl_en  (cfg_stream_dl_en),
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
+      .cfg_stream_ul_en  (cfg_stream_ul_en),
+      .cfg_stream_ul_nprb(cfg_stream_ul_nprb),
       .item_valid        (pi_valid),
       .item_ready        (pi_ready),
       .item_start        (pi_start),
@@ -92,7 +119,49 @@ module cqf_cpl (
       .item_commit       (pi_commit),
       .item_kind         (pi_kind),
       .item_ext          (pi_ext),
-      .item_ul_sec       (pi_ul_sec)
+      .item_ul_sec       (pi_ul_sec),
+      .ul_valid          (pu_valid),
+      .ul_ready          (pu_ready),
+      .ul_end            (pu_end),
+      .ul_commit         (pu_commit),
+      .ul_stream         (pu_stream),
+      .ul_aslot          (pu_aslot),
+      .ul_frame          (pu_frame),
+      .ul_subframe       (pu_subframe),
+      .ul_slot           (pu_slot),
+      .ul_sec            (pu_sec)
+  );
+
+  // UPLINK ITEM QUEUE (parser to ulc)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CPL_UL_ADDR_W:0] uq_count;  // the queue stalls the parser when full, occupancy is not needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_fifo #(
+      .WIDTH (UL_W),
+      .DEPTH (CPL_UL_DEPTH),
+      .ADDR_W(CPL_UL_ADDR_W)
+  ) u_ul_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(pu_valid),
+      .fifo_in_ready(pu_ready),
+      .fifo_in_data({
+        pu_end, pu_commit, pu_stream, pu_aslot, pu_frame, pu_subframe, pu_slot, pu_sec
+      }),
+      .fifo_out_valid(cpl_ul_valid),
+      .fifo_out_ready(cpl_ul_ready),
+      .fifo_out_data({
+        cpl_ul_end,
+        cpl_ul_commit,
+        cpl_ul_stream,
+        cpl_ul_aslot,
+        cpl_ul_frame,
+        cpl_ul_subframe,
+        cpl_ul_slot,
+        cpl_ul_sec
+      }),
+      .fifo_count(uq_count)
   );
 
   // ITEM QUEUE

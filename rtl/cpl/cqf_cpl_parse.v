@@ -1,4 +1,6 @@
 // C-plane message parser, two payload words per beat, with section checks.
+// Downlink sections go to the table on the item port; uplink sections that
+// pass the checks, and one end item per uplink message, go out on ul_*.
 module cqf_cpl_parse (
     input  wire         clk,
     input  wire         rst_n,
@@ -14,6 +16,8 @@ module cqf_cpl_parse (
     input  wire [511:0] cfg_eaxc_ul,
     input  wire [ 63:0] cfg_stream_dl_en,
     input  wire [575:0] cfg_stream_dl_nprb,
+    input  wire [ 63:0] cfg_stream_ul_en,
+    input  wire [575:0] cfg_stream_ul_nprb,
     output wire         item_valid,
     input  wire         item_ready,
     output wire         item_start,
@@ -31,12 +35,23 @@ module cqf_cpl_parse (
     output wire         item_commit,
     output wire [  2:0] item_kind,
     output wire [ 15:0] item_ext,
-    output wire [  7:0] item_ul_sec
+    output wire [  7:0] item_ul_sec,
+    output wire         ul_valid,
+    input  wire         ul_ready,
+    output wire         ul_end,
+    output wire         ul_commit,
+    output wire [  5:0] ul_stream,
+    output wire [ 15:0] ul_aslot,
+    output wire [  7:0] ul_frame,
+    output wire [  3:0] ul_subframe,
+    output wire [  3:0] ul_slot,
+    output wire [161:0] ul_sec
 );
 
   `include "cqf_defs.vh"
   `include "cqf_regs.vh"
   `include "cqf_cpl.vh"
+  `include "cqf_ul.vh"
 
   // MESSAGE HEADER FIELDS
   wire                      hdr_dir = win_cp_hdr[CQF_MH_DIR];
@@ -48,6 +63,9 @@ module cqf_cpl_parse (
   wire [               7:0] hdr_stype = win_cp_hdr[CQF_MH_STYPE_LO+:8];
   wire [               7:0] hdr_nsec = win_cp_hdr[CQF_MH_NSEC_LO+:8];
   wire [              15:0] hdr_len = win_cp_hdr[CQF_MH_LEN_LO+:16];
+  wire [               7:0] hdr_frame = win_cp_hdr[CQF_MH_FRAME_LO+:8];
+  wire [               3:0] hdr_subframe = win_cp_hdr[CQF_MH_SUBF_LO+:4];
+  wire [               3:0] hdr_slot_id = win_cp_hdr[CQF_MH_SLOT_LO+:4];
 
   wire                      type0 = (hdr_stype == CPL_STYPE_0);
   wire                      type3 = (hdr_stype == CPL_STYPE_3);
@@ -90,10 +108,13 @@ module cqf_cpl_parse (
   wire [1:0] verdict = (hdr_mu_mask == {CQF_NUM_MU{1'b0}}) ? CQF_VERDICT_NONE : sel_verdict;
   wire [CQF_STREAM_W-1:0] start_stream = {hdr_entry, sel_mu};
   wire [CQF_ABS_W-1:0] start_slot = sel_slot;
-  wire [CQF_NUM_PRB_W-1:0] start_nprb = cfg_stream_dl_nprb[start_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
+  wire [CQF_NUM_PRB_W-1:0] start_nprb = hdr_dir ?
+      cfg_stream_dl_nprb[start_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W] :
+      cfg_stream_ul_nprb[start_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
 
-  // A downlink row of a disabled stream would never retire, so its sections are not taken.
-  wire start_enabled = !hdr_dir || cfg_stream_dl_en[start_stream];
+  // A downlink row of a disabled stream would never retire, so its sections
+  // are not taken; an uplink message of a disabled stream is refused alike.
+  wire start_enabled = hdr_dir ? cfg_stream_dl_en[start_stream] : cfg_stream_ul_en[start_stream];
 
   reg [2:0] start_kind;
   always @(*) begin
@@ -107,7 +128,9 @@ module cqf_cpl_parse (
 
   wire start_parse = (start_kind == CQF_CK_ONTIME);
   wire start_store = start_parse && hdr_dir && !type0;
-  wire start_check = start_parse && hdr_dir;
+  wire start_check = start_parse;
+  // Uplink types 1 and 3 pass their sections to ulc, type 0 stores nothing.
+  wire start_ul = start_parse && !hdr_dir && !type0;
 
   // MESSAGE CONTEXT
   reg [2:0] msg_kind_q;
@@ -120,6 +143,14 @@ module cqf_cpl_parse (
   reg [CQF_NUM_PRB_W-1:0] msg_nprb_q;
   reg [CQF_EAXC_W-1:0] msg_eaxc_q;
   reg [15:0] msg_rem_q;
+  reg msg_ul_q;
+  reg msg_type3_q;
+  reg [7:0] msg_frame_q;
+  reg [3:0] msg_subframe_q;
+  reg [3:0] msg_slot_id_q;
+  reg [15:0] msg_toff_q;
+  reg [7:0] msg_fstr_q;
+  reg [15:0] msg_cplen_q;
 
   // PARSE STATE
   reg [CPL_PS_W-1:0] ps_state_q;
@@ -250,10 +281,27 @@ module cqf_cpl_parse (
       .sec_done       (lo_sec_done)
   );
 
+  // TYPE 3 COMMON HEADER AND freqOffset
+  // timeOffset is the low half of the second header word, frameStructure and
+  // cpLength the top three bytes of the third; freqOffset the top three bytes
+  // of a section's third word.
+  wire hi_hdr1 = hi_present && (in_state == CPL_PS_HDR1);
+  wire lo_hdr1 = lo_present && (hi_state == CPL_PS_HDR1);
+  wire hi_hdr2 = hi_present && (in_state == CPL_PS_HDR2);
+  wire lo_hdr2 = lo_present && (hi_state == CPL_PS_HDR2);
+  wire [15:0] toff_now = hi_hdr1 ? win_cp_data[47:32] : lo_hdr1 ? win_cp_data[15:0] :
+      first ? 16'd0 : msg_toff_q;
+  wire [7:0] fstr_now = hi_hdr2 ? win_cp_data[63:56] : lo_hdr2 ? win_cp_data[31:24] :
+      first ? 8'd0 : msg_fstr_q;
+  wire [15:0] cplen_now = hi_hdr2 ? win_cp_data[55:40] : lo_hdr2 ? win_cp_data[23:8] :
+      first ? 16'd0 : msg_cplen_q;
+  wire [CQF_FREQ_OFF_W-1:0] foff_now = hi_sec_done ? win_cp_data[63:40] : win_cp_data[31:8];
+
   // BEAT INTAKE
   reg  s1_valid_q;
   reg  run_q;
-  wire s1_ready = run_q && (!s1_valid_q || item_ready);
+  wire s1_pop;
+  wire s1_ready = run_q && (!s1_valid_q || s1_pop);
   wire beat = win_cp_valid && s1_ready;
   wire beat_item = first || hi_sec_done || lo_sec_done || win_cp_last;
 
@@ -271,6 +319,14 @@ module cqf_cpl_parse (
       msg_nprb_q     <= {CQF_NUM_PRB_W{1'b0}};
       msg_eaxc_q     <= {CQF_EAXC_W{1'b0}};
       msg_rem_q      <= 16'd0;
+      msg_ul_q       <= 1'b0;
+      msg_type3_q    <= 1'b0;
+      msg_frame_q    <= 8'd0;
+      msg_subframe_q <= 4'd0;
+      msg_slot_id_q  <= 4'd0;
+      msg_toff_q     <= 16'd0;
+      msg_fstr_q     <= 8'd0;
+      msg_cplen_q    <= 16'd0;
       ps_state_q     <= CPL_PS_DONE;
       ps_sec_left_q  <= {CPL_NSEC_W{1'b0}};
       ps_skip_left_q <= {CPL_SKIP_W{1'b0}};
@@ -294,7 +350,15 @@ module cqf_cpl_parse (
         msg_check_q  <= start_check;
         msg_nprb_q   <= start_nprb;
         msg_eaxc_q   <= hdr_eaxc;
+        msg_ul_q       <= start_ul;
+        msg_type3_q    <= type3;
+        msg_frame_q    <= hdr_frame;
+        msg_subframe_q <= hdr_subframe;
+        msg_slot_id_q  <= hdr_slot_id;
       end
+      msg_toff_q     <= toff_now;
+      msg_fstr_q     <= fstr_now;
+      msg_cplen_q    <= cplen_now;
       msg_rem_q      <= next_rem;
       ps_state_q     <= lo_state;
       ps_sec_left_q  <= lo_sec_left;
@@ -333,7 +397,15 @@ module cqf_cpl_parse (
   reg                     s1_ok_q;
   reg                     s1_bad_q;
   reg [ CPL_EXTCNT_W-1:0] s1_ext_q;
-  reg [   CPL_NSEC_W-1:0] s1_sec_cnt_q;
+  reg                     s1_ul_q;
+  reg                     s1_type3_q;
+  reg [              7:0] s1_frame_q;
+  reg [              3:0] s1_subframe_q;
+  reg [              3:0] s1_slot_id_q;
+  reg [             15:0] s1_toff_q;
+  reg [              7:0] s1_fstr_q;
+  reg [             15:0] s1_cplen_q;
+  reg [CQF_FREQ_OFF_W-1:0] s1_foff_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,7 +445,15 @@ module cqf_cpl_parse (
       s1_ok_q      <= win_cp_ok;
       s1_bad_q     <= lo_bad || (lo_state != CPL_PS_DONE);
       s1_ext_q     <= lo_ext_cnt;
-      s1_sec_cnt_q <= lo_sec_cnt;
+      s1_ul_q       <= first ? start_ul : msg_ul_q;
+      s1_type3_q    <= first ? type3 : msg_type3_q;
+      s1_frame_q    <= first ? hdr_frame : msg_frame_q;
+      s1_subframe_q <= first ? hdr_subframe : msg_subframe_q;
+      s1_slot_id_q  <= first ? hdr_slot_id : msg_slot_id_q;
+      s1_toff_q     <= toff_now;
+      s1_fstr_q     <= fstr_now;
+      s1_cplen_q    <= cplen_now;
+      s1_foff_q     <= foff_now;
     end
   end
 
@@ -403,7 +483,7 @@ module cqf_cpl_parse (
   // udCompHdr
   wire comp_u16 = (s1_comp_q == CQF_COMP_HDR_U16);
   wire comp_bfp = (s1_comp_q[3:0] == CQF_COMP_METH_BFP) && (s1_comp_q[7] || (s1_comp_q[7:4] == 4'd0));
-  wire comp_bad = s1_store_q && !(comp_u16 || comp_bfp);
+  wire comp_bad = (s1_store_q || s1_ul_q) && !(comp_u16 || comp_bfp);
 
   wire sec_bad = sec_rb || sym_bad || prb_bad || comp_bad;
 
@@ -416,13 +496,50 @@ module cqf_cpl_parse (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_bad_q <= 1'b0;
-    end else if (s1_valid_q && item_ready) begin
+    end else if (s1_pop) begin
       prep_bad_q <= any_sec_bad && !s1_end_q;
     end
   end
 
+  // UPLINK ITEMS
+  // An item register holding an uplink section and its message's end gives
+  // two uplink items, the section first; the table takes it with the last.
+  reg  ul_half_q;
+  wire ul_sec_need = s1_ul_q && s1_sec_q && !sec_bad;
+  wire ul_end_need = s1_ul_q && s1_end_q;
+  wire ul_need = ul_sec_need || ul_end_need;
+  wire ul_final = !(ul_sec_need && ul_end_need) || ul_half_q;
+
+  assign ul_valid = s1_valid_q && ul_need && (!ul_final || item_ready);
+  assign s1_pop   = s1_valid_q && ul_final && (!ul_need || ul_ready) && item_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_half_q <= 1'b0;
+    end else if (s1_pop) begin
+      ul_half_q <= 1'b0;
+    end else if (ul_valid && ul_ready) begin
+      ul_half_q <= 1'b1;
+    end
+  end
+
+  assign ul_end      = ul_end_need && ul_final;
+  assign ul_commit   = s1_ok_q && !s1_bad_q;
+  assign ul_stream   = s1_stream_q;
+  assign ul_aslot    = s1_slot_q;
+  assign ul_frame    = s1_frame_q;
+  assign ul_subframe = s1_subframe_q;
+  assign ul_slot     = s1_slot_id_q;
+  // Type 1 has no type 3 fields, they go out as zero.
+  assign ul_sec[CQF_UI_ENTRY_LO+:CQF_ENTRY_W] = item_entry;
+  assign ul_sec[CQF_UI_STYPE_LO+:8] = s1_type3_q ? CPL_STYPE_3 : CPL_STYPE_1;
+  assign ul_sec[CQF_UI_FSTR_LO+:8] = s1_type3_q ? s1_fstr_q : 8'd0;
+  assign ul_sec[CQF_UI_TOFF_LO+:16] = s1_type3_q ? s1_toff_q : 16'd0;
+  assign ul_sec[CQF_UI_CPLEN_LO+:16] = s1_type3_q ? s1_cplen_q : 16'd0;
+  assign ul_sec[CQF_UI_FOFF_LO+:CQF_FREQ_OFF_W] = s1_type3_q ? s1_foff_q : {CQF_FREQ_OFF_W{1'b0}};
+
   // ITEM OUT
-  assign item_valid = s1_valid_q;
+  assign item_valid = s1_valid_q && ul_final && (!ul_need || ul_ready);
   assign item_start = s1_start_q;
   assign item_sec = s1_sec_q && s1_store_q && !sec_bad;
   assign item_end = s1_end_q;
@@ -437,7 +554,8 @@ module cqf_cpl_parse (
   assign item_commit = s1_ok_q && s1_store_q && !s1_bad_q;
   assign item_kind = (ontime && (s1_bad_q || any_sec_bad)) ? CQF_CK_CORRUPT : s1_kind_q;
   assign item_ext = s1_bad_q ? {CPL_EXTCNT_W{1'b0}} : s1_ext_q;
-  assign item_ul_sec = (s1_dir_q || s1_bad_q) ? {CPL_NSEC_W{1'b0}} : s1_sec_cnt_q;
+  // Uplink sections are counted by ulc when stored.
+  assign item_ul_sec = {CPL_NSEC_W{1'b0}};
 
   assign item_entry = {
     1'b1,

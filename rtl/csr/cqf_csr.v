@@ -33,6 +33,13 @@ module cqf_csr (
     output wire [ 223:0] cfg_wset_active,
     output wire [ 223:0] cfg_wset_prev,
     output wire [  63:0] cfg_wset_switch,
+    output wire [  63:0] cfg_stream_ul_en,
+    output wire [ 575:0] cfg_stream_ul_nprb,
+    output wire [  47:0] cfg_mac_sa,
+    output wire [  47:0] cfg_ul_da,
+    output wire          cfg_ul_vlan_en,
+    output wire [  15:0] cfg_ul_vlan_tci,
+    output wire [  13:0] cfg_ul_mtu,
     input  wire [  63:0] time_now,
     input  wire          time_valid,
     input  wire          time_frame_stb,
@@ -41,6 +48,8 @@ module cqf_csr (
     input  wire [  63:0] time_step_size,
     input  wire [  12:0] buf_used_blocks,
     input  wire [  12:0] buf_peak_blocks,
+    input  wire [  12:0] ulbuf_used_blocks,
+    input  wire [  12:0] ulbuf_peak_blocks,
     input  wire          rx_ev_valid,
     output wire          rx_ev_ready,
     input  wire [  10:0] rx_ev_id,
@@ -65,6 +74,18 @@ module cqf_csr (
     output wire          owd_ev_ready,
     input  wire [  10:0] owd_ev_id,
     input  wire [   7:0] owd_ev_inc,
+    input  wire          ulc_ev_valid,
+    output wire          ulc_ev_ready,
+    input  wire [  10:0] ulc_ev_id,
+    input  wire [   7:0] ulc_ev_inc,
+    input  wire          cap_ev_valid,
+    output wire          cap_ev_ready,
+    input  wire [  10:0] cap_ev_id,
+    input  wire [   7:0] cap_ev_inc,
+    input  wire          tx_ev_valid,
+    output wire          tx_ev_ready,
+    input  wire [  10:0] tx_ev_id,
+    input  wire [   7:0] tx_ev_inc,
     input  wire          time_irq_step,
     input  wire          buf_irq_exhaust,
     input  wire          rx_irq_overflow,
@@ -76,6 +97,7 @@ module cqf_csr (
   `include "cqf_defs.vh"
   `include "cqf_regs.vh"
   `include "cqf_csr.vh"
+  `include "cqf_ul.vh"
 
   localparam integer WORD_W = 32;
 
@@ -98,6 +120,12 @@ module cqf_csr (
   reg [CQF_NUM_PRB_W-1:0] stream_nprb_q[0:CQF_NUM_STREAM-1];
   reg [CQF_NUM_STREAM-1:0] stream_en_q;
   reg [CQF_LATENCY_W-1:0] latency_q[0:CQF_NUM_STREAM-1];
+  reg [CQF_NUM_PRB_W-1:0] stream_ul_nprb_q[0:CQF_NUM_STREAM-1];
+  reg [CQF_NUM_STREAM-1:0] stream_ul_en_q;
+  reg [47:0] mac_sa_q;
+  reg [47:0] ul_da_q;
+  reg [CSR_UL_VLAN_W-1:0] ul_vlan_q;
+  reg [CQF_MTU_W-1:0] ul_mtu_q;
 
   wire wset_pending;
   wire wset_refused;
@@ -115,6 +143,7 @@ module cqf_csr (
   wire in_eaxc_dl = (paddr[15:6] == CQF_REG_EAXC_DL0[15:6]);
   wire in_eaxc_ul = (paddr[15:6] == CQF_REG_EAXC_UL0[15:6]);
   wire in_stream = (paddr[15:8] == CQF_REG_STREAM_DL0[15:8]);
+  wire in_stream_ul = (paddr[15:8] == CQF_REG_STREAM_UL0[15:8]);
   wire in_latency = (paddr[15:8] == CQF_REG_LATENCY_DL0[15:8]);
   wire in_counter = (paddr[15:13] == CQF_REG_COUNTER0[15:13]);
   wire in_vid = (paddr[15:4] == CQF_REG_VLAN_VID0[15:4]);
@@ -127,6 +156,7 @@ module cqf_csr (
   wire [1:0] wr_def_mu = pwdata[CQF_EAXC_F_DEFMU_LO+:2];
   wire [3:0] wr_mu_padded = {1'b0, wr_mu_mask};
   wire def_mu_bad = (wr_def_mu == CSR_MU_RESERVED[1:0]) || !wr_mu_padded[wr_def_mu];
+  wire mtu_bad = (pwdata < {18'd0, CQF_UL_MTU_MIN}) || (pwdata > {18'd0, CQF_UL_MTU_MAX});
 
   // Index 7 is WIN_CTRL, so the shadow set is padded for the read mux.
   wire [CQF_WSET_W-1:0] wset_shadow_ns;
@@ -165,6 +195,10 @@ module cqf_csr (
     end else if (in_stream) begin
       rd_value[CQF_NUM_PRB_W-1:0] = stream_nprb_q[stream_index];
       rd_value[CQF_STREAM_F_EN]   = stream_en_q[stream_index];
+      value_bad                   = nprb_bad || stream_mu_reserved;
+    end else if (in_stream_ul) begin
+      rd_value[CQF_NUM_PRB_W-1:0] = stream_ul_nprb_q[stream_index];
+      rd_value[CQF_STREAM_F_EN]   = stream_ul_en_q[stream_index];
       value_bad                   = nprb_bad || stream_mu_reserved;
     end else if (in_latency) begin
       rd_value[CQF_LATENCY_W-1:0] = latency_q[stream_index];
@@ -225,6 +259,20 @@ module cqf_csr (
           rd_value[CSR_BUF_PEAK_LO+:CQF_BLK_IDX_W] = buf_peak_blocks;
           addr_ro = 1'b1;
         end
+        CQF_REG_UL_BUF_STATUS: begin
+          rd_value[CQF_BLK_IDX_W-1:0] = ulbuf_used_blocks;
+          rd_value[CSR_BUF_PEAK_LO+:CQF_BLK_IDX_W] = ulbuf_peak_blocks;
+          addr_ro = 1'b1;
+        end
+        CQF_REG_MAC_SA_LO:   rd_value = mac_sa_q[31:0];
+        CQF_REG_MAC_SA_HI:   rd_value[15:0] = mac_sa_q[47:32];
+        CQF_REG_UL_DA_LO:    rd_value = ul_da_q[31:0];
+        CQF_REG_UL_DA_HI:    rd_value[15:0] = ul_da_q[47:32];
+        CQF_REG_UL_VLAN:     rd_value[CSR_UL_VLAN_W-1:0] = ul_vlan_q;
+        CQF_REG_UL_MTU: begin
+          rd_value[CQF_MTU_W-1:0] = ul_mtu_q;
+          value_bad               = mtu_bad;
+        end
         default:             addr_hit = 1'b0;
       endcase
     end
@@ -284,11 +332,12 @@ module cqf_csr (
   wire wr_eaxc_dl = wr_fire && in_eaxc_dl;
   wire wr_eaxc_ul = wr_fire && in_eaxc_ul;
   wire wr_stream = wr_fire && in_stream;
+  wire wr_stream_ul = wr_fire && in_stream_ul;
   wire wr_latency = wr_fire && in_latency;
   wire wr_vid = wr_fire && in_vid;
   wire wr_wshadow = wr_fire && in_wshadow;
-  wire wr_single = wr_fire && !in_eaxc_dl && !in_eaxc_ul && !in_stream && !in_latency &&
-      !in_vid && !in_wshadow;
+  wire wr_single = wr_fire && !in_eaxc_dl && !in_eaxc_ul && !in_stream && !in_stream_ul &&
+      !in_latency && !in_vid && !in_wshadow;
   wire wset_commit = wr_single && (word_addr == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
   integer i;
 
@@ -304,6 +353,10 @@ module cqf_csr (
       epoch_lo_q    <= {WORD_W{1'b0}};
       cfg_epoch     <= {CQF_TIME_W{1'b0}};
       cfg_epoch_stb <= 1'b0;
+      mac_sa_q      <= 48'd0;
+      ul_da_q       <= 48'd0;
+      ul_vlan_q     <= {CSR_UL_VLAN_W{1'b0}};
+      ul_mtu_q      <= CQF_UL_MTU_RESET;
     end else begin
       cfg_epoch_stb <= 1'b0;
       if (wr_single) begin
@@ -323,6 +376,12 @@ module cqf_csr (
             cfg_epoch     <= {pwdata, epoch_lo_q};
             cfg_epoch_stb <= 1'b1;
           end
+          CQF_REG_MAC_SA_LO:   mac_sa_q[31:0] <= pwdata;
+          CQF_REG_MAC_SA_HI:   mac_sa_q[47:32] <= pwdata[15:0];
+          CQF_REG_UL_DA_LO:    ul_da_q[31:0] <= pwdata;
+          CQF_REG_UL_DA_HI:    ul_da_q[47:32] <= pwdata[15:0];
+          CQF_REG_UL_VLAN:     ul_vlan_q <= pwdata[CSR_UL_VLAN_W-1:0] & CSR_UL_VLAN_MASK;
+          CQF_REG_UL_MTU:      ul_mtu_q <= pwdata[CQF_MTU_W-1:0];
           default:             ;
         endcase
       end
@@ -384,6 +443,18 @@ module cqf_csr (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_ul_en_q <= {CQF_NUM_STREAM{1'b0}};
+      for (i = 0; i < CQF_NUM_STREAM; i = i + 1) begin
+        stream_ul_nprb_q[i] <= {CQF_NUM_PRB_W{1'b0}};
+      end
+    end else if (wr_stream_ul) begin
+      stream_ul_nprb_q[stream_index] <= wr_nprb;
+      stream_ul_en_q[stream_index]   <= pwdata[CQF_STREAM_F_EN];
+    end
+  end
+
   // TIME STEP
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,6 +496,11 @@ module cqf_csr (
   assign cfg_vlan_tagged   = vlan_mode_q[CSR_VLAN_CTRL_TAGGED];
   assign cfg_vlan_vid_en   = vlan_vid_en_q;
   assign cfg_eaxc_fields   = eaxc_fields_q;
+  assign cfg_mac_sa        = mac_sa_q;
+  assign cfg_ul_da         = ul_da_q;
+  assign cfg_ul_vlan_en    = ul_vlan_q[CQF_UL_VLAN_F_EN];
+  assign cfg_ul_vlan_tci   = {ul_vlan_q[CSR_UL_VLAN_PCP_LO+:3], 1'b0, ul_vlan_q[CSR_VID_W-1:0]};
+  assign cfg_ul_mtu        = ul_mtu_q;
 
   genvar g;
   generate
@@ -438,11 +514,15 @@ module cqf_csr (
     for (g = 0; g < CQF_NUM_STREAM; g = g + 1) begin : g_stream
       if ((g % 4) == 3) begin : g_reserved
         assign cfg_stream_dl_en[g] = 1'b0;
+        assign cfg_stream_ul_en[g] = 1'b0;
       end else begin : g_used
         assign cfg_stream_dl_en[g] = stream_en_q[g] && eaxc_dl_q[g/4][CQF_EAXC_F_EN] &&
             eaxc_dl_q[g/4][CQF_EAXC_F_MUMASK_LO+(g%4)];
+        assign cfg_stream_ul_en[g] = stream_ul_en_q[g] && eaxc_ul_q[g/4][CQF_EAXC_F_EN] &&
+            eaxc_ul_q[g/4][CQF_EAXC_F_MUMASK_LO+(g%4)];
       end
       assign cfg_stream_dl_nprb[g*CQF_NUM_PRB_W+:CQF_NUM_PRB_W] = stream_nprb_q[g];
+      assign cfg_stream_ul_nprb[g*CQF_NUM_PRB_W+:CQF_NUM_PRB_W] = stream_ul_nprb_q[g];
       assign cfg_latency_dl[g*CQF_LATENCY_W+:CQF_LATENCY_W]     = latency_q[g];
     end
   endgenerate
@@ -477,13 +557,42 @@ module cqf_csr (
       .clk(clk),
       .rst_n(rst_n),
       .cnt_ev_valid({
-        owd_ev_valid, rel_ev_valid, upl_ev_valid, cpl_ev_valid, time_ev_valid, rx_ev_valid
+        tx_ev_valid,
+        cap_ev_valid,
+        ulc_ev_valid,
+        owd_ev_valid,
+        rel_ev_valid,
+        upl_ev_valid,
+        cpl_ev_valid,
+        time_ev_valid,
+        rx_ev_valid
       }),
       .cnt_ev_ready({
-        owd_ev_ready, rel_ev_ready, upl_ev_ready, cpl_ev_ready, time_ev_ready, rx_ev_ready
+        tx_ev_ready,
+        cap_ev_ready,
+        ulc_ev_ready,
+        owd_ev_ready,
+        rel_ev_ready,
+        upl_ev_ready,
+        cpl_ev_ready,
+        time_ev_ready,
+        rx_ev_ready
       }),
-      .cnt_ev_id({owd_ev_id, rel_ev_id, upl_ev_id, cpl_ev_id, time_ev_id, rx_ev_id}),
-      .cnt_ev_inc({owd_ev_inc, rel_ev_inc, upl_ev_inc, cpl_ev_inc, time_ev_inc, rx_ev_inc}),
+      .cnt_ev_id({
+        tx_ev_id, cap_ev_id, ulc_ev_id, owd_ev_id, rel_ev_id, upl_ev_id, cpl_ev_id, time_ev_id,
+        rx_ev_id
+      }),
+      .cnt_ev_inc({
+        tx_ev_inc,
+        cap_ev_inc,
+        ulc_ev_inc,
+        owd_ev_inc,
+        rel_ev_inc,
+        upl_ev_inc,
+        cpl_ev_inc,
+        time_ev_inc,
+        rx_ev_inc
+      }),
       .cnt_rd_valid(cnt_req_q),
       .cnt_rd_index(cnt_index_q),
       .cnt_rsp_valid(cnt_rsp_valid),

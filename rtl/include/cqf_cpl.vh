@@ -49,6 +49,10 @@ localparam [4:0] CPL_LAST_SYM = 5'd13;
 localparam integer CPL_ITEM_DEPTH = 8;
 localparam integer CPL_ITEM_ADDR_W = 3;
 
+// UPLINK ITEM QUEUE (parser to ulc)
+localparam integer CPL_UL_DEPTH = 4;
+localparam integer CPL_UL_ADDR_W = 2;
+
 // MESSAGE SUMMARY QUEUE (table to events)
 localparam integer CPL_SUM_DEPTH = 4;
 localparam integer CPL_SUM_ADDR_W = 2;

@@ -4,9 +4,9 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // EVENT PORTS
-localparam integer CSR_NUM_EV    = 6;              // rx, time, cpl, upl, rel, owd
-localparam integer CSR_EV_IDX_W  = 3;
-localparam [2:0]   CSR_LAST_EV   = 3'd5;
+localparam integer CSR_NUM_EV    = 9;              // rx, time, cpl, upl, rel, owd, ulc, cap, tx
+localparam integer CSR_EV_IDX_W  = 4;
+localparam [3:0]   CSR_LAST_EV   = 4'd8;
 localparam integer CSR_EV_INC_W  = 8;
 localparam integer CSR_CNT_W     = 32;
 
@@ -28,6 +28,9 @@ localparam integer CSR_STATUS_VALID   = 0;
 localparam integer CSR_STATUS_PENDING = 1;
 localparam integer CSR_BUF_PEAK_LO    = 16;
 localparam [2:0]  CSR_MU_RESERVED     = 3'd3;
+localparam integer CSR_UL_VLAN_W      = 17;          // [11:0] VID, [15:13] PCP, [16] enable
+localparam integer CSR_UL_VLAN_PCP_LO = 13;
+localparam [16:0] CSR_UL_VLAN_MASK    = 17'h1_EFFF;
 
 // WINDOW LIMITS, cycles, indexed by the highest enabled numerology
 localparam [31:0] CSR_LIM_MAX_UP_MU0  = 32'd491008;  // 14 symbols

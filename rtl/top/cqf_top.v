@@ -59,7 +59,7 @@ module cqf_top (
     input  wire [3:0]   prach_slot,
     input  wire [3:0]   prach_symbol,
     input  wire [8:0]   prach_prb,
-    // uplink section commands, clk_radio (idle)
+    // uplink section commands, clk_radio
     output wire         ulcmd_tvalid,
     input  wire         ulcmd_tready,
     output wire [5:0]   ulcmd_stream,
@@ -135,6 +135,13 @@ module cqf_top (
   wire [CQF_WSET_W-1:0]   cfg_wset_active;
   wire [CQF_WSET_W-1:0]   cfg_wset_prev;
   wire [63:0]             cfg_wset_switch;
+  wire [63:0]             cfg_stream_ul_en;
+  wire [575:0]            cfg_stream_ul_nprb;
+  wire [47:0]             cfg_mac_sa;
+  wire [47:0]             cfg_ul_da;
+  wire                    cfg_ul_vlan_en;
+  wire [15:0]             cfg_ul_vlan_tci;
+  wire [13:0]             cfg_ul_mtu;
 
   // TIME BASE
   wire [63:0]             time_now;
@@ -207,6 +214,26 @@ module cqf_top (
   wire [5:0]              rel_retire_stream;
   wire [15:0]             rel_retire_slot;
 
+  // UPLINK SECTIONS AND THEIR LOOKUP
+  wire                    cpl_ul_valid;
+  wire                    cpl_ul_ready;
+  wire                    cpl_ul_end;
+  wire                    cpl_ul_commit;
+  wire [5:0]              cpl_ul_stream;
+  wire [15:0]             cpl_ul_aslot;
+  wire [7:0]              cpl_ul_frame;
+  wire [3:0]              cpl_ul_subframe;
+  wire [3:0]              cpl_ul_slot;
+  wire [161:0]            cpl_ul_sec;
+  wire                    cap_lk_valid;
+  wire                    cap_lk_ready;
+  wire [5:0]              cap_lk_stream;
+  wire [15:0]             cap_lk_aslot;
+  wire [3:0]              cap_lk_symbol;
+  wire                    ulc_lk_rsp_valid;
+  wire [31:0]             ulc_lk_rsp_mask;
+  wire [1599:0]           ulc_lk_rsp_sec;
+
   // BUFFER WRITER
   wire                    upl_wr_open_valid;
   wire                    upl_wr_open_ready;
@@ -274,6 +301,12 @@ module cqf_top (
   wire                    owd_ev_ready;
   wire [10:0]             owd_ev_id;
   wire [7:0]              owd_ev_inc;
+  wire                    ulc_ev_valid;
+  wire                    ulc_ev_ready;
+  wire [10:0]             ulc_ev_id;
+  wire [7:0]              ulc_ev_inc;
+  wire                    cap_ev_ready;
+  wire                    tx_ev_ready;
   wire                    time_irq_step;
   wire                    buf_irq_exhaust;
   wire                    rx_irq_overflow;
@@ -415,6 +448,8 @@ module cqf_top (
       .win_cp_hdr         (win_cp_hdr),
       .cfg_stream_dl_en   (cfg_stream_dl_en),
       .cfg_stream_dl_nprb (cfg_stream_dl_nprb),
+      .cfg_stream_ul_en   (cfg_stream_ul_en),
+      .cfg_stream_ul_nprb (cfg_stream_ul_nprb),
       .cfg_eaxc_dl        (cfg_eaxc_dl),
       .cfg_eaxc_ul        (cfg_eaxc_ul),
       .upl_lk_valid       (upl_lk_valid),
@@ -430,11 +465,76 @@ module cqf_top (
       .rel_retire_stream  (rel_retire_stream),
       .rel_retire_slot    (rel_retire_slot),
       .cpl_resolved_ticket(cpl_resolved_ticket),
+      .cpl_ul_valid       (cpl_ul_valid),
+      .cpl_ul_ready       (cpl_ul_ready),
+      .cpl_ul_end         (cpl_ul_end),
+      .cpl_ul_commit      (cpl_ul_commit),
+      .cpl_ul_stream      (cpl_ul_stream),
+      .cpl_ul_aslot       (cpl_ul_aslot),
+      .cpl_ul_frame       (cpl_ul_frame),
+      .cpl_ul_subframe    (cpl_ul_subframe),
+      .cpl_ul_slot        (cpl_ul_slot),
+      .cpl_ul_sec         (cpl_ul_sec),
       .cpl_ev_valid       (cpl_ev_valid),
       .cpl_ev_ready       (cpl_ev_ready),
       .cpl_ev_id          (cpl_ev_id),
       .cpl_ev_inc         (cpl_ev_inc)
   );
+
+  // UPLINK SECTION TABLE
+  cqf_ulc u_ulc (
+      .clk                  (clk_radio),
+      .rst_n                (rst_radio_sync_n),
+      .cpl_ul_valid         (cpl_ul_valid),
+      .cpl_ul_ready         (cpl_ul_ready),
+      .cpl_ul_end           (cpl_ul_end),
+      .cpl_ul_commit        (cpl_ul_commit),
+      .cpl_ul_stream        (cpl_ul_stream),
+      .cpl_ul_aslot         (cpl_ul_aslot),
+      .cpl_ul_frame         (cpl_ul_frame),
+      .cpl_ul_subframe      (cpl_ul_subframe),
+      .cpl_ul_slot          (cpl_ul_slot),
+      .cpl_ul_sec           (cpl_ul_sec),
+      .time_valid           (time_valid),
+      .time_sym_aslot       (time_sym_aslot),
+      .cfg_stream_ul_en     (cfg_stream_ul_en),
+      .cap_lk_valid         (cap_lk_valid),
+      .cap_lk_ready         (cap_lk_ready),
+      .cap_lk_stream        (cap_lk_stream),
+      .cap_lk_aslot         (cap_lk_aslot),
+      .cap_lk_symbol        (cap_lk_symbol),
+      .ulc_lk_rsp_valid     (ulc_lk_rsp_valid),
+      .ulc_lk_rsp_mask      (ulc_lk_rsp_mask),
+      .ulc_lk_rsp_sec       (ulc_lk_rsp_sec),
+      .ulcmd_tvalid         (ulcmd_tvalid),
+      .ulcmd_tready         (ulcmd_tready),
+      .ulcmd_stream         (ulcmd_stream),
+      .ulcmd_section_type   (ulcmd_section_type),
+      .ulcmd_frame          (ulcmd_frame),
+      .ulcmd_subframe       (ulcmd_subframe),
+      .ulcmd_slot           (ulcmd_slot),
+      .ulcmd_start_symbol   (ulcmd_start_symbol),
+      .ulcmd_num_symbol     (ulcmd_num_symbol),
+      .ulcmd_section_id     (ulcmd_section_id),
+      .ulcmd_start_prb      (ulcmd_start_prb),
+      .ulcmd_num_prb        (ulcmd_num_prb),
+      .ulcmd_remask         (ulcmd_remask),
+      .ulcmd_beam           (ulcmd_beam),
+      .ulcmd_freq_offset    (ulcmd_freq_offset),
+      .ulcmd_frame_structure(ulcmd_frame_structure),
+      .ulcmd_time_offset    (ulcmd_time_offset),
+      .ulcmd_cp_length      (ulcmd_cp_length),
+      .ulc_ev_valid         (ulc_ev_valid),
+      .ulc_ev_ready         (ulc_ev_ready),
+      .ulc_ev_id            (ulc_ev_id),
+      .ulc_ev_inc           (ulc_ev_inc)
+  );
+
+  // The capture is not built yet: no lookup.
+  assign cap_lk_valid  = 1'b0;
+  assign cap_lk_stream = 6'd0;
+  assign cap_lk_aslot  = 16'd0;
+  assign cap_lk_symbol = 4'd0;
 
   // DOWNLINK U-PLANE
   cqf_upl u_upl (
@@ -640,6 +740,13 @@ module cqf_top (
       .cfg_wset_active   (cfg_wset_active),
       .cfg_wset_prev     (cfg_wset_prev),
       .cfg_wset_switch   (cfg_wset_switch),
+      .cfg_stream_ul_en  (cfg_stream_ul_en),
+      .cfg_stream_ul_nprb(cfg_stream_ul_nprb),
+      .cfg_mac_sa        (cfg_mac_sa),
+      .cfg_ul_da         (cfg_ul_da),
+      .cfg_ul_vlan_en    (cfg_ul_vlan_en),
+      .cfg_ul_vlan_tci   (cfg_ul_vlan_tci),
+      .cfg_ul_mtu        (cfg_ul_mtu),
       .time_now          (time_now),
       .time_valid        (time_valid),
       .time_frame_stb    (time_frame_stb),
@@ -648,6 +755,8 @@ module cqf_top (
       .time_step_size    (time_step_size),
       .buf_used_blocks   (buf_used_blocks),
       .buf_peak_blocks   (buf_peak_blocks),
+      .ulbuf_used_blocks (13'd0),
+      .ulbuf_peak_blocks (13'd0),
       .rx_ev_valid       (rx_ev_valid),
       .rx_ev_ready       (rx_ev_ready),
       .rx_ev_id          (rx_ev_id),
@@ -672,6 +781,18 @@ module cqf_top (
       .owd_ev_ready      (owd_ev_ready),
       .owd_ev_id         (owd_ev_id),
       .owd_ev_inc        (owd_ev_inc),
+      .ulc_ev_valid      (ulc_ev_valid),
+      .ulc_ev_ready      (ulc_ev_ready),
+      .ulc_ev_id         (ulc_ev_id),
+      .ulc_ev_inc        (ulc_ev_inc),
+      .cap_ev_valid      (1'b0),
+      .cap_ev_ready      (cap_ev_ready),
+      .cap_ev_id         (11'd0),
+      .cap_ev_inc        (8'd0),
+      .tx_ev_valid       (1'b0),
+      .tx_ev_ready       (tx_ev_ready),
+      .tx_ev_id          (11'd0),
+      .tx_ev_inc         (8'd0),
       .time_irq_step     (time_irq_step),
       .buf_irq_exhaust   (buf_irq_exhaust),
       .rx_irq_overflow   (rx_irq_overflow),
@@ -689,23 +810,6 @@ module cqf_top (
   assign mac_tx_tag            = 8'd0;
   assign fft_tready            = 1'b0;
   assign prach_tready          = 1'b0;
-  assign ulcmd_tvalid          = 1'b0;
-  assign ulcmd_stream          = 6'd0;
-  assign ulcmd_section_type    = 8'd0;
-  assign ulcmd_frame           = 8'd0;
-  assign ulcmd_subframe        = 4'd0;
-  assign ulcmd_slot            = 4'd0;
-  assign ulcmd_start_symbol    = 4'd0;
-  assign ulcmd_num_symbol      = 4'd0;
-  assign ulcmd_section_id      = 12'd0;
-  assign ulcmd_start_prb       = 9'd0;
-  assign ulcmd_num_prb         = 9'd0;
-  assign ulcmd_remask          = 12'd0;
-  assign ulcmd_beam            = 15'd0;
-  assign ulcmd_freq_offset     = 24'd0;
-  assign ulcmd_frame_structure = 8'd0;
-  assign ulcmd_time_offset     = 16'd0;
-  assign ulcmd_cp_length       = 16'd0;
 
   // The idle inputs and the delay messages' payload have no reader until the
   // uplink, egress and delay measurement are built.
@@ -714,7 +818,11 @@ module cqf_top (
                        fft_tvalid, fft_tdata, fft_tlast, fft_stream, fft_frame, fft_subframe,
                        fft_slot, fft_symbol, fft_prb, prach_tvalid, prach_tdata, prach_tlast,
                        prach_stream, prach_frame, prach_subframe, prach_slot, prach_symbol,
-                       prach_prb, ulcmd_tready, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr};
+                       prach_prb, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr};
+  // Read by the capture, the packet builder and tx once they are built.
+  wire unused_ul = &{1'b0, cfg_mac_sa, cfg_ul_da, cfg_ul_vlan_en, cfg_ul_vlan_tci, cfg_ul_mtu,
+                     cfg_stream_ul_nprb, cap_lk_ready, ulc_lk_rsp_valid, ulc_lk_rsp_mask,
+                     ulc_lk_rsp_sec, cap_ev_ready, tx_ev_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

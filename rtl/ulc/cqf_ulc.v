@@ -1,0 +1,760 @@
+// Uplink section table: row checks of the uplink sections that cpl passes,
+// the row write when their message ends good, the section commands, and the
+// capture's lookup port.
+//
+// Rows are {stream, absolute slot mod 4}, 32 entries each, in one RAM row
+// (cqf_ram_sp, ULC_EN_* entries). A message's row is read into a working copy
+// in flops, its sections are checked against the copy (compare stage, then
+// reduce stage) and added to it as pending, and at a committing end the copy
+// is written back in one RAM write, which also sets the row's tag and valid
+// flag. The pending sections then go out on ulcmd_*, lowest entry first,
+// which is message order because a row fills from entry 0 and never loses an
+// entry while live.
+//
+// RAM port: an insert (row read or row write) wins over a lookup in the same
+// cycle, and the lookup is taken the cycle after. The RAM row, its tag and its
+// valid flag change together at the row write, so a lookup sees either the
+// row without the message's sections (taken before the write) or with all of
+// them (taken after), never part of a message.
+//
+// Liveness: a row of absolute slot n is live from its write until the current
+// slot of its stream's numerology (time_sym_aslot) is n + 2 or later, taken
+// as a signed 16-bit distance, while the stream is enabled. It is computed at
+// each use; a background sweep also clears the valid flag of dead rows, one
+// row per cycle, so that the 16-bit distance never wraps back to live.
+module cqf_ulc (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          cpl_ul_valid,
+    output wire          cpl_ul_ready,
+    input  wire          cpl_ul_end,
+    input  wire          cpl_ul_commit,
+    input  wire [   5:0] cpl_ul_stream,
+    input  wire [  15:0] cpl_ul_aslot,
+    input  wire [   7:0] cpl_ul_frame,
+    input  wire [   3:0] cpl_ul_subframe,
+    input  wire [   3:0] cpl_ul_slot,
+    input  wire [ 161:0] cpl_ul_sec,
+    input  wire          time_valid,
+    input  wire [  47:0] time_sym_aslot,
+    input  wire [  63:0] cfg_stream_ul_en,
+    input  wire          cap_lk_valid,
+    output wire          cap_lk_ready,
+    input  wire [   5:0] cap_lk_stream,
+    input  wire [  15:0] cap_lk_aslot,
+    input  wire [   3:0] cap_lk_symbol,
+    output wire          ulc_lk_rsp_valid,
+    output wire [  31:0] ulc_lk_rsp_mask,
+    output wire [1599:0] ulc_lk_rsp_sec,
+    output wire          ulcmd_tvalid,
+    input  wire          ulcmd_tready,
+    output wire [   5:0] ulcmd_stream,
+    output wire [   7:0] ulcmd_section_type,
+    output wire [   7:0] ulcmd_frame,
+    output wire [   3:0] ulcmd_subframe,
+    output wire [   3:0] ulcmd_slot,
+    output wire [   3:0] ulcmd_start_symbol,
+    output wire [   3:0] ulcmd_num_symbol,
+    output wire [  11:0] ulcmd_section_id,
+    output wire [   8:0] ulcmd_start_prb,
+    output wire [   8:0] ulcmd_num_prb,
+    output wire [  11:0] ulcmd_remask,
+    output wire [  14:0] ulcmd_beam,
+    output wire [  23:0] ulcmd_freq_offset,
+    output wire [   7:0] ulcmd_frame_structure,
+    output wire [  15:0] ulcmd_time_offset,
+    output wire [  15:0] ulcmd_cp_length,
+    output wire          ulc_ev_valid,
+    input  wire          ulc_ev_ready,
+    output wire [  10:0] ulc_ev_id,
+    output wire [   7:0] ulc_ev_inc
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_ul.vh"
+  `include "cqf_ulc.vh"
+
+  localparam integer N = CQF_ROW_SECTIONS;
+  localparam integer EW = ULC_EN_W;
+  localparam integer FW = ULC_EN_W - 1;  // entry fields without the valid bit
+
+  integer i;
+  genvar g;
+
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ROW FLAGS
+  reg [CQF_NUM_ROW-1:0] row_valid_q;
+  reg [CQF_ABS_W-1:0] row_tag_q[0:CQF_NUM_ROW-1];
+
+  // Current absolute slot at a numerology (mu 3 has no stream).
+  function [CQF_ABS_W-1:0] slot_now;
+    input [CQF_MU_W-1:0] mu;
+    input [3*CQF_ABS_W-1:0] aslot;
+    begin
+      case (mu)
+        2'd1:    slot_now = aslot[CQF_ABS_W+:CQF_ABS_W];
+        2'd2:    slot_now = aslot[2*CQF_ABS_W+:CQF_ABS_W];
+        default: slot_now = aslot[0+:CQF_ABS_W];
+      endcase
+    end
+  endfunction
+
+  // Row of slot tag is over once now is tag + 2 or later (signed distance).
+  function slot_over;
+    input [CQF_ABS_W-1:0] tag;
+    input [CQF_ABS_W-1:0] now;
+    reg [CQF_ABS_W-1:0] gap;
+    begin
+      gap       = now - tag;
+      slot_over = !gap[CQF_ABS_W-1] && (gap[CQF_ABS_W-1:1] != {(CQF_ABS_W - 1) {1'b0}});
+    end
+  endfunction
+
+  // Whether a row of this stream with these flags is live now.
+  function row_live;
+    input [CQF_STREAM_W-1:0] stream;
+    input valid;
+    input [CQF_ABS_W-1:0] tag;
+    input [CQF_NUM_STREAM-1:0] stream_en;
+    input tvalid;
+    input [3*CQF_ABS_W-1:0] aslot;
+    begin
+      row_live = valid && stream_en[stream]
+          && !(tvalid && slot_over(tag, slot_now(stream[CQF_MU_W-1:0], aslot)));
+    end
+  endfunction
+
+  // MESSAGE CONTEXT
+  reg [ULC_TS_W-1:0] state_q;
+  reg [CQF_STREAM_W-1:0] msg_stream_q;
+  reg [CQF_ABS_W-1:0] msg_aslot_q;
+  reg [7:0] msg_frame_q;
+  reg [3:0] msg_subframe_q;
+  reg [3:0] msg_slot_q;
+  reg [7:0] msg_stype_q;
+  reg [7:0] msg_fstr_q;
+  reg [15:0] msg_toff_q;
+  reg [15:0] msg_cplen_q;
+  reg msg_stale_q;
+  reg [ULC_CNT_W-1:0] cnt_stale_q;
+  reg [ULC_CNT_W-1:0] cnt_full_q;
+  reg [ULC_CNT_W-1:0] cnt_overlap_q;
+  reg [ULC_CNT_W-1:0] cnt_store_q;
+
+  wire [CQF_ROW_IDX_W-1:0] msg_row = {msg_stream_q, msg_aslot_q[1:0]};
+
+  // WORKING ROW
+  reg [N-1:0] work_valid_q;
+  reg [N-1:0] work_pend_q;  // stored by the open message, not yet sent
+  reg [FW-1:0] work_entry_q[0:N-1];
+  reg [CQF_PRB_W-1:0] work_plast_q[0:N-1];
+  reg [CQF_SYM_W-1:0] work_slast_q[0:N-1];
+  reg [CQF_BEAM_W-1:0] work_beam_q[0:N-1];
+  reg [CQF_FREQ_OFF_W-1:0] work_foff_q[0:N-1];
+
+  // RAM PORT
+  wire ins_req = (state_q == ULC_TS_READ) || (state_q == ULC_TS_WRITE);
+  wire lk_grant = cap_lk_valid && cap_lk_ready;
+  wire ram_en = ins_req || lk_grant;
+  wire ram_we = (state_q == ULC_TS_WRITE);
+  wire [CQF_ROW_IDX_W-1:0] lk_row = {cap_lk_stream, cap_lk_aslot[1:0]};
+  wire [CQF_ROW_IDX_W-1:0] ram_addr = ins_req ? msg_row : lk_row;
+  reg [ULC_ROW_W-1:0] ram_wdata;
+  wire [ULC_ROW_W-1:0] ram_rdata;
+
+  // An insert takes the port in its cycle; a lookup waits for the next.
+  assign cap_lk_ready = run_q && !ins_req;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      ram_wdata[i*EW+:EW] = {work_valid_q[i], work_entry_q[i]};
+    end
+  end
+
+  cqf_ram_sp #(
+      .DEPTH (CQF_NUM_ROW),
+      .WIDTH (ULC_ROW_W),
+      .ADDR_W(CQF_ROW_IDX_W)
+  ) u_row_ram (
+      .clk      (clk),
+      .ram_en   (ram_en),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
+      .ram_wdata(ram_wdata),
+      .ram_rdata(ram_rdata)
+  );
+
+  // INPUT STAGE
+  wire [CQF_ENTRY_W-1:0] ui_entry = cpl_ul_sec[CQF_UI_ENTRY_LO+:CQF_ENTRY_W];
+  wire [CQF_SECTION_ID_W-1:0] ui_id = ui_entry[CQF_EN_SECID_LO+:CQF_SECTION_ID_W];
+  wire [CQF_PRB_W-1:0] ui_start = ui_entry[CQF_EN_START_LO+:CQF_PRB_W];
+  wire [CQF_NUM_PRB_W-1:0] ui_num = ui_entry[CQF_EN_NUM_LO+:CQF_NUM_PRB_W];
+  wire [CQF_REMASK_W-1:0] ui_remask = ui_entry[CQF_EN_REMASK_LO+:CQF_REMASK_W];
+  wire [CQF_SYM_W-1:0] ui_ssym = ui_entry[CQF_EN_SSYM_LO+:CQF_SYM_W];
+  wire [CQF_SYM_W-1:0] ui_nsym = ui_entry[CQF_EN_NSYM_LO+:CQF_SYM_W];
+  wire [CQF_BEAM_W-1:0] ui_beam = ui_entry[CQF_EN_BEAM_LO+:CQF_BEAM_W];
+  wire [CQF_COMP_W-1:0] ui_comp = ui_entry[CQF_EN_COMP_LO+:CQF_COMP_W];
+
+  // The eAxC ID and valid bit of the entry are not kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ui = &{1'b0, ui_entry[CQF_EN_VALID], ui_entry[CQF_EN_EAXC_LO+:CQF_EAXC_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg in_valid_q;
+  reg in_end_q;
+  reg in_commit_q;
+  reg [CQF_STREAM_W-1:0] in_stream_q;
+  reg [CQF_ABS_W-1:0] in_aslot_q;
+  reg [7:0] in_frame_q;
+  reg [3:0] in_subframe_q;
+  reg [3:0] in_slot_q;
+  reg [7:0] in_stype_q;
+  reg [7:0] in_fstr_q;
+  reg [15:0] in_toff_q;
+  reg [15:0] in_cplen_q;
+  reg [FW-1:0] in_entry_q;
+  reg [CQF_BEAM_W-1:0] in_beam_q;
+  reg [CQF_FREQ_OFF_W-1:0] in_foff_q;
+  reg [CQF_PRB_W-1:0] in_plast_q;
+  reg [CQF_SYM_W-1:0] in_slast_q;
+
+  wire in_pop;
+  assign cpl_ul_ready = run_q && (!in_valid_q || in_pop);
+  wire in_take = cpl_ul_valid && cpl_ul_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else if (cpl_ul_ready) begin
+      in_valid_q <= cpl_ul_valid;
+    end
+  end
+
+  // Payload fields are not reset.
+  always @(posedge clk) begin
+    if (in_take) begin
+      in_end_q      <= cpl_ul_end;
+      in_commit_q   <= cpl_ul_commit;
+      in_stream_q   <= cpl_ul_stream;
+      in_aslot_q    <= cpl_ul_aslot;
+      in_frame_q    <= cpl_ul_frame;
+      in_subframe_q <= cpl_ul_subframe;
+      in_slot_q     <= cpl_ul_slot;
+      in_stype_q    <= cpl_ul_sec[CQF_UI_STYPE_LO+:8];
+      in_fstr_q     <= cpl_ul_sec[CQF_UI_FSTR_LO+:8];
+      in_toff_q     <= cpl_ul_sec[CQF_UI_TOFF_LO+:16];
+      in_cplen_q    <= cpl_ul_sec[CQF_UI_CPLEN_LO+:16];
+      in_entry_q    <= {ui_nsym, ui_ssym, ui_id, ui_start, ui_num, ui_remask, ui_comp};
+      in_beam_q     <= ui_beam;
+      in_foff_q     <= cpl_ul_sec[CQF_UI_FOFF_LO+:CQF_FREQ_OFF_W];
+      in_plast_q    <= ui_start + ui_num - 9'd1;
+      in_slast_q    <= ui_ssym + ui_nsym - 4'd1;
+    end
+  end
+
+  wire [CQF_SECTION_ID_W-1:0] in_id = in_entry_q[CQF_US_SECID_LO+:CQF_SECTION_ID_W];
+  wire [CQF_PRB_W-1:0] in_start = in_entry_q[CQF_US_START_LO+:CQF_PRB_W];
+  wire [CQF_SYM_W-1:0] in_ssym = in_entry_q[ULC_EN_SSYM_LO+:CQF_SYM_W];
+
+  // REDUCE STAGE REGISTERS
+  reg r_valid_q;
+  reg [FW-1:0] r_entry_q;
+  reg [CQF_BEAM_W-1:0] r_beam_q;
+  reg [CQF_FREQ_OFF_W-1:0] r_foff_q;
+  reg [CQF_PRB_W-1:0] r_plast_q;
+  reg [CQF_SYM_W-1:0] r_slast_q;
+  reg [N-1:0] r_clash_q;
+  reg r_fwd_q;
+  reg r_prev_store_q;
+
+  // COMPARE STAGE
+  // The section in the input stage is compared with every entry of the working
+  // row, and with the section in the reduce stage, which the working row does
+  // not hold yet; the reduce stage counts that clash only if it stored it.
+  wire [N-1:0] cmp_clash;
+
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_cmp
+      wire entry_clash;
+      cqf_ulc_overlap u_overlap (
+          .a_ssym (work_entry_q[g][ULC_EN_SSYM_LO+:CQF_SYM_W]),
+          .a_slast(work_slast_q[g]),
+          .a_id   (work_entry_q[g][CQF_US_SECID_LO+:CQF_SECTION_ID_W]),
+          .a_start(work_entry_q[g][CQF_US_START_LO+:CQF_PRB_W]),
+          .a_plast(work_plast_q[g]),
+          .b_ssym (in_ssym),
+          .b_slast(in_slast_q),
+          .b_id   (in_id),
+          .b_start(in_start),
+          .b_plast(in_plast_q),
+          .clash  (entry_clash)
+      );
+      assign cmp_clash[g] = work_valid_q[g] && entry_clash;
+    end
+  endgenerate
+
+  wire fwd_clash;
+
+  cqf_ulc_overlap u_fwd_overlap (
+      .a_ssym (r_entry_q[ULC_EN_SSYM_LO+:CQF_SYM_W]),
+      .a_slast(r_slast_q),
+      .a_id   (r_entry_q[CQF_US_SECID_LO+:CQF_SECTION_ID_W]),
+      .a_start(r_entry_q[CQF_US_START_LO+:CQF_PRB_W]),
+      .a_plast(r_plast_q),
+      .b_ssym (in_ssym),
+      .b_slast(in_slast_q),
+      .b_id   (in_id),
+      .b_start(in_start),
+      .b_plast(in_plast_q),
+      .clash  (fwd_clash)
+  );
+
+  // REDUCE STAGE
+  wire r_clash_any = (|r_clash_q) || (r_fwd_q && r_prev_store_q);
+  wire row_full = &work_valid_q;
+  wire [N-1:0] free_onehot = ~work_valid_q & (work_valid_q + {{(N - 1) {1'b0}}, 1'b1});
+
+  reg [1:0] row_check;
+  always @(*) begin
+    if (msg_stale_q) begin
+      row_check = ULC_RC_STALE;
+    end else if (row_full) begin
+      row_check = ULC_RC_FULL;
+    end else if (r_clash_any) begin
+      row_check = ULC_RC_OVERLAP;
+    end else begin
+      row_check = ULC_RC_STORE;
+    end
+  end
+
+  wire r_store = r_valid_q && (row_check == ULC_RC_STORE);
+
+  // SUMMARY OF THE LAST COMMITTED MESSAGE, drained into events
+  reg [ULC_CNT_W-1:0] sum_stale_q;
+  reg [ULC_CNT_W-1:0] sum_full_q;
+  reg [ULC_CNT_W-1:0] sum_overlap_q;
+  reg [ULC_CNT_W-1:0] sum_sec_q;
+  wire sum_busy = (sum_stale_q != {ULC_CNT_W{1'b0}}) || (sum_full_q != {ULC_CNT_W{1'b0}})
+      || (sum_overlap_q != {ULC_CNT_W{1'b0}}) || (sum_sec_q != {ULC_CNT_W{1'b0}});
+
+  // CONTROL
+  wire in_sec = in_valid_q && !in_end_q;
+  wire in_endi = in_valid_q && in_end_q;
+  wire sec_go = (state_q == ULC_TS_RUN) && in_sec;
+  // An end waits for its last section to be reduced and for the previous summary.
+  wire end_go = (state_q == ULC_TS_RUN) && in_endi && !r_valid_q && !sum_busy;
+  // An end with no message open closes a message that passed no section.
+  wire idle_end = (state_q == ULC_TS_IDLE) && in_endi;
+  wire commit_store = end_go && in_commit_q && (cnt_store_q != {ULC_CNT_W{1'b0}});
+
+  assign in_pop = sec_go || end_go || idle_end;
+
+  // COMMAND OUTPUT
+  reg cmd_valid_q;
+  wire cmd_free = !cmd_valid_q || ulcmd_tready;
+  wire pend_any = (work_pend_q != {N{1'b0}});
+  wire cmd_load = (state_q == ULC_TS_CMD) && cmd_free && pend_any;
+  wire [N-1:0] pend_pick = work_pend_q & (~work_pend_q + {{(N - 1) {1'b0}}, 1'b1});
+
+  // LOAD: liveness and slot tag of the message's row, read with the row
+  wire load_live = row_live(
+      msg_stream_q,
+      row_valid_q[msg_row],
+      row_tag_q[msg_row],
+      cfg_stream_ul_en,
+      time_valid,
+      time_sym_aslot
+  );
+  wire load_stale = load_live && (row_tag_q[msg_row] != msg_aslot_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= ULC_TS_IDLE;
+      msg_stream_q   <= {CQF_STREAM_W{1'b0}};
+      msg_aslot_q    <= {CQF_ABS_W{1'b0}};
+      msg_frame_q    <= 8'd0;
+      msg_subframe_q <= 4'd0;
+      msg_slot_q     <= 4'd0;
+      msg_stype_q    <= 8'd0;
+      msg_fstr_q     <= 8'd0;
+      msg_toff_q     <= 16'd0;
+      msg_cplen_q    <= 16'd0;
+      msg_stale_q    <= 1'b0;
+      cnt_stale_q    <= {ULC_CNT_W{1'b0}};
+      cnt_full_q     <= {ULC_CNT_W{1'b0}};
+      cnt_overlap_q  <= {ULC_CNT_W{1'b0}};
+      cnt_store_q    <= {ULC_CNT_W{1'b0}};
+      r_valid_q      <= 1'b0;
+      r_fwd_q        <= 1'b0;
+      r_prev_store_q <= 1'b0;
+      r_clash_q      <= {N{1'b0}};
+    end else begin
+      r_valid_q      <= sec_go;
+      r_prev_store_q <= r_store;
+      if (sec_go) begin
+        r_clash_q <= cmp_clash;
+        r_fwd_q   <= r_valid_q && fwd_clash;
+      end
+
+      if (r_valid_q) begin
+        case (row_check)
+          ULC_RC_STALE:   cnt_stale_q <= cnt_stale_q + 1'b1;
+          ULC_RC_FULL:    cnt_full_q <= cnt_full_q + 1'b1;
+          ULC_RC_OVERLAP: cnt_overlap_q <= cnt_overlap_q + 1'b1;
+          default:        cnt_store_q <= cnt_store_q + 1'b1;
+        endcase
+      end
+
+      case (state_q)
+        ULC_TS_IDLE: begin
+          if (in_sec) begin
+            msg_stream_q   <= in_stream_q;
+            msg_aslot_q    <= in_aslot_q;
+            msg_frame_q    <= in_frame_q;
+            msg_subframe_q <= in_subframe_q;
+            msg_slot_q     <= in_slot_q;
+            msg_stype_q    <= in_stype_q;
+            msg_fstr_q     <= in_fstr_q;
+            msg_toff_q     <= in_toff_q;
+            msg_cplen_q    <= in_cplen_q;
+            cnt_stale_q    <= {ULC_CNT_W{1'b0}};
+            cnt_full_q     <= {ULC_CNT_W{1'b0}};
+            cnt_overlap_q  <= {ULC_CNT_W{1'b0}};
+            cnt_store_q    <= {ULC_CNT_W{1'b0}};
+            state_q        <= ULC_TS_READ;
+          end
+        end
+
+        // The insert always has the port, so the read takes one cycle.
+        ULC_TS_READ: state_q <= ULC_TS_LOAD;
+
+        ULC_TS_LOAD: begin
+          msg_stale_q <= load_stale;
+          state_q     <= ULC_TS_RUN;
+        end
+
+        ULC_TS_RUN: begin
+          if (end_go) begin
+            state_q <= commit_store ? ULC_TS_WRITE : ULC_TS_IDLE;
+          end
+        end
+
+        ULC_TS_WRITE: state_q <= ULC_TS_CMD;
+
+        ULC_TS_CMD: begin
+          if (!pend_any) begin
+            state_q <= ULC_TS_IDLE;
+          end
+        end
+
+        default: state_q <= ULC_TS_IDLE;
+      endcase
+    end
+  end
+
+  // REDUCE STAGE DATA
+  always @(posedge clk) begin
+    if (sec_go) begin
+      r_entry_q <= in_entry_q;
+      r_beam_q  <= in_beam_q;
+      r_foff_q  <= in_foff_q;
+      r_plast_q <= in_plast_q;
+      r_slast_q <= in_slast_q;
+    end
+  end
+
+  // WORKING ROW UPDATE
+  // A message that does not commit leaves its sections in the copy, which the
+  // next message reads again from the RAM; only its pending marks are dropped.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_valid_q <= {N{1'b0}};
+      work_pend_q  <= {N{1'b0}};
+    end else begin
+      if (state_q == ULC_TS_LOAD) begin
+        for (i = 0; i < N; i = i + 1) begin
+          work_valid_q[i] <= ram_rdata[i*EW+ULC_EN_VALID] && load_live;
+        end
+        work_pend_q <= {N{1'b0}};
+      end
+      if (r_store) begin
+        work_valid_q <= work_valid_q | free_onehot;
+        work_pend_q  <= work_pend_q | free_onehot;
+      end
+      if (end_go && !in_commit_q) begin
+        work_pend_q <= {N{1'b0}};
+      end
+      if (cmd_load) begin
+        work_pend_q <= work_pend_q & ~pend_pick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < N; i = i + 1) begin
+      if (state_q == ULC_TS_LOAD) begin
+        work_entry_q[i] <= ram_rdata[i*EW+:FW];
+        work_plast_q[i] <= ram_rdata[i*EW+CQF_US_START_LO+:CQF_PRB_W]
+            + ram_rdata[i*EW+CQF_US_NUM_LO+:CQF_NUM_PRB_W] - 9'd1;
+        work_slast_q[i] <= ram_rdata[i*EW+ULC_EN_SSYM_LO+:CQF_SYM_W]
+            + ram_rdata[i*EW+ULC_EN_NSYM_LO+:CQF_SYM_W] - 4'd1;
+      end else if (r_store && free_onehot[i]) begin
+        work_entry_q[i] <= r_entry_q;
+        work_plast_q[i] <= r_plast_q;
+        work_slast_q[i] <= r_slast_q;
+        work_beam_q[i]  <= r_beam_q;
+        work_foff_q[i]  <= r_foff_q;
+      end
+    end
+  end
+
+  // ROW FLAGS AND SWEEP
+  // The sweep reads one row's flags per cycle and clears its valid flag a
+  // cycle later if the row is dead, unless the row was written meanwhile.
+  reg [CQF_ROW_IDX_W-1:0] sweep_row_q;
+  reg [CQF_ROW_IDX_W-1:0] sw1_row_q;
+  reg [CQF_ABS_W-1:0] sw1_tag_q;
+  reg sw1_valid_q;
+
+  wire sw_written_now = ram_we && (msg_row == sweep_row_q);
+  wire sw1_written_now = ram_we && (msg_row == sw1_row_q);
+  wire sw1_kill = sw1_valid_q && !sw1_written_now && !row_live(
+      sw1_row_q[CQF_ROW_IDX_W-1:2], 1'b1, sw1_tag_q, cfg_stream_ul_en, time_valid, time_sym_aslot
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= {CQF_NUM_ROW{1'b0}};
+      for (i = 0; i < CQF_NUM_ROW; i = i + 1) begin
+        row_tag_q[i] <= {CQF_ABS_W{1'b0}};
+      end
+      sweep_row_q <= {CQF_ROW_IDX_W{1'b0}};
+      sw1_row_q   <= {CQF_ROW_IDX_W{1'b0}};
+      sw1_tag_q   <= {CQF_ABS_W{1'b0}};
+      sw1_valid_q <= 1'b0;
+    end else begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      sw1_row_q   <= sweep_row_q;
+      sw1_tag_q   <= row_tag_q[sweep_row_q];
+      sw1_valid_q <= row_valid_q[sweep_row_q] && !sw_written_now;
+      if (sw1_kill) begin
+        row_valid_q[sw1_row_q] <= 1'b0;
+      end
+      if (ram_we) begin
+        row_valid_q[msg_row] <= 1'b1;
+        row_tag_q[msg_row]   <= msg_aslot_q;
+      end
+    end
+  end
+
+  // LOOKUP
+  reg lk1_valid_q;
+  reg [CQF_ROW_IDX_W-1:0] lk1_row_q;
+  reg [CQF_ABS_W-1:0] lk1_aslot_q;
+  reg [CQF_SYM_W-1:0] lk1_sym_q;
+  reg rsp_valid_q;
+  reg [N-1:0] rsp_mask_q;
+  reg [N*CQF_US_W-1:0] rsp_sec_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk1_valid_q <= 1'b0;
+      lk1_row_q   <= {CQF_ROW_IDX_W{1'b0}};
+      lk1_aslot_q <= {CQF_ABS_W{1'b0}};
+      lk1_sym_q   <= {CQF_SYM_W{1'b0}};
+    end else begin
+      lk1_valid_q <= lk_grant;
+      if (lk_grant) begin
+        lk1_row_q   <= lk_row;
+        lk1_aslot_q <= cap_lk_aslot;
+        lk1_sym_q   <= cap_lk_symbol;
+      end
+    end
+  end
+
+  // The flags are read in the cycle after the RAM read; no row write can fall
+  // between the two, because the lookup held the port in the cycle of its read.
+  wire lk_tag_ok = row_live(
+      lk1_row_q[CQF_ROW_IDX_W-1:2],
+      row_valid_q[lk1_row_q],
+      row_tag_q[lk1_row_q],
+      cfg_stream_ul_en,
+      time_valid,
+      time_sym_aslot
+  ) && (row_tag_q[lk1_row_q] == lk1_aslot_q);
+
+  reg [N-1:0] lk_mask;
+  reg [CQF_SYM_W:0] lk_sym_end;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      lk_sym_end = {1'b0, ram_rdata[i*EW+ULC_EN_SSYM_LO+:CQF_SYM_W]}
+          + {1'b0, ram_rdata[i*EW+ULC_EN_NSYM_LO+:CQF_SYM_W]};
+      lk_mask[i] = lk_tag_ok && ram_rdata[i*EW+ULC_EN_VALID]
+          && (ram_rdata[i*EW+ULC_EN_SSYM_LO+:CQF_SYM_W] <= lk1_sym_q)
+          && ({1'b0, lk1_sym_q} < lk_sym_end);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_mask_q  <= {N{1'b0}};
+    end else begin
+      rsp_valid_q <= lk1_valid_q;
+      if (lk1_valid_q) begin
+        rsp_mask_q <= lk_mask;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk1_valid_q) begin
+      for (i = 0; i < N; i = i + 1) begin
+        rsp_sec_q[i*CQF_US_W+:CQF_US_W] <= lk_mask[i] ? ram_rdata[i*EW+:CQF_US_W]
+            : {CQF_US_W{1'b0}};
+      end
+    end
+  end
+
+  assign ulc_lk_rsp_valid = rsp_valid_q;
+  assign ulc_lk_rsp_mask  = rsp_mask_q;
+  assign ulc_lk_rsp_sec   = rsp_sec_q;
+
+  // COMMAND SELECTION
+  reg [FW-1:0] pick_entry;
+  reg [CQF_BEAM_W-1:0] pick_beam;
+  reg [CQF_FREQ_OFF_W-1:0] pick_foff;
+
+  always @(*) begin
+    pick_entry = {FW{1'b0}};
+    pick_beam  = {CQF_BEAM_W{1'b0}};
+    pick_foff  = {CQF_FREQ_OFF_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      pick_entry = pick_entry | ({FW{pend_pick[i]}} & work_entry_q[i]);
+      pick_beam  = pick_beam | ({CQF_BEAM_W{pend_pick[i]}} & work_beam_q[i]);
+      pick_foff  = pick_foff | ({CQF_FREQ_OFF_W{pend_pick[i]}} & work_foff_q[i]);
+    end
+  end
+
+  reg [FW-1:0] cmd_entry_q;
+  reg [CQF_STREAM_W-1:0] cmd_stream_q;
+  reg [7:0] cmd_stype_q;
+  reg [7:0] cmd_frame_q;
+  reg [3:0] cmd_subframe_q;
+  reg [3:0] cmd_slot_q;
+  reg [CQF_BEAM_W-1:0] cmd_beam_q;
+  reg [CQF_FREQ_OFF_W-1:0] cmd_foff_q;
+  reg [7:0] cmd_fstr_q;
+  reg [15:0] cmd_toff_q;
+  reg [15:0] cmd_cplen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else if (cmd_free) begin
+      cmd_valid_q <= cmd_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_load) begin
+      cmd_entry_q    <= pick_entry;
+      cmd_stream_q   <= msg_stream_q;
+      cmd_stype_q    <= msg_stype_q;
+      cmd_frame_q    <= msg_frame_q;
+      cmd_subframe_q <= msg_subframe_q;
+      cmd_slot_q     <= msg_slot_q;
+      cmd_beam_q     <= pick_beam;
+      cmd_foff_q     <= pick_foff;
+      cmd_fstr_q     <= msg_fstr_q;
+      cmd_toff_q     <= msg_toff_q;
+      cmd_cplen_q    <= msg_cplen_q;
+    end
+  end
+
+  assign ulcmd_tvalid          = cmd_valid_q;
+  assign ulcmd_stream          = cmd_stream_q;
+  assign ulcmd_section_type    = cmd_stype_q;
+  assign ulcmd_frame           = cmd_frame_q;
+  assign ulcmd_subframe        = cmd_subframe_q;
+  assign ulcmd_slot            = cmd_slot_q;
+  assign ulcmd_start_symbol    = cmd_entry_q[ULC_EN_SSYM_LO+:CQF_SYM_W];
+  assign ulcmd_num_symbol      = cmd_entry_q[ULC_EN_NSYM_LO+:CQF_SYM_W];
+  assign ulcmd_section_id      = cmd_entry_q[CQF_US_SECID_LO+:CQF_SECTION_ID_W];
+  assign ulcmd_start_prb       = cmd_entry_q[CQF_US_START_LO+:CQF_PRB_W];
+  assign ulcmd_num_prb         = cmd_entry_q[CQF_US_NUM_LO+:CQF_NUM_PRB_W];
+  assign ulcmd_remask          = cmd_entry_q[CQF_US_REMASK_LO+:CQF_REMASK_W];
+  assign ulcmd_beam            = cmd_beam_q;
+  assign ulcmd_freq_offset     = cmd_foff_q;
+  assign ulcmd_frame_structure = cmd_fstr_q;
+  assign ulcmd_time_offset     = cmd_toff_q;
+  assign ulcmd_cp_length       = cmd_cplen_q;
+
+  // The udCompHdr of an entry is for the capture, not the command.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_cmd = &{1'b0, cmd_entry_q[CQF_US_COMP_LO+:CQF_COMP_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // EVENTS
+  // A committed message's row rejections and stored sections, one event per
+  // nonzero count: ROW_STALE, ROW_FULL, ROW_OVERLAP, UL_SECTION.
+  reg ev_valid_q;
+  reg [CQF_CNT_IDX_W-1:0] ev_id_q;
+  reg [7:0] ev_inc_q;
+  wire ev_free = !ev_valid_q || ulc_ev_ready;
+  wire ev_emit = ev_free && sum_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_stale_q   <= {ULC_CNT_W{1'b0}};
+      sum_full_q    <= {ULC_CNT_W{1'b0}};
+      sum_overlap_q <= {ULC_CNT_W{1'b0}};
+      sum_sec_q     <= {ULC_CNT_W{1'b0}};
+      ev_valid_q    <= 1'b0;
+      ev_id_q       <= {CQF_CNT_IDX_W{1'b0}};
+      ev_inc_q      <= 8'd0;
+    end else begin
+      if (ev_free) begin
+        ev_valid_q <= sum_busy;
+      end
+      if (end_go && in_commit_q) begin
+        sum_stale_q   <= cnt_stale_q;
+        sum_full_q    <= cnt_full_q;
+        sum_overlap_q <= cnt_overlap_q;
+        sum_sec_q     <= cnt_store_q;
+      end else if (ev_emit) begin
+        if (sum_stale_q != {ULC_CNT_W{1'b0}}) begin
+          ev_id_q     <= {CQF_PLANE_GLOBAL, CQF_CG_ROW_STALE};
+          ev_inc_q    <= sum_stale_q;
+          sum_stale_q <= {ULC_CNT_W{1'b0}};
+        end else if (sum_full_q != {ULC_CNT_W{1'b0}}) begin
+          ev_id_q    <= {CQF_PLANE_GLOBAL, CQF_CG_ROW_FULL};
+          ev_inc_q   <= sum_full_q;
+          sum_full_q <= {ULC_CNT_W{1'b0}};
+        end else if (sum_overlap_q != {ULC_CNT_W{1'b0}}) begin
+          ev_id_q       <= {CQF_PLANE_GLOBAL, CQF_CG_ROW_OVERLAP};
+          ev_inc_q      <= sum_overlap_q;
+          sum_overlap_q <= {ULC_CNT_W{1'b0}};
+        end else begin
+          ev_id_q   <= {CQF_PLANE_GLOBAL, CQF_CG_UL_SECTION};
+          ev_inc_q  <= sum_sec_q;
+          sum_sec_q <= {ULC_CNT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  assign ulc_ev_valid = ev_valid_q;
+  assign ulc_ev_id    = ev_id_q;
+  assign ulc_ev_inc   = ev_inc_q;
+
+endmodule
