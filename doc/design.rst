@@ -428,9 +428,9 @@ Section table (``cqf_ulc``)
   a time. Because the RAM word, the tag and the valid flag change together
   in the write cycle, a lookup sees the row either without the message's
   sections (taken before the write) or with all of them (taken after).
-- Lookup: the RAM row is read in the request's cycle, the tag, liveness and
-  the symbol range of each entry are checked in the next, and the response
-  is registered: ``ulc_lk_rsp_valid`` two cycles after the request. Entries
+- Lookup: the RAM row, its tag and its liveness are read in the request's
+  cycle, the symbol range of each entry is checked in the next, and the
+  response is registered: ``ulc_lk_rsp_valid`` two cycles after the request. Entries
   outside the mask are returned as zero.
 
 Capture (``cqf_ulp_cap``)

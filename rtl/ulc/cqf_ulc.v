@@ -557,40 +557,37 @@ module cqf_ulc (
   end
 
   // LOOKUP
+  // The row's tag and liveness are read with the RAM row, in the request's
+  // cycle, in which no row write can happen because the lookup has the port.
   reg lk1_valid_q;
-  reg [CQF_ROW_IDX_W-1:0] lk1_row_q;
-  reg [CQF_ABS_W-1:0] lk1_aslot_q;
+  reg lk1_tag_ok_q;
   reg [CQF_SYM_W-1:0] lk1_sym_q;
+
+  wire lk_tag_ok = row_live(
+      cap_lk_stream,
+      row_valid_q[lk_row],
+      row_tag_q[lk_row],
+      cfg_stream_ul_en,
+      time_valid,
+      time_sym_aslot
+  ) && (row_tag_q[lk_row] == cap_lk_aslot);
   reg rsp_valid_q;
   reg [N-1:0] rsp_mask_q;
   reg [N*CQF_US_W-1:0] rsp_sec_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lk1_valid_q <= 1'b0;
-      lk1_row_q   <= {CQF_ROW_IDX_W{1'b0}};
-      lk1_aslot_q <= {CQF_ABS_W{1'b0}};
-      lk1_sym_q   <= {CQF_SYM_W{1'b0}};
+      lk1_valid_q  <= 1'b0;
+      lk1_tag_ok_q <= 1'b0;
+      lk1_sym_q    <= {CQF_SYM_W{1'b0}};
     end else begin
       lk1_valid_q <= lk_grant;
       if (lk_grant) begin
-        lk1_row_q   <= lk_row;
-        lk1_aslot_q <= cap_lk_aslot;
-        lk1_sym_q   <= cap_lk_symbol;
+        lk1_tag_ok_q <= lk_tag_ok;
+        lk1_sym_q    <= cap_lk_symbol;
       end
     end
   end
-
-  // The flags are read in the cycle after the RAM read; no row write can fall
-  // between the two, because the lookup held the port in the cycle of its read.
-  wire lk_tag_ok = row_live(
-      lk1_row_q[CQF_ROW_IDX_W-1:2],
-      row_valid_q[lk1_row_q],
-      row_tag_q[lk1_row_q],
-      cfg_stream_ul_en,
-      time_valid,
-      time_sym_aslot
-  ) && (row_tag_q[lk1_row_q] == lk1_aslot_q);
 
   reg [N-1:0] lk_mask;
   reg [CQF_SYM_W:0] lk_sym_end;
@@ -598,7 +595,7 @@ module cqf_ulc (
     for (i = 0; i < N; i = i + 1) begin
       lk_sym_end = {1'b0, ram_rdata[i*EW+ULC_EN_SSYM_LO+:CQF_SYM_W]}
           + {1'b0, ram_rdata[i*EW+ULC_EN_NSYM_LO+:CQF_SYM_W]};
-      lk_mask[i] = lk_tag_ok && ram_rdata[i*EW+ULC_EN_VALID]
+      lk_mask[i] = lk1_tag_ok_q && ram_rdata[i*EW+ULC_EN_VALID]
           && (ram_rdata[i*EW+ULC_EN_SSYM_LO+:CQF_SYM_W] <= lk1_sym_q)
           && ({1'b0, lk1_sym_q} < lk_sym_end);
     end
