@@ -1,0 +1,250 @@
+// Egress unit: job queues, deadline pick, frame store and the MAC crossing.
+module cqf_tx (
+    input  wire        clk_mac,
+    input  wire        rst_mac_n,
+    input  wire        clk_radio,
+    input  wire        rst_radio_n,
+    input  wire        rst_mac_raw_n,
+    input  wire        rst_radio_raw_n,
+    // jobs from the capture
+    input  wire        cap_job_valid,
+    output wire        cap_job_ready,
+    input  wire [ 5:0] cap_job_stream,
+    input  wire [99:0] cap_job_data,
+    // packet requests to the builder
+    output wire        tx_pkt_valid,
+    input  wire        tx_pkt_ready,
+    output wire [ 5:0] tx_pkt_stream,
+    output wire        tx_pkt_first,
+    output wire [99:0] tx_pkt_job,
+    // frames from the builder
+    input  wire        bld_eg_valid,
+    output wire        bld_eg_ready,
+    input  wire [63:0] bld_eg_data,
+    input  wire [ 7:0] bld_eg_keep,
+    input  wire        bld_eg_last,
+    input  wire        bld_eg_job_last,
+    // MAC TX
+    output wire        mac_tx_tvalid,
+    input  wire        mac_tx_tready,
+    output wire [63:0] mac_tx_tdata,
+    output wire [ 7:0] mac_tx_tkeep,
+    output wire        mac_tx_tlast,
+    output wire        mac_tx_tuser,
+    output wire [ 7:0] mac_tx_tag,
+    input  wire        mac_txts_valid,
+    input  wire [ 7:0] mac_txts_tag,
+    input  wire [79:0] mac_txts_ts,
+    // local time and counter events
+    input  wire [63:0] time_now,
+    output wire        tx_ev_valid,
+    input  wire        tx_ev_ready,
+    output wire [10:0] tx_ev_id,
+    output wire [ 7:0] tx_ev_inc
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_ul.vh"
+  `include "cqf_tx.vh"
+
+  // CROSSING RESETS
+  // Either raw pin clears both sides of both crossings at once, and each side
+  // is released by its own synchronizer once both pins are high.
+  wire xrst_raw_n = rst_mac_raw_n && rst_radio_raw_n;
+  wire xrst_mac_n;
+  wire xrst_radio_n;
+
+  cqf_rst_sync #(
+      .STAGES(2)
+  ) u_xrst_mac (
+      .clk      (clk_mac),
+      .rst_in_n (xrst_raw_n),
+      .rst_out_n(xrst_mac_n)
+  );
+
+  cqf_rst_sync #(
+      .STAGES(2)
+  ) u_xrst_radio (
+      .clk      (clk_radio),
+      .rst_in_n (xrst_raw_n),
+      .rst_out_n(xrst_radio_n)
+  );
+
+  // JOB QUEUES AND PICK
+  wire store_room;
+  wire frame_done;
+  wire frame_job_last;
+
+  // Local time is compared on its low word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] time_unused = time_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_tx_jobq #(
+      .STREAMS (CQF_NUM_STREAM),
+      .STREAM_W(CQF_STREAM_W),
+      .QDEPTH  (CQF_TX_QDEPTH),
+      .QADDR_W (CQF_TX_QADDR_W)
+  ) u_jobq (
+      .clk           (clk_radio),
+      .rst_n         (rst_radio_n),
+      .time_now_lo   (time_now[31:0]),
+      .cap_job_valid (cap_job_valid),
+      .cap_job_ready (cap_job_ready),
+      .cap_job_stream(cap_job_stream),
+      .cap_job_data  (cap_job_data),
+      .tx_pkt_valid  (tx_pkt_valid),
+      .tx_pkt_ready  (tx_pkt_ready),
+      .tx_pkt_stream (tx_pkt_stream),
+      .tx_pkt_first  (tx_pkt_first),
+      .tx_pkt_job    (tx_pkt_job),
+      .store_room    (store_room),
+      .frame_done    (frame_done),
+      .frame_job_last(frame_job_last)
+  );
+
+  // FRAME STORE
+  wire                   start_valid;
+  wire [            5:0] start_stream;
+  wire [           31:0] start_dead;
+  wire [            7:0] ts_next_tag;
+  wire                   ts_room;
+  wire                   xf_wr_valid;
+  wire                   xf_wr_ready;
+  wire [CQF_TX_XF_W-1:0] xf_wr_data;
+  wire                   xf_wr_open;
+
+  cqf_tx_store u_store (
+      .clk            (clk_radio),
+      .rst_n          (rst_radio_n),
+      .req_taken      (tx_pkt_valid && tx_pkt_ready),
+      .req_stream     (tx_pkt_stream),
+      .req_dead       (tx_pkt_job[CQF_JB_DEAD_LO+:32]),
+      .store_room     (store_room),
+      .frame_done     (frame_done),
+      .frame_job_last (frame_job_last),
+      .bld_eg_valid   (bld_eg_valid),
+      .bld_eg_ready   (bld_eg_ready),
+      .bld_eg_data    (bld_eg_data),
+      .bld_eg_keep    (bld_eg_keep),
+      .bld_eg_last    (bld_eg_last),
+      .bld_eg_job_last(bld_eg_job_last),
+      .ts_next_tag    (ts_next_tag),
+      .ts_room        (ts_room),
+      .start_valid    (start_valid),
+      .start_stream   (start_stream),
+      .start_dead     (start_dead),
+      .xf_valid       (xf_wr_valid),
+      .xf_ready       (xf_wr_ready),
+      .xf_data        (xf_wr_data),
+      .xf_open        (xf_wr_open)
+  );
+
+  // FRAME CROSSING
+  wire                      xf_rd_valid;
+  wire                      xf_rd_ready;
+  wire [   CQF_TX_XF_W-1:0] xf_rd_data;
+  wire                      xf_rd_open;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CQF_TX_XF_ADDR_W:0] xf_wr_level;  // the writer stops on ready alone
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_afifo #(
+      .WIDTH (CQF_TX_XF_W),
+      .DEPTH (CQF_TX_XF_DEPTH),
+      .ADDR_W(CQF_TX_XF_ADDR_W)
+  ) u_xf (
+      .wr_clk        (clk_radio),
+      .wr_rst_n      (xrst_radio_n),
+      .afifo_wr_valid(xf_wr_valid),
+      .afifo_wr_ready(xf_wr_ready),
+      .afifo_wr_data (xf_wr_data),
+      .afifo_wr_open (xf_wr_open),
+      .afifo_wr_level(xf_wr_level),
+      .rd_clk        (clk_mac),
+      .rd_rst_n      (xrst_mac_n),
+      .afifo_rd_valid(xf_rd_valid),
+      .afifo_rd_ready(xf_rd_ready),
+      .afifo_rd_data (xf_rd_data),
+      .afifo_rd_open (xf_rd_open)
+  );
+
+  // MAC SIDE
+  wire                   xt_wr_valid;
+  wire                   xt_wr_ready;
+  wire [CQF_TX_XT_W-1:0] xt_wr_data;
+  wire                   xt_wr_open;
+
+  cqf_tx_mac u_mac (
+      .clk_mac       (clk_mac),
+      .rst_mac_n     (rst_mac_n),
+      .xrst_mac_n    (xrst_mac_n),
+      .xf_valid      (xf_rd_valid),
+      .xf_ready      (xf_rd_ready),
+      .xf_data       (xf_rd_data),
+      .xf_open       (xf_rd_open),
+      .mac_tx_tvalid (mac_tx_tvalid),
+      .mac_tx_tready (mac_tx_tready),
+      .mac_tx_tdata  (mac_tx_tdata),
+      .mac_tx_tkeep  (mac_tx_tkeep),
+      .mac_tx_tlast  (mac_tx_tlast),
+      .mac_tx_tuser  (mac_tx_tuser),
+      .mac_tx_tag    (mac_tx_tag),
+      .mac_txts_valid(mac_txts_valid),
+      .mac_txts_tag  (mac_txts_tag),
+      .mac_txts_ts   (mac_txts_ts),
+      .xt_valid      (xt_wr_valid),
+      .xt_ready      (xt_wr_ready),
+      .xt_data       (xt_wr_data),
+      .xt_open       (xt_wr_open)
+  );
+
+  // TIMESTAMP CROSSING
+  wire                      xt_rd_valid;
+  wire                      xt_rd_ready;
+  wire [   CQF_TX_XT_W-1:0] xt_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CQF_TX_XT_ADDR_W:0] xt_wr_level;  // a timestamp that finds it full is dropped
+  wire                      xt_rd_open;  // opens with the frame crossing
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_afifo #(
+      .WIDTH (CQF_TX_XT_W),
+      .DEPTH (CQF_TX_XT_DEPTH),
+      .ADDR_W(CQF_TX_XT_ADDR_W)
+  ) u_xt (
+      .wr_clk        (clk_mac),
+      .wr_rst_n      (xrst_mac_n),
+      .afifo_wr_valid(xt_wr_valid),
+      .afifo_wr_ready(xt_wr_ready),
+      .afifo_wr_data (xt_wr_data),
+      .afifo_wr_open (xt_wr_open),
+      .afifo_wr_level(xt_wr_level),
+      .rd_clk        (clk_radio),
+      .rd_rst_n      (xrst_radio_n),
+      .afifo_rd_valid(xt_rd_valid),
+      .afifo_rd_ready(xt_rd_ready),
+      .afifo_rd_data (xt_rd_data),
+      .afifo_rd_open (xt_rd_open)
+  );
+
+  // TIMESTAMP MATCHING
+  cqf_tx_ts u_ts (
+      .clk         (clk_radio),
+      .rst_n       (rst_radio_n),
+      .xf_open     (xf_wr_open),
+      .start_valid (start_valid),
+      .start_stream(start_stream),
+      .start_dead  (start_dead),
+      .ts_next_tag (ts_next_tag),
+      .ts_room     (ts_room),
+      .xt_valid    (xt_rd_valid),
+      .xt_ready    (xt_rd_ready),
+      .xt_data     (xt_rd_data),
+      .tx_ev_valid (tx_ev_valid),
+      .tx_ev_ready (tx_ev_ready),
+      .tx_ev_id    (tx_ev_id),
+      .tx_ev_inc   (tx_ev_inc)
+  );
+
+endmodule

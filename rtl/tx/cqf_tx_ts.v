@@ -1,0 +1,230 @@
+// Egress timestamp matching against the outstanding-frame table, and its counter events.
+module cqf_tx_ts (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        xf_open,
+    // frames handed to the crossing
+    input  wire        start_valid,
+    input  wire [ 5:0] start_stream,
+    input  wire [31:0] start_dead,
+    output wire [ 7:0] ts_next_tag,
+    output wire        ts_room,
+    // records from the MAC side
+    input  wire        xt_valid,
+    output wire        xt_ready,
+    input  wire [89:0] xt_data,
+    // counter events
+    output wire        tx_ev_valid,
+    input  wire        tx_ev_ready,
+    output wire [10:0] tx_ev_id,
+    output wire [ 7:0] tx_ev_inc
+);
+
+  `include "cqf_defs.vh"
+  `include "cqf_tx.vh"
+
+  localparam integer TagW = CQF_TX_TAG_W;
+  localparam integer IdxW = CQF_TX_OUTST_W;
+  localparam integer PipeW = 1 + 1 + 8 + CQF_STREAM_W + 32;  // {sent, unknown, lost, stream, dead}
+  localparam integer Stages = 5;  // conversion latency
+  localparam integer RoomCount = CQF_TX_BN_DEPTH - Stages - 4;
+  localparam [TagW-1:0] OutstFull = CQF_TX_OUTST[TagW-1:0];
+  localparam [CQF_TX_BN_ADDR_W:0] BnRoom = RoomCount[CQF_TX_BN_ADDR_W:0];
+
+  function is_after;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      is_after = ($signed(a - b) > 32'sd0);
+    end
+  endfunction
+
+  // OUTSTANDING FRAMES
+  // Tags are handed out in order and resolved in order, so the table is a
+  // ring from the oldest unresolved tag to the next tag.
+  reg  [           TagW-1:0] oldest_q;
+  reg  [           TagW-1:0] next_q;
+  reg  [ CQF_TX_OUTST*6-1:0] stream_q;
+  reg  [CQF_TX_OUTST*32-1:0] dead_q;
+  reg  [                7:0] pending_lost_q;  // lost to a crossing reset, not yet queued
+  wire [           TagW-1:0] count = next_q - oldest_q;
+
+  assign ts_next_tag = next_q;
+  assign ts_room     = (count != OutstFull);
+
+  always @(posedge clk) begin
+    if (start_valid) begin
+      stream_q[next_q[IdxW-1:0]*6+:6] <= start_stream;
+      dead_q[next_q[IdxW-1:0]*32+:32] <= start_dead;
+    end
+  end
+
+  // RECORD
+  // A timestamp resolves its own tag and passes over every older one. It
+  // matches only a frame that the MAC side has started. A missing timestamp
+  // reported by the MAC side resolves its tag and every older one as lost,
+  // unless a timestamp got there first.
+  reg             room_q;
+  reg             bundle_valid_s6;
+  wire            push_pending = !bundle_valid_s6 && (pending_lost_q != 8'd0);
+  wire            rec_pop = xt_valid && xt_ready;
+  wire            rec_due = xt_data[CQF_TX_XT_DUE];
+  wire [TagW-1:0] rec_tag = xt_data[CQF_TX_XT_TAG_LO+:TagW];
+  wire [TagW-1:0] rec_behind = rec_tag - oldest_q;
+  wire            rec_known = rec_due || xt_data[CQF_TX_XT_KNOWN];
+  wire            rec_hit = rec_known && (rec_behind < count);
+  wire [TagW-1:0] rec_after = rec_tag + 1'b1;
+  wire [     7:0] rec_lost = rec_due ? rec_after - oldest_q : rec_behind;
+  wire            rec_keep = rec_pop && (rec_hit || !rec_due);
+
+  assign xt_ready = xf_open && room_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_q       <= {TagW{1'b0}};
+      next_q         <= {TagW{1'b0}};
+      pending_lost_q <= 8'd0;
+    end else if (!xf_open) begin
+      oldest_q       <= {TagW{1'b0}};
+      next_q         <= {TagW{1'b0}};
+      pending_lost_q <= (push_pending ? 8'd0 : pending_lost_q) + count;
+    end else begin
+      if (start_valid) begin
+        next_q <= next_q + 1'b1;
+      end
+      if (rec_pop && rec_hit) begin
+        oldest_q <= rec_after;
+      end
+      if (push_pending) begin
+        pending_lost_q <= 8'd0;
+      end
+    end
+  end
+
+  // CONVERSION
+  wire                     conv_out_valid;
+  // Deadlines are compared on the low word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [CQF_TIME_W-1:0] conv_out_cyc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [      Stages:1] valid_p;
+  reg     [     PipeW-1:0] rec_p          [1:Stages];
+  integer                  k;
+
+  cqf_ns2cyc u_ns2cyc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .conv_in_valid (rec_keep && !rec_due),
+      .conv_in_sec   (xt_data[CQF_TX_XT_SEC_LO+:CQF_PTP_SEC_W]),
+      .conv_in_ns    (xt_data[CQF_TX_XT_NS_LO+:CQF_PTP_NS_W]),
+      .conv_out_valid(conv_out_valid),
+      .conv_out_cyc  (conv_out_cyc)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p <= {Stages{1'b0}};
+    end else begin
+      valid_p <= {valid_p[Stages-1:1], rec_keep};
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_p[1] <= {
+      rec_hit && !rec_due,
+      !rec_hit && !rec_due,
+      rec_hit ? rec_lost : 8'd0,
+      stream_q[rec_tag[IdxW-1:0]*6+:6],
+      dead_q[rec_tag[IdxW-1:0]*32+:32]
+    };
+    for (k = 2; k <= Stages; k = k + 1) begin
+      rec_p[k] <= rec_p[k-1];
+    end
+  end
+
+  // LATENESS
+  reg [CQF_TX_BN_W-1:0] bundle_s6;
+  wire [PipeW-1:0] rec_s5 = rec_p[Stages];
+  wire sent_s5 = rec_s5[PipeW-1];
+  wire late_s5 = sent_s5 && conv_out_valid && is_after(conv_out_cyc[31:0], rec_s5[31:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bundle_valid_s6 <= 1'b0;
+      bundle_s6       <= {CQF_TX_BN_W{1'b0}};
+    end else begin
+      bundle_valid_s6 <= valid_p[Stages];
+      bundle_s6       <= {rec_s5[32+:CQF_STREAM_W], late_s5, rec_s5[PipeW-1-:2], rec_s5[38+:8]};
+    end
+  end
+
+  // EVENT BUNDLES
+  // A record is taken only while the bundle queue can hold every record in
+  // flight behind it and the reset loss count, so the pipeline never stalls.
+  wire bn_push = bundle_valid_s6 || push_pending;
+  wire [      CQF_TX_BN_W-1:0] bn_in = bundle_valid_s6 ? bundle_s6 :
+      {{(CQF_TX_BN_W - 8) {1'b0}}, pending_lost_q};
+  wire bn_valid;
+  wire bn_pop;
+  wire [CQF_TX_BN_W-1:0] bn_out;
+  wire [CQF_TX_BN_ADDR_W:0] bn_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire bn_in_ready;  // room is reserved ahead, see room_q
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= (bn_count <= BnRoom);
+    end
+  end
+
+  cqf_fifo #(
+      .WIDTH (CQF_TX_BN_W),
+      .DEPTH (CQF_TX_BN_DEPTH),
+      .ADDR_W(CQF_TX_BN_ADDR_W)
+  ) u_bundles (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (bn_push),
+      .fifo_in_ready (bn_in_ready),
+      .fifo_in_data  (bn_in),
+      .fifo_out_valid(bn_valid),
+      .fifo_out_ready(bn_pop),
+      .fifo_out_data (bn_out),
+      .fifo_count    (bn_count)
+  );
+
+  // EVENTS
+  // Each bundle gives its events in the order lost, unknown, sent, late, and
+  // every bundle has at least one.
+  reg [3:0] done_q;
+  wire [3:0] want = {
+    bn_out[CQF_TX_BN_LATE],
+    bn_out[CQF_TX_BN_SENT],
+    bn_out[CQF_TX_BN_UNKNOWN],
+    bn_out[CQF_TX_BN_LOST_LO+:8] != 8'd0
+  } & ~done_q;
+  wire [3:0] pick = want & (~want + 1'b1);
+  wire [5:0] ev_stream = bn_out[CQF_TX_BN_STREAM_LO+:CQF_STREAM_W];
+  wire ev_take = tx_ev_valid && tx_ev_ready;
+
+  assign tx_ev_valid = bn_valid;
+  assign bn_pop = ev_take && (want == pick);
+  assign tx_ev_id = pick[0] ? {CQF_PLANE_GLOBAL, CQF_CG_TX_LOST} :
+      pick[1] ? {CQF_PLANE_GLOBAL, CQF_CG_TX_TS_UNKNOWN} :
+      pick[2] ? {CQF_PLANE_ULC, ev_stream, CQF_CK_UL_SENT} : {CQF_PLANE_ULC, ev_stream, CQF_CK_UL_LATE};
+  assign tx_ev_inc = pick[0] ? bn_out[CQF_TX_BN_LOST_LO+:8] : 8'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 4'd0;
+    end else if (bn_pop) begin
+      done_q <= 4'd0;
+    end else if (ev_take) begin
+      done_q <= done_q | pick;
+    end
+  end
+
+endmodule
