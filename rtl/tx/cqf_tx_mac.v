@@ -96,7 +96,8 @@ module cqf_tx_mac (
   wire load = !out_valid_q || mac_tx_tready;
   wire abort_now = inside_q && (cut_q || !xf_open);
   wire start_ok = (pf_count >= StartBeats) || (pf_lasts_q != {(CQF_TX_PF_ADDR_W + 1) {1'b0}});
-  wire take = load && !abort_now && pf_valid && (inside_q || start_ok);
+  wire quiet;
+  wire take = load && !abort_now && pf_valid && (inside_q || (start_ok && !quiet));
   wire out_beat = out_valid_q && mac_tx_tready;
 
   assign pf_ready = take;
@@ -166,19 +167,22 @@ module cqf_tx_mac (
   wire [TagW-1:0] ts_ahead = mac_txts_tag - uncovered_q;
   wire [TagW-1:0] window = started_q - uncovered_q;
   wire ts_known = (ts_ahead < window);
-  wire ts_take = mac_txts_valid && xt_open && (ts_known || (quiet_q == {CQF_TX_QUIET_W{1'b0}}));
+  wire ts_take = mac_txts_valid && xt_open && !quiet;
   wire ts_push = ts_take && xt_ready;
   wire ts_covers = ts_push && ts_known;
 
   // The MAC may still return timestamps of frames sent before a radio reset
-  // once the crossing has reopened. For CQF_TX_TS_TIMEOUT cycles and more
-  // after a reopen, a timestamp of no known frame is dropped, not reported.
+  // after the crossing has reopened. For twice CQF_TX_TS_TIMEOUT cycles after
+  // a reopen no frame starts and every timestamp is dropped, so an old tag
+  // can never be taken for a new frame.
+  assign quiet = (quiet_q != {CQF_TX_QUIET_W{1'b0}});
+
   always @(posedge clk_mac or negedge rst_mac_n) begin
     if (!rst_mac_n) begin
       quiet_q <= {CQF_TX_QUIET_W{1'b1}};
     end else if (!xt_open) begin
       quiet_q <= {CQF_TX_QUIET_W{1'b1}};
-    end else if (quiet_q != {CQF_TX_QUIET_W{1'b0}}) begin
+    end else if (quiet) begin
       quiet_q <= quiet_q - 1'b1;
     end
   end
