@@ -205,18 +205,20 @@ module cqf_tx_jobq #(
 
   // REQUEST
   // A pick is used only once the tree has seen every head change since the
-  // last request or pop. The request is shown only while the job is eligible
+  // last request or pop, and the limit of partly sent jobs is checked again
+  // on the winner. The request is shown only while the job is eligible
   // by the current time, so a step of local time backwards sends the pick
   // round again rather than a packet ahead of its time.
   wire req_elig_now = !is_before(time_now_lo, req_job_q[CQF_JB_ELIG_LO+:32]);
 
-  assign pick_go   = (settle_q == SettleCycles[SettleW-1:0]) && win_valid && store_room;
+  assign pick_go = (settle_q == SettleCycles[SettleW-1:0]) && win_valid && store_room &&
+      (inprog_q[win_stream] || (inprog_cnt_q != InprogMax));
   assign req_taken = tx_pkt_valid && tx_pkt_ready;
 
-  assign tx_pkt_valid  = (state_q == StReq) && (req_shown_q || req_elig_now);
+  assign tx_pkt_valid = (state_q == StReq) && (req_shown_q || req_elig_now);
   assign tx_pkt_stream = sel_stream_q;
-  assign tx_pkt_first  = req_first_q;
-  assign tx_pkt_job    = req_job_q;
+  assign tx_pkt_first = req_first_q;
+  assign tx_pkt_job = req_job_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
