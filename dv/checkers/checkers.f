@@ -6,3 +6,4 @@ dv/checkers/cqf_upl_chk.sv
 dv/checkers/cqf_buf_chk.sv
 dv/checkers/cqf_rel_chk.sv
 dv/checkers/cqf_csr_chk.sv
+dv/checkers/cqf_tx_chk.sv

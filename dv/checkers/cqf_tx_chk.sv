@@ -1,0 +1,198 @@
+module cqf_tx_chk (
+    input logic        clk_mac,
+    input logic        clk_radio,
+    input logic        rst_mac_n,
+    input logic        rst_radio_n,
+    input logic        cap_job_ready,
+    input logic        tx_pkt_valid,
+    input logic        tx_pkt_ready,
+    input logic [ 5:0] tx_pkt_stream,
+    input logic        tx_pkt_first,
+    input logic [99:0] tx_pkt_job,
+    input logic        bld_eg_valid,
+    input logic        bld_eg_ready,
+    input logic        bld_eg_last,
+    input logic        bld_eg_job_last,
+    input logic        mac_tx_tvalid,
+    input logic        mac_tx_tready,
+    input logic [63:0] mac_tx_tdata,
+    input logic [ 7:0] mac_tx_tkeep,
+    input logic        mac_tx_tlast,
+    input logic        mac_tx_tuser,
+    input logic [ 7:0] mac_tx_tag,
+    input logic [63:0] time_now,
+    input logic        tx_ev_valid,
+    input logic        tx_ev_ready,
+    input logic [10:0] tx_ev_id,
+    input logic [ 7:0] tx_ev_inc,
+    input logic        xrst_mac_n,
+    input logic        pop,
+    input logic [ 4:0] pop_count,
+    input logic        pop_started,
+    input logic [ 2:0] inprog_count,
+    input logic        store_push,
+    input logic [11:0] store_used,
+    input logic        bundle_push,
+    input logic        bundle_room,
+    input logic        conv_valid,
+    input logic        conv_expected,
+    input logic [ 7:0] outstanding,
+    input logic        out_live,
+    input logic        ts_valid,
+    input logic        ts_taken,
+    input logic        due_push,
+    input logic        due_room
+);
+
+  // RADIO SIDE
+  default clocking @(posedge clk_radio);
+  endclocking
+  default disable iff (!rst_radio_n);
+
+  logic pkt_held_q;  // request shown and not taken in the last cycle
+  logic frame_open_q;  // a builder frame has begun and not ended
+
+  always_ff @(posedge clk_radio or negedge rst_radio_n) begin
+    if (!rst_radio_n) begin
+      pkt_held_q   <= 1'b0;
+      frame_open_q <= 1'b0;
+    end else begin
+      pkt_held_q <= tx_pkt_valid && !tx_pkt_ready;
+      if (bld_eg_valid && bld_eg_ready) frame_open_q <= !bld_eg_last;
+    end
+  end
+
+  wire [31:0] since_eligible = time_now[31:0] - tx_pkt_job[67:36];
+
+  // The egress hold: a request is shown only once its job is eligible.
+  a_pkt_hold :
+  assert property (tx_pkt_valid && !pkt_held_q |-> !since_eligible[31]);
+  a_pkt_stable :
+  assert property (tx_pkt_valid && !tx_pkt_ready |=> tx_pkt_valid && $stable(
+      {tx_pkt_stream, tx_pkt_first, tx_pkt_job}
+  ));
+  a_ev_stable :
+  assert property (tx_ev_valid && !tx_ev_ready |=> tx_ev_valid && $stable({tx_ev_id, tx_ev_inc}));
+  a_ev_nonzero :
+  assert property (tx_ev_valid |-> tx_ev_inc != 8'd0);
+
+  // Every pop ends a job that was started and is the head of a non-empty
+  // queue, and clears its started flag, so a job is popped once.
+  a_pop_once :
+  assert property (pop |-> pop_started && (pop_count != 5'd0));
+  a_pop_on_job_last :
+  assert property (pop |-> $past(
+      bld_eg_valid && bld_eg_ready && bld_eg_last && bld_eg_job_last, 2
+  ));
+  a_inprog_limit :
+  assert property (inprog_count <= 3'd4);
+  a_store_room :
+  assert property (store_push |-> store_used < 12'd2048);
+  a_bundle_room :
+  assert property (bundle_push |-> bundle_room);
+  a_conv_aligned :
+  assert property (conv_valid == conv_expected);
+  a_outstanding_limit :
+  assert property (outstanding <= 8'd32);
+
+  // No port takes a transfer while the logic behind it is in reset.
+  a_no_job_in_reset :
+  assert property (@(posedge clk_radio) !rst_radio_n |-> !cap_job_ready);
+  a_no_frame_in_reset :
+  assert property (@(posedge clk_radio) !rst_radio_n |-> !bld_eg_ready);
+
+  c_pkt_stall :
+  cover property (tx_pkt_valid && !tx_pkt_ready);
+  c_frame_stall :
+  cover property (frame_open_q && !bld_eg_valid);
+  c_four_started :
+  cover property (inprog_count == 3'd4);
+
+  // MAC SIDE
+  logic       mac_inside_q;  // first beat taken, last beat not yet
+  logic [7:0] tag_next_q;
+
+  always_ff @(posedge clk_mac or negedge rst_mac_n) begin
+    if (!rst_mac_n) mac_inside_q <= 1'b0;
+    else if (mac_tx_tvalid && mac_tx_tready) mac_inside_q <= !mac_tx_tlast;
+  end
+
+  always_ff @(posedge clk_mac or negedge xrst_mac_n) begin
+    if (!xrst_mac_n) tag_next_q <= 8'd0;
+    else if (mac_tx_tvalid && mac_tx_tready && !mac_inside_q && out_live)
+      tag_next_q <= mac_tx_tag + 1'b1;
+  end
+
+  a_mac_stable :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n)
+      mac_tx_tvalid && !mac_tx_tready |=> mac_tx_tvalid && $stable(
+      {mac_tx_tdata, mac_tx_tkeep, mac_tx_tlast, mac_tx_tuser, mac_tx_tag}
+  ));
+  a_mac_no_gap :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n) mac_inside_q |-> mac_tx_tvalid);
+  a_mac_user_last :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n)
+      mac_tx_tvalid && mac_tx_tuser |-> mac_tx_tlast);
+  a_mac_full_beats :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n)
+      mac_tx_tvalid && !mac_tx_tlast |-> mac_tx_tkeep == 8'hFF);
+  a_mac_tag_order :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n || !xrst_mac_n)
+      mac_tx_tvalid && !mac_inside_q && out_live |-> mac_tx_tag == tag_next_q);
+  a_ts_kept :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n) ts_valid |-> ts_taken);
+  a_due_room :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n) due_push |-> due_room);
+
+  c_mac_abort :
+  cover property (@(posedge clk_mac) mac_tx_tvalid && mac_tx_tready && mac_tx_tuser);
+  c_mac_stall :
+  cover property (@(posedge clk_mac) mac_inside_q && !mac_tx_tready);
+
+endmodule
+
+bind cqf_tx cqf_tx_chk u_tx_chk (
+    .clk_mac        (clk_mac),
+    .clk_radio      (clk_radio),
+    .rst_mac_n      (rst_mac_n),
+    .rst_radio_n    (rst_radio_n),
+    .cap_job_ready  (cap_job_ready),
+    .tx_pkt_valid   (tx_pkt_valid),
+    .tx_pkt_ready   (tx_pkt_ready),
+    .tx_pkt_stream  (tx_pkt_stream),
+    .tx_pkt_first   (tx_pkt_first),
+    .tx_pkt_job     (tx_pkt_job),
+    .bld_eg_valid   (bld_eg_valid),
+    .bld_eg_ready   (bld_eg_ready),
+    .bld_eg_last    (bld_eg_last),
+    .bld_eg_job_last(bld_eg_job_last),
+    .mac_tx_tvalid  (mac_tx_tvalid),
+    .mac_tx_tready  (mac_tx_tready),
+    .mac_tx_tdata   (mac_tx_tdata),
+    .mac_tx_tkeep   (mac_tx_tkeep),
+    .mac_tx_tlast   (mac_tx_tlast),
+    .mac_tx_tuser   (mac_tx_tuser),
+    .mac_tx_tag     (mac_tx_tag),
+    .time_now       (time_now),
+    .tx_ev_valid    (tx_ev_valid),
+    .tx_ev_ready    (tx_ev_ready),
+    .tx_ev_id       (tx_ev_id),
+    .tx_ev_inc      (tx_ev_inc),
+    .xrst_mac_n     (xrst_mac_n),
+    .pop            (u_jobq.pop_q),
+    .pop_count      (u_jobq.sel_count),
+    .pop_started    (u_jobq.inprog_q[u_jobq.sel_stream_q]),
+    .inprog_count   (u_jobq.inprog_cnt_q),
+    .store_push     (u_store.bld_beat),
+    .store_used     (u_store.used),
+    .bundle_push    (u_ts.bn_push),
+    .bundle_room    (u_ts.bn_in_ready),
+    .conv_valid     (u_ts.conv_out_valid),
+    .conv_expected  (u_ts.valid_p[5] && (u_ts.rec_p[5][47] || u_ts.rec_p[5][46])),
+    .outstanding    (u_ts.count),
+    .out_live       (u_mac.out_live_q),
+    .ts_valid       (u_mac.ts_take),
+    .ts_taken       (u_mac.xt_ready),
+    .due_push       (u_mac.out_beat && u_mac.out_last_q && u_mac.out_live_q),
+    .due_room       (u_mac.due_in_ready)
+);
