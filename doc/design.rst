@@ -438,12 +438,154 @@ raw resets for the crossing), the job port, the packet request and frame
 ports of the builder, the MAC TX and timestamp ports of ``interface.rst``,
 ``time_now``, ``tx_ev_*``.
 
-tx keeps a job FIFO per stream, picks by deadline among eligible heads,
-asks the builder for one packet at a time, and passes each frame through
-the egress crossing, which starts a frame toward the MAC only when it can
-be sent whole. Tags and the outstanding-frame table sit on the radio side;
-timestamps cross back through their own FIFO and are converted by a
-``cqf_ns2cyc``.
+The unit is built from five modules. Everything but ``cqf_tx_mac`` runs on
+``clk_radio``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``cqf_tx_jobq``
+     - job queues, head keys, candidates, request state machine
+   * - ``cqf_tx_edf``
+     - the deadline tree
+   * - ``cqf_tx_store``
+     - frame store, frames waiting for a start, writer of the crossing
+   * - ``cqf_tx_mac``
+     - prefetch and output beat, timeouts, records back to the radio side
+   * - ``cqf_tx_ts``
+     - outstanding-frame table, converter, counter events
+
+Job queues and pick
+~~~~~~~~~~~~~~~~~~~
+
+All 64 stream codes share one ``cqf_ram_1r1w`` of 1,024 jobs, 16 per
+stream at ``{stream, slot}``, with a write pointer, read pointer and count
+per stream in flops. Each stream also keeps the eligible time and deadline
+of its head job in registers, loaded by the push that fills an empty queue
+or by a read of the RAM one cycle after a pop. A push is refused while the
+queue is full and in the cycle of a pop, so the pop's read never meets a
+write of the same word.
+
+The pick is a pipeline of seven stages:
+
+- one stage forms a candidate bit per stream, the head valid, eligible
+  (``time_now[31:0]`` minus the eligible time not negative) and allowed by
+  the in-progress limit (the stream's job is partly sent, or fewer than
+  ``CQF_TX_INPROG`` jobs are);
+- six stages of ``cqf_tx_edf`` halve the field each, comparing deadlines as
+  signed 32-bit differences with the lower stream code keeping a tie.
+
+The tree runs every cycle. Its result is used only when it has seen every
+head change since the last request or pop (``settle_q`` reaches 8), and the
+in-progress limit is checked once more on the winner. The chosen stream's
+head is then read whole from the RAM and offered on ``tx_pkt_*``. The offer
+is raised only while ``time_now`` is at or past the job's eligible time, by
+a compare at the port, so that a backward step of local time between the
+pick and the offer sends the pick round again instead of a packet ahead of
+its time. Once raised it stays until taken.
+
+A delay-frame queue will be one more leaf of the tree, ahead of stream 0 so
+that it wins a tie, and the tree widens by one level.
+
+One packet is requested at a time. The next pick starts after the builder's
+last beat of the frame, and when that beat carries ``bld_eg_job_last`` the
+stream's head is popped and its in-progress flag cleared. A request is only
+made while the frame store has room for the largest frame behind what it
+holds, so the builder never waits for room inside a frame.
+
+Frame store and crossing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Frames are stored whole before they are sent. The store is a
+``cqf_ram_1r1w`` of 2,048 beats (``{last, keep, data}``), which holds the
+largest frame of 1,128 beats (9,018 bytes at ``UL_MTU`` 9,000 with the VLAN
+tag) with a frame of up to 920 beats ahead of it. A request is made only
+while at most 920 beats are stored, no frame is arriving and fewer than 8
+requested frames wait for their start.
+
+Only beats of whole frames are read, one per cycle, through a 4-entry skid
+into the frame crossing, a ``cqf_afifo`` of 16 entries of
+``{tag, last, keep, data}``. A frame is given its tag, and its entry in the
+outstanding table, when its first beat enters the crossing. It starts only
+with a free table entry.
+
+On the MAC side beats go through a 16-beat prefetch ``cqf_fifo`` to a
+registered output beat. A frame starts only once 8 of its beats, or all of
+it, are in the prefetch. This is enough to keep ``mac_tx_tvalid`` high to
+the last beat while ``mac_tx_tready`` is high, for the following reasons:
+
+- the store writes a started frame into the crossing at one beat per radio
+  cycle and only pauses when the crossing is full;
+- a radio cycle (2.035 ns) is shorter than a MAC cycle (2.56 ns), so the
+  writer gains on the reader;
+- the reader sees a write at most 3 MAC cycles late through the gray-code
+  synchronizers, so a lead of 5 beats would do, and 8 leave a margin of 3.
+
+The margin depends on the clock ratio. The block must not be run with
+``clk_mac`` faster than ``clk_radio``.
+
+Timestamps
+~~~~~~~~~~
+
+Tags and frames are resolved in order, so the outstanding table on the
+radio side is a ring of 32 entries (stream and deadline, indexed by the low
+tag bits) from the oldest unresolved tag to the next tag. The MAC side sends
+two kinds of record back through a second ``cqf_afifo`` of 16 entries:
+
+- a timestamp, with its tag and a known bit, set when the tag belongs to a
+  frame that the MAC side has started and that no earlier record has
+  covered;
+- a missing-timestamp record, sent for a frame whose last beat went out
+  more than ``CQF_TX_TS_TIMEOUT`` (1,024) MAC cycles ago with no timestamp
+  at or after its tag. The MAC side keeps a queue of 64 such frames with the
+  MAC cycle of their last beat.
+
+The radio side takes one record a cycle. A known timestamp resolves its tag
+and passes over every older one, which counts ``TX_LOST`` with the number
+passed over as the increment. Its time goes through a ``cqf_ns2cyc``, and
+five cycles later ``UL_SENT`` is counted, with ``UL_LATE`` when the low word
+of the egress time minus the deadline is positive. Any other timestamp
+counts ``TX_TS_UNKNOWN``. A missing-timestamp record of a tag still in the
+table resolves it and every older one as lost. Events are grouped per record
+in a 16-entry queue and sent one per cycle on ``tx_ev_*`` in the order
+``TX_LOST``, ``TX_TS_UNKNOWN``, ``UL_SENT``, ``UL_LATE``. A record is taken
+only while that queue has room for every record in flight, so the
+converter never needs backpressure.
+
+Resets
+~~~~~~
+
+Both crossings are reset by either raw pin, as in rx, and the store, queues
+and table live in the radio reset alone.
+
+- A radio reset alone closes the crossing under the MAC side. If a frame
+  was started and its last beat is not yet in the output register, the next
+  beat sent is its last, with ``mac_tx_tuser`` set and zero data.
+- A MAC reset alone drops the output beat, so the frame in flight is cut.
+  The radio side sees the crossing close, counts every tag in the table as
+  ``TX_LOST`` in one event, and empties the table. A frame that the store
+  was writing into the crossing is read to its end and dropped, and the job
+  goes on with its next packet. Frames still in the store are sent once the
+  crossing reopens.
+- Tags restart from 0 after either reset. For 2,047 MAC cycles after the
+  crossing reopens no frame starts and every returned timestamp is dropped,
+  because the MAC may still return timestamps of frames sent before a radio
+  reset, and their tags would otherwise be taken for new frames.
+
+Checks
+~~~~~~
+
+``dv/checkers/cqf_tx_chk.sv`` holds the concurrent assertions: the egress
+hold, stability of ``tx_pkt_*``, ``tx_ev_*`` and ``mac_tx_*``, no idle cycle
+inside a frame toward the MAC, tags in order, one pop per job, the
+in-progress limit, and the room of every internal queue.
+``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
+of 4 jobs by k-induction of depth 12, with local time free to jump either
+way: an offer first raised is eligible, and it stays unchanged until taken.
+It also proves the in-progress limit. Its cover task reaches first and
+later packets and a pop within 40 cycles.
 
 Registers (``cqf_csr``)
 -----------------------
