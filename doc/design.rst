@@ -477,14 +477,16 @@ The pick is a pipeline of seven stages:
 - six stages of ``cqf_tx_edf`` halve the field each, comparing deadlines as
   signed 32-bit differences with the lower stream code keeping a tie.
 
-The tree runs every cycle. Its result is used only when it has seen every
-head change since the last request or pop (``settle_q`` reaches 8), and the
-in-progress limit is checked once more on the winner. The chosen stream's
-head is then read whole from the RAM and offered on ``tx_pkt_*``. The offer
-is raised only while ``time_now`` is at or past the job's eligible time, by
-a compare at the port, so that a backward step of local time between the
-pick and the offer sends the pick round again instead of a packet ahead of
-its time. Once raised it stays until taken.
+Local time is registered on entry, so candidates are judged on the time of
+the cycle before. The tree runs every cycle. Its result is used only when
+it has seen every head change since the last request or pop (``settle_q``
+reaches 8), and the in-progress limit is checked once more on the winner.
+The chosen stream's head is then read whole from the RAM and its eligible
+time is checked again. The offer on ``tx_pkt_*`` is raised in the next
+cycle and stays until taken, so it is always at least two cycles past the
+eligible time while local time counts. A job that fails the second check,
+which only a backward step of local time can cause, sends the pick round
+again.
 
 A delay-frame queue will be one more leaf of the tree, ahead of stream 0 so
 that it wins a tie, and the tree widens by one level.
@@ -542,11 +544,14 @@ two kinds of record back through a second ``cqf_afifo`` of 16 entries:
   at or after its tag. The MAC side keeps a queue of 64 such frames with the
   MAC cycle of their last beat.
 
-The radio side takes one record a cycle. A known timestamp resolves its tag
+The radio side takes one record a cycle into a register, because the read
+mux of the crossing and the first stage of the converter do not fit in one
+cycle together. A known timestamp resolves its tag
 and passes over every older one, which counts ``TX_LOST`` with the number
-passed over as the increment. Its time goes through a ``cqf_ns2cyc``, and
-five cycles later ``UL_SENT`` is counted, with ``UL_LATE`` when the low word
-of the egress time minus the deadline is positive. Any other timestamp
+passed over as the increment. Its time goes through a ``cqf_ns2cyc``, the
+low word of the egress time minus the deadline is registered, and in the
+next cycle ``UL_SENT`` is counted, with ``UL_LATE`` when that difference is
+positive. Any other timestamp
 counts ``TX_TS_UNKNOWN``. A missing-timestamp record of a tag still in the
 table resolves it and every older one as lost. Events are grouped per record
 in a 16-entry queue and sent one per cycle on ``tx_ev_*`` in the order
@@ -583,8 +588,9 @@ inside a frame toward the MAC, tags in order, one pop per job, the
 in-progress limit, and the room of every internal queue.
 ``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
 of 4 jobs by k-induction of depth 12, with local time free to jump either
-way: an offer first raised is eligible, and it stays unchanged until taken.
-It also proves the in-progress limit. Its cover task reaches first and
+way: an offer first raised after two cycles in which local time counted by
+one is eligible, and every offer stays unchanged until taken. It also
+proves the in-progress limit. Its cover task reaches first and
 later packets and a pop within 40 cycles.
 
 Registers (``cqf_csr``)

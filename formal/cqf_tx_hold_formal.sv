@@ -92,10 +92,26 @@ module cqf_tx_hold_formal #(
 
   // EGRESS HOLD
   // A request is first shown only at or after the job's eligible time, and
-  // once shown it stays, unchanged, until it is taken.
+  // once shown it stays, unchanged, until it is taken. Eligibility is judged
+  // on local time of two cycles before, so the hold is asserted where local
+  // time counted by one over those cycles. It may jump anywhere otherwise.
+  // A job that became eligible 2^31 cycles before the check reads as
+  // eligible in the future two cycles later, which the signed window of the
+  // specification allows.
   logic [31:0] since_eligible;
   logic [ 3:0] inprog_total;
+  logic [31:0] time_prev_q;
+  logic [ 1:0] counted_q;
+  logic        counting;
 
+  always_ff @(posedge clk) time_prev_q <= time_now_lo;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) counted_q <= 2'b00;
+    else counted_q <= {counted_q[0], time_now_lo == time_prev_q + 1'b1};
+  end
+
+  assign counting = counted_q[0] && (time_now_lo == time_prev_q + 1'b1);
   assign since_eligible = time_now_lo - tx_pkt_job[67:36];
 
   always_comb begin
@@ -104,7 +120,9 @@ module cqf_tx_hold_formal #(
   end
 
   always_comb begin
-    if (rst_n && tx_pkt_valid && !held_q) assert (!since_eligible[31]);
+    if (rst_n && tx_pkt_valid && !held_q && counting) begin
+      assert (!since_eligible[31] || since_eligible < 32'h8000_0002);
+    end
     if (rst_n && held_q) assert (tx_pkt_valid);
     if (rst_n && held_q) assert (tx_pkt_stream == held_stream_q && tx_pkt_first == held_first_q);
     if (rst_n && held_q) assert (tx_pkt_job == held_job_q);
@@ -127,7 +145,7 @@ module cqf_tx_hold_formal #(
   localparam logic [1:0] StWait = 2'd3;
 
   always_comb begin
-    if (rst_n) assert (held_q == (dut.state_q == StReq && dut.req_shown_q));
+    if (rst_n && held_q) assert (dut.req_shown_q);
     if (rst_n && dut.req_shown_q) assert (dut.state_q == StReq);
     if (rst_n) assert (expecting_q == (dut.state_q == StWait));
     if (rst_n && dut.state_q == StWait) assert (dut.inprog_q[dut.sel_stream_q]);

@@ -62,11 +62,27 @@ module cqf_tx_chk (
     end
   end
 
-  wire [31:0] since_eligible = time_now[31:0] - tx_pkt_job[67:36];
+  logic [31:0] time_prev_q;
+  logic [ 1:0] counted_q;  // local time counted by one in the last two cycles
 
-  // The egress hold: a request is shown only once its job is eligible.
+  always_ff @(posedge clk_radio or negedge rst_radio_n) begin
+    if (!rst_radio_n) begin
+      counted_q <= 2'b00;
+    end else begin
+      counted_q <= {counted_q[0], time_now[31:0] == time_prev_q + 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_radio) time_prev_q <= time_now[31:0];
+
+  wire [31:0] since_eligible = time_now[31:0] - tx_pkt_job[67:36];
+  wire        counting = counted_q[0] && (time_now[31:0] == time_prev_q + 1'b1);
+
+  // The egress hold: a request is shown only once its job is eligible. It is
+  // judged on local time of two cycles before, so a step in between is let
+  // through.
   a_pkt_hold :
-  assert property (tx_pkt_valid && !pkt_held_q |-> !since_eligible[31]);
+  assert property (tx_pkt_valid && !pkt_held_q && counting |-> !since_eligible[31]);
   a_pkt_stable :
   assert property (tx_pkt_valid && !tx_pkt_ready |=> tx_pkt_valid && $stable(
       {tx_pkt_stream, tx_pkt_first, tx_pkt_job}

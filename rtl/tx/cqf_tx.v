@@ -153,7 +153,7 @@ module cqf_tx (
       .WIDTH (CQF_TX_XF_W),
       .DEPTH (CQF_TX_XF_DEPTH),
       .ADDR_W(CQF_TX_XF_ADDR_W)
-  ) u_xf (
+  ) u_xf_afifo (
       .wr_clk        (clk_radio),
       .wr_rst_n      (xrst_radio_n),
       .afifo_wr_valid(xf_wr_valid),
@@ -212,7 +212,7 @@ module cqf_tx (
       .WIDTH (CQF_TX_XT_W),
       .DEPTH (CQF_TX_XT_DEPTH),
       .ADDR_W(CQF_TX_XT_ADDR_W)
-  ) u_xt (
+  ) u_xt_afifo (
       .wr_clk        (clk_mac),
       .wr_rst_n      (xrst_mac_n),
       .afifo_wr_valid(xt_wr_valid),

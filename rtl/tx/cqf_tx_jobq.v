@@ -178,13 +178,18 @@ module cqf_tx_jobq #(
   // A head and its keys change in the same cycle, so a candidate bit taken
   // from both is never a mix of two jobs.
   reg [STREAMS-1:0] cand_s1;
+  reg [       31:0] time_lo_q;
+
+  always @(posedge clk) begin
+    time_lo_q <= time_now_lo;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_s1 <= {STREAMS{1'b0}};
     end else begin
       for (s = 0; s < STREAMS; s = s + 1) begin
-        cand_s1[s] <= head_valid_q[s] && !is_before(time_now_lo, head_elig_q[s*32+:32]) &&
+        cand_s1[s] <= head_valid_q[s] && !is_before(time_lo_q, head_elig_q[s*32+:32]) &&
             (inprog_q[s] || (inprog_cnt_q != InprogMax));
       end
     end
@@ -206,16 +211,17 @@ module cqf_tx_jobq #(
   // REQUEST
   // A pick is used only once the tree has seen every head change since the
   // last request or pop, and the limit of partly sent jobs is checked again
-  // on the winner. The request is shown only while the job is eligible
-  // by the current time, so a step of local time backwards sends the pick
-  // round again rather than a packet ahead of its time.
-  wire req_elig_now = !is_before(time_now_lo, req_job_q[CQF_JB_ELIG_LO+:32]);
+  // on the winner. Eligibility is checked once more on the job read from the
+  // RAM, against local time of the cycle before, and the request is shown
+  // from the next cycle. A job found not eligible, after a step of local
+  // time backwards, sends the pick round again.
+  wire req_elig = !is_before(time_lo_q, req_job_q[CQF_JB_ELIG_LO+:32]);
 
   assign pick_go = (settle_q == SettleCycles[SettleW-1:0]) && win_valid && store_room &&
       (inprog_q[win_stream] || (inprog_cnt_q != InprogMax));
   assign req_taken = tx_pkt_valid && tx_pkt_ready;
 
-  assign tx_pkt_valid = (state_q == StReq) && (req_shown_q || req_elig_now);
+  assign tx_pkt_valid = req_shown_q;
   assign tx_pkt_stream = sel_stream_q;
   assign tx_pkt_first = req_first_q;
   assign tx_pkt_job = req_job_q;
@@ -250,7 +256,7 @@ module cqf_tx_jobq #(
           if (req_taken) begin
             req_shown_q <= 1'b0;
             state_q     <= StWait;
-          end else if (tx_pkt_valid) begin
+          end else if (req_shown_q || req_elig) begin
             req_shown_q <= 1'b1;
           end else begin
             settle_q <= {SettleW{1'b0}};

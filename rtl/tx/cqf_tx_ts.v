@@ -27,17 +27,9 @@ module cqf_tx_ts (
   localparam integer IdxW = CQF_TX_OUTST_W;
   localparam integer PipeW = 1 + 1 + 8 + CQF_STREAM_W + 32;  // {sent, unknown, lost, stream, dead}
   localparam integer Stages = 5;  // conversion latency
-  localparam integer RoomCount = CQF_TX_BN_DEPTH - Stages - 4;
+  localparam integer RoomCount = CQF_TX_BN_DEPTH - Stages - 6;  // s0, s6, s7, the loss count, room_q
   localparam [TagW-1:0] OutstFull = CQF_TX_OUTST[TagW-1:0];
   localparam [CQF_TX_BN_ADDR_W:0] BnRoom = RoomCount[CQF_TX_BN_ADDR_W:0];
-
-  function is_after;
-    input [31:0] a;
-    input [31:0] b;
-    begin
-      is_after = ($signed(a - b) > 32'sd0);
-    end
-  endfunction
 
   // OUTSTANDING FRAMES
   // Tags are handed out in order and resolved in order, so the table is a
@@ -60,22 +52,41 @@ module cqf_tx_ts (
   end
 
   // RECORD
+  // A record is registered before it is matched, because the crossing's
+  // read mux and the first stage of the converter do not fit in one cycle.
   // A timestamp resolves its own tag and passes over every older one. It
   // matches only a frame that the MAC side has started. A missing timestamp
   // reported by the MAC side resolves its tag and every older one as lost,
-  // unless a timestamp got there first.
-  reg             room_q;
-  reg             bundle_valid_s6;
-  wire            push_pending = !bundle_valid_s6 && (pending_lost_q != 8'd0);
-  wire            rec_pop = xt_valid && xt_ready;
-  wire            rec_due = xt_data[CQF_TX_XT_DUE];
-  wire [TagW-1:0] rec_tag = xt_data[CQF_TX_XT_TAG_LO+:TagW];
-  wire [TagW-1:0] rec_behind = rec_tag - oldest_q;
-  wire            rec_known = rec_due || xt_data[CQF_TX_XT_KNOWN];
-  wire            rec_hit = rec_known && (rec_behind < count);
-  wire [TagW-1:0] rec_after = rec_tag + 1'b1;
-  wire [     7:0] rec_lost = rec_due ? rec_after - oldest_q : rec_behind;
-  wire            rec_keep = rec_pop && (rec_hit || !rec_due);
+  // unless a timestamp got there first. A record still held when the
+  // crossing closes is dropped, because its frames are counted by the close.
+  reg                    room_q;
+  reg                    bundle_valid_s7;
+  reg                    rec_valid_q;
+  reg  [CQF_TX_XT_W-1:0] rec_q;
+  wire                   push_pending = !bundle_valid_s7 && (pending_lost_q != 8'd0);
+  wire                   rec_pop = xt_valid && xt_ready;
+  wire                   rec_due = rec_q[CQF_TX_XT_DUE];
+  wire [       TagW-1:0] rec_tag = rec_q[CQF_TX_XT_TAG_LO+:TagW];
+  wire [       TagW-1:0] rec_behind = rec_tag - oldest_q;
+  wire                   rec_known = rec_due || rec_q[CQF_TX_XT_KNOWN];
+  wire                   rec_hit = rec_known && (rec_behind < count);
+  wire [       TagW-1:0] rec_after = rec_tag + 1'b1;
+  wire [            7:0] rec_lost = rec_due ? rec_after - oldest_q : rec_behind;
+  wire                   rec_keep = rec_valid_q && xf_open && (rec_hit || !rec_due);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_q <= 1'b0;
+    end else begin
+      rec_valid_q <= rec_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_pop) begin
+      rec_q <= xt_data;
+    end
+  end
 
   assign xt_ready = xf_open && room_q;
 
@@ -92,7 +103,7 @@ module cqf_tx_ts (
       if (start_valid) begin
         next_q <= next_q + 1'b1;
       end
-      if (rec_pop && rec_hit) begin
+      if (rec_valid_q && rec_hit) begin
         oldest_q <= rec_after;
       end
       if (push_pending) begin
@@ -102,9 +113,10 @@ module cqf_tx_ts (
   end
 
   // CONVERSION
-  wire                     conv_out_valid;
-  // Deadlines are compared on the low word.
+  // Deadlines are compared on the low word. The valid bit runs alongside the
+  // record pipeline and is only checked against it.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire                     conv_out_valid;
   wire    [CQF_TIME_W-1:0] conv_out_cyc;
   /* verilator lint_on UNUSEDSIGNAL */
   reg     [      Stages:1] valid_p;
@@ -115,8 +127,8 @@ module cqf_tx_ts (
       .clk           (clk),
       .rst_n         (rst_n),
       .conv_in_valid (rec_keep && !rec_due),
-      .conv_in_sec   (xt_data[CQF_TX_XT_SEC_LO+:CQF_PTP_SEC_W]),
-      .conv_in_ns    (xt_data[CQF_TX_XT_NS_LO+:CQF_PTP_NS_W]),
+      .conv_in_sec   (rec_q[CQF_TX_XT_SEC_LO+:CQF_PTP_SEC_W]),
+      .conv_in_ns    (rec_q[CQF_TX_XT_NS_LO+:CQF_PTP_NS_W]),
       .conv_out_valid(conv_out_valid),
       .conv_out_cyc  (conv_out_cyc)
   );
@@ -143,26 +155,37 @@ module cqf_tx_ts (
   end
 
   // LATENESS
-  reg [CQF_TX_BN_W-1:0] bundle_s6;
-  wire [PipeW-1:0] rec_s5 = rec_p[Stages];
-  wire sent_s5 = rec_s5[PipeW-1];
-  wire late_s5 = sent_s5 && conv_out_valid && is_after(conv_out_cyc[31:0], rec_s5[31:0]);
+  // The difference is registered before its sign and zero test, which
+  // together with the subtraction miss the clock.
+  reg                    valid_s6;
+  reg  [           31:0] ahead_s6;  // egress time minus deadline
+  reg  [CQF_TX_BN_W-1:0] fields_s6;
+  reg  [CQF_TX_BN_W-1:0] bundle_s7;
+  wire [      PipeW-1:0] rec_s5 = rec_p[Stages];
+  wire                   sent_s6 = fields_s6[CQF_TX_BN_SENT];
+  wire                   late_s6 = sent_s6 && !ahead_s6[31] && (ahead_s6 != 32'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bundle_valid_s6 <= 1'b0;
-      bundle_s6       <= {CQF_TX_BN_W{1'b0}};
+      valid_s6        <= 1'b0;
+      bundle_valid_s7 <= 1'b0;
     end else begin
-      bundle_valid_s6 <= valid_p[Stages];
-      bundle_s6       <= {rec_s5[32+:CQF_STREAM_W], late_s5, rec_s5[PipeW-1-:2], rec_s5[38+:8]};
+      valid_s6        <= valid_p[Stages];
+      bundle_valid_s7 <= valid_s6;
     end
+  end
+
+  always @(posedge clk) begin
+    ahead_s6 <= conv_out_cyc[31:0] - rec_s5[31:0];
+    fields_s6 <= {rec_s5[32+:CQF_STREAM_W], 1'b0, rec_s5[PipeW-1-:2], rec_s5[38+:8]};
+    bundle_s7 <= fields_s6 | {{(CQF_TX_BN_W - CQF_TX_BN_LATE - 1) {1'b0}}, late_s6, {CQF_TX_BN_LATE{1'b0}}};
   end
 
   // EVENT BUNDLES
   // A record is taken only while the bundle queue can hold every record in
   // flight behind it and the reset loss count, so the pipeline never stalls.
-  wire bn_push = bundle_valid_s6 || push_pending;
-  wire [      CQF_TX_BN_W-1:0] bn_in = bundle_valid_s6 ? bundle_s6 :
+  wire bn_push = bundle_valid_s7 || push_pending;
+  wire [      CQF_TX_BN_W-1:0] bn_in = bundle_valid_s7 ? bundle_s7 :
       {{(CQF_TX_BN_W - 8) {1'b0}}, pending_lost_q};
   wire bn_valid;
   wire bn_pop;
