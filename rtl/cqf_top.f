@@ -41,6 +41,12 @@ rtl/ulp/cqf_ulp_bld_plan.v
 rtl/ulp/cqf_ulp_bld_read.v
 rtl/ulp/cqf_ulp_bld_emit.v
 rtl/ulp/cqf_ulp_bld.v
+rtl/tx/cqf_tx_jobq.v
+rtl/tx/cqf_tx_edf.v
+rtl/tx/cqf_tx_store.v
+rtl/tx/cqf_tx_mac.v
+rtl/tx/cqf_tx_ts.v
+rtl/tx/cqf_tx.v
 rtl/owd/cqf_dly_drop.v
 rtl/ulp/cqf_ulp_comp.v
 rtl/ulp/cqf_ulp_cap_in.v

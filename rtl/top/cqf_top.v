@@ -1,4 +1,4 @@
-// Fronthaul termination top level: ingress, windows, downlink path and registers.
+// Fronthaul termination top level: ingress, windows, downlink and uplink paths, egress and registers.
 module cqf_top (
     // clocks and resets
     input  wire         clk_mac,
@@ -13,7 +13,7 @@ module cqf_top (
     input  wire         mac_rx_tlast,
     input  wire         mac_rx_tuser,
     input  wire [79:0]  mac_rx_sof_ts,
-    // MAC TX, clk_mac (idle)
+    // MAC TX, clk_mac
     output wire         mac_tx_tvalid,
     input  wire         mac_tx_tready,
     output wire [63:0]  mac_tx_tdata,
@@ -38,7 +38,7 @@ module cqf_top (
     output wire [3:0]   bf_symbol,
     output wire [8:0]   bf_prb,
     output wire [14:0]  bf_beam,
-    // FFT and PRACH, clk_radio (idle)
+    // FFT and PRACH, clk_radio
     input  wire         fft_tvalid,
     output wire         fft_tready,
     input  wire [127:0] fft_tdata,
@@ -98,6 +98,7 @@ module cqf_top (
 );
 
   `include "cqf_defs.vh"
+  `include "cqf_ul.vh"
 
   // RESETS
   wire rst_mac_sync_n;
@@ -141,7 +142,7 @@ module cqf_top (
   wire [47:0]             cfg_ul_da;
   wire                    cfg_ul_vlan_en;
   wire [15:0]             cfg_ul_vlan_tci;
-  wire [13:0]             cfg_ul_mtu;
+  wire [CQF_MTU_W-1:0]    cfg_ul_mtu;
 
   // TIME BASE
   wire [63:0]             time_now;
@@ -214,26 +215,6 @@ module cqf_top (
   wire [5:0]              rel_retire_stream;
   wire [15:0]             rel_retire_slot;
 
-  // UPLINK SECTIONS AND THEIR LOOKUP
-  wire                    cpl_ul_valid;
-  wire                    cpl_ul_ready;
-  wire                    cpl_ul_end;
-  wire                    cpl_ul_commit;
-  wire [5:0]              cpl_ul_stream;
-  wire [15:0]             cpl_ul_aslot;
-  wire [7:0]              cpl_ul_frame;
-  wire [3:0]              cpl_ul_subframe;
-  wire [3:0]              cpl_ul_slot;
-  wire [161:0]            cpl_ul_sec;
-  wire                    cap_lk_valid;
-  wire                    cap_lk_ready;
-  wire [5:0]              cap_lk_stream;
-  wire [15:0]             cap_lk_aslot;
-  wire [3:0]              cap_lk_symbol;
-  wire                    ulc_lk_rsp_valid;
-  wire [31:0]             ulc_lk_rsp_mask;
-  wire [1599:0]           ulc_lk_rsp_sec;
-
   // BUFFER WRITER
   wire                    upl_wr_open_valid;
   wire                    upl_wr_open_ready;
@@ -276,6 +257,86 @@ module cqf_top (
   wire [12:0]             buf_used_blocks;
   wire [12:0]             buf_peak_blocks;
 
+  // UPLINK SECTIONS AND LOOKUP
+  wire                    cpl_ul_valid;
+  wire                    cpl_ul_ready;
+  wire                    cpl_ul_end;
+  wire                    cpl_ul_commit;
+  wire [5:0]              cpl_ul_stream;
+  wire [15:0]             cpl_ul_aslot;
+  wire [7:0]              cpl_ul_frame;
+  wire [3:0]              cpl_ul_subframe;
+  wire [3:0]              cpl_ul_slot;
+  wire [CQF_UI_W-1:0]     cpl_ul_sec;
+  wire                    cap_lk_valid;
+  wire                    cap_lk_ready;
+  wire [5:0]              cap_lk_stream;
+  wire [15:0]             cap_lk_aslot;
+  wire [3:0]              cap_lk_symbol;
+  wire                    ulc_lk_rsp_valid;
+  wire [31:0]             ulc_lk_rsp_mask;
+  wire [32*CQF_US_W-1:0]  ulc_lk_rsp_sec;
+
+  // CAPTURE BUFFER WRITER
+  wire                    cap_wr_open_valid;
+  wire                    cap_wr_open_ready;
+  wire [9:0]              cap_wr_open_ctx;
+  wire [15:0]             cap_wr_open_tag;
+  wire [52:0]             cap_wr_open_desc;
+  wire [13:0]             cap_wr_open_bytes;
+  wire [31:0]             cap_wr_open_sof;
+  wire                    cap_wr_rsp_valid;
+  wire [2:0]              cap_wr_rsp_code;
+  wire                    cap_wr_data_valid;
+  wire                    cap_wr_data_ready;
+  wire [63:0]             cap_wr_data;
+  wire                    cap_wr_data_last;
+  wire                    cap_wr_end_valid;
+  wire                    cap_wr_end_ready;
+  wire                    cap_wr_end_commit;
+
+  // CAPTURE BUFFER READER
+  wire                    ulrd_seal_valid;
+  wire                    ulrd_seal_ready;
+  wire [9:0]              ulrd_seal_ctx;
+  wire [15:0]             ulrd_seal_tag;
+  wire [31:0]             ulrd_seal_release;
+  wire                    ulrd_desc_valid;
+  wire                    ulrd_desc_ready;
+  wire [79:0]             ulrd_desc_data;
+  wire                    ulrd_desc_last;
+  wire                    ulrd_desc_empty;
+  wire                    ulrd_blk_req_valid;
+  wire                    ulrd_blk_req_ready;
+  wire [12:0]             ulrd_blk_req_addr;
+  wire                    ulrd_blk_valid;
+  wire                    ulrd_blk_ready;
+  wire [511:0]            ulrd_blk_data;
+  wire [12:0]             ulrd_blk_next;
+  wire                    ulrd_free_valid;
+  wire                    ulrd_free_ready;
+  wire [9:0]              ulrd_free_ctx;
+  wire [12:0]             ulbuf_used_blocks;
+  wire [12:0]             ulbuf_peak_blocks;
+  wire                    ulbuf_irq_exhaust;
+
+  // JOBS, PACKET REQUESTS AND FRAMES
+  wire                    cap_job_valid;
+  wire                    cap_job_ready;
+  wire [5:0]              cap_job_stream;
+  wire [CQF_JB_W-1:0]     cap_job_data;
+  wire                    tx_pkt_valid;
+  wire                    tx_pkt_ready;
+  wire [5:0]              tx_pkt_stream;
+  wire                    tx_pkt_first;
+  wire [CQF_JB_W-1:0]     tx_pkt_job;
+  wire                    bld_eg_valid;
+  wire                    bld_eg_ready;
+  wire [63:0]             bld_eg_data;
+  wire [7:0]              bld_eg_keep;
+  wire                    bld_eg_last;
+  wire                    bld_eg_job_last;
+
   // COUNTER EVENTS AND INTERRUPT CAUSES
   wire                    rx_ev_valid;
   wire                    rx_ev_ready;
@@ -305,8 +366,14 @@ module cqf_top (
   wire                    ulc_ev_ready;
   wire [10:0]             ulc_ev_id;
   wire [7:0]              ulc_ev_inc;
+  wire                    cap_ev_valid;
   wire                    cap_ev_ready;
+  wire [10:0]             cap_ev_id;
+  wire [7:0]              cap_ev_inc;
+  wire                    tx_ev_valid;
   wire                    tx_ev_ready;
+  wire [10:0]             tx_ev_id;
+  wire [7:0]              tx_ev_inc;
   wire                    time_irq_step;
   wire                    buf_irq_exhaust;
   wire                    rx_irq_overflow;
@@ -448,10 +515,10 @@ module cqf_top (
       .win_cp_hdr         (win_cp_hdr),
       .cfg_stream_dl_en   (cfg_stream_dl_en),
       .cfg_stream_dl_nprb (cfg_stream_dl_nprb),
-      .cfg_stream_ul_en   (cfg_stream_ul_en),
-      .cfg_stream_ul_nprb (cfg_stream_ul_nprb),
       .cfg_eaxc_dl        (cfg_eaxc_dl),
       .cfg_eaxc_ul        (cfg_eaxc_ul),
+      .cfg_stream_ul_en   (cfg_stream_ul_en),
+      .cfg_stream_ul_nprb (cfg_stream_ul_nprb),
       .upl_lk_valid       (upl_lk_valid),
       .upl_lk_ready       (upl_lk_ready),
       .upl_lk_stream      (upl_lk_stream),
@@ -480,61 +547,6 @@ module cqf_top (
       .cpl_ev_id          (cpl_ev_id),
       .cpl_ev_inc         (cpl_ev_inc)
   );
-
-  // UPLINK SECTION TABLE
-  cqf_ulc u_ulc (
-      .clk                  (clk_radio),
-      .rst_n                (rst_radio_sync_n),
-      .cpl_ul_valid         (cpl_ul_valid),
-      .cpl_ul_ready         (cpl_ul_ready),
-      .cpl_ul_end           (cpl_ul_end),
-      .cpl_ul_commit        (cpl_ul_commit),
-      .cpl_ul_stream        (cpl_ul_stream),
-      .cpl_ul_aslot         (cpl_ul_aslot),
-      .cpl_ul_frame         (cpl_ul_frame),
-      .cpl_ul_subframe      (cpl_ul_subframe),
-      .cpl_ul_slot          (cpl_ul_slot),
-      .cpl_ul_sec           (cpl_ul_sec),
-      .time_valid           (time_valid),
-      .time_sym_aslot       (time_sym_aslot),
-      .cfg_stream_ul_en     (cfg_stream_ul_en),
-      .cap_lk_valid         (cap_lk_valid),
-      .cap_lk_ready         (cap_lk_ready),
-      .cap_lk_stream        (cap_lk_stream),
-      .cap_lk_aslot         (cap_lk_aslot),
-      .cap_lk_symbol        (cap_lk_symbol),
-      .ulc_lk_rsp_valid     (ulc_lk_rsp_valid),
-      .ulc_lk_rsp_mask      (ulc_lk_rsp_mask),
-      .ulc_lk_rsp_sec       (ulc_lk_rsp_sec),
-      .ulcmd_tvalid         (ulcmd_tvalid),
-      .ulcmd_tready         (ulcmd_tready),
-      .ulcmd_stream         (ulcmd_stream),
-      .ulcmd_section_type   (ulcmd_section_type),
-      .ulcmd_frame          (ulcmd_frame),
-      .ulcmd_subframe       (ulcmd_subframe),
-      .ulcmd_slot           (ulcmd_slot),
-      .ulcmd_start_symbol   (ulcmd_start_symbol),
-      .ulcmd_num_symbol     (ulcmd_num_symbol),
-      .ulcmd_section_id     (ulcmd_section_id),
-      .ulcmd_start_prb      (ulcmd_start_prb),
-      .ulcmd_num_prb        (ulcmd_num_prb),
-      .ulcmd_remask         (ulcmd_remask),
-      .ulcmd_beam           (ulcmd_beam),
-      .ulcmd_freq_offset    (ulcmd_freq_offset),
-      .ulcmd_frame_structure(ulcmd_frame_structure),
-      .ulcmd_time_offset    (ulcmd_time_offset),
-      .ulcmd_cp_length      (ulcmd_cp_length),
-      .ulc_ev_valid         (ulc_ev_valid),
-      .ulc_ev_ready         (ulc_ev_ready),
-      .ulc_ev_id            (ulc_ev_id),
-      .ulc_ev_inc           (ulc_ev_inc)
-  );
-
-  // The capture is not built yet: no lookup.
-  assign cap_lk_valid  = 1'b0;
-  assign cap_lk_stream = 6'd0;
-  assign cap_lk_aslot  = 16'd0;
-  assign cap_lk_symbol = 4'd0;
 
   // DOWNLINK U-PLANE
   cqf_upl u_upl (
@@ -693,6 +705,255 @@ module cqf_top (
       .rel_irq_missed    (rel_irq_missed)
   );
 
+  // UPLINK C-PLANE
+  cqf_ulc u_ulc (
+      .clk                  (clk_radio),
+      .rst_n                (rst_radio_sync_n),
+      .cpl_ul_valid         (cpl_ul_valid),
+      .cpl_ul_ready         (cpl_ul_ready),
+      .cpl_ul_end           (cpl_ul_end),
+      .cpl_ul_commit        (cpl_ul_commit),
+      .cpl_ul_stream        (cpl_ul_stream),
+      .cpl_ul_aslot         (cpl_ul_aslot),
+      .cpl_ul_frame         (cpl_ul_frame),
+      .cpl_ul_subframe      (cpl_ul_subframe),
+      .cpl_ul_slot          (cpl_ul_slot),
+      .cpl_ul_sec           (cpl_ul_sec),
+      .time_valid           (time_valid),
+      .time_sym_aslot       (time_sym_aslot),
+      .cfg_stream_ul_en     (cfg_stream_ul_en),
+      .cap_lk_valid         (cap_lk_valid),
+      .cap_lk_ready         (cap_lk_ready),
+      .cap_lk_stream        (cap_lk_stream),
+      .cap_lk_aslot         (cap_lk_aslot),
+      .cap_lk_symbol        (cap_lk_symbol),
+      .ulc_lk_rsp_valid     (ulc_lk_rsp_valid),
+      .ulc_lk_rsp_mask      (ulc_lk_rsp_mask),
+      .ulc_lk_rsp_sec       (ulc_lk_rsp_sec),
+      .ulcmd_tvalid         (ulcmd_tvalid),
+      .ulcmd_tready         (ulcmd_tready),
+      .ulcmd_stream         (ulcmd_stream),
+      .ulcmd_section_type   (ulcmd_section_type),
+      .ulcmd_frame          (ulcmd_frame),
+      .ulcmd_subframe       (ulcmd_subframe),
+      .ulcmd_slot           (ulcmd_slot),
+      .ulcmd_start_symbol   (ulcmd_start_symbol),
+      .ulcmd_num_symbol     (ulcmd_num_symbol),
+      .ulcmd_section_id     (ulcmd_section_id),
+      .ulcmd_start_prb      (ulcmd_start_prb),
+      .ulcmd_num_prb        (ulcmd_num_prb),
+      .ulcmd_remask         (ulcmd_remask),
+      .ulcmd_beam           (ulcmd_beam),
+      .ulcmd_freq_offset    (ulcmd_freq_offset),
+      .ulcmd_frame_structure(ulcmd_frame_structure),
+      .ulcmd_time_offset    (ulcmd_time_offset),
+      .ulcmd_cp_length      (ulcmd_cp_length),
+      .ulc_ev_valid         (ulc_ev_valid),
+      .ulc_ev_ready         (ulc_ev_ready),
+      .ulc_ev_id            (ulc_ev_id),
+      .ulc_ev_inc           (ulc_ev_inc)
+  );
+
+  // UPLINK CAPTURE
+  cqf_ulp_cap u_cap (
+      .clk              (clk_radio),
+      .rst_n            (rst_radio_sync_n),
+      .fft_tvalid       (fft_tvalid),
+      .fft_tready       (fft_tready),
+      .fft_tdata        (fft_tdata),
+      .fft_tlast        (fft_tlast),
+      .fft_stream       (fft_stream),
+      .fft_frame        (fft_frame),
+      .fft_subframe     (fft_subframe),
+      .fft_slot         (fft_slot),
+      .fft_symbol       (fft_symbol),
+      .fft_prb          (fft_prb),
+      .prach_tvalid     (prach_tvalid),
+      .prach_tready     (prach_tready),
+      .prach_tdata      (prach_tdata),
+      .prach_tlast      (prach_tlast),
+      .prach_stream     (prach_stream),
+      .prach_frame      (prach_frame),
+      .prach_subframe   (prach_subframe),
+      .prach_slot       (prach_slot),
+      .prach_symbol     (prach_symbol),
+      .prach_prb        (prach_prb),
+      .time_now         (time_now),
+      .time_valid       (time_valid),
+      .time_frame_start (time_frame_start),
+      .time_frame_id    (time_frame_id),
+      .time_frame_cnt   (time_frame_cnt),
+      .cfg_stream_ul_en (cfg_stream_ul_en),
+      .cfg_stream_ul_nprb(cfg_stream_ul_nprb),
+      .cfg_wset_active  (cfg_wset_active),
+      .cap_lk_valid     (cap_lk_valid),
+      .cap_lk_ready     (cap_lk_ready),
+      .cap_lk_stream    (cap_lk_stream),
+      .cap_lk_aslot     (cap_lk_aslot),
+      .cap_lk_symbol    (cap_lk_symbol),
+      .ulc_lk_rsp_valid (ulc_lk_rsp_valid),
+      .ulc_lk_rsp_mask  (ulc_lk_rsp_mask),
+      .ulc_lk_rsp_sec   (ulc_lk_rsp_sec),
+      .cap_wr_open_valid(cap_wr_open_valid),
+      .cap_wr_open_ready(cap_wr_open_ready),
+      .cap_wr_open_ctx  (cap_wr_open_ctx),
+      .cap_wr_open_tag  (cap_wr_open_tag),
+      .cap_wr_open_desc (cap_wr_open_desc),
+      .cap_wr_open_bytes(cap_wr_open_bytes),
+      .cap_wr_open_sof  (cap_wr_open_sof),
+      .cap_wr_rsp_valid (cap_wr_rsp_valid),
+      .cap_wr_rsp_code  (cap_wr_rsp_code),
+      .cap_wr_data_valid(cap_wr_data_valid),
+      .cap_wr_data_ready(cap_wr_data_ready),
+      .cap_wr_data      (cap_wr_data),
+      .cap_wr_data_last (cap_wr_data_last),
+      .cap_wr_end_valid (cap_wr_end_valid),
+      .cap_wr_end_ready (cap_wr_end_ready),
+      .cap_wr_end_commit(cap_wr_end_commit),
+      .cap_job_valid    (cap_job_valid),
+      .cap_job_ready    (cap_job_ready),
+      .cap_job_stream   (cap_job_stream),
+      .cap_job_data     (cap_job_data),
+      .cap_ev_valid     (cap_ev_valid),
+      .cap_ev_ready     (cap_ev_ready),
+      .cap_ev_id        (cap_ev_id),
+      .cap_ev_inc       (cap_ev_inc)
+  );
+
+  // CAPTURE BUFFER
+  cqf_buf #(
+      .BLOCKS(CQF_UL_BLOCKS)
+  ) u_ul_buf (
+      .clk             (clk_radio),
+      .rst_n           (rst_radio_sync_n),
+      .wr_open_valid   (cap_wr_open_valid),
+      .wr_open_ready   (cap_wr_open_ready),
+      .wr_open_ctx     (cap_wr_open_ctx),
+      .wr_open_tag     (cap_wr_open_tag),
+      .wr_open_desc    (cap_wr_open_desc),
+      .wr_open_bytes   (cap_wr_open_bytes),
+      .wr_open_sof     (cap_wr_open_sof),
+      .time_now_lo     (time_now[31:0]),
+      .wr_rsp_valid    (cap_wr_rsp_valid),
+      .wr_rsp_code     (cap_wr_rsp_code),
+      .wr_data_valid   (cap_wr_data_valid),
+      .wr_data_ready   (cap_wr_data_ready),
+      .wr_data         (cap_wr_data),
+      .wr_data_last    (cap_wr_data_last),
+      .wr_end_valid    (cap_wr_end_valid),
+      .wr_end_ready    (cap_wr_end_ready),
+      .wr_end_commit   (cap_wr_end_commit),
+      .rd_seal_valid   (ulrd_seal_valid),
+      .rd_seal_ready   (ulrd_seal_ready),
+      .rd_seal_ctx     (ulrd_seal_ctx),
+      .rd_seal_tag     (ulrd_seal_tag),
+      .rd_seal_release (ulrd_seal_release),
+      .rd_desc_valid   (ulrd_desc_valid),
+      .rd_desc_ready   (ulrd_desc_ready),
+      .rd_desc_data    (ulrd_desc_data),
+      .rd_desc_last    (ulrd_desc_last),
+      .rd_desc_empty   (ulrd_desc_empty),
+      .rd_blk_req_valid(ulrd_blk_req_valid),
+      .rd_blk_req_ready(ulrd_blk_req_ready),
+      .rd_blk_req_addr (ulrd_blk_req_addr),
+      .rd_blk_valid    (ulrd_blk_valid),
+      .rd_blk_ready    (ulrd_blk_ready),
+      .rd_blk_data     (ulrd_blk_data),
+      .rd_blk_next     (ulrd_blk_next),
+      .rd_free_valid   (ulrd_free_valid),
+      .rd_free_ready   (ulrd_free_ready),
+      .rd_free_ctx     (ulrd_free_ctx),
+      .buf_used_blocks (ulbuf_used_blocks),
+      .buf_peak_blocks (ulbuf_peak_blocks),
+      .buf_irq_exhaust (ulbuf_irq_exhaust)
+  );
+
+  // UPLINK PACKET BUILD
+  cqf_ulp_bld u_bld (
+      .clk               (clk_radio),
+      .rst_n             (rst_radio_sync_n),
+      .tx_pkt_valid      (tx_pkt_valid),
+      .tx_pkt_ready      (tx_pkt_ready),
+      .tx_pkt_stream     (tx_pkt_stream),
+      .tx_pkt_first      (tx_pkt_first),
+      .tx_pkt_job        (tx_pkt_job),
+      .bld_eg_valid      (bld_eg_valid),
+      .bld_eg_ready      (bld_eg_ready),
+      .bld_eg_data       (bld_eg_data),
+      .bld_eg_keep       (bld_eg_keep),
+      .bld_eg_last       (bld_eg_last),
+      .bld_eg_job_last   (bld_eg_job_last),
+      .rd_seal_valid     (ulrd_seal_valid),
+      .rd_seal_ready     (ulrd_seal_ready),
+      .rd_seal_ctx       (ulrd_seal_ctx),
+      .rd_seal_tag       (ulrd_seal_tag),
+      .rd_seal_release   (ulrd_seal_release),
+      .rd_desc_valid     (ulrd_desc_valid),
+      .rd_desc_ready     (ulrd_desc_ready),
+      .rd_desc_data      (ulrd_desc_data),
+      .rd_desc_last      (ulrd_desc_last),
+      .rd_desc_empty     (ulrd_desc_empty),
+      .rd_blk_req_valid  (ulrd_blk_req_valid),
+      .rd_blk_req_ready  (ulrd_blk_req_ready),
+      .rd_blk_req_addr   (ulrd_blk_req_addr),
+      .rd_blk_valid      (ulrd_blk_valid),
+      .rd_blk_ready      (ulrd_blk_ready),
+      .rd_blk_data       (ulrd_blk_data),
+      .rd_blk_next       (ulrd_blk_next),
+      .rd_free_valid     (ulrd_free_valid),
+      .rd_free_ready     (ulrd_free_ready),
+      .rd_free_ctx       (ulrd_free_ctx),
+      .time_now_lo       (time_now[31:0]),
+      .cfg_mac_sa        (cfg_mac_sa),
+      .cfg_ul_da         (cfg_ul_da),
+      .cfg_ul_vlan_en    (cfg_ul_vlan_en),
+      .cfg_ul_vlan_tci   (cfg_ul_vlan_tci),
+      .cfg_ethertype     (cfg_ethertype),
+      .cfg_ul_mtu        (cfg_ul_mtu),
+      .cfg_eaxc_ul       (cfg_eaxc_ul),
+      .cfg_stream_ul_nprb(cfg_stream_ul_nprb)
+  );
+
+  // EGRESS
+  cqf_tx u_tx (
+      .clk_mac        (clk_mac),
+      .rst_mac_n      (rst_mac_sync_n),
+      .clk_radio      (clk_radio),
+      .rst_radio_n    (rst_radio_sync_n),
+      .rst_mac_raw_n  (rst_mac_n),
+      .rst_radio_raw_n(rst_radio_n),
+      .cap_job_valid  (cap_job_valid),
+      .cap_job_ready  (cap_job_ready),
+      .cap_job_stream (cap_job_stream),
+      .cap_job_data   (cap_job_data),
+      .tx_pkt_valid   (tx_pkt_valid),
+      .tx_pkt_ready   (tx_pkt_ready),
+      .tx_pkt_stream  (tx_pkt_stream),
+      .tx_pkt_first   (tx_pkt_first),
+      .tx_pkt_job     (tx_pkt_job),
+      .bld_eg_valid   (bld_eg_valid),
+      .bld_eg_ready   (bld_eg_ready),
+      .bld_eg_data    (bld_eg_data),
+      .bld_eg_keep    (bld_eg_keep),
+      .bld_eg_last    (bld_eg_last),
+      .bld_eg_job_last(bld_eg_job_last),
+      .mac_tx_tvalid  (mac_tx_tvalid),
+      .mac_tx_tready  (mac_tx_tready),
+      .mac_tx_tdata   (mac_tx_tdata),
+      .mac_tx_tkeep   (mac_tx_tkeep),
+      .mac_tx_tlast   (mac_tx_tlast),
+      .mac_tx_tuser   (mac_tx_tuser),
+      .mac_tx_tag     (mac_tx_tag),
+      .mac_txts_valid (mac_txts_valid),
+      .mac_txts_tag   (mac_txts_tag),
+      .mac_txts_ts    (mac_txts_ts),
+      .time_now       (time_now),
+      .tx_ev_valid    (tx_ev_valid),
+      .tx_ev_ready    (tx_ev_ready),
+      .tx_ev_id       (tx_ev_id),
+      .tx_ev_inc      (tx_ev_inc)
+  );
+
   // DELAY MESSAGES
   cqf_dly_drop u_dly_drop (
       .clk         (clk_radio),
@@ -755,8 +1016,8 @@ module cqf_top (
       .time_step_size    (time_step_size),
       .buf_used_blocks   (buf_used_blocks),
       .buf_peak_blocks   (buf_peak_blocks),
-      .ulbuf_used_blocks (13'd0),
-      .ulbuf_peak_blocks (13'd0),
+      .ulbuf_used_blocks (ulbuf_used_blocks),
+      .ulbuf_peak_blocks (ulbuf_peak_blocks),
       .rx_ev_valid       (rx_ev_valid),
       .rx_ev_ready       (rx_ev_ready),
       .rx_ev_id          (rx_ev_id),
@@ -785,14 +1046,14 @@ module cqf_top (
       .ulc_ev_ready      (ulc_ev_ready),
       .ulc_ev_id         (ulc_ev_id),
       .ulc_ev_inc        (ulc_ev_inc),
-      .cap_ev_valid      (1'b0),
+      .cap_ev_valid      (cap_ev_valid),
       .cap_ev_ready      (cap_ev_ready),
-      .cap_ev_id         (11'd0),
-      .cap_ev_inc        (8'd0),
-      .tx_ev_valid       (1'b0),
+      .cap_ev_id         (cap_ev_id),
+      .cap_ev_inc        (cap_ev_inc),
+      .tx_ev_valid       (tx_ev_valid),
       .tx_ev_ready       (tx_ev_ready),
-      .tx_ev_id          (11'd0),
-      .tx_ev_inc         (8'd0),
+      .tx_ev_id          (tx_ev_id),
+      .tx_ev_inc         (tx_ev_inc),
       .time_irq_step     (time_irq_step),
       .buf_irq_exhaust   (buf_irq_exhaust),
       .rx_irq_overflow   (rx_irq_overflow),
@@ -801,28 +1062,9 @@ module cqf_top (
       .irq               (irq)
   );
 
-  // UPLINK AND EGRESS, NOT BUILT
-  assign mac_tx_tvalid         = 1'b0;
-  assign mac_tx_tdata          = 64'd0;
-  assign mac_tx_tkeep          = 8'd0;
-  assign mac_tx_tlast          = 1'b0;
-  assign mac_tx_tuser          = 1'b0;
-  assign mac_tx_tag            = 8'd0;
-  assign fft_tready            = 1'b0;
-  assign prach_tready          = 1'b0;
-
-  // The idle inputs and the delay messages' payload have no reader until the
-  // uplink, egress and delay measurement are built.
+  // The delay messages' payload has no reader until delay measurement is built.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_idle = &{1'b0, mac_tx_tready, mac_txts_valid, mac_txts_tag, mac_txts_ts,
-                       fft_tvalid, fft_tdata, fft_tlast, fft_stream, fft_frame, fft_subframe,
-                       fft_slot, fft_symbol, fft_prb, prach_tvalid, prach_tdata, prach_tlast,
-                       prach_stream, prach_frame, prach_subframe, prach_slot, prach_symbol,
-                       prach_prb, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr};
-  // Read by the capture, the packet builder and tx once they are built.
-  wire unused_ul = &{1'b0, cfg_mac_sa, cfg_ul_da, cfg_ul_vlan_en, cfg_ul_vlan_tci, cfg_ul_mtu,
-                     cfg_stream_ul_nprb, cap_lk_ready, ulc_lk_rsp_valid, ulc_lk_rsp_mask,
-                     ulc_lk_rsp_sec, cap_ev_ready, tx_ev_ready};
+  wire unused_delay = &{1'b0, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr, ulbuf_irq_exhaust};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
