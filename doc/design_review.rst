@@ -123,3 +123,93 @@ Second review
        domain's reset, so pointers and the open state clear in the same
        instant.
      - ``reset_edges``
+
+Uplink review
+-------------
+
+The uplink plan departs from the first plan in a few places (jobs go from
+the capture straight to tx, four jobs at most are partly sent, uplink rows
+retire on a fixed time rule, egress is filled greedily per PRB), so it was
+reviewed the same way, from the requirements, the plan and the uplink
+sections of ``interface.rst`` and ``design.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``ulcmd_tready`` low for the 1,024 cycles that the plan allowed holds
+       up a second UL C-plane message in cpl. Tickets cover both directions,
+       so DL U-plane waits behind it and the ingress overflows under load.
+     - high
+     - ULCMD_FIX
+     - ``ul_backpressure``
+   * - A long PRACH format (0 to 3) lasts longer than an uplink row, which
+       retires at the start of the slot two after its own, so its capture
+       finds no section.
+     - high
+     - None yet. PRACH is limited to formats whose capture ends before
+       that, which the known-issues list states.
+     - not covered
+   * - filterIndex is not carried from the C-plane, so PRACH data goes out
+       with filterIndex 0.
+     - high
+     - None yet; listed as a known issue.
+     - not covered
+   * - PRACH sections share the default stream with PUSCH, so a PRACH
+       section overlapping a PUSCH one in PRB is rejected, and a PRACH
+       packet after the FFT packet of the same symbol is dropped as not
+       after the last captured symbol.
+     - medium
+     - None yet; listed as a known issue. PRACH must use an entry of its
+       own.
+     - not covered
+   * - The EDF margin and the full-load Ta3 figure fail under long MAC
+       backpressure, and four frames of 9,000 bytes ahead of a job take
+       more than 4,096 cycles.
+     - medium
+     - Both are stated only while ``mac_tx_tready`` is low between frames,
+       and the margin is 8,192 cycles.
+     - ``ul_edf``, ``ul_full_load``
+   * - The MTU example gave 255 + 8 and 10 PRBs where the rule gives 255 +
+       9 and 9 (exactly 9,000 bytes).
+     - medium
+     - Example corrected; the rule is "at most ``UL_MTU``".
+     - ``ul_mtu_split``
+   * - A second job of a stream could match the progress slot of its
+       earlier job, which is held until its context is freed.
+     - medium
+     - Not a fault in the design: a new job of a stream closes the
+       earlier slot for matching, so requests find only the open one.
+     - ``ul_streams``, ``ul_backpressure``
+   * - A job's Ta3 is taken from the window set active at an internal
+       cycle, which the model cannot see near a window switch.
+     - medium
+     - The specification names the cycle (job queued) and tests keep
+       capture ends 2,048 cycles clear of a switch.
+     - stated; no uplink test switches windows
+   * - Uplink rows could miss retirement across a ToD step if retired on
+       slot strobes.
+     - medium
+     - Liveness is computed at each lookup and insert from the current
+       absolute slot, so no strobe is needed.
+     - ULC_STEP
+   * - The last captured symbol wraps at 2^16 and is never cleared, so a
+       stream idle for more than 2^15 symbols drops captures for a while.
+     - medium
+     - Forgotten while the stream is disabled. A stream left enabled and
+       idle that long still drops them; listed as a known issue.
+     - ``ul_capture_errors`` (disabled stream)
+   * - No window-set limit keeps T2a_max_cp_ul within the uplink row life
+       or Ta3_min within the 16 capture contexts and the capture buffer.
+     - medium
+     - None yet; the limits are not refused, listed as a known issue.
+     - not covered
+   * - Capture refusals for 64 fragments per symbol or an empty descriptor
+       pool are not predicted by the model.
+     - low
+     - The specification says tests keep below these limits.
+     - stated
