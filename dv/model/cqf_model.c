@@ -10,8 +10,6 @@
 #define STORES 1024
 #define NO_TIME UINT64_MAX
 
-enum { W_T2A_MIN_UP, W_T2A_MAX_UP, W_TCP_ADV_DL, W_T2A_MIN_CP_UL, W_T2A_MAX_CP_UL, W_TA3_MIN, W_TA3_MAX };
-
 typedef struct {
   uint32_t ns[WINDOW_REGS];
   uint64_t cycles[WINDOW_REGS];
@@ -135,6 +133,7 @@ static uint64_t frame_count_at(uint64_t t) { return (t - m.epoch) / CQM_CYCLES_P
 uint64_t cqm_epoch(void) { return m.epoch; }
 
 static int timeline_valid(uint64_t t) { return m.aligned && t >= m.valid_hi; }
+int cqm_timeline_valid(uint64_t t) { return timeline_valid(t); }
 
 void cqm_set_valid_from(uint64_t local) {
   m.valid_lo = local;
@@ -156,6 +155,8 @@ static void count(int index) {
   if (trace) printf("model: counter 0x%03x\n", index);
   m.counter[index]++;
 }
+
+void cqm_count(int index) { count(index); }
 
 static void raise_irq(int bit) {
   m.irq_status |= 1u << bit;
@@ -184,6 +185,11 @@ static const window_set_t *window_at(uint64_t a) {
   return (int64_t)(a - m.active_from) >= 0 ? &m.active : &m.previous;
 }
 
+uint64_t cqm_window(uint64_t a, int which) {
+  advance(a);
+  return window_at(a)->cycles[which];
+}
+
 int cqm_irq(uint64_t t) {
   advance(t);
   return (m.irq_status & m.irq_enable) != 0;
@@ -206,9 +212,9 @@ static void commit(uint64_t t) {
   }
   uint64_t symbol = symbol_length(mu_max);
   const uint32_t *ns = m.shadow;
-  ok = ns[W_T2A_MIN_UP] <= ns[W_T2A_MAX_UP] && ns[W_T2A_MIN_CP_UL] <= ns[W_T2A_MAX_CP_UL] &&
-       ns[W_TA3_MIN] <= ns[W_TA3_MAX] && c[W_T2A_MIN_UP] >= latency_max + CQM_T_PROC &&
-       c[W_T2A_MAX_UP] <= 14 * symbol && c[W_T2A_MAX_UP] + c[W_TCP_ADV_DL] <= 42 * symbol;
+  ok = ns[CQM_W_T2A_MIN_UP] <= ns[CQM_W_T2A_MAX_UP] && ns[CQM_W_T2A_MIN_CP_UL] <= ns[CQM_W_T2A_MAX_CP_UL] &&
+       ns[CQM_W_TA3_MIN] <= ns[CQM_W_TA3_MAX] && c[CQM_W_T2A_MIN_UP] >= latency_max + CQM_T_PROC &&
+       c[CQM_W_T2A_MAX_UP] <= 14 * symbol && c[CQM_W_T2A_MAX_UP] + c[CQM_W_TCP_ADV_DL] <= 42 * symbol;
 
   /* A new commit drops the pending set, and its outcome shows within the check time */
   m.pending_valid = 0;
@@ -236,7 +242,11 @@ void cqm_reset(void) {
   m.ethertype = 0xAEFE;
   m.vlan_ctrl = 1;
   m.eaxc_fields = 0x8440;
+  cqm_ul_reset();
 }
+
+uint32_t cqm_ethertype(void) { return m.ethertype; }
+uint32_t cqm_eaxc_ul(int entry) { return m.eaxc_ul[entry]; }
 
 /* REGISTERS */
 static int eaxc_value_ok(uint32_t value) {
@@ -263,6 +273,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
     r.slverr = 1;
     return r;
   }
+  if (cqm_ul_apb(address, write, data, &r)) return r;
 
   /* Indexed registers */
   if (address >= CQM_REG_COUNTER && address < CQM_REG_COUNTER + 4 * CQM_COUNTERS) {
@@ -473,14 +484,7 @@ static int seq_check(int plane, int entry, int port, uint8_t value) {
 }
 
 /* RESOLUTION */
-typedef struct {
-  int ok;
-  uint64_t frame_count;
-  uint64_t air;
-  uint64_t slot_air;
-  uint32_t abs_slot;
-  uint32_t abs_symbol;
-} resolved_t;
+typedef cqm_resolved_t resolved_t;
 
 static resolved_t resolve(uint64_t a, int mu, int frame, int subframe, int slot, int symbol) {
   resolved_t r = {0, 0, 0, 0, 0, 0};
@@ -494,6 +498,10 @@ static resolved_t resolve(uint64_t a, int mu, int frame, int subframe, int slot,
   r.abs_slot = (uint32_t)(((r.frame_count * 10 + subframe) << mu) + slot) & 0xFFFF;
   r.abs_symbol = (r.abs_slot * 14 + symbol) & 0xFFFF;
   return r;
+}
+
+cqm_resolved_t cqm_resolve(uint64_t a, int mu, int frame, int subframe, int slot, int symbol) {
+  return resolve(a, mu, frame, subframe, slot, symbol);
 }
 
 /* early -1, on time 0, late 1 */
@@ -543,6 +551,7 @@ typedef struct {
   uint16_t id;
   int rb, sym_inc, start_prb, num_prb, num_symbol, start_symbol;
   uint16_t re_mask, beam;
+  uint32_t freq_offset;
   int rejected;
 } csection_t;
 
@@ -569,6 +578,7 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
   int mu = def_mu;
   uint8_t comp = 0;
   int header = 8;
+  cqm_ul_message_t message = {type, frame, subframe, slot, 0, 0, 0, 0};
 
   if (type == 0 || type == 3) {
     header = 12;
@@ -585,6 +595,9 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
         cover(COVER_CMSG_PRACH_DEFAULT);
       }
       comp = type == 3 ? p[11] : 0;
+      message.frame_structure = p[8];
+      message.time_offset = (uint16_t)be16(p + 6);
+      message.cp_length = (uint16_t)be16(p + 9);
     }
   } else if (type == 1) {
     comp = p[6];
@@ -593,7 +606,8 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
     cover(COVER_CMSG_TYPE);
   }
   int stream = (entry << 2) | mu;
-  int carrier = stream_prbs(stream);
+  int carrier = direction ? stream_prbs(stream) : cqm_ul_stream_prbs(stream);
+  message.comp = comp;
 
   resolved_t where = resolve(a, mu, frame, subframe, slot, start_symbol);
   if (!where.ok && !corrupt) {
@@ -607,21 +621,21 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
 
   /* Early and late messages are not parsed further */
   const window_set_t *w = window_at(a);
-  int verdict = direction ? judge(a, where.air, w->cycles[W_T2A_MAX_UP] + w->cycles[W_TCP_ADV_DL],
-                                  w->cycles[W_T2A_MIN_UP] + w->cycles[W_TCP_ADV_DL])
-                          : judge(a, where.air, w->cycles[W_T2A_MAX_CP_UL], w->cycles[W_T2A_MIN_CP_UL]);
+  int verdict = direction ? judge(a, where.air, w->cycles[CQM_W_T2A_MAX_UP] + w->cycles[CQM_W_TCP_ADV_DL],
+                                  w->cycles[CQM_W_T2A_MIN_UP] + w->cycles[CQM_W_TCP_ADV_DL])
+                          : judge(a, where.air, w->cycles[CQM_W_T2A_MAX_CP_UL], w->cycles[CQM_W_T2A_MIN_CP_UL]);
   if (verdict != 0) {
     count(CQM_COUNTER(plane, stream, timing_kind(verdict)));
     return;
   }
 
-  /* A downlink stream that is not enabled takes no sections */
-  if (direction && !stream_enabled(stream)) {
+  /* A stream that is not enabled takes no sections */
+  if (direction ? !stream_enabled(stream) : !cqm_ul_stream_enabled(stream)) {
     count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
     return;
   }
 
-  /* Sections. Type 0 has no udCompHdr, and uplink sections get no section checks. */
+  /* Sections. Type 0 has no udCompHdr. */
   int comp_bad = type != 0 && !comp_supported(comp);
   const uint8_t *q = p + header;
   int section_bytes = type == 3 ? 12 : 8;
@@ -643,6 +657,7 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
     c->num_symbol = q[5] & 0xF;
     int ef = q[6] >> 7;
     c->beam = be16(q + 6) & 0x7FFF;
+    c->freq_offset = type == 3 ? be24(q + 8) : 0;
     c->start_symbol = s == 0 ? start_symbol : previous_start + c->sym_inc;
     previous_start = c->start_symbol;
     q += section_bytes;
@@ -662,8 +677,6 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
       extensions++;
     }
     if (c->num_prb == 0) c->num_prb = carrier - c->start_prb;
-    c->rejected = 0;
-    if (!direction) continue;
     c->rejected = comp_bad || c->rb || c->num_symbol == 0 || c->start_symbol + c->num_symbol > 14 ||
                   c->num_prb <= 0 || c->start_prb + c->num_prb > carrier;
     bad_sections += c->rejected;
@@ -684,7 +697,22 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
   m.counter[CQM_COUNTER(plane, stream, CQM_EXTENSION)] += extensions;
   if (type == 0) return;
   if (!direction) {
-    m.counter[CQM_GLOBAL(CQM_UL_SECTION)] += sections;
+    cqm_ul_section_t stored[256];
+    int kept = 0;
+    for (int s = 0; s < sections; s++) {
+      const csection_t *c = &section[s];
+      if (c->rejected) continue;
+      cqm_ul_section_t *u = &stored[kept++];
+      u->id = c->id;
+      u->start_symbol = c->start_symbol;
+      u->num_symbol = c->num_symbol;
+      u->start_prb = c->start_prb;
+      u->num_prb = c->num_prb;
+      u->re_mask = c->re_mask;
+      u->beam = c->beam;
+      u->freq_offset = c->freq_offset;
+    }
+    cqm_ul_store(stream, &where, &message, stored, kept, a);
     return;
   }
 
@@ -889,7 +917,7 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
   }
 
   const window_set_t *w = window_at(a);
-  int verdict = judge(a, where.air, w->cycles[W_T2A_MAX_UP], w->cycles[W_T2A_MIN_UP]);
+  int verdict = judge(a, where.air, w->cycles[CQM_W_T2A_MAX_UP], w->cycles[CQM_W_T2A_MIN_UP]);
   count(CQM_COUNTER(CQM_PLANE_DLU, stream, timing_kind(verdict)));
   if (verdict != 0) return;
 
@@ -1198,11 +1226,12 @@ int cqm_cover_report(FILE *out) {
   static const char *const kinds[8] = {"ONTIME",    "EARLY",   "LATE",    "CORRUPT",
                                        "DUPLICATE", "MISSING", "REORDER", "EXTENSION"};
   static const char *const planes[3] = {"DLC", "DLU", "ULC"};
-  static const char *const globals[27] = {
+  static const char *const globals[32] = {
       "FILTER_DA",  "FILTER_VLAN", "FILTER_ETYPE", "ECPRI_HDR",  "ECPRI_TYPE", "UNKNOWN_EAXC", "ABORT",
       "OVERFLOW",   "LENGTH",      "DELAY_DROP",   NULL,         "DL_EXHAUST", "DL_DESC",      "CTX_BUSY",
       "CTX_SEALED", "ROW_FULL",    "ROW_OVERLAP",  "ROW_STALE",  "UP_NOMATCH", "UP_RANGE",     "REL_LATE",
-      "REL_MISSED", "TIME_STEP",   "UP_DIR",       "UL_SECTION", "UP_DUP_PRB", "SEQ_SUBSEQ"};
+      "REL_MISSED", "TIME_STEP",   "UP_DIR",       "UL_SECTION", "UP_DUP_PRB", "SEQ_SUBSEQ",
+      "UL_CAP_DROP", "UL_CAP_ORDER", "UL_EXHAUST", "TX_LOST", "TX_TS_UNKNOWN"};
   int missed = 0;
   for (int plane = 0; plane < 3; plane++) {
     for (int kind = 0; kind < 8; kind++) {
@@ -1216,8 +1245,9 @@ int cqm_cover_report(FILE *out) {
       missed += hits == 0;
     }
   }
-  for (int id = 0; id < 27; id++) {
-    if (!globals[id] || id == CQM_CTX_BUSY || id == CQM_CTX_SEALED || id == CQM_ROW_STALE) continue;
+  for (int id = 0; id < 32; id++) {
+    if (!globals[id] || id == CQM_CTX_BUSY || id == CQM_CTX_SEALED || id == CQM_ROW_STALE || id == CQM_UL_EXHAUST)
+      continue;
     uint64_t hits = (uint64_t)counter_totals[CQM_GLOBAL(id)] + m.counter[CQM_GLOBAL(id)];
     fprintf(out, "cover COUNT_%s %llu\n", globals[id], (unsigned long long)hits);
     missed += hits == 0;

@@ -31,6 +31,14 @@ extern "C" {
 #define CQM_DESCRIPTORS 2048
 #define CQM_CONTEXT_DESCRIPTORS 64
 #define CQM_COUNTERS 2048
+#define CQM_UL_BLOCKS 5120
+#define CQM_UL_MTU_RESET 1500
+#define CQM_UL_MTU_MIN 256
+#define CQM_UL_MTU_MAX 9000
+#define CQM_TX_IN_PROGRESS 4
+#define CQM_EDF_MARGIN 4096
+#define CQM_MIN_FRAME 60
+#define CQM_MAX_EGRESS 9100
 
 /* COUNTER INDEX */
 #define CQM_PLANE_DLC 0
@@ -64,8 +72,15 @@ enum {
   CQM_UP_DIR,
   CQM_UL_SECTION,
   CQM_UP_DUP_PRB,
-  CQM_SEQ_SUBSEQ
+  CQM_SEQ_SUBSEQ,
+  CQM_UL_CAP_DROP,
+  CQM_UL_CAP_ORDER,
+  CQM_UL_EXHAUST,
+  CQM_TX_LOST,
+  CQM_TX_TS_UNKNOWN
 };
+#define CQM_UL_SENT CQM_DUPLICATE /* plane 2 kinds at streams with mu below 3 */
+#define CQM_UL_LATE CQM_MISSING
 #define CQM_COUNTER(plane, stream, kind) (((plane) << 9) | ((stream) << 3) | (kind))
 #define CQM_GLOBAL(id) (0x600 + (id))
 
@@ -107,10 +122,18 @@ enum {
 #define CQM_REG_TIME_STEP_LO 0x0088
 #define CQM_REG_TIME_STEP_HI 0x008C
 #define CQM_REG_BUF_STATUS 0x0090
+#define CQM_REG_UL_BUF_STATUS 0x0094
+#define CQM_REG_MAC_SA_LO 0x00A0
+#define CQM_REG_MAC_SA_HI 0x00A4
+#define CQM_REG_UL_DA_LO 0x00A8
+#define CQM_REG_UL_DA_HI 0x00AC
+#define CQM_REG_UL_VLAN 0x00B0
+#define CQM_REG_UL_MTU 0x00B4
 #define CQM_REG_EAXC_DL 0x0100
 #define CQM_REG_EAXC_UL 0x0140
 #define CQM_REG_STREAM_DL 0x0400
 #define CQM_REG_LATENCY_DL 0x0500
+#define CQM_REG_STREAM_UL 0x0600
 #define CQM_REG_COUNTER 0x2000
 #define CQM_ID_VALUE 0x43514601u
 
@@ -171,6 +194,86 @@ uint32_t cqm_counter(int index);
 int cqm_internal_errors(void);
 int cqm_enabled_streams(void);
 int cqm_stream_prbs(int stream);
+
+/* SHARED WITH THE UPLINK MODEL */
+enum { CQM_W_T2A_MIN_UP, CQM_W_T2A_MAX_UP, CQM_W_TCP_ADV_DL, CQM_W_T2A_MIN_CP_UL, CQM_W_T2A_MAX_CP_UL, CQM_W_TA3_MIN, CQM_W_TA3_MAX };
+
+typedef struct {
+  int ok;
+  uint64_t frame_count;
+  uint64_t air;
+  uint64_t slot_air;
+  uint32_t abs_slot;
+  uint32_t abs_symbol;
+} cqm_resolved_t;
+
+cqm_resolved_t cqm_resolve(uint64_t a, int mu, int frame, int subframe, int slot, int symbol);
+uint64_t cqm_window(uint64_t a, int which);
+int cqm_timeline_valid(uint64_t t);
+void cqm_count(int index);
+uint32_t cqm_ethertype(void);
+uint32_t cqm_eaxc_ul(int entry);
+
+/* UPLINK C-PLANE */
+typedef struct {
+  uint16_t id;
+  int start_symbol, num_symbol, start_prb, num_prb;
+  uint16_t re_mask, beam;
+  uint32_t freq_offset;
+} cqm_ul_section_t;
+
+typedef struct {
+  int type, frame, subframe, slot;
+  uint8_t comp, frame_structure;
+  uint16_t time_offset, cp_length;
+} cqm_ul_message_t;
+
+typedef struct {
+  int stream, section_type, frame, subframe, slot, start_symbol, num_symbol;
+  int section_id, start_prb, num_prb, re_mask, beam;
+  int freq_offset, frame_structure, time_offset, cp_length;
+} cqm_ulcmd_t;
+
+void cqm_ul_reset(void);
+int cqm_ul_apb(uint32_t address, int write, uint32_t data, cqm_access_t *result);
+int cqm_ul_stream_enabled(int stream);
+int cqm_ul_stream_prbs(int stream);
+void cqm_ul_store(int stream, const cqm_resolved_t *where, const cqm_ul_message_t *message,
+                  const cqm_ul_section_t *sections, int count, uint64_t a);
+int cqm_ulcmd_next(cqm_ulcmd_t *command);
+int cqm_ulcmd_pending(void);
+
+/* CAPTURE */
+typedef struct {
+  int port; /* 0 FFT, 1 PRACH */
+  int stream, frame, subframe, slot, symbol;
+  int prbs;
+  int16_t prb[CQM_MAX_PRB * 2];
+  int16_t iq[CQM_MAX_PRB * 2][24];
+  int tail_beats; /* beats after the last whole PRB, 0 to 2 */
+} cqm_capture_t;
+
+int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t first_taken);
+void cqm_ul_capture_end(int job, uint64_t last_taken);
+
+/* EGRESS */
+typedef struct {
+  int stream, job, index, last;
+  uint64_t air, eligible, deadline;
+  uint8_t bytes[CQM_MAX_EGRESS];
+  int length;
+  char belief[4096];
+} cqm_packet_t;
+
+int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, cqm_packet_t *out, char *why,
+                size_t why_size);
+int cqm_ul_edf_check(const cqm_packet_t *packet, uint64_t presented, char *why, size_t why_size);
+void cqm_ul_sent(const cqm_packet_t *packet, uint64_t egress);
+void cqm_ul_mac_reset(void);
+int cqm_ul_jobs_left(char *why, size_t why_size);
+uint32_t cqm_ul_slack(int index);
+void cqm_ul_add_slack(int index, uint32_t amount);
+int cqm_ul_carrier_prefs(char *out, size_t size);
 
 #ifdef __cplusplus
 }
