@@ -74,6 +74,23 @@ __attribute__((format(printf, 1, 2))) static void report(const char *format, ...
   va_end(args);
 }
 
+void dpi_error(const char *format, ...) {
+  va_list args;
+  errors++;
+  if (reports++ >= max_reports) return;
+  va_start(args, format);
+  fprintf(stdout, "ERROR model: ");
+  vfprintf(stdout, format, args);
+  fprintf(stdout, "\n");
+  va_end(args);
+}
+
+/* Local time of a testbench cycle, 0 before the first alignment */
+int dpi_local(long long cycle, uint64_t *local) {
+  *local = (uint64_t)((int64_t)cycle + timeline.base);
+  return timeline.aligned;
+}
+
 /* SCENARIO HELPERS */
 uint64_t tb_cycle_of(uint64_t local) { return local - sc.t0 + sc.pps_cycle + 1; }
 uint64_t local_of(uint64_t cycle) { return cycle + sc.t0 - sc.pps_cycle - 1; }
@@ -194,6 +211,7 @@ int cqf_start(const char *test, int seed, const char *pcap_path) {
     if (belief) fclose(belief);
   }
   cqm_reset();
+  ul_start(pcap_path);
   if (!run_scenario(test)) {
     fprintf(stdout, "ERROR model: no test named %s\n", test);
     return 1;
@@ -262,6 +280,7 @@ void cqf_reset_done(long long cycle, int domains) {
   if (!(domains & RESET_RADIO)) return;
   radio_released = cycle;
   cqm_reset();
+  ul_radio_reset();
   time_capture.valid = 0;
   timeline.aligned = 0;
   bf.active = 0;
@@ -345,6 +364,11 @@ static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long lon
       report("BUF_STATUS peak %u at cycle %lld, expected %s%u", peak_read, cycle,
              peak_exact ? "" : "at least ", peak);
     if ((rdata & 0xE000E000u) != 0) report("BUF_STATUS reserved bits 0x%08x", rdata);
+  } else if (address == CQM_REG_UL_BUF_STATUS) {
+    uint32_t in_use = rdata & 0x1FFF, peak = (rdata >> 16) & 0x1FFF;
+    fprintf(stdout, "model: UL_BUF_STATUS at cycle %lld: %u blocks in use, peak %u\n", cycle, in_use, peak);
+    if ((rdata & 0xE000E000u) != 0 || in_use > peak || peak > CQM_UL_BLOCKS)
+      report("UL_BUF_STATUS 0x%08x at cycle %lld", rdata, cycle);
   }
 }
 
@@ -376,8 +400,16 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
              (uint32_t)rdata);
     return errors - before;
   }
-  if (!write && !expect.slverr && timeline.aligned && c->flags != APB_IGNORE_DATA)
+  if (!write && !expect.slverr && timeline.aligned &&
+      (c->flags != APB_IGNORE_DATA || (uint32_t)address == CQM_REG_UL_BUF_STATUS))
     check_bounded((uint32_t)address, (uint32_t)rdata, t, cycle);
+  if (!write && counter && !expect.slverr && cqm_ul_slack((int)(((uint32_t)address - CQM_REG_COUNTER) >> 2))) {
+    uint32_t slack = cqm_ul_slack((int)(((uint32_t)address - CQM_REG_COUNTER) >> 2));
+    if ((uint32_t)rdata - expect.value > slack)
+      report("read 0x%04x expected 0x%08x to 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,
+             expect.value + slack, (uint32_t)rdata, cycle);
+    return errors - before;
+  }
   if (!write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA &&
       (uint32_t)rdata != expect.value) {
     report("read 0x%04x expected 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,
@@ -571,6 +603,7 @@ int cqf_finish(long long cycle) {
   }
   if (cqm_internal_errors()) report("model ran out of room %d times", cqm_internal_errors());
   if (sc.overflow_possible) check_overflow();
+  ul_finish(cycle);
   if (command_next < command_count) report("run ended after %d of %d commands", command_next, command_count);
   for (int i = 0; i < CQM_COUNTERS; i++)
     if (cqm_counter(i)) fprintf(stdout, "model: counter 0x%03x = %u\n", i, cqm_counter(i));

@@ -71,6 +71,28 @@ void cmd_read_counters(uint64_t cycle);
 
 int run_scenario(const char *name);
 
+/* Testbench side shared with the uplink models */
+void dpi_error(const char *format, ...) __attribute__((format(printf, 1, 2)));
+int dpi_local(long long cycle, uint64_t *local);
+
+/* UPLINK SCENARIO */
+typedef struct {
+  int ulcmd_ready_percent;
+  int mac_ready_percent;
+  uint64_t mac_hold_from, mac_hold_until; /* local time, MAC tready held low */
+  int ts_drop_every;                      /* every Nth timestamp is not returned */
+  int ts_corrupt_every;                   /* every Nth comes back with a tag of no frame */
+  uint8_t static_comp;                    /* udCompHdr the dissector assumes without UP_COMP */
+} ul_scenario_t;
+
+extern ul_scenario_t ul_sc;
+
+int cmd_capture(uint64_t not_before, const cqm_capture_t *capture, int gap_percent);
+void capture_fill(cqm_capture_t *capture, int first_prb, int count, uint32_t *state);
+void ul_start(const char *pcap_path);
+void ul_radio_reset(void);
+void ul_finish(long long cycle);
+
 /* DPI */
 int cqf_start(const char *test, int seed, const char *pcap_path);
 long long cqf_watchdog(void);
@@ -85,6 +107,18 @@ int cqf_irq_seen(long long cycle, int level);
 int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data, int first, int last,
                 int stream, int mu, int frame, int subframe, int slot, int symbol, int prb, int beam);
 void cqf_reset_done(long long cycle, int domains);
+int cqf_ul_ready(int which);
+void cqf_cap_step(int port, long long cycle, int taken, int *valid, svBitVecVal *data, int *last, int *stream,
+                  int *frame, int *subframe, int *slot, int *symbol, int *prb);
+int cqf_ulcmd(long long cycle, int stream, int type, int frame, int subframe, int slot, int start_symbol,
+              int num_symbol, int section_id, int start_prb, int num_prb, int re_mask, int beam, int freq_offset,
+              int frame_structure, int time_offset, int cp_length);
+int cqf_mac_tx_ready(long long cycle);
+int cqf_mac_tx_beat(long long presented, long long accepted, long long data, int keep, int last, int user,
+                    int tag, int first);
+void cqf_mac_tx_cut(long long cycle);
+void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, int *nanoseconds);
+void cqf_mac_reset(long long cycle);
 int cqf_finish(long long cycle);
 
 #ifdef __cplusplus

@@ -66,6 +66,13 @@ static void note_list(odu_frame_t *frame, const char *field, const unsigned *val
   note(frame, "]");
 }
 
+/* freqOffset is a signed 24-bit field */
+static void note_signed_list(odu_frame_t *frame, const char *field, const unsigned *values, int count) {
+  note(frame, ", \"%s\": [", field);
+  for (int i = 0; i < count; i++) note(frame, i ? ", %d" : "%d", ((int)(values[i] << 8)) >> 8);
+  note(frame, "]");
+}
+
 static void note_value(odu_frame_t *frame, const char *field, unsigned value) {
   note_list(frame, field, &value, 1);
 }
@@ -168,6 +175,7 @@ void odu_add_cplane(odu_frame_t *frame, const odu_cplane_t *message) {
   unsigned id[ODU_MAX_SECTIONS] = {0}, start[ODU_MAX_SECTIONS] = {0}, count[ODU_MAX_SECTIONS] = {0};
   unsigned symbols[ODU_MAX_SECTIONS] = {0}, mask[ODU_MAX_SECTIONS] = {0}, beam[ODU_MAX_SECTIONS] = {0};
   unsigned ext_type[ODU_MAX_SECTIONS * ODU_MAX_EXT] = {0}, ext_len[ODU_MAX_SECTIONS * ODU_MAX_EXT] = {0};
+  unsigned frequency[ODU_MAX_SECTIONS] = {0};
   int extensions = 0;
   note_value(frame, "oran_fh_cus.data_direction", message->direction);
   note_value(frame, "oran_fh_cus.frameId", message->frame);
@@ -187,6 +195,7 @@ void odu_add_cplane(odu_frame_t *frame, const odu_cplane_t *message) {
   } else {
     note_value(frame, "oran_fh_cus.frameStructure.spacing", message->frame_structure & 0xF);
     note_value(frame, "oran_fh_cus.cpLength", message->cp_length);
+    note_value(frame, "oran_fh_cus.timeOffset", message->time_offset);
     put16(frame, message->time_offset);
     put8(frame, message->frame_structure);
     put16(frame, message->cp_length);
@@ -202,6 +211,7 @@ void odu_add_cplane(odu_frame_t *frame, const odu_cplane_t *message) {
     symbols[s] = section->num_symbol;
     mask[s] = section->re_mask;
     beam[s] = section->beam;
+    frequency[s] = section->freq_offset & 0xFFFFFF;
     put24(frame, ((uint32_t)section->id << 12) | (section->rb << 11) | (section->sym_inc << 10) |
                      (section->start_prb & 0x3FF));
     put8(frame, section->num_prb);
@@ -226,6 +236,7 @@ void odu_add_cplane(odu_frame_t *frame, const odu_cplane_t *message) {
   note_list(frame, "oran_fh_cus.numSymbol", symbols, message->num_sections);
   note_list(frame, "oran_fh_cus.reMask", mask, message->num_sections);
   if (message->section_type != 0) note_list(frame, "oran_fh_cus.beamId", beam, message->num_sections);
+  if (message->section_type == 3) note_signed_list(frame, "oran_fh_cus.freqOffset", frequency, message->num_sections);
   if (extensions) {
     note_list(frame, "oran_fh_cus.extType", ext_type, extensions);
     note_list(frame, "oran_fh_cus.extLen", ext_len, extensions);

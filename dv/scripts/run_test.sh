@@ -6,7 +6,7 @@ seed=${2:-1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD_DIR:-$root/build/dv}
 rtl_list=${RTL_LIST:-rtl/cqf_top.f}
-sources="dv/model/cqf_model.c dv/model/cqf_bfp.c dv/model/cqf_dpi.c dv/odu/cqf_odu.c dv/tests/cqf_tests.c"
+sources="dv/model/cqf_model.c dv/model/cqf_model_ul.c dv/model/cqf_bfp.c dv/model/cqf_dpi.c dv/model/cqf_dpi_ul.c dv/odu/cqf_odu.c dv/tests/cqf_tests.c dv/tests/cqf_tests_ul.c"
 plusargs="+test=$test +seed=$seed +pcap=$build/$test.pcap"
 
 cd "$root"
@@ -34,4 +34,5 @@ status=${status:-0}
 grep -q "^test $test passed" "$build/$test.log" || status=1
 tail -n 3 "$build/$test.log"
 python3 "$root/dv/scripts/check_pcap.py" "$build/$test.pcap" || status=1
+python3 "$root/dv/scripts/check_pcap.py" "$build/$test.pcap.tx.pcap" || status=1
 exit "$status"

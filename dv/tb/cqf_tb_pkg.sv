@@ -80,4 +80,62 @@ package cqf_tb_pkg;
   );
   import "DPI-C" function int cqf_finish(input longint cycle);
 
+  // UPLINK MODELS
+  localparam int ReadyUlcmd = 0;
+  localparam int ReadyMac = 1;
+  import "DPI-C" function int cqf_ul_ready(input int which);
+  import "DPI-C" function void cqf_cap_step(
+    input int port,
+    input longint cycle,
+    input int taken,
+    output int valid,
+    output bit [127:0] data,
+    output int last,
+    output int stream,
+    output int frame,
+    output int subframe,
+    output int slot,
+    output int symbol,
+    output int prb
+  );
+  import "DPI-C" function int cqf_ulcmd(
+    input longint cycle,
+    input int stream,
+    input int section_type,
+    input int frame,
+    input int subframe,
+    input int slot,
+    input int start_symbol,
+    input int num_symbol,
+    input int section_id,
+    input int start_prb,
+    input int num_prb,
+    input int remask,
+    input int beam,
+    input int freq_offset,
+    input int frame_structure,
+    input int time_offset,
+    input int cp_length
+  );
+  import "DPI-C" function int cqf_mac_tx_ready(input longint cycle);
+  import "DPI-C" function int cqf_mac_tx_beat(
+    input longint presented,
+    input longint accepted,
+    input longint data,
+    input int keep,
+    input int last,
+    input int user,
+    input int tag,
+    input int first
+  );
+  import "DPI-C" function void cqf_mac_tx_cut(input longint cycle);
+  import "DPI-C" function void cqf_mac_reset(input longint cycle);
+  import "DPI-C" function void cqf_txts_poll(
+    input longint cycle,
+    output int valid,
+    output int tag,
+    output longint seconds,
+    output int nanoseconds
+  );
+
 endpackage

@@ -37,15 +37,12 @@ module tb;
   logic         mac_rx_tuser = 1'b0;
   logic [ 79:0] mac_rx_sof_ts = '0;
   wire          mac_tx_tvalid;
-  logic         mac_tx_tready = 1'b1;
-  // Payloads of the idle ports are not looked at, only their valid
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic         mac_tx_tready = 1'b0;
   wire  [ 63:0] mac_tx_tdata;
   wire  [  7:0] mac_tx_tkeep;
   wire          mac_tx_tlast;
   wire          mac_tx_tuser;
   wire  [  7:0] mac_tx_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         mac_txts_valid = 1'b0;
   logic [  7:0] mac_txts_tag = '0;
   logic [ 79:0] mac_txts_ts = '0;
@@ -62,10 +59,18 @@ module tb;
   wire  [  3:0] bf_symbol;
   wire  [  8:0] bf_prb;
   wire  [ 14:0] bf_beam;
-  wire          fft_tready;
-  wire          prach_tready;
+  logic         cap_tvalid     [2];
+  wire          cap_tready     [2];
+  logic [127:0] cap_tdata      [2];
+  logic         cap_tlast      [2];
+  logic [  5:0] cap_stream     [2];
+  logic [  7:0] cap_frame      [2];
+  logic [  3:0] cap_subframe   [2];
+  logic [  3:0] cap_slot       [2];
+  logic [  3:0] cap_symbol     [2];
+  logic [  8:0] cap_prb        [2];
   wire          ulcmd_tvalid;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic         ulcmd_tready = 1'b0;
   wire  [  5:0] ulcmd_stream;
   wire  [  7:0] ulcmd_section_type;
   wire  [  7:0] ulcmd_frame;
@@ -82,7 +87,6 @@ module tb;
   wire  [  7:0] ulcmd_frame_structure;
   wire  [ 15:0] ulcmd_time_offset;
   wire  [ 15:0] ulcmd_cp_length;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         tod_valid = 1'b0;
   logic [ 47:0] tod_sec = '0;
   logic [ 31:0] tod_ns = '0;
@@ -134,28 +138,28 @@ module tb;
       .bf_symbol            (bf_symbol),
       .bf_prb               (bf_prb),
       .bf_beam              (bf_beam),
-      .fft_tvalid           (1'b0),
-      .fft_tready           (fft_tready),
-      .fft_tdata            (128'd0),
-      .fft_tlast            (1'b0),
-      .fft_stream           (6'd0),
-      .fft_frame            (8'd0),
-      .fft_subframe         (4'd0),
-      .fft_slot             (4'd0),
-      .fft_symbol           (4'd0),
-      .fft_prb              (9'd0),
-      .prach_tvalid         (1'b0),
-      .prach_tready         (prach_tready),
-      .prach_tdata          (128'd0),
-      .prach_tlast          (1'b0),
-      .prach_stream         (6'd0),
-      .prach_frame          (8'd0),
-      .prach_subframe       (4'd0),
-      .prach_slot           (4'd0),
-      .prach_symbol         (4'd0),
-      .prach_prb            (9'd0),
+      .fft_tvalid           (cap_tvalid[0]),
+      .fft_tready           (cap_tready[0]),
+      .fft_tdata            (cap_tdata[0]),
+      .fft_tlast            (cap_tlast[0]),
+      .fft_stream           (cap_stream[0]),
+      .fft_frame            (cap_frame[0]),
+      .fft_subframe         (cap_subframe[0]),
+      .fft_slot             (cap_slot[0]),
+      .fft_symbol           (cap_symbol[0]),
+      .fft_prb              (cap_prb[0]),
+      .prach_tvalid         (cap_tvalid[1]),
+      .prach_tready         (cap_tready[1]),
+      .prach_tdata          (cap_tdata[1]),
+      .prach_tlast          (cap_tlast[1]),
+      .prach_stream         (cap_stream[1]),
+      .prach_frame          (cap_frame[1]),
+      .prach_subframe       (cap_subframe[1]),
+      .prach_slot           (cap_slot[1]),
+      .prach_symbol         (cap_symbol[1]),
+      .prach_prb            (cap_prb[1]),
       .ulcmd_tvalid         (ulcmd_tvalid),
-      .ulcmd_tready         (1'b1),
+      .ulcmd_tready         (ulcmd_tready),
       .ulcmd_stream         (ulcmd_stream),
       .ulcmd_section_type   (ulcmd_section_type),
       .ulcmd_frame          (ulcmd_frame),
@@ -344,24 +348,126 @@ module tb;
     bf_tready <= $urandom_range(99) < ready_percent;
   end
 
-  // IDLE PORTS
-  longint released_at;
-  int idle_errors;
-
+  // FFT AND PRACH SOURCES
   initial begin
-    released_at = 0;
-    idle_errors = 0;
+    for (int p = 0; p < 2; p++) begin
+      cap_tvalid[p]   = 1'b0;
+      cap_tdata[p]    = '0;
+      cap_tlast[p]    = 1'b0;
+      cap_stream[p]   = '0;
+      cap_frame[p]    = '0;
+      cap_subframe[p] = '0;
+      cap_slot[p]     = '0;
+      cap_symbol[p]   = '0;
+      cap_prb[p]      = '0;
+    end
   end
 
+  for (genvar p = 0; p < 2; p++) begin : g_source
+    always @(posedge clk_radio) begin
+      int valid, last, stream, frame, subframe, slot, symbol, prb;
+      bit [127:0] data;
+      cqf_cap_step(p, cycle, int'(cap_tvalid[p] && cap_tready[p] === 1'b1), valid, data, last, stream, frame,
+                   subframe, slot, symbol, prb);
+      cap_tvalid[p]   <= valid != 0;
+      cap_tdata[p]    <= data;
+      cap_tlast[p]    <= last != 0;
+      cap_stream[p]   <= stream[5:0];
+      cap_frame[p]    <= frame[7:0];
+      cap_subframe[p] <= subframe[3:0];
+      cap_slot[p]     <= slot[3:0];
+      cap_symbol[p]   <= symbol[3:0];
+      cap_prb[p]      <= prb[8:0];
+    end
+  end
+
+  // SECTION COMMAND MONITOR
+  int ulcmd_errors = 0;
+  int ulcmd_ready_percent = 100;
+
   always @(posedge clk_radio) begin
-    if (!(rst_radio_n && rst_mac_n)) released_at <= cycle;
-    else if (cycle > released_at + longint'(IdleSettle)) begin
-      if (ulcmd_tvalid !== 1'b0 || fft_tready !== 1'b0 || prach_tready !== 1'b0 ||
-          mac_tx_tvalid !== 1'b0) begin
-        idle_errors <= idle_errors + 1;
-        $error("idle port active at cycle %0d", cycle);
+    if (rst_radio_n && ulcmd_tvalid === 1'b1 && ulcmd_tready) begin
+      if (cqf_ulcmd(
+              cycle,
+              int'(ulcmd_stream),
+              int'(ulcmd_section_type),
+              int'(ulcmd_frame),
+              int'(ulcmd_subframe),
+              int'(ulcmd_slot),
+              int'(ulcmd_start_symbol),
+              int'(ulcmd_num_symbol),
+              int'(ulcmd_section_id),
+              int'(ulcmd_start_prb),
+              int'(ulcmd_num_prb),
+              int'(ulcmd_remask),
+              int'(ulcmd_beam),
+              int'(ulcmd_freq_offset),
+              int'(ulcmd_frame_structure),
+              int'(ulcmd_time_offset),
+              int'(ulcmd_cp_length)
+          ) != 0)
+        ulcmd_errors <= ulcmd_errors + 1;
+    end
+    ulcmd_tready <= $urandom_range(99) < ulcmd_ready_percent;
+  end
+
+  // MAC TX MODEL
+  int     tx_errors = 0;
+  bit     tx_in_frame = 1'b0;
+  bit     tx_holding = 1'b0;
+  bit     tx_radio_cut = 1'b0;
+  bit     tx_mac_in_reset = 1'b0;
+  longint tx_presented = 0;
+
+  always @(posedge clk_radio) begin
+    if (!rst_radio_n && tx_in_frame) tx_radio_cut <= 1'b1;
+  end
+
+  always @(posedge clk_mac) begin : mac_tx
+    longint shown;
+    int ts_valid, ts_tag, ts_nanoseconds;
+    longint ts_seconds;
+    shown = tx_holding ? tx_presented : cycle;
+
+    if (!rst_mac_n) begin
+      if (!tx_mac_in_reset) begin
+        if (tx_in_frame) cqf_mac_tx_cut(cycle);
+        cqf_mac_reset(cycle);
+      end
+      tx_mac_in_reset <= 1'b1;
+      tx_in_frame <= 1'b0;
+      tx_holding <= 1'b0;
+      tx_radio_cut <= 1'b0;
+    end else begin
+      tx_mac_in_reset <= 1'b0;
+      if (mac_tx_tvalid === 1'b1 && mac_tx_tready) begin
+        tx_holding <= 1'b0;
+        if (mac_tx_tlast && mac_tx_tuser !== tx_radio_cut) begin
+          tx_errors <= tx_errors + 1;
+          $error("egress tuser %b at cycle %0d, frame cut by a radio reset %b", mac_tx_tuser, cycle,
+                 tx_radio_cut);
+        end
+        void'(cqf_mac_tx_beat(shown, cycle, mac_tx_tdata, int'(mac_tx_tkeep), int'(mac_tx_tlast),
+                              int'(mac_tx_tuser === 1'b1), int'(mac_tx_tag), int'(!tx_in_frame)));
+        tx_in_frame <= !mac_tx_tlast;
+        if (mac_tx_tlast) tx_radio_cut <= 1'b0;
+      end else begin
+        if (mac_tx_tvalid === 1'b1) begin
+          tx_holding   <= 1'b1;
+          tx_presented <= shown;
+        end
+        if (tx_in_frame && mac_tx_tvalid !== 1'b1 && mac_tx_tready) begin
+          tx_errors <= tx_errors + 1;
+          $error("egress idle cycle inside a frame at cycle %0d", cycle);
+        end
       end
     end
+    mac_tx_tready <= cqf_mac_tx_ready(cycle) != 0;
+
+    cqf_txts_poll(cycle, ts_valid, ts_tag, ts_seconds, ts_nanoseconds);
+    mac_txts_valid <= ts_valid != 0 && rst_mac_n;
+    mac_txts_tag   <= ts_tag[7:0];
+    mac_txts_ts    <= {ts_seconds[47:0], ts_nanoseconds};
   end
 
   // WATCHDOG
@@ -388,6 +494,7 @@ module tb;
     if (cqf_start(test, seed, pcap_path) != 0) $fatal(1, "model could not start test %s", test);
     watchdog = cqf_watchdog();
     ready_percent = cqf_bf_ready_percent();
+    ulcmd_ready_percent = cqf_ul_ready(ReadyUlcmd);
 
     repeat (ResetCycles) @(posedge clk_radio);
     rst_radio_n <= 1'b1;
@@ -433,7 +540,7 @@ module tb;
     end
 
     if (cqf_finish(cycle) != 0) errors++;
-    errors += monitor_errors + idle_errors;
+    errors += monitor_errors + ulcmd_errors + tx_errors;
     if (errors != 0) $error("test %s failed with %0d errors", test, errors);
     else $display("test %s passed at cycle %0d", test, cycle);
     $finish;

@@ -1,0 +1,410 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cqf_dpi.h"
+
+#define MAX_CAPTURES 1024
+#define PORTS 2
+#define TS_RETURN_MAX 1000 /* radio cycles after the last beat, inside the 1,024 MAC cycles allowed */
+#define OUTSTANDING 256
+#define UL_READY_CMD 0
+#define UL_READY_MAC 1
+
+ul_scenario_t ul_sc;
+
+/* A capture packet and the progress of its port */
+typedef struct {
+  cqm_capture_t data;
+  uint64_t not_before; /* local time */
+  int gap_percent;
+  int job;
+  int taken;
+} capture_t;
+
+static capture_t *captures;
+static int capture_count;
+
+static struct {
+  int queue[MAX_CAPTURES];
+  int count, next;
+  int beat;        /* next beat of the packet at the head */
+  int presenting;  /* a beat is on the port */
+} port[PORTS];
+
+/* Egress frame being received */
+static struct {
+  uint8_t bytes[CQM_MAX_EGRESS + 16];
+  int length;
+  long long presented, accepted;
+  int tag;
+  int active;
+} rx;
+
+static struct {
+  int tag;
+  uint64_t local;
+  long long due;
+  int drop, corrupt;
+  cqm_packet_t *packet;
+} pending[OUTSTANDING];
+static int pending_head, pending_tail;
+
+static struct {
+  int expected_tag;
+  long long last_due;
+  uint64_t frames, sent, lost, unknown, cut, late;
+  uint32_t random;
+  FILE *pcap;
+  char pcap_path[600];
+} tx;
+
+static uint32_t next_random(void) { return odu_random(&tx.random); }
+
+/* SCENARIO SIDE */
+int cmd_capture(uint64_t not_before, const cqm_capture_t *capture, int gap_percent) {
+  int p = capture->port;
+  if (!captures) captures = (capture_t *)calloc(MAX_CAPTURES, sizeof(capture_t));
+  if (capture_count == MAX_CAPTURES || port[p].count == MAX_CAPTURES) {
+    fprintf(stdout, "ERROR model: capture list full\n");
+    exit(1);
+  }
+  capture_t *c = &captures[capture_count];
+  c->data = *capture;
+  c->not_before = not_before;
+  c->gap_percent = gap_percent;
+  c->job = -1;
+
+  /* Each port serves its packets in time order */
+  int at = port[p].count++;
+  while (at > 0 && (int64_t)(captures[port[p].queue[at - 1]].not_before - not_before) > 0) {
+    port[p].queue[at] = port[p].queue[at - 1];
+    at--;
+  }
+  port[p].queue[at] = capture_count;
+  if (tb_cycle_of(not_before) + 400000 > sc.watchdog) sc.watchdog = tb_cycle_of(not_before) + 400000;
+  return capture_count++;
+}
+
+/* PRBs first_prb to first_prb + count - 1 of random IQ */
+void capture_fill(cqm_capture_t *capture, int first_prb, int count, uint32_t *state) {
+  capture->prbs = count;
+  for (int i = 0; i < count; i++) {
+    capture->prb[i] = (int16_t)(first_prb + i);
+    for (int v = 0; v < 24; v++) capture->iq[i][v] = (int16_t)odu_random(state);
+  }
+}
+
+void ul_start(const char *pcap_path) {
+  free(captures);
+  captures = NULL;
+  capture_count = 0;
+  memset(port, 0, sizeof(port));
+  memset(&rx, 0, sizeof(rx));
+  memset(pending, 0, sizeof(pending));
+  pending_head = pending_tail = 0;
+  memset(&tx, 0, sizeof(tx));
+  memset(&ul_sc, 0, sizeof(ul_sc));
+  ul_sc.ulcmd_ready_percent = 100;
+  ul_sc.mac_ready_percent = 100;
+  tx.random = 0x5EED0u + (uint32_t)sc.seed * 2246822519u;
+  if (pcap_path && pcap_path[0]) {
+    char path[700];
+    snprintf(tx.pcap_path, sizeof(tx.pcap_path), "%s.tx.pcap", pcap_path);
+    tx.pcap = odu_pcap_open(tx.pcap_path);
+    snprintf(path, sizeof(path), "%s.json", tx.pcap_path);
+    FILE *belief = fopen(path, "w");
+    if (belief) fclose(belief);
+  }
+}
+
+/* The testbench's MAC drops its timestamps with either reset, so none comes back for an old tag */
+static void drop_pending(int radio) {
+  uint32_t outstanding = 0;
+  while (pending_head != pending_tail) {
+    cqm_packet_t *packet = pending[pending_head % OUTSTANDING].packet;
+    if (!pending[pending_head % OUTSTANDING].drop) outstanding++;
+    free(packet);
+    pending_head++;
+  }
+  if (!radio) cqm_ul_add_slack(CQM_GLOBAL(CQM_TX_LOST), outstanding);
+  tx.expected_tag = 0;
+}
+
+void ul_radio_reset(void) {
+  drop_pending(1);
+  for (int p = 0; p < PORTS; p++) {
+    if (port[p].next < port[p].count && port[p].beat > 0) captures[port[p].queue[port[p].next]].job = -1;
+  }
+}
+
+/* DPI: READY PERCENTAGES */
+int cqf_ul_ready(int which) { return which == UL_READY_CMD ? ul_sc.ulcmd_ready_percent : ul_sc.mac_ready_percent; }
+
+/* DPI: FFT AND PRACH SOURCES */
+static int beats_of(const cqm_capture_t *c) { return 3 * c->prbs + c->tail_beats; }
+
+void cqf_cap_step(int p, long long cycle, int taken, int *valid, svBitVecVal *data, int *last, int *stream,
+                  int *frame, int *subframe, int *slot, int *symbol, int *prb) {
+  uint64_t local;
+  int aligned = dpi_local(cycle, &local);
+  *valid = 0;
+  *last = 0;
+  if (port[p].next >= port[p].count) return;
+  capture_t *c = &captures[port[p].queue[port[p].next]];
+  const cqm_capture_t *d = &c->data;
+
+  /* The beat on the port in this cycle was taken */
+  if (taken) {
+    if (!port[p].presenting) dpi_error("port %d: beat taken that was not offered at cycle %lld", p, cycle);
+    if (port[p].beat == 0) c->job = cqm_ul_capture_start(d, local);
+    port[p].beat++;
+    port[p].presenting = 0;
+    if (port[p].beat == beats_of(d)) {
+      cqm_ul_capture_end(c->job, local);
+      c->taken = 1;
+      port[p].next++;
+      port[p].beat = 0;
+      if (port[p].next >= port[p].count) return;
+      c = &captures[port[p].queue[port[p].next]];
+      d = &c->data;
+    }
+  }
+
+  /* A beat stays on the port until taken; between beats a gap may be left */
+  if (!port[p].presenting) {
+    if (!aligned || (int64_t)(local + 1 - c->not_before) < 0) return;
+    if (c->gap_percent && (int)(next_random() % 100) < c->gap_percent) return;
+    port[p].presenting = 1;
+  }
+  int beat = port[p].beat, index = beat / 3, part = beat % 3;
+  if (index >= d->prbs) index = d->prbs - 1;
+  for (int k = 0; k < 4; k++) {
+    int re = 4 * part + k;
+    uint16_t i = beat < 3 * d->prbs ? (uint16_t)d->iq[index][2 * re] : 0x1111;
+    uint16_t q = beat < 3 * d->prbs ? (uint16_t)d->iq[index][2 * re + 1] : 0x2222;
+    data[k] = (uint32_t)q << 16 | i;
+  }
+  *valid = 1;
+  *last = beat == beats_of(d) - 1;
+  *stream = d->stream;
+  *frame = d->frame;
+  *subframe = d->subframe;
+  *slot = d->slot;
+  *symbol = d->symbol;
+  *prb = beat < 3 * d->prbs ? d->prb[index] : d->prb[d->prbs - 1] + 1;
+}
+
+/* DPI: SECTION COMMANDS */
+int cqf_ulcmd(long long cycle, int stream, int type, int frame, int subframe, int slot, int start_symbol,
+              int num_symbol, int section_id, int start_prb, int num_prb, int re_mask, int beam, int freq_offset,
+              int frame_structure, int time_offset, int cp_length) {
+  cqm_ulcmd_t e;
+  if (!cqm_ulcmd_next(&e)) {
+    dpi_error("ulcmd at cycle %lld (stream %d section %d) that the model does not expect", cycle, stream,
+              section_id);
+    return 1;
+  }
+  int same = stream == e.stream && type == e.section_type && frame == e.frame && subframe == e.subframe &&
+             slot == e.slot && start_symbol == e.start_symbol && num_symbol == e.num_symbol &&
+             section_id == e.section_id && start_prb == e.start_prb && num_prb == e.num_prb &&
+             re_mask == e.re_mask && beam == e.beam && freq_offset == e.freq_offset &&
+             frame_structure == e.frame_structure && time_offset == e.time_offset && cp_length == e.cp_length;
+  if (same) return 0;
+  dpi_error("ulcmd at cycle %lld: stream %d type %d %d/%d/%d symbols %d+%d section %d prb %d+%d mask 0x%03x beam %d "
+            "foff %d fs 0x%02x toff %d cp %d; expected stream %d type %d %d/%d/%d symbols %d+%d section %d "
+            "prb %d+%d mask 0x%03x beam %d foff %d fs 0x%02x toff %d cp %d",
+            cycle, stream, type, frame, subframe, slot, start_symbol, num_symbol, section_id, start_prb, num_prb,
+            re_mask, beam, freq_offset, frame_structure, time_offset, cp_length, e.stream, e.section_type,
+            e.frame, e.subframe, e.slot, e.start_symbol, e.num_symbol, e.section_id, e.start_prb, e.num_prb,
+            e.re_mask, e.beam, e.freq_offset, e.frame_structure, e.time_offset, e.cp_length);
+  return 1;
+}
+
+/* DPI: MAC TX */
+int cqf_mac_tx_ready(long long cycle) {
+  uint64_t local;
+  if (dpi_local(cycle, &local) && ul_sc.mac_hold_until &&
+      (int64_t)(local - ul_sc.mac_hold_from) >= 0 && (int64_t)(local - ul_sc.mac_hold_until) < 0)
+    return 0;
+  return (int)(next_random() % 100) < ul_sc.mac_ready_percent;
+}
+
+static void write_frame(const cqm_packet_t *packet, const uint8_t *bytes, int length, uint64_t local) {
+  odu_frame_t frame;
+  char path[700];
+  uint64_t seconds;
+  uint32_t nanoseconds;
+  if (!tx.pcap) return;
+  memset(&frame, 0, sizeof(frame));
+  memcpy(frame.bytes, bytes, (size_t)length);
+  frame.length = length;
+  cqm_local_to_ptp(local, &seconds, &nanoseconds);
+  odu_pcap_write(tx.pcap, &frame, seconds * 1000000000ull + nanoseconds);
+  snprintf(path, sizeof(path), "%s.json", tx.pcap_path);
+  FILE *belief = fopen(path, "a");
+  if (belief) {
+    fprintf(belief, "%s\n", packet->belief);
+    fclose(belief);
+  }
+}
+
+static void frame_done(long long cycle, int user, int cut) {
+  uint64_t presented, accepted;
+  char why[512];
+  cqm_packet_t *packet = (cqm_packet_t *)malloc(sizeof(cqm_packet_t));
+  packet->length = 0;
+  dpi_local(rx.presented, &presented);
+  dpi_local(rx.accepted, &accepted);
+  rx.active = 0;
+  tx.frames++;
+
+  /* A frame the radio reset cut goes to the MAC with tuser, which drops it */
+  if (user) {
+    free(packet);
+    return;
+  }
+
+  int result = cqm_ul_take(rx.bytes, rx.length, presented, cut, packet, why, sizeof(why));
+  if (result > 0) dpi_error("egress frame at cycle %lld: %s", rx.accepted, why);
+  if (result < 0 || (result > 0 && packet->length == 0)) {
+    free(packet);
+    return;
+  }
+  if (cqm_ul_edf_check(packet, presented, why, sizeof(why)))
+    dpi_error("egress frame at cycle %lld out of deadline order: %s", rx.presented, why);
+  if ((int64_t)(accepted - packet->eligible) < 0)
+    dpi_error("egress frame of stream %d sent at %llu, before its eligible time %llu", packet->stream,
+              (unsigned long long)accepted, (unsigned long long)packet->eligible);
+  if (cut) {
+    tx.cut++;
+    cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    free(packet);
+    return;
+  }
+  write_frame(packet, rx.bytes, rx.length, accepted);
+
+  /* Timestamp, returned in order */
+  int n = (int)(tx.frames);
+  int slot = pending_tail % OUTSTANDING;
+  long long due = cycle + 4 + (long long)(next_random() % TS_RETURN_MAX);
+  if (due <= tx.last_due) due = tx.last_due + 1;
+  tx.last_due = due;
+  pending[slot].tag = rx.tag;
+  pending[slot].local = accepted;
+  pending[slot].due = due;
+  pending[slot].drop = ul_sc.ts_drop_every && n % ul_sc.ts_drop_every == 0;
+  pending[slot].corrupt = !pending[slot].drop && ul_sc.ts_corrupt_every && n % ul_sc.ts_corrupt_every == 0;
+  pending[slot].packet = packet;
+  pending_tail++;
+  if (pending[slot].drop || pending[slot].corrupt) {
+    tx.lost++;
+    cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+  }
+  if (pending[slot].corrupt) {
+    tx.unknown++;
+    cqm_count(CQM_GLOBAL(CQM_TX_TS_UNKNOWN));
+  }
+}
+
+/* Beats as the MAC accepts them. Cycles are those of clk_radio. */
+int cqf_mac_tx_beat(long long presented, long long accepted, long long data, int keep, int last, int user,
+                    int tag, int first) {
+  if (first) {
+    if (rx.active) dpi_error("egress first beat inside a frame at cycle %lld", accepted);
+    rx.active = 1;
+    rx.length = 0;
+    rx.presented = presented;
+    rx.accepted = accepted;
+    rx.tag = tag;
+    if (tag != (tx.expected_tag & 0xFF)) dpi_error("egress tag %d at cycle %lld, expected %d", tag, accepted,
+                                                   tx.expected_tag & 0xFF);
+    tx.expected_tag = tag + 1;
+  } else if (!rx.active) {
+    dpi_error("egress beat outside a frame at cycle %lld", accepted);
+    return 1;
+  }
+  if (!last && keep != 0xFF) dpi_error("egress tkeep 0x%02x before the last beat at cycle %lld", keep, accepted);
+  for (int i = 0; i < 8; i++) {
+    if (!((keep >> (7 - i)) & 1)) {
+      if (keep & ((1 << (7 - i)) - 1)) dpi_error("egress tkeep 0x%02x not leading ones", keep);
+      break;
+    }
+    if (rx.length < (int)sizeof(rx.bytes)) rx.bytes[rx.length++] = (uint8_t)((uint64_t)data >> (56 - 8 * i));
+  }
+  if (user && !last) dpi_error("egress tuser without tlast at cycle %lld", accepted);
+  if (last) frame_done(accepted, user, 0);
+  return 0;
+}
+
+/* A reset of the MAC side cut the frame being received */
+void cqf_mac_tx_cut(long long cycle) {
+  if (rx.active) frame_done(cycle, 0, 1);
+}
+
+void cqf_mac_reset(long long cycle) {
+  (void)cycle;
+  drop_pending(0);
+  cqm_ul_mac_reset();
+  cqm_ul_add_slack(CQM_GLOBAL(CQM_TX_LOST), 1);
+}
+
+void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, int *nanoseconds) {
+  *valid = 0;
+  while (pending_head != pending_tail) {
+    int slot = pending_head % OUTSTANDING;
+    uint64_t s;
+    uint32_t ns;
+    if (pending[slot].due > cycle) return;
+    pending_head++;
+    if (pending[slot].drop) {
+      free(pending[slot].packet);
+      continue;
+    }
+    cqm_local_to_ptp(pending[slot].local, &s, &ns);
+    *valid = 1;
+    *tag = pending[slot].corrupt ? (pending[slot].tag ^ 0x80) : pending[slot].tag;
+    *seconds = (long long)s;
+    *nanoseconds = (int)ns;
+    if (!pending[slot].corrupt) {
+      tx.sent++;
+      if ((int64_t)(pending[slot].local - pending[slot].packet->deadline) > 0) tx.late++;
+      cqm_ul_sent(pending[slot].packet, pending[slot].local);
+    }
+    free(pending[slot].packet);
+    return;
+  }
+}
+
+/* END OF TEST */
+void ul_finish(long long cycle) {
+  char why[512];
+  int left = cqm_ul_jobs_left(why, sizeof(why));
+  if (left) dpi_error("%d uplink jobs not sent by cycle %lld, first %s", left, cycle, why);
+  if (cqm_ulcmd_pending()) dpi_error("%d section commands never came", cqm_ulcmd_pending());
+  for (int p = 0; p < PORTS; p++)
+    if (port[p].next < port[p].count)
+      dpi_error("port %d: %d of %d capture packets taken", p, port[p].next, port[p].count);
+  if (pending_head != pending_tail) dpi_error("%d egress timestamps still due", pending_tail - pending_head);
+  if (tx.pcap) {
+    char path[700], carrier[128];
+    fclose(tx.pcap);
+    tx.pcap = NULL;
+    snprintf(path, sizeof(path), "%s.prefs", tx.pcap_path);
+    FILE *prefs = fopen(path, "w");
+    if (prefs) {
+      int width = ul_sc.static_comp >> 4 ? ul_sc.static_comp >> 4 : 16;
+      cqm_ul_carrier_prefs(carrier, sizeof(carrier));
+      fprintf(prefs,
+              "oran_fh_cus.oran.ud_comp_hdr_up:%s\noran_fh_cus.oran.ud_comp_up:%s\n"
+              "oran_fh_cus.oran.iq_bitwidth_up:%d\n%s",
+              (cqm_eaxc_ul(0) >> 22) & 1 ? "TRUE" : "FALSE",
+              ul_sc.static_comp ? "Block Floating Point Compression" : "No Compression", width, carrier);
+      fclose(prefs);
+    }
+  }
+  fprintf(stdout,
+          "model: %llu egress frames, %llu timestamps matched, %llu late, %llu lost, %llu unknown tags, %llu cut\n",
+          (unsigned long long)tx.frames, (unsigned long long)tx.sent, (unsigned long long)tx.late,
+          (unsigned long long)tx.lost, (unsigned long long)tx.unknown, (unsigned long long)tx.cut);
+}
