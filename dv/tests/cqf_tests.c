@@ -3,24 +3,10 @@
 #include <string.h>
 
 #include "cqf_dpi.h"
+#include "cqf_tests.h"
 
-#define TOD_SECONDS 1000ull
-#define SETUP_CYCLE 20
-#define PPS_AFTER_SETUP 300
 #define EAXC_ID 0x0011
-#define OWN_DA 0x020000AABBCCull
-#define ODU_SA 0x020011223344ull
 #define MAX_QUEUE 2048
-#define COUNTER_SETTLE 1100 /* a counter read includes every event at least 1,024 cycles old */
-
-/* WINDOW SET IN NS */
-#define NS_T2A_MIN_UP 10000
-#define NS_T2A_MAX_UP 50000
-#define NS_TCP_ADV_DL 25000
-#define NS_T2A_MIN_CP_UL 10000
-#define NS_T2A_MAX_CP_UL 50000
-#define NS_TA3_MIN 20000
-#define NS_TA3_MAX 40000
 
 typedef struct {
   int mu;
@@ -36,12 +22,12 @@ static int uplane_direction = 1;
 static int cplane_type = 1;
 static int frame_structure;
 static int qam_scale; /* 0 for random bytes, else 16-QAM of this amplitude */
-static uint64_t epoch, boundary;
-static uint8_t sequence[3][CQM_ENTRIES];
-static int frame_id;
-static uint64_t tod_seconds;
-static uint32_t tod_ns;
-static uint64_t first_frame; /* frame count at the first window switch */
+uint64_t epoch, boundary;
+uint8_t sequence[3][CQM_ENTRIES];
+int frame_id;
+uint64_t tod_seconds;
+uint32_t tod_ns;
+uint64_t first_frame; /* frame count at the first window switch */
 
 /* SCHEDULE */
 typedef struct {
@@ -52,9 +38,9 @@ typedef struct {
 
 static queued_t queue[MAX_QUEUE];
 static int queued;
-static uint64_t last_arrival;
+uint64_t last_arrival;
 
-static void send(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
+void send(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
   queued_t *q = &queue[queued++];
   q->arrival = arrival;
   q->frame = (odu_frame_t *)malloc(sizeof(odu_frame_t));
@@ -90,7 +76,7 @@ static void number_in_order(odu_frame_t *frame) {
   frame->belief_length = (int)strlen(frame->belief);
 }
 
-static void flush(int exact) {
+void flush(int exact) {
   qsort(queue, queued, sizeof(queued_t), by_arrival);
   for (int i = 0; i < queued; i++) {
     if (renumber) number_in_order(queue[i].frame);
@@ -107,7 +93,7 @@ static void flush(int exact) {
 /* TIME */
 static uint64_t ns_cycles(uint64_t ns) { return cqm_ns_to_cycles(ns); }
 
-static uint64_t symbol_offset(int mu, int n) {
+uint64_t symbol_offset(int mu, int n) {
   return (uint64_t)n * (CQM_SYMBOL_BASE >> mu) + CQM_LONG_CP_EXTRA * ((n >= 1) + (n >= (7 << mu) + 1));
 }
 
@@ -316,7 +302,7 @@ static void commit_default_windows(uint64_t c) {
 }
 
 /* Counters are read once every event is older than the read window */
-static void finish(uint64_t after) {
+void finish(uint64_t after) {
   uint64_t end = last_arrival + 30000 > after ? last_arrival + 30000 : after;
   cmd_read_counters(tb_cycle_of(end));
 }
@@ -558,16 +544,14 @@ static void test_abort(void) {
   finish(air(1, 0, 1, 6));
 }
 
-/* TEST 3: DL AND UL C-PLANE WINDOW EDGES */
+/* TEST 3: DL C-PLANE WINDOW EDGES */
 static void test_cp_window(void) {
   setup_t s = {1, 24, 2000, 0, 0x00, 80};
   odu_frame_t frame;
   const int64_t offset[6] = {-1, 0, 1, -1, 0, 1};
   uint64_t dl_early = ns_cycles(NS_T2A_MAX_UP) + ns_cycles(NS_TCP_ADV_DL);
   uint64_t dl_late = ns_cycles(NS_T2A_MIN_UP) + ns_cycles(NS_TCP_ADV_DL);
-  uint64_t ul_early = ns_cycles(NS_T2A_MAX_CP_UL), ul_late = ns_cycles(NS_T2A_MIN_CP_UL);
   setup(&s, 1, SETUP_CYCLE);
-  cmd_write(SETUP_CYCLE + 20, CQM_REG_EAXC_UL, eaxc_value());
 
   /* One DL C-plane a symbol at each edge, then U-plane for every symbol */
   for (int i = 0; i < 6; i++) {
@@ -582,30 +566,13 @@ static void test_cp_window(void) {
     send(t - 10000, &frame, 0, 0);
   }
 
-  /* UL C-plane at each edge of slot 1, two sections each */
-  for (int i = 0; i < 6; i++) {
-    int symbol = 3 + i;
-    uint64_t t = air(1, 0, 1, symbol);
-    uint64_t arrival = (i < 3 ? t - ul_early : t - ul_late) + offset[i];
-    csec_t sections[2] = {{1, 0, 12, 1, 5, 0xFFF, 0, 0}, {2, 12, 12, 1, 6, 0xFFF, 0, 0}};
-    odu_header_t c = header(2, 2);
-    cplane_sections(&frame, &c, 0, 0, 1, symbol, sections, 2);
-    send(arrival, &frame, 0, 0);
-  }
-
-  /* DL type 0 and UL type 3 for PRACH, on time */
+  /* DL type 0, on time */
   csec_t idle = {20, 0, 24, 2, 0, 0xFFF, 0, 0};
   cplane_type = 0;
   frame_structure = 0xC1;
   odu_header_t t0 = header(2, 0);
   cplane_sections(&frame, &t0, 1, 0, 1, 10, &idle, 1);
   send(air(1, 0, 1, 10) - 25000, &frame, 0, 0);
-  csec_t prach = {21, 0, 12, 1, 7, 0xFFF, 0, 1};
-  cplane_type = 3;
-  frame_structure = 0xDC;
-  odu_header_t t3 = header(2, 2);
-  cplane_sections(&frame, &t3, 0, 0, 1, 11, &prach, 1);
-  send(air(1, 0, 1, 11) - 20000, &frame, 0, 0);
   cplane_type = 1;
   flush(1);
   finish(air(1, 0, 1, 13));
@@ -1274,8 +1241,8 @@ static void test_registers(void) {
   cmd_write(c++, 0x000C, 1);
   cmd_read(c++, 0x000C);
   cmd_read(c++, 0x0044);
-  cmd_write(c++, 0x0600, 1);
-  cmd_read(c++, 0x0600);
+  cmd_write(c++, 0x0700, 1);
+  cmd_read(c++, 0x0700);
   cmd_read(c++, 0x4000);
   cmd_write(c++, CQM_REG_COUNTER, 0);
   cmd_write(c++, CQM_REG_TIME_LO, 0);
@@ -1800,17 +1767,12 @@ static void test_csections(void) {
   send(air(1, 0, 0, 4) - 15000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 4) - 11000), extension);
 
-  /* Type 0 with a faulty section, and an uplink message with one */
+  /* Type 0 with a faulty section */
   const bad_csec_t idle[2] = {{9, 30, 2, 2, 1, none}, {10, 32, 2, 2, 0, none}};
   h = header(2, 0);
   cplane_raw(&frame, &h, 1, 0, 0x00, 5, idle, 2);
   send(air(1, 0, 0, 5) - 30000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 5) - 26000), extension);
-  const bad_csec_t uplink[3] = {{11, 0, 4, 2, 0, none}, {12, 4, 4, 0, 0, none}, {13, 8, 4, 2, 0, 1}};
-  h = header(2, 2);
-  cplane_raw(&frame, &h, 0, 1, 0x00, 6, uplink, 3);
-  send(air(1, 0, 0, 6) - 15000, &frame, 0, 0);
-  cmd_read(tb_cycle_of(air(1, 0, 0, 6) - 11000), extension);
 
   /* Corrupt as a whole: extLen 0, and a payload ending inside an extension */
   const bad_csec_t zero_ext[2] = {{14, 34, 2, 6, 0, none}, {15, 36, 2, 6, 0, 0}};
@@ -2055,5 +2017,5 @@ int run_scenario(const char *name) {
       return 1;
     }
   }
-  return 0;
+  return run_ul_scenario(name);
 }

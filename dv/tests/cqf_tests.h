@@ -1,0 +1,36 @@
+#ifndef CQF_TESTS_H
+#define CQF_TESTS_H
+
+#include <stdint.h>
+
+#include "cqf_odu.h"
+
+#define TOD_SECONDS 1000ull
+#define SETUP_CYCLE 20
+#define PPS_AFTER_SETUP 300
+#define OWN_DA 0x020000AABBCCull
+#define ODU_SA 0x020011223344ull
+#define COUNTER_SETTLE 1100 /* a counter read includes every event at least 1,024 cycles old */
+
+/* WINDOW SET IN NS */
+#define NS_T2A_MIN_UP 10000
+#define NS_T2A_MAX_UP 50000
+#define NS_TCP_ADV_DL 25000
+#define NS_T2A_MIN_CP_UL 10000
+#define NS_T2A_MAX_CP_UL 50000
+#define NS_TA3_MIN 20000
+#define NS_TA3_MAX 40000
+
+/* Shared by the downlink and uplink tests */
+extern uint64_t epoch, boundary, tod_seconds, first_frame, last_arrival;
+extern uint32_t tod_ns;
+extern uint8_t sequence[3][16];
+extern int frame_id;
+
+void send(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
+void flush(int exact);
+void finish(uint64_t after);
+uint64_t symbol_offset(int mu, int n);
+int run_ul_scenario(const char *name);
+
+#endif
