@@ -31,12 +31,16 @@ test-unit: test-model
 	dv/scripts/run_unit.sh buf
 	dv/scripts/run_unit.sh rel
 
-# self-test of the compression model
+# self-tests of the compression and uplink packet models
 test-model:
 	mkdir -p $(BUILD)/model
 	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model dv/model/cqf_bfp.c dv/model/cqf_bfp_check.c \
 	  -o $(BUILD)/model/cqf_bfp_check
 	$(BUILD)/model/cqf_bfp_check
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model -Idv/odu dv/model/cqf_model.c dv/model/cqf_model_ul.c \
+	  dv/model/cqf_bfp.c dv/odu/cqf_odu.c dv/model/cqf_model_ul_check.c -o $(BUILD)/model/cqf_model_ul_check
+	$(BUILD)/model/cqf_model_ul_check $(BUILD)/model/cqf_model_ul_check.pcap
+	python3 dv/scripts/check_pcap.py $(BUILD)/model/cqf_model_ul_check.pcap
 
 test-top:
 	dv/scripts/run_all.sh dv/tests/tests.list

@@ -265,6 +265,7 @@ typedef struct {
   char belief[4096];
 } cqm_packet_t;
 
+int cqm_ul_peek(int stream, cqm_packet_t *out);
 int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, cqm_packet_t *out, char *why,
                 size_t why_size);
 int cqm_ul_edf_check(const cqm_packet_t *packet, uint64_t presented, char *why, size_t why_size);

@@ -490,6 +490,15 @@ static job_t *head_of(int stream) {
 
 static int header_offset(const uint8_t *frame) { return ETH_HEADER + (be16(frame + 12) == 0x8100 ? 4 : 0); }
 
+/* The packet a stream's head job sends next, with the SEQ_ID due */
+int cqm_ul_peek(int stream, cqm_packet_t *out) {
+  job_t *job = head_of(stream);
+  if (!job || !job->landed) return 0;
+  if (!job->packets) job->packets = packets_of(job);
+  build(job, job->sent, ul.seq[stream >> 2], out);
+  return 1;
+}
+
 /* Matches an emitted frame to the next packet of its stream and checks it. Returns 0 if it matches, 1 with
    a reason otherwise, and -1 if too little of a cut frame came to tell its stream. */
 int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, cqm_packet_t *out, char *why,

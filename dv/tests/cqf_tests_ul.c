@@ -289,10 +289,10 @@ static void test_ul_mtu_split(void) {
   cmd_write(c++, CQM_REG_UL_VLAN, 0);
   ul_setup(streams, 1, c + 20);
 
-  /* At MTU 9000: 11-bit whole carrier, 9-bit whole carrier, and 260 PRBs at 9 bits */
+  /* At MTU 9000: 11-bit whole carrier, 9-bit whole carrier, and PRB 5 to the end at 9 bits */
   const ul_sec_t eleven[1] = {{1, 0, 273, 1, 1, 0xFFF, 0, 0}};
   const ul_sec_t nine[1] = {{2, 0, 273, 1, 2, 0xFFF, 0, 0}};
-  const ul_sec_t most[1] = {{3, 5, 260, 1, 3, 0xFFF, 0, 0}};
+  const ul_sec_t most[1] = {{3, 5, 268, 1, 3, 0xFFF, 0, 0}};
   ul_cplane(0, 0, 1, 0, 2, 0xB1, eleven, 1, ul_air(0, 1, 1, 0, 2) - CPLANE_LEAD);
   ul_cplane(0, 0, 1, 0, 3, 0x91, nine, 1, ul_air(0, 1, 1, 0, 3) - CPLANE_LEAD);
   ul_cplane(0, 0, 1, 0, 4, 0x91, most, 1, ul_air(0, 1, 1, 0, 4) - CPLANE_LEAD);
