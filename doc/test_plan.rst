@@ -25,7 +25,7 @@ Top-level tests
        and first-beat cycle
    * - ``up_window``, ``cp_window``
      - arrivals one cycle before, on and after every edge of the DL
-       U-plane, DL C-plane and UL C-plane windows
+       U-plane and DL C-plane windows
    * - ``frame_wrap``
      - frameId 255 to 0 with a ToD second rollover inside a window
    * - ``tod_step``, ``tod_step_traffic``
@@ -79,6 +79,74 @@ Top-level tests
      - reset values, read and write, every ``pslverr`` case, window
        commits accepted and refused
 
+Uplink tests
+------------
+
+The uplink tests add an FFT and a PRACH source, a section command monitor
+and a MAC TX model with random backpressure. The sources send one packet
+per (stream, symbol) with scripted PRBs and random gaps. Every section
+command is compared with the model in order. Every emitted frame is
+matched to the model's next packet of its stream by ecpriPcid and its
+symbol fields, compared byte for byte, and decoded by tshark from a
+second pcap. We also check on every frame:
+
+- the frames of one entry carry consecutive SEQ_IDs in emission order;
+- the egress timestamp is not before the job's air time plus Ta3_min;
+- no idle cycle between the first and last beat while ``mac_tx_tready``
+  is high, tags counting from 0, ``mac_tx_tuser`` only on a frame cut by
+  a radio reset;
+- the deadline rule, with the capture landing cycles the testbench sees.
+
+The MAC returns each timestamp in order within 1,000 radio cycles of the
+frame's last beat, so ``UL_SENT``, ``UL_LATE``, ``TX_LOST`` and
+``TX_TS_UNKNOWN`` are exact counter reads. ``UL_BUF_STATUS`` is printed and
+only checked for consistency, because the model does not predict the
+capture buffer occupancy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``ul_end_to_end``
+     - one 273-PRB stream with type 1 sections, uncompressed and 9-bit
+       BFP with ``UP_COMP``, reMask, two runs of PRBs in one section
+   * - ``ul_streams``
+     - five streams at 15, 30 and 60 kHz, a second numerology of one entry
+       selected by type 3 frameStructure, static 9-bit compression
+   * - ``ul_prach``
+     - type 3 PRACH with frameStructure, cpLength, timeOffset and
+       freqOffset in the command, PRACH and FFT ports waiting together
+   * - ``ul_mtu_split``
+     - ``UL_MTU`` range and the egress address registers, 273 PRBs at
+       11-bit BFP at MTU 9000 and 1500, the 255-PRB rule and ``numPrbu`` 0
+   * - ``ul_cp_window``
+     - UL C-plane one and two cycles around both window edges with capture
+       data for every symbol, type 3 PRACH and type 0
+   * - ``ul_ta3``
+     - the Ta3_min hold, and late packets counted with the MAC held back
+   * - ``ul_edf``
+     - four streams of three numerologies queued behind a held MAC, sent
+       in deadline order
+   * - ``ul_backpressure``
+     - random ready on the MAC, the section commands and gaps on both
+       sources
+   * - ``ul_capture_errors``
+     - disabled streams, ids out of range, PRBs out of order or past the
+       carrier, a packet ending inside a PRB, repeated and older symbols,
+       capture with no section, faulty uplink sections
+   * - ``ul_resets``
+     - a MAC reset and a radio reset alone with a frame in flight, then
+       traffic on a new alignment
+   * - ``ul_full_load``
+     - 8 streams of 273 PRBs at 9-bit BFP and 30 kHz for one slot with
+       Ta3_max - Ta3_min = 30 us, every packet inside Ta3, the peak of
+       ``UL_BUF_STATUS``
+
+``make test-model`` also runs a self-test of the packet model on worked
+split cases, decoded by tshark.
+
 Unit benches run for the buffer (``dv/unit/buf``) and the release unit
 (``dv/unit/rel``). Formal proofs (``make formal``) cover frameId resolution
 and the buffer free lists.
@@ -92,7 +160,6 @@ test is not built or the test is still to come:
 - all 16 downlink eAxC entries configured with the 150-PRB grid on one of
   them (18 local streams);
 - disabling a downlink stream under traffic and enabling it again;
-- uplink C-plane, capture and egress, including a 273-PRB uplink section
-  at 11-bit BFP and MTU 9,000, split into sections of at most 255 PRBs;
-- egress timestamps matched by tag across a reset of either domain;
+- the capture buffer filled to refusal (``UL_EXHAUST``), which the model
+  does not predict;
 - delay measurement.

@@ -83,6 +83,7 @@ typedef struct {
   int ts_drop_every;                      /* every Nth timestamp is not returned */
   int ts_corrupt_every;                   /* every Nth comes back with a tag of no frame */
   uint8_t static_comp;                    /* udCompHdr the dissector assumes without UP_COMP */
+  int inside_ta3;                         /* every packet must leave inside Ta3 */
 } ul_scenario_t;
 
 extern ul_scenario_t ul_sc;

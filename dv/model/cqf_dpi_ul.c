@@ -162,6 +162,9 @@ void cqf_cap_step(int p, long long cycle, int taken, int *valid, svBitVecVal *da
     port[p].presenting = 0;
     if (port[p].beat == beats_of(d)) {
       cqm_ul_capture_end(c->job, local);
+      if (ul_sc.inside_ta3 && c->job >= 0 && (int64_t)(local - cqm_ul_job_eligible(c->job)) > 0)
+        dpi_error("scenario: stream %d symbol %d landed at %llu, after its eligible time", d->stream, d->symbol,
+                  (unsigned long long)local);
       c->taken = 1;
       port[p].next++;
       port[p].beat = 0;
@@ -264,6 +267,9 @@ static void frame_done(long long cycle, int user, int cut) {
     free(packet);
     return;
   }
+  if (rx.tag != (tx.expected_tag & 0xFF))
+    dpi_error("egress tag %d at cycle %lld, expected %d", rx.tag, rx.accepted, tx.expected_tag & 0xFF);
+  tx.expected_tag = rx.tag + 1;
 
   int result = cqm_ul_take(rx.bytes, rx.length, presented, cut, packet, why, sizeof(why));
   if (result > 0) dpi_error("egress frame at cycle %lld: %s", rx.accepted, why);
@@ -317,9 +323,6 @@ int cqf_mac_tx_beat(long long presented, long long accepted, long long data, int
     rx.presented = presented;
     rx.accepted = accepted;
     rx.tag = tag;
-    if (tag != (tx.expected_tag & 0xFF)) dpi_error("egress tag %d at cycle %lld, expected %d", tag, accepted,
-                                                   tx.expected_tag & 0xFF);
-    tx.expected_tag = tag + 1;
   } else if (!rx.active) {
     dpi_error("egress beat outside a frame at cycle %lld", accepted);
     return 1;
@@ -368,7 +371,13 @@ void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, in
     *nanoseconds = (int)ns;
     if (!pending[slot].corrupt) {
       tx.sent++;
-      if ((int64_t)(pending[slot].local - pending[slot].packet->deadline) > 0) tx.late++;
+      if ((int64_t)(pending[slot].local - pending[slot].packet->deadline) > 0) {
+        tx.late++;
+        if (ul_sc.inside_ta3)
+          dpi_error("stream %d packet %d left at %llu, after its deadline %llu", pending[slot].packet->stream,
+                    pending[slot].packet->index, (unsigned long long)pending[slot].local,
+                    (unsigned long long)pending[slot].packet->deadline);
+      }
       cqm_ul_sent(pending[slot].packet, pending[slot].local);
     }
     free(pending[slot].packet);

@@ -255,6 +255,7 @@ typedef struct {
 
 int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t first_taken);
 void cqm_ul_capture_end(int job, uint64_t last_taken);
+uint64_t cqm_ul_job_eligible(int job);
 
 /* EGRESS */
 typedef struct {

@@ -327,6 +327,8 @@ void cqm_ul_capture_end(int index, uint64_t t) {
   job->deadline = job->air + cqm_window(t, CQM_W_TA3_MAX);
 }
 
+uint64_t cqm_ul_job_eligible(int index) { return ul.job[index].eligible; }
+
 /* PACKET BUILD */
 static int up_comp(int stream) { return (cqm_eaxc_ul(stream >> 2) >> 22) & 1; }
 

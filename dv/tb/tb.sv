@@ -419,10 +419,6 @@ module tb;
   bit     tx_mac_in_reset = 1'b0;
   longint tx_presented = 0;
 
-  always @(posedge clk_radio) begin
-    if (!rst_radio_n && tx_in_frame) tx_radio_cut <= 1'b1;
-  end
-
   always @(posedge clk_mac) begin : mac_tx
     longint shown;
     int ts_valid, ts_tag, ts_nanoseconds;
@@ -440,6 +436,8 @@ module tb;
       tx_radio_cut <= 1'b0;
     end else begin
       tx_mac_in_reset <= 1'b0;
+      // A frame whose first beat is only presented is in flight too, because it cannot be withdrawn
+      if (!rst_radio_n && (tx_in_frame || mac_tx_tvalid === 1'b1)) tx_radio_cut <= 1'b1;
       if (mac_tx_tvalid === 1'b1 && mac_tx_tready) begin
         tx_holding <= 1'b0;
         if (mac_tx_tlast && mac_tx_tuser !== tx_radio_cut) begin

@@ -398,7 +398,7 @@ static void test_ul_edf(void) {
   finish(ul_air(0, 0, 1, 0, 12));
 }
 
-/* TEST UL8: BACKPRESSURE ON EVERY UPLINK PORT */
+/* TEST UL8: BACKPRESSURE ON EVERY UPLINK PORT, TIMESTAMPS DROPPED AND CORRUPTED */
 static void test_ul_backpressure(void) {
   const ul_stream_t streams[2] = {{0, 1, 106}, {1, 1, 51}};
   ul.up_comp = 1;
@@ -406,6 +406,8 @@ static void test_ul_backpressure(void) {
   ul_setup(streams, 2, SETUP_CYCLE);
   ul_sc.mac_ready_percent = 40;
   ul_sc.ulcmd_ready_percent = 30;
+  ul_sc.ts_drop_every = 5;
+  ul_sc.ts_corrupt_every = 7;
 
   for (int slot = 0; slot < 2; slot++) {
     const ul_sec_t a[3] = {{1, 0, 40, 7, 1, 0xFFF, 0, 0}, {2, 40, 40, 7, 2, 0xFFF, 0, 0}, {3, 80, 26, 7, 3, 0xFFF, 0, 0}};
@@ -518,6 +520,7 @@ static void test_ul_full_load(void) {
   ul.ta3_max = 60000;
   for (int n = 0; n < 8; n++) streams[n] = (ul_stream_t){n, 1, 273};
   ul_setup(streams, 8, SETUP_CYCLE);
+  ul_sc.inside_ta3 = 1;
 
   const ul_sec_t all[1] = {{1, 0, 273, 14, 1, 0xFFF, 0, 0}};
   for (int n = 0; n < 8; n++)
