@@ -114,7 +114,7 @@ static void ul_cplane(int entry, int frames, int subframe, int slot, int start_s
   c.subframe = (uint8_t)subframe;
   c.slot = (uint8_t)slot;
   c.start_symbol = (uint8_t)start_symbol;
-  c.section_type = (uint8_t)(ul.type ? ul.type : 1);
+  c.section_type = (uint8_t)ul.type;
   c.comp_hdr = comp;
   c.frame_structure = ul.frame_structure;
   c.time_offset = ul.time_offset;
@@ -355,7 +355,7 @@ static void test_ul_ta3(void) {
   const ul_sec_t a[1] = {{1, 0, 100, 8, 1, 0xFFF, 0, 0}};
   const ul_sec_t b[1] = {{2, 0, 50, 4, 2, 0xFFF, 0, 0}};
   ul_cplane(0, 0, 1, 0, 2, 0x91, a, 1, ul_air(0, 1, 1, 0, 2) - CPLANE_LEAD);
-  ul_cplane(1, 0, 1, 0, 1, 0x00, b, 1, ul_air(0, 0, 1, 0, 1) - CPLANE_LEAD);
+  ul_cplane(1, 0, 1, 0, 1, 0x00, b, 1, ul_air(0, 0, 1, 0, 1) - CPLANE_LEAD + 300);
   flush(1);
   for (int symbol = 2; symbol < 10; symbol++) ul_capture(0, 1, 0, 1, 0, symbol, 0, 100, 0);
   for (int symbol = 1; symbol < 5; symbol++) ul_capture(1, 1 << 2, 0, 1, 0, symbol, 0, 50, 0);
@@ -554,6 +554,7 @@ static const struct {
 
 int run_ul_scenario(const char *name) {
   memset(&ul, 0, sizeof(ul));
+  ul.type = 1;
   state = 0x1234567u + (uint32_t)sc.seed * 747796405u;
   for (unsigned i = 0; i < sizeof(ul_tests) / sizeof(ul_tests[0]); i++) {
     if (strcmp(name, ul_tests[i].name) == 0) {
