@@ -564,10 +564,12 @@ int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, c
              "byte %d (0x%02x, expected 0x%02x)",
              chosen->stream, chosen->frame, chosen->subframe, chosen->slot, chosen->symbol, out->index, length,
              out->length, first, first < length ? frame[first] : 0, first < out->length ? out->bytes[first] : 0);
-  } else if (frame[e + 6] != seq_id) {
+  } else if (frame[e + 6] != seq_id && !(ul.skips > 0 && frame[e + 6] == (uint8_t)(seq_id + 1))) {
+    /* After a MAC reset the cut frame may have taken a SEQ_ID without being identified */
     snprintf(why, why_size, "entry %d SEQ_ID %d, expected %d", entry, frame[e + 6], seq_id);
   }
   ul.seq[entry] = (uint8_t)(frame[e + 6] + 1);
+  if (exact) ul.skips = 0;
   chosen->sent++;
   if (chosen->sent >= chosen->packets) {
     job_t *next;
@@ -613,7 +615,8 @@ void cqm_ul_sent(const cqm_packet_t *packet, uint64_t egress) {
   if ((int64_t)(egress - packet->deadline) > 0) cqm_count(CQM_COUNTER(CQM_PLANE_ULC, packet->stream, CQM_UL_LATE));
 }
 
-/* A frame cut by a reset of the MAC side may have been too short to tell, so one packet may be missing */
+/* A frame cut by a reset of the MAC side may have been too short to tell, so the next frame matched may
+   skip one packet and one SEQ_ID */
 void cqm_ul_mac_reset(void) { ul.skips++; }
 
 /* Reports the first job still holding packets */
