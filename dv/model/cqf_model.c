@@ -1256,7 +1256,7 @@ int cqm_cover_report(FILE *out) {
     fprintf(out, "cover %s %u\n", cover_names[point], cover_hits[point]);
     missed += cover_hits[point] == 0;
   }
-  return missed;
+  return missed + cqm_ul_cover_report(out);
 }
 
 int cqm_enabled_streams(void) {

@@ -53,6 +53,27 @@ typedef struct {
   int packet, fragment, start_prb, num_prb, wire_num_prb;
 } piece_t;
 
+/* COVER POINTS */
+#define UL_COVER_LIST(X)                                                                                \
+  X(UL_WHOLE_CARRIER) X(UL_SPLIT_255) X(UL_SPLIT_MTU) X(UL_TWO_FRAGMENTS) X(UL_PRACH_COMMAND)          \
+  X(UL_CAPTURE_TAIL) X(UL_CAPTURE_NO_SECTION) X(UL_VLAN_TAG) X(UL_PADDED) X(UL_SENT_LATE)
+#define UL_COVER_ENUM(name) COVER_##name,
+#define UL_COVER_NAME(name) #name,
+enum { UL_COVER_LIST(UL_COVER_ENUM) UL_COVER_POINTS };
+static const char *const ul_cover_names[] = {UL_COVER_LIST(UL_COVER_NAME)};
+static uint32_t ul_cover_hits[UL_COVER_POINTS];
+
+static void cover(int point) { ul_cover_hits[point]++; }
+
+int cqm_ul_cover_report(FILE *out) {
+  int missed = 0;
+  for (int point = 0; point < UL_COVER_POINTS; point++) {
+    fprintf(out, "cover %s %u\n", ul_cover_names[point], ul_cover_hits[point]);
+    missed += ul_cover_hits[point] == 0;
+  }
+  return missed;
+}
+
 static struct {
   uint32_t mac_sa_lo, mac_sa_hi, ul_da_lo, ul_da_hi, ul_vlan, ul_mtu;
   uint32_t stream_ul[CQM_STREAMS];
@@ -212,6 +233,7 @@ void cqm_ul_store(int stream, const cqm_resolved_t *where, const cqm_ul_message_
     command->frame_structure = prach ? message->frame_structure : 0;
     command->time_offset = prach ? message->time_offset : 0;
     command->cp_length = prach ? message->cp_length : 0;
+    if (prach && (message->frame_structure & 0xF) >= 12) cover(COVER_UL_PRACH_COMMAND);
   }
 }
 
@@ -297,7 +319,12 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
     open->num_prb++;
   }
   if (disorder) cqm_count(CQM_GLOBAL(CQM_UL_CAP_ORDER));
-  if (job->fragments == 0) return -1;
+  if (capture->tail_beats) cover(COVER_UL_CAPTURE_TAIL);
+  if (job->fragments == 0) {
+    cover(COVER_UL_CAPTURE_NO_SECTION);
+    return -1;
+  }
+  if (job->fragments > 1) cover(COVER_UL_TWO_FRAGMENTS);
 
   job_t *kept = job_new();
   if (!kept) {
@@ -342,6 +369,7 @@ static int plan(const job_t *job, piece_t *pieces) {
     int whole = fragment->start_prb == 0 && fragment->num_prb == carrier && size == PACKET_HEADER &&
                 PACKET_HEADER + header + carrier * fragment->prb_bytes <= mtu;
     if (whole) {
+      cover(COVER_UL_WHOLE_CARRIER);
       pieces[count++] = (piece_t){packet, f, 0, carrier, 0};
       size += header + carrier * fragment->prb_bytes;
       continue;
@@ -350,7 +378,9 @@ static int plan(const job_t *job, piece_t *pieces) {
       int room = (mtu - size - header) / fragment->prb_bytes;
       int n = left < 255 ? left : 255;
       if (size + header > mtu) room = 0;
+      if (n == 255 && left > 255 && room > 255) cover(COVER_UL_SPLIT_255);
       if (room < n) n = room;
+      if (n > 0 && n < left && n == room) cover(COVER_UL_SPLIT_MTU);
       if (n <= 0) {
         packet++;
         size = PACKET_HEADER;
@@ -441,6 +471,8 @@ static void build(const job_t *job, int k, uint8_t seq_id, cqm_packet_t *out) {
   int size = at - ecpri - 4;
   b[ecpri + 2] = (uint8_t)(size >> 8);
   b[ecpri + 3] = (uint8_t)size;
+  if (at < CQM_MIN_FRAME) cover(COVER_UL_PADDED);
+  if ((ul.ul_vlan >> 16) & 1) cover(COVER_UL_VLAN_TAG);
   while (at < CQM_MIN_FRAME) b[at++] = 0;
   out->length = at;
   out->stream = job->stream;
@@ -612,7 +644,10 @@ int cqm_ul_edf_check(const cqm_packet_t *packet, uint64_t presented, char *why, 
 
 void cqm_ul_sent(const cqm_packet_t *packet, uint64_t egress) {
   cqm_count(CQM_COUNTER(CQM_PLANE_ULC, packet->stream, CQM_UL_SENT));
-  if ((int64_t)(egress - packet->deadline) > 0) cqm_count(CQM_COUNTER(CQM_PLANE_ULC, packet->stream, CQM_UL_LATE));
+  if ((int64_t)(egress - packet->deadline) > 0) {
+    cover(COVER_UL_SENT_LATE);
+    cqm_count(CQM_COUNTER(CQM_PLANE_ULC, packet->stream, CQM_UL_LATE));
+  }
 }
 
 /* A frame cut by a reset of the MAC side may have been too short to tell, so the next frame matched may

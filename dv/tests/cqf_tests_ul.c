@@ -205,7 +205,9 @@ static void test_ul_streams(void) {
   const ul_sec_t narrow[1] = {{8, 4, 20, 6, 4, 0xFFF, 0, 0}};
   const ul_sec_t other[1] = {{9, 10, 20, 2, 5, 0xFFF, 0, 0}};
   const ul_sec_t second_mu[1] = {{10, 0, 30, 2, 6, 0xFFF, 0, 0}};
+  const ul_sec_t single[1] = {{11, 50, 1, 1, 7, 0xFFF, 0, 0}}; /* a frame short of 60 bytes */
   ul_cplane(0, 0, 1, 0, 2, 0x91, wide, 1, ul_air(0, 0, 1, 0, 2) - CPLANE_LEAD);
+  ul_cplane(0, 0, 1, 0, 5, 0x91, single, 1, ul_air(0, 0, 1, 0, 5) - CPLANE_LEAD);
   ul_cplane(1, 0, 1, 1, 3, 0x91, mid, 2, ul_air(0, 1, 1, 1, 3) - CPLANE_LEAD);
   ul_cplane(2, 0, 1, 3, 1, 0x91, narrow, 1, ul_air(0, 2, 1, 3, 1) - CPLANE_LEAD);
   ul_cplane(3, 0, 1, 0, 6, 0x91, other, 1, ul_air(0, 0, 1, 0, 6) - CPLANE_LEAD);
@@ -220,7 +222,7 @@ static void test_ul_streams(void) {
   ul.cp_length = 0;
   flush(1);
 
-  for (int symbol = 2; symbol < 5; symbol++) ul_capture(0, 0, 0, 1, 0, symbol, 0, 106, 10);
+  for (int symbol = 2; symbol < 6; symbol++) ul_capture(0, 0, 0, 1, 0, symbol, 0, 106, 10);
   for (int symbol = 3; symbol < 7; symbol++) ul_capture(0, 1 << 2 | 1, 0, 1, 1, symbol, 0, 51, 10);
   for (int symbol = 1; symbol < 7; symbol++) ul_capture(1, 2 << 2 | 2, 0, 1, 3, symbol, 0, 24, 0);
   for (int symbol = 6; symbol < 8; symbol++) ul_capture(0, 3 << 2, 0, 1, 0, symbol, 0, 52, 0);
@@ -228,10 +230,11 @@ static void test_ul_streams(void) {
   finish(ul_air(0, 0, 1, 0, 12));
 }
 
-/* TEST UL3: PRACH BY TYPE 3 */
+/* TEST UL3: PRACH BY TYPE 3, EGRESS VLAN TAG */
 static void test_ul_prach(void) {
   const ul_stream_t streams[2] = {{0, 1, 12}, {1, 1, 106}};
   ul.up_comp = 1;
+  ul.vlan = 1u << 16 | 5u << 13 | 100;
   ul_setup(streams, 2, SETUP_CYCLE);
 
   const ul_sec_t prach[2] = {{40, 0, 6, 4, 11, 0xFFF, 0, 0x012345}, {41, 6, 6, 4, 12, 0xFFF, 0, 0xFEDCBA}};
