@@ -66,13 +66,6 @@ static void note_list(odu_frame_t *frame, const char *field, const unsigned *val
   note(frame, "]");
 }
 
-/* freqOffset is a signed 24-bit field */
-static void note_signed_list(odu_frame_t *frame, const char *field, const unsigned *values, int count) {
-  note(frame, ", \"%s\": [", field);
-  for (int i = 0; i < count; i++) note(frame, i ? ", %d" : "%d", ((int)(values[i] << 8)) >> 8);
-  note(frame, "]");
-}
-
 static void note_value(odu_frame_t *frame, const char *field, unsigned value) {
   note_list(frame, field, &value, 1);
 }
@@ -236,7 +229,7 @@ void odu_add_cplane(odu_frame_t *frame, const odu_cplane_t *message) {
   note_list(frame, "oran_fh_cus.numSymbol", symbols, message->num_sections);
   note_list(frame, "oran_fh_cus.reMask", mask, message->num_sections);
   if (message->section_type != 0) note_list(frame, "oran_fh_cus.beamId", beam, message->num_sections);
-  if (message->section_type == 3) note_signed_list(frame, "oran_fh_cus.freqOffset", frequency, message->num_sections);
+  if (message->section_type == 3) note_list(frame, "oran_fh_cus.freqOffset", frequency, message->num_sections);
   if (extensions) {
     note_list(frame, "oran_fh_cus.extType", ext_type, extensions);
     note_list(frame, "oran_fh_cus.extLen", ext_len, extensions);
