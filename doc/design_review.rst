@@ -145,7 +145,9 @@ sections of ``interface.rst`` and ``design.rst``.
        up a second UL C-plane message in cpl. Tickets cover both directions,
        so DL U-plane waits behind it and the ingress overflows under load.
      - high
-     - ULCMD_FIX
+     - The specification now states that a stall of more than 64 cycles
+       can hold up the C-plane path and overflow the ingress under load;
+       no command queue was added.
      - ``ul_backpressure``
    * - A long PRACH format (0 to 3) lasts longer than an uplink row, which
        retires at the start of the slot two after its own, so its capture
@@ -195,8 +197,9 @@ sections of ``interface.rst`` and ``design.rst``.
        slot strobes.
      - medium
      - Liveness is computed at each lookup and insert from the current
-       absolute slot, so no strobe is needed.
-     - ULC_STEP
+       absolute slot, and a background sweep clears dead rows before the
+       16-bit distance can wrap, so no strobe is needed.
+     - stated; no uplink test steps the time
    * - The last captured symbol wraps at 2^16 and is never cleared, so a
        stream idle for more than 2^15 symbols drops captures for a while.
      - medium

@@ -640,7 +640,8 @@ checked with the cases of the downlink section table (``ROW_STALE``,
 ``ROW_FULL``, ``ROW_OVERLAP``) against the row as it stands with the
 message's earlier sections added. A row is live from its first insert
 until local time reaches the start of the slot two after its own, at the
-stream's numerology. Every stored section counts ``UL_SECTION`` once and
+stream's numerology, and no row of a disabled stream is live. Every
+stored section counts ``UL_SECTION`` once and
 is sent on the section command port once the message has ended good, in
 message order. A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
@@ -674,8 +675,9 @@ transfer.
        ``ulcmd_time_offset``, ``ulcmd_cp_length``
      - type 3 fields as received, 0 for type 1
 
-While ``ulcmd_tready`` is low the C-plane path stalls behind the next
-command. It must not stay low for more than 1,024 cycles at a time.
+While ``ulcmd_tready`` is low the C-plane path of both directions stalls
+behind the next command. It must not stay low for more than 64 cycles at a
+time, because a longer stall under downlink load can fill the ingress FIFO.
 
 Capture
 -------
