@@ -28,8 +28,8 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	dv/scripts/run_unit.sh buf
-	dv/scripts/run_unit.sh rel
+	SIM_FLAGS="$(call SIM_RANDINIT,1,cqf_buf)" dv/scripts/run_unit.sh buf
+	SIM_FLAGS="$(call SIM_RANDINIT,1,cqf_rel)" dv/scripts/run_unit.sh rel
 
 test-top:
 	dv/scripts/run_all.sh dv/tests/tests.list

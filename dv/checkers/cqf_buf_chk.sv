@@ -135,8 +135,13 @@ module cqf_buf_chk #(
   assert property (hold_data(rd_blk_valid, rd_blk_ready, {rd_blk_data, rd_blk_next}));
 
   // CLOSED IN RESET AND WHILE INITIALIZING
+  // The reset check starts at the second edge in reset, because the state is arbitrary until the
+  // first edge has applied it.
+  wire closed = !wr_open_ready && !wr_end_ready && !rd_seal_ready && !rd_free_ready && !rd_blk_req_ready && !wr_data_ready;
+  a_reset_closed :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> closed);
   a_init_closed :
-  assert property (disable iff (1'b0) init_q |-> !wr_open_ready && !wr_end_ready && !rd_seal_ready && !rd_free_ready && !rd_blk_req_ready && !wr_data_ready);
+  assert property (init_q |-> closed);
 
   // WRITER RULES
   a_bytes_nonzero :

@@ -114,12 +114,10 @@ module cqf_cpl_chk (
     table_state == CPL_TS_WRITE && !ram_we |-> !held_valid || held_row != msg_row);
 
   // RESET
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_reset_closed :
-      assert (!win_cp_ready && !upl_lk_ready && !cpl_ev_valid && !cpl_lk_rsp_valid);
-    end
-  end
+  // Checked from the second edge in reset, because the state is arbitrary until the first edge has applied it
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !win_cp_ready && !upl_lk_ready && !cpl_ev_valid &&
+                   !cpl_lk_rsp_valid);
 
   // COVERAGE
   c_lookup_vs_write :

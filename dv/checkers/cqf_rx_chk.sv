@@ -43,12 +43,14 @@ module cqf_rx_chk (
   // MAC PORT
   wire both_raw_high = rst_mac_raw_n && rst_radio_raw_n;
 
+  // The low check starts at the second edge in reset, because the state is arbitrary until the
+  // first edge has applied it.
   a_tready_low_in_reset :
-  assert property (@(posedge clk_mac) !both_raw_high |-> !mac_rx_tready);
+  assert property (@(posedge clk_mac) !both_raw_high ##1 !both_raw_high |-> !mac_rx_tready);
   a_tready_after_reset :
   assert property (@(posedge clk_mac) both_raw_high [* 16] |-> mac_rx_tready);
   a_no_write_when_full :
-  assert property (@(posedge clk_mac) wr_valid |-> wr_ready);
+  assert property (@(posedge clk_mac) disable iff (!both_raw_high) wr_valid |-> wr_ready);
 
   // MESSAGE BUS
   default clocking cb @(posedge clk_radio);

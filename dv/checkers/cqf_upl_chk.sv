@@ -142,7 +142,7 @@ module cqf_upl_chk (
 
   // NOTHING IS STORED WHILE THE MAP IS CLEARED
   a_no_store_clearing :
-  assert property (@(posedge clk) !resolve_ready |-> !upl_wr_open_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !resolve_ready |-> !upl_wr_open_valid);
 
   // A PRB IS EITHER STORED OR IN FLIGHT
   a_pending_disjoint :

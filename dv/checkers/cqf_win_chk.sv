@@ -33,8 +33,9 @@ module cqf_win_chk (
 );
 
   // RESET
+  // Checked from the second edge in reset, because the state is arbitrary until the first edge has applied it
   a_closed_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rx_msg_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !rx_msg_ready);
 
   // INPUT
   // The header must hold for the whole message, because only the first beat is resolved.
