@@ -40,6 +40,7 @@ static struct {
 } bf;
 
 static long long radio_released = -1000; /* first cycle after the last radio reset */
+static int cut_reads_left;
 
 /* TIME_LO capture for the following TIME_HI read */
 static struct {
@@ -116,6 +117,14 @@ void cmd_irq(uint64_t cycle, int level) { add(CMD_IRQ, cycle)->data = level; }
 
 void cmd_bf_ready(uint64_t cycle, int percent) { add(CMD_BF, cycle)->data = (uint32_t)percent; }
 
+/* Reads OVERFLOW, then ABORT, 1,024 cycles after the first frame the ingress cuts within the given cycles */
+void cmd_cut_reads(uint64_t cycle, uint64_t within) {
+  command_t *c = add(CMD_CUT, cycle);
+  c->address = CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_OVERFLOW);
+  c->data = CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_ABORT);
+  c->strobe = (uint32_t)within;
+}
+
 void cmd_reset(uint64_t cycle, int domains, int length) {
   command_t *c = add(CMD_RESET, cycle);
   c->address = (uint32_t)domains;
@@ -143,6 +152,8 @@ uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_
   f->bad = bad;
   f->cut_beats = cut_beats;
   cqm_local_to_ptp(arrival, &f->seconds, &f->nanoseconds);
+  if (sc.stamp_late)
+    f->nanoseconds = (uint32_t)(((arrival % CQM_CYCLES_PER_SECOND + 1) * 3125u - 1) / 1536u);
   sc.mac_free = arrival + mac_duration(frame->length);
   add(CMD_FRAME, tb_cycle_of(arrival))->frame = frame_count++;
   odu_pcap_write(pcap, frame, f->seconds * 1000000000ull + f->nanoseconds);
@@ -180,6 +191,7 @@ int cqf_start(const char *test, int seed, const char *pcap_path) {
   memset(&time_capture, 0, sizeof(time_capture));
   memset(&loose, 0, sizeof(loose));
   radio_released = -1000;
+  cut_reads_left = 0;
   sc.seed = seed;
   sc.random = 0x12345u + (uint32_t)seed * 2654435761u;
   sc.bf_ready_percent = 100;
@@ -227,7 +239,8 @@ void cqf_next(int *kind, long long *cycle, int *address, int *write, int *data, 
   *address = (int)c->address;
   *write = c->write;
   *data = (int)(c->kind == CMD_FRAME ? (uint32_t)c->frame : c->data);
-  if (c->kind == CMD_RESET) *address = (int)c->address;
+  if (c->kind == CMD_RESET || c->kind == CMD_CUT) *address = (int)c->address;
+  if (c->kind == CMD_CUT) *data = (int)c->data;
   *strobe = (int)c->strobe;
   if (c->kind == CMD_FRAME) {
     const sent_frame_t *f = &frames[c->frame];
@@ -348,6 +361,27 @@ static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long lon
   }
 }
 
+/* The first cut must be counted by reads 1,024 cycles after it, whatever followed it */
+void cqf_cut_seen(long long cycle, int seen) {
+  if (!seen) {
+    report("no frame cut by the ingress FIFO by cycle %lld", cycle);
+    return;
+  }
+  fprintf(stdout, "model: first ingress cut seen by irq at cycle %lld, read at %lld\n", cycle - 1, cycle + 1023);
+  cut_reads_left = 2;
+}
+
+static int cut_read(uint32_t address, uint32_t rdata, long long cycle) {
+  int abort = address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_ABORT);
+  uint32_t least = abort ? cqm_counter(CQM_GLOBAL(CQM_ABORT)) + 1 : 1;
+  cut_reads_left--;
+  fprintf(stdout, "model: %s %u at cycle %lld, at least %u\n", abort ? "ABORT" : "OVERFLOW", rdata, cycle, least);
+  if (rdata < least)
+    report("%s read 1,024 cycles after the first cut is %u, expected at least %u", abort ? "ABORT" : "OVERFLOW",
+           rdata, least);
+  return 0;
+}
+
 /* DPI: APB */
 int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, int slverr, int waits) {
   command_t *c = &commands[command_next - 1];
@@ -361,6 +395,9 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
             slverr ? ", pslverr" : "");
   if (slverr != expect.slverr)
     report("%s 0x%04x: pslverr %d", write ? "write" : "read", (unsigned)address, slverr);
+  if (!write && cut_reads_left && (address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_OVERFLOW) ||
+                                   address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_ABORT)))
+    return cut_read((uint32_t)address, (uint32_t)rdata, cycle) + errors - before;
   if (!write && loose_counter((uint32_t)address)) {
     int index = (int)(((uint32_t)address - CQM_REG_COUNTER) >> 2);
     loose.observed[index] = (uint32_t)rdata;

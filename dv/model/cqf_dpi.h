@@ -11,7 +11,7 @@
 extern "C" {
 #endif
 
-enum { CMD_END, CMD_WAIT, CMD_APB, CMD_FRAME, CMD_PPS, CMD_RESET, CMD_IRQ, CMD_BF };
+enum { CMD_END, CMD_WAIT, CMD_APB, CMD_FRAME, CMD_PPS, CMD_RESET, CMD_IRQ, CMD_BF, CMD_CUT };
 enum { RESET_RADIO = 1, RESET_MAC = 2 };
 
 /* Reads compare with the model unless told otherwise */
@@ -49,6 +49,7 @@ typedef struct {
   int bf_ready_percent;
   uint64_t watchdog;
   int overflow_possible; /* ingress may cut frames, see cqf_finish */
+  int stamp_late;        /* stamp frames with the last nanosecond of their arrival cycle */
   char dissector_prefs[512]; /* key:value lines for the U-plane dissector */
 } scenario_t;
 
@@ -63,6 +64,7 @@ void cmd_read(uint64_t cycle, uint32_t address);
 void cmd_pps(uint64_t cycle, uint64_t seconds, uint32_t nanoseconds);
 void cmd_irq(uint64_t cycle, int level);
 void cmd_bf_ready(uint64_t cycle, int percent);
+void cmd_cut_reads(uint64_t cycle, uint64_t within);
 uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
 void cmd_reset(uint64_t cycle, int domains, int length);
 void cmd_lost(void);
@@ -86,6 +88,7 @@ int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data
                 int stream, int mu, int frame, int subframe, int slot, int symbol, int prb, int beam);
 void cqf_reset_done(long long cycle, int domains);
 int cqf_finish(long long cycle);
+void cqf_cut_seen(long long cycle, int seen);
 
 #ifdef __cplusplus
 }

@@ -11,6 +11,7 @@ package cqf_tb_pkg;
   localparam int CmdReset = 5;
   localparam int CmdIrq = 6;
   localparam int CmdBf = 7;
+  localparam int CmdCut = 8;
 
   // MODEL AND SCENARIO
   import "DPI-C" function int cqf_start(
@@ -79,5 +80,9 @@ package cqf_tb_pkg;
     input int domains
   );
   import "DPI-C" function int cqf_finish(input longint cycle);
+  import "DPI-C" function void cqf_cut_seen(
+    input longint cycle,
+    input int seen
+  );
 
 endpackage

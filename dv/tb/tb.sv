@@ -239,6 +239,16 @@ module tb;
     @(posedge clk_radio);
   endtask
 
+  // COUNTER READS AFTER THE FIRST INGRESS CUT
+  // irq follows IRQ_STATUS by one cycle, so the cut was made at the latest in the cycle
+  // before irq is first seen high, and the reads begin 1,024 cycles after that.
+  task automatic cut_reads(input longint deadline, input logic [15:0] first, input logic [15:0] second);
+    while (irq !== 1'b1 && cycle < deadline) @(posedge clk_radio);
+    cqf_cut_seen(cycle, int'(irq === 1'b1));
+    apb_access(cycle + 1023, 1'b0, first, 32'h0, 4'h0);
+    apb_access(cycle + 1, 1'b0, second, 32'h0, 4'h0);
+  endtask
+
   // SERVO
   task automatic pulse_pps(input longint pulse_cycle);
     /* verilator lint_off UNUSEDSIGNAL */
@@ -427,6 +437,16 @@ module tb;
         CmdBf: begin
           at_cycle(when);
           ready_percent = data;
+        end
+        CmdCut: begin
+          // The reads run beside the command thread, so they take copies of its arguments
+          automatic longint deadline = when + longint'(strobe);
+          automatic logic [15:0] first = address[15:0];
+          automatic logic [15:0] second = data[15:0];
+          at_cycle(when);
+          fork
+            cut_reads(deadline, first, second);
+          join_none
         end
         default: $fatal(1, "unknown command %0d", kind);
       endcase
