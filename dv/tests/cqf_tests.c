@@ -2036,6 +2036,8 @@ static const struct {
     {"many_sections", test_many_sections},
 };
 
+int run_scenario_dl(const char *name);
+
 int run_scenario(const char *name) {
   queued = 0;
   last_arrival = 0;
@@ -2055,5 +2057,5 @@ int run_scenario(const char *name) {
       return 1;
     }
   }
-  return 0;
+  return run_scenario_dl(name);
 }
