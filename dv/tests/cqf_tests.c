@@ -136,6 +136,22 @@ static int release_between(int mu, uint64_t latency, uint64_t low, uint64_t high
   return 0;
 }
 
+/* The latest release of stream (mu, latency) in [low, high), or 0 if none */
+static uint64_t last_release(int mu, uint64_t latency, uint64_t low, uint64_t high) {
+  uint64_t last = 0;
+  uint64_t from = (low + latency - epoch) / CQM_CYCLES_PER_FRAME;
+  for (uint64_t frame = from; frame <= from + 1; frame++) {
+    for (int subframe = 0; subframe < 10; subframe++) {
+      for (int n = 0; n < (14 << mu); n++) {
+        uint64_t release = epoch + frame * CQM_CYCLES_PER_FRAME + subframe * CQM_CYCLES_PER_SUBFRAME +
+                           symbol_offset(mu, n) - latency;
+        if (release >= low && release < high && release > last) last = release;
+      }
+    }
+  }
+  return last;
+}
+
 static uint64_t first_ns_above(uint64_t cycles) {
   uint64_t ns = cycles * 3125 / 1536;
   while (cqm_ns_to_cycles(ns) <= cycles) ns++;
@@ -1594,6 +1610,7 @@ static void test_tod_step_traffic(void) {
     if (k == 2) break;
 
     uint64_t local = local_of(pulse + 1) + (uint64_t)steps[k];
+    uint64_t unreleased = local_of(pulse) + 1;
     cqm_local_to_ptp(local, &seconds, &ns);
     cmd_pps(pulse, seconds, ns);
     sc.t0 = local;
@@ -1609,6 +1626,13 @@ static void test_tod_step_traffic(void) {
     cmd_read(settled, CQM_REG_IRQ_STATUS);
     cmd_write(settled + 1, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_TIME_STEP);
     cmd_read(settled + COUNTER_SETTLE, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_REL_MISSED));
+
+    /* The last symbol passed over is counted by its release cycle, so the count is complete 1,024 later */
+    uint64_t passed = last_release(s.mu, s.latency, unreleased, local + CQM_FIRST_RELEASE_GAP);
+    if (passed) {
+      uint64_t counted_by = tb_cycle_of(passed) > pulse ? tb_cycle_of(passed) : pulse + 1;
+      cmd_read(counted_by + 1024, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_REL_MISSED));
+    }
   }
   finish(air(1, last_slot / 2, last_slot % 2, 13) + 5000);
 }
