@@ -29,7 +29,9 @@ Top-level tests
    * - ``frame_wrap``
      - frameId 255 to 0 with a ToD second rollover inside a window
    * - ``tod_step``, ``tod_step_traffic``
-     - ToD steps at 1PPS, alone and 1 us forward and back under traffic
+     - ToD steps at 1PPS, alone and 1 us forward and back under traffic,
+       with ``REL_MISSED`` read exactly 1,024 cycles after the release cycle
+       of the last symbol passed over
    * - ``seq_id``
      - SEQ_ID duplicates, gaps, reordering and missing values per DU_port
    * - ``filters``
@@ -67,6 +69,11 @@ Top-level tests
    * - ``exhaust``, ``overflow``
      - buffer exhaustion with every drop predicted, and the ingress cut
        when the beamformer is held off far past the stated bound
+   * - ``overflow_read``
+     - as ``overflow``, with ``OVERFLOW`` and ``ABORT`` read 1,024 cycles
+       after the first cut while the beamformer is still held off; the cut
+       is taken as the cycle before ``irq`` rises with only
+       ``IRQ_OVERFLOW`` enabled
    * - ``buf_time``
      - buffer occupancy and local time across a low-word wrap
    * - ``rows``, ``csections``, ``cmsg_errors``
@@ -78,9 +85,36 @@ Top-level tests
    * - ``registers``
      - reset values, read and write, every ``pslverr`` case, window
        commits accepted and refused
+   * - ``dl_random``
+     - constrained-random downlink on fixed seeds: 1 to 16 entries with
+       random numerology masks, carriers and back-to-back latencies, random
+       windows within the limits, several C- and U-plane sections per
+       message with splits, overlaps, repeated sectionIds, ``numPrbu`` 0 and
+       out-of-range sections, arrivals across and up to 3,000 cycles outside
+       each window with a tenth on an edge or one cycle off, bad FCS, MAC
+       aborts, duplicated, skipped and swapped SEQ_IDs, and beamformer ready
+       rates from 70 to 100 percent in random phases; random counter,
+       ``IRQ_STATUS`` and ``BUF_STATUS`` reads wherever no event falls in
+       the read bound, and every counter at the end
+   * - ``dl_16_entries``
+     - all 16 downlink entries, the 150-PRB grid of 50 PRBs at 15, 30 and
+       60 kHz on entry 5 and one 30 kHz stream on each other entry (18
+       streams), every symbol's content with the beamformer at 90 percent
+   * - ``win_edges``
+     - arrivals 3 cycles before to 3 cycles after every edge of the DL
+       U-plane, DL C-plane (with ``Tcp_adv_dl``) and UL C-plane windows at
+       15, 30 and 60 kHz, one message a symbol, stamped alternately with the
+       first and the last nanosecond of the cycle; under a non-default set,
+       then again in the first frame after a switch to another set; each
+       message's verdict counters are read after it, and DL symbols carry
+       data exactly when both planes were on time (UL C-plane verdict
+       counters only)
 
 Unit benches run for the buffer (``dv/unit/buf``) and the release unit
-(``dv/unit/rel``). Formal proofs (``make formal``) cover frameId resolution
+(``dv/unit/rel``), from a random initial state of the unit as at the top
+level. Every bound checker is disabled by the reset of its domain, except
+the checks that ports are closed in reset, which start at the second clock
+edge in reset, once the reset has been applied. Formal proofs (``make formal``) cover frameId resolution
 and the buffer free lists.
 
 Planned
@@ -89,8 +123,6 @@ Planned
 These cases are in the plan and not yet written, because the part they
 test is not built or the test is still to come:
 
-- all 16 downlink eAxC entries configured with the 150-PRB grid on one of
-  them (18 local streams);
 - disabling a downlink stream under traffic and enabling it again;
 - uplink C-plane, capture and egress, including a 273-PRB uplink section
   at 11-bit BFP and MTU 9,000, split into sections of at most 255 PRBs;
