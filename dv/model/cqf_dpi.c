@@ -117,7 +117,9 @@ void cmd_irq(uint64_t cycle, int level) { add(CMD_IRQ, cycle)->data = level; }
 
 void cmd_bf_ready(uint64_t cycle, int percent) { add(CMD_BF, cycle)->data = (uint32_t)percent; }
 
-/* Reads OVERFLOW, then ABORT, 1,024 cycles after the first frame the ingress cuts within the given cycles */
+/* Reads OVERFLOW, then ABORT, 1,024 cycles after the first frame the ingress cuts within the given cycles.
+   The reads share the APB with the command thread, so the scenario keeps its own accesses clear of them,
+   and only IRQ_OVERFLOW may be enabled. */
 void cmd_cut_reads(uint64_t cycle, uint64_t within) {
   command_t *c = add(CMD_CUT, cycle);
   c->address = CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_OVERFLOW);

@@ -243,10 +243,14 @@ module tb;
   // irq follows IRQ_STATUS by one cycle, so the cut was made at the latest in the cycle
   // before irq is first seen high, and the reads begin 1,024 cycles after that.
   task automatic cut_reads(input longint deadline, input logic [15:0] first, input logic [15:0] second);
+    bit seen;
     while (irq !== 1'b1 && cycle < deadline) @(posedge clk_radio);
-    cqf_cut_seen(cycle, int'(irq === 1'b1));
-    apb_access(cycle + 1023, 1'b0, first, 32'h0, 4'h0);
-    apb_access(cycle + 1, 1'b0, second, 32'h0, 4'h0);
+    seen = irq === 1'b1;
+    cqf_cut_seen(cycle, int'(seen));
+    if (seen) begin
+      apb_access(cycle + 1023, 1'b0, first, 32'h0, 4'h0);
+      apb_access(cycle + 1, 1'b0, second, 32'h0, 4'h0);
+    end
   endtask
 
   // SERVO
