@@ -489,8 +489,8 @@ typedef struct {
 } stored_t;
 
 /* The dissector reads a section whose numPrbu is 0 up to the end of the frame, and does not read a last
-   section shorter than an uncompressed PRB, so such a section goes last. A frame that still cannot be read
-   in full is not held to the dissector's reading. */
+   section shorter than an uncompressed PRB, so such a section goes last. The sections of a frame that still
+   cannot be read in full are not held to the dissector's reading. */
 static int order_for_dissector(usec_t *list, int count) {
   int last = 0, open_ended = 0;
   for (int i = 0; i < count; i++) {
@@ -505,9 +505,17 @@ static int order_for_dissector(usec_t *list, int count) {
   return open_ended <= 1 && keep.count * odu_prb_bytes(keep.comp) >= 48;
 }
 
-static void unverified(odu_frame_t *frame) {
-  snprintf(frame->belief, sizeof(frame->belief), "{}");
-  frame->belief_length = 2;
+static void sections_unverified(odu_frame_t *frame) {
+  static const char *const keys[3] = {"oran_fh_cus.sectionId", "oran_fh_cus.startPrbu", "oran_fh_cus.numPrbu"};
+  for (int k = 0; k < 3; k++) {
+    char field[64];
+    snprintf(field, sizeof(field), ", \"%s\": [", keys[k]);
+    char *at = strstr(frame->belief, field);
+    if (!at) continue;
+    char *end = strchr(at + strlen(field), ']');
+    memmove(at, end + 1, strlen(end + 1) + 1);
+  }
+  frame->belief_length = (int)strlen(frame->belief);
 }
 
 /* One slot of one stream: C-plane messages and the U-plane of every symbol in [air_low, air_high) */
@@ -628,7 +636,7 @@ static void slot_traffic(int s, uint64_t frame_count, int subframe, int slot, ui
       if (!used) continue;
       int readable = order_for_dissector(list, used);
       build_uplane(&frame, eaxc, frame_count, subframe, slot, symbol, list, used);
-      if (!readable) unverified(&frame);
+      if (!readable) sections_unverified(&frame);
       uint64_t t = air_of(frame_count, mu, subframe, slot, symbol);
       int bad, cut;
       faults_for(&frame, &bad, &cut);
