@@ -71,9 +71,9 @@ Top-level tests
        when the beamformer is held off far past the stated bound
    * - ``overflow_read``
      - as ``overflow``, with ``OVERFLOW`` and ``ABORT`` read 1,024 cycles
-       after the first cut while the beamformer is still held off; the cut
-       is taken as the cycle before ``irq`` rises with only
-       ``IRQ_OVERFLOW`` enabled
+       after the first cut while the beamformer is still held off. The cut
+       is taken as the cycle before ``irq`` rises, with only
+       ``IRQ_OVERFLOW`` enabled.
    * - ``buf_time``
      - buffer occupancy and local time across a low-word wrap
    * - ``rows``, ``csections``, ``cmsg_errors``
@@ -86,35 +86,38 @@ Top-level tests
      - reset values, read and write, every ``pslverr`` case, window
        commits accepted and refused
    * - ``dl_random``
-     - constrained-random downlink on fixed seeds: 1 to 16 entries with
-       random numerology masks, carriers and back-to-back latencies, random
-       windows within the limits, several C- and U-plane sections per
-       message with splits, overlaps, repeated sectionIds, ``numPrbu`` 0 and
-       out-of-range sections, arrivals across and up to 3,000 cycles outside
-       each window with a tenth on an edge or one cycle off, bad FCS, MAC
-       aborts, duplicated, skipped and swapped SEQ_IDs, and beamformer ready
-       rates from 70 to 100 percent in random phases; random counter,
-       ``IRQ_STATUS`` and ``BUF_STATUS`` reads wherever no event falls in
-       the read bound, and every counter at the end
+     - constrained-random downlink on fixed seeds. Entries (1 to 16),
+       numerology masks, carriers, back-to-back latencies and windows within
+       the limits are drawn from the seed. Messages carry several sections
+       with splits, overlaps, repeated sectionIds, ``numPrbu`` 0 and
+       out-of-range sections, and arrive across each window and up to 3,000
+       cycles outside it, a tenth of them on an edge or one cycle off. Bad
+       FCS, MAC aborts and duplicated, skipped or swapped SEQ_IDs are mixed
+       in, and the beamformer is ready on 70 to 100 percent of cycles in
+       random phases. Random counter, ``IRQ_STATUS`` and ``BUF_STATUS``
+       reads are placed where no event falls inside the read bound, and
+       every counter is read at the end.
    * - ``dl_16_entries``
      - all 16 downlink entries, the 150-PRB grid of 50 PRBs at 15, 30 and
        60 kHz on entry 5 and one 30 kHz stream on each other entry (18
        streams), every symbol's content with the beamformer at 90 percent
    * - ``win_edges``
-     - arrivals 3 cycles before to 3 cycles after every edge of the DL
-       U-plane, DL C-plane (with ``Tcp_adv_dl``) and UL C-plane windows at
-       15, 30 and 60 kHz, one message a symbol, stamped alternately with the
-       first and the last nanosecond of the cycle; under a non-default set,
-       then again in the first frame after a switch to another set; each
-       message's verdict counters are read after it, and DL symbols carry
-       data exactly when both planes were on time (UL C-plane verdict
-       counters only)
+     - one message a symbol from 3 cycles before to 3 cycles after every
+       edge of the DL U-plane, DL C-plane (with ``Tcp_adv_dl``) and UL
+       C-plane windows at 15, 30 and 60 kHz, stamped alternately with the
+       first and the last nanosecond of its cycle. It runs under a
+       non-default set and again in the first frame after a switch to
+       another set. The verdict counters are read after each message, and
+       a DL symbol carries data exactly when both its planes were on time.
+       UL C-plane messages are checked by their ``ONTIME``, ``EARLY`` and
+       ``LATE`` counters only.
 
 Unit benches run for the buffer (``dv/unit/buf``) and the release unit
 (``dv/unit/rel``), from a random initial state of the unit as at the top
 level. Every bound checker is disabled by the reset of its domain, except
-the checks that ports are closed in reset, which start at the second clock
-edge in reset, once the reset has been applied. Formal proofs (``make formal``) cover frameId resolution
+the checks that ports are closed in reset. Those start at the second clock
+edge in reset, because the state is arbitrary until the first edge has
+applied the reset. Formal proofs (``make formal``) cover frameId resolution
 and the buffer free lists.
 
 Planned
