@@ -28,8 +28,8 @@ elab:
 test: test-unit test-top
 
 test-unit: test-model
-	dv/scripts/run_unit.sh buf
-	dv/scripts/run_unit.sh rel
+	UNIT_FLAGS="$(call SIM_RANDINIT,1,cqf_buf)" dv/scripts/run_unit.sh buf
+	UNIT_FLAGS="$(call SIM_RANDINIT,1,cqf_rel)" dv/scripts/run_unit.sh rel
 	dv/scripts/run_unit.sh comp
 	BUILD_DIR=$(BUILD)/unit-randinit UNIT_FLAGS="$(call SIM_RANDINIT,2,cqf_ulp_comp)" dv/scripts/run_unit.sh comp 2
 
