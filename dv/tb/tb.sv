@@ -363,10 +363,16 @@ module tb;
     end
   end
 
+  int source_errors[2] = '{0, 0};
+
   for (genvar p = 0; p < 2; p++) begin : g_source
     always @(posedge clk_radio) begin
       int valid, last, stream, frame, subframe, slot, symbol, prb;
       bit [127:0] data;
+      if (!rst_radio_n && cap_tready[p] === 1'b1) begin
+        source_errors[p] <= source_errors[p] + 1;
+        $error("capture port %0d ready in reset at cycle %0d", p, cycle);
+      end
       cqf_cap_step(p, cycle, int'(cap_tvalid[p] && cap_tready[p] === 1'b1), valid, data, last, stream, frame,
                    subframe, slot, symbol, prb);
       cap_tvalid[p]   <= valid != 0;
@@ -538,7 +544,7 @@ module tb;
     end
 
     if (cqf_finish(cycle) != 0) errors++;
-    errors += monitor_errors + ulcmd_errors + tx_errors;
+    errors += monitor_errors + ulcmd_errors + tx_errors + source_errors[0] + source_errors[1];
     if (errors != 0) $error("test %s failed with %0d errors", test, errors);
     else $display("test %s passed at cycle %0d", test, cycle);
     $finish;
