@@ -135,7 +135,8 @@ capture buffer occupancy.
    * - ``ul_capture_errors``
      - disabled streams, ids out of range, PRBs out of order or past the
        carrier, a packet ending inside a PRB, repeated and older symbols,
-       capture with no section, faulty uplink sections
+       capture with no section, faulty uplink sections, ``ROW_OVERLAP``
+       and ``ROW_FULL`` in an uplink row
    * - ``ul_resets``
      - a MAC reset and a radio reset alone with a frame in flight, then
        traffic on a new alignment

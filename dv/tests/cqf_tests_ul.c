@@ -426,7 +426,7 @@ static void test_ul_backpressure(void) {
   finish(ul_air(0, 1, 1, 1, 13) + 30000);
 }
 
-/* TEST UL9: CAPTURE ERRORS AND UPLINK SECTION CHECKS */
+/* TEST UL9: CAPTURE ERRORS, UPLINK SECTION CHECKS AND ROW CHECKS */
 static void test_ul_capture_errors(void) {
   const ul_stream_t streams[1] = {{0, 1, 48}};
   ul.up_comp = 1;
@@ -445,6 +445,13 @@ static void test_ul_capture_errors(void) {
   ul_cplane(1, 0, 1, 1, 3, 0x91, all, 1, ul_air(0, 1, 1, 1, 3) - CPLANE_LEAD + 300);
   const ul_sec_t unsupported[1] = {{6, 24, 8, 2, 6, 0xFFF, 0, 0}};
   ul_cplane(0, 0, 1, 1, 6, 0x71, unsupported, 1, ul_air(0, 1, 1, 1, 6) - CPLANE_LEAD);
+
+  /* Row checks: the same sectionId and shared PRBs on a symbol, then 33 sections for a row holding one */
+  const ul_sec_t overlap[2] = {{3, 30, 4, 1, 7, 0xFFF, 0, 0}, {8, 12, 8, 1, 8, 0xFFF, 1, 0}};
+  ul_cplane(0, 0, 1, 1, 3, 0x91, overlap, 2, ul_air(0, 1, 1, 1, 3) - CPLANE_LEAD + 600);
+  ul_sec_t many[33];
+  for (int i = 0; i < 33; i++) many[i] = (ul_sec_t){100 + i, i, 1, 1, i, 0xFFF, 0, 0};
+  ul_cplane(0, 0, 1, 1, 12, 0x91, many, 33, ul_air(0, 1, 1, 1, 12) - CPLANE_LEAD);
   flush(1);
 
   /* Slot 0: in order, disabled stream, ids out of range, out of order PRBs, a PRB past the carrier */
@@ -478,8 +485,9 @@ static void test_ul_capture_errors(void) {
   capture.tail_beats = 2;
   cmd_capture(ul_air(0, 1, 1, 0, 5) + CAPTURE_DELAY, &capture, 0);
 
-  /* Slot 1: only the sections that passed keep PRBs; symbol 9 has no section at all */
+  /* Slot 1: only the sections that were stored keep PRBs; symbol 9 has no section at all */
   for (int symbol = 3; symbol < 10; symbol++) ul_capture(0, 1, 0, 1, 1, symbol, 0, 48, 0);
+  ul_capture(0, 1, 0, 1, 1, 12, 0, 48, 0);
   finish(ul_air(0, 1, 1, 1, 13));
 }
 
