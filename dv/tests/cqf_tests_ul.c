@@ -17,6 +17,7 @@ typedef struct {
 typedef struct {
   int id, start_prb, num_prb, num_symbol, beam, re_mask, sym_inc;
   uint32_t freq_offset;
+  int extensions;
 } ul_sec_t;
 
 static struct {
@@ -130,6 +131,8 @@ static void ul_cplane(int entry, int frames, int subframe, int slot, int start_s
     s->beam = (uint16_t)sections[i].beam;
     s->sym_inc = (uint8_t)sections[i].sym_inc;
     s->freq_offset = sections[i].freq_offset;
+    s->num_ext = sections[i].extensions;
+    for (int e = 0; e < s->num_ext; e++) s->ext_words[e] = (uint8_t)(1 + e);
   }
   odu_begin(&frame, &h);
   odu_add_cplane(&frame, &c);
@@ -433,7 +436,7 @@ static void test_ul_capture_errors(void) {
   ul_setup(streams, 1, SETUP_CYCLE);
   cmd_write(SETUP_CYCLE + 60, CQM_REG_EAXC_UL + 4, ul_eaxc(1) | 1u << 16 | 1u << 18 | 1u << 20 | 1u << 22);
 
-  const ul_sec_t all[1] = {{1, 0, 48, 14, 1, 0xFFF, 0, 0}};
+  const ul_sec_t all[1] = {{1, 0, 48, 14, 1, 0xFFF, 0, 0, 2}};
   ul_cplane(0, 0, 1, 0, 0, 0x91, all, 1, ul_air(0, 1, 1, 0, 0) - CPLANE_LEAD);
 
   /* Faulty sections are dropped alone; a stream not enabled takes nothing */
