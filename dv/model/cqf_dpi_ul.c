@@ -19,7 +19,6 @@ typedef struct {
   uint64_t not_before; /* local time */
   int gap_percent;
   int job;
-  int taken;
 } capture_t;
 
 static capture_t *captures;
@@ -165,7 +164,6 @@ void cqf_cap_step(int p, long long cycle, int taken, int *valid, svBitVecVal *da
       if (ul_sc.inside_ta3 && c->job >= 0 && (int64_t)(local - cqm_ul_job_eligible(c->job)) > 0)
         dpi_error("scenario: stream %d symbol %d landed at %llu, after its eligible time", d->stream, d->symbol,
                   (unsigned long long)local);
-      c->taken = 1;
       port[p].next++;
       port[p].beat = 0;
       if (port[p].next >= port[p].count) return;

@@ -1,6 +1,5 @@
 #include <stdarg.h>
 #include <stdio.h>
-#include <stdlib.h>
 #include <string.h>
 
 #include "cqf_bfp.h"
@@ -586,8 +585,7 @@ int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, c
     return 1;
   }
 
-  /* Frame timing and SEQ_ID */
-  (void)presented;
+  /* Content and SEQ_ID */
   if (!exact) {
     int first = 0;
     while (first < length && first < out->length && (first == e + 6 || frame[first] == out->bytes[first])) first++;
