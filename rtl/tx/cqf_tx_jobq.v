@@ -209,8 +209,8 @@ module cqf_tx_jobq #(
   );
 
   // REQUEST
-  // A pick is used only once the tree has seen every head change since the
-  // last request or pop, and the limit of partly sent jobs is checked again
+  // A pick is used only once the tree has seen every head change and
+  // in-progress flag since the last request or pop, and the limit of partly sent jobs is checked again
   // on the winner. Eligibility is checked once more on the job read from the
   // RAM, against local time of the cycle before, and the request is shown
   // from the next cycle. A job found not eligible, after a step of local
@@ -255,6 +255,7 @@ module cqf_tx_jobq #(
         StReq: begin
           if (req_taken) begin
             req_shown_q <= 1'b0;
+            settle_q    <= {SettleW{1'b0}};
             state_q     <= StWait;
           end else if (req_shown_q || req_elig) begin
             req_shown_q <= 1'b1;
@@ -265,9 +266,11 @@ module cqf_tx_jobq #(
         end
         default: begin
           if (frame_done) begin
-            pop_q    <= frame_job_last;
-            settle_q <= {SettleW{1'b0}};
-            state_q  <= StPick;
+            pop_q   <= frame_job_last;
+            state_q <= StPick;
+            if (frame_job_last) begin
+              settle_q <= {SettleW{1'b0}};
+            end
           end
         end
       endcase
