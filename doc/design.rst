@@ -574,10 +574,12 @@ and table live in the radio reset alone.
   was writing into the crossing is read to its end and dropped, and the job
   goes on with its next packet. Frames still in the store are sent once the
   crossing reopens.
-- Tags restart from 0 after either reset. For 2,047 MAC cycles after the
+- Tags restart from 0 after either reset. For 1,040 MAC cycles after the
   crossing reopens no frame starts and every returned timestamp is dropped,
   because the MAC may still return timestamps of frames sent before a radio
-  reset, and their tags would otherwise be taken for new frames.
+  reset, and their tags would otherwise be taken for new frames. The frames
+  themselves went out before the crossing closed, so their timestamps are
+  all back by then.
 
 Checks
 ~~~~~~

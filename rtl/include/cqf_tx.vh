@@ -33,7 +33,8 @@ localparam integer CQF_TX_START_BEATS = 8;         // beats held before a frame 
 localparam integer CQF_TX_DUE_DEPTH  = 64;         // frames sent and not yet covered
 localparam integer CQF_TX_DUE_ADDR_W = 6;
 localparam integer CQF_TX_MTIME_W    = 12;         // MAC cycle stamp of a last beat
-localparam integer CQF_TX_QUIET_W    = 11;         // MAC cycles without a start after a reopen
+localparam integer CQF_TX_QUIET      = 1040;       // MAC cycles without a start after a reopen
+localparam integer CQF_TX_QUIET_W    = 11;
 
 // TIMESTAMP CROSSING ENTRY, LSB first
 localparam integer CQF_TX_XT_NS_LO   = 0;          // [31:0]

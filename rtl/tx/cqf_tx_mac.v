@@ -36,6 +36,7 @@ module cqf_tx_mac (
   localparam integer DueW = TagW + TimeW;
   localparam [CQF_TX_PF_ADDR_W:0] StartBeats = CQF_TX_START_BEATS[CQF_TX_PF_ADDR_W:0];
   localparam [TimeW-1:0] Timeout = CQF_TX_TS_TIMEOUT[TimeW-1:0];
+  localparam [CQF_TX_QUIET_W-1:0] Quiet = CQF_TX_QUIET[CQF_TX_QUIET_W-1:0];
 
   // PREFETCH
   wire                      pf_valid;
@@ -172,16 +173,16 @@ module cqf_tx_mac (
   wire ts_covers = ts_push && ts_known;
 
   // The MAC may still return timestamps of frames sent before a radio reset
-  // after the crossing has reopened. For twice CQF_TX_TS_TIMEOUT cycles after
-  // a reopen no frame starts and every timestamp is dropped, so an old tag
-  // can never be taken for a new frame.
+  // after the crossing has reopened. For CQF_TX_QUIET cycles after a reopen
+  // no frame starts and every timestamp is dropped, so an old tag can never
+  // be taken for a new frame.
   assign quiet = (quiet_q != {CQF_TX_QUIET_W{1'b0}});
 
   always @(posedge clk_mac or negedge rst_mac_n) begin
     if (!rst_mac_n) begin
-      quiet_q <= {CQF_TX_QUIET_W{1'b1}};
+      quiet_q <= Quiet;
     end else if (!xt_open) begin
-      quiet_q <= {CQF_TX_QUIET_W{1'b1}};
+      quiet_q <= Quiet;
     end else if (quiet) begin
       quiet_q <= quiet_q - 1'b1;
     end
