@@ -40,7 +40,7 @@ static queued_t queue[MAX_QUEUE];
 static int queued;
 uint64_t last_arrival;
 
-void send(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
+void send_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
   queued_t *q = &queue[queued++];
   q->arrival = arrival;
   q->frame = (odu_frame_t *)malloc(sizeof(odu_frame_t));
@@ -336,15 +336,15 @@ static void test_end_to_end(void) {
     int start = slot == 0 ? 3 : 0;
     odu_header_t h = header(2, 0);
     cplane_frame(&frame, &h, subframe, sl, start, 1, 0, 273, 14 - start, 100 + slot);
-    send(air(1, subframe, sl, start) - 30000, &frame, 0, 0);
+    send_frame(air(1, subframe, sl, start) - 30000, &frame, 0, 0);
     for (int symbol = start; symbol < 14; symbol++) {
       uint64_t t = air(1, subframe, sl, symbol);
       odu_header_t low = header(0, 1);
       uplane_frame(&frame, &low, subframe, sl, symbol, 1, 0, split);
-      send(t - 20000, &frame, 0, 0);
+      send_frame(t - 20000, &frame, 0, 0);
       odu_header_t high = header(0, 1);
       uplane_frame(&frame, &high, subframe, sl, symbol, 1, split, 273 - split);
-      send(t - 17000, &frame, 0, 0);
+      send_frame(t - 17000, &frame, 0, 0);
       last_air = t;
     }
   }
@@ -361,7 +361,7 @@ static void test_up_window(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 5, 0, 24, 11, 7);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
   for (int symbol = 3; symbol < 14; symbol++) {
     uint64_t t = air(1, 0, 0, symbol);
     uint64_t arrival = t - 15000;
@@ -372,7 +372,7 @@ static void test_up_window(void) {
       arrival = up_late_edge(t) + offset[i];
     odu_header_t h = header(0, 1);
     uplane_frame(&frame, &h, 0, 0, symbol, 5, 0, 24);
-    send(arrival, &frame, 0, 0);
+    send_frame(arrival, &frame, 0, 0);
   }
   flush(1);
   finish(air(1, 0, 1, 0));
@@ -388,7 +388,7 @@ static void test_filters(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 12, 11, 9);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
 
   /* Every kind of drop, all ahead of symbol 3 with one SEQ_ID */
   uint64_t t = air(1, 0, 0, 3) - 22000;
@@ -443,7 +443,7 @@ static void test_filters(void) {
       uplane_frame(&frame, &h, 0, 0, 3, 1, 0, 12);
       uplane_direction = 1;
     }
-    send(t + 300 * kind, &frame, 0, 0);
+    send_frame(t + 300 * kind, &frame, 0, 0);
   }
   sequence[1][0] = (uint8_t)(seq + 1);
   flush(0);
@@ -454,7 +454,7 @@ static void test_filters(void) {
   odu_header_t b = header(0, 1);
   b.destination = 0xFFFFFFFFFFFFull;
   uplane_frame(&frame, &b, 0, 0, 4, 1, 0, 12);
-  send(w + 3000, &frame, 0, 0);
+  send_frame(w + 3000, &frame, 0, 0);
   flush(0);
 
   w = air(1, 0, 0, 5) - 26000;
@@ -463,23 +463,23 @@ static void test_filters(void) {
   odu_header_t v = header(0, 1);
   v.tagged = 1, v.tci = 0xE000 | 100;
   uplane_frame(&frame, &v, 0, 0, 5, 1, 0, 12);
-  send(w + 3000, &frame, 0, 0);
+  send_frame(w + 3000, &frame, 0, 0);
   odu_header_t v2 = header(0, 1);
   v2.tagged = 1, v2.tci = 101;
   uplane_frame(&frame, &v2, 0, 0, 6, 1, 0, 12);
-  send(w + 3400, &frame, 0, 0);
+  send_frame(w + 3400, &frame, 0, 0);
   flush(0);
 
   w = air(1, 0, 0, 6) - 26000;
   cmd_write(tb_cycle_of(w), CQM_REG_VLAN_CTRL, 0x22);
   odu_header_t u = header(0, 1);
   uplane_frame(&frame, &u, 0, 0, 6, 1, 0, 12);
-  send(w + 3000, &frame, 0, 0);
+  send_frame(w + 3000, &frame, 0, 0);
   odu_header_t p = header(0, 1);
   p.tagged = 1, p.tci = 100;
   p.destination = 0x0A0B0C0D0E0Full;
   uplane_frame(&frame, &p, 0, 0, 7, 1, 0, 12);
-  send(w + 3400, &frame, 0, 0);
+  send_frame(w + 3400, &frame, 0, 0);
   flush(0);
   w = air(1, 0, 0, 7) - 24000;
   cmd_write(tb_cycle_of(w), CQM_REG_CTRL, 3);
@@ -487,7 +487,7 @@ static void test_filters(void) {
   q.tagged = 1, q.tci = 100;
   q.destination = 0x0A0B0C0D0E0Full;
   uplane_frame(&frame, &q, 0, 0, 7, 1, 0, 12);
-  send(w + 3000, &frame, 0, 0);
+  send_frame(w + 3000, &frame, 0, 0);
   flush(0);
 
   /* Corrupt U-plane: a slotId outside the numerology, a payload ending inside a section */
@@ -495,11 +495,11 @@ static void test_filters(void) {
   cmd_write(tb_cycle_of(air(1, 0, 0, 8) - 25990), CQM_REG_VLAN_CTRL, 1);
   odu_header_t bad_slot = header(0, 1);
   uplane_frame(&frame, &bad_slot, 0, 2, 8, 1, 0, 12);
-  send(air(1, 0, 0, 8) - 20000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 8) - 20000, &frame, 0, 0);
   odu_header_t short_size = header(0, 1);
   short_size.size_adjust = -10;
   uplane_frame(&frame, &short_size, 0, 0, 8, 1, 0, 12);
-  send(air(1, 0, 0, 8) - 19000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 8) - 19000, &frame, 0, 0);
   flush(0);
   finish(air(1, 0, 1, 0));
 }
@@ -513,41 +513,41 @@ static void test_abort(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 2, 0, 24, 11, 3);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
 
   uint8_t seq = sequence[1][0];
   odu_header_t h = header(0, 1);
   uplane_frame(&frame, &h, 0, 0, 3, 2, 0, 24);
-  send(air(1, 0, 0, 3) - 20000, &frame, 1, 0);
+  send_frame(air(1, 0, 0, 3) - 20000, &frame, 1, 0);
 
   h = header(0, 1);
   uplane_frame(&frame, &h, 0, 0, 4, 2, 0, 24);
-  send(air(1, 0, 0, 4) - 20000, &frame, 0, 6);
+  send_frame(air(1, 0, 0, 4) - 20000, &frame, 0, 6);
   h.seq_id = (uint8_t)(seq + 1);
   uplane_frame(&frame, &h, 0, 0, 4, 2, 0, 24);
-  send(air(1, 0, 0, 4) - 16000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 4) - 16000, &frame, 0, 0);
 
   h = header(0, 1);
   uplane_frame(&frame, &h, 0, 0, 5, 2, 0, 24);
-  send(air(1, 0, 0, 5) - 20000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 5) - 20000, &frame, 0, 0);
 
   h = header(0, 1);
   uplane_frame(&frame, &h, 0, 0, 6, 2, 0, 24);
-  send(air(1, 0, 0, 6) - 20000, &frame, 1, 0);
-  send(air(1, 0, 0, 6) - 16000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 6) - 20000, &frame, 1, 0);
+  send_frame(air(1, 0, 0, 6) - 16000, &frame, 0, 0);
 
   /* Aborted C-plane, its U-plane finds no section */
   odu_header_t c1 = header(2, 0);
   cplane_frame(&frame, &c1, 0, 1, 2, 4, 0, 24, 12, 5);
-  send(air(1, 0, 1, 2) - 30000, &frame, 0, 3);
+  send_frame(air(1, 0, 1, 2) - 30000, &frame, 0, 3);
   h = header(0, 1);
   uplane_frame(&frame, &h, 0, 1, 2, 4, 0, 24);
-  send(air(1, 0, 1, 2) - 20000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 2) - 20000, &frame, 0, 0);
   cplane_frame(&frame, &c1, 0, 1, 3, 4, 0, 24, 11, 5);
-  send(air(1, 0, 1, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 3) - 30000, &frame, 0, 0);
   h = header(0, 1);
   uplane_frame(&frame, &h, 0, 1, 3, 4, 0, 24);
-  send(air(1, 0, 1, 3) - 20000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 3) - 20000, &frame, 0, 0);
   flush(0);
 
   /* Interrupt pin follows IRQ_STATUS and IRQ_ENABLE */
@@ -576,10 +576,10 @@ static void test_cp_window(void) {
     uint64_t arrival = (i < 3 ? t - dl_early : t - dl_late) + offset[i];
     odu_header_t c = header(2, 0);
     cplane_frame(&frame, &c, 0, 0, symbol, 10 + i, 0, 24, 1, 20 + i);
-    send(arrival, &frame, 0, 0);
+    send_frame(arrival, &frame, 0, 0);
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, 0, 0, symbol, 10 + i, 0, 24);
-    send(t - 10000, &frame, 0, 0);
+    send_frame(t - 10000, &frame, 0, 0);
   }
 
   /* DL type 0, on time */
@@ -588,7 +588,7 @@ static void test_cp_window(void) {
   frame_structure = 0xC1;
   odu_header_t t0 = header(2, 0);
   cplane_sections(&frame, &t0, 1, 0, 1, 10, &idle, 1);
-  send(air(1, 0, 1, 10) - 25000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 10) - 25000, &frame, 0, 0);
   cplane_type = 1;
   flush(1);
   finish(air(1, 0, 1, 13));
@@ -608,18 +608,18 @@ static void test_frame_wrap(void) {
   /* Last symbols of frame 255 */
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 9, 1, 10, 1, 0, 24, 4, 40);
-  send(air(1, 9, 1, 10) - 30000, &frame, 0, 0);
+  send_frame(air(1, 9, 1, 10) - 30000, &frame, 0, 0);
   for (int symbol = 10; symbol < 14; symbol++) {
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, 9, 1, symbol, 1, 0, 24);
-    send(air(1, 9, 1, symbol) - 12000, &frame, 0, 0);
+    send_frame(air(1, 9, 1, symbol) - 12000, &frame, 0, 0);
   }
 
   /* Frame 0, sent while the reference frame is still 255 */
   frame_id = 0;
   c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 0, 2, 0, 24, 14, 41);
-  send(frame0 - 30000, &frame, 0, 0);
+  send_frame(frame0 - 30000, &frame, 0, 0);
   const struct {
     int symbol;
     int64_t from_air;
@@ -627,7 +627,7 @@ static void test_frame_wrap(void) {
   for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, 0, 0, plan[i].symbol, 2, 0, 24);
-    send(air_in(1, 1, 0, 0, plan[i].symbol) + plan[i].from_air, &frame, 0, 0);
+    send_frame(air_in(1, 1, 0, 0, plan[i].symbol) + plan[i].from_air, &frame, 0, 0);
   }
   flush(1);
   finish(air_in(1, 1, 0, 0, 6));
@@ -676,11 +676,11 @@ static void test_tod_step(void) {
   int subframe = (int)((after - boundary) / CQM_CYCLES_PER_SUBFRAME) + 1;
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, subframe, 0, 0, 3, 0, 24, 14, 50);
-  send(air(1, subframe, 0, 0) - 30000, &frame, 0, 0);
+  send_frame(air(1, subframe, 0, 0) - 30000, &frame, 0, 0);
   for (int symbol = 1; symbol < 6; symbol++) {
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, subframe, 0, symbol, 3, 0, 24);
-    send(air(1, subframe, 0, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, subframe, 0, symbol) - 15000, &frame, 0, 0);
   }
   flush(1);
   finish(air(1, subframe, 0, 8));
@@ -701,15 +701,15 @@ static void test_seq_id(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 48, 11, 8);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
-  send(air(1, 0, 0, 3) - 29000, &frame, 0, 0); /* duplicate C-plane */
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 29000, &frame, 0, 0); /* duplicate C-plane */
 
   uint64_t t = air(1, 0, 0, 4) - ns_cycles(NS_T2A_MAX_UP) + 10;
   for (unsigned i = 0; i < sizeof(order) / sizeof(order[0]); i++) {
     odu_header_t u = header_for(0, 1, 0, (uint16_t)(EAXC_ID | order[i].port << 14));
     u.seq_id = order[i].seq;
     uplane_frame(&frame, &u, 0, 0, 3 + (i & 1), 1, (int)(i / 2), 1);
-    send(t + 40 * i, &frame, 0, 0);
+    send_frame(t + 40 * i, &frame, 0, 0);
   }
   flush(1);
   finish(air(1, 0, 1, 0));
@@ -725,11 +725,11 @@ static void test_resets(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 24, 11, 6);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
   for (int symbol = 3; symbol < 6; symbol++) {
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, 0, 0, symbol, 1, 0, 24);
-    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
   }
   flush(1);
 
@@ -769,11 +769,11 @@ static void test_resets(void) {
   setup(&s, 1, reset + 1000);
   c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 2, 0, 24, 11, 7);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
   for (int symbol = 3; symbol < 6; symbol++) {
     u = header(0, 1);
     uplane_frame(&frame, &u, 0, 0, symbol, 2, 0, 24);
-    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
   }
   flush(1);
   finish(air(1, 0, 0, 8));
@@ -791,18 +791,18 @@ static void test_sections(void) {
                         {3, 200, 73, 11, 13, 0xFFF, 0, 1}};
   odu_header_t c = header(2, 0);
   cplane_sections(&frame, &c, 1, 0, 0, 3, sections, 3);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
   for (int symbol = 3; symbol < 6; symbol++) {
     usec_t mixed[3] = {{3, 200 + symbol, 30, 0x91}, {1, symbol, 20, 0x00}, {2, 100 + 2 * symbol, 20, 0xC1}};
     odu_header_t u = header(0, 1);
     uplane_sections(&frame, &u, 0, 0, symbol, mixed, 3);
-    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
   }
 
   /* Whole-carrier section, fragments in shuffled order */
   odu_header_t whole = header(2, 0);
   cplane_frame(&frame, &whole, 0, 1, 0, 7, 0, 273, 14, 70);
-  send(air(1, 0, 1, 0) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 0) - 30000, &frame, 0, 0);
   const uint8_t comps[3] = {0x00, 0x91, 0x01};
   for (int symbol = 0; symbol < 3; symbol++) {
     int per_packet = (1500 - 18) / odu_prb_bytes(comps[symbol]);
@@ -814,7 +814,7 @@ static void test_sections(void) {
       usec_t fragment = {7, first, count, comps[symbol]};
       odu_header_t u = header(0, 1);
       uplane_sections(&frame, &u, 0, 1, symbol, &fragment, 1);
-      send(air(1, 0, 1, symbol) - 20000 + 300 * k, &frame, 0, 0);
+      send_frame(air(1, 0, 1, symbol) - 20000 + 300 * k, &frame, 0, 0);
     }
   }
   flush(0);
@@ -829,32 +829,32 @@ static void test_up_before_cp(void) {
 
   odu_header_t u = header(0, 1);
   uplane_frame(&frame, &u, 0, 0, 5, 1, 0, 12);
-  send(air(1, 0, 0, 5) - 24000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 5) - 24000, &frame, 0, 0);
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 5, 1, 0, 12, 9, 15);
-  send(air(1, 0, 0, 5) - 18000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 5) - 18000, &frame, 0, 0);
   u = header(0, 1);
   uplane_frame(&frame, &u, 0, 0, 5, 1, 0, 12);
-  send(air(1, 0, 0, 5) - 10000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 5) - 10000, &frame, 0, 0);
   u = header(0, 1);
   uplane_frame(&frame, &u, 0, 0, 6, 1, 0, 12);
-  send(air(1, 0, 0, 6) - 20000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 6) - 20000, &frame, 0, 0);
 
   /* Second section of symbol 8 comes after its U-plane */
   u = header(0, 1);
   uplane_frame(&frame, &u, 0, 0, 8, 2, 12, 12);
-  send(air(1, 0, 0, 8) - 24000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 8) - 24000, &frame, 0, 0);
   c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 8, 2, 12, 12, 1, 16);
-  send(air(1, 0, 0, 8) - 18000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 8) - 18000, &frame, 0, 0);
   u = header(0, 1);
   uplane_frame(&frame, &u, 0, 0, 8, 1, 0, 12);
-  send(air(1, 0, 0, 8) - 12000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 8) - 12000, &frame, 0, 0);
 
   /* Outside the section's PRBs */
   u = header(0, 1);
   uplane_frame(&frame, &u, 0, 0, 9, 1, 0, 14);
-  send(air(1, 0, 0, 9) - 12000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 9) - 12000, &frame, 0, 0);
   flush(1);
   finish(air(1, 0, 1, 0));
 }
@@ -871,14 +871,14 @@ static void test_overlap(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 1, 0, 24, 11, 4);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
   for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
     usec_t section = {1, plan[i].first, plan[i].count, (uint8_t)(i & 1 ? 0x91 : 0x00)};
     odu_header_t u = header(0, 1);
     int order = 0;
     for (unsigned j = 0; j < i; j++) order += plan[j].symbol == plan[i].symbol;
     uplane_sections(&frame, &u, 0, 0, plan[i].symbol, &section, 1);
-    send(air(1, 0, 0, plan[i].symbol) - 22000 + 1500 * order, &frame, 0, 0);
+    send_frame(air(1, 0, 0, plan[i].symbol) - 22000 + 1500 * order, &frame, 0, 0);
   }
   flush(1);
   finish(air(1, 0, 1, 0));
@@ -894,13 +894,13 @@ static void test_cp_burst(void) {
   for (int i = 0; i < 33; i++) {
     odu_header_t c = header(2, 0);
     cplane_frame(&frame, &c, 0, 1, 0, i, (2 * i) % 64, 2, 14, 100 + i);
-    send(air(1, 0, 1, 0) - 36000, &frame, 0, 0);
+    send_frame(air(1, 0, 1, 0) - 36000, &frame, 0, 0);
   }
   for (int i = 0; i < 32; i++) all[i] = (usec_t){31 - i, 2 * (31 - i), 2, 0};
   for (int symbol = 0; symbol < 14; symbol++) {
     odu_header_t u = header(0, 1);
     uplane_sections(&frame, &u, 0, 1, symbol, all, 32);
-    send(air(1, 0, 1, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, 0, 1, symbol) - 15000, &frame, 0, 0);
   }
   flush(0);
   finish(air(1, 1, 0, 0));
@@ -919,10 +919,10 @@ static void test_cp_late_abort(void) {
     odu_header_t c = header(2, 0);
     csec_t section = {i, 0, 24, i == 3 ? 0 : 1, 30 + i, 0xFFF, 0, 0};
     cplane_sections(&frame, &c, 1, 0, 0, symbol, &section, 1);
-    send(i == 0 ? t - late + 1 : t - late - 100, &frame, 0, i == 1 ? 4 : 0);
+    send_frame(i == 0 ? t - late + 1 : t - late - 100, &frame, 0, i == 1 ? 4 : 0);
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, 0, 0, symbol, i, 0, 24);
-    send(i == 0 ? t - late + 1 : t - late - 100, &frame, 0, 0);
+    send_frame(i == 0 ? t - late + 1 : t - late - 100, &frame, 0, 0);
   }
   flush(0);
   finish(air(1, 0, 1, 0));
@@ -937,7 +937,7 @@ static void test_jumbo_late(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&low, &c, 0, 0, 3, 1, 0, 273, 11, 90);
-  send(air(1, 0, 0, 3) - 30000, &low, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &low, 0, 0);
   for (int symbol = 3; symbol < 9; symbol++) {
     uint64_t edge = up_late_edge(air(1, 0, 0, symbol));
     odu_header_t a = header(0, 1);
@@ -945,11 +945,11 @@ static void test_jumbo_late(void) {
     odu_header_t b = header(0, 1);
     uplane_frame(&high, &b, 0, 0, symbol, 1, 187, 86);
     if (symbol & 1) {
-      send(edge - mac_duration(low.length), &low, 0, 0);
-      send(edge, &high, 0, 0);
+      send_frame(edge - mac_duration(low.length), &low, 0, 0);
+      send_frame(edge, &high, 0, 0);
     } else {
-      send(edge - mac_duration(high.length), &high, 0, 0);
-      send(edge, &low, 0, 0);
+      send_frame(edge - mac_duration(high.length), &high, 0, 0);
+      send_frame(edge, &low, 0, 0);
     }
   }
   flush(1);
@@ -981,11 +981,11 @@ static void test_streams(void) {
     odu_header_t c = header_for(2, 0, n, eaxc);
     csec_t section = {n + 1, 0, stream[n].prbs, 14 - 3, 200 + n, 0xFFF, 0, 0};
     cplane_sections(&frame, &c, 1, 0, 0, 3, &section, 1);
-    send(air(mu, 0, 0, 3) - 30000, &frame, 0, 0);
+    send_frame(air(mu, 0, 0, 3) - 30000, &frame, 0, 0);
     for (int symbol = 3; symbol < 7; symbol++) {
       odu_header_t u = header_for(0, 1, n, eaxc);
       uplane_frame(&frame, &u, 0, 0, symbol, n + 1, 0, stream[n].prbs);
-      send(air(mu, 0, 0, symbol) - 15000, &frame, 0, 0);
+      send_frame(air(mu, 0, 0, symbol) - 15000, &frame, 0, 0);
     }
   }
   flush(0);
@@ -1006,7 +1006,7 @@ static void send_symbol(int subframe, int slot, int symbol, const usec_t *sectio
       if (fit <= 0) {
         odu_header_t h = header(0, 1);
         uplane_sections(&frame, &h, subframe, slot, symbol, packet, used);
-        send(arrival, &frame, 0, 0);
+        send_frame(arrival, &frame, 0, 0);
         used = 0;
         room = mtu - 12;
         continue;
@@ -1024,7 +1024,7 @@ static void send_symbol(int subframe, int slot, int symbol, const usec_t *sectio
   if (used) {
     odu_header_t h = header(0, 1);
     uplane_sections(&frame, &h, subframe, slot, symbol, packet, used);
-    send(arrival, &frame, 0, 0);
+    send_frame(arrival, &frame, 0, 0);
   }
 }
 
@@ -1043,7 +1043,7 @@ static void test_carrier_273(void) {
       sections[i] = (csec_t){ranges[i].id, ranges[i].start_prb, ranges[i].num_prb, 14, 300 + i, 0xFFF, 0, 0};
     odu_header_t c = header(2, 0);
     cplane_sections(&frame, &c, 1, subframe, slot, 0, sections, 3);
-    send(air(1, subframe, slot, 0) - 30000, &frame, 0, 0);
+    send_frame(air(1, subframe, slot, 0) - 30000, &frame, 0, 0);
     for (int symbol = 0; symbol < 14; symbol++)
       send_symbol(subframe, slot, symbol, ranges, 3, k ? 9000 : 1500, air(1, subframe, slot, symbol) - 20000);
   }
@@ -1072,11 +1072,11 @@ static void test_mixed_150(void) {
     frame_structure = 0xC0 | mu;
     odu_header_t c = header(2, 0);
     cplane_sections(&frame, &c, 1, 0, 0, first_symbol[mu], &section, 1);
-    send(air(mu, 0, 0, first_symbol[mu]) - 30000, &frame, 0, 0);
+    send_frame(air(mu, 0, 0, first_symbol[mu]) - 30000, &frame, 0, 0);
     for (int symbol = first_symbol[mu]; symbol < 14; symbol++) {
       odu_header_t u = header(0, 1);
       uplane_frame(&frame, &u, 0, 0, symbol, 10 + mu, 0, 50);
-      send(air(mu, 0, 0, symbol) - 15000, &frame, 0, 0);
+      send_frame(air(mu, 0, 0, symbol) - 15000, &frame, 0, 0);
     }
   }
   flush(0);
@@ -1106,7 +1106,7 @@ static void test_full_load(void) {
   for (int n = 0; n < STREAMS; n++) {
     odu_header_t c = header_for(2, 0, n, (uint16_t)(EAXC_ID + n));
     cplane_frame(&frame[0], &c, 0, 0, 4, 1, 0, 273, 10, 500 + n);
-    send(air(1, 0, 0, 4) - ns_cycles(window_max_up) - ns_cycles(NS_TCP_ADV_DL) + 100 + 200 * n, &frame[0], 0,
+    send_frame(air(1, 0, 0, 4) - ns_cycles(window_max_up) - ns_cycles(NS_TCP_ADV_DL) + 100 + 200 * n, &frame[0], 0,
          0);
   }
   for (int symbol = 4; symbol < 14; symbol++) {
@@ -1116,7 +1116,7 @@ static void test_full_load(void) {
       uplane_frame(&frame[n], &u, 0, 0, symbol, 1, 0, 273);
     }
     for (int n = STREAMS - 1; n >= 0; n--) {
-      send(arrival, &frame[n], 0, 0);
+      send_frame(arrival, &frame[n], 0, 0);
       if (n) arrival -= mac_duration(frame[n - 1].length);
     }
   }
@@ -1149,14 +1149,14 @@ static void test_exhaust(void) {
     for (int n = 0; n < STREAMS; n++) {
       odu_header_t c = header_for(2, 0, n, (uint16_t)(EAXC_ID + n));
       cplane_frame(&frame, &c, subframe, sl, 0, 1, 0, 273, 14, 600 + n);
-      send(air(1, subframe, sl, 0) - 200000, &frame, 0, 0);
+      send_frame(air(1, subframe, sl, 0) - 200000, &frame, 0, 0);
     }
     for (int symbol = 0; symbol < 14; symbol++) {
       for (int n = 0; n < STREAMS; n++) {
         for (int half = 0; half < 2; half++) {
           odu_header_t u = header_for(0, 1, n, (uint16_t)(EAXC_ID + n));
           uplane_frame(&frame, &u, subframe, sl, symbol, 1, half ? 180 : 0, half ? 93 : 180);
-          send(air(1, subframe, sl, symbol) - 190000, &frame, 0, 0);
+          send_frame(air(1, subframe, sl, symbol) - 190000, &frame, 0, 0);
         }
       }
     }
@@ -1177,32 +1177,32 @@ static void test_rows(void) {
       {1, 0, 12, 7, 1, 0xFFF, 0, 0}, {2, 12, 12, 7, 2, 0xFFF, 0, 0}, {1, 30, 6, 2, 3, 0xFFF, 0, 0}};
   odu_header_t c = header(2, 0);
   cplane_sections(&frame, &c, 1, 0, 1, 0, first, 3);
-  send(air(1, 0, 1, 0) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 0) - 30000, &frame, 0, 0);
   csec_t second[3] = {
       {3, 6, 12, 3, 4, 0xFFF, 0, 0}, {1, 40, 4, 1, 5, 0xFFF, 0, 0}, {4, 40, 8, 8, 6, 0xFFF, 0, 0}};
   c = header(2, 0);
   cplane_sections(&frame, &c, 1, 0, 1, 6, second, 3);
-  send(air(1, 0, 1, 6) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 6) - 30000, &frame, 0, 0);
 
   /* Sections start one symbol apart */
   csec_t stepped[3] = {
       {5, 24, 4, 1, 8, 0xFFF, 0, 0}, {6, 24, 4, 1, 9, 0xFFF, 1, 0}, {7, 24, 4, 1, 10, 0xF0F, 1, 0}};
   c = header(2, 0);
   cplane_sections(&frame, &c, 1, 0, 1, 8, stepped, 3);
-  send(air(1, 0, 1, 8) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 8) - 30000, &frame, 0, 0);
 
   /* A section past symbol 13 */
   csec_t corrupt[2] = {{8, 28, 4, 2, 11, 0xFFF, 0, 0}, {9, 32, 4, 4, 12, 0xFFF, 0, 0}};
   c = header(2, 0);
   cplane_sections(&frame, &c, 1, 0, 1, 11, corrupt, 2);
-  send(air(1, 0, 1, 11) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 11) - 30000, &frame, 0, 0);
 
   for (int symbol = 0; symbol < 14; symbol++) {
     usec_t all[9] = {{1, 0, 12, 0}, {2, 12, 12, 0}, {3, 6, 12, 0}, {4, 40, 8, 0}, {5, 24, 4, 0},
                      {6, 24, 4, 0}, {7, 24, 4, 0},  {8, 28, 4, 0}, {9, 32, 4, 0}};
     odu_header_t u = header(0, 1);
     uplane_sections(&frame, &u, 0, 1, symbol, all, 9);
-    send(air(1, 0, 1, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, 0, 1, symbol) - 15000, &frame, 0, 0);
   }
   flush(0);
   finish(air(1, 1, 0, 0));
@@ -1376,10 +1376,10 @@ static void test_reset_edges(void) {
 
   odu_header_t c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 2, 1, 0, 24, 12, 21);
-  send(air(1, 0, 0, 2) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 2) - 30000, &frame, 0, 0);
   odu_header_t first = header(0, 1);
   uplane_frame(&frame, &first, 0, 0, 2, 1, 0, 24);
-  send(air(1, 0, 0, 2) - 15000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 2) - 15000, &frame, 0, 0);
   flush(1);
 
   /* MAC reset, then the same message again from the first cycle after it */
@@ -1425,11 +1425,11 @@ static void test_reset_edges(void) {
   setup(&s, 1, tb_cycle_of(start) + 1000);
   c = header(2, 0);
   cplane_frame(&frame, &c, 0, 0, 3, 2, 0, 24, 11, 22);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
   for (int symbol = 3; symbol < 7; symbol++) {
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, 0, 0, symbol, 2, 0, 24);
-    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
   }
   flush(1);
   finish(air(1, 0, 0, 8));
@@ -1541,14 +1541,14 @@ static void slot_traffic(int slot_index, uint64_t low, uint64_t high) {
   if (arrival >= low && arrival < high) {
     odu_header_t c = header(2, 0);
     cplane_frame(&frame, &c, subframe, slot, 0, slot_index, 0, 24, 14, 60 + slot_index);
-    send(arrival, &frame, 0, 0);
+    send_frame(arrival, &frame, 0, 0);
   }
   for (int symbol = 0; symbol < 14; symbol++) {
     arrival = air(1, subframe, slot, symbol) - 20000;
     if (arrival < low || arrival >= high) continue;
     odu_header_t u = header(0, 1);
     uplane_frame(&frame, &u, subframe, slot, symbol, slot_index, 0, 24);
-    send(arrival, &frame, 0, 0);
+    send_frame(arrival, &frame, 0, 0);
   }
 }
 
@@ -1627,13 +1627,13 @@ static void test_buf_time(void) {
   csec_t section = {1, 0, 48, 11, 44, 0xFFF, 0, 0};
   odu_header_t c = header(2, 0);
   cplane_sections(&frame, &c, 1, 0, 0, 3, &section, 1);
-  send(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 30000, &frame, 0, 0);
   const usec_t pieces[4] = {{1, 0, 24, 0x00}, {1, 24, 24, 0x00}, {1, 0, 10, 0x91}, {1, 10, 3, 0xF1}};
   for (int i = 0; i < 4; i++) {
     int symbol = i < 2 ? 3 : 4;
     odu_header_t u = header(0, 1);
     uplane_sections(&frame, &u, 0, 0, symbol, &pieces[i], 1);
-    send(air(1, 0, 0, symbol) - 20000 + 400 * (i & 1), &frame, 0, 0);
+    send_frame(air(1, 0, 0, symbol) - 20000 + 400 * (i & 1), &frame, 0, 0);
   }
   flush(1);
 
@@ -1651,12 +1651,12 @@ static void test_buf_time(void) {
   c = header(2, 0);
   section.num_symbol = 2;
   cplane_sections(&frame, &c, 1, 0, 1, 8, &section, 1);
-  send(air(1, 0, 1, 8) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 8) - 30000, &frame, 0, 0);
   for (int symbol = 8; symbol < 10; symbol++) {
     usec_t whole = {1, 0, 48, 0x00};
     odu_header_t u = header(0, 1);
     uplane_sections(&frame, &u, 0, 1, symbol, &whole, 1);
-    send(air(1, 0, 1, symbol) - 20000, &frame, 0, 0);
+    send_frame(air(1, 0, 1, symbol) - 20000, &frame, 0, 0);
   }
   flush(1);
   uint64_t release8 = air(1, 0, 1, 8) - s.latency, release9 = air(1, 0, 1, 9) - s.latency;
@@ -1694,14 +1694,14 @@ static void test_overflow(void) {
     for (int n = 0; n < STREAMS; n++) {
       odu_header_t c = header_for(2, 0, n, (uint16_t)(EAXC_ID + n));
       cplane_frame(&frame, &c, subframe, sl, 0, 1, 0, 273, 14, 700 + n);
-      send(air(1, subframe, sl, 0) - 208000, &frame, 0, 0);
+      send_frame(air(1, subframe, sl, 0) - 208000, &frame, 0, 0);
     }
     for (int symbol = 0; symbol < 14; symbol++) {
       for (int n = 0; n < STREAMS; n++) {
         for (int half = 0; half < 2; half++) {
           odu_header_t u = header_for(0, 1, n, (uint16_t)(EAXC_ID + n));
           uplane_frame(&frame, &u, subframe, sl, symbol, 1, half ? 180 : 0, half ? 93 : 180);
-          send(air(1, subframe, sl, symbol) - 190000, &frame, 0, 0);
+          send_frame(air(1, subframe, sl, symbol) - 190000, &frame, 0, 0);
         }
       }
     }
@@ -1770,32 +1770,32 @@ static void test_csections(void) {
                                {5, 6, 6, 11, 0, 2}};
   odu_header_t h = header(2, 0);
   cplane_raw(&frame, &h, 1, 1, 0x00, 3, mixed, 5);
-  send(air(1, 0, 0, 3) - 36000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 36000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 3) - 32000), extension);
 
   /* Unsupported udCompHdr: every section is faulty, the extension still counts */
   const bad_csec_t comp[1] = {{6, 16, 6, 11, 0, 1}};
   h = header(2, 0);
   cplane_raw(&frame, &h, 1, 1, 0x71, 3, comp, 1);
-  send(air(1, 0, 0, 3) - 31000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 3) - 31000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 3) - 27000), extension);
 
   /* Early and late messages holding a faulty section */
   const bad_csec_t early_late[2] = {{7, 24, 2, 0, 0, none}, {8, 26, 2, 4, 0, 1}};
   h = header(2, 0);
   cplane_raw(&frame, &h, 1, 1, 0x00, 4, early_late, 2);
-  send(air(1, 0, 0, 4) - 40000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 4) - 40000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 4) - 36000), extension);
   h = header(2, 0);
   cplane_raw(&frame, &h, 1, 1, 0x00, 4, early_late, 2);
-  send(air(1, 0, 0, 4) - 15000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 4) - 15000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 4) - 11000), extension);
 
   /* Type 0 with a faulty section */
   const bad_csec_t idle[2] = {{9, 30, 2, 2, 1, none}, {10, 32, 2, 2, 0, none}};
   h = header(2, 0);
   cplane_raw(&frame, &h, 1, 0, 0x00, 5, idle, 2);
-  send(air(1, 0, 0, 5) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 5) - 30000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 5) - 26000), extension);
 
   /* Corrupt as a whole: extLen 0, and a payload ending inside an extension */
@@ -1803,14 +1803,14 @@ static void test_csections(void) {
   h = header(2, 0);
   cplane_raw(&frame, &h, 1, 1, 0x00, 7, zero_ext, 2);
   unverified(&frame);
-  send(air(1, 0, 0, 7) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 7) - 30000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 7) - 29500), extension);
   const bad_csec_t long_ext[1] = {{16, 38, 2, 6, 0, 3}};
   h = header(2, 0);
   h.size_adjust = -6;
   cplane_raw(&frame, &h, 1, 1, 0x00, 7, long_ext, 1);
   unverified(&frame);
-  send(air(1, 0, 0, 7) - 25000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 7) - 25000, &frame, 0, 0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 7) - 21000), extension);
 
   /* U-plane for every section above */
@@ -1818,7 +1818,7 @@ static void test_csections(void) {
     usec_t all[6] = {{1, 0, 6, 0}, {2, 12, 2, 0}, {5, 6, 6, 0}, {6, 16, 6, 0}, {8, 26, 2, 0}, {15, 36, 2, 0}};
     odu_header_t u = header(0, 1);
     uplane_sections(&frame, &u, 0, 0, symbol, all, 6);
-    send(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
+    send_frame(air(1, 0, 0, symbol) - 15000, &frame, 0, 0);
   }
   flush(0);
   cmd_read(tb_cycle_of(air(1, 0, 0, 9)), extension);
@@ -1833,35 +1833,35 @@ static void test_csections(void) {
   odu_begin(&frame, &d);
   odu_add_raw(&frame, delay, sizeof(delay));
   odu_finish(&frame, &d);
-  send(t, &frame, 0, 0);
+  send_frame(t, &frame, 0, 0);
   odu_header_t unknown = header(0, 1);
   sequence[1][0]--;
   unknown.eaxc = EAXC_ID + 0x100;
   unknown.size_adjust = 100;
   uplane_frame(&frame, &unknown, 0, 1, 3, 1, 0, 4);
-  send(t + 400, &frame, 0, 0);
+  send_frame(t + 400, &frame, 0, 0);
   odu_header_t up_dir = header(0, 1);
   sequence[1][0]--;
   up_dir.size_adjust = 100;
   uplane_direction = 0;
   uplane_frame(&frame, &up_dir, 0, 1, 3, 1, 0, 4);
   uplane_direction = 1;
-  send(t + 800, &frame, 0, 0);
+  send_frame(t + 800, &frame, 0, 0);
   odu_header_t repeat = header(0, 1);
   repeat.seq_id = (uint8_t)(repeat.seq_id - 2);
   sequence[1][0]--;
   repeat.size_adjust = 100;
   uplane_frame(&frame, &repeat, 0, 1, 3, 1, 0, 4);
-  send(t + 1200, &frame, 0, 0);
+  send_frame(t + 1200, &frame, 0, 0);
   odu_header_t cut_cplane = header(2, 0);
   cut_cplane.size_adjust = 100;
   const bad_csec_t lost[1] = {{17, 40, 8, 4, 0, none}};
   cplane_raw(&frame, &cut_cplane, 1, 1, 0x00, 3, lost, 1);
-  send(air(1, 0, 1, 3) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 1, 3) - 30000, &frame, 0, 0);
   usec_t after = {17, 40, 8, 0};
   odu_header_t u = header(0, 1);
   uplane_sections(&frame, &u, 0, 1, 3, &after, 1);
-  send(t + 1600, &frame, 0, 0);
+  send_frame(t + 1600, &frame, 0, 0);
   flush(0);
   finish(air(1, 0, 1, 6));
 }
@@ -1890,7 +1890,7 @@ static void test_cmsg_errors(void) {
   odu_header_t h = header(2, 0);
   cplane_raw(&frame, &h, 1, 5, 0x00, 6, one, 1);
   unverified(&frame);
-  send(t, &frame, 0, 0);
+  send_frame(t, &frame, 0, 0);
 
   /* Payload shorter than the common header, and ending inside the second section */
   h = header(2, 0);
@@ -1899,13 +1899,13 @@ static void test_cmsg_errors(void) {
   h.size_adjust = 10 - size;
   cplane_raw(&frame, &h, 1, 1, 0x00, 6, one, 1);
   unverified(&frame);
-  send(t + 400, &frame, 0, 0);
+  send_frame(t + 400, &frame, 0, 0);
   const bad_csec_t two[2] = {{21, 0, 4, 2, 0, -1}, {22, 4, 4, 2, 0, -1}};
   h = header(2, 0);
   h.size_adjust = -4;
   cplane_raw(&frame, &h, 1, 1, 0x00, 6, two, 2);
   unverified(&frame);
-  send(t + 800, &frame, 0, 0);
+  send_frame(t + 800, &frame, 0, 0);
 
   /* Type 3 whose numerology has no stream */
   csec_t section = {23, 8, 4, 2, 9, 0xFFF, 0, 0};
@@ -1915,25 +1915,25 @@ static void test_cmsg_errors(void) {
   cplane_sections(&frame, &h, 1, 0, 0, 6, &section, 1);
   cplane_type = 1;
   frame_structure = 0;
-  send(t + 1200, &frame, 0, 0);
+  send_frame(t + 1200, &frame, 0, 0);
 
   /* U-plane with a 7-bit udCompHdr */
   csec_t valid = {24, 0, 140, 8, 10, 0xFFF, 0, 0};
   h = header(2, 0);
   cplane_sections(&frame, &h, 1, 0, 0, 6, &valid, 1);
-  send(t + 1600, &frame, 0, 0);
+  send_frame(t + 1600, &frame, 0, 0);
   usec_t seven = {24, 0, 4, 0x71};
   odu_header_t u = header(0, 1);
   uplane_sections(&frame, &u, 0, 0, 6, &seven, 1);
   unverified(&frame);
-  send(air(1, 0, 0, 6) - 15000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 6) - 15000, &frame, 0, 0);
 
   /* numPrbu 0 from the carrier's end covers no PRB */
   usec_t empty[2] = {{24, 140, 0, 0x00}, {24, 20, 2, 0x00}};
   u = header(0, 1);
   uplane_sections(&frame, &u, 0, 0, 8, empty, 2);
   unverified(&frame);
-  send(air(1, 0, 0, 8) - 15000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 8) - 15000, &frame, 0, 0);
 
   /* 65 fragments of one symbol in three messages: the last finds the context full */
   usec_t sparse[32];
@@ -1941,12 +1941,12 @@ static void test_cmsg_errors(void) {
     for (int k = 0; k < 32; k++) sparse[k] = (usec_t){24, 64 * half + 2 * k, 1, 0x00};
     u = header(0, 1);
     uplane_sections(&frame, &u, 0, 0, 7, sparse, 32);
-    send(air(1, 0, 0, 7) - 18000 + 2000 * half, &frame, 0, 0);
+    send_frame(air(1, 0, 0, 7) - 18000 + 2000 * half, &frame, 0, 0);
   }
   usec_t last = {24, 128, 1, 0x00};
   u = header(0, 1);
   uplane_sections(&frame, &u, 0, 0, 7, &last, 1);
-  send(air(1, 0, 0, 7) - 14000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 7) - 14000, &frame, 0, 0);
   flush(0);
 
   /* SEQ_ID of both C-planes: in order, a gap, reordered, repeated, then far ahead */
@@ -1955,7 +1955,7 @@ static void test_cmsg_errors(void) {
   for (int plane = 0; plane < 3; plane += 2) {
     for (int i = 0; i < 6; i++) {
       unresolved_cplane(&frame, plane, plane == 0, order[i]);
-      send(w, &frame, 0, 0);
+      send_frame(w, &frame, 0, 0);
       w += 400;
     }
   }
@@ -1972,15 +1972,15 @@ static void test_many_sections(void) {
 
   odu_header_t h = header(2, 0);
   cplane_frame(&frame, &h, 0, 0, 4, 3, 0, 128, 2, 12);
-  send(air(1, 0, 0, 4) - 30000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 4) - 30000, &frame, 0, 0);
   for (int k = 0; k < ODU_MAX_SECTIONS; k++) sparse[k] = (usec_t){3, 2 * k, 1, 0x00};
   h = header(0, 1);
   uplane_sections(&frame, &h, 0, 0, 4, sparse, ODU_MAX_SECTIONS);
-  send(air(1, 0, 0, 4) - 16000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 4) - 16000, &frame, 0, 0);
   usec_t whole = {3, 0, 128, 0x00};
   h = header(0, 1);
   uplane_sections(&frame, &h, 0, 0, 5, &whole, 1);
-  send(air(1, 0, 0, 5) - 16000, &frame, 0, 0);
+  send_frame(air(1, 0, 0, 5) - 16000, &frame, 0, 0);
   flush(1);
   finish(air(1, 0, 0, 7));
 }

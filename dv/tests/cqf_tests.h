@@ -27,7 +27,7 @@ extern uint32_t tod_ns;
 extern uint8_t sequence[3][16];
 extern int frame_id;
 
-void send(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
+void send_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
 void flush(int exact);
 void finish(uint64_t after);
 uint64_t symbol_offset(int mu, int n);

@@ -137,7 +137,7 @@ static void ul_cplane(int entry, int frames, int subframe, int slot, int start_s
   odu_begin(&frame, &h);
   odu_add_cplane(&frame, &c);
   odu_finish(&frame, &h);
-  send(arrival, &frame, 0, 0);
+  send_frame(arrival, &frame, 0, 0);
 }
 
 static cqm_capture_t capture;
