@@ -58,10 +58,15 @@ module cqf_ram_1r1w #(
         end
       end
 
+      // A read past the last entry of a depth that is not a power of two
+      // returns zero, so that every tool gives the same value.
+      localparam [ADDR_W:0] DEPTH_END = DEPTH[ADDR_W:0];
+      wire rd_inside = ({1'b0, ram_rd_addr} < DEPTH_END);
+
       // A read of the address being written returns the old word.
       always @(posedge clk) begin
         if (ram_rd_en) begin
-          rd_data_q <= mem[ram_rd_addr];
+          rd_data_q <= rd_inside ? mem[ram_rd_addr] : {WIDTH{1'b0}};
         end
       end
 

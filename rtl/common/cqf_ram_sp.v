@@ -41,13 +41,18 @@ module cqf_ram_sp #(
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
+      // A read past the last entry of a depth that is not a power of two
+      // returns zero, so that every tool gives the same value.
+      localparam [ADDR_W:0] DEPTH_END = DEPTH[ADDR_W:0];
+      wire addr_inside = ({1'b0, ram_addr} < DEPTH_END);
+
       // A write returns no read data, so rdata holds its last value.
       always @(posedge clk) begin
         if (ram_en) begin
           if (ram_we) begin
             mem[ram_addr] <= ram_wdata;
           end else begin
-            rdata_q <= mem[ram_addr];
+            rdata_q <= addr_inside ? mem[ram_addr] : {WIDTH{1'b0}};
           end
         end
       end

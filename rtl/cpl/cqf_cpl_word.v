@@ -35,9 +35,8 @@ module cqf_cpl_word (
   `include "cqf_defs.vh"
   `include "cqf_cpl.vh"
 
-  wire [7:0] sec_left_dec = sec_left_in - 8'd1;
   wire sec_ef = (state_in == CPL_PS_SEC1) ? word[CPL_W1_EF] : sec_w1_in[CPL_W1_EF];
-  wire [3:0] after_section = sec_ef ? CPL_PS_EXT : (sec_left_dec == 8'd0) ? CPL_PS_DONE : CPL_PS_SEC0;
+  wire [3:0] after_section = sec_ef ? CPL_PS_EXT : (sec_left_in == 8'd1) ? CPL_PS_DONE : CPL_PS_SEC0;
   wire [3:0] after_header = (sec_left_in == 8'd0) ? CPL_PS_DONE : CPL_PS_SEC0;
   wire [3:0] after_ext_hdr = word[31] ? CPL_PS_EXT : after_header;
   wire [3:0] after_ext_skip = ext_more_in ? CPL_PS_EXT : after_header;
@@ -100,7 +99,7 @@ module cqf_cpl_word (
             state_out = CPL_PS_SEC2;
           end else begin
             sec_done     = 1'b1;
-            sec_left_out = sec_left_dec;
+            sec_left_out = sec_left_in - 8'd1;
             sec_cnt_out  = sec_cnt_in + 8'd1;
             state_out    = after_section;
           end
@@ -108,7 +107,7 @@ module cqf_cpl_word (
 
         CPL_PS_SEC2: begin
           sec_done     = 1'b1;
-          sec_left_out = sec_left_dec;
+          sec_left_out = sec_left_in - 8'd1;
           sec_cnt_out  = sec_cnt_in + 8'd1;
           state_out    = after_section;
         end

@@ -78,10 +78,9 @@ module cqf_time (
   localparam integer QuarterW = 16;
   localparam integer Quarters = CQF_TIME_W / QuarterW;
 
-  integer quarter;
-
   function [CQF_TIME_W-1:0] quarter_dec;
     input [CQF_TIME_W-1:0] value;
+    integer quarter;
     begin
       for (quarter = 0; quarter < Quarters; quarter = quarter + 1) begin
         quarter_dec[quarter*QuarterW+:QuarterW] = value[quarter*QuarterW+:QuarterW] - 1'b1;
@@ -91,6 +90,7 @@ module cqf_time (
 
   function [Quarters-1:0] quarter_zero;
     input [CQF_TIME_W-1:0] value;
+    integer quarter;
     begin
       for (quarter = 0; quarter < Quarters; quarter = quarter + 1) begin
         quarter_zero[quarter] = (value[quarter*QuarterW+:QuarterW] == {QuarterW{1'b0}});
@@ -103,6 +103,7 @@ module cqf_time (
     input [CQF_TIME_W-1:0] value_dec;
     input [Quarters-1:0] value_zero;
     reg borrow;
+    integer quarter;
     begin
       borrow = 1'b1;
       for (quarter = 0; quarter < Quarters; quarter = quarter + 1) begin
