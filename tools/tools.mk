@@ -10,3 +10,5 @@ SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 # elaboration checks: no latch, loop, undriven or multiply driven net
 ELAB         ?= gatesyn lint --rules chip --no-latches
 ELAB_TOP_OPT  = --top
+# fails on any warning not waived with its reason in tools/elab_waivers.tsv
+ELAB_CHECK    = python3 tools/elab_check.py tools/elab_waivers.tsv
