@@ -23,7 +23,9 @@ lint:
 	slang -q --error-limit=20 -Werror -f $(RTL_LIST) --top $(TOP)
 
 elab:
-	$(ELAB) $(ELAB_TOP_OPT) $(TOP) -f $(RTL_LIST)
+	mkdir -p $(BUILD)
+	$(ELAB) $(ELAB_TOP_OPT) $(TOP) -f $(RTL_LIST) > $(BUILD)/elab.log 2>&1 || (cat $(BUILD)/elab.log; exit 1)
+	$(ELAB_CHECK) $(BUILD)/elab.log
 
 test: test-unit test-top
 
