@@ -260,6 +260,18 @@ Retire port (rel to cpl): ``rel_retire_valid``, ``rel_retire_stream[5:0]``,
 ``rel_retire_slot[15:0]``, no backpressure. The row's live flag is
 cleared if its tag equals the slot.
 
+The table registers every parser item before it acts on it. A section
+then takes two cycles: a compare cycle builds the clash vector against the
+32 entries of the working row and takes the free vector from their valid
+bits, and a reduce cycle picks the lowest free slot and writes the entry.
+The next item waits for the reduce, so its compare sees the row with the
+previous section in it. A message whose last beat also ends a section
+keeps its end item for the cycle after that section's reduce. The table
+therefore takes at most one section every two cycles, while a type 1
+section of two words can arrive every cycle, so a frame packed with
+minimum sections is slowed to that rate by backpressure into the item
+queue.
+
 ``cpl_resolved_ticket`` is the number of C-plane messages whose fate is
 final: row written, rejected, discarded as early or late, or aborted. A
 U-plane message may look up once ``cpl_resolved_ticket - ticket`` is

@@ -80,7 +80,7 @@ module cqf_cpl_table (
   reg run_q;
 
   wire [CQF_ROW_IDX_W-1:0] msg_row = {msg_stream_q, msg_slot_q[1:0]};
-  wire [CQF_ROW_IDX_W-1:0] start_row = {item_stream, item_slot[1:0]};
+  wire [CQF_ROW_IDX_W-1:0] start_row;
 
   // WORKING ROW
   reg [EW-1:0] work_entry_q[0:N-1];
@@ -141,10 +141,86 @@ module cqf_cpl_table (
     end
   end
 
-  // INSERT CHECK
-  wire [CQF_SECTION_ID_W-1:0] new_id = item_entry[CQF_EN_SECID_LO+:CQF_SECTION_ID_W];
-  wire [CQF_PRB_W-1:0] new_start = item_entry[CQF_EN_START_LO+:CQF_PRB_W];
-  wire [CQF_SYM_W-1:0] new_ssym = item_entry[CQF_EN_SSYM_LO+:CQF_SYM_W];
+  // ITEM REGISTER
+  // Every item is registered ahead of the table, and a section then takes a
+  // compare cycle and a reduce cycle. The next item waits for the reduce, so
+  // that its compare sees the row with the previous section in it.
+  reg item1_valid_q;
+  reg item1_start_q;
+  reg item1_sec_q;
+  reg item1_end_q;
+  reg item1_store_q;
+  reg item1_ok_q;
+  reg item1_commit_q;
+  reg [15:0] item1_ticket_q;
+  reg [CQF_STREAM_W-1:0] item1_stream_q;
+  reg [CQF_ABS_W-1:0] item1_slot_q;
+  reg item1_dir_q;
+  reg [EW-1:0] item1_entry_q;
+  reg [CQF_PRB_W-1:0] item1_prb_last_q;
+  reg [CQF_SYM_W-1:0] item1_sym_last_q;
+  reg [2:0] item1_kind_q;
+  reg [CPL_EXTCNT_W-1:0] item1_ext_q;
+  reg [CPL_NSEC_W-1:0] item1_ul_sec_q;
+
+  reg ins2_valid_q;
+
+  wire item1_run = item1_valid_q && (state_q == CPL_TS_RUN) && !ins2_valid_q;
+  wire sec_move = item1_run && item1_sec_q;
+  wire item1_pop = item1_valid_q && ((state_q == CPL_TS_IDLE)
+      || (item1_run && !(item1_sec_q && item1_end_q)));
+  wire item_load = item_valid && item_ready;
+
+  assign item_ready = run_q && (!item1_valid_q || item1_pop);
+  assign start_row  = {item1_stream_q, item1_slot_q[1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item1_valid_q  <= 1'b0;
+      item1_start_q  <= 1'b0;
+      item1_sec_q    <= 1'b0;
+      item1_end_q    <= 1'b0;
+      item1_store_q  <= 1'b0;
+      item1_ok_q     <= 1'b0;
+      item1_commit_q <= 1'b0;
+    end else begin
+      if (item_load) begin
+        item1_valid_q  <= 1'b1;
+        item1_start_q  <= item_start;
+        item1_sec_q    <= item_sec;
+        item1_end_q    <= item_end;
+        item1_store_q  <= item_store;
+        item1_ok_q     <= item_ok;
+        item1_commit_q <= item_commit;
+      end else if (item1_pop) begin
+        item1_valid_q <= 1'b0;
+      end else if (sec_move) begin
+        // The end of a message that closes with a section stays for the
+        // cycle after the section's reduce.
+        item1_sec_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (item_load) begin
+      item1_ticket_q   <= item_ticket;
+      item1_stream_q   <= item_stream;
+      item1_slot_q     <= item_slot;
+      item1_dir_q      <= item_dir;
+      item1_entry_q    <= item_entry;
+      item1_prb_last_q <= item_prb_last;
+      item1_sym_last_q <= item_sym_last;
+      item1_kind_q     <= item_kind;
+      item1_ext_q      <= item_ext;
+      item1_ul_sec_q   <= item_ul_sec;
+    end
+  end
+
+  // INSERT COMPARE
+  wire [CQF_SECTION_ID_W-1:0] new_id = item1_entry_q[CQF_EN_SECID_LO+:CQF_SECTION_ID_W];
+  wire [CQF_PRB_W-1:0] new_start = item1_entry_q[CQF_EN_START_LO+:CQF_PRB_W];
+  wire [CQF_SYM_W-1:0] new_ssym = item1_entry_q[CQF_EN_SSYM_LO+:CQF_SYM_W];
   reg [N-1:0] work_valid;
   reg [N-1:0] clash;
 
@@ -152,16 +228,41 @@ module cqf_cpl_table (
     for (i = 0; i < N; i = i + 1) begin
       work_valid[i] = work_entry_q[i][CQF_EN_VALID];
       clash[i] = work_valid[i]
-          && (work_entry_q[i][CQF_EN_SSYM_LO+:CQF_SYM_W] <= item_sym_last)
+          && (work_entry_q[i][CQF_EN_SSYM_LO+:CQF_SYM_W] <= item1_sym_last_q)
           && (new_ssym <= work_sym_last_q[i])
           && ((work_entry_q[i][CQF_EN_SECID_LO+:CQF_SECTION_ID_W] == new_id)
-              || ((work_entry_q[i][CQF_EN_START_LO+:CQF_PRB_W] <= item_prb_last)
+              || ((work_entry_q[i][CQF_EN_START_LO+:CQF_PRB_W] <= item1_prb_last_q)
                   && (new_start <= work_prb_last_q[i])));
     end
   end
 
-  wire [N-1:0] free_onehot = ~work_valid & (work_valid + {{(N - 1) {1'b0}}, 1'b1});
-  wire row_full = &work_valid;
+  reg [N-1:0] ins2_clash_q;
+  reg [N-1:0] ins2_free_q;
+  reg [EW-1:0] ins2_entry_q;
+  reg [CQF_PRB_W-1:0] ins2_prb_last_q;
+  reg [CQF_SYM_W-1:0] ins2_sym_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ins2_valid_q <= 1'b0;
+    end else begin
+      ins2_valid_q <= sec_move;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sec_move) begin
+      ins2_clash_q    <= clash;
+      ins2_free_q     <= ~work_valid;
+      ins2_entry_q    <= item1_entry_q;
+      ins2_prb_last_q <= item1_prb_last_q;
+      ins2_sym_last_q <= item1_sym_last_q;
+    end
+  end
+
+  // INSERT REDUCE
+  wire [N-1:0] free_onehot = ins2_free_q & (~ins2_free_q + {{(N - 1) {1'b0}}, 1'b1});
+  wire row_full = ~|ins2_free_q;
 
   reg [1:0] row_check;
   always @(*) begin
@@ -169,7 +270,7 @@ module cqf_cpl_table (
       row_check = CPL_RC_STALE;
     end else if (row_full) begin
       row_check = CPL_RC_FULL;
-    end else if (|clash) begin
+    end else if (|ins2_clash_q) begin
       row_check = CPL_RC_OVERLAP;
     end else begin
       row_check = CPL_RC_STORE;
@@ -177,19 +278,16 @@ module cqf_cpl_table (
   end
 
   // CONTROL
-  wire pop = item_valid && item_ready;
-  wire pop_start = pop && (state_q == CPL_TS_IDLE) && item_start;
-  wire pop_run = pop && (state_q == CPL_TS_RUN);
-  wire sec_store = pop_run && item_sec && (row_check == CPL_RC_STORE);
+  wire pop_start = item1_pop && (state_q == CPL_TS_IDLE) && item1_start_q;
+  wire pop_run = item1_pop && (state_q == CPL_TS_RUN);
+  wire sec_store = ins2_valid_q && (row_check == CPL_RC_STORE);
   wire bypass = held_valid_q && (held_row_q == start_row);
   wire retire_hit = rel_retire_valid && (state_q != CPL_TS_IDLE)
       && ({rel_retire_stream, rel_retire_slot[1:0]} == msg_row) && (rel_retire_slot == msg_slot_q);
   wire retire_at_start = rel_retire_valid && ({rel_retire_stream, rel_retire_slot[1:0]} == start_row)
-      && (rel_retire_slot == item_slot);
+      && (rel_retire_slot == item1_slot_q);
   wire finish = (state_q == CPL_TS_FIN) && (!msg_ok_q || sum_ready);
   wire write_done = (state_q == CPL_TS_WRITE) && (msg_retired_q || ins_grant);
-
-  assign item_ready = run_q && ((state_q == CPL_TS_IDLE) || (state_q == CPL_TS_RUN));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,25 +320,25 @@ module cqf_cpl_table (
       case (state_q)
         CPL_TS_IDLE: begin
           if (pop_start) begin
-            msg_ticket_q  <= item_ticket;
-            msg_stream_q  <= item_stream;
-            msg_slot_q    <= item_slot;
-            msg_dir_q     <= item_dir;
-            msg_store_q   <= item_store;
+            msg_ticket_q  <= item1_ticket_q;
+            msg_stream_q  <= item1_stream_q;
+            msg_slot_q    <= item1_slot_q;
+            msg_dir_q     <= item1_dir_q;
+            msg_store_q   <= item1_store_q;
             msg_retired_q <= retire_at_start;
             msg_stored_q  <= 1'b0;
             cnt_stale_q   <= {CPL_NSEC_W{1'b0}};
             cnt_full_q    <= {CPL_NSEC_W{1'b0}};
             cnt_overlap_q <= {CPL_NSEC_W{1'b0}};
-            msg_stale_q   <= row_live_q[start_row] && (row_tag_q[start_row] != item_slot);
-            if (item_end) begin
-              msg_ok_q     <= item_ok;
+            msg_stale_q   <= row_live_q[start_row] && (row_tag_q[start_row] != item1_slot_q);
+            if (item1_end_q) begin
+              msg_ok_q     <= item1_ok_q;
               msg_commit_q <= 1'b0;
-              msg_kind_q   <= item_kind;
-              msg_ext_q    <= item_ext;
-              msg_ul_sec_q <= item_ul_sec;
+              msg_kind_q   <= item1_kind_q;
+              msg_ext_q    <= item1_ext_q;
+              msg_ul_sec_q <= item1_ul_sec_q;
               state_q      <= CPL_TS_FIN;
-            end else if (item_store && !bypass) begin
+            end else if (item1_store_q && !bypass) begin
               state_q <= CPL_TS_READ;
             end else begin
               state_q <= CPL_TS_RUN;
@@ -263,7 +361,7 @@ module cqf_cpl_table (
         end
 
         CPL_TS_RUN: begin
-          if (pop_run && item_sec) begin
+          if (ins2_valid_q) begin
             case (row_check)
               CPL_RC_STALE:   cnt_stale_q <= cnt_stale_q + 1'b1;
               CPL_RC_FULL:    cnt_full_q <= cnt_full_q + 1'b1;
@@ -271,13 +369,13 @@ module cqf_cpl_table (
               default:        msg_stored_q <= 1'b1;
             endcase
           end
-          if (pop_run && item_end) begin
-            msg_ok_q     <= item_ok;
-            msg_commit_q <= item_commit;
-            msg_kind_q   <= item_kind;
-            msg_ext_q    <= item_ext;
-            msg_ul_sec_q <= item_ul_sec;
-            if (item_commit && (msg_stored_q || sec_store)) begin
+          if (pop_run && item1_end_q) begin
+            msg_ok_q     <= item1_ok_q;
+            msg_commit_q <= item1_commit_q;
+            msg_kind_q   <= item1_kind_q;
+            msg_ext_q    <= item1_ext_q;
+            msg_ul_sec_q <= item1_ul_sec_q;
+            if (item1_commit_q && msg_stored_q) begin
               state_q <= CPL_TS_WRITE;
             end else begin
               state_q <= CPL_TS_FIN;
@@ -310,7 +408,7 @@ module cqf_cpl_table (
 
   // WORKING ROW UPDATE
   always @(posedge clk) begin
-    if (pop_start && item_store && bypass && !row_live_q[start_row]) begin
+    if (pop_start && item1_store_q && bypass && !row_live_q[start_row]) begin
       for (i = 0; i < N; i = i + 1) begin
         work_entry_q[i][CQF_EN_VALID] <= 1'b0;
       end
@@ -330,9 +428,9 @@ module cqf_cpl_table (
     if (sec_store) begin
       for (i = 0; i < N; i = i + 1) begin
         if (free_onehot[i]) begin
-          work_entry_q[i]    <= item_entry;
-          work_prb_last_q[i] <= item_prb_last;
-          work_sym_last_q[i] <= item_sym_last;
+          work_entry_q[i]    <= ins2_entry_q;
+          work_prb_last_q[i] <= ins2_prb_last_q;
+          work_sym_last_q[i] <= ins2_sym_last_q;
         end
       end
     end
