@@ -31,6 +31,7 @@ test: test-unit test-top
 
 test-unit:
 	dv/scripts/run_unit.sh buf
+	UNIT_FILES=files_ul.f BUILD_DIR=$(BUILD)/unit_ul dv/scripts/run_unit.sh buf
 	dv/scripts/run_unit.sh rel
 
 test-top:

@@ -204,6 +204,17 @@ the common header and, for types 0 and 2, after ``ecpriPcid`` and
 - Every message rx forwards reaches cpl, upl or the delay path, so no
   drop token is needed beyond this point (see win).
 
+The header checks sit in ``cqf_rx_check``, which holds the frame in a
+six-stage pipeline from the captured header to the decision. Two parts
+are kept in modules of their own:
+
+- ``cqf_rx_seq`` holds the SEQ_ID history per plane, eAxC and DU port,
+  with its RAM, the known bits and the forward of the last commit. It
+  reads in stage 3, takes the distance in stage 4 and the case (first,
+  ahead, duplicate, reorder) in stage 5, and writes at the commit.
+- ``cqf_rx_event`` turns a committed frame into at most two counter
+  events and the overflow and abort interrupts.
+
 Windows (``cqf_win``)
 ---------------------
 
@@ -286,7 +297,9 @@ configuration, the buffer writer port, ``upl_ev_*``.
 Buffer (``cqf_buf``)
 --------------------
 
-Parameter ``BLOCKS`` (6,144 downlink). Ports on ``clk_radio``:
+Parameter ``BLOCKS`` (6,144 downlink, 5,120 for the capture buffer). The
+unit testbench runs with 512 blocks and, from ``files_ul.f``, with
+5,120. Ports on ``clk_radio``:
 
 .. list-table::
    :header-rows: 1
@@ -345,6 +358,12 @@ descriptor beat and block read. ``wr_rsp_valid`` comes at least 3 cycles
 after the open is taken. The context engine does one operation every two
 cycles, and the descriptor stream and block reads each give at most one
 result every two cycles.
+
+Admission is kept apart from the context table in ``cqf_buf_admit``. It
+holds the block and descriptor reservation totals, the peak, and the
+credit queue of sealed contexts, and answers the open code from the
+context record that the engine read in stage 0. The context table, the
+pending ring, the lists and the data RAM stay in ``cqf_buf``.
 
 Release (``cqf_rel``)
 ---------------------

@@ -8,6 +8,8 @@ rtl/common/cqf_sync.v
 rtl/time/cqf_ns2cyc.v
 rtl/time/cqf_time.v
 rtl/rx/cqf_rx.v
+rtl/rx/cqf_rx_seq.v
+rtl/rx/cqf_rx_event.v
 rtl/rx/cqf_rx_check.v
 rtl/rx/cqf_rx_out.v
 rtl/rx/cqf_rx_parse.v
@@ -25,6 +27,7 @@ rtl/upl/cqf_upl_move.v
 rtl/upl/cqf_upl_parse.v
 rtl/upl/cqf_upl_resolve.v
 rtl/upl/cqf_upl_window.v
+rtl/buf/cqf_buf_admit.v
 rtl/buf/cqf_buf.v
 rtl/buf/cqf_buf_credq.v
 rtl/buf/cqf_buf_list.v

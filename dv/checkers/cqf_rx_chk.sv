@@ -188,7 +188,7 @@ bind cqf_rx cqf_rx_chk u_rx_chk (
     .dec_valid      (u_check.valid_c5),
     .dec_pending    (u_check.dec_q),
     .commit_now     (u_check.commit_now),
-    .seq_write_now  (u_check.seq_wr_en),
+    .seq_write_now  (u_check.u_seq.wr_en_q),
     .seq_read_use   (u_check.valid_c3),
     .open_frames    (u_parse.open_frames_q),
     .fifo_valid     (rd_valid),

@@ -55,9 +55,6 @@ module cqf_buf #(
   localparam integer BLK_W = CQF_BLK_IDX_W;
   localparam integer DESC_W = CQF_DESC_IDX_W;
   localparam integer CTX_W = CQF_CTX_W;
-  localparam [BUF_TOT_W-1:0] BLOCKS_C = BLOCKS[BUF_TOT_W-1:0];
-  localparam [BUF_TOT_W-1:0] DESCS_C = CQF_NUM_DESC[BUF_TOT_W-1:0];
-  localparam [BUF_CCNT_W-1:0] CTX_DESC_MAX = CQF_CTX_DESC_MAX[BUF_CCNT_W-1:0];
   localparam [BUF_PEND_W:0] PEND_C = BUF_PEND[BUF_PEND_W:0];
   localparam [CTX_W-1:0] LAST_CTX = CQF_NUM_CTX[CTX_W-1:0] - 1'b1;
 
@@ -175,24 +172,10 @@ module cqf_buf #(
   wire [BUF_PEND_W-1:0] end_slot = end_ptr_q[BUF_PEND_W-1:0];
 
   // CREDITS
-  wire credq_head_valid;
-  wire [BUF_CR_W-1:0] credq_head;
-  wire credq_empty;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [DESC_W:0] credq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] credit_due = credq_head[BUF_CR_DUE_LO+:32];
-  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
-  wire [31:0] credit_age = cmd_time - credit_due;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire credit_ready = credq_head_valid && !credit_age[31];
-
-  // A credit no open has taken is returned CQF_CREDIT_MARGIN after it fell due, so its
-  // age never reaches the sign bit and the status falls while no fragment arrives. The
-  // compare is registered, which holds because the head only moves on a pop.
-  wire [31:0] credit_lag = time_now_lo - credit_due;
-  wire credit_overdue = !credit_lag[31] && (credit_lag >= CQF_CREDIT_MARGIN);
-  reg credit_stale_q;
+  wire credit_ready;
+  wire credit_known;  // head present or queue empty
+  wire credit_stale_q;
+  wire [BUF_NEED_W-1:0] open_need;
 
   // CONTEXT ENGINE, STAGE 0
   // One operation every two cycles: the record is read in stage 0 and written
@@ -212,7 +195,7 @@ module cqf_buf #(
   wire group_done = (end_ptr_q == adm_ptr_q);
   wire end_empty = s0_free && at_end && group_done;
   wire issue = s0_free && !apply_cred && !end_empty &&
-               ((at_open && (credq_empty || credq_head_valid)) ||
+               ((at_open && credit_known) ||
                 (at_end) || (at_seal && !walk_busy) || at_free);
 
   wire [CTX_W-1:0] ctx_rd_addr = at_end ? pend_ctx[end_slot] : cmd_ctx;
@@ -254,61 +237,37 @@ module cqf_buf #(
   wire cx_tag_match = (cx_tag == cmd_tag);
   wire cx_has_desc = (cx_dcnt != {BUF_CCNT_W{1'b0}});
 
-  reg [BUF_TOT_W-1:0] res_blocks_q;
-  reg [BUF_TOT_W-1:0] res_descs_q;
-  reg [BLK_W-1:0] peak_q;
-
-  // open
-  wire [BUF_NEED_W-1:0] open_need = {1'b0, cmd_bytes[BUF_BYTES_W-1:BUF_BLK_SHIFT]} +
-                                    {{(BUF_NEED_W - 1) {1'b0}}, |cmd_bytes[BUF_BLK_SHIFT-1:0]};
-  wire [BUF_TOT_W-1:0] blocks_after = res_blocks_q + {{(BUF_TOT_W - BUF_NEED_W) {1'b0}}, open_need};
-
   // Opens are never held back, so a message with more fragments than a context
   // takes cannot stall its own end. The ring holds one context's limit, and a
   // writer that mixes contexts before an end is refused once it is full.
   wire ring_full = ((adm_ptr_q - end_ptr_q) == PEND_C);
 
-  reg [2:0] open_code;
-  always @(*) begin
-    if (cx_live && !cx_tag_match) begin
-      open_code = BUF_RSP_CTX_BUSY;
-    end else if (cx_state == BUF_CTX_SEALED) begin
-      open_code = BUF_RSP_CTX_SEALED;
-    end else if ((cx_cnt >= CTX_DESC_MAX) || ring_full) begin
-      open_code = BUF_RSP_DESC_LIMIT;
-    end else if (blocks_after > BLOCKS_C) begin
-      open_code = BUF_RSP_EXHAUST;
-    end else if (res_descs_q >= DESCS_C) begin
-      open_code = BUF_RSP_DESC_EMPTY;
-    end else begin
-      open_code = BUF_RSP_OK;
-    end
-  end
+  wire [2:0] open_code;
 
-  wire                  c1_open = c1_q && at_open;
-  wire                  c1_end = c1_q && at_end;
-  wire                  c1_seal = c1_q && at_seal;
-  wire                  c1_free = c1_q && at_free;
-  wire                  admit = c1_open && (open_code == BUF_RSP_OK);
+  wire c1_open = c1_q && at_open;
+  wire c1_end = c1_q && at_end;
+  wire c1_seal = c1_q && at_seal;
+  wire c1_free = c1_q && at_free;
+  wire admit = c1_open && (open_code == BUF_RSP_OK);
 
   // end of one pending fragment
-  wire                  e_orphan = pend_orphan[end_slot];
+  wire e_orphan = pend_orphan[end_slot];
   wire [BUF_NEED_W-1:0] e_need = pend_need[end_slot];
-  wire [     BLK_W-1:0] e_first = pend_first[end_slot];
-  wire [     BLK_W-1:0] e_last = pend_last[end_slot];
-  wire [    DESC_W-1:0] e_didx = pend_didx[end_slot];
-  wire                  e_link = c1_end && !e_orphan && cmd_commit;
-  wire                  e_return = c1_end && (e_orphan || !cmd_commit);
-  wire                  e_unres = c1_end && !e_orphan && !cmd_commit;
-  wire [     BLK_W-1:0] e_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, e_need};
+  wire [BLK_W-1:0] e_first = pend_first[end_slot];
+  wire [BLK_W-1:0] e_last = pend_last[end_slot];
+  wire [DESC_W-1:0] e_didx = pend_didx[end_slot];
+  wire e_link = c1_end && !e_orphan && cmd_commit;
+  wire e_return = c1_end && (e_orphan || !cmd_commit);
+  wire e_unres = c1_end && !e_orphan && !cmd_commit;
+  wire [BLK_W-1:0] e_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, e_need};
 
   // seal and free
-  wire                  seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
-  wire                  free_ok = c1_free && (cx_state == BUF_CTX_SEALED);
-  wire                  free_lists = free_ok && cx_has_desc;
+  wire seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
+  wire free_ok = c1_free && (cx_state == BUF_CTX_SEALED);
+  wire free_lists = free_ok && cx_has_desc;
 
   // record update
-  reg  [  BUF_CX_W-1:0] cx_next;
+  reg [BUF_CX_W-1:0] cx_next;
   always @(*) begin
     cx_next = ctx_rd_data;
     if (c1_open) begin
@@ -362,71 +321,35 @@ module cqf_buf #(
     end
   end
 
-  // CREDIT QUEUE
-  // Sized for the descriptor pool: every queued credit still holds at least one reserved
-  // descriptor, so the queue cannot overflow.
-  wire                credit_push = seal_ok && (cx_cnt != {BUF_CCNT_W{1'b0}});
-  wire [        31:0] credit_new_due = cmd_time + CQF_CREDIT_CYC;
-  wire [BUF_CR_W-1:0] credit_new = {cx_cnt, cx_res, credit_new_due};
-
-  cqf_buf_credq #(
-      .DEPTH (CQF_NUM_DESC),
-      .ADDR_W(DESC_W),
-      .WIDTH (BUF_CR_W)
-  ) u_credq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .credq_push      (credit_push),
-      .credq_push_data (credit_new),
-      .credq_head_valid(credq_head_valid),
-      .credq_head_data (credq_head),
-      .credq_pop       (apply_cred),
-      .credq_empty     (credq_empty),
-      .credq_count     (credq_count)
+  // ADMISSION AND RESERVATIONS
+  cqf_buf_admit #(
+      .BLOCKS(BLOCKS)
+  ) u_admit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .adm_cmd_time        (cmd_time),
+      .adm_cmd_bytes       (cmd_bytes),
+      .adm_time_now_lo     (time_now_lo),
+      .adm_cx_live         (cx_live),
+      .adm_cx_tag_match    (cx_tag_match),
+      .adm_cx_state        (cx_state),
+      .adm_cx_cnt          (cx_cnt),
+      .adm_cx_res          (cx_res),
+      .adm_ring_full       (ring_full),
+      .adm_open            (c1_open),
+      .adm_seal            (seal_ok),
+      .adm_unreserve       (e_unres),
+      .adm_unreserve_blocks(e_need_b),
+      .adm_apply_credit    (apply_cred),
+      .adm_code            (open_code),
+      .adm_need            (open_need),
+      .adm_credit_ready    (credit_ready),
+      .adm_credit_known    (credit_known),
+      .adm_credit_stale    (credit_stale_q),
+      .buf_used_blocks     (buf_used_blocks),
+      .buf_peak_blocks     (buf_peak_blocks),
+      .buf_irq_exhaust     (buf_irq_exhaust)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_stale_q <= 1'b0;
-    end else begin
-      credit_stale_q <= credq_head_valid && !apply_cred && credit_overdue;
-    end
-  end
-
-  // RESERVATION TOTALS
-  wire [BUF_TOT_W-1:0] cred_blocks = {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
-  wire [BUF_TOT_W-1:0] cred_descs = {
-    {(BUF_TOT_W - BUF_CCNT_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CCNT_W]
-  };
-  reg exhaust_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      res_blocks_q <= {BUF_TOT_W{1'b0}};
-      res_descs_q  <= {BUF_TOT_W{1'b0}};
-      peak_q       <= {BLK_W{1'b0}};
-      exhaust_q    <= 1'b0;
-    end else begin
-      exhaust_q <= c1_open && ((open_code == BUF_RSP_EXHAUST) || (open_code == BUF_RSP_DESC_EMPTY));
-      if (apply_cred) begin
-        res_blocks_q <= res_blocks_q - cred_blocks;
-        res_descs_q  <= res_descs_q - cred_descs;
-      end else if (admit) begin
-        res_blocks_q <= blocks_after;
-        res_descs_q  <= res_descs_q + 1'b1;
-        if (blocks_after[BLK_W-1:0] > peak_q) begin
-          peak_q <= blocks_after[BLK_W-1:0];
-        end
-      end else if (e_unres) begin
-        res_blocks_q <= res_blocks_q - {1'b0, e_need_b};
-        res_descs_q  <= res_descs_q - 1'b1;
-      end
-    end
-  end
-
-  assign buf_used_blocks = res_blocks_q[BLK_W-1:0];
-  assign buf_peak_blocks = peak_q;
-  assign buf_irq_exhaust = exhaust_q;
 
   // RESPONSES
   reg       rsp_valid_q;

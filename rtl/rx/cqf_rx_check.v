@@ -1,4 +1,4 @@
-// Ingress checks, eAxC match, SEQ_ID state, tickets and frame commit.
+// Ingress checks, eAxC match, tickets and frame commit.
 module cqf_rx_check (
     input  wire         clk,
     input  wire         rst_n,
@@ -30,11 +30,11 @@ module cqf_rx_check (
     output reg  [250:0] dq_data,
     // commit, events and interrupts
     output wire         chk_start,
-    output reg          chk_commit,
-    output reg          ev_push,
-    output reg  [ 18:0] ev_data,
-    output reg          irq_overflow,
-    output reg          irq_abort
+    output wire         chk_commit,
+    output wire         ev_push,
+    output wire [ 18:0] ev_data,
+    output wire         irq_overflow,
+    output wire         irq_abort
 );
 
   `include "cqf_defs.vh"
@@ -51,7 +51,6 @@ module cqf_rx_check (
   localparam [7:0] SectionType0 = 8'd0;
   localparam [7:0] SectionType3 = 8'd3;
   localparam [3:0] FsPrachLo = 4'd12;  // frameStructure codes 12 to 15 are PRACH
-  localparam [7:0] SeqHistW8 = CQF_RX_SEQ_HIST_W[7:0];
   localparam [7:0] IqHdrBytes = 8'd4;  // ecpriPcid and ecpriSeqid
 
   // Frame byte n of the captured header.
@@ -287,11 +286,6 @@ module cqf_rx_check (
   reg [1:0] mu_def_c3;
   reg [1:0] plane_c3;
   reg [CQF_RX_SEQ_ADDR_W-1:0] seq_addr_c3;
-  reg [CQF_RX_SEQ_DEPTH-1:0] seq_known_q;
-  wire [CQF_RX_SEQ_W-1:0] seq_ram_rd;
-  reg seq_wr_en;
-  reg [CQF_RX_SEQ_ADDR_W-1:0] seq_wr_addr;
-  reg [CQF_RX_SEQ_W-1:0] seq_wr_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,35 +321,12 @@ module cqf_rx_check (
     end
   end
 
-  cqf_ram_1r1w #(
-      .DEPTH (CQF_RX_SEQ_DEPTH),
-      .WIDTH (CQF_RX_SEQ_W),
-      .ADDR_W(CQF_RX_SEQ_ADDR_W)
-  ) u_seq_ram (
-      .clk        (clk),
-      .ram_wr_en  (seq_wr_en),
-      .ram_wr_addr(seq_wr_addr),
-      .ram_wr_data(seq_wr_data),
-      .ram_rd_en  (valid_c2),
-      .ram_rd_addr(seq_addr_now),
-      .ram_rd_data(seq_ram_rd)
-  );
-
-  // STAGE 4: SEQ_ID DISTANCE
-  // The previous frame may commit while this one reads, so the last write is
-  // forwarded when it hits the same context.
-  reg                          last_wr_q;
-  reg  [CQF_RX_SEQ_ADDR_W-1:0] last_wr_addr_q;
-  reg  [     CQF_RX_SEQ_W-1:0] last_wr_data_q;
-  wire                         seq_fwd = last_wr_q && (last_wr_addr_q == seq_addr_c3);
-  wire [     CQF_RX_SEQ_W-1:0] seq_state_now = seq_fwd ? last_wr_data_q : seq_ram_rd;
-  wire [                  7:0] seq_dist_now = seq_c1 - seq_state_now[CQF_RX_SEQ_HIST_W+:8];
-  wire [                  7:0] seq_back_now = 8'd0 - seq_dist_now;  // 1 to 128 when behind
-  wire [                  2:0] mu_all = mu_all_c3;
-  wire [                  1:0] mu_def = mu_def_c3;
-  wire [                  3:0] mu_frame = fs_mu_c1;
-  wire                         mu_frame_ok = (mu_frame < 4'd3) && mu_all[mu_frame[1:0]];
-  reg  [                  2:0] mu_mask_now;
+  // STAGE 4: MU_MASK
+  wire [2:0] mu_all = mu_all_c3;
+  wire [1:0] mu_def = mu_def_c3;
+  wire [3:0] mu_frame = fs_mu_c1;
+  wire       mu_frame_ok = (mu_frame < 4'd3) && mu_all[mu_frame[1:0]];
+  reg  [2:0] mu_mask_now;
 
   always @(*) begin
     if (uplane_c3) begin
@@ -382,59 +353,69 @@ module cqf_rx_check (
   reg [                  1:0] plane_c4;
   reg [CQF_RX_SEQ_ADDR_W-1:0] seq_addr_c4;
   reg [                  2:0] mu_mask_c4;
-  reg                         seq_known_c4;
-  reg [     CQF_RX_SEQ_W-1:0] seq_state_c4;
-  reg [                  7:0] seq_dist_c4;
-  reg [                  7:0] seq_back_c4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c4     <= 1'b0;
-      why_c4       <= CQF_RX_WHY_NONE;
-      iq_c4        <= 1'b0;
-      uplane_c4    <= 1'b0;
-      dir_c4       <= 1'b0;
-      entry_c4     <= 4'd0;
-      plane_c4     <= 2'd0;
-      seq_addr_c4  <= {CQF_RX_SEQ_ADDR_W{1'b0}};
-      mu_mask_c4   <= 3'd0;
-      seq_known_c4 <= 1'b0;
-      seq_state_c4 <= {CQF_RX_SEQ_W{1'b0}};
-      seq_dist_c4  <= 8'd0;
-      seq_back_c4  <= 8'd0;
+      valid_c4    <= 1'b0;
+      why_c4      <= CQF_RX_WHY_NONE;
+      iq_c4       <= 1'b0;
+      uplane_c4   <= 1'b0;
+      dir_c4      <= 1'b0;
+      entry_c4    <= 4'd0;
+      plane_c4    <= 2'd0;
+      seq_addr_c4 <= {CQF_RX_SEQ_ADDR_W{1'b0}};
+      mu_mask_c4  <= 3'd0;
     end else begin
       valid_c4 <= valid_c3;
       if (valid_c3) begin
-        why_c4       <= why_c3;
-        iq_c4        <= iq_c3;
-        uplane_c4    <= uplane_c3;
-        dir_c4       <= dir_c3;
-        entry_c4     <= entry_c3;
-        plane_c4     <= plane_c3;
-        seq_addr_c4  <= seq_addr_c3;
-        mu_mask_c4   <= mu_mask_now;
-        seq_known_c4 <= seq_known_q[seq_addr_c3];
-        seq_state_c4 <= seq_state_now;
-        seq_dist_c4  <= seq_dist_now;
-        seq_back_c4  <= seq_back_now;
+        why_c4      <= why_c3;
+        iq_c4       <= iq_c3;
+        uplane_c4   <= uplane_c3;
+        dir_c4      <= dir_c3;
+        entry_c4    <= entry_c3;
+        plane_c4    <= plane_c3;
+        seq_addr_c4 <= seq_addr_c3;
+        mu_mask_c4  <= mu_mask_now;
       end
     end
   end
 
-  // STAGE 5: SEQ_ID CASE
-  wire [7:0] seq_expect = seq_state_c4[CQF_RX_SEQ_HIST_W+:8];
-  wire [CQF_RX_SEQ_HIST_W-1:0] seq_hist = seq_state_c4[0+:CQF_RX_SEQ_HIST_W];
-  wire [7:0] seq_dist = seq_dist_c4;
-  wire [4:0] seq_back_bit = seq_back_c4[4:0] - 5'd1;  // history bit of a value behind
-  wire seq_ahead = !seq_dist[7];
-  wire seq_in_hist = seq_dist[7] && (seq_back_c4 <= SeqHistW8);
-  wire seq_seen = seq_in_hist && seq_hist[seq_back_bit];
-  wire [7:0] seq_dist1 = seq_dist + 8'd1;
-  wire [CQF_RX_SEQ_HIST_W-1:0] hist_shifted = (seq_dist1 >= SeqHistW8) ? {CQF_RX_SEQ_HIST_W{1'b0}} :
-      (seq_hist << seq_dist1[4:0]);
-  wire [CQF_RX_SEQ_HIST_W-1:0] leave_mask = (seq_dist >= 8'd31) ? {CQF_RX_SEQ_HIST_W{1'b1}} :
-      ~({CQF_RX_SEQ_HIST_W{1'b1}} >> (seq_dist[4:0] + 5'd1));
+  // SEQ_ID TRACKING
+  wire seq_check_c4 = valid_c4 && (why_c4 == CQF_RX_WHY_NONE) && iq_c4;
+  wire seq_dup_c4;
+  wire seq_update_c5;
+  wire [CQF_RX_SEQ_W-1:0] seq_state_c5;
+  wire [CQF_RX_SEQ_HIST_W-1:0] miss_bits_c5;
+  wire [7:0] miss_extra_c5;
+  wire reorder_c5;
+  reg seq_update_q;
+  reg [CQF_RX_SEQ_ADDR_W-1:0] seq_addr_q;
+  reg [CQF_RX_SEQ_W-1:0] seq_state_q;
+  wire commit_good;
+  wire commit_now;
 
+  cqf_rx_seq u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_rd_en       (valid_c2),
+      .seq_rd_addr     (seq_addr_now),
+      .seq_c3_valid    (valid_c3),
+      .seq_c3_addr     (seq_addr_c3),
+      .seq_id          (seq_c1),
+      .seq_c4_valid    (valid_c4),
+      .seq_c4_check    (seq_check_c4),
+      .seq_c4_dup      (seq_dup_c4),
+      .seq_c5_update   (seq_update_c5),
+      .seq_c5_state    (seq_state_c5),
+      .seq_c5_miss_bits(miss_bits_c5),
+      .seq_c5_miss_more(miss_extra_c5),
+      .seq_c5_reorder  (reorder_c5),
+      .seq_wr_req      (commit_now && commit_good && seq_update_q),
+      .seq_wr_addr     (seq_addr_q),
+      .seq_wr_state    (seq_state_q)
+  );
+
+  // STAGE 5: FRAME FIELDS
   reg valid_c5;
   reg [3:0] why_c5;
   reg iq_c5;
@@ -444,68 +425,31 @@ module cqf_rx_check (
   reg [1:0] plane_c5;
   reg [CQF_RX_SEQ_ADDR_W-1:0] seq_addr_c5;
   reg [2:0] mu_mask_c5;
-  reg seq_update_c5;
-  reg [CQF_RX_SEQ_W-1:0] seq_state_c5;
-  reg [CQF_RX_SEQ_HIST_W-1:0] miss_bits_c5;
-  reg [7:0] miss_extra_c5;
-  reg reorder_c5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c5      <= 1'b0;
-      why_c5        <= CQF_RX_WHY_NONE;
-      iq_c5         <= 1'b0;
-      uplane_c5     <= 1'b0;
-      dir_c5        <= 1'b0;
-      entry_c5      <= 4'd0;
-      plane_c5      <= 2'd0;
-      seq_addr_c5   <= {CQF_RX_SEQ_ADDR_W{1'b0}};
-      mu_mask_c5    <= 3'd0;
-      seq_update_c5 <= 1'b0;
-      seq_state_c5  <= {CQF_RX_SEQ_W{1'b0}};
-      miss_bits_c5  <= {CQF_RX_SEQ_HIST_W{1'b0}};
-      miss_extra_c5 <= 8'd0;
-      reorder_c5    <= 1'b0;
+      valid_c5    <= 1'b0;
+      why_c5      <= CQF_RX_WHY_NONE;
+      iq_c5       <= 1'b0;
+      uplane_c5   <= 1'b0;
+      dir_c5      <= 1'b0;
+      entry_c5    <= 4'd0;
+      plane_c5    <= 2'd0;
+      seq_addr_c5 <= {CQF_RX_SEQ_ADDR_W{1'b0}};
+      mu_mask_c5  <= 3'd0;
     end else begin
       valid_c5 <= valid_c4;
       if (valid_c4) begin
-        why_c5        <= why_c4;
-        iq_c5         <= iq_c4;
-        uplane_c5     <= uplane_c4;
-        dir_c5        <= dir_c4;
-        entry_c5      <= entry_c4;
-        plane_c5      <= plane_c4;
-        seq_addr_c5   <= seq_addr_c4;
-        mu_mask_c5    <= mu_mask_c4;
-        seq_update_c5 <= 1'b0;
-        seq_state_c5  <= seq_state_c4;
-        miss_bits_c5  <= {CQF_RX_SEQ_HIST_W{1'b0}};
-        miss_extra_c5 <= 8'd0;
-        reorder_c5    <= 1'b0;
-        if ((why_c4 == CQF_RX_WHY_NONE) && iq_c4) begin
-          if (!seq_known_c4) begin
-            // Values below the first SEQ_ID are taken as received, so the
-            // first advance counts nothing missing.
-            seq_update_c5 <= 1'b1;
-            seq_state_c5  <= {seq_c1 + 8'd1, {CQF_RX_SEQ_HIST_W{1'b1}}};
-          end else if (seq_ahead) begin
-            seq_update_c5 <= 1'b1;
-            seq_state_c5 <= {
-              seq_c1 + 8'd1, hist_shifted | {{(CQF_RX_SEQ_HIST_W - 1) {1'b0}}, 1'b1}
-            };
-            miss_bits_c5 <= ~seq_hist & leave_mask;
-            miss_extra_c5 <= (seq_dist > 8'd31) ? seq_dist - 8'd31 : 8'd0;
-          end else if (seq_seen) begin
-            why_c5 <= CQF_RX_WHY_DUP;
-          end else if (seq_in_hist) begin
-            seq_update_c5 <= 1'b1;
-            seq_state_c5 <= {
-              seq_expect, seq_hist | ({{(CQF_RX_SEQ_HIST_W - 1) {1'b0}}, 1'b1} << seq_back_bit)
-            };
-            reorder_c5 <= 1'b1;
-          end else begin
-            reorder_c5 <= 1'b1;
-          end
+        why_c5      <= why_c4;
+        iq_c5       <= iq_c4;
+        uplane_c5   <= uplane_c4;
+        dir_c5      <= dir_c4;
+        entry_c5    <= entry_c4;
+        plane_c5    <= plane_c4;
+        seq_addr_c5 <= seq_addr_c4;
+        mu_mask_c5  <= mu_mask_c4;
+        if (seq_check_c4 && seq_dup_c4) begin
+          why_c5 <= CQF_RX_WHY_DUP;
         end
       end
     end
@@ -554,22 +498,18 @@ module cqf_rx_check (
     end
   end
 
-  wire                         commit_now;
 
   // Decision kept for the commit.
-  reg                          dec_q;  // decision made, commit pending
-  reg  [                  3:0] why_q;
-  reg  [                  3:0] entry_q;
-  reg  [                  1:0] plane_q;
-  reg                          seq_update_q;
-  reg  [CQF_RX_SEQ_ADDR_W-1:0] seq_addr_q;
-  reg  [     CQF_RX_SEQ_W-1:0] seq_state_q;
-  reg  [                  7:0] missing_q;
-  reg                          reorder_q;
-  reg                          end_q;  // frame end seen, commit pending
-  reg                          end_abort_q;
-  reg                          end_ovf_q;
-  reg                          end_length_bad_q;
+  reg       dec_q;  // decision made, commit pending
+  reg [3:0] why_q;
+  reg [3:0] entry_q;
+  reg [1:0] plane_q;
+  reg [7:0] missing_q;
+  reg       reorder_q;
+  reg       end_q;  // frame end seen, commit pending
+  reg       end_abort_q;
+  reg       end_ovf_q;
+  reg       end_length_bad_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -626,127 +566,26 @@ module cqf_rx_check (
     end
   end
 
-  // Events of the frame: at most two, the second sent one cycle later.
-  reg                     ev0_valid;
-  reg [CQF_CNT_IDX_W-1:0] ev0_id;
-  reg [              7:0] ev0_inc;
-  reg                     ev1_valid;
-  reg [CQF_CNT_IDX_W-1:0] ev1_id;
-  reg [CQF_CNT_IDX_W-1:0] seq_ev_base;
-  reg                     ev1_q;
-  reg [CQF_CNT_IDX_W-1:0] ev1_id_q;
+  assign commit_good = !end_abort_q && !end_length_bad_q && (why_q == CQF_RX_WHY_NONE);
 
-  always @(*) begin
-    seq_ev_base = {plane_q, entry_q, 2'b11, 3'b000};
-    ev0_valid   = 1'b0;
-    ev0_id      = {CQF_CNT_IDX_W{1'b0}};
-    ev0_inc     = 8'd1;
-    ev1_valid   = 1'b0;
-    ev1_id      = {CQF_PLANE_GLOBAL, CQF_CG_OVERFLOW};
-    if (end_abort_q) begin
-      ev0_valid = 1'b1;
-      ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_ABORT};
-      ev1_valid = end_ovf_q;
-    end else begin
-      case (why_q)
-        CQF_RX_WHY_DA: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_FILTER_DA};
-        end
-        CQF_RX_WHY_VLAN: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_FILTER_VLAN};
-        end
-        CQF_RX_WHY_ETYPE: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_FILTER_ETYPE};
-        end
-        CQF_RX_WHY_HDR: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_ECPRI_HDR};
-        end
-        CQF_RX_WHY_TYPE: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_ECPRI_TYPE};
-        end
-        CQF_RX_WHY_SUBSEQ: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_SEQ_SUBSEQ};
-        end
-        CQF_RX_WHY_EAXC: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_UNKNOWN_EAXC};
-        end
-        CQF_RX_WHY_UPDIR: begin
-          ev0_valid = 1'b1;
-          ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_UP_DIR};
-        end
-        // The length check comes before the duplicate check, and is only
-        // known at the frame end.
-        CQF_RX_WHY_DUP: begin
-          ev0_valid = 1'b1;
-          ev0_id    = end_length_bad_q ? {CQF_PLANE_GLOBAL, CQF_CG_LENGTH}
-                                       : seq_ev_base | {8'd0, CQF_CK_DUPLICATE};
-        end
-        default: begin
-          if (end_length_bad_q) begin
-            ev0_valid = 1'b1;
-            ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_LENGTH};
-          end else if (missing_q != 8'd0) begin
-            ev0_valid = 1'b1;
-            ev0_id    = seq_ev_base | {8'd0, CQF_CK_MISSING};
-            ev0_inc   = missing_q;
-          end else if (reorder_q) begin
-            ev0_valid = 1'b1;
-            ev0_id    = seq_ev_base | {8'd0, CQF_CK_REORDER};
-          end
-        end
-      endcase
-    end
-  end
-
-  wire commit_good = !end_abort_q && !end_length_bad_q && (why_q == CQF_RX_WHY_NONE);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_commit     <= 1'b0;
-      ev_push        <= 1'b0;
-      ev_data        <= {CQF_RX_EV_W{1'b0}};
-      ev1_q          <= 1'b0;
-      ev1_id_q       <= {CQF_CNT_IDX_W{1'b0}};
-      irq_overflow   <= 1'b0;
-      irq_abort      <= 1'b0;
-      seq_wr_en      <= 1'b0;
-      seq_wr_addr    <= {CQF_RX_SEQ_ADDR_W{1'b0}};
-      seq_wr_data    <= {CQF_RX_SEQ_W{1'b0}};
-      seq_known_q    <= {CQF_RX_SEQ_DEPTH{1'b0}};
-      last_wr_q      <= 1'b0;
-      last_wr_addr_q <= {CQF_RX_SEQ_ADDR_W{1'b0}};
-      last_wr_data_q <= {CQF_RX_SEQ_W{1'b0}};
-    end else begin
-      chk_commit   <= commit_now;
-      irq_overflow <= commit_now && end_abort_q && end_ovf_q;
-      irq_abort    <= commit_now && end_abort_q;
-      seq_wr_en    <= commit_now && commit_good && seq_update_q;
-      seq_wr_addr  <= seq_addr_q;
-      seq_wr_data  <= seq_state_q;
-      if (commit_now && commit_good && seq_update_q) begin
-        seq_known_q[seq_addr_q] <= 1'b1;
-        last_wr_q               <= 1'b1;
-        last_wr_addr_q          <= seq_addr_q;
-        last_wr_data_q          <= seq_state_q;
-      end
-      if (commit_now) begin
-        ev_push  <= ev0_valid;
-        ev_data  <= {ev0_id, ev0_inc};
-        ev1_q    <= ev1_valid;
-        ev1_id_q <= ev1_id;
-      end else begin
-        ev_push <= ev1_q;
-        ev_data <= {ev1_id_q, 8'd1};
-        ev1_q   <= 1'b0;
-      end
-    end
-  end
+  // COUNTER EVENTS
+  cqf_rx_event u_event (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ev_commit    (commit_now),
+      .ev_abort     (end_abort_q),
+      .ev_overflow  (end_ovf_q),
+      .ev_length_bad(end_length_bad_q),
+      .ev_why       (why_q),
+      .ev_plane     (plane_q),
+      .ev_entry     (entry_q),
+      .ev_missing   (missing_q),
+      .ev_reorder   (reorder_q),
+      .chk_commit   (chk_commit),
+      .ev_push      (ev_push),
+      .ev_data      (ev_data),
+      .irq_overflow (irq_overflow),
+      .irq_abort    (irq_abort)
+  );
 
 endmodule

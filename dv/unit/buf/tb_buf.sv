@@ -571,7 +571,7 @@ module tb_buf;
           now,
           buf_used_blocks,
           dut.blk_free_count,
-          dut.credq_count
+          dut.u_admit.credq_count
       );
   end
 

@@ -1,0 +1,157 @@
+// Buffer admission of opens against the block and descriptor reservations, and their credits.
+module cqf_buf_admit #(
+    parameter integer BLOCKS = 6144
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [31:0] adm_cmd_time,
+    input  wire [13:0] adm_cmd_bytes,
+    input  wire [31:0] adm_time_now_lo,
+    input  wire        adm_cx_live,
+    input  wire        adm_cx_tag_match,
+    input  wire [ 1:0] adm_cx_state,
+    input  wire [ 6:0] adm_cx_cnt,
+    input  wire [12:0] adm_cx_res,
+    input  wire        adm_ring_full,
+    input  wire        adm_open,
+    input  wire        adm_seal,
+    input  wire        adm_unreserve,
+    input  wire [12:0] adm_unreserve_blocks,
+    input  wire        adm_apply_credit,
+    output reg  [ 2:0] adm_code,
+    output wire [ 8:0] adm_need,
+    output wire        adm_credit_ready,
+    output wire        adm_credit_known,
+    output reg         adm_credit_stale,
+    output wire [12:0] buf_used_blocks,
+    output wire [12:0] buf_peak_blocks,
+    output wire        buf_irq_exhaust
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_buf.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer BLK_W = CQF_BLK_IDX_W;
+  localparam integer DESC_W = CQF_DESC_IDX_W;
+  localparam [BUF_TOT_W-1:0] BLOCKS_C = BLOCKS[BUF_TOT_W-1:0];
+  localparam [BUF_TOT_W-1:0] DESCS_C = CQF_NUM_DESC[BUF_TOT_W-1:0];
+  localparam [BUF_CCNT_W-1:0] CTX_DESC_MAX = CQF_CTX_DESC_MAX[BUF_CCNT_W-1:0];
+
+  // CREDIT HEAD
+  wire credq_head_valid;
+  wire [BUF_CR_W-1:0] credq_head;
+  wire credq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [DESC_W:0] credq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] credit_due = credq_head[BUF_CR_DUE_LO+:32];
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
+  wire [31:0] credit_age = adm_cmd_time - credit_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign adm_credit_ready = credq_head_valid && !credit_age[31];
+  assign adm_credit_known = credq_empty || credq_head_valid;
+
+  // A credit no open has taken is returned CQF_CREDIT_MARGIN after it fell due, so its
+  // age never reaches the sign bit and the status falls while no fragment arrives. The
+  // compare is registered, which holds because the head only moves on a pop.
+  wire [31:0] credit_lag = adm_time_now_lo - credit_due;
+  wire credit_overdue = !credit_lag[31] && (credit_lag >= CQF_CREDIT_MARGIN);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_credit_stale <= 1'b0;
+    end else begin
+      adm_credit_stale <= credq_head_valid && !adm_apply_credit && credit_overdue;
+    end
+  end
+
+  // OPEN CHECK
+  reg [BUF_TOT_W-1:0] res_blocks_q;
+  reg [BUF_TOT_W-1:0] res_descs_q;
+  reg [BLK_W-1:0] peak_q;
+
+  assign adm_need = {1'b0, adm_cmd_bytes[BUF_BYTES_W-1:BUF_BLK_SHIFT]} +
+                    {{(BUF_NEED_W - 1) {1'b0}}, |adm_cmd_bytes[BUF_BLK_SHIFT-1:0]};
+  wire [BUF_TOT_W-1:0] blocks_after = res_blocks_q + {{(BUF_TOT_W - BUF_NEED_W) {1'b0}}, adm_need};
+
+  always @(*) begin
+    if (adm_cx_live && !adm_cx_tag_match) begin
+      adm_code = BUF_RSP_CTX_BUSY;
+    end else if (adm_cx_state == BUF_CTX_SEALED) begin
+      adm_code = BUF_RSP_CTX_SEALED;
+    end else if ((adm_cx_cnt >= CTX_DESC_MAX) || adm_ring_full) begin
+      adm_code = BUF_RSP_DESC_LIMIT;
+    end else if (blocks_after > BLOCKS_C) begin
+      adm_code = BUF_RSP_EXHAUST;
+    end else if (res_descs_q >= DESCS_C) begin
+      adm_code = BUF_RSP_DESC_EMPTY;
+    end else begin
+      adm_code = BUF_RSP_OK;
+    end
+  end
+
+  wire                admit = adm_open && (adm_code == BUF_RSP_OK);
+
+  // CREDIT QUEUE
+  // Sized for the descriptor pool: every queued credit still holds at least one reserved
+  // descriptor, so the queue cannot overflow.
+  wire                credit_push = adm_seal && (adm_cx_cnt != {BUF_CCNT_W{1'b0}});
+  wire [        31:0] credit_new_due = adm_cmd_time + CQF_CREDIT_CYC;
+  wire [BUF_CR_W-1:0] credit_new = {adm_cx_cnt, adm_cx_res, credit_new_due};
+
+  cqf_buf_credq #(
+      .DEPTH (CQF_NUM_DESC),
+      .ADDR_W(DESC_W),
+      .WIDTH (BUF_CR_W)
+  ) u_credq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credq_push      (credit_push),
+      .credq_push_data (credit_new),
+      .credq_head_valid(credq_head_valid),
+      .credq_head_data (credq_head),
+      .credq_pop       (adm_apply_credit),
+      .credq_empty     (credq_empty),
+      .credq_count     (credq_count)
+  );
+
+  // RESERVATION TOTALS
+  wire [BUF_TOT_W-1:0] cred_blocks = {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
+  wire [BUF_TOT_W-1:0] cred_descs = {
+    {(BUF_TOT_W - BUF_CCNT_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CCNT_W]
+  };
+  reg exhaust_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_blocks_q <= {BUF_TOT_W{1'b0}};
+      res_descs_q  <= {BUF_TOT_W{1'b0}};
+      peak_q       <= {BLK_W{1'b0}};
+      exhaust_q    <= 1'b0;
+    end else begin
+      exhaust_q <= adm_open && ((adm_code == BUF_RSP_EXHAUST) || (adm_code == BUF_RSP_DESC_EMPTY));
+      if (adm_apply_credit) begin
+        res_blocks_q <= res_blocks_q - cred_blocks;
+        res_descs_q  <= res_descs_q - cred_descs;
+      end else if (admit) begin
+        res_blocks_q <= blocks_after;
+        res_descs_q  <= res_descs_q + 1'b1;
+        if (blocks_after[BLK_W-1:0] > peak_q) begin
+          peak_q <= blocks_after[BLK_W-1:0];
+        end
+      end else if (adm_unreserve) begin
+        res_blocks_q <= res_blocks_q - {1'b0, adm_unreserve_blocks};
+        res_descs_q  <= res_descs_q - 1'b1;
+      end
+    end
+  end
+
+  assign buf_used_blocks = res_blocks_q[BLK_W-1:0];
+  assign buf_peak_blocks = peak_q;
+  assign buf_irq_exhaust = exhaust_q;
+
+endmodule
