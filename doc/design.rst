@@ -212,8 +212,21 @@ are kept in modules of their own:
   with its RAM, the known bits and the forward of the last commit. It
   reads in stage 3, takes the distance in stage 4 and the case (first,
   ahead, duplicate, reorder) in stage 5, and writes at the commit.
-- ``cqf_rx_event`` turns a committed frame into at most two counter
-  events and the overflow and abort interrupts.
+- ``cqf_rx_event`` turns a committed frame into at most one counter
+  event and the abort interrupt.
+
+A frame cut or lost because the ingress FIFO is full is counted by the
+writer on the MAC side (``cqf_rx_wr``). The 8-bit count crosses in Gray
+code through ``cqf_sync``, and ``cqf_rx_ovf`` sends each batch of new
+cuts as one ``OVERFLOW`` and one ``ABORT`` event, with the batch size as
+the increment, and pulses both interrupts. The cut marker that later
+leaves the FIFO only ends the frame in the parser and counts nothing. The
+batch takes the event queue only while at least six entries are free, so
+the two frames that the parser may already have taken still fit. From the
+cut to the event queue takes about ten radio cycles, far below the
+1,024-cycle counter bound, whatever the FIFO and the message bus do. The
+count and its receiver are reset by the crossing reset, so a reset of
+either domain within those cycles loses a batch, as it loses the FIFO.
 
 Windows (``cqf_win``)
 ---------------------

@@ -284,7 +284,11 @@ only there, whatever checks it passed. Nothing it did stays. A frame cut by
 the FIFO filling is also counted under ``OVERFLOW`` and raises
 ``IRQ_OVERFLOW``. The ingress FIFO holds 64 beats; the MAC is never
 backpressured in operation, because the core drains it faster than
-25 Gb/s except while a downstream unit stalls.
+25 Gb/s except while a downstream unit stalls. The ``ABORT`` and
+``OVERFLOW`` events of a frame cut or lost by the FIFO filling are made
+when the MAC side cuts it, and ``IRQ_OVERFLOW`` and ``IRQ_ABORT`` rise
+with them, so the counter read bound below holds for them while the FIFO
+stays full behind a stall.
 
 Every counter event of a frame other than ``ABORT`` and ``OVERFLOW`` is
 made only if the frame ends good.

@@ -10,6 +10,7 @@ rtl/time/cqf_time.v
 rtl/rx/cqf_rx.v
 rtl/rx/cqf_rx_seq.v
 rtl/rx/cqf_rx_event.v
+rtl/rx/cqf_rx_ovf.v
 rtl/rx/cqf_rx_check.v
 rtl/rx/cqf_rx_out.v
 rtl/rx/cqf_rx_parse.v

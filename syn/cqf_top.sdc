@@ -57,6 +57,13 @@ set_max_delay -ignore_clock_latency $radio_period -from $rd_gray -to $rd_gray_sy
 set_false_path -hold -from $wr_gray -to $wr_gray_sync
 set_false_path -hold -from $rd_gray -to $rd_gray_sync
 
+# The ingress overflow count crosses the same way, in Gray code.
+set ovf_gray [get_cells -hierarchical *u_wr.wr_ovf_gray*]
+set ovf_gray_sync [get_cells -hierarchical *u_ovf.u_sync.sync_q?0?*]
+
+set_max_delay -ignore_clock_latency $radio_period -from $ovf_gray -to $ovf_gray_sync
+set_false_path -hold -from $ovf_gray -to $ovf_gray_sync
+
 # A FIFO word is read on the other clock only after its write pointer has
 # passed the synchronizer, two read cycles or more after the write. One radio
 # period, the shorter of the two, from the storage flops is therefore enough.

@@ -55,6 +55,8 @@ module cqf_rx (
   localparam [CQF_RX_PQ_ADDR_W:0] PqRoom = PqRoomCount[CQF_RX_PQ_ADDR_W:0];
   localparam [CQF_RX_DQ_ADDR_W:0] DqRoom = DqRoomCount[CQF_RX_DQ_ADDR_W:0];
   localparam [CQF_RX_EV_ADDR_W:0] EvRoom = EvRoomCount[CQF_RX_EV_ADDR_W:0];
+  localparam integer EvOvfRoomCount = CQF_RX_EV_DEPTH - 6;  // frames in flight and one count
+  localparam [CQF_RX_EV_ADDR_W:0] EvOvfRoom = EvOvfRoomCount[CQF_RX_EV_ADDR_W:0];
 
   // CROSSING RESETS
   // Either raw pin clears both sides of the crossing at once. Each side is
@@ -85,6 +87,7 @@ module cqf_rx (
   wire                    wr_open;
   wire [      LevelW-1:0] wr_level;
   wire                    wr_ready;
+  wire [             7:0] wr_ovf_gray;
 
   cqf_rx_wr u_wr (
       .clk_mac      (clk_mac),
@@ -100,7 +103,8 @@ module cqf_rx (
       .wr_valid     (wr_valid),
       .wr_data      (wr_data),
       .wr_open      (wr_open),
-      .wr_level     (wr_level)
+      .wr_level     (wr_level),
+      .wr_ovf_gray  (wr_ovf_gray)
   );
 
   // INGRESS FIFO
@@ -187,6 +191,7 @@ module cqf_rx (
   wire [        DqW-1:0] dq_in;
   wire                   ev_push;
   wire [CQF_RX_EV_W-1:0] ev_in;
+  wire                   chk_irq_abort;
 
   cqf_rx_check u_check (
       .clk              (clk_radio),
@@ -217,9 +222,28 @@ module cqf_rx (
       .chk_commit       (chk_commit),
       .ev_push          (ev_push),
       .ev_data          (ev_in),
-      .irq_overflow     (rx_irq_overflow),
-      .irq_abort        (rx_irq_abort)
+      .irq_abort        (chk_irq_abort)
   );
+
+  // OVERFLOW COUNT
+  wire                   ovf_push;
+  wire [CQF_RX_EV_W-1:0] ovf_data;
+  wire                   ovf_irq_abort;
+  reg                    ovf_room_q;
+
+  cqf_rx_ovf u_ovf (
+      .clk             (clk_radio),
+      .rst_n           (xrst_radio_n),
+      .ovf_gray        (wr_ovf_gray),
+      .ovf_room        (ovf_room_q),
+      .ovf_slot        (!ev_push),
+      .ovf_push        (ovf_push),
+      .ovf_data        (ovf_data),
+      .ovf_irq_overflow(rx_irq_overflow),
+      .ovf_irq_abort   (ovf_irq_abort)
+  );
+
+  assign rx_irq_abort = chk_irq_abort || ovf_irq_abort;
 
   // QUEUES
   wire                      pq_valid;
@@ -280,9 +304,9 @@ module cqf_rx (
   ) u_ev (
       .clk           (clk_radio),
       .rst_n         (rst_radio_n),
-      .fifo_in_valid (ev_push),
+      .fifo_in_valid (ev_push || ovf_push),
       .fifo_in_ready (ev_in_ready),
-      .fifo_in_data  (ev_in),
+      .fifo_in_data  (ev_push ? ev_in : ovf_data),
       .fifo_out_valid(rx_ev_valid),
       .fifo_out_ready(rx_ev_ready),
       .fifo_out_data (ev_out),
@@ -299,6 +323,16 @@ module cqf_rx (
       room_q <= 1'b0;
     end else begin
       room_q <= (pq_count <= PqRoom) && (dq_count <= DqRoom) && (ev_count <= EvRoom);
+    end
+  end
+
+  // The overflow count takes two entries only above the room kept for frames
+  // already taken, so it never pushes into a full event queue.
+  always @(posedge clk_radio or negedge rst_radio_n) begin
+    if (!rst_radio_n) begin
+      ovf_room_q <= 1'b0;
+    end else begin
+      ovf_room_q <= (ev_count <= EvOvfRoom);
     end
   end
 

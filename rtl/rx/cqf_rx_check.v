@@ -33,7 +33,6 @@ module cqf_rx_check (
     output wire         chk_commit,
     output wire         ev_push,
     output wire [ 18:0] ev_data,
-    output wire         irq_overflow,
     output wire         irq_abort
 );
 
@@ -584,7 +583,6 @@ module cqf_rx_check (
       .chk_commit   (chk_commit),
       .ev_push      (ev_push),
       .ev_data      (ev_data),
-      .irq_overflow (irq_overflow),
       .irq_abort    (irq_abort)
   );
 

@@ -14,7 +14,6 @@ module cqf_rx_event (
     output reg         chk_commit,
     output reg         ev_push,
     output reg  [18:0] ev_data,
-    output reg         irq_overflow,
     output reg         irq_abort
 );
 
@@ -24,27 +23,21 @@ module cqf_rx_event (
   `include "cqf_rx.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Events of the frame: at most two, the second sent one cycle later.
+  // One event per frame.
   reg                     ev0_valid;
   reg [CQF_CNT_IDX_W-1:0] ev0_id;
   reg [              7:0] ev0_inc;
-  reg                     ev1_valid;
-  reg [CQF_CNT_IDX_W-1:0] ev1_id;
   reg [CQF_CNT_IDX_W-1:0] seq_ev_base;
-  reg                     ev1_q;
-  reg [CQF_CNT_IDX_W-1:0] ev1_id_q;
 
   always @(*) begin
     seq_ev_base = {ev_plane, ev_entry, 2'b11, 3'b000};
     ev0_valid   = 1'b0;
     ev0_id      = {CQF_CNT_IDX_W{1'b0}};
     ev0_inc     = 8'd1;
-    ev1_valid   = 1'b0;
-    ev1_id      = {CQF_PLANE_GLOBAL, CQF_CG_OVERFLOW};
+    // A frame cut by the ingress FIFO was counted on the MAC side already.
     if (ev_abort) begin
-      ev0_valid = 1'b1;
+      ev0_valid = !ev_overflow;
       ev0_id    = {CQF_PLANE_GLOBAL, CQF_CG_ABORT};
-      ev1_valid = ev_overflow;
     end else begin
       case (ev_why)
         CQF_RX_WHY_DA: begin
@@ -106,27 +99,15 @@ module cqf_rx_event (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_commit   <= 1'b0;
-      ev_push      <= 1'b0;
-      ev_data      <= {CQF_RX_EV_W{1'b0}};
-      ev1_q        <= 1'b0;
-      ev1_id_q     <= {CQF_CNT_IDX_W{1'b0}};
-      irq_overflow <= 1'b0;
-      irq_abort    <= 1'b0;
+      chk_commit <= 1'b0;
+      ev_push    <= 1'b0;
+      ev_data    <= {CQF_RX_EV_W{1'b0}};
+      irq_abort  <= 1'b0;
     end else begin
-      chk_commit   <= ev_commit;
-      irq_overflow <= ev_commit && ev_abort && ev_overflow;
-      irq_abort    <= ev_commit && ev_abort;
-      if (ev_commit) begin
-        ev_push  <= ev0_valid;
-        ev_data  <= {ev0_id, ev0_inc};
-        ev1_q    <= ev1_valid;
-        ev1_id_q <= ev1_id;
-      end else begin
-        ev_push <= ev1_q;
-        ev_data <= {ev1_id_q, 8'd1};
-        ev1_q   <= 1'b0;
-      end
+      chk_commit <= ev_commit;
+      irq_abort  <= ev_commit && ev_abort && !ev_overflow;
+      ev_push    <= ev_commit && ev0_valid;
+      ev_data    <= {ev0_id, ev0_inc};
     end
   end
 

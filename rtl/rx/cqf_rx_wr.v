@@ -13,7 +13,8 @@ module cqf_rx_wr (
     output reg          wr_valid,
     output reg  [154:0] wr_data,
     input  wire         wr_open,
-    input  wire [  6:0] wr_level
+    input  wire [  6:0] wr_level,
+    output reg  [  7:0] wr_ovf_gray
 );
 
   `include "cqf_defs.vh"
@@ -25,6 +26,7 @@ module cqf_rx_wr (
   localparam [LevelW-1:0] RoomForBeat = RoomForBeatCount[LevelW-1:0];
   localparam [LevelW-1:0] RoomForMark = RoomForMarkCount[LevelW-1:0];
   localparam integer LostW = 8;
+  localparam integer OvfW = 8;
 
   reg              mid_frame_q;  // MAC stream is inside a frame
   reg              writing_q;  // current frame goes into the FIFO
@@ -102,6 +104,23 @@ module cqf_rx_wr (
       end else if (write_lost && !lose_frame) begin
         lost_q <= lost_q - 1'b1;
       end
+    end
+  end
+
+  // OVERFLOW COUNT
+  // A frame cut or lost by the FIFO filling is counted here, when it happens,
+  // and the count crosses in Gray code. Its marker behind the stalled FIFO
+  // counts nothing, so a long stall does not delay the counter.
+  reg  [OvfW-1:0] ovf_count_q;
+  wire [OvfW-1:0] ovf_count_next = ovf_count_q + {{(OvfW - 1) {1'b0}}, (lose_frame || write_cut)};
+
+  always @(posedge clk_mac or negedge xrst_mac_n) begin
+    if (!xrst_mac_n) begin
+      ovf_count_q <= {OvfW{1'b0}};
+      wr_ovf_gray <= {OvfW{1'b0}};
+    end else begin
+      ovf_count_q <= ovf_count_next;
+      wr_ovf_gray <= ovf_count_next ^ (ovf_count_next >> 1);
     end
   end
 
