@@ -257,6 +257,9 @@ module cqf_time (
   reg carry_q;
   reg [CQF_TIME_W-1:0] target_q;  // local time at which the derived state is loaded
   reg [CQF_TIME_W-1:0] epoch_q;
+  reg [WordW-1:0] diff_hi_q;  // high word of target minus epoch, without a borrow
+  reg [WordW-1:0] diff_hi_borrow_q;  // the same with the borrow taken
+  reg [WordW-1:0] target_hi_borrow_q;  // high word of the target minus one
   reg [CQF_TIME_W-1:0] div_num_q;
   reg [RemW-1:0] div_rem_q;
   reg [RemW-1:0] div_den_q;
@@ -383,12 +386,16 @@ module cqf_time (
       StTargetHi: begin
         target_q[CQF_TIME_W-1:WordW] <= target_q[CQF_TIME_W-1:WordW] + {{(WordW - 1) {1'b0}}, carry_q};
       end
+      // Both high words are formed beside the low word, and the borrow only
+      // picks one, because a subtract with a borrow in does not fit the stage
+      // ahead of the divider's input mux.
       StEpochLo: begin
         {carry_q, div_num_q[WordW-1:0]} <= {1'b0, target_q[WordW-1:0]} - {1'b0, epoch_q[WordW-1:0]};
+        diff_hi_q <= target_q[CQF_TIME_W-1:WordW] - epoch_q[CQF_TIME_W-1:WordW];
+        diff_hi_borrow_q <= target_q[CQF_TIME_W-1:WordW] + ~epoch_q[CQF_TIME_W-1:WordW];
       end
       StEpochHi: begin
-        div_num_q[CQF_TIME_W-1:WordW] <= target_q[CQF_TIME_W-1:WordW] - epoch_q[CQF_TIME_W-1:WordW]
-                                       - {{(WordW - 1) {1'b0}}, carry_q};
+        div_num_q[CQF_TIME_W-1:WordW] <= carry_q ? diff_hi_borrow_q : diff_hi_q;
         div_rem_q <= {RemW{1'b0}};
         div_den_q <= CQF_FRAME_CYC[RemW-1:0];
         div_count_q <= CQF_DIV_FRAME_BITS[CountW-1:0];
@@ -398,9 +405,10 @@ module cqf_time (
         der_offset_q <= div_rem_q;
         {carry_q, der_start_q[WordW-1:0]} <= {1'b0, target_q[WordW-1:0]}
                                            - {{(WordW + 1 - RemW) {1'b0}}, div_rem_q};
+        target_hi_borrow_q <= target_q[CQF_TIME_W-1:WordW] - {{(WordW - 1) {1'b0}}, 1'b1};
       end
       StStartHi: begin
-        der_start_q[CQF_TIME_W-1:WordW] <= target_q[CQF_TIME_W-1:WordW] - {{(WordW - 1) {1'b0}}, carry_q};
+        der_start_q[CQF_TIME_W-1:WordW] <= carry_q ? target_hi_borrow_q : target_q[CQF_TIME_W-1:WordW];
         div_num_q <= {der_offset_q, {(CQF_TIME_W - RemW) {1'b0}}};
         div_rem_q <= {RemW{1'b0}};
         div_den_q <= {{(RemW - SubW) {1'b0}}, SubframeCyc};
