@@ -23,12 +23,15 @@ lint:
 	slang -q --error-limit=20 -Werror -f $(RTL_LIST) --top $(TOP)
 
 elab:
-	$(ELAB) $(ELAB_TOP_OPT) $(TOP) -f $(RTL_LIST)
+	mkdir -p $(BUILD)
+	$(ELAB) $(ELAB_TOP_OPT) $(TOP) -f $(RTL_LIST) > $(BUILD)/elab.log 2>&1 || (cat $(BUILD)/elab.log; exit 1)
+	$(ELAB_CHECK) $(BUILD)/elab.log
 
 test: test-unit test-top
 
 test-unit: test-model
 	UNIT_FLAGS="$(call SIM_RANDINIT,1,cqf_buf)" dv/scripts/run_unit.sh buf
+	UNIT_FILES=files_ul.f BUILD_DIR=$(BUILD)/unit_ul UNIT_FLAGS="$(call SIM_RANDINIT,1,cqf_buf)" dv/scripts/run_unit.sh buf
 	UNIT_FLAGS="$(call SIM_RANDINIT,1,cqf_rel)" dv/scripts/run_unit.sh rel
 	dv/scripts/run_unit.sh comp
 	BUILD_DIR=$(BUILD)/unit-randinit UNIT_FLAGS="$(call SIM_RANDINIT,2,cqf_ulp_comp)" dv/scripts/run_unit.sh comp 2

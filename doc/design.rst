@@ -204,6 +204,30 @@ the common header and, for types 0 and 2, after ``ecpriPcid`` and
 - Every message rx forwards reaches cpl, upl or the delay path, so no
   drop token is needed beyond this point (see win).
 
+The header checks sit in ``cqf_rx_check``, which holds the frame in a
+six-stage pipeline from the captured header to the decision. Two parts
+are kept in modules of their own:
+
+- ``cqf_rx_seq`` holds the SEQ_ID history per plane, eAxC and DU port,
+  with its RAM, the known bits and the forward of the last commit. It
+  reads in stage 3, takes the distance in stage 4 and the case (first,
+  ahead, duplicate, reorder) in stage 5, and writes at the commit.
+- ``cqf_rx_event`` turns a committed frame into at most one counter
+  event and the abort interrupt.
+
+A frame cut or lost because the ingress FIFO is full is counted by the
+writer on the MAC side (``cqf_rx_wr``). The 8-bit count crosses in Gray
+code through ``cqf_sync``, and ``cqf_rx_ovf`` sends each batch of new
+cuts as one ``OVERFLOW`` and one ``ABORT`` event, with the batch size as
+the increment, and pulses both interrupts. The cut marker that later
+leaves the FIFO only ends the frame in the parser and counts nothing. The
+batch takes the event queue only while at least six entries are free, so
+the two frames that the parser may already have taken still fit. From the
+cut to the event queue takes about ten radio cycles, far below the
+1,024-cycle counter bound, whatever the FIFO and the message bus do. The
+count and its receiver are reset by the crossing reset, so a reset of
+either domain within those cycles loses a batch, as it loses the FIFO.
+
 Windows (``cqf_win``)
 ---------------------
 
@@ -260,6 +284,18 @@ Retire port (rel to cpl): ``rel_retire_valid``, ``rel_retire_stream[5:0]``,
 ``rel_retire_slot[15:0]``, no backpressure. The row's live flag is
 cleared if its tag equals the slot.
 
+The table registers every parser item before it acts on it. A section
+then takes two cycles: a compare cycle builds the clash vector against the
+32 entries of the working row and takes the free vector from their valid
+bits, and a reduce cycle picks the lowest free slot and writes the entry.
+The next item waits for the reduce, so its compare sees the row with the
+previous section in it. A message whose last beat also ends a section
+keeps its end item for the cycle after that section's reduce. The table
+therefore takes at most one section every two cycles, while a type 1
+section of two words can arrive every cycle, so a frame packed with
+minimum sections is slowed to that rate by backpressure into the item
+queue.
+
 ``cpl_resolved_ticket`` is the number of C-plane messages whose fate is
 final: row written, rejected, discarded as early or late, or aborted. A
 U-plane message may look up once ``cpl_resolved_ticket - ticket`` is
@@ -274,7 +310,9 @@ configuration, the buffer writer port, ``upl_ev_*``.
 Buffer (``cqf_buf``)
 --------------------
 
-Parameter ``BLOCKS`` (6,144 downlink). Ports on ``clk_radio``:
+Parameter ``BLOCKS`` (6,144 downlink, 5,120 for the capture buffer). The
+unit testbench runs with 512 blocks and, from ``files_ul.f``, with
+5,120. Ports on ``clk_radio``:
 
 .. list-table::
    :header-rows: 1
@@ -333,6 +371,12 @@ descriptor beat and block read. ``wr_rsp_valid`` comes at least 3 cycles
 after the open is taken. The context engine does one operation every two
 cycles, and the descriptor stream and block reads each give at most one
 result every two cycles.
+
+Admission is kept apart from the context table in ``cqf_buf_admit``. It
+holds the block and descriptor reservation totals, the peak, and the
+credit queue of sealed contexts, and answers the open code from the
+context record that the engine read in stage 0. The context table, the
+pending ring, the lists and the data RAM stay in ``cqf_buf``.
 
 Release (``cqf_rel``)
 ---------------------
