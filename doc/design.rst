@@ -57,8 +57,8 @@ bodies.
      - ``cqf_tx``
      - yes
    * - owd
-     - ``cqf_dly_drop``
-     - not yet; delay messages are counted and dropped
+     - ``cqf_owd``
+     - yes
 
 Conventions
 -----------
@@ -882,6 +882,24 @@ way: an offer first raised after two cycles in which local time counted by
 one is eligible, and every offer stays unchanged until taken. It also
 proves the in-progress limit. Its cover task reaches first and
 later packets and a pop within 40 cycles.
+
+Delay measurement (``cqf_owd``)
+-------------------------------
+
+Ports: ``win_dl_*`` in (the delay messages, whose header record carries
+the SOF time as received), the time base, configuration (``cfg_mac_sa``,
+``cfg_ul_da``, ``cfg_ul_vlan_en``, ``cfg_ul_vlan_tci``, ``cfg_ethertype``
+and the ``DM_*`` registers), the frame port to tx, the timestamp port from
+tx, the APB side port for ``DM_START`` and ``DM_RESULT``, ``owd_ev_*``.
+
+Frame port (owd to tx): ``owd_eg_valid``, ``owd_eg_ready``,
+``owd_eg_data[63:0]``, ``owd_eg_keep[7:0]``, ``owd_eg_last`` (the whole
+frame, padded to 60 bytes), with ``owd_eg_launch`` and ``owd_eg_at[31:0]``
+on the first beat: when ``launch`` is set the frame must enter the egress
+crossing at the cycle whose low 32 bits of local time equal ``at``, and tx
+starts no other frame from ``at - 4,096`` until then. Timestamp port (tx to
+owd): ``tx_owd_ts_valid``, ``tx_owd_ts_lost``, ``tx_owd_ts[79:0]``, one
+per delay frame, in order.
 
 Registers (``cqf_csr``)
 -----------------------

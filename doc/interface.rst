@@ -10,8 +10,7 @@ are those of the eCPRI and O-RAN dissectors of tshark.
 
 Uplink IQ from the FFT and the PRACH extractor is compressed as it lands,
 held in a capture buffer and sent as U-plane packets inside the Ta3 window.
-Delay measurement is not built yet: delay messages are counted and
-dropped.
+The block answers and initiates eCPRI one-way delay measurements.
 
 Clocks and resets
 -----------------
@@ -861,6 +860,66 @@ A reset of ``clk_radio`` alone ends a frame in flight toward the MAC with
 timestamp was still outstanding also counts ``TX_LOST``, and the tags
 restart from 0.
 
+Delay measurement
+-----------------
+
+Messages
+~~~~~~~~
+
+An eCPRI one-way delay measurement message (type 5) carries
+measurementId (1 byte), actionType (1 byte), timeStamp (10 bytes, seconds
+in 6 and nanoseconds in 4), compensationValue (8 bytes, signed, ns x 2^16)
+and dummy bytes, which are ignored. A message whose payload is shorter than
+20 bytes, whose actionType is above 5, or whose timeStamp nanoseconds are
+not below 10^9 is dropped and counted ``DELAY_DROP``. Every other message
+counts ``DM_RX`` once.
+
+The block sends its delay messages to ``UL_DA`` from ``MAC_SA``, with the
+egress tag of ``UL_VLAN`` and ``ETHERTYPE``. Each carries the eCPRI common
+header 0x10, type 5, payload size 20, then the 20 bytes above, and is
+padded to 60 bytes. Delay frames share the egress with uplink packets and
+go ahead of any uplink packet that has not started. Each counts ``DM_TX``
+when its egress timestamp comes back, or ``TX_LOST`` as uplink frames do.
+
+Responder
+~~~~~~~~~
+
+A Request (0x00) or Request with Follow_Up (0x01) is answered with a
+Response (0x02) of the same measurementId. Its timeStamp is ``t2``, the
+request's ingress start-of-frame time (``mac_rx_sof_ts``) plus
+``DM_RX_DELAY`` nanoseconds (signed), carried into seconds so that the
+nanoseconds stay below 10^9. Its compensationValue is ``DM_RESP_COMP``.
+Follow_Up (0x05) messages are counted and otherwise ignored.
+
+Initiator
+~~~~~~~~~
+
+A measurement of a measurementId is started by a write to ``DM_START`` or
+by a Remote Request (0x03, one step) or Remote Request with Follow_Up (0x04,
+two step) carrying that measurementId. A start for an id that is still
+waiting for its Response replaces the measurement.
+
+- One step: a Request carries ``t1`` in its timeStamp and ``DM_REQ_COMP``
+  as compensationValue. Its launch cycle ``L`` is the first cycle at least
+  2,048 cycles after the start at which local time is a multiple of 1,536.
+  ``t1`` is the PTP time of ``L``: seconds ``L div 491,520,000`` and
+  nanoseconds ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The
+  frame's first beat is presented to the MAC between ``L`` and ``L`` +
+  64 cycles, and no other frame is sent between ``L - 4,096`` and then.
+- Two step: a Request with Follow_Up carries a zero timeStamp and
+  compensationValue and is sent as soon as the egress is free. When its
+  egress timestamp comes back, a Follow_Up with the same measurementId
+  carries it as timeStamp and ``DM_REQ_COMP`` as compensationValue.
+
+When the Response of a waiting id arrives after the egress timestamp of its
+Request came back, the delay is
+``floor(((t2 - t1) * 2^16 - tCV2 - DM_REQ_COMP) / 2^16)`` nanoseconds, with
+``t1`` the egress timestamp of the Request in both modes and ``tCV2`` the
+Response's compensationValue, and the id stops waiting. ``DM_RESULT[id]``
+keeps the last delay, the minimum and maximum, and a count of delays. A
+Response for an id that is not waiting, or that arrives before its
+Request's egress timestamp, counts ``DM_UNMATCHED`` and is dropped.
+
 Registers
 ---------
 
@@ -970,6 +1029,22 @@ completes with ``pslverr``. Reserved bits read as zero.
      - RW
      - [13:0] bytes of eCPRI header and payload per packet, 1,500 after
        reset, 256 to 9,000
+   * - 0x00C0
+     - ``DM_START``
+     - RW
+     - write: [7:0] measurementId, [8] two step; reads 0
+   * - 0x00C4
+     - ``DM_RX_DELAY``
+     - RW
+     - signed ns added to the ingress time for ``t2``
+   * - 0x00C8, 0x00CC
+     - ``DM_RESP_COMP_LO``, ``DM_RESP_COMP_HI``
+     - RW
+     - compensationValue of Responses
+   * - 0x00D0, 0x00D4
+     - ``DM_REQ_COMP_LO``, ``DM_REQ_COMP_HI``
+     - RW
+     - compensationValue of Requests and Follow_Ups
    * - 0x0100 + 4n
      - ``EAXC_DL[n]``, n = 0 to 15
      - RW
@@ -996,6 +1071,11 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``COUNTER[i]``, i = 0 to 2047
      - RO
      - 32-bit counter, wraps; index below
+   * - 0x4000 + 16i
+     - ``DM_RESULT[i]``, i = 0 to 255
+     - RO, W
+     - +0 last delay, +4 minimum, +8 maximum (signed ns), +12 count; a
+       write to +12 clears the four, reads of a cleared id return 0
 
 Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
 not add up to 16 or whose DU_port width is above 2, a write to ``UL_MTU``
@@ -1038,8 +1118,7 @@ counts ``UL_SENT`` and kind 5 ``UL_LATE`` (see Scheduling). Plane 3 holds the gl
    * - 8
      - ``LENGTH``
    * - 9
-     - ``DELAY_DROP``, delay messages, dropped while delay measurement is
-       not built
+     - ``DELAY_DROP``, malformed delay messages
    * - 10
      - reserved
    * - 11
@@ -1084,6 +1163,12 @@ counts ``UL_SENT`` and kind 5 ``UL_LATE`` (see Scheduling). Plane 3 holds the gl
      - ``TX_LOST``
    * - 31
      - ``TX_TS_UNKNOWN``
+   * - 32
+     - ``DM_RX``
+   * - 33
+     - ``DM_TX``
+   * - 34
+     - ``DM_UNMATCHED``
 
 A counter read returns every event made at least 1,024 cycles before the
 read began. Events made later may or may not be included.

@@ -169,6 +169,9 @@ localparam [8:0]   CQF_CG_UL_CAP_ORDER = 9'd28;
 localparam [8:0]   CQF_CG_UL_EXHAUST   = 9'd29;
 localparam [8:0]   CQF_CG_TX_LOST      = 9'd30;
 localparam [8:0]   CQF_CG_TX_TS_UNKNOWN = 9'd31;
+localparam [8:0]   CQF_CG_DM_RX        = 9'd32;
+localparam [8:0]   CQF_CG_DM_TX        = 9'd33;
+localparam [8:0]   CQF_CG_DM_UNMATCHED = 9'd34;
 // uplink egress counts in plane 2 at streams with mu below 3
 localparam [2:0]   CQF_CK_UL_SENT   = 3'd4;
 localparam [2:0]   CQF_CK_UL_LATE   = 3'd5;

@@ -36,12 +36,19 @@ localparam [15:0] CQF_REG_UL_DA_LO      = 16'h00A8;
 localparam [15:0] CQF_REG_UL_DA_HI      = 16'h00AC;
 localparam [15:0] CQF_REG_UL_VLAN       = 16'h00B0;
 localparam [15:0] CQF_REG_UL_MTU        = 16'h00B4;
+localparam [15:0] CQF_REG_DM_START      = 16'h00C0;
+localparam [15:0] CQF_REG_DM_RX_DELAY   = 16'h00C4;
+localparam [15:0] CQF_REG_DM_RESP_COMP_LO = 16'h00C8;
+localparam [15:0] CQF_REG_DM_RESP_COMP_HI = 16'h00CC;
+localparam [15:0] CQF_REG_DM_REQ_COMP_LO  = 16'h00D0;
+localparam [15:0] CQF_REG_DM_REQ_COMP_HI  = 16'h00D4;
 localparam [15:0] CQF_REG_EAXC_DL0      = 16'h0100;
 localparam [15:0] CQF_REG_EAXC_UL0      = 16'h0140;
 localparam [15:0] CQF_REG_STREAM_DL0    = 16'h0400;
 localparam [15:0] CQF_REG_LATENCY_DL0   = 16'h0500;
 localparam [15:0] CQF_REG_STREAM_UL0    = 16'h0600;
 localparam [15:0] CQF_REG_COUNTER0      = 16'h2000;
+localparam [15:0] CQF_REG_DM_RESULT0    = 16'h4000;
 
 localparam [31:0] CQF_ID_VALUE          = 32'h43514601;
 
