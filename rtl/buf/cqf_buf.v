@@ -251,11 +251,41 @@ module cqf_buf #(
   wire admit = c1_open && (open_code == BUF_RSP_OK);
 
   // end of one pending fragment
-  wire e_orphan = pend_orphan[end_slot];
-  wire [BUF_NEED_W-1:0] e_need = pend_need[end_slot];
-  wire [BLK_W-1:0] e_first = pend_first[end_slot];
-  wire [BLK_W-1:0] e_last = pend_last[end_slot];
-  wire [DESC_W-1:0] e_didx = pend_didx[end_slot];
+  // The fragment is taken from the ring in stage 0, because the ring's read
+  // mux and the record update do not fit one cycle. Nothing writes its slot
+  // between the two stages, as its data is complete before the end is taken.
+  reg e_orphan_q;
+  reg [BUF_NEED_W-1:0] e_need_q;
+  reg [BLK_W-1:0] e_first_q;
+  reg [BLK_W-1:0] e_last_q;
+  reg [DESC_W-1:0] e_didx_q;
+  reg [BUF_BYTES_W-1:0] e_bytes_q;
+  reg [BUF_FDESC_W-1:0] e_desc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_orphan_q <= 1'b0;
+    end else if (issue && at_end) begin
+      e_orphan_q <= pend_orphan[end_slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue && at_end) begin
+      e_need_q  <= pend_need[end_slot];
+      e_first_q <= pend_first[end_slot];
+      e_last_q  <= pend_last[end_slot];
+      e_didx_q  <= pend_didx[end_slot];
+      e_bytes_q <= pend_bytes[end_slot];
+      e_desc_q  <= pend_desc[end_slot];
+    end
+  end
+
+  wire e_orphan = e_orphan_q;
+  wire [BUF_NEED_W-1:0] e_need = e_need_q;
+  wire [BLK_W-1:0] e_first = e_first_q;
+  wire [BLK_W-1:0] e_last = e_last_q;
+  wire [DESC_W-1:0] e_didx = e_didx_q;
   wire e_link = c1_end && !e_orphan && cmd_commit;
   wire e_return = c1_end && (e_orphan || !cmd_commit);
   wire e_unres = c1_end && !e_orphan && !cmd_commit;
@@ -576,7 +606,7 @@ module cqf_buf #(
       .clk        (clk),
       .ram_wr_en  (e_link),
       .ram_wr_addr(e_didx),
-      .ram_wr_data({pend_bytes[end_slot], e_first, pend_desc[end_slot]}),
+      .ram_wr_data({e_bytes_q, e_first, e_desc_q}),
       .ram_rd_en  (info_rd_en),
       .ram_rd_addr(info_rd_addr),
       .ram_rd_data(info_rd_data)
