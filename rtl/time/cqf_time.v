@@ -43,6 +43,7 @@ module cqf_time (
   localparam integer CountW = 7;
   localparam integer WaitW = 8;
   localparam integer WordW = 32;  // 64-bit sums are split into two words
+  localparam integer HalfW = 16;
   localparam [PosW-1:0] SymPerSlot = CQF_SYM_PER_SLOT[PosW-1:0];
   localparam integer HalfOffW = CQF_DIV_SYMBOL_BITS;  // cycles into a half subframe
 
@@ -255,11 +256,13 @@ module cqf_time (
   reg [CQF_MU_W-1:0] mu_q;
   reg [WaitW-1:0] wait_q;
   reg carry_q;
+  reg half_borrow_q;  // borrow out of the low half of target minus epoch
   reg [CQF_TIME_W-1:0] target_q;  // local time at which the derived state is loaded
   reg [CQF_TIME_W-1:0] epoch_q;
   reg [WordW-1:0] diff_hi_q;  // high word of target minus epoch, without a borrow
   reg [WordW-1:0] diff_hi_borrow_q;  // the same with the borrow taken
   reg [WordW-1:0] target_hi_borrow_q;  // high word of the target minus one
+  reg [WordW-RemW-1:0] target_mid_borrow_q;  // low word of the target above the remainder, minus one
   reg [CQF_TIME_W-1:0] div_num_q;
   reg [RemW-1:0] div_rem_q;
   reg [RemW-1:0] div_den_q;
@@ -385,12 +388,16 @@ module cqf_time (
       end
       StTargetHi: begin
         target_q[CQF_TIME_W-1:WordW] <= target_q[CQF_TIME_W-1:WordW] + {{(WordW - 1) {1'b0}}, carry_q};
+        target_mid_borrow_q <= target_q[WordW-1:RemW] - {{(WordW - RemW - 1) {1'b0}}, 1'b1};
+        {half_borrow_q, div_num_q[HalfW-1:0]} <= {1'b0, target_q[HalfW-1:0]} - {1'b0, epoch_q[HalfW-1:0]};
       end
       // Both high words are formed beside the low word, and the borrow only
       // picks one, because a subtract with a borrow in does not fit the stage
-      // ahead of the divider's input mux.
+      // ahead of the divider's input mux. The low word is itself taken in two
+      // halves, the first in the state before.
       StEpochLo: begin
-        {carry_q, div_num_q[WordW-1:0]} <= {1'b0, target_q[WordW-1:0]} - {1'b0, epoch_q[WordW-1:0]};
+        {carry_q, div_num_q[WordW-1:HalfW]} <= {1'b0, target_q[WordW-1:HalfW]} - {1'b0, epoch_q[WordW-1:HalfW]}
+                                              - {{HalfW{1'b0}}, half_borrow_q};
         diff_hi_q <= target_q[CQF_TIME_W-1:WordW] - epoch_q[CQF_TIME_W-1:WordW];
         diff_hi_borrow_q <= target_q[CQF_TIME_W-1:WordW] + ~epoch_q[CQF_TIME_W-1:WordW];
       end
@@ -403,12 +410,15 @@ module cqf_time (
       StStartLo: begin
         der_cnt_q <= div_quot_q;
         der_offset_q <= div_rem_q;
-        {carry_q, der_start_q[WordW-1:0]} <= {1'b0, target_q[WordW-1:0]}
-                                           - {{(WordW + 1 - RemW) {1'b0}}, div_rem_q};
+        {carry_q, der_start_q[RemW-1:0]} <= {1'b0, target_q[RemW-1:0]} - {1'b0, div_rem_q};
         target_hi_borrow_q <= target_q[CQF_TIME_W-1:WordW] - {{(WordW - 1) {1'b0}}, 1'b1};
       end
+      // The remainder is only RemW bits wide, so the borrow out of its
+      // subtract selects the upper bits of the frame start in the next state.
       StStartHi: begin
-        der_start_q[CQF_TIME_W-1:WordW] <= carry_q ? target_hi_borrow_q : target_q[CQF_TIME_W-1:WordW];
+        der_start_q[WordW-1:RemW] <= carry_q ? target_mid_borrow_q : target_q[WordW-1:RemW];
+        der_start_q[CQF_TIME_W-1:WordW] <= (carry_q && (target_q[WordW-1:RemW] == {(WordW - RemW) {1'b0}})) ?
+            target_hi_borrow_q : target_q[CQF_TIME_W-1:WordW];
         div_num_q <= {der_offset_q, {(CQF_TIME_W - RemW) {1'b0}}};
         div_rem_q <= {RemW{1'b0}};
         div_den_q <= {{(RemW - SubW) {1'b0}}, SubframeCyc};
