@@ -4,6 +4,7 @@ rtl/common/cqf_fifo.v
 rtl/common/cqf_ram_1r1w.v
 rtl/common/cqf_ram_sp.v
 rtl/common/cqf_rst_sync.v
+rtl/common/cqf_skid.v
 rtl/common/cqf_sync.v
 rtl/time/cqf_ns2cyc.v
 rtl/time/cqf_time.v

@@ -53,19 +53,47 @@ module cqf_cpl_parse (
   `include "cqf_cpl.vh"
   `include "cqf_ul.vh"
 
+  // INPUT SKID
+  // The window beat and its header are registered ahead of the word stage,
+  // because the window FIFO's read mux and both word steps do not fit one
+  // cycle. Header bits that the parser does not read are trimmed by synthesis.
+  localparam integer SkidW = CQF_WH_W + 64 + 8 + 3;
+
+  wire                cp_valid;
+  wire                cp_ready;
+  wire [        63:0] cp_data;
+  wire [         7:0] cp_keep;
+  wire                cp_first;
+  wire                cp_last;
+  wire                cp_ok;
+  wire [CQF_WH_W-1:0] cp_hdr;
+
+  cqf_skid #(
+      .WIDTH(SkidW)
+  ) u_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (win_cp_valid),
+      .skid_in_ready (win_cp_ready),
+      .skid_in_data  ({win_cp_hdr, win_cp_data, win_cp_keep, win_cp_first, win_cp_last, win_cp_ok}),
+      .skid_out_valid(cp_valid),
+      .skid_out_ready(cp_ready),
+      .skid_out_data ({cp_hdr, cp_data, cp_keep, cp_first, cp_last, cp_ok})
+  );
+
   // MESSAGE HEADER FIELDS
-  wire                      hdr_dir = win_cp_hdr[CQF_MH_DIR];
-  wire [    CQF_EAXC_W-1:0] hdr_eaxc = win_cp_hdr[CQF_MH_EAXC_LO+:CQF_EAXC_W];
-  wire [CQF_EAXC_IDX_W-1:0] hdr_entry = win_cp_hdr[CQF_MH_EIDX_LO+:CQF_EAXC_IDX_W];
-  wire [    CQF_NUM_MU-1:0] hdr_mu_mask = win_cp_hdr[CQF_MH_MUMASK_LO+:CQF_NUM_MU];
-  wire [              15:0] hdr_ticket = win_cp_hdr[CQF_MH_TICKET_LO+:16];
-  wire [               5:0] hdr_start_sym = win_cp_hdr[CQF_MH_SYM_LO+:6];
-  wire [               7:0] hdr_stype = win_cp_hdr[CQF_MH_STYPE_LO+:8];
-  wire [               7:0] hdr_nsec = win_cp_hdr[CQF_MH_NSEC_LO+:8];
-  wire [              15:0] hdr_len = win_cp_hdr[CQF_MH_LEN_LO+:16];
-  wire [               7:0] hdr_frame = win_cp_hdr[CQF_MH_FRAME_LO+:8];
-  wire [               3:0] hdr_subframe = win_cp_hdr[CQF_MH_SUBF_LO+:4];
-  wire [               3:0] hdr_slot_id = win_cp_hdr[CQF_MH_SLOT_LO+:4];
+  wire                      hdr_dir = cp_hdr[CQF_MH_DIR];
+  wire [    CQF_EAXC_W-1:0] hdr_eaxc = cp_hdr[CQF_MH_EAXC_LO+:CQF_EAXC_W];
+  wire [CQF_EAXC_IDX_W-1:0] hdr_entry = cp_hdr[CQF_MH_EIDX_LO+:CQF_EAXC_IDX_W];
+  wire [    CQF_NUM_MU-1:0] hdr_mu_mask = cp_hdr[CQF_MH_MUMASK_LO+:CQF_NUM_MU];
+  wire [              15:0] hdr_ticket = cp_hdr[CQF_MH_TICKET_LO+:16];
+  wire [               5:0] hdr_start_sym = cp_hdr[CQF_MH_SYM_LO+:6];
+  wire [               7:0] hdr_stype = cp_hdr[CQF_MH_STYPE_LO+:8];
+  wire [               7:0] hdr_nsec = cp_hdr[CQF_MH_NSEC_LO+:8];
+  wire [              15:0] hdr_len = cp_hdr[CQF_MH_LEN_LO+:16];
+  wire [               7:0] hdr_frame = cp_hdr[CQF_MH_FRAME_LO+:8];
+  wire [               3:0] hdr_subframe = cp_hdr[CQF_MH_SUBF_LO+:4];
+  wire [               3:0] hdr_slot_id = cp_hdr[CQF_MH_SLOT_LO+:4];
 
   wire                      type0 = (hdr_stype == CPL_STYPE_0);
   wire                      type3 = (hdr_stype == CPL_STYPE_3);
@@ -91,16 +119,16 @@ module cqf_cpl_parse (
     end
     case (sel_mu)
       2'd1: begin
-        sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_VERDICT_LO+:2];
-        sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_verdict = cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_VERDICT_LO+:2];
+        sel_slot    = cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
       end
       2'd2: begin
-        sel_verdict = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_VERDICT_LO+:2];
-        sel_slot    = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_verdict = cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_VERDICT_LO+:2];
+        sel_slot    = cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
       end
       default: begin
-        sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_VERDICT_LO+:2];
-        sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_verdict = cp_hdr[CQF_MH_W+CQF_WR_VERDICT_LO+:2];
+        sel_slot    = cp_hdr[CQF_MH_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
       end
     endcase
   end
@@ -166,7 +194,7 @@ module cqf_cpl_parse (
   reg ps_bad_q;
   reg ps_ext_more_q;
 
-  wire first = win_cp_first;
+  wire first = cp_first;
   wire [CPL_PS_W-1:0] in_state = first ? (start_parse ? CPL_PS_HDR0 : CPL_PS_DONE) : ps_state_q;
   wire [CPL_NSEC_W-1:0] in_sec_left = first ? hdr_nsec : ps_sec_left_q;
   wire [CPL_SKIP_W-1:0] in_skip_left = first ? {CPL_SKIP_W{1'b0}} : ps_skip_left_q;
@@ -182,8 +210,8 @@ module cqf_cpl_parse (
 
   // WORD PRESENCE
   wire [15:0] in_rem = first ? hdr_len : msg_rem_q;
-  wire hi_present = (&win_cp_keep[7:4]) && (in_rem >= 16'd4);
-  wire lo_present = (&win_cp_keep[3:0]) && (in_rem >= 16'd8);
+  wire hi_present = (&cp_keep[7:4]) && (in_rem >= 16'd4);
+  wire lo_present = (&cp_keep[3:0]) && (in_rem >= 16'd8);
   wire [15:0] next_rem = (in_rem >= 16'd8) ? in_rem - 16'd8 : 16'd0;
 
   // TWO WORD STEPS
@@ -216,7 +244,7 @@ module cqf_cpl_parse (
   wire lo_sec_done;
 
   cqf_cpl_word u_word_hi (
-      .word           (win_cp_data[63:32]),
+      .word           (cp_data[63:32]),
       .word_present   (hi_present),
       .type0          (type0),
       .type3          (type3),
@@ -249,7 +277,7 @@ module cqf_cpl_parse (
   );
 
   cqf_cpl_word u_word_lo (
-      .word           (win_cp_data[31:0]),
+      .word           (cp_data[31:0]),
       .word_present   (lo_present),
       .type0          (type0),
       .type3          (type3),
@@ -289,23 +317,23 @@ module cqf_cpl_parse (
   wire lo_hdr1 = lo_present && (hi_state == CPL_PS_HDR1);
   wire hi_hdr2 = hi_present && (in_state == CPL_PS_HDR2);
   wire lo_hdr2 = lo_present && (hi_state == CPL_PS_HDR2);
-  wire [15:0] toff_now = hi_hdr1 ? win_cp_data[47:32] : lo_hdr1 ? win_cp_data[15:0] :
+  wire [15:0] toff_now = hi_hdr1 ? cp_data[47:32] : lo_hdr1 ? cp_data[15:0] :
       first ? 16'd0 : msg_toff_q;
-  wire [7:0] fstr_now = hi_hdr2 ? win_cp_data[63:56] : lo_hdr2 ? win_cp_data[31:24] :
+  wire [7:0] fstr_now = hi_hdr2 ? cp_data[63:56] : lo_hdr2 ? cp_data[31:24] :
       first ? 8'd0 : msg_fstr_q;
-  wire [15:0] cplen_now = hi_hdr2 ? win_cp_data[55:40] : lo_hdr2 ? win_cp_data[23:8] :
+  wire [15:0] cplen_now = hi_hdr2 ? cp_data[55:40] : lo_hdr2 ? cp_data[23:8] :
       first ? 16'd0 : msg_cplen_q;
-  wire [CQF_FREQ_OFF_W-1:0] foff_now = hi_sec_done ? win_cp_data[63:40] : win_cp_data[31:8];
+  wire [CQF_FREQ_OFF_W-1:0] foff_now = hi_sec_done ? cp_data[63:40] : cp_data[31:8];
 
   // BEAT INTAKE
   reg  s1_valid_q;
   reg  run_q;
   wire s1_pop;
   wire s1_ready = run_q && (!s1_valid_q || s1_pop);
-  wire beat = win_cp_valid && s1_ready;
-  wire beat_item = first || hi_sec_done || lo_sec_done || win_cp_last;
+  wire beat = cp_valid && s1_ready;
+  wire beat_item = first || hi_sec_done || lo_sec_done || cp_last;
 
-  assign win_cp_ready = s1_ready;
+  assign cp_ready = s1_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,7 +456,7 @@ module cqf_cpl_parse (
     if (beat && beat_item) begin
       s1_start_q   <= first;
       s1_sec_q     <= hi_sec_done || lo_sec_done;
-      s1_end_q     <= win_cp_last;
+      s1_end_q     <= cp_last;
       s1_kind_q    <= first ? start_kind : msg_kind_q;
       s1_stream_q  <= first ? start_stream : msg_stream_q;
       s1_slot_q    <= first ? start_slot : msg_slot_q;
@@ -442,7 +470,7 @@ module cqf_cpl_parse (
       s1_w1_q      <= hi_sec_done ? hi_w1 : lo_w1;
       s1_sym_q     <= hi_sec_done ? hi_sym : lo_sym;
       s1_comp_q    <= hi_sec_done ? hi_comp : lo_comp;
-      s1_ok_q      <= win_cp_ok;
+      s1_ok_q      <= cp_ok;
       s1_bad_q     <= lo_bad || (lo_state != CPL_PS_DONE);
       s1_ext_q     <= lo_ext_cnt;
       s1_ul_q       <= first ? start_ul : msg_ul_q;
