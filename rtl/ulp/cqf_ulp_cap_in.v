@@ -215,6 +215,9 @@ module cqf_ulp_cap_in (
   // forgets it. The table is read one
   // stage ahead of the compare, so a write made in the cycle of that read is
   // taken from the write register instead.
+  // The symbol table is written a cycle late from the write register, because
+  // the compare and the write enables of all 64 rows do not fit one cycle. A
+  // read in that cycle takes the write register's value.
   reg  [         AUX_W-1:0] aux_s1;
   reg  [              65:0] res_s1;
   reg                       valid_s1;
@@ -239,7 +242,7 @@ module cqf_ulp_cap_in (
   always @(posedge clk) begin
     aux_s1        <= aux_out;
     res_s1        <= res_result;
-    read_sym_s1   <= last_sym_q[res_stream];
+    read_sym_s1   <= (wrote_q && (wrote_stream_q == res_stream)) ? wrote_sym_q : last_sym_q[res_stream];
     read_valid_s1 <= last_valid_q[res_stream];
   end
 
@@ -284,9 +287,11 @@ module cqf_ulp_cap_in (
       last_valid_q <= last_valid_q & cfg_stream_ul_en;
       if (write) begin
         last_valid_q[aux_stream] <= 1'b1;
-        last_sym_q[aux_stream]   <= res_sym;
         wrote_stream_q           <= aux_stream;
         wrote_sym_q              <= res_sym;
+      end
+      if (wrote_q) begin
+        last_sym_q[wrote_stream_q] <= wrote_sym_q;
       end
     end
   end
