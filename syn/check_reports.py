@@ -6,7 +6,7 @@ import re
 import sys
 
 CLOCKS = ("clk_radio", "clk_mac")
-UNITS = ("u_time", "u_rx", "u_win", "u_cpl", "u_upl", "u_dl_buf", "u_rel", "u_csr")
+UNITS = ("u_time", "u_rx", "u_win", "u_cpl", "u_upl", "u_dl_buf", "u_rel", "u_ulc", "u_cap", "u_ul_buf", "u_bld", "u_tx", "u_csr")
 WORST_PATHS = 20
 
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?\d+(?:\.\d+)?)$")
