@@ -33,7 +33,7 @@ foreach line [split [read [open $file_list]] "\n"] {
 
 # Each unit stays a module, built in place with the timing of the whole
 # design, so that its cells can be counted.
-set_keep_hierarchy -in_place cqf_time cqf_rx cqf_win cqf_cpl cqf_upl cqf_buf cqf_rel cqf_csr
+set_keep_hierarchy -in_place cqf_time cqf_rx cqf_win cqf_cpl cqf_upl cqf_buf cqf_rel cqf_ulc cqf_ulp_cap cqf_ulp_bld cqf_tx cqf_csr
 
 read_rtl -top $top -define CQF_MACROS {*}$includes {*}$sources
 read_sdc $sdc
@@ -58,7 +58,7 @@ foreach clock {clk_radio clk_mac} {
 report_checks -path_count 20 -digits 1 > $out_dir/paths.rpt
 report_checks -slack_max 0 -path_count 1000000 -format end -digits 1 > $out_dir/failing.rpt
 
-set units {u_time u_rx u_win u_cpl u_upl u_dl_buf u_rel u_csr}
+set units {u_time u_rx u_win u_cpl u_upl u_dl_buf u_rel u_ulc u_cap u_ul_buf u_bld u_tx u_csr}
 set total [llength [get_cells -hierarchical *]]
 set channel [open $out_dir/units.rpt w]
 set counted 0
