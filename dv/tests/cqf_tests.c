@@ -383,7 +383,7 @@ static void test_filters(void) {
   renumber = 0;
   setup_t s = {1, 12, 2000, 0, 0x00, 80};
   odu_frame_t frame;
-  const uint8_t delay[20] = {1, 0};
+  const uint8_t delay[20] = {1, 6}; /* action type 6, dropped */
   setup(&s, 1, SETUP_CYCLE);
 
   odu_header_t c = header(2, 0);
@@ -1259,7 +1259,7 @@ static void test_registers(void) {
   cmd_read(c++, 0x0044);
   cmd_write(c++, 0x0700, 1);
   cmd_read(c++, 0x0700);
-  cmd_read(c++, 0x4000);
+  cmd_read(c++, 0x5000);
   cmd_write(c++, CQM_REG_COUNTER, 0);
   cmd_write(c++, CQM_REG_TIME_LO, 0);
   cmd_write(c++, CQM_REG_TIME_STEP_HI, 0);
