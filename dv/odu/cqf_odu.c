@@ -132,7 +132,7 @@ void odu_begin(odu_frame_t *frame, const odu_header_t *header) {
   put16(frame, 0);
   note_value(frame, "ecpri.type", header->message_type);
   frame->quiet |= header->revision != 1 || header->concatenation;
-  frame->quiet |= header->message_type != 0 && header->message_type != 2;
+  frame->quiet |= header->message_type != 0 && header->message_type != 2 && header->message_type != 5;
   if (header->message_type == 0 || header->message_type == 2) {
     note_value(frame, "oran_fh_cus.du_port_id", header->eaxc >> 14);
     note_value(frame, "oran_fh_cus.bandsector_id", (header->eaxc >> 8) & 0x3F);
@@ -146,6 +146,28 @@ void odu_begin(odu_frame_t *frame, const odu_header_t *header) {
     put8(frame, header->seq_id);
     put8(frame, (header->e_bit << 7) | (header->subseq & 0x7F));
   }
+}
+
+/* DELAY MEASUREMENT */
+void odu_add_delay(odu_frame_t *frame, const odu_delay_t *message) {
+  uint8_t payload[64] = {0};
+  uint64_t compensation = (uint64_t)message->compensation;
+  int length = message->length ? message->length : 20;
+  payload[0] = message->measurement_id;
+  payload[1] = message->action;
+  for (int i = 0; i < 6; i++) payload[2 + i] = (uint8_t)(message->seconds >> (40 - 8 * i));
+  for (int i = 0; i < 4; i++) payload[8 + i] = (uint8_t)(message->nanoseconds >> (24 - 8 * i));
+  for (int i = 0; i < 8; i++) payload[12 + i] = (uint8_t)(compensation >> (56 - 8 * i));
+  for (int i = 20; i < length && i < (int)sizeof(payload); i++) payload[i] = (uint8_t)(0xD0 + i);
+  odu_add_raw(frame, payload, length);
+
+  /* The dissector decodes none of the fields of a payload shorter than 20 bytes */
+  if (length < 20) return;
+  note_value(frame, "ecpri.measurementid", message->measurement_id);
+  note_value(frame, "ecpri.actiontype", message->action);
+  note(frame, ", \"ecpri.sec\": [%llu]", (unsigned long long)(message->seconds & 0xFFFFFFFFFFFFull));
+  note_value(frame, "ecpri.nanosec", message->nanoseconds);
+  note(frame, ", \"ecpri.compval\": [%llu]", (unsigned long long)compensation);
 }
 
 void odu_add_raw(odu_frame_t *frame, const uint8_t *data, int length) {

@@ -91,6 +91,16 @@ typedef struct {
   odu_usection_t section[ODU_MAX_SECTIONS];
 } odu_uplane_t;
 
+/* ONE-WAY DELAY MEASUREMENT */
+typedef struct {
+  uint8_t measurement_id;
+  uint8_t action;
+  uint64_t seconds; /* 48 bits */
+  uint32_t nanoseconds;
+  int64_t compensation; /* ns x 2^16 */
+  int length;           /* payload bytes, 20 unless cut short or with dummy bytes */
+} odu_delay_t;
+
 int odu_prb_bytes(uint8_t comp_hdr);
 void odu_fill_prbs(uint8_t *out, int prb_count, uint8_t comp_hdr, uint32_t *state);
 void odu_pack_prb(uint8_t *out, const int16_t *iq, uint8_t comp_hdr);
@@ -99,6 +109,7 @@ void odu_fill_qam16(uint8_t *out, int prb_count, uint8_t comp_hdr, int scale, ui
 void odu_begin(odu_frame_t *frame, const odu_header_t *header);
 void odu_add_cplane(odu_frame_t *frame, const odu_cplane_t *message);
 void odu_add_uplane(odu_frame_t *frame, const odu_uplane_t *message);
+void odu_add_delay(odu_frame_t *frame, const odu_delay_t *message);
 void odu_add_raw(odu_frame_t *frame, const uint8_t *data, int length);
 void odu_finish(odu_frame_t *frame, const odu_header_t *header);
 
