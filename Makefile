@@ -43,9 +43,15 @@ test-model:
 	  -o $(BUILD)/model/cqf_bfp_check
 	$(BUILD)/model/cqf_bfp_check
 	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model -Idv/odu dv/model/cqf_model.c dv/model/cqf_model_ul.c \
-	  dv/model/cqf_bfp.c dv/odu/cqf_odu.c dv/model/cqf_model_ul_check.c -o $(BUILD)/model/cqf_model_ul_check
+	  dv/model/cqf_model_dm.c dv/model/cqf_bfp.c dv/odu/cqf_odu.c dv/model/cqf_model_ul_check.c \
+	  -o $(BUILD)/model/cqf_model_ul_check
 	$(BUILD)/model/cqf_model_ul_check $(BUILD)/model/cqf_model_ul_check.pcap
 	python3 dv/scripts/check_pcap.py $(BUILD)/model/cqf_model_ul_check.pcap
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model -Idv/odu dv/model/cqf_model.c dv/model/cqf_model_ul.c \
+	  dv/model/cqf_model_dm.c dv/model/cqf_bfp.c dv/odu/cqf_odu.c dv/model/cqf_model_dm_check.c \
+	  -o $(BUILD)/model/cqf_model_dm_check
+	$(BUILD)/model/cqf_model_dm_check $(BUILD)/model/cqf_model_dm_check.pcap
+	python3 dv/scripts/check_pcap.py $(BUILD)/model/cqf_model_dm_check.pcap
 
 test-top:
 	dv/scripts/run_all.sh dv/tests/tests.list

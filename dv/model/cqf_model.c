@@ -243,6 +243,7 @@ void cqm_reset(void) {
   m.vlan_ctrl = 1;
   m.eaxc_fields = 0x8440;
   cqm_ul_reset();
+  cqm_dm_reset();
 }
 
 uint32_t cqm_ethertype(void) { return m.ethertype; }
@@ -273,6 +274,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
     r.slverr = 1;
     return r;
   }
+  if (cqm_dm_apb(address, write, data, t, timeline_known, &r)) return r;
   if (cqm_ul_apb(address, write, data, &r)) return r;
 
   /* Indexed registers */
@@ -1041,7 +1043,7 @@ void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
       count(CQM_GLOBAL(CQM_LENGTH));
     }
     else
-      count(CQM_GLOBAL(CQM_DELAY_DROP));
+      cqm_dm_message(e + 4, size, length, a);
     return;
   }
   if (!(e[7] >> 7) || (e[7] & 0x7F)) {
@@ -1226,12 +1228,13 @@ int cqm_cover_report(FILE *out) {
   static const char *const kinds[8] = {"ONTIME",    "EARLY",   "LATE",    "CORRUPT",
                                        "DUPLICATE", "MISSING", "REORDER", "EXTENSION"};
   static const char *const planes[3] = {"DLC", "DLU", "ULC"};
-  static const char *const globals[32] = {
+  static const char *const globals[35] = {
       "FILTER_DA",  "FILTER_VLAN", "FILTER_ETYPE", "ECPRI_HDR",  "ECPRI_TYPE", "UNKNOWN_EAXC", "ABORT",
       "OVERFLOW",   "LENGTH",      "DELAY_DROP",   NULL,         "DL_EXHAUST", "DL_DESC",      "CTX_BUSY",
       "CTX_SEALED", "ROW_FULL",    "ROW_OVERLAP",  "ROW_STALE",  "UP_NOMATCH", "UP_RANGE",     "REL_LATE",
       "REL_MISSED", "TIME_STEP",   "UP_DIR",       "UL_SECTION", "UP_DUP_PRB", "SEQ_SUBSEQ",
-      "UL_CAP_DROP", "UL_CAP_ORDER", "UL_EXHAUST", "TX_LOST", "TX_TS_UNKNOWN"};
+      "UL_CAP_DROP", "UL_CAP_ORDER", "UL_EXHAUST", "TX_LOST", "TX_TS_UNKNOWN", "DM_RX", "DM_TX",
+      "DM_UNMATCHED"};
   int missed = 0;
   for (int plane = 0; plane < 3; plane++) {
     for (int kind = 0; kind < 8; kind++) {
@@ -1245,7 +1248,7 @@ int cqm_cover_report(FILE *out) {
       missed += hits == 0;
     }
   }
-  for (int id = 0; id < 32; id++) {
+  for (int id = 0; id < 35; id++) {
     if (!globals[id] || id == CQM_CTX_BUSY || id == CQM_CTX_SEALED || id == CQM_ROW_STALE || id == CQM_UL_EXHAUST)
       continue;
     uint64_t hits = (uint64_t)counter_totals[CQM_GLOBAL(id)] + m.counter[CQM_GLOBAL(id)];
@@ -1256,7 +1259,7 @@ int cqm_cover_report(FILE *out) {
     fprintf(out, "cover %s %u\n", cover_names[point], cover_hits[point]);
     missed += cover_hits[point] == 0;
   }
-  return missed + cqm_ul_cover_report(out);
+  return missed + cqm_ul_cover_report(out) + cqm_dm_cover_report(out);
 }
 
 int cqm_enabled_streams(void) {

@@ -77,7 +77,10 @@ enum {
   CQM_UL_CAP_ORDER,
   CQM_UL_EXHAUST,
   CQM_TX_LOST,
-  CQM_TX_TS_UNKNOWN
+  CQM_TX_TS_UNKNOWN,
+  CQM_DM_RX,
+  CQM_DM_TX,
+  CQM_DM_UNMATCHED
 };
 #define CQM_UL_SENT CQM_DUPLICATE /* plane 2 kinds at streams with mu below 3 */
 #define CQM_UL_LATE CQM_MISSING
@@ -129,12 +132,19 @@ enum {
 #define CQM_REG_UL_DA_HI 0x00AC
 #define CQM_REG_UL_VLAN 0x00B0
 #define CQM_REG_UL_MTU 0x00B4
+#define CQM_REG_DM_START 0x00C0
+#define CQM_REG_DM_RX_DELAY 0x00C4
+#define CQM_REG_DM_RESP_COMP_LO 0x00C8
+#define CQM_REG_DM_RESP_COMP_HI 0x00CC
+#define CQM_REG_DM_REQ_COMP_LO 0x00D0
+#define CQM_REG_DM_REQ_COMP_HI 0x00D4
 #define CQM_REG_EAXC_DL 0x0100
 #define CQM_REG_EAXC_UL 0x0140
 #define CQM_REG_STREAM_DL 0x0400
 #define CQM_REG_LATENCY_DL 0x0500
 #define CQM_REG_STREAM_UL 0x0600
 #define CQM_REG_COUNTER 0x2000
+#define CQM_REG_DM_RESULT 0x4000
 #define CQM_ID_VALUE 0x43514601u
 
 /* Result of an APB access as the model predicts it. A read whose value
@@ -277,6 +287,20 @@ uint32_t cqm_ul_slack(int index);
 void cqm_ul_add_slack(int index, uint32_t amount);
 int cqm_ul_carrier_prefs(char *out, size_t size);
 int cqm_ul_cover_report(FILE *out);
+
+/* DELAY MEASUREMENT */
+void cqm_dm_reset(void);
+int cqm_dm_apb(uint32_t address, int write, uint32_t data, uint64_t t, int timeline_known,
+               cqm_access_t *result);
+void cqm_dm_sof(uint64_t seconds, uint32_t nanoseconds);
+void cqm_dm_message(const uint8_t *payload, int size, int frame_length, uint64_t a);
+int cqm_dm_is_delay(const uint8_t *frame, int length);
+void cqm_dm_frame_start(uint64_t presented);
+int cqm_dm_take(const uint8_t *frame, int length, uint64_t presented, uint64_t now, int cut, cqm_packet_t *out,
+                char *why, size_t why_size);
+void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseconds, uint64_t now);
+int cqm_dm_finish(uint64_t now);
+int cqm_dm_cover_report(FILE *out);
 
 #ifdef __cplusplus
 }

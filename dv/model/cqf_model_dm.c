@@ -1,0 +1,538 @@
+#include <stdarg.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "cqf_model.h"
+
+#define DM_IDS 256
+#define DM_PAYLOAD 20
+#define DM_EXPECTED 1024
+#define DM_RECEIVED 1024
+#define DM_STARTS 16
+#define NS_PER_SECOND 1000000000ll
+#define SECONDS_MASK 0xFFFFFFFFFFFFull
+#define LAUNCH_GRID 1536u
+#define LAUNCH_GAP 2048u
+#define LAUNCH_SLACK 64u
+#define LAUNCH_QUIET 4096u
+#define REMOTE_START_SLACK 1536u /* a Remote Request starts its measurement within this after its frame ends */
+#define SETTLE 1024u             /* events closer than this may reach the design in either order */
+
+enum { ACT_REQUEST, ACT_REQUEST_FOLLOW_UP, ACT_RESPONSE, ACT_REMOTE, ACT_REMOTE_FOLLOW_UP, ACT_FOLLOW_UP };
+
+typedef struct {
+  uint64_t seconds;
+  uint32_t nanoseconds;
+} ptp_t;
+
+typedef struct {
+  int seen, action, id, generation;
+  uint8_t bytes[CQM_MIN_FRAME + 8];
+  int length;
+  int stamp_at;       /* first byte of the timeStamp */
+  int one_step;       /* timeStamp is t1 of a launch cycle the model only bounds */
+  uint64_t launch[2]; /* first and last launch cycle allowed */
+  uint64_t earliest;
+  char belief[512];
+} expected_t;
+
+typedef struct {
+  int action, id;
+  ptp_t stamp;
+  int64_t compensation;
+  uint64_t end;
+} received_t;
+
+typedef struct {
+  int waiting, generation;
+  int stamped;
+  ptp_t t1;
+  uint64_t stamped_at;
+  int unmatched; /* a Response came before the stamp */
+  uint64_t unmatched_at;
+} measurement_t;
+
+typedef struct {
+  int32_t last, minimum, maximum;
+  uint32_t count;
+} result_t;
+
+static struct {
+  uint32_t rx_delay, resp_comp[2], req_comp[2];
+  uint32_t mac_sa_lo, mac_sa_hi, ul_da_lo, ul_da_hi, ul_vlan;
+  ptp_t sof;
+  expected_t expected[DM_EXPECTED];
+  int expected_count;
+  received_t received[DM_RECEIVED];
+  int received_head, received_tail;
+  measurement_t measurement[DM_IDS];
+  result_t result[DM_IDS];
+  uint64_t response_end[DM_IDS];
+  int response_seen[DM_IDS];
+  uint64_t starts[DM_STARTS];
+  int start_count;
+  int errors;
+} dm;
+
+/* COVER POINTS */
+#define DM_COVER_LIST(X)                                                                              \
+  X(DM_RESPONSE_CARRY) X(DM_RESPONSE_BORROW) X(DM_RESPONSE_VLAN) X(DM_FOLLOW_UP_IN) X(DM_START_ONE)   \
+  X(DM_START_TWO) X(DM_REMOTE_ONE) X(DM_REMOTE_TWO) X(DM_FOLLOW_UP_OUT) X(DM_MATCHED) X(DM_NEW_MIN)   \
+  X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_EARLY) X(DM_DROP_SHORT) \
+  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD)
+#define DM_COVER_ENUM(name) COVER_##name,
+#define DM_COVER_NAME(name) #name,
+enum { DM_COVER_LIST(DM_COVER_ENUM) DM_COVER_POINTS };
+static const char *const dm_cover_names[] = {DM_COVER_LIST(DM_COVER_NAME)};
+static uint32_t dm_cover_hits[DM_COVER_POINTS];
+
+static void cover(int point) { dm_cover_hits[point]++; }
+
+int cqm_dm_cover_report(FILE *out) {
+  int missed = 0;
+  for (int point = 0; point < DM_COVER_POINTS; point++) {
+    fprintf(out, "cover %s %u\n", dm_cover_names[point], dm_cover_hits[point]);
+    missed += dm_cover_hits[point] == 0;
+  }
+  return missed;
+}
+
+__attribute__((format(printf, 1, 2))) static void dm_error(const char *format, ...) {
+  va_list args;
+  if (dm.errors++ >= 20) return;
+  va_start(args, format);
+  fprintf(stdout, "ERROR model: delay measurement: ");
+  vfprintf(stdout, format, args);
+  fprintf(stdout, "\n");
+  va_end(args);
+}
+
+void cqm_dm_reset(void) {
+  int errors = dm.errors;
+  memset(&dm, 0, sizeof(dm));
+  dm.errors = errors;
+}
+
+/* PTP ARITHMETIC */
+static uint64_t get(const uint8_t *p, int bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < bytes; i++) value = value << 8 | p[i];
+  return value;
+}
+
+static void put(uint8_t *out, int *at, uint64_t value, int bytes) {
+  for (int i = bytes - 1; i >= 0; i--) out[(*at)++] = (uint8_t)(value >> (8 * i));
+}
+
+/* Seconds wrap at 48 bits, nanoseconds stay below 10^9 */
+static ptp_t ptp_add(ptp_t t, int64_t nanoseconds) {
+  int64_t sum = (int64_t)t.nanoseconds + nanoseconds;
+  int64_t carry = sum / NS_PER_SECOND;
+  sum %= NS_PER_SECOND;
+  if (sum < 0) {
+    sum += NS_PER_SECOND;
+    carry--;
+  }
+  t.seconds = (t.seconds + (uint64_t)carry) & SECONDS_MASK;
+  t.nanoseconds = (uint32_t)sum;
+  return t;
+}
+
+static int64_t ptp_difference(ptp_t later, ptp_t earlier) {
+  int64_t seconds = (int64_t)(((later.seconds - earlier.seconds) & SECONDS_MASK) << 16) >> 16;
+  return seconds * NS_PER_SECOND + (int64_t)later.nanoseconds - (int64_t)earlier.nanoseconds;
+}
+
+static ptp_t ptp_of(uint64_t local) {
+  ptp_t t;
+  cqm_local_to_ptp(local, &t.seconds, &t.nanoseconds);
+  t.seconds &= SECONDS_MASK;
+  return t;
+}
+
+static uint64_t comp_of(const uint32_t *pair) { return (uint64_t)pair[1] << 32 | pair[0]; }
+
+static uint64_t launch_after(uint64_t t) { return (t + LAUNCH_GRID - 1) / LAUNCH_GRID * LAUNCH_GRID; }
+
+/* Radio cycles from a frame's first beat to its last at the MAC */
+static uint64_t frame_cycles(int length) {
+  uint64_t beats = (uint64_t)(length + 7) / 8;
+  return (beats * 2560 + 2033) / 2034;
+}
+
+/* EXPECTED EGRESS FRAMES */
+__attribute__((format(printf, 2, 3))) static void note(expected_t *entry, const char *format, ...) {
+  size_t used = strlen(entry->belief);
+  va_list args;
+  va_start(args, format);
+  vsnprintf(entry->belief + used, sizeof(entry->belief) - used, format, args);
+  va_end(args);
+}
+
+static void note_belief(expected_t *entry, ptp_t stamp, uint64_t compensation) {
+  const uint8_t *b = entry->bytes;
+  entry->belief[0] = 0;
+  note(entry, "{\"eth.dst\": \"%02x:%02x:%02x:%02x:%02x:%02x\"", b[0], b[1], b[2], b[3], b[4], b[5]);
+  if ((dm.ul_vlan >> 16) & 1) note(entry, ", \"vlan.id\": [%u]", dm.ul_vlan & 0xFFF);
+  note(entry, ", \"ecpri.type\": [5], \"ecpri.size\": [%d]", DM_PAYLOAD);
+  note(entry, ", \"ecpri.measurementid\": [%d], \"ecpri.actiontype\": [%d]", entry->id, entry->action);
+  note(entry, ", \"ecpri.sec\": [%llu], \"ecpri.nanosec\": [%u]", (unsigned long long)stamp.seconds, stamp.nanoseconds);
+  note(entry, ", \"ecpri.compval\": [%llu]}", (unsigned long long)compensation);
+}
+
+static void fill(expected_t *entry, ptp_t stamp, uint64_t compensation) {
+  int at = entry->stamp_at;
+  put(entry->bytes, &at, stamp.seconds, 6);
+  put(entry->bytes, &at, stamp.nanoseconds, 4);
+  put(entry->bytes, &at, compensation, 8);
+  note_belief(entry, stamp, compensation);
+}
+
+static expected_t *expect(int action, int id, ptp_t stamp, uint64_t compensation, uint64_t earliest) {
+  expected_t *entry;
+  int at = 0;
+  if (dm.expected_count == DM_EXPECTED) {
+    dm_error("expected frame list full");
+    dm.expected_count = 0;
+  }
+  entry = &dm.expected[dm.expected_count++];
+  memset(entry, 0, sizeof(*entry));
+  entry->action = action;
+  entry->id = id;
+  entry->earliest = earliest;
+  put(entry->bytes, &at, ((uint64_t)(dm.ul_da_hi & 0xFFFF) << 32) | dm.ul_da_lo, 6);
+  put(entry->bytes, &at, ((uint64_t)(dm.mac_sa_hi & 0xFFFF) << 32) | dm.mac_sa_lo, 6);
+  if ((dm.ul_vlan >> 16) & 1) {
+    put(entry->bytes, &at, 0x8100, 2);
+    put(entry->bytes, &at, ((dm.ul_vlan >> 13) & 7) << 13 | (dm.ul_vlan & 0xFFF), 2);
+  }
+  put(entry->bytes, &at, cqm_ethertype(), 2);
+  put(entry->bytes, &at, 0x1005, 2);
+  put(entry->bytes, &at, DM_PAYLOAD, 2);
+  put(entry->bytes, &at, (uint64_t)id, 1);
+  put(entry->bytes, &at, (uint64_t)action, 1);
+  entry->stamp_at = at;
+  at += 18;
+  while (at < CQM_MIN_FRAME) entry->bytes[at++] = 0;
+  entry->length = at;
+  fill(entry, stamp, compensation);
+  return entry;
+}
+
+/* INITIATOR */
+static void start(int id, int two_step, uint64_t first, uint64_t last, int remote) {
+  measurement_t *measurement = &dm.measurement[id];
+  ptp_t zero = {0, 0};
+  if (measurement->waiting) cover(COVER_DM_RESTART);
+  measurement->waiting = 1;
+  measurement->generation++;
+  measurement->stamped = 0;
+  measurement->unmatched = 0;
+  cover(remote ? (two_step ? COVER_DM_REMOTE_TWO : COVER_DM_REMOTE_ONE)
+               : (two_step ? COVER_DM_START_TWO : COVER_DM_START_ONE));
+  if (two_step) {
+    expect(ACT_REQUEST_FOLLOW_UP, id, zero, 0, first)->generation = measurement->generation;
+    return;
+  }
+  expected_t *entry = expect(ACT_REQUEST, id, zero, comp_of(dm.req_comp), first);
+  entry->generation = measurement->generation;
+  entry->one_step = 1;
+  entry->launch[0] = launch_after(first + LAUNCH_GAP);
+  entry->launch[1] = launch_after(last + LAUNCH_GAP);
+  entry->earliest = entry->launch[0];
+}
+
+static void response(const received_t *message) {
+  measurement_t *measurement = &dm.measurement[message->id];
+  result_t *result = &dm.result[message->id];
+  dm.response_end[message->id] = message->end;
+  dm.response_seen[message->id] = 1;
+  if (!measurement->waiting || !measurement->stamped) {
+    cover(measurement->waiting ? COVER_DM_UNMATCHED_EARLY : COVER_DM_UNMATCHED_IDLE);
+    cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
+    if (measurement->waiting) {
+      measurement->unmatched = 1;
+      measurement->unmatched_at = message->end;
+    }
+    return;
+  }
+  if (message->end - measurement->stamped_at < SETTLE)
+    dm_error("scenario: Response for id %d ends %llu cycles after its Request's egress timestamp", message->id,
+             (unsigned long long)(message->end - measurement->stamped_at));
+
+  /* floor(((t2 - t1) * 2^16 - tCV2 - DM_REQ_COMP) / 2^16) */
+  __int128 scaled = (__int128)ptp_difference(message->stamp, measurement->t1) * 65536 - message->compensation -
+                    (int64_t)comp_of(dm.req_comp);
+  __int128 delay = scaled >> 16;
+  if (delay > INT32_MAX || delay < INT32_MIN) dm_error("scenario: delay of id %d beyond 32 bits", message->id);
+  int32_t value = (int32_t)delay;
+  cover(COVER_DM_MATCHED);
+  if (result->count && value < result->minimum) cover(COVER_DM_NEW_MIN);
+  if (result->count && value > result->maximum) cover(COVER_DM_NEW_MAX);
+  result->minimum = result->count == 0 || value < result->minimum ? value : result->minimum;
+  result->maximum = result->count == 0 || value > result->maximum ? value : result->maximum;
+  result->last = value;
+  result->count++;
+  measurement->waiting = 0;
+}
+
+/* Received messages take effect in arrival order, interleaved with egress timestamps by time */
+static void advance(uint64_t t) {
+  while (dm.received_head != dm.received_tail) {
+    received_t *message = &dm.received[dm.received_head % DM_RECEIVED];
+    if ((int64_t)(message->end - t) > 0) return;
+    dm.received_head++;
+    if (message->action == ACT_RESPONSE)
+      response(message);
+    else
+      start(message->id, message->action == ACT_REMOTE_FOLLOW_UP, message->end,
+            message->end + REMOTE_START_SLACK - 1, 1);
+  }
+}
+
+/* INGRESS */
+void cqm_dm_sof(uint64_t seconds, uint32_t nanoseconds) {
+  dm.sof.seconds = seconds & SECONDS_MASK;
+  dm.sof.nanoseconds = nanoseconds;
+}
+
+void cqm_dm_message(const uint8_t *payload, int size, int frame_length, uint64_t a) {
+  uint64_t end = a + frame_cycles(frame_length);
+  if (size < DM_PAYLOAD || payload[1] > ACT_FOLLOW_UP || get(payload + 8, 4) >= (uint64_t)NS_PER_SECOND) {
+    cover(size < DM_PAYLOAD ? COVER_DM_DROP_SHORT : payload[1] > ACT_FOLLOW_UP ? COVER_DM_DROP_ACTION
+                                                                               : COVER_DM_DROP_NS);
+    cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
+    return;
+  }
+  cqm_count(CQM_GLOBAL(CQM_DM_RX));
+  int id = payload[0], action = payload[1];
+  switch (action) {
+    case ACT_REQUEST:
+    case ACT_REQUEST_FOLLOW_UP: {
+      ptp_t t2 = ptp_add(dm.sof, (int32_t)dm.rx_delay);
+      if (t2.seconds != dm.sof.seconds)
+        cover((int32_t)dm.rx_delay < 0 ? COVER_DM_RESPONSE_BORROW : COVER_DM_RESPONSE_CARRY);
+      if ((dm.ul_vlan >> 16) & 1) cover(COVER_DM_RESPONSE_VLAN);
+      expect(ACT_RESPONSE, id, t2, comp_of(dm.resp_comp), end);
+      return;
+    }
+    case ACT_FOLLOW_UP:
+      cover(COVER_DM_FOLLOW_UP_IN);
+      return;
+    default:
+      break;
+  }
+  if (dm.received_tail - dm.received_head == DM_RECEIVED) {
+    dm_error("received message list full");
+    return;
+  }
+  received_t *message = &dm.received[dm.received_tail++ % DM_RECEIVED];
+  message->action = action;
+  message->id = id;
+  message->stamp.seconds = get(payload + 2, 6);
+  message->stamp.nanoseconds = (uint32_t)get(payload + 8, 4);
+  message->compensation = (int64_t)get(payload + 12, 8);
+  message->end = end;
+}
+
+/* REGISTERS */
+int cqm_dm_apb(uint32_t address, int write, uint32_t data, uint64_t t, int timeline_known,
+               cqm_access_t *result) {
+  uint32_t *target = NULL;
+  if (timeline_known) advance(t);
+
+  /* The frame header fields belong to the uplink model, which also answers for them */
+  if (write) {
+    if (address == CQM_REG_MAC_SA_LO) dm.mac_sa_lo = data;
+    if (address == CQM_REG_MAC_SA_HI) dm.mac_sa_hi = data & 0xFFFF;
+    if (address == CQM_REG_UL_DA_LO) dm.ul_da_lo = data;
+    if (address == CQM_REG_UL_DA_HI) dm.ul_da_hi = data & 0xFFFF;
+    if (address == CQM_REG_UL_VLAN) dm.ul_vlan = data & 0x1EFFF;
+  }
+
+  if (address >= CQM_REG_DM_RESULT && address < CQM_REG_DM_RESULT + 16 * DM_IDS) {
+    int id = (int)(address - CQM_REG_DM_RESULT) >> 4, word = (int)(address >> 2) & 3;
+    result_t *stored = &dm.result[id];
+    if (write) {
+      if (word != 3) {
+        result->slverr = 1;
+        return 1;
+      }
+      if (stored->count) cover(COVER_DM_CLEAR);
+      memset(stored, 0, sizeof(*stored));
+      return 1;
+    }
+    if (timeline_known && dm.response_seen[id] && t - dm.response_end[id] < SETTLE)
+      dm_error("scenario: DM_RESULT[%d] read %llu cycles after a Response", id,
+               (unsigned long long)(t - dm.response_end[id]));
+    result->value = word == 0 ? (uint32_t)stored->last : word == 1 ? (uint32_t)stored->minimum
+                                                  : word == 2 ? (uint32_t)stored->maximum : stored->count;
+    return 1;
+  }
+
+  switch (address) {
+    case CQM_REG_DM_START:
+      if (write) {
+        uint64_t first = t, last = t;
+        if (!((data >> 8) & 1) && launch_after(t + LAUNCH_GAP) != launch_after(t + LAUNCH_GAP + 1)) {
+          dm_error("scenario: DM_START at %llu leaves its launch cycle open", (unsigned long long)t);
+          last = t + 1;
+        }
+        start((int)(data & 0xFF), (data >> 8) & 1, first, last, 0);
+      }
+      result->value = 0;
+      return 1;
+    case CQM_REG_DM_RX_DELAY:
+      target = &dm.rx_delay;
+      break;
+    case CQM_REG_DM_RESP_COMP_LO:
+    case CQM_REG_DM_RESP_COMP_HI:
+      target = &dm.resp_comp[address == CQM_REG_DM_RESP_COMP_HI];
+      break;
+    case CQM_REG_DM_REQ_COMP_LO:
+    case CQM_REG_DM_REQ_COMP_HI:
+      target = &dm.req_comp[address == CQM_REG_DM_REQ_COMP_HI];
+      break;
+    default:
+      return 0;
+  }
+  if (write) *target = data;
+  result->value = *target;
+  return 1;
+}
+
+/* EGRESS */
+static int header_offset(const uint8_t *frame) { return 14 + (get(frame + 12, 2) == 0x8100 ? 4 : 0); }
+
+int cqm_dm_is_delay(const uint8_t *frame, int length) {
+  int e;
+  if (length < 18) return 0;
+  e = header_offset(frame);
+  return length >= e + 2 && get(frame + e - 2, 2) == cqm_ethertype() && frame[e + 1] == 5;
+}
+
+void cqm_dm_frame_start(uint64_t presented) { dm.starts[dm.start_count++ % DM_STARTS] = presented; }
+
+static int same_bytes(const expected_t *entry, const uint8_t *frame, int length, int cut, int *first) {
+  int n = cut && length < entry->length ? length : entry->length;
+  if (!cut && length != entry->length) {
+    *first = length < entry->length ? length : entry->length;
+    return 0;
+  }
+  for (int i = 0; i < n; i++) {
+    if (entry->one_step && i >= entry->stamp_at && i < entry->stamp_at + 10) continue;
+    if (frame[i] != entry->bytes[i]) {
+      *first = i;
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/* The one-step Request's t1 must name its launch cycle, and its first beat must follow it closely
+   with the egress quiet before it */
+static void check_launch(expected_t *entry, const uint8_t *frame, uint64_t presented) {
+  ptp_t t1 = {get(frame + entry->stamp_at, 6), (uint32_t)get(frame + entry->stamp_at + 6, 4)};
+  uint64_t launch = cqm_ptp_to_local(t1.seconds, t1.nanoseconds);
+  ptp_t back = ptp_of(launch);
+  if (back.seconds != t1.seconds || back.nanoseconds != t1.nanoseconds || launch % LAUNCH_GRID != 0) {
+    dm_error("one-step Request of id %d carries t1 %llu.%09u, not a launch cycle", entry->id,
+             (unsigned long long)t1.seconds, t1.nanoseconds);
+    return;
+  }
+  if (launch < entry->launch[0] || launch > entry->launch[1])
+    dm_error("one-step Request of id %d launched at %llu, expected %llu%s%llu", entry->id, (unsigned long long)launch,
+             (unsigned long long)entry->launch[0], entry->launch[1] != entry->launch[0] ? " to " : "",
+             entry->launch[1] != entry->launch[0] ? (unsigned long long)entry->launch[1] : 0ull);
+  if ((int64_t)(presented - launch) < 0 || presented - launch > LAUNCH_SLACK)
+    dm_error("one-step Request of id %d presented at %llu, launch cycle %llu", entry->id,
+             (unsigned long long)presented, (unsigned long long)launch);
+  for (int i = 0; i < dm.expected_count; i++) {
+    const expected_t *other = &dm.expected[i];
+    if (other != entry && (int64_t)(other->earliest - (launch - LAUNCH_QUIET)) >= 0 &&
+        (int64_t)(other->earliest - launch) < 0)
+      cover(COVER_DM_LAUNCH_HELD);
+  }
+  int known = dm.start_count < DM_STARTS ? dm.start_count : DM_STARTS;
+  for (int i = 0; i < known; i++) {
+    uint64_t other = dm.starts[i];
+    if (other != presented && (int64_t)(other - (launch - LAUNCH_QUIET)) >= 0 && (int64_t)(other - presented) < 0)
+      dm_error("frame started at %llu, inside the quiet time before the one-step Request launched at %llu",
+               (unsigned long long)other, (unsigned long long)launch);
+  }
+  fill(entry, t1, get(entry->bytes + entry->stamp_at + 10, 8));
+}
+
+int cqm_dm_take(const uint8_t *frame, int length, uint64_t presented, uint64_t now, int cut, cqm_packet_t *out,
+                char *why, size_t why_size) {
+  int e = header_offset(frame), closest = -1, closest_byte = -1;
+  why[0] = 0;
+  advance(now);
+  memset(out, 0, sizeof(*out));
+  if (length < e + 6) {
+    if (!cut) snprintf(why, why_size, "delay frame of %d bytes", length);
+    return cut ? -1 : 1;
+  }
+  int id = frame[e + 4], action = frame[e + 5];
+  for (int i = 0; i < dm.expected_count; i++) {
+    expected_t *entry = &dm.expected[i];
+    int first = 0;
+    if (entry->seen || entry->id != id || entry->action != action) continue;
+    if (!same_bytes(entry, frame, length, cut, &first)) {
+      if (first > closest_byte) closest = i, closest_byte = first;
+      continue;
+    }
+    entry->seen = 1;
+    if ((int64_t)(presented - entry->earliest) < 0)
+      snprintf(why, why_size, "delay frame action %d id %d presented at %llu, before %llu", action, id,
+               (unsigned long long)presented, (unsigned long long)entry->earliest);
+    if (entry->one_step && !cut) check_launch(entry, frame, presented);
+    if (action == ACT_FOLLOW_UP) cover(COVER_DM_FOLLOW_UP_OUT);
+    out->stream = -1;
+    out->job = -1;
+    out->index = i;
+    out->length = length;
+    snprintf(out->belief, sizeof(out->belief), "%s", entry->belief);
+    return why[0] != 0;
+  }
+  if (closest >= 0)
+    snprintf(why, why_size,
+             "delay frame action %d id %d of %d bytes differs from the model at byte %d (0x%02x, expected 0x%02x)",
+             action, id, length, closest_byte, closest_byte < length ? frame[closest_byte] : 0,
+             closest_byte < dm.expected[closest].length ? dm.expected[closest].bytes[closest_byte] : 0);
+  else
+    snprintf(why, why_size, "delay frame action %d id %d that the model does not expect", action, id);
+  return 1;
+}
+
+/* The egress timestamp of a delay frame came back at local time now */
+void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseconds, uint64_t now) {
+  expected_t *entry = &dm.expected[packet->index];
+  measurement_t *measurement = &dm.measurement[entry->id];
+  advance(now);
+  cqm_count(CQM_GLOBAL(CQM_DM_TX));
+  if ((entry->action != ACT_REQUEST && entry->action != ACT_REQUEST_FOLLOW_UP) || !measurement->waiting ||
+      entry->generation != measurement->generation)
+    return;
+  measurement->stamped = 1;
+  measurement->t1.seconds = seconds & SECONDS_MASK;
+  measurement->t1.nanoseconds = nanoseconds;
+  measurement->stamped_at = now;
+  if (measurement->unmatched && now - measurement->unmatched_at < SETTLE)
+    dm_error("scenario: Response for id %d ends %llu cycles before its Request's egress timestamp", entry->id,
+             (unsigned long long)(now - measurement->unmatched_at));
+  if (entry->action == ACT_REQUEST_FOLLOW_UP)
+    expect(ACT_FOLLOW_UP, entry->id, measurement->t1, comp_of(dm.req_comp), now);
+}
+
+/* Every frame the model expects must have left */
+int cqm_dm_finish(uint64_t now) {
+  int missing = 0;
+  advance(now);
+  for (int i = 0; i < dm.expected_count; i++) {
+    const expected_t *entry = &dm.expected[i];
+    if (entry->seen) continue;
+    if (missing++ < 8) dm_error("delay frame action %d id %d never sent", entry->action, entry->id);
+  }
+  return dm.errors;
+}

@@ -1,0 +1,166 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cqf_model.h"
+#include "cqf_odu.h"
+
+#define OWN 0x020000AABBCCull
+#define PEER 0x02DDEEFF0022ull
+
+static int failures;
+static FILE *pcap, *beliefs;
+
+static void expect_int(const char *what, long long got, long long want) {
+  if (got == want) return;
+  failures++;
+  printf("FAIL %s: %lld, expected %lld\n", what, got, want);
+}
+
+static void write_reg(uint32_t address, uint32_t data, uint64_t t) {
+  cqm_access_t r = cqm_apb(address, 1, data, 0xF, t, 1);
+  expect_int("write accepted", r.slverr, 0);
+}
+
+static uint32_t read_reg(uint32_t address, uint64_t t) { return cqm_apb(address, 0, 0, 0, t, 1).value; }
+
+static void put(uint8_t *out, int *at, uint64_t value, int bytes) {
+  for (int i = bytes - 1; i >= 0; i--) out[(*at)++] = (uint8_t)(value >> (8 * i));
+}
+
+/* A padded delay frame as the specification lays it out */
+static uint32_t tag; /* 802.1Q tag of the frames built, 0 for none */
+
+static int delay_frame(uint8_t *b, uint64_t destination, uint64_t source, int id, int action, uint64_t seconds,
+                       uint32_t ns, uint64_t compensation) {
+  int at = 0;
+  memset(b, 0, 64);
+  put(b, &at, destination, 6);
+  put(b, &at, source, 6);
+  if (tag) put(b, &at, 0x81000000u | tag, 4);
+  put(b, &at, 0xAEFE, 2);
+  put(b, &at, 0x10050014, 4);
+  put(b, &at, (uint64_t)id, 1);
+  put(b, &at, (uint64_t)action, 1);
+  put(b, &at, seconds, 6);
+  put(b, &at, ns, 4);
+  put(b, &at, compensation, 8);
+  return 60;
+}
+
+/* A frame the model takes goes to the pcap with the fields the model expects tshark to decode */
+static int take(const uint8_t *b, uint64_t presented, cqm_packet_t *packet) {
+  char why[512];
+  odu_frame_t frame;
+  int length = 60;
+  int result = cqm_dm_take(b, length, presented, presented + 10, 0, packet, why, sizeof(why));
+  if (result) {
+    printf("  model: %s\n", why);
+    return result;
+  }
+  memset(&frame, 0, sizeof(frame));
+  memcpy(frame.bytes, b, (size_t)length);
+  frame.length = length;
+  odu_pcap_write(pcap, &frame, presented);
+  fprintf(beliefs, "%s\n", packet->belief);
+  return result;
+}
+
+int main(int argc, char **argv) {
+  static uint8_t frame[64];
+  static cqm_packet_t packet;
+  const char *path = argc > 1 ? argv[1] : "cqf_model_dm_check.pcap";
+  char name[600];
+  pcap = odu_pcap_open(path);
+  snprintf(name, sizeof(name), "%s.json", path);
+  beliefs = fopen(name, "w");
+  snprintf(name, sizeof(name), "%s.prefs", path);
+  fclose(fopen(name, "w"));
+  if (!pcap || !beliefs) return 1;
+  cqm_reset();
+  write_reg(CQM_REG_MAC_DA_LO, (uint32_t)OWN, 10);
+  write_reg(CQM_REG_MAC_DA_HI, (uint32_t)(OWN >> 32), 11);
+  write_reg(CQM_REG_MAC_SA_LO, (uint32_t)OWN, 12);
+  write_reg(CQM_REG_MAC_SA_HI, (uint32_t)(OWN >> 32), 13);
+  write_reg(CQM_REG_UL_DA_LO, (uint32_t)PEER, 14);
+  write_reg(CQM_REG_UL_DA_HI, (uint32_t)(PEER >> 32), 15);
+  write_reg(CQM_REG_DM_RX_DELAY, 700, 16);
+  write_reg(CQM_REG_DM_RESP_COMP_LO, 0x38000, 17);
+  write_reg(CQM_REG_DM_REQ_COMP_LO, 0x14000, 18);
+
+  /* Responder: 1000.999999800 + 700 ns carries into second 1001 */
+  delay_frame(frame, OWN, PEER, 4, 0, 0, 0, 0);
+  cqm_dm_sof(1000, 999999800u);
+  cqm_frame(frame, 60, 1000, 1);
+  expect_int("DM_RX", cqm_counter(CQM_GLOBAL(CQM_DM_RX)), 1);
+  delay_frame(frame, PEER, OWN, 4, 2, 1001, 500, 0x38000);
+  expect_int("Response with carry", take(frame, 2000, &packet), 0);
+  write_reg(CQM_REG_DM_RX_DELAY, (uint32_t)-1000, 2100);
+  write_reg(CQM_REG_DM_RESP_COMP_LO, (uint32_t)-0x18000, 2101);
+  write_reg(CQM_REG_DM_RESP_COMP_HI, 0xFFFFFFFFu, 2102);
+  write_reg(CQM_REG_UL_VLAN, 1u << 16 | 5u << 13 | 0x123, 2103);
+  delay_frame(frame, OWN, PEER, 5, 1, 0, 0, 0);
+  cqm_dm_sof(1001, 300);
+  cqm_frame(frame, 60, 2200, 1);
+  tag = 0xA123;
+  delay_frame(frame, PEER, OWN, 5, 2, 1000, 999999300u, (uint64_t)-0x18000);
+  expect_int("tagged Response with borrow", take(frame, 2300, &packet), 0);
+  printf("a Response sent twice, which the model must refuse:\n");
+  expect_int("Response sent twice", take(frame, 2400, &packet), 1);
+  tag = 0;
+  write_reg(CQM_REG_UL_VLAN, 0, 2401);
+
+  /* Malformed: action 6, nanoseconds 10^9 */
+  delay_frame(frame, OWN, PEER, 6, 6, 0, 0, 0);
+  cqm_frame(frame, 60, 2500, 1);
+  delay_frame(frame, OWN, PEER, 6, 0, 0, 1000000000u, 0);
+  cqm_frame(frame, 60, 2600, 1);
+  expect_int("DELAY_DROP", cqm_counter(CQM_GLOBAL(CQM_DELAY_DROP)), 2);
+
+  /* One step: a start at 10,000 launches at 12,288 (8 x 1,536), so t1 is 25,000 ns */
+  write_reg(CQM_REG_DM_START, 9, 10000);
+  delay_frame(frame, PEER, OWN, 9, 0, 0, 25000, 0x14000);
+  printf("a launch 65 cycles late, which the model must flag:\n");
+  expect_int("one-step Request late", take(frame, 12288 + 65, &packet), 0);
+  expect_int("late launch flagged", cqm_dm_finish(0) > 0, 1);
+  cqm_reset();
+  write_reg(CQM_REG_MAC_SA_LO, (uint32_t)OWN, 10);
+  write_reg(CQM_REG_MAC_SA_HI, (uint32_t)(OWN >> 32), 11);
+  write_reg(CQM_REG_UL_DA_LO, (uint32_t)PEER, 12);
+  write_reg(CQM_REG_UL_DA_HI, (uint32_t)(PEER >> 32), 13);
+  write_reg(CQM_REG_MAC_DA_LO, (uint32_t)OWN, 14);
+  write_reg(CQM_REG_MAC_DA_HI, (uint32_t)(OWN >> 32), 15);
+  write_reg(CQM_REG_DM_REQ_COMP_LO, 0x14000, 16);
+  int errors = cqm_dm_finish(0);
+  write_reg(CQM_REG_DM_START, 9, 10000);
+  delay_frame(frame, PEER, OWN, 9, 0, 0, 25000, 0x14000);
+  expect_int("one-step Request", take(frame, 12300, &packet), 0);
+  expect_int("no model error", cqm_dm_finish(0) - errors, 0);
+
+  /* Delay: t2 - t1 = 10,000 ns less 0.5 ns and 1.25 ns of compensation, floored */
+  cqm_dm_sent(&packet, 0, 25010, 15000);
+  delay_frame(frame, OWN, PEER, 9, 2, 0, 35010, 0x8000);
+  cqm_dm_sof(0, 40000);
+  cqm_frame(frame, 60, 20000, 1);
+  expect_int("DM_RESULT last", (int32_t)read_reg(CQM_REG_DM_RESULT + 16 * 9, 30000), 9998);
+  expect_int("DM_RESULT count", read_reg(CQM_REG_DM_RESULT + 16 * 9 + 12, 30001), 1);
+  cqm_frame(frame, 60, 31000, 1);
+  expect_int("DM_UNMATCHED", cqm_counter(CQM_GLOBAL(CQM_DM_UNMATCHED)), 0);
+  expect_int("DM_UNMATCHED after", (read_reg(CQM_REG_ID, 33000), cqm_counter(CQM_GLOBAL(CQM_DM_UNMATCHED))), 1);
+  expect_int("DM_TX", cqm_counter(CQM_GLOBAL(CQM_DM_TX)), 1);
+
+  /* Two step: the Follow_Up carries the egress timestamp and DM_REQ_COMP */
+  write_reg(CQM_REG_DM_START, 0x100 | 77, 40000);
+  delay_frame(frame, PEER, OWN, 77, 1, 0, 0, 0);
+  expect_int("two-step Request", take(frame, 40100, &packet), 0);
+  cqm_dm_sent(&packet, 0, 81600, 41000);
+  delay_frame(frame, PEER, OWN, 77, 5, 0, 81600, 0x14000);
+  expect_int("Follow_Up", take(frame, 41100, &packet), 0);
+  expect_int("PSLVERR on a result word", cqm_apb(CQM_REG_DM_RESULT + 4, 1, 0, 0xF, 42000, 1).slverr, 1);
+  expect_int("all sent", cqm_dm_finish(50000) - errors, 0);
+
+  fclose(pcap);
+  fclose(beliefs);
+  printf("%s: %d failures\n", "cqf_model_dm_check", failures);
+  return failures != 0;
+}
