@@ -264,6 +264,7 @@ void cqf_next(int *kind, long long *cycle, int *address, int *write, int *data, 
   *strobe = (int)c->strobe;
   if (c->kind == CMD_FRAME) {
     const sent_frame_t *f = &frames[c->frame];
+    cqm_dm_sof(f->seconds, f->nanoseconds);
     cqm_frame(f->frame.bytes, f->frame.length, f->arrival, !f->bad && !f->cut_beats && !f->lost);
   }
 }
@@ -414,7 +415,8 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   int before = errors;
   uint64_t t = timeline.aligned ? (uint64_t)((int64_t)cycle + timeline.base) : 0;
   cqm_access_t expect = cqm_apb((uint32_t)address, write, (uint32_t)data, c->strobe, t, timeline.aligned);
-  int counter = !write && (uint32_t)address >= CQM_REG_COUNTER;
+  int counter =
+      !write && (uint32_t)address >= CQM_REG_COUNTER && (uint32_t)address < CQM_REG_COUNTER + 4 * CQM_COUNTERS;
   if (getenv("CQM_APB_TRACE"))
     fprintf(stdout, "apb %s 0x%04x at %lld: 0x%08x, model 0x%08x%s\n", write ? "write" : "read",
             (unsigned)address, cycle, (uint32_t)(write ? data : rdata), expect.value,
@@ -643,6 +645,8 @@ int cqf_finish(long long cycle) {
   if (cqm_internal_errors()) report("model ran out of room %d times", cqm_internal_errors());
   if (sc.overflow_possible) check_overflow();
   ul_finish(cycle);
+  if (cqm_dm_finish(timeline.aligned ? (uint64_t)(cycle + timeline.base) : 0))
+    report("delay measurement differs from the model");
   if (command_next < command_count) report("run ended after %d of %d commands", command_next, command_count);
   for (int i = 0; i < CQM_COUNTERS; i++)
     if (cqm_counter(i)) fprintf(stdout, "model: counter 0x%03x = %u\n", i, cqm_counter(i));

@@ -251,12 +251,14 @@ static void write_frame(const cqm_packet_t *packet, const uint8_t *bytes, int le
 }
 
 static void frame_done(long long cycle, int user, int cut) {
-  uint64_t presented, accepted;
+  uint64_t presented, accepted, now;
   char why[512];
   cqm_packet_t *packet = (cqm_packet_t *)malloc(sizeof(cqm_packet_t));
   packet->length = 0;
   dpi_local(rx.presented, &presented);
   dpi_local(rx.accepted, &accepted);
+  dpi_local(cycle, &now);
+  cqm_dm_frame_start(presented);
   rx.active = 0;
   tx.frames++;
 
@@ -269,15 +271,17 @@ static void frame_done(long long cycle, int user, int cut) {
     dpi_error("egress tag %d at cycle %lld, expected %d", rx.tag, rx.accepted, tx.expected_tag & 0xFF);
   tx.expected_tag = rx.tag + 1;
 
-  int result = cqm_ul_take(rx.bytes, rx.length, presented, cut, packet, why, sizeof(why));
+  int delay = cqm_dm_is_delay(rx.bytes, rx.length);
+  int result = delay ? cqm_dm_take(rx.bytes, rx.length, presented, now, cut, packet, why, sizeof(why))
+                     : cqm_ul_take(rx.bytes, rx.length, presented, cut, packet, why, sizeof(why));
   if (result > 0) dpi_error("egress frame at cycle %lld: %s", rx.accepted, why);
   if (result < 0 || (result > 0 && packet->length == 0)) {
     free(packet);
     return;
   }
-  if (cqm_ul_edf_check(packet, presented, why, sizeof(why)))
+  if (!delay && cqm_ul_edf_check(packet, presented, why, sizeof(why)))
     dpi_error("egress frame at cycle %lld out of deadline order: %s", rx.presented, why);
-  if ((int64_t)(accepted - packet->eligible) < 0)
+  if (!delay && (int64_t)(accepted - packet->eligible) < 0)
     dpi_error("egress frame of stream %d sent at %llu, before its eligible time %llu", packet->stream,
               (unsigned long long)accepted, (unsigned long long)packet->eligible);
   if (cut) {
@@ -367,7 +371,11 @@ void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, in
     *tag = pending[slot].corrupt ? (pending[slot].tag ^ 0x80) : pending[slot].tag;
     *seconds = (long long)s;
     *nanoseconds = (int)ns;
-    if (!pending[slot].corrupt) {
+    if (!pending[slot].corrupt && pending[slot].packet->stream < 0) {
+      uint64_t now;
+      dpi_local(cycle, &now);
+      cqm_dm_sent(pending[slot].packet, s, ns, now);
+    } else if (!pending[slot].corrupt) {
       tx.sent++;
       if ((int64_t)(pending[slot].local - pending[slot].packet->deadline) > 0) {
         tx.late++;
