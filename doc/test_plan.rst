@@ -35,7 +35,8 @@ Top-level tests
    * - ``seq_id``
      - SEQ_ID duplicates, gaps, reordering and missing values per DU_port
    * - ``filters``
-     - every filter drop and its counter
+     - every filter drop and its counter, with a delay message of action
+       type 6 as the delay drop
    * - ``abort``
      - bad FCS and MAC abort in the middle of U-plane traffic
    * - ``resets``, ``reset_edges``
@@ -83,8 +84,9 @@ Top-level tests
      - a window commit taking effect at a frame boundary with messages on
        both sides of it
    * - ``registers``
-     - reset values, read and write, every ``pslverr`` case, window
-       commits accepted and refused
+     - reset values, read and write, every ``pslverr`` case (the unmapped
+       probe past ``DM_RESULT`` is at 0x5000), window commits accepted and
+       refused
    * - ``dl_random``
      - constrained-random downlink on fixed seeds. Entries (1 to 16),
        numerology masks, carriers, back-to-back latencies and windows within
@@ -181,6 +183,67 @@ capture buffer occupancy.
 ``make test-model`` also runs a self-test of the packet model on worked
 split cases, decoded by tshark.
 
+Delay measurement tests
+-----------------------
+
+The O-DU generator sends delay messages of every action type, and
+malformed ones, with the dissector's encodings. Egress frames of message
+type 5 are taken out of the uplink matching and compared byte for byte
+with the delay frames the model expects, in any order, each no earlier
+than the event that causes it. Both pcaps are decoded by tshark, and the
+measurement id, action type, timestamp and compensation value must match.
+We also check:
+
+- a Response's ``t2`` against the SOF time that the MAC model put on
+  ``mac_rx_sof_ts`` plus ``DM_RX_DELAY``;
+- a one-step Request's ``t1`` names a cycle on the 1,536-cycle grid that
+  is the launch cycle of its start, its first beat is presented within 64
+  cycles of it, and no other frame starts in the 4,096 cycles before;
+- a Follow_Up carries the egress timestamp that the MAC model returned;
+- every delay in ``DM_RESULT`` from that egress timestamp, with
+  ``DM_RX``, ``DM_TX``, ``DM_UNMATCHED`` and ``DELAY_DROP`` exact.
+
+The model applies Responses and Remote Requests at the end of their frame,
+in time order with the egress timestamps. A Remote Request may start its
+measurement up to 1,536 cycles after its frame ends, so its launch cycle
+is one of two. The tests keep a Response and the timestamp of its Request,
+and a Response and a ``DM_RESULT`` read, at least 1,024 cycles apart, and
+the model flags a scenario that does not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``dm_responder``
+     - Requests and Requests with Follow_Up at several SOF times, one
+       with dummy bytes, ``t2`` carried into the next second and, with a
+       negative ``DM_RX_DELAY``, borrowed from it, a negative
+       compensation, the egress VLAN tag, Follow_Up counted and ignored
+   * - ``dm_initiator``
+     - one-step and two-step ``DM_START``, the O-DU answering with ``t2``
+       and a compensation value, last, minimum, maximum and count of two
+       ids over several measurements, a clear, a start that replaces a
+       waiting measurement, an O-DU Request whose Response falls in the
+       quiet time before a launch
+   * - ``dm_remote``
+     - Remote Request and Remote Request with Follow_Up, and a Request
+       right behind a Remote Request
+   * - ``dm_errors``
+     - short payload, action types 6 and 255, nanoseconds of 10^9 and
+       above (``DELAY_DROP``), and Responses for an id never started,
+       before the Request's egress timestamp and after the match
+       (``DM_UNMATCHED``)
+   * - ``dm_registers``
+     - reset values and every bit of the ``DM_*`` registers, ``DM_START``
+       reading 0, the read-only words and clear of ``DM_RESULT``,
+       ``pslverr`` on unmapped addresses around them and partial strobes
+
+``make test-model`` runs a self-test of the delay model on worked cases:
+carry and borrow of ``t2``, the launch cycle and its 64-cycle bound, the
+delay formula and the Follow_Up.
+
 Unit benches run for the buffer (``dv/unit/buf``) and the release unit
 (``dv/unit/rel``), from a random initial state of the unit as at the top
 level. Every bound checker is disabled by the reset of its domain, except
@@ -198,4 +261,5 @@ test is not built or the test is still to come:
 - disabling a downlink stream under traffic and enabling it again;
 - the capture buffer filled to refusal (``UL_EXHAUST``), which the model
   does not predict;
-- delay measurement.
+- delay measurement with lost egress timestamps, with resets and beside
+  uplink load.
