@@ -81,7 +81,8 @@ First review
      - medium
      - One-step Requests launch on a scheduled cycle on the 1,536-cycle
        grid.
-     - not built
+     - ``dm_initiator``, ``dm_remote`` (known issues until the unit is
+       built)
 
 Second review
 -------------
