@@ -79,8 +79,8 @@ module cqf_upl_resolve (
   wire [10:0] sec_end = {1'b0, start_q} + {1'b0, num_q};
   wire [8:0] entry_start = entry_q[CQF_EN_START_LO+:CQF_PRB_W];
   wire [9:0] entry_end = {1'b0, entry_start} + {1'b0, entry_q[CQF_EN_NUM_LO+:CQF_NUM_PRB_W]};
-  wire        in_range = (num_q != {UPL_NPRB_W{1'b0}}) && (start_q >= {1'b0, entry_start})
-      && (sec_end <= {1'b0, entry_end});
+  wire section_empty = (num_q == {UPL_NPRB_W{1'b0}});
+  wire in_range = (start_q >= {1'b0, entry_start}) && (sec_end <= {1'b0, entry_end});
   wire [UPL_DESC_W-1:0] desc = {
     entry_q[CQF_EN_BEAM_LO+:CQF_BEAM_W],
     entry_q[CQF_EN_REMASK_LO+:CQF_REMASK_W],
@@ -313,7 +313,11 @@ module cqf_upl_resolve (
           end
         end
         R_CHECK: begin
-          if (!hit_q) begin
+          // An empty section counts as out of range whether or not it matched.
+          if (section_empty) begin
+            range_q <= range_q + 1'b1;
+            state_q <= R_DROP;
+          end else if (!hit_q) begin
             nomatch_q <= nomatch_q + 1'b1;
             state_q   <= R_DROP;
           end else if (!in_range) begin
