@@ -386,6 +386,39 @@ the time base, the reader side of ``cqf_buf``, the retire port, the
 beamformer port of ``interface.rst``, ``rel_ev_*`` and
 ``rel_irq_missed``.
 
+The scheduler (``cqf_rel_sched``) sweeps the 64 stream timelines round
+robin, one per cycle, and never stalls. A visit emits the stream's next
+symbol once its seal is less than 96 cycles ahead. Every stream has one
+job slot, so we never hold more than 64 jobs:
+
+- The slot's seal cycle and flags are kept in flops, and the job record
+  in a 64-entry RAM indexed by stream.
+- A visit that finds its slot full leaves the timeline where it is. The
+  job in the slot is earlier than the one that waits.
+- A registered tournament tree, one level per cycle, gives the earliest
+  slot. Its root is 7 cycles behind the slots, so a pop, or a job that is
+  due at once, holds the next pop for that long. The loader takes one
+  job in about six cycles, so this costs nothing in normal operation.
+- A popped slot keeps ``seal + 8,192`` as a lower bound until the sweep
+  visits it again, because the stream's next symbol is at least one
+  symbol length (8,768 cycles or more) later. A bound at the root holds
+  every pop. This keeps seals in release order when the loader has been
+  held up for a long time.
+
+The bound is dropped when a stream restarts. A symbol passed over after
+the restart is emitted with a seal in the past, and it is sealed after
+any job with a later seal that left the tree before the visit that
+emitted it.
+
+Between the scheduler and the port, a symbol needs one of two match
+banks, then a place among four symbol records (two in the decoder, two
+in a FIFO). The loader spends about six cycles on a symbol of one
+fragment. A run of 1-PRB symbols after a long symbol therefore drains
+these places faster than the loader refills them, and a late symbol
+behind the run can start one or more cycles after the previous symbol
+ends. A fix needs more symbols loaded ahead or a loader that overlaps
+seals, and goes through design review first.
+
 Uplink sections (``cpl`` to ``cqf_ulc``)
 ----------------------------------------
 

@@ -4,7 +4,8 @@
 localparam [31:0]  REL_START_GAP_CYC = 32'd4096;   // first release after enable or timeline valid
 localparam [31:0]  REL_HORIZON_CYC  = 32'd96;      // one sweep plus pipeline and stall margin
 localparam integer REL_STAMP_W      = 8;           // visit distance from an enable edge
-localparam integer REL_QUEUE_DEPTH  = 8;           // sorted seal queue
+localparam [31:0]  REL_TREE_LAT     = 32'd7;       // slot change to the root of the earliest-slot tree
+localparam [31:0]  REL_PEND_GAP_CYC = 32'd8192;    // below the shortest symbol
 localparam [5:0]   REL_MU_INVALID   = 6'd3;
 localparam [15:0]  REL_FLUSH_SYMS   = 16'd64;      // symbols past a restart floor that may hold data
 

@@ -63,8 +63,6 @@ module cqf_rel_sched (
   reg                       after_step_q;  // the last restart follows a step
 
   reg     [            5:0] scan_q;
-  wire                      stall;
-  wire                      advance = !stall;
   wire    [         NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
   wire                      valid_rise = time_valid && !time_valid_q;
   integer                   s;
@@ -88,9 +86,7 @@ module cqf_rel_sched (
       end else if (time_step_stb) begin
         step_seen_q <= 1'b1;
       end
-      if (advance) begin
-        pend_q[scan_q] <= 1'b0;
-      end
+      pend_q[scan_q] <= 1'b0;
       for (s = 0; s < NS; s = s + 1) begin
         if (en_rise[s] || valid_rise) begin
           pend_q[s]  <= 1'b1;
@@ -177,7 +173,7 @@ module cqf_rel_sched (
       v0_pend_q   <= 1'b0;
       v0_active_q <= 1'b0;
       v0_tvalid_q <= 1'b0;
-    end else if (advance) begin
+    end else begin
       scan_q      <= scan_q + 6'd1;
       v0_valid_q  <= 1'b1;
       v0_stream_q <= scan_q;
@@ -189,20 +185,18 @@ module cqf_rel_sched (
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      v0_now_q        <= sched_now;
-      v0_start_q      <= sched_now + REL_START_GAP_CYC;
-      v0_delta_q      <= scan_delta;
-      v0_latency_q    <= scan_latency;
-      v0_c_abs_q      <= pub_abs;
-      v0_c_aslot_q    <= pub_aslot;
-      v0_c_air_q      <= pub_air;
-      v0_c_pos_q      <= pub_pos;
-      v0_c_subframe_q <= pub_subframe;
-      v0_c_slot_q     <= pub_slot;
-      v0_c_symbol_q   <= pub_symbol;
-      v0_c_frame_q    <= pub_frame;
-    end
+    v0_now_q        <= sched_now;
+    v0_start_q      <= sched_now + REL_START_GAP_CYC;
+    v0_delta_q      <= scan_delta;
+    v0_latency_q    <= scan_latency;
+    v0_c_abs_q      <= pub_abs;
+    v0_c_aslot_q    <= pub_aslot;
+    v0_c_air_q      <= pub_air;
+    v0_c_pos_q      <= pub_pos;
+    v0_c_subframe_q <= pub_subframe;
+    v0_c_slot_q     <= pub_slot;
+    v0_c_symbol_q   <= pub_symbol;
+    v0_c_frame_q    <= pub_frame;
   end
 
   // STATE RAM
@@ -220,7 +214,7 @@ module cqf_rel_sched (
       .ram_wr_en  (st_wr_en),
       .ram_wr_addr(st_wr_addr),
       .ram_wr_data(st_wr_data),
-      .ram_rd_en  (advance),
+      .ram_rd_en  (1'b1),
       .ram_rd_addr(scan_q),
       .ram_rd_data(st_rd)
   );
@@ -259,7 +253,7 @@ module cqf_rel_sched (
       v1_pend_q   <= 1'b0;
       v1_active_q <= 1'b0;
       v1_tvalid_q <= 1'b0;
-    end else if (advance) begin
+    end else begin
       v1_valid_q  <= v0_valid_q;
       v1_stream_q <= v0_stream_q;
       v1_en_q     <= v0_en_q;
@@ -270,25 +264,23 @@ module cqf_rel_sched (
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      v1_bias_q <= v0_now_q + CQF_LEAD_CYC + {12'd0, v0_latency_q};
-      {v1_target_carry_q, v1_target_low_q} <= {2'b00, v0_start_q[TargetLowW-1:0]}
-                                             - {{(TargetLowW + 2 - REL_STAMP_W) {1'b0}}, v0_delta_q}
-                                             + {2'b00, v0_latency_q};
-      v1_target_high_q <= v0_start_q[WordW-1:TargetLowW];
-      // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
-      v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, v0_latency_q};
-      v1_latency_q <= v0_latency_q;
-      v1_st_q <= st_rd;
-      v1_c_abs_q <= v0_c_abs_q;
-      v1_c_aslot_q <= v0_c_aslot_q;
-      v1_c_air_q <= v0_c_air_q;
-      v1_c_pos_q <= v0_c_pos_q;
-      v1_c_subframe_q <= v0_c_subframe_q;
-      v1_c_slot_q <= v0_c_slot_q;
-      v1_c_symbol_q <= v0_c_symbol_q;
-      v1_c_frame_q <= v0_c_frame_q;
-    end
+    v1_bias_q <= v0_now_q + CQF_LEAD_CYC + {12'd0, v0_latency_q};
+    {v1_target_carry_q, v1_target_low_q} <= {2'b00, v0_start_q[TargetLowW-1:0]}
+                                           - {{(TargetLowW + 2 - REL_STAMP_W) {1'b0}}, v0_delta_q}
+                                           + {2'b00, v0_latency_q};
+    v1_target_high_q <= v0_start_q[WordW-1:TargetLowW];
+    // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
+    v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, v0_latency_q};
+    v1_latency_q <= v0_latency_q;
+    v1_st_q <= st_rd;
+    v1_c_abs_q <= v0_c_abs_q;
+    v1_c_aslot_q <= v0_c_aslot_q;
+    v1_c_air_q <= v0_c_air_q;
+    v1_c_pos_q <= v0_c_pos_q;
+    v1_c_subframe_q <= v0_c_subframe_q;
+    v1_c_slot_q <= v0_c_slot_q;
+    v1_c_symbol_q <= v0_c_symbol_q;
+    v1_c_frame_q <= v0_c_frame_q;
   end
 
   // VISIT, STAGE 1 ARITHMETIC
@@ -337,43 +329,41 @@ module cqf_rel_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v2_valid_q <= 1'b0;
-    end else if (advance) begin
+    end else begin
       v2_valid_q <= v1_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      v2_stream_q <= v1_stream_q;
-      v2_en_q <= v1_en_q;
-      v2_pend_q <= v1_pend_q;
-      v2_active_q <= v1_active_q;
-      v2_tvalid_q <= v1_tvalid_q;
-      v2_st_q <= v1_st_q;
-      v2_long_q <= st_long;
-      v2_air_step_q <= st_air + sym_len;
-      v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
-      v2_release_q <= st_air - {12'd0, v1_latency_q};
-      v2_seal_q <= st_air - v1_latlead_q;
-      v2_seal_due_q <= $signed(seal_diff) < $signed(REL_HORIZON_CYC);
-      v2_target_met_q <= $signed(st_air - st_target) >= 0;
-      v2_target_jump_ok_q <= $signed(st_air + CQF_SUBFRAME_CYC - st_target) < 0;
-      v2_floor_diff_q <= st_abs - st_floor;
-      v2_pub_behind_q <= pub_behind;
-      v2_floor_jump_behind_q <= $signed(st_abs + sym_per_subframe - st_floor) < 0;
-      v2_target_q <= {
-        v1_target_high_q + {{(TargetHighW - 2) {v1_target_carry_q[1]}}, v1_target_carry_q},
-        v1_target_low_q
-      };
-      v2_c_abs_q <= v1_c_abs_q;
-      v2_c_slotabs_q <= v1_c_aslot_q;
-      v2_c_air_q <= v1_c_air_q;
-      v2_c_pos_q <= v1_c_pos_q;
-      v2_c_subframe_q <= v1_c_subframe_q;
-      v2_c_slot_q <= v1_c_slot_q;
-      v2_c_symbol_q <= v1_c_symbol_q;
-      v2_c_frame_q <= v1_c_frame_q;
-    end
+    v2_stream_q <= v1_stream_q;
+    v2_en_q <= v1_en_q;
+    v2_pend_q <= v1_pend_q;
+    v2_active_q <= v1_active_q;
+    v2_tvalid_q <= v1_tvalid_q;
+    v2_st_q <= v1_st_q;
+    v2_long_q <= st_long;
+    v2_air_step_q <= st_air + sym_len;
+    v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
+    v2_release_q <= st_air - {12'd0, v1_latency_q};
+    v2_seal_q <= st_air - v1_latlead_q;
+    v2_seal_due_q <= $signed(seal_diff) < $signed(REL_HORIZON_CYC);
+    v2_target_met_q <= $signed(st_air - st_target) >= 0;
+    v2_target_jump_ok_q <= $signed(st_air + CQF_SUBFRAME_CYC - st_target) < 0;
+    v2_floor_diff_q <= st_abs - st_floor;
+    v2_pub_behind_q <= pub_behind;
+    v2_floor_jump_behind_q <= $signed(st_abs + sym_per_subframe - st_floor) < 0;
+    v2_target_q <= {
+      v1_target_high_q + {{(TargetHighW - 2) {v1_target_carry_q[1]}}, v1_target_carry_q},
+      v1_target_low_q
+    };
+    v2_c_abs_q <= v1_c_abs_q;
+    v2_c_slotabs_q <= v1_c_aslot_q;
+    v2_c_air_q <= v1_c_air_q;
+    v2_c_pos_q <= v1_c_pos_q;
+    v2_c_subframe_q <= v1_c_subframe_q;
+    v2_c_slot_q <= v1_c_slot_q;
+    v2_c_symbol_q <= v1_c_symbol_q;
+    v2_c_frame_q <= v1_c_frame_q;
   end
 
   // VISIT, STAGE 2
@@ -506,13 +496,21 @@ module cqf_rel_sched (
     endcase
   end
 
-  // JOB HOLD
-  reg                  hold_valid_q;
-  reg  [REL_JOB_W-1:0] hold_job_q;
-  reg  [         31:0] hold_seal_q;
-  wire                 hold_take;
-  wire                 emit = (action == ACT_RELEASE) || (action == ACT_SKIP);
-  assign stall = emit && hold_valid_q;
+  // STREAM SLOTS
+  // Each stream holds at most one job, so the sweep never waits on a full queue.
+  // A popped slot keeps a lower bound on the stream's next seal until the sweep
+  // visits it again, so no job passes a symbol that is still being found.
+  reg [NS-1:0] slot_valid_q;
+  reg [NS-1:0] slot_pend_q;
+  reg [31:0] slot_key_q[0:NS-1];
+  wire pop;
+  wire [5:0] pop_idx;
+  wire [31:0] pop_bound;
+
+  wire emit = (action == ACT_RELEASE) || (action == ACT_SKIP);
+  wire slot_busy = slot_valid_q[v2_stream_q];
+  wire emit_ok = emit && !slot_busy;
+  wire visit_free = v2_valid_q && !slot_busy;
 
   wire [REL_JOB_W-1:0] new_job = {
     action == ACT_SKIP,
@@ -527,14 +525,15 @@ module cqf_rel_sched (
     v2_stream_q
   };
 
-  assign st_wr_en   = !stall && (action != ACT_NONE) && (action != ACT_OFF);
+  assign st_wr_en   = (action != ACT_NONE) && (action != ACT_OFF) && !(emit && slot_busy);
   assign st_wr_addr = v2_stream_q;
   assign st_wr_data = st_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q     <= {NS{1'b0}};
-      hold_valid_q <= 1'b0;
+      slot_valid_q <= {NS{1'b0}};
+      slot_pend_q  <= {NS{1'b0}};
       skip_valid   <= 1'b0;
       skip_count   <= 16'd0;
     end else begin
@@ -549,72 +548,133 @@ module cqf_rel_sched (
         skip_valid <= 1'b1;
         skip_count <= 16'd14 << v2_mu;
       end
-      if (hold_take) begin
-        hold_valid_q <= 1'b0;
+      if (visit_free) begin
+        slot_valid_q[v2_stream_q] <= emit_ok;
+        slot_pend_q[v2_stream_q]  <= 1'b0;
       end
-      if (emit && !stall) begin
-        hold_valid_q <= 1'b1;
+      if (pop) begin
+        slot_valid_q[pop_idx] <= 1'b0;
+        slot_pend_q[pop_idx]  <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (emit && !stall) begin
-      hold_job_q  <= new_job;
-      hold_seal_q <= v2_seal_q;
+    if (emit_ok) begin
+      slot_key_q[v2_stream_q] <= v2_seal_q;
+    end
+    if (pop) begin
+      slot_key_q[pop_idx] <= pop_bound;
     end
   end
 
-  // SORTED SEAL QUEUE
-  reg [REL_QUEUE_DEPTH-1:0] q_valid_q;
-  reg [REL_JOB_W-1:0] q_job_q[0:REL_QUEUE_DEPTH-1];
-  reg [31:0] q_seal_q[0:REL_QUEUE_DEPTH-1];
-  wire head_due = q_valid_q[0] && ($signed(sched_now - q_seal_q[0]) >= 0);
-  wire pop = head_due && job_ready;
-  assign hold_take = hold_valid_q && !pop && !q_valid_q[REL_QUEUE_DEPTH-1];
-  assign job_valid = head_due;
-  assign job_data  = q_job_q[0];
+  // JOB RAM
+  wire [REL_JOB_W-1:0] job_rd;
 
-  reg [REL_QUEUE_DEPTH-1:0] go_right;
-  reg [REL_QUEUE_DEPTH-1:0] insert_here;
-  integer i;
-  always @(*) begin
-    for (i = 0; i < REL_QUEUE_DEPTH; i = i + 1) begin
-      go_right[i] = !q_valid_q[i] || ($signed(hold_seal_q - q_seal_q[i]) < 0);
+  cqf_ram_1r1w #(
+      .DEPTH (NS),
+      .WIDTH (REL_JOB_W),
+      .ADDR_W(CQF_STREAM_W)
+  ) u_jobs (
+      .clk        (clk),
+      .ram_wr_en  (emit_ok),
+      .ram_wr_addr(v2_stream_q),
+      .ram_wr_data(new_job),
+      .ram_rd_en  (pop),
+      .ram_rd_addr(pop_idx),
+      .ram_rd_data(job_rd)
+  );
+
+  // EARLIEST SLOT
+  // A registered tournament tree, one level per cycle. Node n has children 2n and
+  // 2n+1, and nodes NS/2 to NS-1 take their children from the slots.
+  localparam integer NODE_W = 1 + 1 + 32 + CQF_STREAM_W;  // {live, job, key, index}
+
+  function [NODE_W-1:0] pick;
+    input [NODE_W-1:0] left;
+    input [NODE_W-1:0] right;
+    reg left_live;
+    reg right_live;
+    reg left_first;
+    begin
+      left_live = left[NODE_W-1];
+      right_live = right[NODE_W-1];
+      left_first = left_live &&
+          (!right_live || ($signed(left[CQF_STREAM_W+:32] - right[CQF_STREAM_W+:32]) <= 0));
+      pick = left_first ? left : right;
+      pick[NODE_W-1] = left_live || right_live;
     end
-    insert_here = go_right & ~{go_right[REL_QUEUE_DEPTH-2:0], 1'b0};
+  endfunction
+
+  reg     [NODE_W-1:0] node_q   [1:NS-1];
+  reg     [NODE_W-1:0] node_next[1:NS-1];
+  wire    [NODE_W-1:0] leaf     [0:NS-1];
+  integer              n;
+
+  genvar g;
+  generate
+    for (g = 0; g < NS; g = g + 1) begin : g_leaf
+      assign leaf[g] = {
+        slot_valid_q[g] || slot_pend_q[g], slot_valid_q[g], slot_key_q[g], g[CQF_STREAM_W-1:0]
+      };
+    end
+  endgenerate
+
+  always @(*) begin
+    for (n = 1; n < NS; n = n + 1) begin
+      if (n >= NS / 2) begin
+        node_next[n] = pick(leaf[2*n-NS], leaf[2*n+1-NS]);
+      end else begin
+        node_next[n] = pick(node_q[2*n], node_q[2*n+1]);
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_valid_q <= {REL_QUEUE_DEPTH{1'b0}};
-    end else if (pop) begin
-      q_valid_q <= {1'b0, q_valid_q[REL_QUEUE_DEPTH-1:1]};
-    end else if (hold_take) begin
-      q_valid_q <= {q_valid_q[REL_QUEUE_DEPTH-2:0], 1'b1};
+      for (n = 1; n < NS; n = n + 1) begin
+        node_q[n] <= {NODE_W{1'b0}};
+      end
+    end else begin
+      for (n = 1; n < NS; n = n + 1) begin
+        node_q[n] <= node_next[n];
+      end
     end
   end
 
-  // Entries shift up on a pop and make room below an insert.
-  always @(posedge clk) begin
-    if (pop) begin
-      for (i = 0; i < REL_QUEUE_DEPTH - 1; i = i + 1) begin
-        q_job_q[i]  <= q_job_q[i+1];
-        q_seal_q[i] <= q_seal_q[i+1];
+  // POP
+  // The tree shows a slot change only after REL_TREE_LAT cycles, so a pop, or a
+  // job that is due at once, holds the next pop that long.
+  wire        win_live = node_q[1][NODE_W-1];
+  wire        win_job = node_q[1][NODE_W-2];
+  wire [31:0] win_key = node_q[1][CQF_STREAM_W+:32];
+  wire        win_due = $signed(sched_now + 32'd1 - win_key) >= 0;
+  wire [31:0] insert_ahead = v2_seal_q - sched_now;
+  wire        insert_due = emit_ok && ($signed(insert_ahead) <= $signed(REL_TREE_LAT + 32'd1));
+  reg  [ 2:0] pop_wait_q;
+  reg         out_valid_q;
+
+  // The next pop waits for the tree anyway, so it also waits for the job to be taken.
+  assign pop       = win_live && win_job && win_due && (pop_wait_q == 3'd0) && !out_valid_q;
+  assign pop_idx   = node_q[1][CQF_STREAM_W-1:0];
+  assign pop_bound = win_key + REL_PEND_GAP_CYC;
+  assign job_valid = out_valid_q;
+  assign job_data  = job_rd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_wait_q  <= 3'd0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (pop || insert_due) begin
+        pop_wait_q <= REL_TREE_LAT[2:0];
+      end else if (pop_wait_q != 3'd0) begin
+        pop_wait_q <= pop_wait_q - 3'd1;
       end
-    end else if (hold_take) begin
-      if (insert_here[0]) begin
-        q_job_q[0]  <= hold_job_q;
-        q_seal_q[0] <= hold_seal_q;
-      end
-      for (i = 1; i < REL_QUEUE_DEPTH; i = i + 1) begin
-        if (insert_here[i]) begin
-          q_job_q[i]  <= hold_job_q;
-          q_seal_q[i] <= hold_seal_q;
-        end else if (go_right[i]) begin
-          q_job_q[i]  <= q_job_q[i-1];
-          q_seal_q[i] <= q_seal_q[i-1];
-        end
+      if (pop) begin
+        out_valid_q <= 1'b1;
+      end else if (job_ready) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
