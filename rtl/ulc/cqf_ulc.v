@@ -21,7 +21,8 @@
 // slot of its stream's numerology (time_sym_aslot) is n + 2 or later, taken
 // as a signed 16-bit distance, while the stream is enabled. It is computed at
 // each use; a background sweep also clears the valid flag of dead rows, one
-// row per cycle, so that the 16-bit distance never wraps back to live.
+// row per cycle, so that the 16-bit distance never wraps back to live, and
+// disabling a stream clears the valid flags of all its rows at once.
 module cqf_ulc (
     input  wire          clk,
     input  wire          rst_n,
@@ -548,6 +549,12 @@ module cqf_ulc (
       sw1_valid_q <= row_valid_q[sweep_row_q] && !sw_written_now;
       if (sw1_kill) begin
         row_valid_q[sw1_row_q] <= 1'b0;
+      end
+      // A disabled stream's rows die at once, so none comes back when it is enabled again.
+      for (i = 0; i < CQF_NUM_ROW; i = i + 1) begin
+        if (!cfg_stream_ul_en[i>>2]) begin
+          row_valid_q[i] <= 1'b0;
+        end
       end
       if (ram_we) begin
         row_valid_q[msg_row] <= 1'b1;
