@@ -171,8 +171,12 @@ capture buffer occupancy.
        capture with no section, faulty uplink sections, ``ROW_OVERLAP``
        and ``ROW_FULL`` in an uplink row
    * - ``ul_resets``
-     - a MAC reset and a radio reset alone with a frame in flight, then
-       traffic on a new alignment
+     - a MAC reset and a radio reset alone with a frame in flight, frames
+       lost in the crossing with their SEQ_IDs skipped and ``TX_LOST`` read
+       exactly, timestamps of frames sent before the radio reset returned
+       after it, no frame started in the quiet time after a reopen, a UL
+       C-plane message judged late with no timeline, then traffic on a new
+       alignment
    * - ``ul_full_load``
      - 8 streams of 273 PRBs at 9-bit BFP and 30 kHz for one slot with
        Ta3_max - Ta3_min = 30 us, every packet inside Ta3, the peak of

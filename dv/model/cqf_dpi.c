@@ -148,6 +148,7 @@ void cmd_reset(uint64_t cycle, int domains, int length) {
   command_t *c = add(CMD_RESET, cycle);
   c->address = (uint32_t)domains;
   c->data = (uint32_t)length;
+  ul_reset_planned(cycle, domains);
 }
 
 /* The last frame sent is cut by a reset, so it never ends good */
@@ -174,7 +175,8 @@ uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_
   if (sc.stamp_late)
     f->nanoseconds = (uint32_t)(((arrival % CQM_CYCLES_PER_SECOND + 1) * 3125u - 1) / 1536u);
   sc.mac_free = arrival + mac_duration(frame->length);
-  add(CMD_FRAME, tb_cycle_of(arrival))->frame = frame_count++;
+  f->cycle = tb_cycle_of(arrival);
+  add(CMD_FRAME, f->cycle)->frame = frame_count++;
   odu_pcap_write(pcap, frame, f->seconds * 1000000000ull + f->nanoseconds);
   if (pcap) {
     FILE *belief = fopen(belief_path, "a");
@@ -292,10 +294,10 @@ void cqf_pps_done(long long cycle) {
 
 /* DPI: RESET */
 void cqf_reset_done(long long cycle, int domains) {
+  ul_reset_done(cycle, domains);
   if (!(domains & RESET_RADIO)) return;
   radio_released = cycle;
   cqm_reset();
-  ul_radio_reset();
   time_capture.valid = 0;
   timeline.aligned = 0;
   bf.active = 0;
@@ -306,6 +308,13 @@ void cqf_reset_done(long long cycle, int domains) {
 /* DPI: FRAMES */
 int cqf_frame_beats(int handle, long long *seconds, int *nanoseconds) {
   const sent_frame_t *f = &frames[handle];
+
+  /* The MAC stamps frames on the timeline of ToD, so a stamp planned on an earlier one is a scenario fault */
+  if (timeline.aligned) {
+    int64_t off = (int64_t)(f->arrival - ((uint64_t)f->cycle + (uint64_t)timeline.base));
+    if (off > (int64_t)CQM_CYCLES_PER_FRAME || off < -(int64_t)CQM_CYCLES_PER_FRAME)
+      report("scenario: frame %d stamped %lld cycles from local time", handle, (long long)off);
+  }
   *seconds = (long long)f->seconds;
   *nanoseconds = (int)f->nanoseconds;
   return f->cut_beats ? f->cut_beats : (f->frame.length + 7) / 8;
@@ -442,13 +451,6 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   if (!write && !expect.slverr && timeline.aligned &&
       (c->flags != APB_IGNORE_DATA || (uint32_t)address == CQM_REG_UL_BUF_STATUS))
     check_bounded((uint32_t)address, (uint32_t)rdata, t, cycle);
-  if (!write && counter && !expect.slverr && cqm_ul_slack((int)(((uint32_t)address - CQM_REG_COUNTER) >> 2))) {
-    uint32_t slack = cqm_ul_slack((int)(((uint32_t)address - CQM_REG_COUNTER) >> 2));
-    if ((uint32_t)rdata - expect.value > slack)
-      report("read 0x%04x expected 0x%08x to 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,
-             expect.value + slack, (uint32_t)rdata, cycle);
-    return errors - before;
-  }
   if (!write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA &&
       (uint32_t)rdata != expect.value) {
     report("read 0x%04x expected 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,

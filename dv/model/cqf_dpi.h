@@ -32,6 +32,7 @@ typedef struct {
 typedef struct {
   odu_frame_t frame;
   uint64_t arrival; /* local time */
+  uint64_t cycle;   /* testbench cycle it is due */
   uint64_t seconds;
   uint32_t nanoseconds;
   int bad;
@@ -84,6 +85,7 @@ typedef struct {
   uint64_t mac_hold_from, mac_hold_until; /* local time, MAC tready held low */
   int ts_drop_every;                      /* every Nth timestamp is not returned */
   int ts_corrupt_every;                   /* every Nth comes back with a tag of no frame */
+  int ts_return_min;                      /* radio cycles before a timestamp comes back, at least */
   uint8_t static_comp;                    /* udCompHdr the dissector assumes without UP_COMP */
   int inside_ta3;                         /* every packet must leave inside Ta3 */
 } ul_scenario_t;
@@ -93,7 +95,8 @@ extern ul_scenario_t ul_sc;
 int cmd_capture(uint64_t not_before, const cqm_capture_t *capture, int gap_percent);
 void capture_fill(cqm_capture_t *capture, int first_prb, int count, uint32_t *state);
 void ul_start(const char *pcap_path);
-void ul_radio_reset(void);
+void ul_reset_planned(uint64_t cycle, int domains);
+void ul_reset_done(long long cycle, int domains);
 void ul_finish(long long cycle);
 
 /* DPI */

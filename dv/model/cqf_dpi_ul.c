@@ -10,6 +10,9 @@
 #define OUTSTANDING 256
 #define UL_READY_CMD 0
 #define UL_READY_MAC 1
+#define QUIET_CYCLES 1308     /* 1,040 MAC cycles after a crossing reopens, in radio cycles */
+#define TS_HOLD_CYCLES 24     /* 16 MAC cycles before a MAC reset, in radio cycles */
+#define MAX_RESETS 16
 
 ul_scenario_t ul_sc;
 
@@ -45,6 +48,7 @@ static struct {
   uint64_t local;
   long long due;
   int drop, corrupt;
+  int stale; /* of a frame sent before a radio reset, matched to nothing */
   cqm_packet_t *packet;
 } pending[OUTSTANDING];
 static int pending_head, pending_tail;
@@ -52,8 +56,11 @@ static int pending_head, pending_tail;
 static struct {
   int expected_tag;
   long long last_due;
-  uint64_t frames, sent, lost, unknown, cut, late;
+  uint64_t frames, sent, lost, unknown, cut, late, stale;
   uint32_t random;
+  long long released; /* last cycle a reset ended */
+  long long mac_resets[MAX_RESETS];
+  int mac_reset_count;
   FILE *pcap;
   char pcap_path[600];
 } tx;
@@ -107,6 +114,7 @@ void ul_start(const char *pcap_path) {
   ul_sc.ulcmd_ready_percent = 100;
   ul_sc.mac_ready_percent = 100;
   tx.random = 0x5EED0u + (uint32_t)sc.seed * 2246822519u;
+  tx.released = -1000000;
   if (pcap_path && pcap_path[0]) {
     char path[700];
     snprintf(tx.pcap_path, sizeof(tx.pcap_path), "%s.tx.pcap", pcap_path);
@@ -117,21 +125,37 @@ void ul_start(const char *pcap_path) {
   }
 }
 
-/* The testbench's MAC drops its timestamps with either reset, so none comes back for an old tag */
-static void drop_pending(int radio) {
-  uint32_t outstanding = 0;
+/* A reset of the MAC side drops the timestamps the MAC still owes, and each of their frames is lost */
+static void drop_pending(void) {
   while (pending_head != pending_tail) {
-    cqm_packet_t *packet = pending[pending_head % OUTSTANDING].packet;
-    if (!pending[pending_head % OUTSTANDING].drop) outstanding++;
-    free(packet);
+    int slot = pending_head % OUTSTANDING;
+    if (!pending[slot].drop && !pending[slot].stale) cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    free(pending[slot].packet);
     pending_head++;
   }
-  if (!radio) cqm_ul_add_slack(CQM_GLOBAL(CQM_TX_LOST), outstanding);
-  tx.expected_tag = 0;
 }
 
-void ul_radio_reset(void) {
-  drop_pending(1);
+/* A reset of the radio side alone leaves the MAC returning the timestamps it owes, which the egress must
+   drop. The counters they would have made were cleared with the rest. */
+static void orphan_pending(void) {
+  for (int i = pending_head; i != pending_tail; i++) {
+    int slot = i % OUTSTANDING;
+    free(pending[slot].packet);
+    pending[slot].packet = NULL;
+    pending[slot].stale = 1;
+  }
+}
+
+void ul_reset_planned(uint64_t cycle, int domains) {
+  if ((domains & RESET_MAC) && tx.mac_reset_count < MAX_RESETS)
+    tx.mac_resets[tx.mac_reset_count++] = (long long)cycle;
+}
+
+void ul_reset_done(long long cycle, int domains) {
+  tx.released = cycle;
+  tx.expected_tag = 0;
+  if (!(domains & RESET_RADIO)) return;
+  orphan_pending();
   for (int p = 0; p < PORTS; p++) {
     if (port[p].next < port[p].count && port[p].beat > 0) captures[port[p].queue[port[p].next]].job = -1;
   }
@@ -291,7 +315,8 @@ static void frame_done(long long cycle, int user, int cut) {
   /* Timestamp, returned in order */
   int n = (int)(tx.frames);
   int slot = pending_tail % OUTSTANDING;
-  long long due = cycle + 4 + (long long)(next_random() % TS_RETURN_MAX);
+  long long due = cycle + 4 + ul_sc.ts_return_min;
+  due += (long long)(next_random() % (TS_RETURN_MAX - ul_sc.ts_return_min));
   if (due <= tx.last_due) due = tx.last_due + 1;
   tx.last_due = due;
   pending[slot].tag = rx.tag;
@@ -316,6 +341,9 @@ int cqf_mac_tx_beat(long long presented, long long accepted, long long data, int
                     int tag, int first) {
   if (first) {
     if (rx.active) dpi_error("egress first beat inside a frame at cycle %lld", accepted);
+    if (presented - tx.released < QUIET_CYCLES)
+      dpi_error("egress frame started at cycle %lld, %lld cycles after a reset ended", presented,
+                presented - tx.released);
     rx.active = 1;
     rx.length = 0;
     rx.presented = presented;
@@ -345,9 +373,15 @@ void cqf_mac_tx_cut(long long cycle) {
 
 void cqf_mac_reset(long long cycle) {
   (void)cycle;
-  drop_pending(0);
+  drop_pending();
   cqm_ul_mac_reset();
-  cqm_ul_add_slack(CQM_GLOBAL(CQM_TX_LOST), 1);
+}
+
+/* No timestamp comes back just before a reset of the MAC side, which may drop it in the crossing */
+static int mac_reset_near(long long cycle) {
+  for (int i = 0; i < tx.mac_reset_count; i++)
+    if (tx.mac_resets[i] >= cycle && tx.mac_resets[i] - cycle <= TS_HOLD_CYCLES) return 1;
+  return 0;
 }
 
 void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, int *nanoseconds) {
@@ -356,7 +390,7 @@ void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, in
     int slot = pending_head % OUTSTANDING;
     uint64_t s;
     uint32_t ns;
-    if (pending[slot].due > cycle) return;
+    if (pending[slot].due > cycle || mac_reset_near(cycle)) return;
     pending_head++;
     if (pending[slot].drop) {
       free(pending[slot].packet);
@@ -367,7 +401,8 @@ void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, in
     *tag = pending[slot].corrupt ? (pending[slot].tag ^ 0x80) : pending[slot].tag;
     *seconds = (long long)s;
     *nanoseconds = (int)ns;
-    if (!pending[slot].corrupt) {
+    tx.stale += pending[slot].stale;
+    if (!pending[slot].corrupt && !pending[slot].stale) {
       tx.sent++;
       if ((int64_t)(pending[slot].local - pending[slot].packet->deadline) > 0) {
         tx.late++;
@@ -411,7 +446,9 @@ void ul_finish(long long cycle) {
     }
   }
   fprintf(stdout,
-          "model: %llu egress frames, %llu timestamps matched, %llu late, %llu lost, %llu unknown tags, %llu cut\n",
+          "model: %llu egress frames, %llu timestamps matched, %llu late, %llu lost, %llu unknown tags, %llu cut, "
+          "%llu returned after a radio reset\n",
           (unsigned long long)tx.frames, (unsigned long long)tx.sent, (unsigned long long)tx.late,
-          (unsigned long long)tx.lost, (unsigned long long)tx.unknown, (unsigned long long)tx.cut);
+          (unsigned long long)tx.lost, (unsigned long long)tx.unknown, (unsigned long long)tx.cut,
+          (unsigned long long)tx.stale);
 }

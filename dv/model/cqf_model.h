@@ -273,8 +273,6 @@ int cqm_ul_edf_check(const cqm_packet_t *packet, uint64_t presented, char *why, 
 void cqm_ul_sent(const cqm_packet_t *packet, uint64_t egress);
 void cqm_ul_mac_reset(void);
 int cqm_ul_jobs_left(char *why, size_t why_size);
-uint32_t cqm_ul_slack(int index);
-void cqm_ul_add_slack(int index, uint32_t amount);
 int cqm_ul_carrier_prefs(char *out, size_t size);
 int cqm_ul_cover_report(FILE *out);
 

@@ -11,6 +11,7 @@
 #define ETH_HEADER 14
 #define PACKET_HEADER 12 /* eCPRI common header, ecpriPcid, ecpriSeqid and the application header */
 #define MAX_SECTIONS 64
+#define LOST_AT_MAC_RESET 8 /* tagged frames a reset of the MAC side can take with it unseen */
 
 typedef struct {
   uint16_t id;
@@ -84,8 +85,7 @@ static struct {
   job_t job[JOBS];
   int orders;
   uint8_t seq[CQM_ENTRIES];
-  int skips; /* packets a cut frame may have taken without being identified */
-  uint32_t slack[CQM_COUNTERS];
+  int skips; /* packets a reset of the MAC side may have taken unseen */
 } ul;
 
 static unsigned be16(const uint8_t *p) { return (p[0] << 8) | p[1]; }
@@ -532,8 +532,33 @@ int cqm_ul_peek(int stream, cqm_packet_t *out) {
   return 1;
 }
 
-/* Matches an emitted frame to the next packet of its stream and checks it. Returns 0 if it matches, 1 with
-   a reason otherwise, and -1 if too little of a cut frame came to tell its stream. */
+/* The job after the given one on its stream, in capture order */
+static job_t *next_of(const job_t *job) {
+  job_t *next = NULL;
+  for (int i = 0; i < JOBS; i++) {
+    job_t *other = &ul.job[i];
+    if (other->used && other->stream == job->stream && other->order > job->order &&
+        (!next || other->order < next->order))
+      next = other;
+  }
+  return next;
+}
+
+/* Retires every packet of a stream ahead of packet k of the given job, each lost to a reset */
+static void pass_over(job_t *job, int k) {
+  job_t *head = head_of(job->stream);
+  while (head && head != job) {
+    job_t *next = next_of(head);
+    for (; head->sent < head->packets; head->sent++) cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    head->used = 0;
+    head = next;
+  }
+  for (; job->sent < k; job->sent++) cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+}
+
+/* Matches an emitted frame to the next packet of its stream and checks it. After a reset of the MAC side
+   the packets that it took unseen are passed over, counted lost, and their SEQ_IDs skipped. Returns 0 if
+   it matches, 1 with a reason otherwise, and -1 if too little of a cut frame came to tell its stream. */
 int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, cqm_packet_t *out, char *why,
                 size_t why_size) {
   int e = header_offset(frame);
@@ -553,29 +578,34 @@ int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, c
   int fields = (int)((frame[e + 9] << 16) | be16(frame + e + 10));
   uint8_t seq_id = ul.seq[entry];
 
-  /* The head job of each stream of the entry, and the packet it sends next */
+  /* The packet each stream of the entry sends next, or one a few packets further on after a reset */
   job_t *chosen = NULL;
-  int exact = 0;
+  int chosen_k = 0, skipped = 0, exact = 0;
   cqm_packet_t candidate;
   for (int mu = 0; mu < 3 && !exact; mu++) {
     job_t *job = head_of((entry << 2) | mu);
-    for (int skip = 0; job && skip <= ul.skips && !exact; skip++) {
+    int k = job ? job->sent : 0;
+    for (int skip = 0; job && skip <= ul.skips && !exact; skip++, k++) {
       if (!job->landed) break;
       if (!job->packets) job->packets = packets_of(job);
-      int k = job->sent + skip;
-      if (k >= job->packets) break;
-      build(job, k, seq_id, &candidate);
+      if (k >= job->packets) {
+        job = next_of(job);
+        k = 0;
+        if (!job || !job->landed) break;
+        if (!job->packets) job->packets = packets_of(job);
+      }
+      build(job, k, (uint8_t)(seq_id + skip), &candidate);
       int job_fields = (job->frame << 16) | (job->subframe << 12) | ((job->slot & 0x3F) << 6) | job->symbol;
-      if (job_fields != fields) break;
+      if (job_fields != fields) continue;
       int same = candidate.length == length || (cut && length < candidate.length);
       for (int i = 0; same && i < length && i < candidate.length; i++)
         if (i != e + 6 && frame[i] != candidate.bytes[i]) same = 0;
       if (!chosen || same) {
         chosen = job;
+        chosen_k = k;
+        skipped = skip;
         *out = candidate;
         exact = same;
-        if (skip) ul.skips -= skip;
-        job->sent += skip;
       }
     }
   }
@@ -584,8 +614,10 @@ int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, c
              frame[e + 9], frame[e + 10] >> 4, (be16(frame + e + 10) >> 6) & 0x3F, frame[e + 11] & 0x3F);
     return 1;
   }
+  if (exact && skipped) pass_over(chosen, chosen_k);
 
-  /* Content and SEQ_ID */
+  /* Content and SEQ_ID. A packet lost to a reset keeps the SEQ_ID it was given. */
+  uint8_t due = (uint8_t)(seq_id + skipped);
   if (!exact) {
     int first = 0;
     while (first < length && first < out->length && (first == e + 6 || frame[first] == out->bytes[first])) first++;
@@ -594,9 +626,8 @@ int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, c
              "byte %d (0x%02x, expected 0x%02x)",
              chosen->stream, chosen->frame, chosen->subframe, chosen->slot, chosen->symbol, out->index, length,
              out->length, first, first < length ? frame[first] : 0, first < out->length ? out->bytes[first] : 0);
-  } else if (frame[e + 6] != seq_id && !(ul.skips > 0 && frame[e + 6] == (uint8_t)(seq_id + 1))) {
-    /* After a MAC reset the cut frame may have taken a SEQ_ID without being identified */
-    snprintf(why, why_size, "entry %d SEQ_ID %d, expected %d", entry, frame[e + 6], seq_id);
+  } else if (frame[e + 6] != due) {
+    snprintf(why, why_size, "entry %d SEQ_ID %d, expected %d", entry, frame[e + 6], due);
   }
   ul.seq[entry] = (uint8_t)(frame[e + 6] + 1);
   if (exact) ul.skips = 0;
@@ -648,9 +679,9 @@ void cqm_ul_sent(const cqm_packet_t *packet, uint64_t egress) {
   }
 }
 
-/* A frame cut by a reset of the MAC side may have been too short to tell, so the next frame matched may
-   skip one packet and one SEQ_ID */
-void cqm_ul_mac_reset(void) { ul.skips++; }
+/* Frames handed to the crossing and a frame cut too short to tell are lost unseen, so the next frame
+   matched may skip their packets */
+void cqm_ul_mac_reset(void) { ul.skips += LOST_AT_MAC_RESET; }
 
 /* Reports the first job still holding packets */
 int cqm_ul_jobs_left(char *why, size_t why_size) {
@@ -667,10 +698,6 @@ int cqm_ul_jobs_left(char *why, size_t why_size) {
   }
   return left;
 }
-
-/* Counter reads that may exceed the model by this much */
-uint32_t cqm_ul_slack(int index) { return ul.slack[index]; }
-void cqm_ul_add_slack(int index, uint32_t amount) { ul.slack[index] += amount; }
 
 /* The tshark settings the egress frames need */
 int cqm_ul_carrier_prefs(char *out, size_t size) {

@@ -456,8 +456,10 @@ module tb;
       tx_radio_cut <= 1'b0;
     end else begin
       tx_mac_in_reset <= 1'b0;
-      // A frame whose first beat is only presented is in flight too, because it cannot be withdrawn
-      if (!rst_radio_n && (tx_in_frame || mac_tx_tvalid === 1'b1)) tx_radio_cut <= 1'b1;
+      // A frame whose first beat is only presented is in flight too, because it cannot be withdrawn.
+      // One whose last beat is presented is complete and goes out without tuser.
+      if (!rst_radio_n && (tx_in_frame || mac_tx_tvalid === 1'b1) && !(mac_tx_tvalid === 1'b1 && mac_tx_tlast))
+        tx_radio_cut <= 1'b1;
       if (mac_tx_tvalid === 1'b1 && mac_tx_tready) begin
         tx_holding <= 1'b0;
         if (mac_tx_tlast && mac_tx_tuser !== tx_radio_cut) begin

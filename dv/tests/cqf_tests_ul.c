@@ -501,24 +501,30 @@ static void test_ul_resets(void) {
   ul.up_comp = 1;
   ul_setup(streams, 1, SETUP_CYCLE);
   ul_sc.mac_ready_percent = 15;
+  ul_sc.ts_return_min = 900; /* so that the resets find timestamps owed */
 
   const ul_sec_t all[1] = {{1, 0, 273, 14, 1, 0xFFF, 0, 0}};
   ul_cplane(0, 0, 1, 0, 0, 0x00, all, 1, ul_air(0, 1, 1, 0, 0) - CPLANE_LEAD);
-  ul_cplane(0, 0, 1, 1, 0, 0x00, all, 1, ul_air(0, 1, 1, 1, 0) - CPLANE_LEAD);
   flush(1);
   for (int symbol = 0; symbol < 4; symbol++) ul_capture(0, 1, 0, 1, 0, symbol, 0, 273, 0);
 
   /* MAC reset while the slow MAC takes the first symbol's packets */
   uint64_t eligible = ul_air(0, 1, 1, 0, 0) + cqm_ns_to_cycles(NS_TA3_MIN);
-  cmd_reset(tb_cycle_of(eligible + 1500), RESET_MAC, length);
+  uint64_t mac = tb_cycle_of(eligible + 1500);
+  cmd_reset(mac, RESET_MAC, length);
+  cmd_read(mac + 12000, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_TX_LOST));
 
   /* Radio reset during the fourth symbol's packets, then a new alignment and traffic on it */
-  uint64_t radio = tb_cycle_of(ul_air(0, 1, 1, 0, 3) + cqm_ns_to_cycles(NS_TA3_MIN) + 1500);
+  uint64_t radio = tb_cycle_of(ul_air(0, 1, 1, 0, 3) + cqm_ns_to_cycles(NS_TA3_MIN) + 2200);
   cmd_reset(radio, RESET_RADIO, length);
   cmd_read(radio + length, CQM_REG_UL_MTU);
   cmd_read(radio + length, CQM_REG_STREAM_UL + 4);
   tod_seconds = TOD_SECONDS + 2;
-  ul_setup(streams, 1, radio + 1000);
+  ul_setup(streams, 1, radio + 200);
+
+  /* A message after the set-up and before its 1PPS finds no timeline and is late */
+  sc.mac_free = 0;
+  ul_cplane(0, 0, 1, 1, 0, 0x00, all, 1, local_of(sc.pps_cycle - 150));
   ul_cplane(0, 0, 1, 0, 0, 0x91, all, 1, ul_air(0, 1, 1, 0, 0) - CPLANE_LEAD);
   flush(1);
   for (int symbol = 0; symbol < 4; symbol++) ul_capture(0, 1, 0, 1, 0, symbol, 0, 273, 0);
