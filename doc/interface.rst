@@ -362,9 +362,11 @@ Resolution
 
 The arrival time ``a`` of a message is its SOF timestamp converted like
 ToD, to cycles. The reference frame is the frame containing ``a`` on the
-current timeline. The reference symbol is symbolId for U-plane and
-startSymbolId for C-plane. With ``f`` the message's frameId and ``f_r`` the
-reference frame's frameId, ``d = (f - f_r)`` taken modulo 256 into
+current timeline. The MAC stamps frames on the timeline of ToD, and a
+message whose ``a`` is more than one frame (4,915,200 cycles) from local
+time when it is judged has no defined verdict. The reference symbol is
+symbolId for U-plane and startSymbolId for C-plane. With ``f`` the
+message's frameId and ``f_r`` the reference frame's frameId, ``d = (f - f_r)`` taken modulo 256 into
 [-128, 127] frames. The message's frame count is the reference frame's
 count plus ``d``, and its air time is
 
@@ -643,8 +645,9 @@ checked with the cases of the downlink section table (``ROW_STALE``,
 ``ROW_FULL``, ``ROW_OVERLAP``) against the row as it stands with the
 message's earlier sections added. A row is live from its first insert
 until local time reaches the start of the slot two after its own, at the
-stream's numerology, and no row of a disabled stream is live. Every
-stored section counts ``UL_SECTION`` once and
+stream's numerology, and no row of a disabled stream is live. Disabling a
+stream ends all its rows, so none of them is live again when the stream is
+enabled. Every stored section counts ``UL_SECTION`` once and
 is sent on the section command port once the message has ended good, in
 message order. A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
@@ -822,7 +825,10 @@ Scheduling
 ~~~~~~~~~~
 
 Each uplink stream's jobs are sent in capture order. A packet is started
-toward the MAC only at or after its job's eligible time. Whenever the
+toward the MAC only at or after its job's eligible time. Eligibility is
+judged on local time two cycles old, so after a step of local time
+backwards a packet judged in the two cycles before the step can start
+before its eligible time on the new timeline. Whenever the
 egress is free to start a packet, it takes the job with the earliest
 deadline among the eligible jobs at the heads of the streams, ties going
 to the lower stream code. Deadlines are compared as signed 32-bit
@@ -854,11 +860,25 @@ Resets and the egress
 ~~~~~~~~~~~~~~~~~~~~~
 
 A reset of ``clk_radio`` alone ends a frame in flight toward the MAC with
-``mac_tx_tuser`` set on its last beat, so the MAC drops it. A reset of
-``clk_mac`` alone cuts the frame in flight, which is lost and counted
-``TX_LOST``; its job goes on with its next packet. Every other frame whose
-timestamp was still outstanding also counts ``TX_LOST``, and the tags
-restart from 0.
+``mac_tx_tuser`` set on its last beat, so the MAC drops it. A frame whose
+last beat is already presented when the reset asserts completes normally,
+without ``mac_tx_tuser``.
+
+A reset of ``clk_mac`` alone cuts the frame in flight. Every frame that
+has been given a tag and has no outcome yet counts ``TX_LOST`` once. These
+are the cut frame, the frames queued in the crossing behind it and the
+frames whose timestamps have not been matched. The jobs of lost packets go
+on with their next packets, and a lost packet keeps its SEQ_ID, so the
+entry's next packet shows the gap. A timestamp that comes back in the last
+16 cycles of ``clk_mac`` before the reset may be dropped in the crossing,
+and its frame then counts ``TX_LOST`` instead of ``UL_SENT``. Tests return
+no timestamp in that time.
+
+After a reset of either domain, once the egress crossings have reopened,
+no frame is started for 1,040 cycles of ``clk_mac`` and every timestamp
+that comes back in that time is dropped. A MAC that was not reset may still
+return timestamps of frames sent before the reset, and this keeps them from
+being matched to new frames with the same tags.
 
 Delay measurement
 -----------------
