@@ -181,6 +181,12 @@ capture buffer occupancy.
      - 8 streams of 273 PRBs at 9-bit BFP and 30 kHz for one slot with
        Ta3_max - Ta3_min = 30 us, every packet inside Ta3, the peak of
        ``UL_BUF_STATUS``
+   * - ``ul_row_stale``
+     - ``ROW_STALE`` in an uplink row from a message for slot n + 4 while
+       row n is live, at 60 kHz with a wide UL C-plane window
+   * - ``ul_stream_reenable``
+     - a stream disabled and enabled again, which forgets its last
+       captured symbol and its rows
 
 ``make test-model`` also runs a self-test of the packet model on worked
 split cases, decoded by tshark.

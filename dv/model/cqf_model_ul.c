@@ -78,6 +78,7 @@ static struct {
   uint32_t mac_sa_lo, mac_sa_hi, ul_da_lo, ul_da_hi, ul_vlan, ul_mtu;
   uint32_t stream_ul[CQM_STREAMS];
   ul_row_t row[CQM_STREAMS][CQM_ROWS];
+  ul_row_t retired[CQM_STREAMS][CQM_ROWS]; /* the row a later slot took over, for captures still due */
   cqm_ulcmd_t command[COMMANDS];
   int command_head, command_tail;
   int last_valid[CQM_STREAMS];
@@ -115,6 +116,12 @@ int cqm_ul_apb(uint32_t address, int write, uint32_t data, cqm_access_t *result)
       return 1;
     }
     ul.stream_ul[s] = data & 0x800001FFu;
+
+    /* A disabled stream has no live row and no last captured symbol */
+    if (!cqm_ul_stream_enabled(s)) {
+      ul.last_valid[s] = 0;
+      for (int r = 0; r < CQM_ROWS; r++) ul.row[s][r].live = ul.retired[s][r].live = 0;
+    }
     return 1;
   }
 
@@ -181,6 +188,7 @@ void cqm_ul_store(int stream, const cqm_resolved_t *where, const cqm_ul_message_
       continue;
     }
     if (!live) {
+      ul.retired[stream][where->abs_slot & 3] = *row;
       memset(row, 0, sizeof(*row));
       row->live = 1;
       row->slot_air = where->slot_air;
@@ -269,8 +277,10 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
   ul.last_valid[stream] = 1;
   ul.last_symbol[stream] = (uint16_t)where.abs_symbol;
 
-  /* Sections of the symbol */
+  /* Sections of the symbol. A frame reaches the model when the testbench takes its command, which can be
+     well ahead of a capture, so a later slot may already have taken over the row. */
   const ul_row_t *row = &ul.row[stream][where.abs_slot & 3];
+  if (row->slot_air != where.slot_air) row = &ul.retired[stream][where.abs_slot & 3];
   int live = row->live && (int64_t)(t - row->end) < 0 && row->slot_air == where.slot_air;
   int carrier = cqm_ul_stream_prbs(stream);
   job_t scratch, *job = &scratch;

@@ -23,6 +23,7 @@ typedef struct {
 static struct {
   int up_comp;
   uint32_t ta3_min, ta3_max; /* ns */
+  uint32_t t2a_max_cp_ul;    /* ns, 0 keeps the common value */
   uint32_t mtu;              /* 0 keeps the reset value */
   uint32_t vlan;
   int type;
@@ -44,7 +45,7 @@ static void ul_windows(uint64_t c) {
   cmd_write(c++, CQM_REG_T2A_MAX_UP, NS_T2A_MAX_UP);
   cmd_write(c++, CQM_REG_TCP_ADV_DL, NS_TCP_ADV_DL);
   cmd_write(c++, CQM_REG_T2A_MIN_CP_UL, NS_T2A_MIN_CP_UL);
-  cmd_write(c++, CQM_REG_T2A_MAX_CP_UL, NS_T2A_MAX_CP_UL);
+  cmd_write(c++, CQM_REG_T2A_MAX_CP_UL, ul.t2a_max_cp_ul ? ul.t2a_max_cp_ul : NS_T2A_MAX_CP_UL);
   cmd_write(c++, CQM_REG_TA3_MIN, ul.ta3_min ? ul.ta3_min : NS_TA3_MIN);
   cmd_write(c++, CQM_REG_TA3_MAX, ul.ta3_max ? ul.ta3_max : NS_TA3_MAX);
   cmd_write(c++, CQM_REG_WIN_CTRL, 1);
@@ -554,6 +555,61 @@ static void test_ul_full_load(void) {
   finish(ul_air(0, 1, 1, 1, 2) + 40000);
 }
 
+/* TEST UL12: A MESSAGE FOR SLOT n + 4 WHILE ROW n IS LIVE */
+static void test_ul_row_stale(void) {
+  const ul_stream_t streams[1] = {{0, 2, 24}};
+  ul.up_comp = 1;
+  ul.t2a_max_cp_ul = 600000;
+  ul_setup(streams, 1, SETUP_CYCLE);
+
+  /* At 60 kHz slot n + 4 is the next subframe's slot 0, whose early edge lies before row n ends */
+  const ul_sec_t first[1] = {{1, 0, 24, 14, 1, 0xFFF, 0, 0}};
+  const ul_sec_t stale[1] = {{2, 0, 24, 14, 2, 0xFFF, 0, 0}};
+  const ul_sec_t later[1] = {{3, 0, 24, 4, 3, 0xFFF, 0, 0}};
+  ul_cplane(0, 0, 1, 0, 0, 0x91, first, 1, ul_air(0, 2, 1, 0, 0) - CPLANE_LEAD);
+  ul_cplane(0, 0, 2, 0, 0, 0x91, stale, 1, ul_air(0, 2, 2, 0, 0) - 280000);
+  ul_cplane(0, 0, 2, 0, 2, 0x91, later, 1, ul_air(0, 2, 2, 0, 2) - CPLANE_LEAD);
+  flush(1);
+
+  /* Only the first and the later message keep PRBs */
+  for (int symbol = 1; symbol < 3; symbol++) ul_capture(0, 2, 0, 1, 0, symbol, 0, 24, 0);
+  for (int symbol = 1; symbol < 4; symbol++) ul_capture(0, 2, 0, 2, 0, symbol, 0, 24, 0);
+  finish(ul_air(0, 2, 2, 0, 10));
+}
+
+/* TEST UL13: A STREAM DISABLED AND ENABLED AGAIN FORGETS ITS LAST SYMBOL AND ITS ROWS */
+static void test_ul_stream_reenable(void) {
+  const ul_stream_t streams[1] = {{0, 1, 48}};
+  ul.up_comp = 1;
+  ul_setup(streams, 1, SETUP_CYCLE);
+
+  const ul_sec_t early[1] = {{1, 0, 48, 6, 1, 0xFFF, 0, 0}};
+  const ul_sec_t late[1] = {{2, 0, 48, 4, 2, 0xFFF, 0, 0}};
+  ul_cplane(0, 0, 1, 0, 0, 0x91, early, 1, ul_air(0, 1, 1, 0, 0) - CPLANE_LEAD);
+  ul_cplane(0, 0, 1, 0, 6, 0x91, late, 1, ul_air(0, 1, 1, 0, 6) - CPLANE_LEAD);
+  flush(1);
+
+  /* Symbol 12 is captured ahead with no section, so symbol 2 after it is dropped */
+  ul_capture(0, 1, 0, 1, 0, 1, 0, 48, 0);
+  capture_begin(0, 1, 0, 1, 0, 12);
+  capture_add(0, 48);
+  cmd_capture(ul_air(0, 1, 1, 0, 1) + 3000, &capture, 0);
+  ul_capture(0, 1, 0, 1, 0, 2, 0, 48, 0);
+
+  /* Disabled and enabled again after symbol 1 has left */
+  uint64_t off = tb_cycle_of(ul_air(0, 1, 1, 0, 2) + 25000);
+  cmd_write(off, CQM_REG_STREAM_UL + 4, 48);
+  cmd_write(off + 100, CQM_REG_STREAM_UL + 4, 48 | 1u << 31);
+
+  /* Symbol 4 is taken but finds no live row, symbol 7 has the second message's section */
+  ul_capture(0, 1, 0, 1, 0, 4, 0, 48, 0);
+  ul_capture(0, 1, 0, 1, 0, 7, 0, 48, 0);
+  capture_begin(0, 1, 0, 1, 0, 3);
+  capture_add(0, 48);
+  cmd_capture(ul_air(0, 1, 1, 0, 7) + 3000, &capture, 0);
+  finish(ul_air(0, 1, 1, 0, 12));
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -570,6 +626,8 @@ static const struct {
     {"ul_capture_errors", test_ul_capture_errors},
     {"ul_resets", test_ul_resets},
     {"ul_full_load", test_ul_full_load},
+    {"ul_row_stale", test_ul_row_stale},
+    {"ul_stream_reenable", test_ul_stream_reenable},
 };
 
 int run_ul_scenario(const char *name) {
