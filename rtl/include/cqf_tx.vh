@@ -14,6 +14,16 @@ localparam integer CQF_TX_MAX_BEATS    = 1128;     // 9,018 bytes: MTU 9,000 and
 localparam integer CQF_TX_META_DEPTH   = 8;        // frames requested and not yet started
 localparam integer CQF_TX_META_ADDR_W  = 3;
 
+// DELAY FRAMES
+localparam integer CQF_TX_DLY_DEPTH       = 32;    // beats, four frames of 60 bytes
+localparam integer CQF_TX_DLY_ADDR_W      = 5;
+localparam integer CQF_TX_DLY_META        = 4;
+localparam integer CQF_TX_DLY_META_ADDR_W = 2;
+localparam [31:0]  CQF_TX_DLY_HOLD        = 32'd4096; // cycles before a launch with no other start
+localparam integer CQF_TX_DLY_OUTST       = 8;     // delay frames that owd keeps out at most
+localparam integer CQF_TX_DLY_OUTST_W     = 3;
+localparam [5:0]   CQF_TX_DELAY_STREAM    = 6'd63; // stream code of delay frames, mu 3 is reserved
+
 // STORE ENTRY, LSB first
 localparam integer CQF_TX_BEAT_DATA_LO = 0;        // [63:0]
 localparam integer CQF_TX_BEAT_KEEP_LO = 64;       // [71:64]

@@ -24,6 +24,17 @@ module cqf_tx (
     input  wire [ 7:0] bld_eg_keep,
     input  wire        bld_eg_last,
     input  wire        bld_eg_job_last,
+    // delay frames from owd and their egress timestamps
+    input  wire        owd_eg_valid,
+    output wire        owd_eg_ready,
+    input  wire [63:0] owd_eg_data,
+    input  wire [ 7:0] owd_eg_keep,
+    input  wire        owd_eg_last,
+    input  wire        owd_eg_launch,
+    input  wire [31:0] owd_eg_at,
+    output wire        tx_owd_ts_valid,
+    output wire        tx_owd_ts_lost,
+    output wire [79:0] tx_owd_ts,
     // MAC TX
     output wire        mac_tx_tvalid,
     input  wire        mac_tx_tready,
@@ -103,6 +114,31 @@ module cqf_tx (
       .frame_job_last(frame_job_last)
   );
 
+  // DELAY FRAMES
+  wire        dly_valid;
+  wire        dly_ready;
+  wire [72:0] dly_beat;
+  wire        dly_send;
+  wire        dly_hold;
+
+  cqf_tx_dly u_dly (
+      .clk          (clk_radio),
+      .rst_n        (rst_radio_n),
+      .time_now_lo  (time_now[31:0]),
+      .owd_eg_valid (owd_eg_valid),
+      .owd_eg_ready (owd_eg_ready),
+      .owd_eg_data  (owd_eg_data),
+      .owd_eg_keep  (owd_eg_keep),
+      .owd_eg_last  (owd_eg_last),
+      .owd_eg_launch(owd_eg_launch),
+      .owd_eg_at    (owd_eg_at),
+      .dly_valid    (dly_valid),
+      .dly_ready    (dly_ready),
+      .dly_beat     (dly_beat),
+      .dly_send     (dly_send),
+      .dly_hold     (dly_hold)
+  );
+
   // FRAME STORE
   wire                   start_valid;
   wire [            5:0] start_stream;
@@ -129,6 +165,11 @@ module cqf_tx (
       .bld_eg_keep    (bld_eg_keep),
       .bld_eg_last    (bld_eg_last),
       .bld_eg_job_last(bld_eg_job_last),
+      .dly_valid      (dly_valid),
+      .dly_ready      (dly_ready),
+      .dly_beat       (dly_beat),
+      .dly_send       (dly_send),
+      .dly_hold       (dly_hold),
       .ts_next_tag    (ts_next_tag),
       .ts_room        (ts_room),
       .start_valid    (start_valid),
@@ -229,6 +270,12 @@ module cqf_tx (
   );
 
   // TIMESTAMP MATCHING
+  wire [ 7:0] ts_oldest;
+  wire [ 7:0] ts_count;
+  wire        dts_hit;
+  wire [ 7:0] dts_hit_tag;
+  wire [79:0] dts_hit_ts;
+
   cqf_tx_ts u_ts (
       .clk         (clk_radio),
       .rst_n       (rst_radio_n),
@@ -238,6 +285,11 @@ module cqf_tx (
       .start_dead  (start_dead),
       .ts_next_tag (ts_next_tag),
       .ts_room     (ts_room),
+      .ts_oldest   (ts_oldest),
+      .ts_count    (ts_count),
+      .dts_hit     (dts_hit),
+      .dts_hit_tag (dts_hit_tag),
+      .dts_hit_ts  (dts_hit_ts),
       .xt_valid    (xt_rd_valid),
       .xt_ready    (xt_rd_ready),
       .xt_data     (xt_rd_data),
@@ -245,6 +297,21 @@ module cqf_tx (
       .tx_ev_ready (tx_ev_ready),
       .tx_ev_id    (tx_ev_id),
       .tx_ev_inc   (tx_ev_inc)
+  );
+
+  cqf_tx_dts u_dts (
+      .clk            (clk_radio),
+      .rst_n          (rst_radio_n),
+      .dts_start      (start_valid && (start_stream == CQF_TX_DELAY_STREAM)),
+      .dts_start_tag  (ts_next_tag),
+      .dts_hit        (dts_hit),
+      .dts_hit_tag    (dts_hit_tag),
+      .dts_hit_ts     (dts_hit_ts),
+      .ts_oldest      (ts_oldest),
+      .ts_count       (ts_count),
+      .tx_owd_ts_valid(tx_owd_ts_valid),
+      .tx_owd_ts_lost (tx_owd_ts_lost),
+      .tx_owd_ts      (tx_owd_ts)
   );
 
 endmodule

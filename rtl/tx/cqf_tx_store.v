@@ -16,6 +16,12 @@ module cqf_tx_store (
     input  wire [ 7:0] bld_eg_keep,
     input  wire        bld_eg_last,
     input  wire        bld_eg_job_last,
+    // delay frames
+    input  wire        dly_valid,
+    output wire        dly_ready,
+    input  wire [72:0] dly_beat,
+    input  wire        dly_send,
+    input  wire        dly_hold,
     // tags and the outstanding-frame table
     input  wire [ 7:0] ts_next_tag,
     input  wire        ts_room,
@@ -174,38 +180,50 @@ module cqf_tx_store (
   );
 
   // CROSSING
-  // A frame starts only with a free entry in the outstanding table. When the
-  // crossing closes inside a frame, the rest of that frame is read and
-  // dropped, and the next frame starts after it reopens.
+  // A frame starts only with a free entry in the outstanding table. A delay
+  // frame that may start goes ahead of the stored frames, which are also
+  // held while a launch is near. When the crossing closes inside a frame,
+  // the rest of that frame is read and dropped, and the next frame starts
+  // after it reopens.
   reg                     in_frame_q;
+  reg                     in_delay_q;  // the frame in progress is a delay frame
   reg                     drop_q;
   reg  [CQF_TX_TAG_W-1:0] tag_q;
   wire                    first = !in_frame_q;
-  wire                    skid_last = skid_out[CQF_TX_BEAT_LAST];
+  wire                    from_delay = in_frame_q ? in_delay_q : dly_send;
+  wire                    src_valid = from_delay ? dly_valid : skid_valid;
+  wire [CQF_TX_BEAT_W-1:0] src_beat = from_delay ? dly_beat : skid_out;
+  wire                    src_last = src_beat[CQF_TX_BEAT_LAST];
+  wire                    src_start = from_delay || (meta_valid && !dly_hold);
   wire                    dropping = drop_q || (in_frame_q && !xf_open);
   wire                    push = xf_valid && xf_ready;
 
-  assign xf_valid = skid_valid && xf_open && !dropping && (in_frame_q || (ts_room && meta_valid));
-  assign xf_data = {(first ? ts_next_tag : tag_q), skid_out};
-  assign skid_ready = push || (dropping && skid_valid);
+  assign xf_valid = src_valid && xf_open && !dropping && (in_frame_q || (ts_room && src_start));
+  assign xf_data = {(first ? ts_next_tag : tag_q), src_beat};
+  assign skid_ready = !from_delay && (push || (dropping && skid_valid));
+  assign dly_ready = from_delay && (push || (dropping && dly_valid));
   assign start_valid = push && first;
-  assign start_stream = meta_out[32+:CQF_STREAM_W];
-  assign start_dead = meta_out[31:0];
-  assign meta_pop = start_valid;
+  assign start_stream = from_delay ? CQF_TX_DELAY_STREAM : meta_out[32+:CQF_STREAM_W];
+  assign start_dead = from_delay ? 32'd0 : meta_out[31:0];
+  assign meta_pop = start_valid && !from_delay;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_frame_q <= 1'b0;
+      in_delay_q <= 1'b0;
       drop_q     <= 1'b0;
       tag_q      <= {CQF_TX_TAG_W{1'b0}};
     end else begin
-      if (dropping && skid_valid) begin
-        drop_q     <= !skid_last;
-        in_frame_q <= !skid_last;
+      if (dropping && src_valid) begin
+        drop_q     <= !src_last;
+        in_frame_q <= !src_last;
       end else if (dropping) begin
         drop_q <= 1'b1;
       end else if (push) begin
-        in_frame_q <= !skid_last;
+        in_frame_q <= !src_last;
+      end
+      if (start_valid) begin
+        in_delay_q <= from_delay;
       end
       if (start_valid) begin
         tag_q <= ts_next_tag;

@@ -9,6 +9,12 @@ module cqf_tx_ts (
     input  wire [31:0] start_dead,
     output wire [ 7:0] ts_next_tag,
     output wire        ts_room,
+    output wire [ 7:0] ts_oldest,
+    output wire [ 7:0] ts_count,
+    // timestamps of delay frames
+    output wire        dts_hit,
+    output wire [ 7:0] dts_hit_tag,
+    output wire [79:0] dts_hit_ts,
     // records from the MAC side
     input  wire        xt_valid,
     output wire        xt_ready,
@@ -43,6 +49,8 @@ module cqf_tx_ts (
 
   assign ts_next_tag = next_q;
   assign ts_room     = (count != OutstFull);
+  assign ts_oldest   = oldest_q;
+  assign ts_count    = count;
 
   always @(posedge clk) begin
     if (start_valid) begin
@@ -73,6 +81,11 @@ module cqf_tx_ts (
   wire [       TagW-1:0] rec_after = rec_tag + 1'b1;
   wire [            7:0] rec_lost = rec_due ? rec_after - oldest_q : rec_behind;
   wire                   rec_keep = rec_valid_q && xf_open && (rec_hit || !rec_due);
+  wire                   rec_delay = (stream_q[rec_tag[IdxW-1:0]*6+:6] == CQF_TX_DELAY_STREAM);
+
+  assign dts_hit     = rec_keep && rec_hit && !rec_due && rec_delay;
+  assign dts_hit_tag = rec_tag;
+  assign dts_hit_ts  = rec_q[CQF_TX_XT_NS_LO+:CQF_PTP_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,6 +177,9 @@ module cqf_tx_ts (
   wire [      PipeW-1:0] rec_s5 = rec_p[Stages];
   wire                   sent_s6 = fields_s6[CQF_TX_BN_SENT];
   wire                   late_s6 = sent_s6 && !ahead_s6[31] && (ahead_s6 != 32'd0);
+  wire                   delay_s5 = (rec_s5[32+:CQF_STREAM_W] == CQF_TX_DELAY_STREAM);
+  wire                   sent_s5 = rec_s5[PipeW-1] && !delay_s5;
+  reg                    empty_s7;  // a delay frame's own timestamp, which goes to owd only
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,14 +193,15 @@ module cqf_tx_ts (
 
   always @(posedge clk) begin
     ahead_s6 <= conv_out_cyc[31:0] - rec_s5[31:0];
-    fields_s6 <= {rec_s5[32+:CQF_STREAM_W], 1'b0, rec_s5[PipeW-1-:2], rec_s5[38+:8]};
+    fields_s6 <= {rec_s5[32+:CQF_STREAM_W], 1'b0, sent_s5, rec_s5[PipeW-2], rec_s5[38+:8]};
     bundle_s7 <= fields_s6 | {{(CQF_TX_BN_W - CQF_TX_BN_LATE - 1) {1'b0}}, late_s6, {CQF_TX_BN_LATE{1'b0}}};
+    empty_s7 <= !sent_s6 && !fields_s6[CQF_TX_BN_UNKNOWN] && (fields_s6[CQF_TX_BN_LOST_LO+:8] == 8'd0);
   end
 
   // EVENT BUNDLES
   // A record is taken only while the bundle queue can hold every record in
   // flight behind it and the reset loss count, so the pipeline never stalls.
-  wire bn_push = bundle_valid_s7 || push_pending;
+  wire bn_push = (bundle_valid_s7 && !empty_s7) || push_pending;
   wire [      CQF_TX_BN_W-1:0] bn_in = bundle_valid_s7 ? bundle_s7 :
       {{(CQF_TX_BN_W - 8) {1'b0}}, pending_lost_q};
   wire bn_valid;
