@@ -40,6 +40,16 @@ module cqf_csr (
     output wire          cfg_ul_vlan_en,
     output wire [  15:0] cfg_ul_vlan_tci,
     output wire [  13:0] cfg_ul_mtu,
+    output wire [  31:0] cfg_dm_rx_delay,
+    output wire [  63:0] cfg_dm_resp_comp,
+    output wire [  63:0] cfg_dm_req_comp,
+    output reg           csr_dm_start_valid,
+    output reg  [   8:0] csr_dm_start,
+    output reg           csr_dm_req_valid,
+    output reg           csr_dm_req_clear,
+    output reg  [   9:0] csr_dm_req_index,
+    input  wire          owd_dm_rsp_valid,
+    input  wire [  31:0] owd_dm_rsp_data,
     input  wire [  63:0] time_now,
     input  wire          time_valid,
     input  wire          time_frame_stb,
@@ -126,6 +136,9 @@ module cqf_csr (
   reg [47:0] ul_da_q;
   reg [CSR_UL_VLAN_W-1:0] ul_vlan_q;
   reg [CQF_MTU_W-1:0] ul_mtu_q;
+  reg [WORD_W-1:0] dm_rx_delay_q;
+  reg [63:0] dm_resp_comp_q;
+  reg [63:0] dm_req_comp_q;
 
   wire wset_pending;
   wire wset_refused;
@@ -146,6 +159,8 @@ module cqf_csr (
   wire in_stream_ul = (paddr[15:8] == CQF_REG_STREAM_UL0[15:8]);
   wire in_latency = (paddr[15:8] == CQF_REG_LATENCY_DL0[15:8]);
   wire in_counter = (paddr[15:13] == CQF_REG_COUNTER0[15:13]);
+  wire in_result = (paddr[15:12] == CQF_REG_DM_RESULT0[15:12]);
+  wire result_count = (paddr[3:2] == 2'd3);
   wire in_vid = (paddr[15:4] == CQF_REG_VLAN_VID0[15:4]);
   wire in_wshadow = (paddr[15:5] == CQF_REG_T2A_MIN_UP[15:5]) && (word_addr != CQF_REG_WIN_CTRL);
 
@@ -186,6 +201,8 @@ module cqf_csr (
     value_bad = 1'b0;
     if (in_counter) begin
       addr_ro = 1'b1;
+    end else if (in_result) begin
+      addr_ro = !result_count;
     end else if (in_eaxc_dl) begin
       rd_value  = eaxc_dl_q[entry_index];
       value_bad = def_mu_bad;
@@ -273,6 +290,12 @@ module cqf_csr (
           rd_value[CQF_MTU_W-1:0] = ul_mtu_q;
           value_bad               = mtu_bad;
         end
+        CQF_REG_DM_START:        ;
+        CQF_REG_DM_RX_DELAY:     rd_value = dm_rx_delay_q;
+        CQF_REG_DM_RESP_COMP_LO: rd_value = dm_resp_comp_q[31:0];
+        CQF_REG_DM_RESP_COMP_HI: rd_value = dm_resp_comp_q[63:32];
+        CQF_REG_DM_REQ_COMP_LO:  rd_value = dm_req_comp_q[31:0];
+        CQF_REG_DM_REQ_COMP_HI:  rd_value = dm_req_comp_q[63:32];
         default:             addr_hit = 1'b0;
       endcase
     end
@@ -280,12 +303,14 @@ module cqf_csr (
 
   wire setup_err = pwrite ? (!addr_hit || addr_ro || value_bad || (pstrb != 4'hF)) : !addr_hit;
   wire setup_cnt_read = apb_setup && !pwrite && in_counter;
+  wire setup_result = apb_setup && in_result && !setup_err;
 
   // APB RESPONSE
   reg [WORD_W-1:0] prdata_q;
   reg err_q;
   reg cnt_wait_q;
   reg cnt_req_q;
+  reg dm_wait_q;
   reg [CQF_CNT_IDX_W-1:0] cnt_index_q;
   wire cnt_rsp_valid;
   wire [WORD_W-1:0] cnt_rsp_data;
@@ -296,6 +321,7 @@ module cqf_csr (
       err_q       <= 1'b0;
       cnt_wait_q  <= 1'b0;
       cnt_req_q   <= 1'b0;
+      dm_wait_q   <= 1'b0;
       cnt_index_q <= {CQF_CNT_IDX_W{1'b0}};
       time_hi_q   <= {WORD_W{1'b0}};
       held_q      <= 1'b0;
@@ -317,13 +343,21 @@ module cqf_csr (
         cnt_wait_q <= 1'b0;
         prdata_q   <= cnt_rsp_data;
       end
+      if (setup_result) begin
+        dm_wait_q <= 1'b1;
+      end else if (owd_dm_rsp_valid) begin
+        dm_wait_q <= 1'b0;
+        if (!pwrite) begin
+          prdata_q <= owd_dm_rsp_data;
+        end
+      end
       if (apb_setup && !pwrite && (word_addr == CQF_REG_TIME_LO)) begin
         time_hi_q <= time_now[63:32];
       end
     end
   end
 
-  assign pready  = held_q && !cnt_wait_q;
+  assign pready  = held_q && !cnt_wait_q && !dm_wait_q;
   assign prdata  = prdata_q;
   assign pslverr = apb_access && pready && err_q;
 
@@ -337,7 +371,7 @@ module cqf_csr (
   wire wr_vid = wr_fire && in_vid;
   wire wr_wshadow = wr_fire && in_wshadow;
   wire wr_single = wr_fire && !in_eaxc_dl && !in_eaxc_ul && !in_stream && !in_stream_ul &&
-      !in_latency && !in_vid && !in_wshadow;
+      !in_latency && !in_vid && !in_wshadow && !in_result;
   wire wset_commit = wr_single && (word_addr == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
   integer i;
 
@@ -383,6 +417,43 @@ module cqf_csr (
           CQF_REG_UL_VLAN:     ul_vlan_q <= pwdata[CSR_UL_VLAN_W-1:0] & CSR_UL_VLAN_MASK;
           CQF_REG_UL_MTU:      ul_mtu_q <= pwdata[CQF_MTU_W-1:0];
           default:             ;
+        endcase
+      end
+    end
+  end
+
+  // DELAY MEASUREMENT
+  // A result access is passed to owd in the cycle after its setup phase and
+  // completes when owd answers. A write to the count word clears the id.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dm_rx_delay_q      <= {WORD_W{1'b0}};
+      dm_resp_comp_q     <= 64'd0;
+      dm_req_comp_q      <= 64'd0;
+      csr_dm_start_valid <= 1'b0;
+      csr_dm_start       <= 9'd0;
+      csr_dm_req_valid   <= 1'b0;
+      csr_dm_req_clear   <= 1'b0;
+      csr_dm_req_index   <= 10'd0;
+    end else begin
+      csr_dm_start_valid <= 1'b0;
+      csr_dm_req_valid   <= setup_result;
+      if (setup_result) begin
+        csr_dm_req_clear <= pwrite;
+        csr_dm_req_index <= paddr[11:2];
+      end
+      if (wr_single) begin
+        case (word_addr)
+          CQF_REG_DM_START: begin
+            csr_dm_start_valid <= 1'b1;
+            csr_dm_start       <= pwdata[8:0];
+          end
+          CQF_REG_DM_RX_DELAY:     dm_rx_delay_q <= pwdata;
+          CQF_REG_DM_RESP_COMP_LO: dm_resp_comp_q[31:0] <= pwdata;
+          CQF_REG_DM_RESP_COMP_HI: dm_resp_comp_q[63:32] <= pwdata;
+          CQF_REG_DM_REQ_COMP_LO:  dm_req_comp_q[31:0] <= pwdata;
+          CQF_REG_DM_REQ_COMP_HI:  dm_req_comp_q[63:32] <= pwdata;
+          default:                 ;
         endcase
       end
     end
@@ -501,6 +572,9 @@ module cqf_csr (
   assign cfg_ul_vlan_en    = ul_vlan_q[CQF_UL_VLAN_F_EN];
   assign cfg_ul_vlan_tci   = {ul_vlan_q[CSR_UL_VLAN_PCP_LO+:3], 1'b0, ul_vlan_q[CSR_VID_W-1:0]};
   assign cfg_ul_mtu        = ul_mtu_q;
+  assign cfg_dm_rx_delay   = dm_rx_delay_q;
+  assign cfg_dm_resp_comp  = dm_resp_comp_q;
+  assign cfg_dm_req_comp   = dm_req_comp_q;
 
   genvar g;
   generate
