@@ -50,8 +50,13 @@ rtl/tx/cqf_tx_edf.v
 rtl/tx/cqf_tx_store.v
 rtl/tx/cqf_tx_mac.v
 rtl/tx/cqf_tx_ts.v
+rtl/tx/cqf_tx_dly.v
+rtl/tx/cqf_tx_dts.v
 rtl/tx/cqf_tx.v
-rtl/owd/cqf_dly_drop.v
+rtl/owd/cqf_owd_parse.v
+rtl/owd/cqf_owd_div.v
+rtl/owd/cqf_owd_frame.v
+rtl/owd/cqf_owd.v
 rtl/ulp/cqf_ulp_comp.v
 rtl/ulp/cqf_ulp_cap_in.v
 rtl/ulp/cqf_ulp_cap_sel.v

@@ -362,6 +362,28 @@ module cqf_top (
   wire                    owd_ev_ready;
   wire [10:0]             owd_ev_id;
   wire [7:0]              owd_ev_inc;
+
+  // delay measurement
+  wire [31:0]             cfg_dm_rx_delay;
+  wire [63:0]             cfg_dm_resp_comp;
+  wire [63:0]             cfg_dm_req_comp;
+  wire                    csr_dm_start_valid;
+  wire [8:0]              csr_dm_start;
+  wire                    csr_dm_req_valid;
+  wire                    csr_dm_req_clear;
+  wire [9:0]              csr_dm_req_index;
+  wire                    owd_dm_rsp_valid;
+  wire [31:0]             owd_dm_rsp_data;
+  wire                    owd_eg_valid;
+  wire                    owd_eg_ready;
+  wire [63:0]             owd_eg_data;
+  wire [7:0]              owd_eg_keep;
+  wire                    owd_eg_last;
+  wire                    owd_eg_launch;
+  wire [31:0]             owd_eg_at;
+  wire                    tx_owd_ts_valid;
+  wire                    tx_owd_ts_lost;
+  wire [79:0]             tx_owd_ts;
   wire                    ulc_ev_valid;
   wire                    ulc_ev_ready;
   wire [10:0]             ulc_ev_id;
@@ -937,6 +959,16 @@ module cqf_top (
       .bld_eg_keep    (bld_eg_keep),
       .bld_eg_last    (bld_eg_last),
       .bld_eg_job_last(bld_eg_job_last),
+      .owd_eg_valid   (owd_eg_valid),
+      .owd_eg_ready   (owd_eg_ready),
+      .owd_eg_data    (owd_eg_data),
+      .owd_eg_keep    (owd_eg_keep),
+      .owd_eg_last    (owd_eg_last),
+      .owd_eg_launch  (owd_eg_launch),
+      .owd_eg_at      (owd_eg_at),
+      .tx_owd_ts_valid(tx_owd_ts_valid),
+      .tx_owd_ts_lost (tx_owd_ts_lost),
+      .tx_owd_ts      (tx_owd_ts),
       .mac_tx_tvalid  (mac_tx_tvalid),
       .mac_tx_tready  (mac_tx_tready),
       .mac_tx_tdata   (mac_tx_tdata),
@@ -955,17 +987,47 @@ module cqf_top (
   );
 
   // DELAY MESSAGES
-  cqf_dly_drop u_dly_drop (
-      .clk         (clk_radio),
-      .rst_n       (rst_radio_sync_n),
-      .win_dl_valid(win_dl_valid),
-      .win_dl_ready(win_dl_ready),
-      .win_dl_last (win_dl_last),
-      .win_dl_ok   (win_dl_ok),
-      .owd_ev_valid(owd_ev_valid),
-      .owd_ev_ready(owd_ev_ready),
-      .owd_ev_id   (owd_ev_id),
-      .owd_ev_inc  (owd_ev_inc)
+  cqf_owd u_owd (
+      .clk               (clk_radio),
+      .rst_n             (rst_radio_sync_n),
+      .time_now          (time_now),
+      .win_dl_valid      (win_dl_valid),
+      .win_dl_ready      (win_dl_ready),
+      .win_dl_data       (win_dl_data),
+      .win_dl_keep       (win_dl_keep),
+      .win_dl_first      (win_dl_first),
+      .win_dl_last       (win_dl_last),
+      .win_dl_ok         (win_dl_ok),
+      .win_dl_hdr        (win_dl_hdr),
+      .cfg_mac_sa        (cfg_mac_sa),
+      .cfg_ul_da         (cfg_ul_da),
+      .cfg_ul_vlan_en    (cfg_ul_vlan_en),
+      .cfg_ul_vlan_tci   (cfg_ul_vlan_tci),
+      .cfg_ethertype     (cfg_ethertype),
+      .cfg_dm_rx_delay   (cfg_dm_rx_delay),
+      .cfg_dm_resp_comp  (cfg_dm_resp_comp),
+      .cfg_dm_req_comp   (cfg_dm_req_comp),
+      .csr_dm_start_valid(csr_dm_start_valid),
+      .csr_dm_start      (csr_dm_start),
+      .csr_dm_req_valid  (csr_dm_req_valid),
+      .csr_dm_req_clear  (csr_dm_req_clear),
+      .csr_dm_req_index  (csr_dm_req_index),
+      .owd_dm_rsp_valid  (owd_dm_rsp_valid),
+      .owd_dm_rsp_data   (owd_dm_rsp_data),
+      .owd_eg_valid      (owd_eg_valid),
+      .owd_eg_ready      (owd_eg_ready),
+      .owd_eg_data       (owd_eg_data),
+      .owd_eg_keep       (owd_eg_keep),
+      .owd_eg_last       (owd_eg_last),
+      .owd_eg_launch     (owd_eg_launch),
+      .owd_eg_at         (owd_eg_at),
+      .tx_owd_ts_valid   (tx_owd_ts_valid),
+      .tx_owd_ts_lost    (tx_owd_ts_lost),
+      .tx_owd_ts         (tx_owd_ts),
+      .owd_ev_valid      (owd_ev_valid),
+      .owd_ev_ready      (owd_ev_ready),
+      .owd_ev_id         (owd_ev_id),
+      .owd_ev_inc        (owd_ev_inc)
   );
 
   // REGISTERS
@@ -1008,6 +1070,16 @@ module cqf_top (
       .cfg_ul_vlan_en    (cfg_ul_vlan_en),
       .cfg_ul_vlan_tci   (cfg_ul_vlan_tci),
       .cfg_ul_mtu        (cfg_ul_mtu),
+      .cfg_dm_rx_delay   (cfg_dm_rx_delay),
+      .cfg_dm_resp_comp  (cfg_dm_resp_comp),
+      .cfg_dm_req_comp   (cfg_dm_req_comp),
+      .csr_dm_start_valid(csr_dm_start_valid),
+      .csr_dm_start      (csr_dm_start),
+      .csr_dm_req_valid  (csr_dm_req_valid),
+      .csr_dm_req_clear  (csr_dm_req_clear),
+      .csr_dm_req_index  (csr_dm_req_index),
+      .owd_dm_rsp_valid  (owd_dm_rsp_valid),
+      .owd_dm_rsp_data   (owd_dm_rsp_data),
       .time_now          (time_now),
       .time_valid        (time_valid),
       .time_frame_stb    (time_frame_stb),
@@ -1062,9 +1134,9 @@ module cqf_top (
       .irq               (irq)
   );
 
-  // The delay messages' payload has no reader until delay measurement is built.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_delay = &{1'b0, win_dl_data, win_dl_keep, win_dl_first, win_dl_hdr, ulbuf_irq_exhaust};
+  // The capture buffer has no interrupt cause of its own.
+  wire unused_irq = &{1'b0, ulbuf_irq_exhaust};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
