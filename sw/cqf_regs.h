@@ -35,18 +35,26 @@
 #define CQF_UL_DA_HI          0x00ACu
 #define CQF_UL_VLAN           0x00B0u
 #define CQF_UL_MTU            0x00B4u
+#define CQF_DM_START          0x00C0u
+#define CQF_DM_RX_DELAY       0x00C4u
+#define CQF_DM_RESP_COMP_LO   0x00C8u
+#define CQF_DM_RESP_COMP_HI   0x00CCu
+#define CQF_DM_REQ_COMP_LO    0x00D0u
+#define CQF_DM_REQ_COMP_HI    0x00D4u
 #define CQF_EAXC_DL(n)        (0x0100u + 4u * (n))
 #define CQF_EAXC_UL(n)        (0x0140u + 4u * (n))
 #define CQF_STREAM_DL(s)      (0x0400u + 4u * (s))
 #define CQF_LATENCY_DL(s)     (0x0500u + 4u * (s))
 #define CQF_STREAM_UL(s)      (0x0600u + 4u * (s))
 #define CQF_COUNTER(i)        (0x2000u + 4u * (i))
+#define CQF_DM_RESULT(i)      (0x4000u + 16u * (i))
 
 #define CQF_ID_VALUE          0x43514601u
 #define CQF_NUM_EAXC          16u
 #define CQF_NUM_VID           4u
 #define CQF_NUM_STREAM        64u
 #define CQF_NUM_COUNTER       2048u
+#define CQF_NUM_DM_ID         256u
 
 /* CTRL */
 #define CQF_CTRL_PROMISC      (1u << 0)
@@ -117,6 +125,16 @@
 #define CQF_UL_MTU_RESET      1500u
 #define CQF_UL_MTU_MIN        256u
 #define CQF_UL_MTU_MAX        9000u
+
+/* DM_START: a write starts a measurement, reads return 0 */
+#define CQF_DM_START_ID_MASK  0x000000FFu
+#define CQF_DM_START_TWO_STEP (1u << 8)
+
+/* DM_RESULT[i] words, delays in signed ns; a write to COUNT clears the id */
+#define CQF_DM_RESULT_LAST    0x0u
+#define CQF_DM_RESULT_MIN     0x4u
+#define CQF_DM_RESULT_MAX     0x8u
+#define CQF_DM_RESULT_COUNT   0xCu
 
 /* EAXC_DL[n] and EAXC_UL[n] */
 #define CQF_EAXC_ID_SHIFT     0u
@@ -195,5 +213,8 @@
 #define CQF_CG_UL_EXHAUST     29u
 #define CQF_CG_TX_LOST        30u
 #define CQF_CG_TX_TS_UNKNOWN  31u
+#define CQF_CG_DM_RX          32u
+#define CQF_CG_DM_TX          33u
+#define CQF_CG_DM_UNMATCHED   34u
 
 #endif
