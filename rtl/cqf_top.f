@@ -56,6 +56,7 @@ rtl/tx/cqf_tx.v
 rtl/owd/cqf_owd_parse.v
 rtl/owd/cqf_owd_div.v
 rtl/owd/cqf_owd_frame.v
+rtl/owd/cqf_owd_res.v
 rtl/owd/cqf_owd.v
 rtl/ulp/cqf_ulp_comp.v
 rtl/ulp/cqf_ulp_cap_in.v

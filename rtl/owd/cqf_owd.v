@@ -1,4 +1,4 @@
-// One-way delay measurement: responder, initiator, per-id state and results.
+// One-way delay measurement: responder, initiator and per-id state.
 module cqf_owd (
     input  wire         clk,
     input  wire         rst_n,
@@ -27,8 +27,8 @@ module cqf_owd (
     input  wire         csr_dm_req_valid,
     input  wire         csr_dm_req_clear,
     input  wire [  9:0] csr_dm_req_index,
-    output reg          owd_dm_rsp_valid,
-    output reg  [ 31:0] owd_dm_rsp_data,
+    output wire         owd_dm_rsp_valid,
+    output wire [ 31:0] owd_dm_rsp_data,
     // frames to tx
     output wire         owd_eg_valid,
     input  wire         owd_eg_ready,
@@ -242,26 +242,6 @@ module cqf_owd (
   wire [ 1:0] st_gen = st_rdata[CQF_DM_ST_GEN_LO+:2];
   wire [79:0] st_t1 = st_rdata[CQF_DM_ST_T1_LO+:CQF_PTP_W];
 
-  // RESULTS
-  reg                     res_en;
-  reg                     res_we;
-  reg  [             7:0] res_addr;
-  reg  [CQF_DM_RES_W-1:0] res_wdata;
-  wire [CQF_DM_RES_W-1:0] res_rdata;
-
-  cqf_ram_sp #(
-      .DEPTH (256),
-      .WIDTH (CQF_DM_RES_W),
-      .ADDR_W(8)
-  ) u_results (
-      .clk      (clk),
-      .ram_en   (res_en),
-      .ram_we   (res_we),
-      .ram_addr (res_addr),
-      .ram_wdata(res_wdata),
-      .ram_rdata(res_rdata)
-  );
-
   // JOB REGISTERS
   reg  [        7:0] id_q;
   reg                two_q;
@@ -346,12 +326,6 @@ module cqf_owd (
   wire [       32:0] t_ns_diff = {1'b0, time_q[31:0]} - {1'b0, st_t1[31:0]};
   wire               nsum_neg = nsum_q[33];
   wire               nsum_big = !nsum_neg && (nsum_q[32:0] >= {1'b0, CQF_NS_PER_SEC});
-  wire [       31:0] delay = acc_q[47:16];
-  wire [       31:0] res_last = res_rdata[31:0];
-  wire [       31:0] res_min = res_rdata[63:32];
-  wire [       31:0] res_max = res_rdata[95:64];
-  wire [       31:0] res_count = res_rdata[127:96];
-  reg                res_apb;  // the results port serves the register side this cycle
 
   // CONTROL
   always @(*) begin
@@ -596,86 +570,21 @@ module cqf_owd (
     endcase
   end
 
-  // REGISTER SIDE PORT
-  // A request waits while a result update holds the port, which takes two
-  // cycles. During the sweep after reset every result is zero already.
-  reg        apb_pend_q;
-  reg        apb_clear_q;
-  reg  [9:0] apb_index_q;
-  reg        apb_read_q;  // results read issued last cycle
-  reg  [1:0] apb_word_q;
-  wire       res_fsm = (state_q == S_RES_RD) || (state_q == S_RES_WR);
-  wire       apb_serve = apb_pend_q && !res_fsm;
-  wire       init_busy = (state_q == S_INIT);
-
-  always @(*) begin
-    res_apb   = apb_serve && !init_busy;
-    res_en    = 1'b0;
-    res_we    = 1'b0;
-    res_addr  = id_q;
-    res_wdata = {CQF_DM_RES_W{1'b0}};
-    if (init_busy) begin
-      res_en   = 1'b1;
-      res_we   = 1'b1;
-      res_addr = init_addr_q;
-    end else if (res_apb) begin
-      res_en   = 1'b1;
-      res_we   = apb_clear_q;
-      res_addr = apb_index_q[9:2];
-    end else if (state_q == S_RES_RD) begin
-      res_en = 1'b1;
-    end else if (state_q == S_RES_WR) begin
-      res_en = 1'b1;
-      res_we = 1'b1;
-      if (res_count == 32'd0) begin
-        res_wdata = {32'd1, delay, delay, delay};
-      end else begin
-        res_wdata = {
-          res_count + 32'd1,
-          ($signed(delay) > $signed(res_max)) ? delay : res_max,
-          ($signed(delay) < $signed(res_min)) ? delay : res_min,
-          delay
-        };
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_pend_q       <= 1'b0;
-      apb_clear_q      <= 1'b0;
-      apb_index_q      <= 10'd0;
-      apb_read_q       <= 1'b0;
-      apb_word_q       <= 2'd0;
-      owd_dm_rsp_valid <= 1'b0;
-      owd_dm_rsp_data  <= 32'd0;
-    end else begin
-      owd_dm_rsp_valid <= 1'b0;
-      apb_read_q       <= 1'b0;
-      if (csr_dm_req_valid) begin
-        apb_pend_q  <= 1'b1;
-        apb_clear_q <= csr_dm_req_clear;
-        apb_index_q <= csr_dm_req_index;
-      end else if (apb_serve) begin
-        apb_pend_q <= 1'b0;
-        apb_word_q <= apb_index_q[1:0];
-        if (init_busy || apb_clear_q) begin
-          owd_dm_rsp_valid <= 1'b1;
-          owd_dm_rsp_data  <= 32'd0;
-        end else begin
-          apb_read_q <= 1'b1;
-        end
-      end
-      if (apb_read_q) begin
-        owd_dm_rsp_valid <= 1'b1;
-        case (apb_word_q)
-          2'd0:    owd_dm_rsp_data <= res_last;
-          2'd1:    owd_dm_rsp_data <= res_min;
-          2'd2:    owd_dm_rsp_data <= res_max;
-          default: owd_dm_rsp_data <= res_count;
-        endcase
-      end
-    end
-  end
+  // RESULTS AND REGISTER SIDE PORT
+  cqf_owd_res u_res (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .res_init        (state_q == S_INIT),
+      .res_init_addr   (init_addr_q),
+      .res_read        (state_q == S_RES_RD),
+      .res_write       (state_q == S_RES_WR),
+      .res_id          (id_q),
+      .res_delay       (acc_q[47:16]),
+      .csr_dm_req_valid(csr_dm_req_valid),
+      .csr_dm_req_clear(csr_dm_req_clear),
+      .csr_dm_req_index(csr_dm_req_index),
+      .owd_dm_rsp_valid(owd_dm_rsp_valid),
+      .owd_dm_rsp_data (owd_dm_rsp_data)
+  );
 
 endmodule
