@@ -10,3 +10,4 @@ dv/checkers/cqf_csr_chk.sv
 dv/checkers/cqf_ulp_cap_chk.sv
 dv/checkers/cqf_ulp_bld_chk.sv
 dv/checkers/cqf_tx_chk.sv
+dv/checkers/cqf_owd_chk.sv

@@ -25,6 +25,7 @@ module cqf_csr_chk (
   wire setup = psel && !penable;
   wire access = psel && penable;
   wire counter_addr = (paddr[15:13] == 3'b001);
+  wire result_addr = (paddr[15:12] == 4'h4);
 
   // APB REQUESTER RULES
   wire [52:0] request = {paddr, pwrite, pwdata, pstrb};
@@ -41,9 +42,12 @@ module cqf_csr_chk (
   assert property (pslverr |-> access && pready);
   // A request whose setup phase fell in reset waits one cycle in its access phase.
   a_wait_only_counter_read :
-  assert property (access && !pready && $past(setup && rst_n) |-> !pwrite && counter_addr);
+  assert property (access && !pready && $past(setup && rst_n) |->
+      (!pwrite && counter_addr) || result_addr);
   a_counter_read_bound :
   assert property (setup && !pwrite && counter_addr |-> ##[1:16] pready);
+  a_result_bound :
+  assert property (setup && result_addr |-> ##[1:16] pready);
   a_access_bound :
   assert property (access |-> ##[0:17] pready);
 
