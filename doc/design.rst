@@ -744,6 +744,10 @@ The unit is built from five modules. Everything but ``cqf_tx_mac`` runs on
      - prefetch and output beat, timeouts, records back to the radio side
    * - ``cqf_tx_ts``
      - outstanding-frame table, converter, counter events
+   * - ``cqf_tx_dly``
+     - delay-frame queue and launch timing
+   * - ``cqf_tx_dts``
+     - delay-frame timestamps back to owd
 
 Job queues and pick
 ~~~~~~~~~~~~~~~~~~~
@@ -776,8 +780,8 @@ eligible time while local time counts. A job that fails the second check,
 which only a backward step of local time can cause, sends the pick round
 again.
 
-A delay-frame queue will be one more leaf of the tree, ahead of stream 0 so
-that it wins a tie, and the tree widens by one level.
+Delay frames do not take part in the pick. They join the stored frames at
+the writer of the crossing (see Delay frames below).
 
 One packet is requested at a time. The next pick starts after the builder's
 last beat of the frame, and when that beat carries ``bld_eg_job_last`` the
@@ -847,6 +851,29 @@ in a 16-entry queue and sent one per cycle on ``tx_ev_*`` in the order
 only while that queue has room for every record in flight, so the
 converter never needs backpressure.
 
+Delay frames
+~~~~~~~~~~~~
+
+``cqf_tx_dly`` holds up to four delay frames (32 beats) and, per frame,
+the launch flag and ``owd_eg_at - 1``. Between frames the writer of the
+crossing takes the head delay frame whenever it is whole and either has no
+launch or its launch is due, so delay frames go ahead of every stored
+uplink frame. A launch is due from the cycle whose local time is
+``owd_eg_at``. Both launch compares are registered, which is why the time
+is kept less one. While the head frame has a launch less than 4,097 cycles
+ahead, no stored frame starts. A launch frame that arrives with its time
+already past goes at once.
+
+A delay frame carries stream code 63 (mu 3, never a real stream) in the
+outstanding table, so ``cqf_tx_ts`` counts no ``UL_SENT`` or ``UL_LATE``
+for it and queues no event bundle when it has nothing else to count. Its
+matched timestamp is pushed with its tag to ``cqf_tx_dts``, which also
+keeps the tags of the delay frames started. The head tag is resolved once
+it has left the outstanding table, and is reported on ``tx_owd_ts_*`` with
+its timestamp if the pushed head matches it, and as lost otherwise. A
+crossing close empties the table, so every delay tag in it is reported
+lost. Both queues hold 8 entries, the most delay frames owd keeps out.
+
 Resets
 ~~~~~~
 
@@ -890,7 +917,7 @@ Ports: ``win_dl_*`` in (the delay messages, whose header record carries
 the SOF time as received), the time base, configuration (``cfg_mac_sa``,
 ``cfg_ul_da``, ``cfg_ul_vlan_en``, ``cfg_ul_vlan_tci``, ``cfg_ethertype``
 and the ``DM_*`` registers), the frame port to tx, the timestamp port from
-tx, the APB side port for ``DM_START`` and ``DM_RESULT``, ``owd_ev_*``.
+tx, the register side port, ``owd_ev_*``.
 
 Frame port (owd to tx): ``owd_eg_valid``, ``owd_eg_ready``,
 ``owd_eg_data[63:0]``, ``owd_eg_keep[7:0]``, ``owd_eg_last`` (the whole
@@ -900,6 +927,72 @@ crossing at the cycle whose low 32 bits of local time equal ``at``, and tx
 starts no other frame from ``at - 4,096`` until then. Timestamp port (tx to
 owd): ``tx_owd_ts_valid``, ``tx_owd_ts_lost``, ``tx_owd_ts[79:0]``, one
 per delay frame, in order.
+
+.. list-table:: Register side port
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``csr_dm_start_valid``, ``csr_dm_start[8:0]``
+     - one-cycle pulse per ``DM_START`` write, ``{two step, id}``
+   * - ``csr_dm_req_valid``, ``csr_dm_req_clear``, ``csr_dm_req_index[9:0]``
+     - one-cycle pulse per ``DM_RESULT`` access, ``{id, word}``; clear for
+       a write to the count word
+   * - ``owd_dm_rsp_valid``, ``owd_dm_rsp_data[31:0]``
+     - one-cycle answer, within 8 cycles of the request
+
+We keep owd small because delay messages are rare. It handles one job at a
+time in a state machine, in this priority: a returned egress timestamp, a
+parsed message, a ``DM_START``. A job starts only with room for two events
+and, if it may send a frame, with fewer than 8 frames out in tx.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``cqf_owd_parse``
+     - the 20 bytes of fields, the format checks, one record per message
+   * - ``cqf_owd_div``
+     - restoring divider, 64 by 32 bits, one bit per cycle
+   * - ``cqf_owd_frame``
+     - the 60-byte frame, sent from a shift register
+   * - ``cqf_owd``
+     - job state machine, per-id state and results, queues, side port
+
+- Per-id state sits in a ``cqf_ram_sp`` of 256 by 84 bits (``t1``, a known
+  bit, the waiting bit and a 2-bit generation). The generation goes up with
+  every start and is kept with the frame in the outstanding queue, so an
+  egress timestamp of a replaced Request is ignored.
+- Results sit in a second ``cqf_ram_sp`` of 256 by 128 bits (last, minimum,
+  maximum, count). The side port uses it in any cycle where the state
+  machine does not, which is all but two cycles of a delay update.
+- Both RAMs are cleared in 256 cycles after reset. No message is taken
+  before that, and result reads answer 0.
+- ``t2`` is the SOF time plus ``DM_RX_DELAY``, corrected by one second a
+  cycle until the nanoseconds are in range (at most three steps).
+- The launch cycle is ``m * 1,536`` with ``m = (start + 3,583) div 1,536``.
+  ``t1`` is ``m div 320,000`` seconds and ``(m mod 320,000) * 3,125``
+  nanoseconds, since 320,000 grid steps make one second. The two divisions
+  go through ``cqf_owd_div`` and the products through a shift-add loop, in
+  about 170 cycles. The start is the write's arrival in owd for
+  ``DM_START``, and the SOF cycle (``CQF_MH_ARRIVAL``) for a Remote Request.
+- The delay is formed in 64 bits: the seconds difference times 10^9 in the
+  shift-add loop (30 cycles), plus the nanoseconds difference, shifted up 16
+  bits, minus ``tCV2`` and ``DM_REQ_COMP``. The result keeps bits [47:16],
+  and minimum and maximum compare them as signed.
+- A ``DM_START`` that finds its 4-entry queue full is lost.
+
+Note that ``L - 4,096`` falls 512 to 2,048 cycles before the start, so the
+hold can only begin when the launch frame reaches tx, about 200 cycles
+after the start. A frame that tx started before then may still be in the
+egress after ``L - 4,096``.
+
+``dv/checkers/cqf_owd_chk.sv`` checks the handshakes, the frame length and
+keep, one Response per Request within 8 cycles, the side port bound, and
+in tx that a launch frame never enters the crossing early, enters exactly
+at its cycle when the crossing is free, and that no other frame starts
+during the hold.
 
 Registers (``cqf_csr``)
 -----------------------
