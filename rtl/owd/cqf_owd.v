@@ -141,18 +141,18 @@ module cqf_owd (
   // EGRESS TIMESTAMPS AND OUTSTANDING FRAMES
   // At most CQF_DM_OUTST frames are in tx, and each gets exactly one report,
   // so the report queue never overflows.
-  reg                             ts_pop;
-  reg                             out_push;
-  reg  [        CQF_DM_OUT_W-1:0] out_in;
-  wire                            ts_valid;
-  wire [                    80:0] ts_out;
-  wire [        CQF_DM_OUT_W-1:0] out_head;
-  wire [CQF_DM_OUTST_W:0]         out_count;
+  reg                     ts_pop;
+  reg                     out_push;
+  reg  [CQF_DM_OUT_W-1:0] out_in;
+  wire                    ts_valid;
+  wire [            80:0] ts_out;
+  wire [CQF_DM_OUT_W-1:0] out_head;
+  wire [CQF_DM_OUTST_W:0] out_count;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                            out_valid;  // a report always has its frame
-  wire                            ts_in_ready;
-  wire                            out_in_ready;
-  wire [CQF_DM_OUTST_W:0]         ts_count;
+  wire                    out_valid;  // a report always has its frame
+  wire                    ts_in_ready;
+  wire                    out_in_ready;
+  wire [CQF_DM_OUTST_W:0] ts_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_fifo #(
@@ -187,7 +187,7 @@ module cqf_owd (
       .fifo_count    (out_count)
   );
 
-  wire out_room = (out_count != CQF_DM_OUTST[CQF_DM_OUTST_W:0]);
+  wire       out_room = (out_count != CQF_DM_OUTST[CQF_DM_OUTST_W:0]);
 
   // COUNTER EVENTS
   reg        ev_push;
@@ -218,11 +218,11 @@ module cqf_owd (
   assign owd_ev_inc = 8'd1;
 
   // PER-ID STATE
-  reg                     st_en;
-  reg                     st_we;
-  reg  [             7:0] st_addr;
-  reg  [CQF_DM_ST_W-1:0]  st_wdata;
-  wire [CQF_DM_ST_W-1:0]  st_rdata;
+  reg                    st_en;
+  reg                    st_we;
+  reg  [            7:0] st_addr;
+  reg  [CQF_DM_ST_W-1:0] st_wdata;
+  wire [CQF_DM_ST_W-1:0] st_rdata;
 
   cqf_ram_sp #(
       .DEPTH (256),
@@ -243,22 +243,22 @@ module cqf_owd (
   wire [79:0] st_t1 = st_rdata[CQF_DM_ST_T1_LO+:CQF_PTP_W];
 
   // JOB REGISTERS
-  reg  [        7:0] id_q;
-  reg                two_q;
-  reg  [        1:0] gen_q;
-  reg  [       79:0] time_q;  // message timeStamp or returned egress time
-  reg  [       63:0] cv_q;
-  reg  [       79:0] sof_q;
-  reg  [       63:0] begin_q;  // start of a measurement, local time
-  reg  [       47:0] sec_q;
-  reg  [       33:0] nsum_q;  // signed
-  reg  [       31:0] at_q;
-  reg  [       63:0] grid_q;  // launch cycle over 1,536
-  reg  [       63:0] mul_a_q;
-  reg  [       31:0] mul_b_q;
-  reg  [       63:0] acc_q;
-  reg  [        4:0] mul_ret_q;
-  reg  [        7:0] init_addr_q;
+  reg  [ 7:0] id_q;
+  reg         two_q;
+  reg  [ 1:0] gen_q;
+  reg  [79:0] time_q;  // message timeStamp or returned egress time
+  reg  [63:0] cv_q;
+  reg  [79:0] sof_q;
+  reg  [63:0] begin_q;  // start of a measurement, local time
+  reg  [47:0] sec_q;
+  reg  [33:0] nsum_q;  // signed
+  reg  [31:0] at_q;
+  reg  [63:0] grid_q;  // launch cycle over 1,536
+  reg  [63:0] mul_a_q;
+  reg  [31:0] mul_b_q;
+  reg  [63:0] acc_q;
+  reg  [ 4:0] mul_ret_q;
+  reg  [ 7:0] init_addr_q;
 
   // DIVIDER AND FRAME BUILDER
   reg         div_start;
@@ -315,17 +315,17 @@ module cqf_owd (
       .owd_eg_at      (owd_eg_at)
   );
 
-  wire               head_req = out_head[11];
-  wire               head_two = out_head[10];
-  wire [        1:0] head_gen = out_head[9:8];
-  wire [        7:0] head_id = out_head[7:0];
-  wire               ev_room = (ev_count <= 3'd2);
-  wire               job_room = ev_room && !frame_busy;
+  wire        head_req = out_head[11];
+  wire        head_two = out_head[10];
+  wire [ 1:0] head_gen = out_head[9:8];
+  wire [ 7:0] head_id = out_head[7:0];
+  wire        ev_room = (ev_count <= 3'd2);
+  wire        job_room = ev_room && !frame_busy;
 
-  wire [       47:0] t_sec_diff = time_q[79:32] - st_t1[79:32];
-  wire [       32:0] t_ns_diff = {1'b0, time_q[31:0]} - {1'b0, st_t1[31:0]};
-  wire               nsum_neg = nsum_q[33];
-  wire               nsum_big = !nsum_neg && (nsum_q[32:0] >= {1'b0, CQF_NS_PER_SEC});
+  wire [47:0] t_sec_diff = time_q[79:32] - st_t1[79:32];
+  wire [32:0] t_ns_diff = {1'b0, time_q[31:0]} - {1'b0, st_t1[31:0]};
+  wire        nsum_neg = nsum_q[33];
+  wire        nsum_big = !nsum_neg && (nsum_q[32:0] >= {1'b0, CQF_NS_PER_SEC});
 
   // CONTROL
   always @(*) begin
@@ -373,12 +373,12 @@ module cqf_owd (
       end
       S_TS_CHK: begin
         if (st_wait && !st_known && (st_gen == gen_q)) begin
-          st_en                                  = 1'b1;
-          st_we                                  = 1'b1;
-          st_wdata[CQF_DM_ST_KNOWN]              = 1'b1;
-          st_wdata[CQF_DM_ST_T1_LO+:CQF_PTP_W]   = time_q;
-          frame_start                            = two_q;
-          out_push                               = two_q;
+          st_en                                = 1'b1;
+          st_we                                = 1'b1;
+          st_wdata[CQF_DM_ST_KNOWN]            = 1'b1;
+          st_wdata[CQF_DM_ST_T1_LO+:CQF_PTP_W] = time_q;
+          frame_start                          = two_q;
+          out_push                             = two_q;
         end
         frame_action = CQF_DM_FUP;
         frame_ts     = time_q;
@@ -386,9 +386,9 @@ module cqf_owd (
       end
       S_RESP_CHK: begin
         if (st_wait && st_known) begin
-          st_en                     = 1'b1;
-          st_we                     = 1'b1;
-          st_wdata[CQF_DM_ST_WAIT]  = 1'b0;
+          st_en                    = 1'b1;
+          st_we                    = 1'b1;
+          st_wdata[CQF_DM_ST_WAIT] = 1'b0;
         end else begin
           ev_push = 1'b1;
           ev_in   = CQF_CG_DM_UNMATCHED;
@@ -401,9 +401,9 @@ module cqf_owd (
         end
       end
       S_START_WR: begin
-        st_en    = 1'b1;
-        st_we    = 1'b1;
-        st_wdata = {st_gen + 2'd1, 1'b1, 1'b0, {CQF_PTP_W{1'b0}}};
+        st_en        = 1'b1;
+        st_we        = 1'b1;
+        st_wdata     = {st_gen + 2'd1, 1'b1, 1'b0, {CQF_PTP_W{1'b0}}};
         frame_start  = two_q;
         out_push     = two_q;
         out_in       = {1'b1, 1'b1, st_gen + 2'd1, id_q};
@@ -549,8 +549,8 @@ module cqf_owd (
         mul_a_q <= {mul_a_q[62:0], 1'b0};
         mul_b_q <= {1'b0, mul_b_q[31:1]};
       end
-      S_DLY_NS:   acc_q <= acc_q + {{30{nsum_q[33]}}, nsum_q};
-      S_DLY_CV:   acc_q <= {acc_q[47:0], 16'd0} - cv_q;
+      S_DLY_NS: acc_q <= acc_q + {{30{nsum_q[33]}}, nsum_q};
+      S_DLY_CV: acc_q <= {acc_q[47:0], 16'd0} - cv_q;
       S_DLY_COMP: acc_q <= acc_q - cfg_dm_req_comp;
       S_START_WR: gen_q <= st_gen + 2'd1;
       S_GRID: begin
@@ -559,7 +559,7 @@ module cqf_owd (
         mul_b_q <= CQF_DM_GRID;
         acc_q   <= 64'd0;
       end
-      S_LAUNCH:   at_q <= acc_q[31:0];
+      S_LAUNCH: at_q <= acc_q[31:0];
       S_SECONDS: begin
         sec_q   <= div_quotient[47:0];
         mul_a_q <= {32'd0, div_remainder};

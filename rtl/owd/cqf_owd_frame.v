@@ -33,22 +33,28 @@ module cqf_owd_frame (
   localparam [15:0] VlanTpid = 16'h8100;
   localparam [31:0] EcpriHdr = {8'h10, 8'h05, 16'd20};
 
-  reg  [FrameW-1:0] frame_q;
-  reg  [       3:0] left_q;  // beats still to send
-  reg               launch_q;
-  reg  [      31:0] at_q;
+  reg [FrameW-1:0] frame_q;
+  reg [3:0] left_q;  // beats still to send
+  reg launch_q;
+  reg [31:0] at_q;
 
-  wire              beat_take = owd_eg_valid && owd_eg_ready;
+  wire beat_take = owd_eg_valid && owd_eg_ready;
 
   // CONTENT
   // Bytes run from the top of the vector. The padding to 60 bytes and the
   // unused half of the last beat are zero.
-  wire [24*8-1:0] body = {
-    EcpriHdr, frame_id, frame_action, frame_ts, frame_cv
+  wire [24*8-1:0] body = {EcpriHdr, frame_id, frame_action, frame_ts, frame_cv};
+  wire [FrameW-1:0] frame_plain = {
+    cfg_ul_da, cfg_mac_sa, cfg_ethertype, body, {(FrameW - 38 * 8) {1'b0}}
   };
-  wire [FrameW-1:0] frame_plain = {cfg_ul_da, cfg_mac_sa, cfg_ethertype, body, {(FrameW - 38 * 8) {1'b0}}};
   wire [FrameW-1:0] frame_vlan = {
-    cfg_ul_da, cfg_mac_sa, VlanTpid, cfg_ul_vlan_tci, cfg_ethertype, body, {(FrameW - 42 * 8) {1'b0}}
+    cfg_ul_da,
+    cfg_mac_sa,
+    VlanTpid,
+    cfg_ul_vlan_tci,
+    cfg_ethertype,
+    body,
+    {(FrameW - 42 * 8) {1'b0}}
   };
 
   assign frame_busy = (left_q != 4'd0);

@@ -69,8 +69,8 @@ module cqf_owd_parse (
           sec_q    <= win_dl_data[47:0];
         end
         2'd1: begin
-          ns_q         <= win_dl_data[63:32];
-          cv_q[63:32]  <= win_dl_data[31:0];
+          ns_q        <= win_dl_data[63:32];
+          cv_q[63:32] <= win_dl_data[31:0];
         end
         2'd2:    cv_q[31:0] <= win_dl_data[63:32];
         default: ;

@@ -15,8 +15,8 @@ module cqf_tx_dly (
     output wire        dly_valid,
     input  wire        dly_ready,
     output wire [72:0] dly_beat,
-    output wire        dly_send,   // the head frame may start now
-    output reg         dly_hold    // no other frame may start
+    output wire        dly_send,       // the head frame may start now
+    output reg         dly_hold        // no other frame may start
 );
 
   `include "cqf_defs.vh"
@@ -25,18 +25,18 @@ module cqf_tx_dly (
   // BEATS AND FRAME TIMES
   // A frame's launch time is kept less one, so the registered compare below
   // lets the first beat go in the cycle that equals owd_eg_at.
-  reg         alive_q;
-  reg         in_frame_q;
-  reg  [ 2:0] whole_q;  // frames stored complete
-  wire        beat_in = owd_eg_valid && owd_eg_ready;
-  wire        beat_out = dly_valid && dly_ready;
-  wire        beat_out_last = beat_out && dly_beat[CQF_TX_BEAT_LAST];
-  wire        beat_in_ready;
-  wire        meta_valid;
-  wire [32:0] meta_out;
+  reg                             alive_q;
+  reg                             in_frame_q;
+  reg  [                     2:0] whole_q;  // frames stored complete
+  wire                            beat_in = owd_eg_valid && owd_eg_ready;
+  wire                            beat_out = dly_valid && dly_ready;
+  wire                            beat_out_last = beat_out && dly_beat[CQF_TX_BEAT_LAST];
+  wire                            beat_in_ready;
+  wire                            meta_valid;
+  wire [                    32:0] meta_out;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        meta_in_ready;  // holds as many frames as the beat queue
-  wire [CQF_TX_DLY_ADDR_W:0] beat_count;
+  wire                            meta_in_ready;  // holds as many frames as the beat queue
+  wire [     CQF_TX_DLY_ADDR_W:0] beat_count;
   wire [CQF_TX_DLY_META_ADDR_W:0] meta_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -100,7 +100,7 @@ module cqf_tx_dly (
       go_q     <= 1'b0;
       dly_hold <= 1'b0;
     end else begin
-      go_q     <= !beat_out_last && head_launch && (to_launch[31] || (to_launch == 32'd0));
+      go_q <= !beat_out_last && head_launch && (to_launch[31] || (to_launch == 32'd0));
       dly_hold <= !beat_out_last && head_launch && (to_launch[31] || (to_launch <= CQF_TX_DLY_HOLD));
     end
   end

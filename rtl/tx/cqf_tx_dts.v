@@ -25,20 +25,20 @@ module cqf_tx_dts (
   // own timestamp or as lost. A crossing close empties the table, and no
   // frame starts for CQF_TX_QUIET MAC cycles after it reopens, so the old
   // tags drain before new ones can alias them.
-  wire        tag_valid;
-  wire [ 7:0] tag_head;
-  wire        hit_valid;
-  wire [87:0] hit_head;
+  wire                        tag_valid;
+  wire [                 7:0] tag_head;
+  wire                        hit_valid;
+  wire [                87:0] hit_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        tag_in_ready;  // owd keeps at most CQF_TX_DLY_OUTST frames out
-  wire        hit_in_ready;
+  wire                        tag_in_ready;  // owd keeps at most CQF_TX_DLY_OUTST frames out
+  wire                        hit_in_ready;
   wire [CQF_TX_DLY_OUTST_W:0] tag_count;
   wire [CQF_TX_DLY_OUTST_W:0] hit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [ 7:0] behind = tag_head - ts_oldest;
-  wire        resolved = tag_valid && (behind >= ts_count);
-  wire        matched = hit_valid && (hit_head[87:80] == tag_head);
+  wire [                 7:0] behind = tag_head - ts_oldest;
+  wire                        resolved = tag_valid && (behind >= ts_count);
+  wire                        matched = hit_valid && (hit_head[87:80] == tag_head);
 
   cqf_fifo #(
       .WIDTH (8),

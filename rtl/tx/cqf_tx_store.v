@@ -185,18 +185,18 @@ module cqf_tx_store (
   // held while a launch is near. When the crossing closes inside a frame,
   // the rest of that frame is read and dropped, and the next frame starts
   // after it reopens.
-  reg                     in_frame_q;
-  reg                     in_delay_q;  // the frame in progress is a delay frame
-  reg                     drop_q;
-  reg  [CQF_TX_TAG_W-1:0] tag_q;
-  wire                    first = !in_frame_q;
-  wire                    from_delay = in_frame_q ? in_delay_q : dly_send;
-  wire                    src_valid = from_delay ? dly_valid : skid_valid;
+  reg                      in_frame_q;
+  reg                      in_delay_q;  // the frame in progress is a delay frame
+  reg                      drop_q;
+  reg  [ CQF_TX_TAG_W-1:0] tag_q;
+  wire                     first = !in_frame_q;
+  wire                     from_delay = in_frame_q ? in_delay_q : dly_send;
+  wire                     src_valid = from_delay ? dly_valid : skid_valid;
   wire [CQF_TX_BEAT_W-1:0] src_beat = from_delay ? dly_beat : skid_out;
-  wire                    src_last = src_beat[CQF_TX_BEAT_LAST];
-  wire                    src_start = from_delay || (meta_valid && !dly_hold);
-  wire                    dropping = drop_q || (in_frame_q && !xf_open);
-  wire                    push = xf_valid && xf_ready;
+  wire                     src_last = src_beat[CQF_TX_BEAT_LAST];
+  wire                     src_start = from_delay || (meta_valid && !dly_hold);
+  wire                     dropping = drop_q || (in_frame_q && !xf_open);
+  wire                     push = xf_valid && xf_ready;
 
   assign xf_valid = src_valid && xf_open && !dropping && (in_frame_q || (ts_room && src_start));
   assign xf_data = {(first ? ts_next_tag : tag_q), src_beat};
