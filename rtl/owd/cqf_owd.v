@@ -112,8 +112,9 @@ module cqf_owd (
   );
 
   // STARTS FROM DM_START
-  // A start is stamped with local time on arrival. One that finds the queue
-  // full is lost.
+  // The pulse comes a cycle after the write's access phase, so the start is
+  // stamped with local time less one. A start that finds the queue full is
+  // lost.
   reg         start_pop;
   wire        start_valid;
   wire [72:0] start_out;
@@ -131,7 +132,7 @@ module cqf_owd (
       .rst_n         (rst_n),
       .fifo_in_valid (csr_dm_start_valid),
       .fifo_in_ready (start_in_ready),
-      .fifo_in_data  ({csr_dm_start, time_now}),
+      .fifo_in_data  ({csr_dm_start, time_now - 64'd1}),
       .fifo_out_valid(start_valid),
       .fifo_out_ready(start_pop),
       .fifo_out_data (start_out),
