@@ -965,8 +965,10 @@ and, if it may send a frame, with fewer than 8 frames out in tx.
      - restoring divider, 64 by 32 bits, one bit per cycle
    * - ``cqf_owd_frame``
      - the 60-byte frame, sent from a shift register
+   * - ``cqf_owd_res``
+     - results RAM, its update and the register side port
    * - ``cqf_owd``
-     - job state machine, per-id state and results, queues, side port
+     - job state machine, per-id state, queues, arithmetic
 
 - Per-id state sits in a ``cqf_ram_sp`` of 256 by 84 bits (``t1``, a known
   bit, the waiting bit and a 2-bit generation). The generation goes up with
@@ -983,9 +985,9 @@ and, if it may send a frame, with fewer than 8 frames out in tx.
   ``t1`` is ``m div 320,000`` seconds and ``(m mod 320,000) * 3,125``
   nanoseconds, since 320,000 grid steps make one second. The two divisions
   go through ``cqf_owd_div`` and the products through a shift-add loop, in
-  about 170 cycles. The start is the cycle of the write's access
-  phase for ``DM_START``, and the SOF cycle (``CQF_MH_ARRIVAL``) for a
-  Remote Request.
+  about 170 cycles. The start is the cycle of the write's access phase
+  for ``DM_START``, and the SOF cycle (``CQF_MH_ARRIVAL``) for a Remote
+  Request.
 - The delay is formed in 64 bits: the seconds difference times 10^9 in the
   shift-add loop (30 cycles), plus the nanoseconds difference, shifted up 16
   bits, minus ``tCV2`` and ``DM_REQ_COMP``. The result keeps bits [47:16],
