@@ -965,7 +965,8 @@ Frame port (owd to tx): ``owd_eg_valid``, ``owd_eg_ready``,
 frame, padded to 60 bytes), with ``owd_eg_launch`` and ``owd_eg_at[31:0]``
 on the first beat: when ``launch`` is set the frame must enter the egress
 crossing at the cycle whose low 32 bits of local time equal ``at``, and tx
-starts no other frame from ``at - 4,096`` until then. Timestamp port (tx to
+starts no other frame from ``at - 4,096``, or from the frame's arrival if
+that is later, until then. Timestamp port (tx to
 owd): ``tx_owd_ts_valid``, ``tx_owd_ts_lost``, ``tx_owd_ts[79:0]``, one
 per delay frame, in order.
 
@@ -1027,10 +1028,11 @@ and, if it may send a frame, with fewer than 8 frames out in tx.
   and minimum and maximum compare them as signed.
 - A ``DM_START`` that finds its 4-entry queue full is lost.
 
-Note that ``L - 4,096`` falls 512 to 2,048 cycles before the start, so the
-hold can only begin when the launch frame reaches tx, about 200 cycles
-after the start. A frame that tx started before then may still be in the
-egress after ``L - 4,096``.
+The launch frame reaches tx about 200 cycles after the start, and tx holds
+every other frame from then on, which meets the 512 cycles of the
+specification. The hold is cut by a launch that is further than 4,096
+cycles away, which cannot happen, because the launch is at most 3,584
+cycles after the start.
 
 ``dv/checkers/cqf_owd_chk.sv`` checks the handshakes, the frame length and
 keep, one Response per Request within 8 cycles, the side port bound, and

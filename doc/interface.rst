@@ -925,7 +925,8 @@ waiting for its Response replaces the measurement.
   ``t1`` is the PTP time of ``L``: seconds ``L div 491,520,000`` and
   nanoseconds ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The
   frame's first beat is presented to the MAC between ``L`` and ``L`` +
-  64 cycles, and no other frame is sent between ``L - 4,096`` and then.
+  64 cycles. No other frame starts toward the MAC from 512 cycles after
+  the start until then.
 - Two step: a Request with Follow_Up carries a zero timeStamp and
   compensationValue and is sent as soon as the egress is free. When its
   egress timestamp comes back, a Follow_Up with the same measurementId

@@ -14,7 +14,7 @@
 #define LAUNCH_GRID 1536u
 #define LAUNCH_GAP 2048u
 #define LAUNCH_SLACK 64u
-#define LAUNCH_QUIET 4096u
+#define LAUNCH_QUIET 512u /* after the start, the egress takes no new frame until the launch */
 #define REMOTE_START_SLACK 1536u /* a Remote Request starts its measurement within this after its frame ends */
 #define SETTLE 1024u             /* events closer than this may reach the design in either order */
 
@@ -32,6 +32,7 @@ typedef struct {
   int stamp_at;       /* first byte of the timeStamp */
   int one_step;       /* timeStamp is t1 of a launch cycle the model only bounds */
   uint64_t launch[2]; /* first and last launch cycle allowed */
+  uint64_t quiet;     /* from here to the launch no other frame starts */
   uint64_t earliest;
   char belief[512];
 } expected_t;
@@ -239,6 +240,7 @@ static void start(int id, int two_step, uint64_t first, uint64_t last, int remot
   entry->one_step = 1;
   entry->launch[0] = launch_after(first + LAUNCH_GAP);
   entry->launch[1] = launch_after(last + LAUNCH_GAP);
+  entry->quiet = last + LAUNCH_QUIET;
   entry->earliest = entry->launch[0];
 }
 
@@ -449,14 +451,14 @@ static void check_launch(expected_t *entry, const uint8_t *frame, uint64_t prese
              (unsigned long long)presented, (unsigned long long)launch);
   for (int i = 0; i < dm.expected_count; i++) {
     const expected_t *other = &dm.expected[i];
-    if (other != entry && (int64_t)(other->earliest - (launch - LAUNCH_QUIET)) >= 0 &&
+    if (other != entry && (int64_t)(other->earliest - entry->quiet) >= 0 &&
         (int64_t)(other->earliest - launch) < 0)
       cover(COVER_DM_LAUNCH_HELD);
   }
   int known = dm.start_count < DM_STARTS ? dm.start_count : DM_STARTS;
   for (int i = 0; i < known; i++) {
     uint64_t other = dm.starts[i];
-    if (other != presented && (int64_t)(other - (launch - LAUNCH_QUIET)) >= 0 && (int64_t)(other - presented) < 0)
+    if (other != presented && (int64_t)(other - entry->quiet) >= 0 && (int64_t)(other - presented) < 0)
       dm_error("frame started at %llu, inside the quiet time before the one-step Request launched at %llu",
                (unsigned long long)other, (unsigned long long)launch);
   }
