@@ -1030,9 +1030,8 @@ and, if it may send a frame, with fewer than 8 frames out in tx.
 
 The launch frame reaches tx about 200 cycles after the start, and tx holds
 every other frame from then on, which meets the 512 cycles of the
-specification. The hold is cut by a launch that is further than 4,096
-cycles away, which cannot happen, because the launch is at most 3,584
-cycles after the start.
+specification, because the launch is at most 3,583 cycles after the
+start, so ``at - 4,096`` is always before the frame arrives.
 
 ``dv/checkers/cqf_owd_chk.sv`` checks the handshakes, the frame length and
 keep, one Response per Request within 8 cycles, the side port bound, and
