@@ -945,7 +945,8 @@ Registers
 ---------
 
 APB4 on ``clk_radio``. ``pready`` is high for every access except counter
-reads, which complete within 16 cycles, and an access right after a reset
+reads and ``DM_RESULT`` accesses, which complete within 16 cycles, and an
+access right after a reset
 (see Clocks and resets). A write to an unmapped or read-only
 address, or a read of an unmapped address, completes with ``pslverr`` and
 changes nothing. ``pstrb`` must be all ones; a write with any other value

@@ -426,6 +426,7 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   cqm_access_t expect = cqm_apb((uint32_t)address, write, (uint32_t)data, c->strobe, t, timeline.aligned);
   int counter =
       !write && (uint32_t)address >= CQM_REG_COUNTER && (uint32_t)address < CQM_REG_COUNTER + 4 * CQM_COUNTERS;
+  int result_window = (uint32_t)address >= CQM_REG_DM_RESULT && (uint32_t)address < CQM_REG_DM_RESULT + 16 * 256;
   if (getenv("CQM_APB_TRACE"))
     fprintf(stdout, "apb %s 0x%04x at %lld: 0x%08x, model 0x%08x%s\n", write ? "write" : "read",
             (unsigned)address, cycle, (uint32_t)(write ? data : rdata), expect.value,
@@ -459,7 +460,7 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
            (uint32_t)rdata, cycle);
   }
   int after_reset = cycle - 1 < radio_released + RESET_HOLD_CYCLES;
-  if (waits > (counter ? COUNTER_READ_LIMIT : after_reset ? RESET_WAIT_LIMIT : 0))
+  if (waits > (counter || result_window ? COUNTER_READ_LIMIT : after_reset ? RESET_WAIT_LIMIT : 0))
     report("access 0x%04x: %d wait cycles", (unsigned)address, waits);
   return errors - before;
 }
