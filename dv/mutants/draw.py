@@ -5,6 +5,13 @@ Lines are drawn with shuf from a unit's RTL; each gets the first operator of
 a fixed list, in a seeded order, that changes it. Half of each unit's share
 comes from control lines (conditions, state, handshakes). Rows are appended
 to mutants.tsv and never rewritten.
+
+    draw.py UNIT COUNT TEST SEED
+    draw.py --files PATH... -- LABEL COUNT TEST SEED
+
+The second form draws across the listed files, leaving out lines that the
+table already holds, and writes a comment line with its own command above
+its rows so that the draw can be repeated.
 """
 import os
 import random
@@ -43,15 +50,37 @@ def shuf(items, seed):
     return [items[int(i)] for i in out.stdout.split()]
 
 
+def taken(table):
+    if not os.path.exists(table):
+        return set()
+    rows = [row.split("\t") for row in open(table) if row.startswith("m")]
+    return {(row[1], row[4]) for row in rows}
+
+
 def main():
-    unit, count, test, seed = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-    files = sorted(os.path.join(f"rtl/{unit}", name) for name in os.listdir(f"rtl/{unit}") if name.endswith(".v"))
+    table = "dv/mutants/mutants.tsv"
+    args = sys.argv[1:]
+    note = None
+    if args[0] == "--files":
+        split = args.index("--")
+        files = sorted(args[1:split])
+        args = args[split + 1:]
+        note = "# draw.py --files " + " ".join(files) + " -- " + " ".join(args) + "\n"
+    else:
+        files = sorted(os.path.join(f"rtl/{args[0]}", name) for name in os.listdir(f"rtl/{args[0]}")
+                       if name.endswith(".v"))
+    unit, count, test, seed = args[0], int(args[1]), args[2], args[3]
     pool = [(path, *row) for path in files for row in candidates(path)]
+
+    # Lines already in the table stay out of a draw over given files
+    if note:
+        existing = taken(table)
+        pool = [row for row in pool if (row[0], row[2].strip()) not in existing]
+
     control = shuf([row for row in pool if row[3]], seed)
     data = shuf([row for row in pool if not row[3]], seed)
     picked = control[: (count + 1) // 2] + data[: count // 2]
     rng = random.Random(f"{unit}-{seed}")
-    table = "dv/mutants/mutants.tsv"
     if not os.path.exists(table):
         with open(table, "w") as out:
             out.write("# Deliberate test bugs, one line each, applied only to a copy of the tree.\n")
@@ -59,6 +88,8 @@ def main():
     ids = [int(row.split("\t")[0][1:]) for row in open(table) if row.startswith("m")]
     next_id = max(ids, default=0) + 1
     with open(table, "a") as out:
+        if note:
+            out.write(note)
         for path, number, body, is_control in picked:
             order = OPERATORS[:]
             rng.shuffle(order)
