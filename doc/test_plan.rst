@@ -177,6 +177,10 @@ capture buffer occupancy.
      - 8 streams of 273 PRBs at 9-bit BFP and 30 kHz for one slot with
        Ta3_max - Ta3_min = 30 us, every packet inside Ta3, the peak of
        ``UL_BUF_STATUS``
+   * - ``ul_ts_stale``
+     - ``ul_mtu_split`` with every second timestamp returned with the tag
+       of the frame before, which must count ``TX_TS_UNKNOWN`` and
+       ``TX_LOST``
 
 ``make test-model`` also runs a self-test of the packet model on worked
 split cases, decoded by tshark.

@@ -84,6 +84,7 @@ typedef struct {
   uint64_t mac_hold_from, mac_hold_until; /* local time, MAC tready held low */
   int ts_drop_every;                      /* every Nth timestamp is not returned */
   int ts_corrupt_every;                   /* every Nth comes back with a tag of no frame */
+  int ts_stale_every;                     /* every Nth repeats the tag of the frame before */
   uint8_t static_comp;                    /* udCompHdr the dissector assumes without UP_COMP */
   int inside_ta3;                         /* every packet must leave inside Ta3 */
 } ul_scenario_t;

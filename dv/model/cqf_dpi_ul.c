@@ -44,7 +44,7 @@ static struct {
   int tag;
   uint64_t local;
   long long due;
-  int drop, corrupt;
+  int drop, corrupt, stale;
   cqm_packet_t *packet;
 } pending[OUTSTANDING];
 static int pending_head, pending_tail;
@@ -53,6 +53,7 @@ static struct {
   int expected_tag;
   long long last_due;
   uint64_t frames, sent, lost, unknown, cut, late;
+  int previous_returned; /* the frame before got its own timestamp */
   uint32_t random;
   FILE *pcap;
   char pcap_path[600];
@@ -128,6 +129,7 @@ static void drop_pending(int radio) {
   }
   if (!radio) cqm_ul_add_slack(CQM_GLOBAL(CQM_TX_LOST), outstanding);
   tx.expected_tag = 0;
+  tx.previous_returned = 0;
 }
 
 void ul_radio_reset(void) {
@@ -259,6 +261,8 @@ static void frame_done(long long cycle, int user, int cut) {
   dpi_local(rx.accepted, &accepted);
   rx.active = 0;
   tx.frames++;
+  int previous_returned = tx.previous_returned;
+  tx.previous_returned = 0;
 
   /* A frame the radio reset cut goes to the MAC with tuser, which drops it */
   if (user) {
@@ -299,6 +303,12 @@ static void frame_done(long long cycle, int user, int cut) {
   pending[slot].due = due;
   pending[slot].drop = ul_sc.ts_drop_every && n % ul_sc.ts_drop_every == 0;
   pending[slot].corrupt = !pending[slot].drop && ul_sc.ts_corrupt_every && n % ul_sc.ts_corrupt_every == 0;
+
+  /* A stale tag is only a tag of no frame once the frame before has its own timestamp back */
+  pending[slot].stale = !pending[slot].drop && !pending[slot].corrupt && previous_returned &&
+                        ul_sc.ts_stale_every && n % ul_sc.ts_stale_every == 0;
+  pending[slot].corrupt |= pending[slot].stale;
+  tx.previous_returned = !pending[slot].drop && !pending[slot].corrupt;
   pending[slot].packet = packet;
   pending_tail++;
   if (pending[slot].drop || pending[slot].corrupt) {
@@ -364,7 +374,10 @@ void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, in
     }
     cqm_local_to_ptp(pending[slot].local, &s, &ns);
     *valid = 1;
-    *tag = pending[slot].corrupt ? (pending[slot].tag ^ 0x80) : pending[slot].tag;
+    if (pending[slot].stale)
+      *tag = (pending[slot].tag - 1) & 0xFF;
+    else
+      *tag = pending[slot].corrupt ? (pending[slot].tag ^ 0x80) : pending[slot].tag;
     *seconds = (long long)s;
     *nanoseconds = (int)ns;
     if (!pending[slot].corrupt) {

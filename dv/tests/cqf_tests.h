@@ -32,5 +32,6 @@ void flush(int exact);
 void finish(uint64_t after);
 uint64_t symbol_offset(int mu, int n);
 int run_ul_scenario(const char *name);
+int run_scenario_cov(const char *name);
 
 #endif
