@@ -383,7 +383,8 @@ module tb;
     always @(posedge clk_radio) begin
       int valid, last, stream, frame, subframe, slot, symbol, prb;
       bit [127:0] data;
-      if (!rst_radio_n && cap_tready[p] === 1'b1) begin
+      // From a random start state the first edge is the one that applies the reset
+      if (!rst_radio_n && cycle >= 0 && cap_tready[p] === 1'b1) begin
         source_errors[p] <= source_errors[p] + 1;
         $error("capture port %0d ready in reset at cycle %0d", p, cycle);
       end
