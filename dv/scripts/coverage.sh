@@ -27,11 +27,19 @@ grep -v '^#' "$list" | awk 'NF >= 2' | xargs -P "${JOBS:-4}" -L 1 sh -c '
   timeout '"${TEST_TIMEOUT:-1800}"' '"$build"'/obj/Vtb +test=$test +seed=$seed +pcap=$out.pcap \
     +verilator+seed+$seed +verilator+rand+reset+2 +verilator+error+limit+1000000 \
     +verilator+coverage+file+$out.dat >$out.log 2>&1
-  if grep -q "^test $test passed" $out.log; then echo "PASS $test $seed"; else echo "FAIL $test $seed"; fi'
+  if grep -q "^test $test passed" $out.log; then echo "PASS $test $seed"; else echo "FAIL $test $seed"; fi' |
+  tee "$build/results.txt"
+
+# A failed run fails the target unless its test is a known issue
+status=0
+while read -r verdict test seed; do
+  [ "$verdict" = PASS ] && continue
+  grep -q "^$test\b" dv/tests/known_issues.list || status=1
+done <"$build/results.txt"
 
 # MERGE AND REPORT
 verilator_coverage --write "$build/merged.dat" "$build"/runs/*.dat
-python3 dv/scripts/coverage_report.py "$build/merged.dat" rtl
+python3 dv/scripts/coverage_report.py "$build/merged.dat" rtl || status=1
 
 # Cover points of the model that no test hit
 cat "$build"/runs/*.cover 2>/dev/null | awk '
@@ -41,3 +49,4 @@ runs=$(ls "$build"/runs/*.log 2>/dev/null | wc -l)
 grep -h "^cover: port points never hit:" "$build"/runs/*.log 2>/dev/null | cut -d: -f3 | tr ' ' '\n' | awk -v runs="$runs" '
   NF { missed[$1]++ }
   END { for (name in missed) if (missed[name] == runs) never = never " " name; print "port cover points never hit:" never }'
+exit $status

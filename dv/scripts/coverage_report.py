@@ -6,6 +6,7 @@ import sys
 from collections import defaultdict
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+TARGET = 90.0  # percent of lines and of branches, in every unit and in all
 
 
 def parse(path):
@@ -73,6 +74,13 @@ def main():
               f"{hit_branches:>7}/{all_branches:<7} {percent(hit_branches, all_branches)}")
     print(f"{'all':<10} {totals[0]:>7}/{totals[1]:<7} {percent(totals[0], totals[1])} "
           f"{totals[2]:>7}/{totals[3]:<7} {percent(totals[2], totals[3])}")
+
+    short = [name for name, figures in list(units.items()) + [("all", totals)]
+             if any(total and 100.0 * hit / total < TARGET
+                    for hit, total in (figures[0:2], figures[2:4]))]
+    if short:
+        print(f"under {TARGET:.0f} %: {' '.join(sorted(short))}")
+        sys.exit(1)
 
 
 if __name__ == "__main__":
