@@ -189,6 +189,10 @@ capture buffer occupancy.
    * - ``ul_stream_reenable``
      - a stream disabled and enabled again, which forgets its last
        captured symbol and its rows
+   * - ``ul_ts_stale``
+     - ``ul_mtu_split`` with every second timestamp returned with the tag
+       of the frame before, which must count ``TX_TS_UNKNOWN`` and
+       ``TX_LOST``
 
 ``make test-model`` also runs a self-test of the packet model on worked
 split cases, decoded by tshark.

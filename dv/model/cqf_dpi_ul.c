@@ -48,7 +48,8 @@ static struct {
   uint64_t local;
   long long due;
   int drop, corrupt;
-  int stale; /* of a frame sent before a radio reset, matched to nothing */
+  int stale;  /* of a frame sent before a radio reset, matched to nothing */
+  int repeat; /* returned with the tag of the frame before */
   cqm_packet_t *packet;
 } pending[OUTSTANDING];
 static int pending_head, pending_tail;
@@ -57,6 +58,7 @@ static struct {
   int expected_tag;
   long long last_due;
   uint64_t frames, sent, lost, unknown, cut, late, stale;
+  int previous_returned; /* the frame before got its own timestamp */
   uint32_t random;
   long long released; /* last cycle a reset ended */
   long long mac_resets[MAX_RESETS];
@@ -154,6 +156,7 @@ void ul_reset_planned(uint64_t cycle, int domains) {
 void ul_reset_done(long long cycle, int domains) {
   tx.released = cycle;
   tx.expected_tag = 0;
+  tx.previous_returned = 0;
   if (!(domains & RESET_RADIO)) return;
   orphan_pending();
   for (int p = 0; p < PORTS; p++) {
@@ -285,6 +288,8 @@ static void frame_done(long long cycle, int user, int cut) {
   cqm_dm_frame_start(presented);
   rx.active = 0;
   tx.frames++;
+  int previous_returned = tx.previous_returned;
+  tx.previous_returned = 0;
 
   /* A frame the radio reset cut goes to the MAC with tuser, which drops it */
   if (user) {
@@ -328,6 +333,12 @@ static void frame_done(long long cycle, int user, int cut) {
   pending[slot].due = due;
   pending[slot].drop = ul_sc.ts_drop_every && n % ul_sc.ts_drop_every == 0;
   pending[slot].corrupt = !pending[slot].drop && ul_sc.ts_corrupt_every && n % ul_sc.ts_corrupt_every == 0;
+
+  /* A repeated tag is only a tag of no frame once the frame before has its own timestamp back */
+  pending[slot].repeat = !pending[slot].drop && !pending[slot].corrupt && previous_returned &&
+                         ul_sc.ts_stale_every && n % ul_sc.ts_stale_every == 0;
+  pending[slot].corrupt |= pending[slot].repeat;
+  tx.previous_returned = !pending[slot].drop && !pending[slot].corrupt;
   pending[slot].packet = packet;
   pending_tail++;
   if (pending[slot].drop || pending[slot].corrupt) {
@@ -402,7 +413,10 @@ void cqf_txts_poll(long long cycle, int *valid, int *tag, long long *seconds, in
     }
     cqm_local_to_ptp(pending[slot].local, &s, &ns);
     *valid = 1;
-    *tag = pending[slot].corrupt ? (pending[slot].tag ^ 0x80) : pending[slot].tag;
+    if (pending[slot].repeat)
+      *tag = (pending[slot].tag - 1) & 0xFF;
+    else
+      *tag = pending[slot].corrupt ? (pending[slot].tag ^ 0x80) : pending[slot].tag;
     *seconds = (long long)s;
     *nanoseconds = (int)ns;
     tx.stale += pending[slot].stale;

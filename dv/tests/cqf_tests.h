@@ -33,5 +33,6 @@ void finish(uint64_t after);
 uint64_t symbol_offset(int mu, int n);
 int run_ul_scenario(const char *name);
 int run_dm_scenario(const char *name);
+int run_scenario_cov(const char *name);
 
 #endif
