@@ -217,3 +217,58 @@ sections of ``interface.rst`` and ``design.rst``.
      - low
      - The specification says tests keep below these limits.
      - stated
+
+Delay measurement review
+------------------------
+
+Delay frames skip the deadline pick and join at the egress crossing, owd
+runs one measurement job at a time, and a one-step launch holds the egress
+before its cycle, so the delay measurement plan was reviewed the same way,
+from the requirements, the plan and the delay sections of
+``interface.rst`` and ``design.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One-step launches started every 1,536 cycles chain their egress
+       holds, so uplink frames wait past Ta3 and the EDF margin fails.
+     - high
+     - DMFIX_F1
+     - not covered
+   * - A launch frame waiting for its cycle fills owd's frame queue, owd
+       stops taking delay messages, the rx bus stalls and the ingress
+       overflows under downlink load.
+     - high
+     - DMFIX_F2
+     - DMTEST_F2
+   * - A launch frame that reaches tx after its launch cycle is sent late
+       with the old t1.
+     - high
+     - DMFIX_F3
+     - DMTEST_F3
+   * - The 2-bit generation of an id wraps with 8 frames out, so a
+       returned timestamp is taken for the wrong Request.
+     - medium
+     - DMFIX_F4
+     - DMTEST_F4
+   * - A Response that comes back before its Request's egress timestamp
+       is counted unmatched, which a short link can do every time.
+     - medium
+     - None yet; the specification states it, listed as a known issue.
+     - ``dm_errors``
+   * - ``DM_START`` writes that find the 4-entry queue full are lost
+       without a trace.
+     - medium
+     - DMFIX_F6
+     - DMTEST_F6
+   * - A second start of a waiting id can match the first Request's
+       Response and record a short delay.
+     - medium
+     - None; the specification's replace rule allows it, and the
+       known-issues list says so.
+     - not covered
