@@ -62,6 +62,7 @@ module cqf_time (
   localparam [3:0] StMuPick = 4'd12;
   localparam [3:0] StMuStore = 4'd13;
   localparam [3:0] StWait = 4'd14;
+  localparam [3:0] StEpochMid = 4'd15;
 
   localparam [CountW-1:0] DivLast = 1;
   localparam [CQF_ABS_W-1:0] SubframesPerFrame = 10;
@@ -257,6 +258,8 @@ module cqf_time (
   reg [WaitW-1:0] wait_q;
   reg carry_q;
   reg half_borrow_q;  // borrow out of the low half of target minus epoch
+  reg hi_borrow_q;  // borrow out of the low half of the high word
+  reg hi_borrow_one_q;  // the same with one taken in
   reg [CQF_TIME_W-1:0] target_q;  // local time at which the derived state is loaded
   reg [CQF_TIME_W-1:0] epoch_q;
   reg [WordW-1:0] diff_hi_q;  // high word of target minus epoch, without a borrow
@@ -356,7 +359,8 @@ module cqf_time (
             state_q <= StTargetHi;
           end
           StTargetHi:    state_q <= StEpochLo;
-          StEpochLo:     state_q <= StEpochHi;
+          StEpochLo:     state_q <= StEpochMid;
+          StEpochMid:    state_q <= StEpochHi;
           StEpochHi:     state_q <= StDivFrame;
           StDivFrame:    if (div_count_q == DivLast) state_q <= StStartLo;
           StStartLo:     state_q <= StStartHi;
@@ -393,13 +397,23 @@ module cqf_time (
       end
       // Both high words are formed beside the low word, and the borrow only
       // picks one, because a subtract with a borrow in does not fit the stage
-      // ahead of the divider's input mux. The low word is itself taken in two
-      // halves, the first in the state before.
+      // ahead of the divider's input mux. Every word is taken in 16-bit halves,
+      // one state apart.
       StEpochLo: begin
         {carry_q, div_num_q[WordW-1:HalfW]} <= {1'b0, target_q[WordW-1:HalfW]} - {1'b0, epoch_q[WordW-1:HalfW]}
                                               - {{HalfW{1'b0}}, half_borrow_q};
-        diff_hi_q <= target_q[CQF_TIME_W-1:WordW] - epoch_q[CQF_TIME_W-1:WordW];
-        diff_hi_borrow_q <= target_q[CQF_TIME_W-1:WordW] + ~epoch_q[CQF_TIME_W-1:WordW];
+        {hi_borrow_q, diff_hi_q[HalfW-1:0]} <= {1'b0, target_q[WordW+HalfW-1:WordW]}
+                                               - {1'b0, epoch_q[WordW+HalfW-1:WordW]};
+        {hi_borrow_one_q, diff_hi_borrow_q[HalfW-1:0]} <= {1'b0, target_q[WordW+HalfW-1:WordW]}
+                                                          - {1'b0, epoch_q[WordW+HalfW-1:WordW]}
+                                                          - {{HalfW{1'b0}}, 1'b1};
+      end
+      StEpochMid: begin
+        diff_hi_q[WordW-1:HalfW] <= target_q[CQF_TIME_W-1:WordW+HalfW] - epoch_q[CQF_TIME_W-1:WordW+HalfW]
+                                    - {{(HalfW - 1) {1'b0}}, hi_borrow_q};
+        diff_hi_borrow_q[WordW-1:HalfW] <= target_q[CQF_TIME_W-1:WordW+HalfW]
+                                           - epoch_q[CQF_TIME_W-1:WordW+HalfW]
+                                           - {{(HalfW - 1) {1'b0}}, hi_borrow_one_q};
       end
       StEpochHi: begin
         div_num_q[CQF_TIME_W-1:WordW] <= carry_q ? diff_hi_borrow_q : diff_hi_q;
