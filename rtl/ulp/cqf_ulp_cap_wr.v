@@ -305,7 +305,8 @@ module cqf_ulp_cap_wr (
   reg         ev_valid_q;
   reg  [ 8:0] ev_global_q;
   reg  [ 7:0] ev_inc_q;
-  wire        ev_free = !ev_valid_q || cap_ev_ready;
+  wire        ev_ready;
+  wire        ev_free = !ev_valid_q || ev_ready;
   wire        refused = cap_wr_rsp_valid && (cap_wr_rsp_code != 3'd0);
   wire        load_exhaust = ev_free && (exhaust_q != 16'd0);
   wire [15:0] exhaust_part = (exhaust_q > INC_MAX) ? INC_MAX : exhaust_q;
@@ -350,8 +351,23 @@ module cqf_ulp_cap_wr (
     end
   end
 
-  assign cap_ev_valid = ev_valid_q;
-  assign cap_ev_id    = {CQF_PLANE_GLOBAL, ev_global_q};
-  assign cap_ev_inc   = ev_inc_q;
+  // The counter arbiter grants in the same cycle, so its ready is taken through a
+  // skid register to keep the grant off the refusal count.
+  wire [8:0] ev_global_out;
+
+  cqf_skid #(
+      .WIDTH(17)
+  ) u_ev_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (ev_valid_q),
+      .skid_in_ready (ev_ready),
+      .skid_in_data  ({ev_global_q, ev_inc_q}),
+      .skid_out_valid(cap_ev_valid),
+      .skid_out_ready(cap_ev_ready),
+      .skid_out_data ({ev_global_out, cap_ev_inc})
+  );
+
+  assign cap_ev_id = {CQF_PLANE_GLOBAL, ev_global_out};
 
 endmodule
