@@ -194,12 +194,14 @@ module cqf_upl_move (
 
   // DATA STAGE
   reg  [UPL_BYTES_W-1:0] remain_q;
+  reg  [            3:0] need_q;  // remaining bytes, capped at one beat
+  reg                    last_q;  // the rest fits in one beat
   wire                   commit = window_ok && !corrupt_q;
   wire [            1:0] next_type = queue_out_data[UPL_QUEUE_W-1-:2];
   wire [UPL_BYTES_W-1:0] next_bytes = queue_out_data[UPL_BYTES_W-1:0];
   wire                   next_frag = (next_type == UPL_OP_FRAG);
 
-  assign upl_wr_data_last = (remain_q <= UPL_BEAT_REMAIN);
+  assign upl_wr_data_last = last_q;
   assign upl_wr_end_commit = commit;
   assign msg_done = (state_q == D_EVENT) && (event_ready || !window_ok);
   assign msg_commit = commit;
@@ -215,7 +217,7 @@ module cqf_upl_move (
   endgenerate
 
   // BYTES PER CYCLE
-  wire [ 3:0] need = (remain_q < UPL_BEAT_REMAIN) ? remain_q[3:0] : UPL_BEAT_REMAIN[3:0];
+  wire [ 3:0] need = need_q;
   wire [ 3:0] avail = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
   wire [ 3:0] skip_take = (avail < need) ? avail : need;
   wire        data_ready_out = (count >= {1'b0, need}) || ended;
@@ -230,8 +232,8 @@ module cqf_upl_move (
 
   // The next op is loaded in the cycle the current one finishes, so fragments follow each other
   // without a gap. A fragment waits here for its answer.
-  wire skip_done = exhausted || (remain_q == {10'd0, skip_take});
-  wire data_done = data_take && (remain_q == {10'd0, need});
+  wire skip_done = exhausted || (last_q && (need_q == skip_take));
+  wire data_done = data_take && last_q;
   wire op_free = (state_q == D_IDLE) || ((state_q == D_SKIP) && skip_done) ||
       ((state_q == D_DATA) && data_done);
   wire load = op_free && queue_out_valid && (!next_frag || verdict_out_valid);
@@ -258,19 +260,38 @@ module cqf_upl_move (
     endcase
   end
 
+  // NEXT BYTE COUNT
+  reg [UPL_BYTES_W-1:0] remain_next;
+
+  always @(*) begin
+    remain_next = remain_q;
+    if (load) begin
+      remain_next = next_bytes;
+    end else if (state_q == D_SKIP) begin
+      remain_next = exhausted ? {UPL_BYTES_W{1'b0}} : remain_q - {10'd0, skip_take};
+    end else if ((state_q == D_DATA) && data_take) begin
+      // A cut message still finishes the fragment, padded with zeros.
+      remain_next = remain_q - {10'd0, need};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= D_IDLE;
       remain_q <= {UPL_BYTES_W{1'b0}};
+      need_q   <= 4'd0;
+      last_q   <= 1'b1;
+    end else begin
+      remain_q <= remain_next;
+      need_q   <= (remain_next < UPL_BEAT_REMAIN) ? remain_next[3:0] : UPL_BEAT_REMAIN[3:0];
+      last_q   <= (remain_next <= UPL_BEAT_REMAIN);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= D_IDLE;
     end else begin
       case (state_q)
-        D_SKIP:  remain_q <= exhausted ? {UPL_BYTES_W{1'b0}} : remain_q - {10'd0, skip_take};
-        // A cut message still finishes the fragment, padded with zeros.
-        D_DATA: begin
-          if (data_take) begin
-            remain_q <= remain_q - {10'd0, need};
-          end
-        end
         D_DRAIN: begin
           if (ended && (count == {1'b0, avail})) begin
             state_q <= opened_q ? D_END : D_EVENT;
@@ -293,7 +314,6 @@ module cqf_upl_move (
         state_q <= D_IDLE;
       end
       if (load) begin
-        remain_q <= next_bytes;
         case (next_type)
           UPL_OP_SKIP: state_q <= D_SKIP;
           UPL_OP_FRAG: state_q <= verdict_admitted ? D_DATA : D_SKIP;
