@@ -97,6 +97,8 @@ module cqf_rel_dec (
   reg s1_valid_q;
   reg s2_valid_q;
   reg seg_seen_q;
+  reg seg_held_q;  // the head was also in place the cycle before
+  reg [31:0] seg_late_at_q;  // local time from which the head symbol is late
   reg seg_late_q;
   reg [REL_NUM_SEQ-1:0] drop_mask_q;  // symbols being dropped, by walk tag
   wire port_drop;
@@ -105,8 +107,12 @@ module cqf_rel_dec (
 
   // A symbol whose first beat could reach the port only after its window has passed
   // is dropped before it is written, with its blocks, so it never holds up the next.
+  // The late flag is taken in two registered steps off the segment queue, so a symbol
+  // starts only once its head segment has been in place for two cycles.
   wire seg_sym_start = (seg_prb == 9'd0) && (prb_idx_q == 9'd0) && (beat_q == 2'd0);
-  wire drop_start = seg_valid && seg_seen_q && seg_sym_start && seg_late_q && !drop_mask_q[seg_seq]
+  wire seg_settled = seg_seen_q && seg_held_q;
+  wire [31:0] seg_late_diff = dec_now - seg_late_at_q;
+  wire drop_start = seg_valid && seg_settled && seg_sym_start && seg_late_q && !drop_mask_q[seg_seq]
                   && !port_drop;
   wire seg_dropped = drop_mask_q[seg_seq];
   wire head_blk_dropped = (blkq_count_q != 3'd0) && drop_mask_q[blkq_seq_q[0]];
@@ -122,7 +128,7 @@ module cqf_rel_dec (
                          || (blkq_count_q >= 3'd2);
   wire        out_room = ({1'b0, out_count} + {6'd0, s1_valid_q} + {6'd0, s2_valid_q})
                       < REL_OUT_DEPTH[7:0];
-  wire seg_go = seg_valid && (seg_seen_q || !seg_sym_start) && !drop_start && !seg_dropped;
+  wire seg_go = seg_valid && (seg_settled || !seg_sym_start) && !drop_start && !seg_dropped;
   wire fire = seg_go && !head_blk_dropped && bytes_ready && out_room;
   wire seg_end = (prb_idx_q == seg_count - 9'd1) && (beat_q == 2'd2);
   wire seg_skip = seg_valid && (drop_start || seg_dropped);
@@ -152,12 +158,16 @@ module cqf_rel_dec (
       beat_q      <= 2'd0;
       off_q       <= 6'd0;
       exp_q       <= 4'd0;
-      seg_seen_q  <= 1'b0;
-      seg_late_q  <= 1'b0;
-      drop_mask_q <= {REL_NUM_SEQ{1'b0}};
+      seg_seen_q    <= 1'b0;
+      seg_held_q    <= 1'b0;
+      seg_late_at_q <= 32'd0;
+      seg_late_q    <= 1'b0;
+      drop_mask_q   <= {REL_NUM_SEQ{1'b0}};
     end else begin
-      seg_seen_q <= seg_valid && !seg_ready;
-      seg_late_q <= $signed(dec_now - seg_release) >= $signed(seg_len - 32'd4);
+      seg_seen_q    <= seg_valid && !seg_ready;
+      seg_held_q    <= seg_seen_q;
+      seg_late_at_q <= seg_release + seg_len - 32'd4;
+      seg_late_q    <= $signed(seg_late_diff) >= 32'sd0;
       if (drop_start) begin
         drop_mask_q[seg_seq] <= 1'b1;
       end
@@ -389,9 +399,13 @@ module cqf_rel_dec (
   reg [REL_SYM_W-1:0] ent_q[0:1];
   reg [1:0] ent_valid_q;
   reg [REL_NUM_SEQ-1:0] dropped_q;  // by walk tag
-  reg open_q;
-  reg exact_q;
-  reg too_late_q;
+  reg [2:0] flags_first_q;  // {open, exact, too late} of each place
+  reg [2:0] flags_second_q;
+  reg [2:0] flags_incoming_q;
+  reg [1:0] flags_pick_q;
+  wire head_open;
+  wire head_exact;
+  wire head_too_late;
   reg late1_q;  // the second entry can no longer start within its window
   reg started_q;
   reg [10:0] left_q;  // beats of the started symbol not yet taken
@@ -405,8 +419,8 @@ module cqf_rel_dec (
   assign ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
   wire ent1_dropped = ent_valid_q[1] && dropped_q[ent1_seq];
   wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
-  wire first_ok = waiting && time_valid && open_q && !too_late_q;
-  wire missed_now = waiting && too_late_q;
+  wire first_ok = waiting && time_valid && head_open && !head_too_late;
+  wire missed_now = waiting && head_too_late;
   // The entry behind one still on the port is missed once its window has passed.
   wire missed_next = ent_valid_q[1] && !ent1_dropped && late1_q && !missed_now;
   assign bf_tvalid = (started_q && out_valid) || first_ok;
@@ -444,8 +458,9 @@ module cqf_rel_dec (
   end
 
   // HEAD RELEASE FLAGS
-  // The flags are formed for every entry that can become the head and picked as
-  // the head is, because the pick waits for the port handshake.
+  // The flags are registered for every entry that can become the head, and the
+  // pick is registered beside them, because the pick waits for the port handshake
+  // and must not sit ahead of the time compare.
   function [2:0] head_flags;  // {open, exact, too late}
     input [31:0] now;
     input [REL_SYM_W-1:0] entry;
@@ -463,8 +478,17 @@ module cqf_rel_dec (
   wire [2:0] flags_first = head_flags(dec_now, ent_q[0]);
   wire [2:0] flags_second = head_flags(dec_now, ent_q[1]);
   wire [2:0] flags_incoming = head_flags(dec_now, sym_data);
-  wire [2:0] flags_next = keep0 ? flags_first
-                        : (sym_take && !ent_left[0]) ? flags_incoming : flags_second;
+  localparam [1:0] PickFirst = 2'd0;
+  localparam [1:0] PickSecond = 2'd1;
+  localparam [1:0] PickIncoming = 2'd2;
+
+  wire [1:0] flags_pick = keep0 ? PickFirst : (sym_take && !ent_left[0]) ? PickIncoming : PickSecond;
+  wire [2:0] head_state = (flags_pick_q == PickFirst) ? flags_first_q
+                        : (flags_pick_q == PickIncoming) ? flags_incoming_q : flags_second_q;
+
+  assign head_open     = head_state[2];
+  assign head_exact    = head_state[1];
+  assign head_too_late = head_state[0];
 
   // The second entry cannot start before the beats left of the first have gone, nor
   // within the next two cycles. The flag is used a cycle later, so it is kept only
@@ -479,9 +503,10 @@ module cqf_rel_dec (
     if (!rst_n) begin
       ent_valid_q <= 2'b00;
       dropped_q   <= {REL_NUM_SEQ{1'b0}};
-      open_q      <= 1'b0;
-      exact_q     <= 1'b0;
-      too_late_q  <= 1'b0;
+      flags_first_q    <= 3'd0;
+      flags_second_q   <= 3'd0;
+      flags_incoming_q <= 3'd0;
+      flags_pick_q     <= PickFirst;
       late1_q     <= 1'b0;
       started_q   <= 1'b0;
       left_q      <= 11'd0;
@@ -501,7 +526,10 @@ module cqf_rel_dec (
       if (port_drop) begin
         dropped_q[port_drop_seq] <= 1'b1;
       end
-      {open_q, exact_q, too_late_q} <= flags_next;
+      flags_first_q    <= flags_first;
+      flags_second_q   <= flags_second;
+      flags_incoming_q <= flags_incoming;
+      flags_pick_q     <= flags_pick;
       late1_q <= ent_valid_q[1] && !remove0 && !remove1 && second_missed;
       if (cur_done) begin
         started_q <= 1'b0;
@@ -513,7 +541,7 @@ module cqf_rel_dec (
       end else if (out_pop) begin
         left_q <= left_q - 11'd1;
       end
-      out_late   <= first_ok && !exact_q;
+      out_late   <= first_ok && !head_exact;
       out_missed <= port_drop || drop_start;
     end
   end
