@@ -590,21 +590,36 @@ module cqf_rel_sched (
   // 2n+1, and nodes NS/2 to NS-1 take their children from the slots.
   localparam integer NODE_W = 1 + 1 + 32 + CQF_STREAM_W;  // {live, job, key, index}
 
+  // The key compare is the sign of a 32-bit difference. Its high half is formed
+  // with and without the borrow of the low half and picked by it, because one
+  // 32-bit subtract does not fit a tree level at the radio clock.
+  /* verilator lint_off UNUSEDSIGNAL */
   function [NODE_W-1:0] pick;
     input [NODE_W-1:0] left;
     input [NODE_W-1:0] right;
     reg left_live;
     reg right_live;
+    reg [31:0] left_key;
+    reg [31:0] right_key;
+    reg low_borrow;
+    reg [15:0] high_diff;
+    reg [15:0] high_diff_borrow;
     reg left_first;
     begin
       left_live = left[NODE_W-1];
       right_live = right[NODE_W-1];
-      left_first = left_live &&
-          (!right_live || ($signed(left[CQF_STREAM_W+:32] - right[CQF_STREAM_W+:32]) <= 0));
+      left_key = left[CQF_STREAM_W+:32];
+      right_key = right[CQF_STREAM_W+:32];
+      low_borrow = (left_key[15:0] < right_key[15:0]);
+      high_diff = left_key[31:16] - right_key[31:16];
+      high_diff_borrow = left_key[31:16] + ~right_key[31:16];
+      left_first = left_live && (!right_live || (left_key == right_key) ||
+          (low_borrow ? high_diff_borrow[15] : high_diff[15]));
       pick = left_first ? left : right;
       pick[NODE_W-1] = left_live || right_live;
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg     [NODE_W-1:0] node_q   [1:NS-1];
   reg     [NODE_W-1:0] node_next[1:NS-1];
