@@ -419,6 +419,13 @@ behind the run can start one or more cycles after the previous symbol
 ends. A fix needs more symbols loaded ahead or a loader that overlaps
 seals, and goes through design review first.
 
+The decoder registers the late check of a symbol's first segment in two
+steps (the time it turns late, then the compare with local time), so it
+starts a symbol no earlier than two cycles after that segment reaches it.
+The release flags of the head symbol are registered for each of the two
+records and for the FIFO head, and the record that becomes the head picks
+among them in the next cycle.
+
 Uplink sections (``cpl`` to ``cqf_ulc``)
 ----------------------------------------
 
