@@ -238,24 +238,24 @@ from the requirements, the plan and the delay sections of
    * - One-step launches started every 1,536 cycles chain their egress
        holds, so uplink frames wait past Ta3 and the EDF margin fails.
      - high
-     - DMFIX_F1
+     - None yet; listed as a known issue.
      - not covered
    * - A launch frame waiting for its cycle fills owd's frame queue, owd
        stops taking delay messages, the rx bus stalls and the ingress
        overflows under downlink load.
      - high
-     - DMFIX_F2
-     - DMTEST_F2
+     - None yet; listed as a known issue.
+     - not covered
    * - A launch frame that reaches tx after its launch cycle is sent late
        with the old t1.
      - high
-     - DMFIX_F3
-     - DMTEST_F3
+     - None yet; listed as a known issue.
+     - not covered
    * - The 2-bit generation of an id wraps with 8 frames out, so a
        returned timestamp is taken for the wrong Request.
      - medium
-     - DMFIX_F4
-     - DMTEST_F4
+     - None yet; listed as a known issue.
+     - not covered
    * - A Response that comes back before its Request's egress timestamp
        is counted unmatched, which a short link can do every time.
      - medium
@@ -264,8 +264,8 @@ from the requirements, the plan and the delay sections of
    * - ``DM_START`` writes that find the 4-entry queue full are lost
        without a trace.
      - medium
-     - DMFIX_F6
-     - DMTEST_F6
+     - None yet; listed as a known issue.
+     - not covered
    * - A second start of a waiting id can match the first Request's
        Response and record a short delay.
      - medium
