@@ -887,15 +887,17 @@ converter never needs backpressure.
 Delay frames
 ~~~~~~~~~~~~
 
-``cqf_tx_dly`` holds up to four delay frames (32 beats) and, per frame,
-the launch flag and ``owd_eg_at - 1``. Between frames the writer of the
-crossing takes the head delay frame whenever it is whole and either has no
-launch or its launch is due, so delay frames go ahead of every stored
-uplink frame. A launch is due from the cycle whose local time is
-``owd_eg_at``. Both launch compares are registered, which is why the time
-is kept less one. While the head frame has a launch less than 4,097 cycles
-ahead, no stored frame starts. A launch frame that arrives with its time
-already past goes at once.
+``cqf_tx_dly`` holds up to four delay frames (32 beats) and, per frame, the
+launch flag and ``owd_eg_at - 1``. A first beat is taken only with room for
+its frame's entry, since the head frame's beats leave ahead of its entry
+and the beat queue can free room for a fifth frame while four entries are
+held. Between frames the writer of the crossing takes the head delay frame
+whenever it is whole and either has no launch or its launch is due, so
+delay frames go ahead of every stored uplink frame. A launch is due from
+the cycle whose local time is ``owd_eg_at``. Both launch compares are
+registered, which is why the time is kept less one. While the head frame
+has a launch less than 4,097 cycles ahead, no stored frame starts. A launch
+frame that arrives with its time already past goes at once.
 
 A delay frame carries stream code 63 (mu 3, never a real stream) in the
 outstanding table, so ``cqf_tx_ts`` counts no ``UL_SENT`` or ``UL_LATE``
@@ -987,6 +989,14 @@ We keep owd small because delay messages are rare. It handles one job at a
 time in a state machine, in this priority: a returned egress timestamp, a
 parsed message, a ``DM_START``. A job starts only with room for two events
 and, if it may send a frame, with fewer than 8 frames out in tx.
+
+``win_dl_ready`` is high from the cycle after reset, because win shares one
+bus from rx with the U-plane and a stalled delay message would overflow the
+ingress FIFO. The parser holds one record. A message whose last beat comes
+while the record is taken (or before the RAMs are cleared) is dropped, and
+the drops are summed in a 16-bit count. In an idle cycle with room in the
+event queue the count leaves as one ``DELAY_DROP`` event of up to 255, ahead
+of any job.
 
 .. list-table::
    :header-rows: 1

@@ -894,6 +894,15 @@ and dummy bytes, which are ignored. A message whose payload is shorter than
 not below 10^9 is dropped and counted ``DELAY_DROP``. Every other message
 counts ``DM_RX`` once.
 
+Delay messages never hold up the ingress. The block keeps one message
+waiting for processing, and a message that ends while that place is taken is
+dropped and counted ``DELAY_DROP`` instead of ``DM_RX``. So is a message
+that ends while the block clears its tables after a reset (256 cycles).
+Messages normally wait only a few cycles, but answers cannot leave while a
+one-step Request waits for its launch cycle. The egress then queues four
+answers behind it, the next message waits, and every later message is
+dropped until the launch.
+
 The block sends its delay messages to ``UL_DA`` from ``MAC_SA``, with the
 egress tag of ``UL_VLAN`` and ``ETHERTYPE``. Each carries the eCPRI common
 header 0x10, type 5, payload size 20, then the 20 bytes above, and is
@@ -1140,7 +1149,7 @@ counts ``UL_SENT`` and kind 5 ``UL_LATE`` (see Scheduling). Plane 3 holds the gl
    * - 8
      - ``LENGTH``
    * - 9
-     - ``DELAY_DROP``, malformed delay messages
+     - ``DELAY_DROP``, delay messages malformed or dropped while busy
    * - 10
      - reserved
    * - 11

@@ -17,6 +17,8 @@
 #define LAUNCH_QUIET 512u /* after the start, the egress takes no new frame until the launch */
 #define REMOTE_START_SLACK 1536u /* a Remote Request starts its measurement within this after its frame ends */
 #define SETTLE 1024u             /* events closer than this may reach the design in either order */
+#define HELD_FRAMES 4u           /* answers behind a waiting launch frame, three queued in tx and one being built */
+#define HELD_SETTLE 600u         /* the held frames leave within this after the launch */
 
 enum { ACT_REQUEST, ACT_REQUEST_FOLLOW_UP, ACT_RESPONSE, ACT_REMOTE, ACT_REMOTE_FOLLOW_UP, ACT_FOLLOW_UP };
 
@@ -72,6 +74,8 @@ static struct {
   int response_seen[DM_IDS];
   uint64_t starts[DM_STARTS];
   int start_count;
+  uint64_t hold_from, hold_until; /* a launch frame waits at the head of the egress */
+  unsigned held;                  /* answers behind it, and one message waiting for owd */
   int errors;
 } dm;
 
@@ -80,7 +84,7 @@ static struct {
   X(DM_RESPONSE_CARRY) X(DM_RESPONSE_BORROW) X(DM_RESPONSE_VLAN) X(DM_FOLLOW_UP_IN) X(DM_START_ONE)   \
   X(DM_START_TWO) X(DM_REMOTE_ONE) X(DM_REMOTE_TWO) X(DM_FOLLOW_UP_OUT) X(DM_MATCHED) X(DM_NEW_MIN)   \
   X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_EARLY) X(DM_DROP_SHORT) \
-  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD)
+  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_DROP_BUSY)
 #define DM_COVER_ENUM(name) COVER_##name,
 #define DM_COVER_NAME(name) #name,
 enum { DM_COVER_LIST(DM_COVER_ENUM) DM_COVER_POINTS };
@@ -242,6 +246,31 @@ static void start(int id, int two_step, uint64_t first, uint64_t last, int remot
   entry->launch[1] = launch_after(last + LAUNCH_GAP);
   entry->quiet = last + LAUNCH_QUIET;
   entry->earliest = entry->launch[0];
+  dm.hold_from = entry->quiet;
+  dm.hold_until = entry->launch[0];
+  dm.held = 0;
+}
+
+/* Behind a launch frame that waits for its cycle, HELD_FRAMES answers fill the
+   egress and the frame builder, one more message waits, and the rest are lost */
+static int lost_while_busy(int answered, uint64_t end) {
+  if ((int64_t)(end - dm.hold_from) < 0 || (int64_t)(end - dm.hold_until - HELD_SETTLE) >= 0) return 0;
+  if ((int64_t)(end - dm.hold_until) >= 0) {
+    if (dm.held >= HELD_FRAMES)
+      dm_error("scenario: delay message ends %llu cycles after a launch with answers held",
+               (unsigned long long)(end - dm.hold_until));
+    return 0;
+  }
+  if (dm.held < HELD_FRAMES) {
+    dm.held += answered != 0;
+    return 0;
+  }
+  if (dm.held == HELD_FRAMES) {
+    dm.held++;
+    return 0;
+  }
+  cover(COVER_DM_DROP_BUSY);
+  return 1;
 }
 
 static void response(const received_t *message) {
@@ -300,7 +329,14 @@ void cqm_dm_sof(uint64_t seconds, uint32_t nanoseconds) {
 
 void cqm_dm_message(const uint8_t *payload, int size, int frame_length, uint64_t a) {
   uint64_t end = a + frame_cycles(frame_length);
-  if (size < DM_PAYLOAD || payload[1] > ACT_FOLLOW_UP || get(payload + 8, 4) >= (uint64_t)NS_PER_SECOND) {
+  int malformed = size < DM_PAYLOAD || payload[1] > ACT_FOLLOW_UP || get(payload + 8, 4) >= (uint64_t)NS_PER_SECOND;
+  int answered = !malformed && (payload[1] == ACT_REQUEST || payload[1] == ACT_REQUEST_FOLLOW_UP ||
+                                payload[1] == ACT_REMOTE_FOLLOW_UP);
+  if (lost_while_busy(answered, end)) {
+    cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
+    return;
+  }
+  if (malformed) {
     cover(size < DM_PAYLOAD ? COVER_DM_DROP_SHORT : payload[1] > ACT_FOLLOW_UP ? COVER_DM_DROP_ACTION
                                                                                : COVER_DM_DROP_NS);
     cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));

@@ -295,13 +295,35 @@ static void test_dm_registers(void) {
   finish(started + 10000);
 }
 
+/* TEST DM6: MESSAGES WHILE OWD IS BUSY */
+static void test_dm_busy(void) {
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Requests behind a launch frame: four answers fill the egress, one waits, the rest are dropped */
+  uint64_t launch = start_one_step(t + 1000, 12);
+  for (int k = 0; k < 9; k++) odu_request(launch - 2000 + 150 * k, 70 + k, k == 4 ? DM_REQUEST_FOLLOW_UP : DM_REQUEST);
+  odu_response(launch - 600, 12, launch, 1000, 0);
+  odu_response(launch + ANSWER_AFTER, 12, launch, 5000, 0x10000);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + READ_AFTER, 12);
+
+  /* Once the launch has gone, every message is taken again */
+  t = launch + ANSWER_AFTER + READ_AFTER + 100;
+  for (int k = 0; k < 4; k++) odu_request(t + 200 * k, 90 + k, DM_REQUEST);
+  flush(1);
+  read_dm_counters(t + 4000);
+  finish(t + 6000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
   void (*run)(void);
 } dm_tests[] = {
     {"dm_responder", test_dm_responder}, {"dm_initiator", test_dm_initiator}, {"dm_remote", test_dm_remote},
-    {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers},
+    {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers}, {"dm_busy", test_dm_busy},
 };
 
 int run_dm_scenario(const char *name) {

@@ -87,6 +87,7 @@ module cqf_owd (
   wire [63:0] rec_cv;
   wire [79:0] rec_sof_ts;
   wire [63:0] rec_arrival;
+  wire        rec_lost;
 
   cqf_owd_parse u_parse (
       .clk         (clk),
@@ -108,7 +109,8 @@ module cqf_owd (
       .rec_ts      (rec_ts),
       .rec_cv      (rec_cv),
       .rec_sof_ts  (rec_sof_ts),
-      .rec_arrival (rec_arrival)
+      .rec_arrival (rec_arrival),
+      .rec_lost    (rec_lost)
   );
 
   // STARTS FROM DM_START
@@ -191,16 +193,17 @@ module cqf_owd (
   wire       out_room = (out_count != CQF_DM_OUTST[CQF_DM_OUTST_W:0]);
 
   // COUNTER EVENTS
-  reg        ev_push;
-  reg  [8:0] ev_in;
-  wire [8:0] ev_out;
-  wire [2:0] ev_count;
+  reg         ev_push;
+  reg  [ 8:0] ev_in;
+  reg  [ 7:0] ev_in_inc;
+  wire [16:0] ev_out;
+  wire [ 2:0] ev_count;
   /* verilator lint_off UNUSEDSIGNAL */
   wire       ev_in_ready;  // a job starts only with room for its events
   /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_fifo #(
-      .WIDTH (9),
+      .WIDTH (17),
       .DEPTH (4),
       .ADDR_W(2)
   ) u_events (
@@ -208,15 +211,15 @@ module cqf_owd (
       .rst_n         (rst_n),
       .fifo_in_valid (ev_push),
       .fifo_in_ready (ev_in_ready),
-      .fifo_in_data  (ev_in),
+      .fifo_in_data  ({ev_in_inc, ev_in}),
       .fifo_out_valid(owd_ev_valid),
       .fifo_out_ready(owd_ev_ready),
       .fifo_out_data (ev_out),
       .fifo_count    (ev_count)
   );
 
-  assign owd_ev_id  = {CQF_PLANE_GLOBAL, ev_out};
-  assign owd_ev_inc = 8'd1;
+  assign owd_ev_id  = {CQF_PLANE_GLOBAL, ev_out[8:0]};
+  assign owd_ev_inc = ev_out[16:9];
 
   // PER-ID STATE
   reg                    st_en;
@@ -328,6 +331,24 @@ module cqf_owd (
   wire        nsum_neg = nsum_q[33];
   wire        nsum_big = !nsum_neg && (nsum_q[32:0] >= {1'b0, CQF_NS_PER_SEC});
 
+  // MESSAGES LOST WHILE BUSY
+  // Drops are summed here and leave as one event in an idle cycle, ahead of
+  // any job, because the parser cannot wait for room in the event queue.
+  reg  [15:0] lost_q;
+  wire        lost_drain = (state_q == S_IDLE) && ev_room && (lost_q != 16'd0);
+  wire [ 7:0] lost_inc = (lost_q[15:8] != 8'd0) ? 8'hFF : lost_q[7:0];
+  wire [15:0] lost_left = lost_q - (lost_drain ? {8'd0, lost_inc} : 16'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= 16'd0;
+    end else if (rec_lost && (lost_left != 16'hFFFF)) begin
+      lost_q <= lost_left + 16'd1;
+    end else begin
+      lost_q <= lost_left;
+    end
+  end
+
   // CONTROL
   always @(*) begin
     rec_ready    = 1'b0;
@@ -337,6 +358,7 @@ module cqf_owd (
     out_in       = {1'b0, 1'b0, gen_q, id_q};
     ev_push      = 1'b0;
     ev_in        = CQF_CG_DM_RX;
+    ev_in_inc    = 8'd1;
     st_en        = 1'b0;
     st_we        = 1'b0;
     st_addr      = id_q;
@@ -357,7 +379,11 @@ module cqf_owd (
         st_wdata = {CQF_DM_ST_W{1'b0}};
       end
       S_IDLE: begin
-        if (job_room && ts_valid) begin
+        if (lost_drain) begin
+          ev_push   = 1'b1;
+          ev_in     = CQF_CG_DELAY_DROP;
+          ev_in_inc = lost_inc;
+        end else if (job_room && ts_valid) begin
           ts_pop  = 1'b1;
           ev_push = !ts_out[80];
           ev_in   = CQF_CG_DM_TX;

@@ -21,7 +21,8 @@ module cqf_owd_parse (
     output reg  [ 79:0] rec_ts,
     output reg  [ 63:0] rec_cv,
     output reg  [ 79:0] rec_sof_ts,
-    output reg  [ 63:0] rec_arrival
+    output reg  [ 63:0] rec_arrival,
+    output wire         rec_lost
 );
 
   // Shared constant files hold more than this module uses.
@@ -48,8 +49,25 @@ module cqf_owd_parse (
   wire [ 15:0] hdr_len = win_dl_hdr[CQF_MH_LEN_LO+:16];
 
   reg          fresh_q;  // the record holds fields not yet checked
+  reg          open_q;
 
-  assign win_dl_ready = parse_enable && !rec_valid && !fresh_q;
+  // Messages are never held up, because win_dl shares the bus from rx with
+  // the U-plane. A message that ends while the record is still taken, or
+  // before the RAMs are cleared, is dropped and reported on rec_lost.
+  wire         slot_busy = !parse_enable || fresh_q || (rec_valid && !rec_ready);
+  wire         message_end = take && win_dl_last && win_dl_ok;
+  wire         keep_message = message_end && !slot_busy;
+
+  assign win_dl_ready = open_q;
+  assign rec_lost     = message_end && slot_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
 
   // FIELDS
   always @(posedge clk or negedge rst_n) begin
@@ -93,7 +111,7 @@ module cqf_owd_parse (
       short_q   <= 1'b0;
     end else begin
       fresh_q <= 1'b0;
-      if (take && win_dl_last && win_dl_ok) begin
+      if (keep_message) begin
         fresh_q <= 1'b1;
         short_q <= short;
       end
@@ -109,7 +127,7 @@ module cqf_owd_parse (
   // The last beat's fields land a cycle after the beat, so the record is
   // formed from the field registers one cycle later.
   always @(posedge clk) begin
-    if (take && win_dl_last) begin
+    if (keep_message) begin
       rec_sof_ts  <= win_dl_hdr[CQF_MH_PTP_LO+:CQF_PTP_W];
       rec_arrival <= win_dl_hdr[CQF_MH_ARRIVAL_LO+:CQF_TIME_W];
     end

@@ -34,13 +34,16 @@ module cqf_tx_dly (
   wire                            beat_in_ready;
   wire                            meta_valid;
   wire [                    32:0] meta_out;
+  wire                            meta_in_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                            meta_in_ready;  // holds as many frames as the beat queue
   wire [     CQF_TX_DLY_ADDR_W:0] beat_count;
   wire [CQF_TX_DLY_META_ADDR_W:0] meta_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign owd_eg_ready = alive_q && beat_in_ready;
+  // A first beat also waits for a frame time entry. The beats of the head
+  // frame leave before its entry does, so the beat queue can have room for a
+  // fifth frame while the four entries are still taken.
+  assign owd_eg_ready = alive_q && beat_in_ready && (in_frame_q || meta_in_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
