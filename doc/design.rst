@@ -1014,10 +1014,12 @@ of any job.
    * - ``cqf_owd``
      - job state machine, per-id state, queues, arithmetic
 
-- Per-id state sits in a ``cqf_ram_sp`` of 256 by 84 bits (``t1``, a known
-  bit, the waiting bit and a 2-bit generation). The generation goes up with
+- Per-id state sits in a ``cqf_ram_sp`` of 256 by 86 bits (``t1``, a known
+  bit, the waiting bit and a 4-bit generation). The generation goes up with
   every start and is kept with the frame in the outstanding queue, so an
-  egress timestamp of a replaced Request is ignored.
+  egress timestamp of a replaced Request is ignored. Every start sends one
+  Request and waits for room among the 8 frames out, so at most 8
+  generations of an id are out and 4 bits never repeat one among them.
 - Results sit in a second ``cqf_ram_sp`` of 256 by 128 bits (last, minimum,
   maximum, count). The side port uses it in any cycle where the state
   machine does not, which is all but two cycles of a delay update.

@@ -926,7 +926,9 @@ Initiator
 A measurement of a measurementId is started by a write to ``DM_START`` or
 by a Remote Request (0x03, one step) or Remote Request with Follow_Up (0x04,
 two step) carrying that measurementId. A start for an id that is still
-waiting for its Response replaces the measurement.
+waiting for its Response replaces the measurement. The Requests it replaced
+may still be sent, but their egress timestamps are never taken as ``t1``, even
+when all of the up to 8 delay frames out belong to one id.
 
 - One step: a Request carries ``t1`` in its timeStamp and ``DM_REQ_COMP``
   as compensationValue. Its launch cycle ``L`` is the first cycle at least

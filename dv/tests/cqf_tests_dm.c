@@ -317,6 +317,23 @@ static void test_dm_busy(void) {
   finish(t + 6000);
 }
 
+/* TEST DM7: FIVE REQUESTS OF ONE ID OUT AT ONCE */
+static void test_dm_generation(void) {
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Four two-step starts replace a one-step one while all five Requests wait behind its launch */
+  uint64_t launch = start_one_step(t + 1000, 5);
+  uint64_t started = 0;
+  for (int k = 0; k < 4; k++) started = start_two_step(launch - 2000 + 100 * k, 5);
+  odu_response(launch + TWO_STEP_ANSWER, 5, started, 7000, 0);
+  flush(1);
+  read_result(launch + TWO_STEP_ANSWER + READ_AFTER, 5);
+  read_dm_counters(launch + TWO_STEP_ANSWER + READ_AFTER + 100);
+  finish(launch + TWO_STEP_ANSWER + READ_AFTER + 2000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -324,6 +341,7 @@ static const struct {
 } dm_tests[] = {
     {"dm_responder", test_dm_responder}, {"dm_initiator", test_dm_initiator}, {"dm_remote", test_dm_remote},
     {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers}, {"dm_busy", test_dm_busy},
+    {"dm_generation", test_dm_generation},
 };
 
 int run_dm_scenario(const char *name) {

@@ -25,14 +25,15 @@ localparam integer CQF_DM_HOLD      = 4096;        // cycles ahead of a launch w
 localparam integer CQF_DM_ST_T1_LO  = 0;           // [79:0] egress time of the Request
 localparam integer CQF_DM_ST_KNOWN  = 80;
 localparam integer CQF_DM_ST_WAIT   = 81;
-localparam integer CQF_DM_ST_GEN_LO = 82;          // [83:82] measurement generation
-localparam integer CQF_DM_ST_W      = 84;
+localparam integer CQF_DM_ST_GEN_LO = 82;          // [85:82] measurement generation
+localparam integer CQF_DM_GEN_W     = 4;           // twice the frames out, so a generation is never reused while out
+localparam integer CQF_DM_ST_W      = 86;
 
 // RESULT, LSB first: last, minimum, maximum, count
 localparam integer CQF_DM_RES_W     = 128;
 
 // OUTSTANDING FRAMES: {request, two step, generation, id}
-localparam integer CQF_DM_OUT_W     = 12;
+localparam integer CQF_DM_OUT_W     = 14;
 localparam integer CQF_DM_OUTST     = 8;
 localparam integer CQF_DM_OUTST_W   = 3;
 

@@ -243,13 +243,13 @@ module cqf_owd (
 
   wire        st_wait = st_rdata[CQF_DM_ST_WAIT];
   wire        st_known = st_rdata[CQF_DM_ST_KNOWN];
-  wire [ 1:0] st_gen = st_rdata[CQF_DM_ST_GEN_LO+:2];
+  wire [CQF_DM_GEN_W-1:0] st_gen = st_rdata[CQF_DM_ST_GEN_LO+:CQF_DM_GEN_W];
   wire [79:0] st_t1 = st_rdata[CQF_DM_ST_T1_LO+:CQF_PTP_W];
 
   // JOB REGISTERS
   reg  [ 7:0] id_q;
   reg         two_q;
-  reg  [ 1:0] gen_q;
+  reg  [CQF_DM_GEN_W-1:0] gen_q;
   reg  [79:0] time_q;  // message timeStamp or returned egress time
   reg  [63:0] cv_q;
   reg  [79:0] sof_q;
@@ -319,10 +319,11 @@ module cqf_owd (
       .owd_eg_at      (owd_eg_at)
   );
 
-  wire        head_req = out_head[11];
-  wire        head_two = out_head[10];
-  wire [ 1:0] head_gen = out_head[9:8];
+  wire                    head_req = out_head[CQF_DM_OUT_W-1];
+  wire                    head_two = out_head[CQF_DM_OUT_W-2];
+  wire [CQF_DM_GEN_W-1:0] head_gen = out_head[8+:CQF_DM_GEN_W];
   wire [ 7:0] head_id = out_head[7:0];
+  wire [CQF_DM_GEN_W-1:0] gen_next = st_gen + {{(CQF_DM_GEN_W - 1) {1'b0}}, 1'b1};
   wire        ev_room = (ev_count <= 3'd2);
   wire        job_room = ev_room && !frame_busy;
 
@@ -430,10 +431,10 @@ module cqf_owd (
       S_START_WR: begin
         st_en        = 1'b1;
         st_we        = 1'b1;
-        st_wdata     = {st_gen + 2'd1, 1'b1, 1'b0, {CQF_PTP_W{1'b0}}};
+        st_wdata     = {gen_next, 1'b1, 1'b0, {CQF_PTP_W{1'b0}}};
         frame_start  = two_q;
         out_push     = two_q;
-        out_in       = {1'b1, 1'b1, st_gen + 2'd1, id_q};
+        out_in       = {1'b1, 1'b1, gen_next, id_q};
         frame_action = CQF_DM_REQ_FUP;
         frame_ts     = {CQF_PTP_W{1'b0}};
         frame_cv     = 64'd0;
@@ -579,7 +580,7 @@ module cqf_owd (
       S_DLY_NS: acc_q <= acc_q + {{30{nsum_q[33]}}, nsum_q};
       S_DLY_CV: acc_q <= {acc_q[47:0], 16'd0} - cv_q;
       S_DLY_COMP: acc_q <= acc_q - cfg_dm_req_comp;
-      S_START_WR: gen_q <= st_gen + 2'd1;
+      S_START_WR: gen_q <= gen_next;
       S_GRID: begin
         grid_q  <= div_quotient;
         mul_a_q <= div_quotient;
