@@ -899,6 +899,13 @@ registered, which is why the time is kept less one. While the head frame
 has a launch less than 4,097 cycles ahead, no stored frame starts. A launch
 frame that arrives with its time already past goes at once.
 
+A launch frame that has not entered the crossing when local time reaches
+``owd_eg_at + 64`` is read out of the queue and dropped, since its ``t1``
+no longer matches the cycle it would leave. The compare is registered like
+the others, and the frame is not offered from that cycle on. The drop pushes
+a lost entry into the tag queue of ``cqf_tx_dts``, so owd gets its report
+in order, and adds one to the ``TX_LOST`` count in ``cqf_tx_ts``.
+
 A delay frame carries stream code 63 (mu 3, never a real stream) in the
 outstanding table, so ``cqf_tx_ts`` counts no ``UL_SENT`` or ``UL_LATE``
 for it and queues no event bundle when it has nothing else to count. Its
@@ -1017,7 +1024,8 @@ of any job.
 - Per-id state sits in a ``cqf_ram_sp`` of 256 by 86 bits (``t1``, a known
   bit, the waiting bit and a 4-bit generation). The generation goes up with
   every start and is kept with the frame in the outstanding queue, so an
-  egress timestamp of a replaced Request is ignored. Every start sends one
+  egress timestamp of a replaced Request is ignored. A lost report for the
+  current Request clears the waiting bit. Every start sends one
   Request and waits for room among the 8 frames out, so at most 8
   generations of an id are out and 4 bits never repeat one among them.
 - Results sit in a second ``cqf_ram_sp`` of 256 by 128 bits (last, minimum,

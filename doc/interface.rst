@@ -937,7 +937,10 @@ when all of the up to 8 delay frames out belong to one id.
   nanoseconds ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The
   frame's first beat is presented to the MAC between ``L`` and ``L`` +
   64 cycles. No other frame starts toward the MAC from 512 cycles after
-  the start until then.
+  the start until then. A Request that has not started toward the MAC by
+  ``L`` + 64 is dropped and counts ``TX_LOST``, because its ``t1`` would be
+  wrong. This can follow a ToD step over ``L``, a MAC reset whose quiet
+  time covers ``L``, or a Request built late.
 - Two step: a Request with Follow_Up carries a zero timeStamp and
   compensationValue and is sent as soon as the egress is free. When its
   egress timestamp comes back, a Follow_Up with the same measurementId
@@ -947,7 +950,8 @@ When the Response of a waiting id arrives after the egress timestamp of its
 Request came back, the delay is
 ``floor(((t2 - t1) * 2^16 - tCV2 - DM_REQ_COMP) / 2^16)`` nanoseconds, with
 ``t1`` the egress timestamp of the Request in both modes and ``tCV2`` the
-Response's compensationValue, and the id stops waiting. ``DM_RESULT[id]``
+Response's compensationValue, and the id stops waiting. An id also stops
+waiting when its Request counts ``TX_LOST``. ``DM_RESULT[id]``
 keeps the last delay, the minimum and maximum, and a count of delays. A
 Response for an id that is not waiting, or that arrives before its
 Request's egress timestamp, counts ``DM_UNMATCHED`` and is dropped.

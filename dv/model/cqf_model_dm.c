@@ -19,6 +19,7 @@
 #define SETTLE 1024u             /* events closer than this may reach the design in either order */
 #define HELD_FRAMES 4u           /* answers behind a waiting launch frame, three queued in tx and one being built */
 #define HELD_SETTLE 600u         /* the held frames leave within this after the launch */
+#define PRESENT_SETTLE 200u      /* from entering the crossing to the model seeing the frame */
 
 enum { ACT_REQUEST, ACT_REQUEST_FOLLOW_UP, ACT_RESPONSE, ACT_REMOTE, ACT_REMOTE_FOLLOW_UP, ACT_FOLLOW_UP };
 
@@ -84,7 +85,7 @@ static struct {
   X(DM_RESPONSE_CARRY) X(DM_RESPONSE_BORROW) X(DM_RESPONSE_VLAN) X(DM_FOLLOW_UP_IN) X(DM_START_ONE)   \
   X(DM_START_TWO) X(DM_REMOTE_ONE) X(DM_REMOTE_TWO) X(DM_FOLLOW_UP_OUT) X(DM_MATCHED) X(DM_NEW_MIN)   \
   X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_EARLY) X(DM_DROP_SHORT) \
-  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_DROP_BUSY)
+  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_DROP_BUSY) X(DM_LAUNCH_DROPPED)
 #define DM_COVER_ENUM(name) COVER_##name,
 #define DM_COVER_NAME(name) #name,
 enum { DM_COVER_LIST(DM_COVER_ENUM) DM_COVER_POINTS };
@@ -307,11 +308,28 @@ static void response(const received_t *message) {
   measurement->waiting = 0;
 }
 
+/* A launch frame not in the crossing LAUNCH_SLACK cycles after its launch is
+   dropped in tx, counted lost, and its id stops waiting */
+static void drop_late_launches(uint64_t t) {
+  for (int i = 0; i < dm.expected_count; i++) {
+    expected_t *entry = &dm.expected[i];
+    measurement_t *measurement = &dm.measurement[entry->id];
+    if (entry->seen || !entry->one_step ||
+        (int64_t)(t - entry->launch[1] - LAUNCH_SLACK - PRESENT_SETTLE) <= 0)
+      continue;
+    entry->seen = 1;
+    cover(COVER_DM_LAUNCH_DROPPED);
+    cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    if (measurement->waiting && measurement->generation == entry->generation) measurement->waiting = 0;
+  }
+}
+
 /* Received messages take effect in arrival order, interleaved with egress timestamps by time */
 static void advance(uint64_t t) {
   while (dm.received_head != dm.received_tail) {
     received_t *message = &dm.received[dm.received_head % DM_RECEIVED];
-    if ((int64_t)(message->end - t) > 0) return;
+    if ((int64_t)(message->end - t) > 0) break;
+    drop_late_launches(message->end);
     dm.received_head++;
     if (message->action == ACT_RESPONSE)
       response(message);
@@ -319,6 +337,7 @@ static void advance(uint64_t t) {
       start(message->id, message->action == ACT_REMOTE_FOLLOW_UP, message->end,
             message->end + REMOTE_START_SLACK - 1, 1);
   }
+  drop_late_launches(t);
 }
 
 /* INGRESS */

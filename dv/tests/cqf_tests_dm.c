@@ -334,6 +334,36 @@ static void test_dm_generation(void) {
   finish(launch + TWO_STEP_ANSWER + READ_AFTER + 2000);
 }
 
+/* TEST DM8: A LAUNCH CYCLE STEPPED OVER */
+static void test_dm_late_launch(void) {
+  uint64_t seconds;
+  uint32_t ns;
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* A ToD step of +8,000 cycles 1,000 cycles before the launch: the Request is dropped */
+  uint64_t launch = start_one_step(t + 1000, 21);
+  uint64_t pulse = tb_cycle_of(launch - 1000);
+  uint64_t local = local_of(pulse + 1) + 8000;
+  cqm_local_to_ptp(local, &seconds, &ns);
+  cmd_pps(pulse, seconds, ns);
+  sc.t0 = local;
+  sc.pps_cycle = pulse;
+
+  /* The id no longer waits, so its Response is unmatched */
+  odu_response(local + 6000, 21, launch, 1000, 0);
+  flush(1);
+
+  /* A new measurement of the id goes through */
+  launch = start_one_step(local + 9000, 21);
+  odu_response(launch + ANSWER_AFTER, 21, launch, 3000, 0);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + READ_AFTER, 21);
+  read_dm_counters(launch + ANSWER_AFTER + READ_AFTER + 100);
+  finish(launch + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -341,7 +371,7 @@ static const struct {
 } dm_tests[] = {
     {"dm_responder", test_dm_responder}, {"dm_initiator", test_dm_initiator}, {"dm_remote", test_dm_remote},
     {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers}, {"dm_busy", test_dm_busy},
-    {"dm_generation", test_dm_generation},
+    {"dm_generation", test_dm_generation}, {"dm_late_launch", test_dm_late_launch},
 };
 
 int run_dm_scenario(const char *name) {

@@ -20,6 +20,7 @@ localparam integer CQF_TX_DLY_ADDR_W      = 5;
 localparam integer CQF_TX_DLY_META        = 4;
 localparam integer CQF_TX_DLY_META_ADDR_W = 2;
 localparam [31:0]  CQF_TX_DLY_HOLD        = 32'd4096; // cycles before a launch with no other start
+localparam [31:0]  CQF_TX_DLY_SLACK       = 32'd64;   // cycles after a launch that its frame may still enter
 localparam integer CQF_TX_DLY_OUTST       = 8;     // delay frames that owd keeps out at most
 localparam integer CQF_TX_DLY_OUTST_W     = 3;
 localparam [5:0]   CQF_TX_DELAY_STREAM    = 6'd63; // stream code of delay frames, mu 3 is reserved

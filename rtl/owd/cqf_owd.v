@@ -251,6 +251,7 @@ module cqf_owd (
   reg         two_q;
   reg  [CQF_DM_GEN_W-1:0] gen_q;
   reg  [79:0] time_q;  // message timeStamp or returned egress time
+  reg         ts_lost_q;
   reg  [63:0] cv_q;
   reg  [79:0] sof_q;
   reg  [63:0] begin_q;  // start of a measurement, local time
@@ -401,12 +402,16 @@ module cqf_owd (
       end
       S_TS_CHK: begin
         if (st_wait && !st_known && (st_gen == gen_q)) begin
-          st_en                                = 1'b1;
-          st_we                                = 1'b1;
-          st_wdata[CQF_DM_ST_KNOWN]            = 1'b1;
-          st_wdata[CQF_DM_ST_T1_LO+:CQF_PTP_W] = time_q;
-          frame_start                          = two_q;
-          out_push                             = two_q;
+          st_en = 1'b1;
+          st_we = 1'b1;
+          if (ts_lost_q) begin
+            st_wdata[CQF_DM_ST_WAIT] = 1'b0;
+          end else begin
+            st_wdata[CQF_DM_ST_KNOWN]            = 1'b1;
+            st_wdata[CQF_DM_ST_T1_LO+:CQF_PTP_W] = time_q;
+            frame_start                          = two_q;
+            out_push                             = two_q;
+          end
         end
         frame_action = CQF_DM_FUP;
         frame_ts     = time_q;
@@ -473,7 +478,7 @@ module cqf_owd (
         end
         S_IDLE: begin
           if (ts_pop) begin
-            state_q <= (head_req && !ts_out[80]) ? S_TS_RD : S_IDLE;
+            state_q <= head_req ? S_TS_RD : S_IDLE;
           end else if (rec_ready && !rec_drop) begin
             case (rec_action)
               CQF_DM_REQ, CQF_DM_REQ_FUP:       state_q <= S_T2_ADD;
@@ -536,8 +541,9 @@ module cqf_owd (
         if (ts_pop) begin
           id_q   <= head_id;
           two_q  <= head_two;
-          gen_q  <= head_gen;
-          time_q <= ts_out[79:0];
+          gen_q     <= head_gen;
+          time_q    <= ts_out[79:0];
+          ts_lost_q <= ts_out[80];
         end else if (rec_ready) begin
           id_q    <= rec_id;
           two_q   <= (rec_action == CQF_DM_REMOTE_FUP);

@@ -120,6 +120,7 @@ module cqf_tx (
   wire [72:0] dly_beat;
   wire        dly_send;
   wire        dly_hold;
+  wire        dly_discard;
 
   cqf_tx_dly u_dly (
       .clk          (clk_radio),
@@ -136,7 +137,8 @@ module cqf_tx (
       .dly_ready    (dly_ready),
       .dly_beat     (dly_beat),
       .dly_send     (dly_send),
-      .dly_hold     (dly_hold)
+      .dly_hold     (dly_hold),
+      .dly_discard  (dly_discard)
   );
 
   // FRAME STORE
@@ -290,6 +292,7 @@ module cqf_tx (
       .dts_hit     (dts_hit),
       .dts_hit_tag (dts_hit_tag),
       .dts_hit_ts  (dts_hit_ts),
+      .dly_discard (dly_discard),
       .xt_valid    (xt_rd_valid),
       .xt_ready    (xt_rd_ready),
       .xt_data     (xt_rd_data),
@@ -304,6 +307,7 @@ module cqf_tx (
       .rst_n          (rst_radio_n),
       .dts_start      (start_valid && (start_stream == CQF_TX_DELAY_STREAM)),
       .dts_start_tag  (ts_next_tag),
+      .dts_discard    (dly_discard),
       .dts_hit        (dts_hit),
       .dts_hit_tag    (dts_hit_tag),
       .dts_hit_ts     (dts_hit_ts),

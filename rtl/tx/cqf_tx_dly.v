@@ -16,7 +16,8 @@ module cqf_tx_dly (
     input  wire        dly_ready,
     output wire [72:0] dly_beat,
     output wire        dly_send,       // the head frame may start now
-    output reg         dly_hold        // no other frame may start
+    output reg         dly_hold,       // no other frame may start
+    output wire        dly_discard     // a launch frame missed its cycle
 );
 
   `include "cqf_defs.vh"
@@ -29,7 +30,8 @@ module cqf_tx_dly (
   reg                             in_frame_q;
   reg  [                     2:0] whole_q;  // frames stored complete
   wire                            beat_in = owd_eg_valid && owd_eg_ready;
-  wire                            beat_out = dly_valid && dly_ready;
+  reg                             discard_q;
+  wire                            beat_out = dly_valid && (dly_ready || discard_q);
   wire                            beat_out_last = beat_out && dly_beat[CQF_TX_BEAT_LAST];
   wire                            beat_in_ready;
   wire                            meta_valid;
@@ -70,7 +72,7 @@ module cqf_tx_dly (
       .fifo_in_ready (beat_in_ready),
       .fifo_in_data  ({owd_eg_last, owd_eg_keep, owd_eg_data}),
       .fifo_out_valid(dly_valid),
-      .fifo_out_ready(dly_ready),
+      .fifo_out_ready(dly_ready || discard_q),
       .fifo_out_data (dly_beat),
       .fifo_count    (beat_count)
   );
@@ -96,18 +98,45 @@ module cqf_tx_dly (
   // frame leaves so that the next head is judged on its own time.
   wire        head_launch = meta_valid && meta_out[32];
   wire [31:0] to_launch = meta_out[31:0] - time_now_lo;
+  wire [31:0] past_launch = time_now_lo - meta_out[31:0];  // cycles since the launch, plus one
   reg         go_q;
+  reg         late_q;
+  reg         head_out_q;  // the head frame has entered the crossing
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       go_q     <= 1'b0;
       dly_hold <= 1'b0;
+      late_q   <= 1'b0;
     end else begin
       go_q <= !beat_out_last && head_launch && (to_launch[31] || (to_launch == 32'd0));
       dly_hold <= !beat_out_last && head_launch && (to_launch[31] || (to_launch <= CQF_TX_DLY_HOLD));
+      late_q <= !beat_out_last && head_launch && !past_launch[31] && (past_launch > CQF_TX_DLY_SLACK);
     end
   end
 
-  assign dly_send = meta_valid && (whole_q != 3'd0) && (!meta_out[32] || go_q);
+  // LATE LAUNCH FRAMES
+  // A launch frame that has not entered the crossing by its cycle plus
+  // CQF_TX_DLY_SLACK is read out here and dropped, because its t1 would no
+  // longer be the time it leaves.
+  assign dly_discard = late_q && !head_out_q && !discard_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_out_q <= 1'b0;
+      discard_q  <= 1'b0;
+    end else begin
+      if (beat_out) begin
+        head_out_q <= !beat_out_last && !discard_q;
+      end
+      if (dly_discard) begin
+        discard_q <= 1'b1;
+      end else if (beat_out_last) begin
+        discard_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dly_send = meta_valid && (whole_q != 3'd0) && (!meta_out[32] || go_q) && !late_q && !discard_q;
 
 endmodule

@@ -5,6 +5,7 @@ module cqf_tx_dts (
     // delay frames handed to the crossing
     input  wire        dts_start,
     input  wire [ 7:0] dts_start_tag,
+    input  wire        dts_discard,    // a launch frame dropped before the crossing
     // timestamps matched to delay frames
     input  wire        dts_hit,
     input  wire [ 7:0] dts_hit_tag,
@@ -26,7 +27,9 @@ module cqf_tx_dts (
   // frame starts for CQF_TX_QUIET MAC cycles after it reopens, so the old
   // tags drain before new ones can alias them.
   wire                        tag_valid;
-  wire [                 7:0] tag_head;
+  wire [                 8:0] tag_out;
+  wire                        tag_dropped = tag_out[8];
+  wire [                 7:0] tag_head = tag_out[7:0];
   wire                        hit_valid;
   wire [                87:0] hit_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -37,22 +40,22 @@ module cqf_tx_dts (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [                 7:0] behind = tag_head - ts_oldest;
-  wire                        resolved = tag_valid && (behind >= ts_count);
-  wire                        matched = hit_valid && (hit_head[87:80] == tag_head);
+  wire                        resolved = tag_valid && (tag_dropped || (behind >= ts_count));
+  wire                        matched = !tag_dropped && hit_valid && (hit_head[87:80] == tag_head);
 
   cqf_fifo #(
-      .WIDTH (8),
+      .WIDTH (9),
       .DEPTH (CQF_TX_DLY_OUTST),
       .ADDR_W(CQF_TX_DLY_OUTST_W)
   ) u_tags (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (dts_start),
+      .fifo_in_valid (dts_start || dts_discard),
       .fifo_in_ready (tag_in_ready),
-      .fifo_in_data  (dts_start_tag),
+      .fifo_in_data  ({dts_discard, dts_start_tag}),
       .fifo_out_valid(tag_valid),
       .fifo_out_ready(resolved),
-      .fifo_out_data (tag_head),
+      .fifo_out_data (tag_out),
       .fifo_count    (tag_count)
   );
 

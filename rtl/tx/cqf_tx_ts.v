@@ -15,6 +15,7 @@ module cqf_tx_ts (
     output wire        dts_hit,
     output wire [ 7:0] dts_hit_tag,
     output wire [79:0] dts_hit_ts,
+    input  wire        dly_discard,
     // records from the MAC side
     input  wire        xt_valid,
     output wire        xt_ready,
@@ -111,7 +112,7 @@ module cqf_tx_ts (
     end else if (!xf_open) begin
       oldest_q       <= {TagW{1'b0}};
       next_q         <= {TagW{1'b0}};
-      pending_lost_q <= (push_pending ? 8'd0 : pending_lost_q) + count;
+      pending_lost_q <= (push_pending ? 8'd0 : pending_lost_q) + count + {7'd0, dly_discard};
     end else begin
       if (start_valid) begin
         next_q <= next_q + 1'b1;
@@ -119,9 +120,7 @@ module cqf_tx_ts (
       if (rec_valid_q && rec_hit) begin
         oldest_q <= rec_after;
       end
-      if (push_pending) begin
-        pending_lost_q <= 8'd0;
-      end
+      pending_lost_q <= (push_pending ? 8'd0 : pending_lost_q) + {7'd0, dly_discard};
     end
   end
 
