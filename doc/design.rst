@@ -991,6 +991,8 @@ per delay frame, in order.
        a write to the count word
    * - ``owd_dm_rsp_valid``, ``owd_dm_rsp_data[31:0]``
      - one-cycle answer, within 8 cycles of the request
+   * - ``owd_dm_start_room``
+     - the start queue can take one more ``DM_START``
 
 We keep owd small because delay messages are rare. It handles one job at a
 time in a state machine, in this priority: a returned egress timestamp, a
@@ -1046,7 +1048,10 @@ of any job.
   shift-add loop (30 cycles), plus the nanoseconds difference, shifted up 16
   bits, minus ``tCV2`` and ``DM_REQ_COMP``. The result keeps bits [47:16],
   and minimum and maximum compare them as signed.
-- A ``DM_START`` that finds its 4-entry queue full is lost.
+- ``DM_START`` writes wait in a 4-entry queue. owd tells csr whether it has
+  room, counting a pulse not yet pushed, and csr judges a write at its setup
+  phase and gives it ``pslverr`` when full. Holding ``pready`` instead would
+  not be bounded, since the queue can stay full until a launch.
 
 The launch frame reaches tx about 200 cycles after the start, and tx holds
 every other frame from then on, which meets the 512 cycles of the

@@ -925,7 +925,9 @@ Initiator
 
 A measurement of a measurementId is started by a write to ``DM_START`` or
 by a Remote Request (0x03, one step) or Remote Request with Follow_Up (0x04,
-two step) carrying that measurementId. A start for an id that is still
+two step) carrying that measurementId. Starts are taken one at a time, and
+while a one-step Request waits for its launch with four answers behind it
+(see Messages) none is taken. A start for an id that is still
 waiting for its Response replaces the measurement. The Requests it replaced
 may still be sent, but their egress timestamps are never taken as ``t1``, even
 when all of the up to 8 delay frames out belong to one id.
@@ -1069,7 +1071,9 @@ completes with ``pslverr``. Reserved bits read as zero.
    * - 0x00C0
      - ``DM_START``
      - RW
-     - write: [7:0] measurementId, [8] two step; reads 0
+     - write: [7:0] measurementId, [8] two step; reads 0. Up to four
+       starts wait for the block, and a write that finds four waiting
+       completes with ``pslverr`` and starts nothing
    * - 0x00C4
      - ``DM_RX_DELAY``
      - RW

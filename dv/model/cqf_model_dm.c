@@ -20,6 +20,7 @@
 #define HELD_FRAMES 4u           /* answers behind a waiting launch frame, three queued in tx and one being built */
 #define HELD_SETTLE 600u         /* the held frames leave within this after the launch */
 #define PRESENT_SETTLE 200u      /* from entering the crossing to the model seeing the frame */
+#define START_QUEUE 4
 
 enum { ACT_REQUEST, ACT_REQUEST_FOLLOW_UP, ACT_RESPONSE, ACT_REMOTE, ACT_REMOTE_FOLLOW_UP, ACT_FOLLOW_UP };
 
@@ -77,6 +78,7 @@ static struct {
   int start_count;
   uint64_t hold_from, hold_until; /* a launch frame waits at the head of the egress */
   unsigned held;                  /* answers behind it, and one message waiting for owd */
+  int held_starts;                /* DM_START writes queued while owd is stuck behind it */
   int errors;
 } dm;
 
@@ -85,7 +87,7 @@ static struct {
   X(DM_RESPONSE_CARRY) X(DM_RESPONSE_BORROW) X(DM_RESPONSE_VLAN) X(DM_FOLLOW_UP_IN) X(DM_START_ONE)   \
   X(DM_START_TWO) X(DM_REMOTE_ONE) X(DM_REMOTE_TWO) X(DM_FOLLOW_UP_OUT) X(DM_MATCHED) X(DM_NEW_MIN)   \
   X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_EARLY) X(DM_DROP_SHORT) \
-  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_DROP_BUSY) X(DM_LAUNCH_DROPPED)
+  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_DROP_BUSY) X(DM_LAUNCH_DROPPED) X(DM_START_FULL)
 #define DM_COVER_ENUM(name) COVER_##name,
 #define DM_COVER_NAME(name) #name,
 enum { DM_COVER_LIST(DM_COVER_ENUM) DM_COVER_POINTS };
@@ -250,6 +252,19 @@ static void start(int id, int two_step, uint64_t first, uint64_t last, int remot
   dm.hold_from = entry->quiet;
   dm.hold_until = entry->launch[0];
   dm.held = 0;
+  dm.held_starts = 0;
+}
+
+/* While answers fill the egress behind a launch frame owd takes no start, so
+   the fifth write finds the queue full */
+static int start_queue_full(uint64_t t) {
+  if ((int64_t)(t - dm.hold_from) < 0 || (int64_t)(t - dm.hold_until) >= 0 || dm.held < HELD_FRAMES) return 0;
+  if (dm.held_starts < START_QUEUE) {
+    dm.held_starts++;
+    return 0;
+  }
+  cover(COVER_DM_START_FULL);
+  return 1;
 }
 
 /* Behind a launch frame that waits for its cycle, HELD_FRAMES answers fill the
@@ -429,6 +444,10 @@ int cqm_dm_apb(uint32_t address, int write, uint32_t data, uint64_t t, int timel
 
   switch (address) {
     case CQM_REG_DM_START:
+      if (write && start_queue_full(t)) {
+        result->slverr = 1;
+        return 1;
+      }
       if (write) {
         uint64_t first = t, last = t;
         if (!((data >> 8) & 1) && launch_after(t + LAUNCH_GAP) != launch_after(t + LAUNCH_GAP + 1)) {

@@ -364,6 +364,28 @@ static void test_dm_late_launch(void) {
   finish(launch + ANSWER_AFTER + READ_AFTER + 2000);
 }
 
+/* TEST DM9: DM_START WITH ITS QUEUE FULL */
+static void test_dm_start_full(void) {
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Five Requests stop owd behind a launch frame; four starts queue and the fifth fails */
+  uint64_t launch = start_one_step(t + 1000, 12);
+  for (int k = 0; k < 5; k++) odu_request(launch - 2000 + 150 * k, 70 + k, DM_REQUEST);
+  for (int k = 0; k < 5; k++) start_two_step(launch - 1000 + 20 * k, 100 + k);
+  cmd_read(tb_cycle_of(launch - 900), CQM_REG_DM_START);
+  flush(1);
+
+  /* With room again a start is taken */
+  uint64_t started = start_two_step(launch + 3000, 104);
+  odu_response(started + TWO_STEP_ANSWER, 104, started, 4000, 0);
+  flush(1);
+  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 104);
+  read_dm_counters(started + TWO_STEP_ANSWER + READ_AFTER + 100);
+  finish(started + TWO_STEP_ANSWER + READ_AFTER + 2000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -372,6 +394,7 @@ static const struct {
     {"dm_responder", test_dm_responder}, {"dm_initiator", test_dm_initiator}, {"dm_remote", test_dm_remote},
     {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers}, {"dm_busy", test_dm_busy},
     {"dm_generation", test_dm_generation}, {"dm_late_launch", test_dm_late_launch},
+    {"dm_start_full", test_dm_start_full},
 };
 
 int run_dm_scenario(const char *name) {

@@ -45,6 +45,7 @@ module cqf_csr (
     output wire [  63:0] cfg_dm_req_comp,
     output reg           csr_dm_start_valid,
     output reg  [   8:0] csr_dm_start,
+    input  wire          owd_dm_start_room,
     output reg           csr_dm_req_valid,
     output reg           csr_dm_req_clear,
     output reg  [   9:0] csr_dm_req_index,
@@ -290,7 +291,7 @@ module cqf_csr (
           rd_value[CQF_MTU_W-1:0] = ul_mtu_q;
           value_bad               = mtu_bad;
         end
-        CQF_REG_DM_START:        ;
+        CQF_REG_DM_START:        value_bad = !owd_dm_start_room;
         CQF_REG_DM_RX_DELAY:     rd_value = dm_rx_delay_q;
         CQF_REG_DM_RESP_COMP_LO: rd_value = dm_resp_comp_q[31:0];
         CQF_REG_DM_RESP_COMP_HI: rd_value = dm_resp_comp_q[63:32];

@@ -24,6 +24,7 @@ module cqf_owd (
     // register side port
     input  wire         csr_dm_start_valid,
     input  wire [  8:0] csr_dm_start,
+    output wire         owd_dm_start_room,
     input  wire         csr_dm_req_valid,
     input  wire         csr_dm_req_clear,
     input  wire [  9:0] csr_dm_req_index,
@@ -115,15 +116,18 @@ module cqf_owd (
 
   // STARTS FROM DM_START
   // The pulse comes a cycle after the write's access phase, so the start is
-  // stamped with local time less one. A start that finds the queue full is
-  // lost.
+  // stamped with local time less one. The room is judged at the setup phase
+  // of the next write, which can be the cycle of this pulse, so the pulse
+  // counts as taken.
   reg         start_pop;
   wire        start_valid;
   wire [72:0] start_out;
   /* verilator lint_off UNUSEDSIGNAL */
   wire        start_in_ready;
-  wire [ 2:0] start_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 2:0] start_count;
+
+  assign owd_dm_start_room = (start_count < 3'd3) || ((start_count == 3'd3) && !csr_dm_start_valid);
 
   cqf_fifo #(
       .WIDTH (73),

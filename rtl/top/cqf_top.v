@@ -369,6 +369,7 @@ module cqf_top (
   wire [63:0]             cfg_dm_req_comp;
   wire                    csr_dm_start_valid;
   wire [8:0]              csr_dm_start;
+  wire                    owd_dm_start_room;
   wire                    csr_dm_req_valid;
   wire                    csr_dm_req_clear;
   wire [9:0]              csr_dm_req_index;
@@ -1009,6 +1010,7 @@ module cqf_top (
       .cfg_dm_req_comp   (cfg_dm_req_comp),
       .csr_dm_start_valid(csr_dm_start_valid),
       .csr_dm_start      (csr_dm_start),
+      .owd_dm_start_room (owd_dm_start_room),
       .csr_dm_req_valid  (csr_dm_req_valid),
       .csr_dm_req_clear  (csr_dm_req_clear),
       .csr_dm_req_index  (csr_dm_req_index),
@@ -1075,6 +1077,7 @@ module cqf_top (
       .cfg_dm_req_comp   (cfg_dm_req_comp),
       .csr_dm_start_valid(csr_dm_start_valid),
       .csr_dm_start      (csr_dm_start),
+      .owd_dm_start_room (owd_dm_start_room),
       .csr_dm_req_valid  (csr_dm_req_valid),
       .csr_dm_req_clear  (csr_dm_req_clear),
       .csr_dm_req_index  (csr_dm_req_index),
