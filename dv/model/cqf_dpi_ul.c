@@ -131,7 +131,10 @@ void ul_start(const char *pcap_path) {
 static void drop_pending(void) {
   while (pending_head != pending_tail) {
     int slot = pending_head % OUTSTANDING;
-    if (!pending[slot].drop && !pending[slot].stale) cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    if (!pending[slot].drop && !pending[slot].stale) {
+      cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+      if (pending[slot].packet->stream < 0) cqm_dm_lost(pending[slot].packet);
+    }
     free(pending[slot].packet);
     pending_head++;
   }
@@ -316,6 +319,7 @@ static void frame_done(long long cycle, int user, int cut) {
   if (cut) {
     tx.cut++;
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    if (delay) cqm_dm_lost(packet);
     free(packet);
     return;
   }
@@ -344,6 +348,7 @@ static void frame_done(long long cycle, int user, int cut) {
   if (pending[slot].drop || pending[slot].corrupt) {
     tx.lost++;
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    if (delay) cqm_dm_lost(packet);
   }
   if (pending[slot].corrupt) {
     tx.unknown++;

@@ -601,6 +601,15 @@ void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseco
     expect(ACT_FOLLOW_UP, entry->id, measurement->t1, comp_of(dm.req_comp), now);
 }
 
+/* A Request counted TX_LOST ends the wait of its id */
+void cqm_dm_lost(const cqm_packet_t *packet) {
+  const expected_t *entry = &dm.expected[packet->index];
+  measurement_t *measurement = &dm.measurement[entry->id];
+  if ((entry->action == ACT_REQUEST || entry->action == ACT_REQUEST_FOLLOW_UP) &&
+      entry->generation == measurement->generation && !measurement->stamped)
+    measurement->waiting = 0;
+}
+
 /* Every frame the model expects must have left */
 int cqm_dm_finish(uint64_t now) {
   int missing = 0;
