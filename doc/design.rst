@@ -918,8 +918,9 @@ lost. Both queues hold 8 entries, the most delay frames owd keeps out.
 
 ``formal/cqf_tx_dly.sby`` proves on ``cqf_tx_dly`` by k-induction of depth
 12, with local time counting by one, that a launch frame is never offered
-before its cycle, is offered at that cycle when it is whole by then, and
-that the hold covers the 4,096 cycles before it. The proof assumes a
+before its cycle or more than 64 cycles after it, is offered at that cycle
+when it is whole by then, and that the hold covers the 4,096 cycles before
+it. The proof assumes a
 launch time within 2^23 cycles of local time, away from the wrap of the
 signed compares. Its cover task reaches a launch at its cycle and two whole
 frames waiting.

@@ -103,6 +103,11 @@ module cqf_tx_dly_formal (
       a_not_early : assert (!(dly_send && head_launch) || !since_at[31]);
       // on time at the exact cycle
       a_on_time : assert (!(head_launch && since_at == 32'd0 && dut.whole_q != 3'd0 && !popped_q) || dly_send);
+      // never later than 64 cycles after it, and a late head is dropped
+      a_not_late : assert (!(dly_send && head_launch) || since_at[31] || (since_at <= 32'd64));
+      a_out_frame : assert (out_frame_q == dut.head_out_q);
+      a_discard_alone : assert (!(dut.discard_q && dut.head_out_q));
+      a_late : assert (!(dut.late_q || dut.discard_q) || (head_launch && !since_at[31] && (since_at > 32'd64)));
       // the hold covers the 4,096 cycles before the launch
       a_hold : assert (!(head_launch && !popped_q && (since_at[31] && since_at >= 32'hFFFF_F000)) || dly_hold);
     end
