@@ -894,15 +894,24 @@ converter never needs backpressure.
 Delay frames
 ~~~~~~~~~~~~
 
-``cqf_tx_dly`` holds up to four delay frames (32 beats) and, per frame,
-the launch flag and ``owd_eg_at - 1``. Between frames the writer of the
-crossing takes the head delay frame whenever it is whole and either has no
-launch or its launch is due, so delay frames go ahead of every stored
-uplink frame. A launch is due from the cycle whose local time is
-``owd_eg_at``. Both launch compares are registered, which is why the time
-is kept less one. While the head frame has a launch less than 4,097 cycles
-ahead, no stored frame starts. A launch frame that arrives with its time
-already past goes at once.
+``cqf_tx_dly`` holds up to four delay frames (32 beats) and, per frame, the
+launch flag and ``owd_eg_at - 1``. A first beat is taken only with room for
+its frame's entry, since the head frame's beats leave ahead of its entry
+and the beat queue can free room for a fifth frame while four entries are
+held. Between frames the writer of the crossing takes the head delay frame
+whenever it is whole and either has no launch or its launch is due, so
+delay frames go ahead of every stored uplink frame. A launch is due from
+the cycle whose local time is ``owd_eg_at``. Both launch compares are
+registered, which is why the time is kept less one. While the head frame
+has a launch less than 4,097 cycles ahead, no stored frame starts. A launch
+frame that arrives with its time already past goes at once.
+
+A launch frame that has not entered the crossing when local time reaches
+``owd_eg_at + 64`` is read out of the queue and dropped, since its ``t1``
+no longer matches the cycle it would leave. The compare is registered like
+the others, and the frame is not offered from that cycle on. The drop pushes
+a lost entry into the tag queue of ``cqf_tx_dts``, so owd gets its report
+in order, and adds one to the ``TX_LOST`` count in ``cqf_tx_ts``.
 
 A delay frame carries stream code 63 (mu 3, never a real stream) in the
 outstanding table, so ``cqf_tx_ts`` counts no ``UL_SENT`` or ``UL_LATE``
@@ -916,8 +925,9 @@ lost. Both queues hold 8 entries, the most delay frames owd keeps out.
 
 ``formal/cqf_tx_dly.sby`` proves on ``cqf_tx_dly`` by k-induction of depth
 12, with local time counting by one, that a launch frame is never offered
-before its cycle, is offered at that cycle when it is whole by then, and
-that the hold covers the 4,096 cycles before it. The proof assumes a
+before its cycle or more than 64 cycles after it, is offered at that cycle
+when it is whole by then, and that the hold covers the 4,096 cycles before
+it. The proof assumes a
 launch time within 2^23 cycles of local time, away from the wrap of the
 signed compares. Its cover task reaches a launch at its cycle and two whole
 frames waiting.
@@ -989,11 +999,21 @@ per delay frame, in order.
        a write to the count word
    * - ``owd_dm_rsp_valid``, ``owd_dm_rsp_data[31:0]``
      - one-cycle answer, within 8 cycles of the request
+   * - ``owd_dm_start_room``
+     - the start queue can take one more ``DM_START``
 
 We keep owd small because delay messages are rare. It handles one job at a
 time in a state machine, in this priority: a returned egress timestamp, a
 parsed message, a ``DM_START``. A job starts only with room for two events
 and, if it may send a frame, with fewer than 8 frames out in tx.
+
+``win_dl_ready`` is high from the cycle after reset, because win shares one
+bus from rx with the U-plane and a stalled delay message would overflow the
+ingress FIFO. The parser holds one record. A message whose last beat comes
+while the record is taken (or before the RAMs are cleared) is dropped, and
+the drops are summed in a 16-bit count. In an idle cycle with room in the
+event queue the count leaves as one ``DELAY_DROP`` event of up to 255, ahead
+of any job.
 
 .. list-table::
    :header-rows: 1
@@ -1011,10 +1031,13 @@ and, if it may send a frame, with fewer than 8 frames out in tx.
    * - ``cqf_owd``
      - job state machine, per-id state, queues, arithmetic
 
-- Per-id state sits in a ``cqf_ram_sp`` of 256 by 84 bits (``t1``, a known
-  bit, the waiting bit and a 2-bit generation). The generation goes up with
+- Per-id state sits in a ``cqf_ram_sp`` of 256 by 86 bits (``t1``, a known
+  bit, the waiting bit and a 4-bit generation). The generation goes up with
   every start and is kept with the frame in the outstanding queue, so an
-  egress timestamp of a replaced Request is ignored.
+  egress timestamp of a replaced Request is ignored. A lost report for the
+  current Request clears the waiting bit. Every start sends one
+  Request and waits for room among the 8 frames out, so at most 8
+  generations of an id are out and 4 bits never repeat one among them.
 - Results sit in a second ``cqf_ram_sp`` of 256 by 128 bits (last, minimum,
   maximum, count). The side port uses it in any cycle where the state
   machine does not, which is all but two cycles of a delay update.
@@ -1033,7 +1056,10 @@ and, if it may send a frame, with fewer than 8 frames out in tx.
   shift-add loop (30 cycles), plus the nanoseconds difference, shifted up 16
   bits, minus ``tCV2`` and ``DM_REQ_COMP``. The result keeps bits [47:16],
   and minimum and maximum compare them as signed.
-- A ``DM_START`` that finds its 4-entry queue full is lost.
+- ``DM_START`` writes wait in a 4-entry queue. owd tells csr whether it has
+  room, counting a pulse not yet pushed, and csr judges a write at its setup
+  phase and gives it ``pslverr`` when full. Holding ``pready`` instead would
+  not be bounded, since the queue can stay full until a launch.
 
 The launch frame reaches tx about 200 cycles after the start, and tx holds
 every other frame from then on, which meets the 512 cycles of the

@@ -894,6 +894,15 @@ and dummy bytes, which are ignored. A message whose payload is shorter than
 not below 10^9 is dropped and counted ``DELAY_DROP``. Every other message
 counts ``DM_RX`` once.
 
+Delay messages never hold up the ingress. The block keeps one message
+waiting for processing, and a message that ends while that place is taken is
+dropped and counted ``DELAY_DROP`` instead of ``DM_RX``. So is a message
+that ends while the block clears its tables after a reset (256 cycles).
+Messages normally wait only a few cycles, but answers cannot leave while a
+one-step Request waits for its launch cycle. The egress then queues four
+answers behind it, the next message waits, and every later message is
+dropped until the launch.
+
 The block sends its delay messages to ``UL_DA`` from ``MAC_SA``, with the
 egress tag of ``UL_VLAN`` and ``ETHERTYPE``. Each carries the eCPRI common
 header 0x10, type 5, payload size 20, then the 20 bytes above, and is
@@ -916,8 +925,12 @@ Initiator
 
 A measurement of a measurementId is started by a write to ``DM_START`` or
 by a Remote Request (0x03, one step) or Remote Request with Follow_Up (0x04,
-two step) carrying that measurementId. A start for an id that is still
-waiting for its Response replaces the measurement.
+two step) carrying that measurementId. Starts are taken one at a time, and
+while a one-step Request waits for its launch with four answers behind it
+(see Messages) none is taken. A start for an id that is still
+waiting for its Response replaces the measurement. The Requests it replaced
+may still be sent, but their egress timestamps are never taken as ``t1``, even
+when all of the up to 8 delay frames out belong to one id.
 
 - One step: a Request carries ``t1`` in its timeStamp and ``DM_REQ_COMP``
   as compensationValue. Its launch cycle ``L`` is the first cycle at least
@@ -926,7 +939,10 @@ waiting for its Response replaces the measurement.
   nanoseconds ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The
   frame's first beat is presented to the MAC between ``L`` and ``L`` +
   64 cycles. No other frame starts toward the MAC from 512 cycles after
-  the start until then.
+  the start until then. A Request that has not started toward the MAC by
+  ``L`` + 64 is dropped and counts ``TX_LOST``, because its ``t1`` would be
+  wrong. This can follow a ToD step over ``L``, a MAC reset whose quiet
+  time covers ``L``, or a Request built late.
 - Two step: a Request with Follow_Up carries a zero timeStamp and
   compensationValue and is sent as soon as the egress is free. When its
   egress timestamp comes back, a Follow_Up with the same measurementId
@@ -936,7 +952,8 @@ When the Response of a waiting id arrives after the egress timestamp of its
 Request came back, the delay is
 ``floor(((t2 - t1) * 2^16 - tCV2 - DM_REQ_COMP) / 2^16)`` nanoseconds, with
 ``t1`` the egress timestamp of the Request in both modes and ``tCV2`` the
-Response's compensationValue, and the id stops waiting. ``DM_RESULT[id]``
+Response's compensationValue, and the id stops waiting. An id also stops
+waiting when its Request counts ``TX_LOST``. ``DM_RESULT[id]``
 keeps the last delay, the minimum and maximum, and a count of delays. A
 Response for an id that is not waiting, or that arrives before its
 Request's egress timestamp, counts ``DM_UNMATCHED`` and is dropped.
@@ -1054,7 +1071,9 @@ completes with ``pslverr``. Reserved bits read as zero.
    * - 0x00C0
      - ``DM_START``
      - RW
-     - write: [7:0] measurementId, [8] two step; reads 0
+     - write: [7:0] measurementId, [8] two step; reads 0. Up to four
+       starts wait for the block, and a write that finds four waiting
+       completes with ``pslverr`` and starts nothing
    * - 0x00C4
      - ``DM_RX_DELAY``
      - RW
@@ -1140,7 +1159,7 @@ counts ``UL_SENT`` and kind 5 ``UL_LATE`` (see Scheduling). Plane 3 holds the gl
    * - 8
      - ``LENGTH``
    * - 9
-     - ``DELAY_DROP``, malformed delay messages
+     - ``DELAY_DROP``, delay messages malformed or dropped while busy
    * - 10
      - reserved
    * - 11

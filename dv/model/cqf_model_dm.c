@@ -17,6 +17,10 @@
 #define LAUNCH_QUIET 512u /* after the start, the egress takes no new frame until the launch */
 #define REMOTE_START_SLACK 1536u /* a Remote Request starts its measurement within this after its frame ends */
 #define SETTLE 1024u             /* events closer than this may reach the design in either order */
+#define HELD_FRAMES 4u           /* answers behind a waiting launch frame, three queued in tx and one being built */
+#define HELD_SETTLE 600u         /* the held frames leave within this after the launch */
+#define PRESENT_SETTLE 200u      /* from entering the crossing to the model seeing the frame */
+#define START_QUEUE 4
 
 enum { ACT_REQUEST, ACT_REQUEST_FOLLOW_UP, ACT_RESPONSE, ACT_REMOTE, ACT_REMOTE_FOLLOW_UP, ACT_FOLLOW_UP };
 
@@ -72,6 +76,9 @@ static struct {
   int response_seen[DM_IDS];
   uint64_t starts[DM_STARTS];
   int start_count;
+  uint64_t hold_from, hold_until; /* a launch frame waits at the head of the egress */
+  unsigned held;                  /* answers behind it, and one message waiting for owd */
+  int held_starts;                /* DM_START writes queued while owd is stuck behind it */
   int errors;
 } dm;
 
@@ -80,7 +87,7 @@ static struct {
   X(DM_RESPONSE_CARRY) X(DM_RESPONSE_BORROW) X(DM_RESPONSE_VLAN) X(DM_FOLLOW_UP_IN) X(DM_START_ONE)   \
   X(DM_START_TWO) X(DM_REMOTE_ONE) X(DM_REMOTE_TWO) X(DM_FOLLOW_UP_OUT) X(DM_MATCHED) X(DM_NEW_MIN)   \
   X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_EARLY) X(DM_DROP_SHORT) \
-  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD)
+  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_DROP_BUSY) X(DM_LAUNCH_DROPPED) X(DM_START_FULL)
 #define DM_COVER_ENUM(name) COVER_##name,
 #define DM_COVER_NAME(name) #name,
 enum { DM_COVER_LIST(DM_COVER_ENUM) DM_COVER_POINTS };
@@ -242,6 +249,44 @@ static void start(int id, int two_step, uint64_t first, uint64_t last, int remot
   entry->launch[1] = launch_after(last + LAUNCH_GAP);
   entry->quiet = last + LAUNCH_QUIET;
   entry->earliest = entry->launch[0];
+  dm.hold_from = entry->quiet;
+  dm.hold_until = entry->launch[0];
+  dm.held = 0;
+  dm.held_starts = 0;
+}
+
+/* While answers fill the egress behind a launch frame owd takes no start, so
+   the fifth write finds the queue full */
+static int start_queue_full(uint64_t t) {
+  if ((int64_t)(t - dm.hold_from) < 0 || (int64_t)(t - dm.hold_until) >= 0 || dm.held < HELD_FRAMES) return 0;
+  if (dm.held_starts < START_QUEUE) {
+    dm.held_starts++;
+    return 0;
+  }
+  cover(COVER_DM_START_FULL);
+  return 1;
+}
+
+/* Behind a launch frame that waits for its cycle, HELD_FRAMES answers fill the
+   egress and the frame builder, one more message waits, and the rest are lost */
+static int lost_while_busy(int answered, uint64_t end) {
+  if ((int64_t)(end - dm.hold_from) < 0 || (int64_t)(end - dm.hold_until - HELD_SETTLE) >= 0) return 0;
+  if ((int64_t)(end - dm.hold_until) >= 0) {
+    if (dm.held >= HELD_FRAMES)
+      dm_error("scenario: delay message ends %llu cycles after a launch with answers held",
+               (unsigned long long)(end - dm.hold_until));
+    return 0;
+  }
+  if (dm.held < HELD_FRAMES) {
+    dm.held += answered != 0;
+    return 0;
+  }
+  if (dm.held == HELD_FRAMES) {
+    dm.held++;
+    return 0;
+  }
+  cover(COVER_DM_DROP_BUSY);
+  return 1;
 }
 
 static void response(const received_t *message) {
@@ -278,11 +323,28 @@ static void response(const received_t *message) {
   measurement->waiting = 0;
 }
 
+/* A launch frame not in the crossing LAUNCH_SLACK cycles after its launch is
+   dropped in tx, counted lost, and its id stops waiting */
+static void drop_late_launches(uint64_t t) {
+  for (int i = 0; i < dm.expected_count; i++) {
+    expected_t *entry = &dm.expected[i];
+    measurement_t *measurement = &dm.measurement[entry->id];
+    if (entry->seen || !entry->one_step ||
+        (int64_t)(t - entry->launch[1] - LAUNCH_SLACK - PRESENT_SETTLE) <= 0)
+      continue;
+    entry->seen = 1;
+    cover(COVER_DM_LAUNCH_DROPPED);
+    cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+    if (measurement->waiting && measurement->generation == entry->generation) measurement->waiting = 0;
+  }
+}
+
 /* Received messages take effect in arrival order, interleaved with egress timestamps by time */
 static void advance(uint64_t t) {
   while (dm.received_head != dm.received_tail) {
     received_t *message = &dm.received[dm.received_head % DM_RECEIVED];
-    if ((int64_t)(message->end - t) > 0) return;
+    if ((int64_t)(message->end - t) > 0) break;
+    drop_late_launches(message->end);
     dm.received_head++;
     if (message->action == ACT_RESPONSE)
       response(message);
@@ -290,6 +352,7 @@ static void advance(uint64_t t) {
       start(message->id, message->action == ACT_REMOTE_FOLLOW_UP, message->end,
             message->end + REMOTE_START_SLACK - 1, 1);
   }
+  drop_late_launches(t);
 }
 
 /* INGRESS */
@@ -300,7 +363,14 @@ void cqm_dm_sof(uint64_t seconds, uint32_t nanoseconds) {
 
 void cqm_dm_message(const uint8_t *payload, int size, int frame_length, uint64_t a) {
   uint64_t end = a + frame_cycles(frame_length);
-  if (size < DM_PAYLOAD || payload[1] > ACT_FOLLOW_UP || get(payload + 8, 4) >= (uint64_t)NS_PER_SECOND) {
+  int malformed = size < DM_PAYLOAD || payload[1] > ACT_FOLLOW_UP || get(payload + 8, 4) >= (uint64_t)NS_PER_SECOND;
+  int answered = !malformed && (payload[1] == ACT_REQUEST || payload[1] == ACT_REQUEST_FOLLOW_UP ||
+                                payload[1] == ACT_REMOTE_FOLLOW_UP);
+  if (lost_while_busy(answered, end)) {
+    cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
+    return;
+  }
+  if (malformed) {
     cover(size < DM_PAYLOAD ? COVER_DM_DROP_SHORT : payload[1] > ACT_FOLLOW_UP ? COVER_DM_DROP_ACTION
                                                                                : COVER_DM_DROP_NS);
     cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
@@ -374,6 +444,10 @@ int cqm_dm_apb(uint32_t address, int write, uint32_t data, uint64_t t, int timel
 
   switch (address) {
     case CQM_REG_DM_START:
+      if (write && start_queue_full(t)) {
+        result->slverr = 1;
+        return 1;
+      }
       if (write) {
         uint64_t first = t, last = t;
         if (!((data >> 8) & 1) && launch_after(t + LAUNCH_GAP) != launch_after(t + LAUNCH_GAP + 1)) {
@@ -525,6 +599,15 @@ void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseco
              (unsigned long long)(now - measurement->unmatched_at));
   if (entry->action == ACT_REQUEST_FOLLOW_UP)
     expect(ACT_FOLLOW_UP, entry->id, measurement->t1, comp_of(dm.req_comp), now);
+}
+
+/* A Request counted TX_LOST ends the wait of its id */
+void cqm_dm_lost(const cqm_packet_t *packet) {
+  const expected_t *entry = &dm.expected[packet->index];
+  measurement_t *measurement = &dm.measurement[entry->id];
+  if ((entry->action == ACT_REQUEST || entry->action == ACT_REQUEST_FOLLOW_UP) &&
+      entry->generation == measurement->generation && !measurement->stamped)
+    measurement->waiting = 0;
 }
 
 /* Every frame the model expects must have left */

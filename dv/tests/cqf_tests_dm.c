@@ -295,13 +295,106 @@ static void test_dm_registers(void) {
   finish(started + 10000);
 }
 
+/* TEST DM6: MESSAGES WHILE OWD IS BUSY */
+static void test_dm_busy(void) {
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Requests behind a launch frame: four answers fill the egress, one waits, the rest are dropped */
+  uint64_t launch = start_one_step(t + 1000, 12);
+  for (int k = 0; k < 9; k++) odu_request(launch - 2000 + 150 * k, 70 + k, k == 4 ? DM_REQUEST_FOLLOW_UP : DM_REQUEST);
+  odu_response(launch - 600, 12, launch, 1000, 0);
+  odu_response(launch + ANSWER_AFTER, 12, launch, 5000, 0x10000);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + READ_AFTER, 12);
+
+  /* Once the launch has gone, every message is taken again */
+  t = launch + ANSWER_AFTER + READ_AFTER + 100;
+  for (int k = 0; k < 4; k++) odu_request(t + 200 * k, 90 + k, DM_REQUEST);
+  flush(1);
+  read_dm_counters(t + 4000);
+  finish(t + 6000);
+}
+
+/* TEST DM7: FIVE REQUESTS OF ONE ID OUT AT ONCE */
+static void test_dm_generation(void) {
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Four two-step starts replace a one-step one while all five Requests wait behind its launch */
+  uint64_t launch = start_one_step(t + 1000, 5);
+  uint64_t started = 0;
+  for (int k = 0; k < 4; k++) started = start_two_step(launch - 2000 + 100 * k, 5);
+  odu_response(launch + TWO_STEP_ANSWER, 5, started, 7000, 0);
+  flush(1);
+  read_result(launch + TWO_STEP_ANSWER + READ_AFTER, 5);
+  read_dm_counters(launch + TWO_STEP_ANSWER + READ_AFTER + 100);
+  finish(launch + TWO_STEP_ANSWER + READ_AFTER + 2000);
+}
+
+/* TEST DM8: A LAUNCH CYCLE STEPPED OVER */
+static void test_dm_late_launch(void) {
+  uint64_t seconds;
+  uint32_t ns;
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* A ToD step of +8,000 cycles 1,000 cycles before the launch: the Request is dropped */
+  uint64_t launch = start_one_step(t + 1000, 21);
+  uint64_t pulse = tb_cycle_of(launch - 1000);
+  uint64_t local = local_of(pulse + 1) + 8000;
+  cqm_local_to_ptp(local, &seconds, &ns);
+  cmd_pps(pulse, seconds, ns);
+  sc.t0 = local;
+  sc.pps_cycle = pulse;
+
+  /* The id no longer waits, so its Response is unmatched */
+  odu_response(local + 6000, 21, launch, 1000, 0);
+  flush(1);
+
+  /* A new measurement of the id goes through */
+  launch = start_one_step(local + 9000, 21);
+  odu_response(launch + ANSWER_AFTER, 21, launch, 3000, 0);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + READ_AFTER, 21);
+  read_dm_counters(launch + ANSWER_AFTER + READ_AFTER + 100);
+  finish(launch + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
+/* TEST DM9: DM_START WITH ITS QUEUE FULL */
+static void test_dm_start_full(void) {
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Five Requests stop owd behind a launch frame; four starts queue and the fifth fails */
+  uint64_t launch = start_one_step(t + 1000, 12);
+  for (int k = 0; k < 5; k++) odu_request(launch - 2000 + 150 * k, 70 + k, DM_REQUEST);
+  for (int k = 0; k < 5; k++) start_two_step(launch - 1000 + 20 * k, 100 + k);
+  cmd_read(tb_cycle_of(launch - 900), CQM_REG_DM_START);
+  flush(1);
+
+  /* With room again a start is taken */
+  uint64_t started = start_two_step(launch + 3000, 104);
+  odu_response(started + TWO_STEP_ANSWER, 104, started, 4000, 0);
+  flush(1);
+  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 104);
+  read_dm_counters(started + TWO_STEP_ANSWER + READ_AFTER + 100);
+  finish(started + TWO_STEP_ANSWER + READ_AFTER + 2000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
   void (*run)(void);
 } dm_tests[] = {
     {"dm_responder", test_dm_responder}, {"dm_initiator", test_dm_initiator}, {"dm_remote", test_dm_remote},
-    {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers},
+    {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers}, {"dm_busy", test_dm_busy},
+    {"dm_generation", test_dm_generation}, {"dm_late_launch", test_dm_late_launch},
+    {"dm_start_full", test_dm_start_full},
 };
 
 int run_dm_scenario(const char *name) {

@@ -24,6 +24,7 @@ module cqf_owd (
     // register side port
     input  wire         csr_dm_start_valid,
     input  wire [  8:0] csr_dm_start,
+    output wire         owd_dm_start_room,
     input  wire         csr_dm_req_valid,
     input  wire         csr_dm_req_clear,
     input  wire [  9:0] csr_dm_req_index,
@@ -87,6 +88,7 @@ module cqf_owd (
   wire [63:0] rec_cv;
   wire [79:0] rec_sof_ts;
   wire [63:0] rec_arrival;
+  wire        rec_lost;
 
   cqf_owd_parse u_parse (
       .clk         (clk),
@@ -108,20 +110,24 @@ module cqf_owd (
       .rec_ts      (rec_ts),
       .rec_cv      (rec_cv),
       .rec_sof_ts  (rec_sof_ts),
-      .rec_arrival (rec_arrival)
+      .rec_arrival (rec_arrival),
+      .rec_lost    (rec_lost)
   );
 
   // STARTS FROM DM_START
   // The pulse comes a cycle after the write's access phase, so the start is
-  // stamped with local time less one. A start that finds the queue full is
-  // lost.
+  // stamped with local time less one. The room is judged at the setup phase
+  // of the next write, which can be the cycle of this pulse, so the pulse
+  // counts as taken.
   reg         start_pop;
   wire        start_valid;
   wire [72:0] start_out;
   /* verilator lint_off UNUSEDSIGNAL */
   wire        start_in_ready;
-  wire [ 2:0] start_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 2:0] start_count;
+
+  assign owd_dm_start_room = (start_count < 3'd3) || ((start_count == 3'd3) && !csr_dm_start_valid);
 
   cqf_fifo #(
       .WIDTH (73),
@@ -191,16 +197,17 @@ module cqf_owd (
   wire       out_room = (out_count != CQF_DM_OUTST[CQF_DM_OUTST_W:0]);
 
   // COUNTER EVENTS
-  reg        ev_push;
-  reg  [8:0] ev_in;
-  wire [8:0] ev_out;
-  wire [2:0] ev_count;
+  reg         ev_push;
+  reg  [ 8:0] ev_in;
+  reg  [ 7:0] ev_in_inc;
+  wire [16:0] ev_out;
+  wire [ 2:0] ev_count;
   /* verilator lint_off UNUSEDSIGNAL */
   wire       ev_in_ready;  // a job starts only with room for its events
   /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_fifo #(
-      .WIDTH (9),
+      .WIDTH (17),
       .DEPTH (4),
       .ADDR_W(2)
   ) u_events (
@@ -208,15 +215,15 @@ module cqf_owd (
       .rst_n         (rst_n),
       .fifo_in_valid (ev_push),
       .fifo_in_ready (ev_in_ready),
-      .fifo_in_data  (ev_in),
+      .fifo_in_data  ({ev_in_inc, ev_in}),
       .fifo_out_valid(owd_ev_valid),
       .fifo_out_ready(owd_ev_ready),
       .fifo_out_data (ev_out),
       .fifo_count    (ev_count)
   );
 
-  assign owd_ev_id  = {CQF_PLANE_GLOBAL, ev_out};
-  assign owd_ev_inc = 8'd1;
+  assign owd_ev_id  = {CQF_PLANE_GLOBAL, ev_out[8:0]};
+  assign owd_ev_inc = ev_out[16:9];
 
   // PER-ID STATE
   reg                    st_en;
@@ -240,14 +247,15 @@ module cqf_owd (
 
   wire        st_wait = st_rdata[CQF_DM_ST_WAIT];
   wire        st_known = st_rdata[CQF_DM_ST_KNOWN];
-  wire [ 1:0] st_gen = st_rdata[CQF_DM_ST_GEN_LO+:2];
+  wire [CQF_DM_GEN_W-1:0] st_gen = st_rdata[CQF_DM_ST_GEN_LO+:CQF_DM_GEN_W];
   wire [79:0] st_t1 = st_rdata[CQF_DM_ST_T1_LO+:CQF_PTP_W];
 
   // JOB REGISTERS
   reg  [ 7:0] id_q;
   reg         two_q;
-  reg  [ 1:0] gen_q;
+  reg  [CQF_DM_GEN_W-1:0] gen_q;
   reg  [79:0] time_q;  // message timeStamp or returned egress time
+  reg         ts_lost_q;
   reg  [63:0] cv_q;
   reg  [79:0] sof_q;
   reg  [63:0] begin_q;  // start of a measurement, local time
@@ -316,10 +324,11 @@ module cqf_owd (
       .owd_eg_at      (owd_eg_at)
   );
 
-  wire        head_req = out_head[11];
-  wire        head_two = out_head[10];
-  wire [ 1:0] head_gen = out_head[9:8];
+  wire                    head_req = out_head[CQF_DM_OUT_W-1];
+  wire                    head_two = out_head[CQF_DM_OUT_W-2];
+  wire [CQF_DM_GEN_W-1:0] head_gen = out_head[8+:CQF_DM_GEN_W];
   wire [ 7:0] head_id = out_head[7:0];
+  wire [CQF_DM_GEN_W-1:0] gen_next = st_gen + {{(CQF_DM_GEN_W - 1) {1'b0}}, 1'b1};
   wire        ev_room = (ev_count <= 3'd2);
   wire        job_room = ev_room && !frame_busy;
 
@@ -327,6 +336,24 @@ module cqf_owd (
   wire [32:0] t_ns_diff = {1'b0, time_q[31:0]} - {1'b0, st_t1[31:0]};
   wire        nsum_neg = nsum_q[33];
   wire        nsum_big = !nsum_neg && (nsum_q[32:0] >= {1'b0, CQF_NS_PER_SEC});
+
+  // MESSAGES LOST WHILE BUSY
+  // Drops are summed here and leave as one event in an idle cycle, ahead of
+  // any job, because the parser cannot wait for room in the event queue.
+  reg  [15:0] lost_q;
+  wire        lost_drain = (state_q == S_IDLE) && ev_room && (lost_q != 16'd0);
+  wire [ 7:0] lost_inc = (lost_q[15:8] != 8'd0) ? 8'hFF : lost_q[7:0];
+  wire [15:0] lost_left = lost_q - (lost_drain ? {8'd0, lost_inc} : 16'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= 16'd0;
+    end else if (rec_lost && (lost_left != 16'hFFFF)) begin
+      lost_q <= lost_left + 16'd1;
+    end else begin
+      lost_q <= lost_left;
+    end
+  end
 
   // CONTROL
   always @(*) begin
@@ -337,6 +364,7 @@ module cqf_owd (
     out_in       = {1'b0, 1'b0, gen_q, id_q};
     ev_push      = 1'b0;
     ev_in        = CQF_CG_DM_RX;
+    ev_in_inc    = 8'd1;
     st_en        = 1'b0;
     st_we        = 1'b0;
     st_addr      = id_q;
@@ -357,7 +385,11 @@ module cqf_owd (
         st_wdata = {CQF_DM_ST_W{1'b0}};
       end
       S_IDLE: begin
-        if (job_room && ts_valid) begin
+        if (lost_drain) begin
+          ev_push   = 1'b1;
+          ev_in     = CQF_CG_DELAY_DROP;
+          ev_in_inc = lost_inc;
+        end else if (job_room && ts_valid) begin
           ts_pop  = 1'b1;
           ev_push = !ts_out[80];
           ev_in   = CQF_CG_DM_TX;
@@ -374,12 +406,16 @@ module cqf_owd (
       end
       S_TS_CHK: begin
         if (st_wait && !st_known && (st_gen == gen_q)) begin
-          st_en                                = 1'b1;
-          st_we                                = 1'b1;
-          st_wdata[CQF_DM_ST_KNOWN]            = 1'b1;
-          st_wdata[CQF_DM_ST_T1_LO+:CQF_PTP_W] = time_q;
-          frame_start                          = two_q;
-          out_push                             = two_q;
+          st_en = 1'b1;
+          st_we = 1'b1;
+          if (ts_lost_q) begin
+            st_wdata[CQF_DM_ST_WAIT] = 1'b0;
+          end else begin
+            st_wdata[CQF_DM_ST_KNOWN]            = 1'b1;
+            st_wdata[CQF_DM_ST_T1_LO+:CQF_PTP_W] = time_q;
+            frame_start                          = two_q;
+            out_push                             = two_q;
+          end
         end
         frame_action = CQF_DM_FUP;
         frame_ts     = time_q;
@@ -404,10 +440,10 @@ module cqf_owd (
       S_START_WR: begin
         st_en        = 1'b1;
         st_we        = 1'b1;
-        st_wdata     = {st_gen + 2'd1, 1'b1, 1'b0, {CQF_PTP_W{1'b0}}};
+        st_wdata     = {gen_next, 1'b1, 1'b0, {CQF_PTP_W{1'b0}}};
         frame_start  = two_q;
         out_push     = two_q;
-        out_in       = {1'b1, 1'b1, st_gen + 2'd1, id_q};
+        out_in       = {1'b1, 1'b1, gen_next, id_q};
         frame_action = CQF_DM_REQ_FUP;
         frame_ts     = {CQF_PTP_W{1'b0}};
         frame_cv     = 64'd0;
@@ -446,7 +482,7 @@ module cqf_owd (
         end
         S_IDLE: begin
           if (ts_pop) begin
-            state_q <= (head_req && !ts_out[80]) ? S_TS_RD : S_IDLE;
+            state_q <= head_req ? S_TS_RD : S_IDLE;
           end else if (rec_ready && !rec_drop) begin
             case (rec_action)
               CQF_DM_REQ, CQF_DM_REQ_FUP:       state_q <= S_T2_ADD;
@@ -509,8 +545,9 @@ module cqf_owd (
         if (ts_pop) begin
           id_q   <= head_id;
           two_q  <= head_two;
-          gen_q  <= head_gen;
-          time_q <= ts_out[79:0];
+          gen_q     <= head_gen;
+          time_q    <= ts_out[79:0];
+          ts_lost_q <= ts_out[80];
         end else if (rec_ready) begin
           id_q    <= rec_id;
           two_q   <= (rec_action == CQF_DM_REMOTE_FUP);
@@ -553,7 +590,7 @@ module cqf_owd (
       S_DLY_NS: acc_q <= acc_q + {{30{nsum_q[33]}}, nsum_q};
       S_DLY_CV: acc_q <= {acc_q[47:0], 16'd0} - cv_q;
       S_DLY_COMP: acc_q <= acc_q - cfg_dm_req_comp;
-      S_START_WR: gen_q <= st_gen + 2'd1;
+      S_START_WR: gen_q <= gen_next;
       S_GRID: begin
         grid_q  <= div_quotient;
         mul_a_q <= div_quotient;
