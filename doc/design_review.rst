@@ -244,18 +244,23 @@ from the requirements, the plan and the delay sections of
        stops taking delay messages, the rx bus stalls and the ingress
        overflows under downlink load.
      - high
-     - None yet; listed as a known issue.
-     - not covered
+     - owd never holds up the delay message path: behind a waiting launch
+       frame four answers queue, one more message waits, and later
+       messages are dropped and counted ``DELAY_DROP``.
+     - ``dm_busy``
    * - A launch frame that reaches tx after its launch cycle is sent late
        with the old t1.
      - high
-     - None yet; listed as a known issue.
-     - not covered
+     - tx drops a launch frame that has not entered the crossing by its
+       launch cycle + 64, reports it lost and counts ``TX_LOST``; the id
+       stops waiting.
+     - ``dm_late_launch``
    * - The 2-bit generation of an id wraps with 8 frames out, so a
        returned timestamp is taken for the wrong Request.
      - medium
-     - None yet; listed as a known issue.
-     - not covered
+     - The generation is 4 bits, so none is reused while one of its 8
+       frames is out.
+     - ``dm_generation``
    * - A Response that comes back before its Request's egress timestamp
        is counted unmatched, which a short link can do every time.
      - medium
@@ -264,8 +269,8 @@ from the requirements, the plan and the delay sections of
    * - ``DM_START`` writes that find the 4-entry queue full are lost
        without a trace.
      - medium
-     - None yet; listed as a known issue.
-     - not covered
+     - Such a write completes with ``pslverr``.
+     - ``dm_start_full``
    * - A second start of a waiting id can match the first Request's
        Response and record a short delay.
      - medium
