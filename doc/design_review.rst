@@ -31,7 +31,8 @@ First review
      - high
      - Both sides of each crossing are reset together and reopen after a
        reset-status handshake; egress frames carry a tag.
-     - ``resets``, ``reset_edges`` (ingress side); egress not built
+     - ``resets``, ``reset_edges`` (ingress side), ``ul_resets`` (egress
+       side, every later timestamp matched by tag)
    * - Mixed numerology on one eAxC ID is rejected, so two thirds of the
        150-PRB grid goes out as zeros.
      - high
@@ -42,7 +43,8 @@ First review
    * - The UL capture buffer of 4,096 blocks is exceeded at full load.
      - high
      - 320 KiB (5,120 blocks).
-     - not built
+     - ``ul_full_load`` reads the peak (1,680 blocks over one slot); the
+       150 us window is not run
    * - A window switch retires rows that an on-time U-plane message under
        the new set still needs.
      - medium
@@ -71,8 +73,9 @@ First review
    * - All 8 UL jobs of a symbol become eligible together, so a narrow Ta3
        makes packets late at full load.
      - medium
-     - The specification states the narrowest Ta3 window for full load.
-     - not built
+     - The specification states the narrowest Ta3 window for full load
+       (30 us).
+     - ``ul_full_load``
    * - T_proc was computed in the wrong clock and did not close with LEAD.
      - medium
      - T_proc is 2,560 cycles and LEAD 512, from the pipeline.
@@ -81,8 +84,7 @@ First review
      - medium
      - One-step Requests launch on a scheduled cycle on the 1,536-cycle
        grid.
-     - ``dm_initiator``, ``dm_remote`` (known issues until the unit is
-       built)
+     - ``dm_initiator``, ``dm_remote``, ``dm_late_launch``
 
 Second review
 -------------
@@ -100,7 +102,8 @@ Second review
      - high
      - Every emitted section carries at most 255 PRBs unless it covers the
        whole carrier and is sent with numPrbu 0.
-     - not built; 11-bit BFP at MTU 9,000 planned
+     - ``ul_mtu_split`` (11-bit BFP at MTU 9,000 and the whole-carrier
+       case)
    * - Disabling a DL stream under traffic leaves rows and contexts that
        never retire.
      - high
