@@ -38,7 +38,6 @@ localparam integer CQF_JB_W         = 100;
 
 // EGRESS
 localparam integer CQF_TX_INPROG    = 4;           // jobs partly sent at once
-localparam integer CQF_TX_EDF_MARGIN = 8192;       // cycles, see interface.rst
 localparam integer CQF_TX_TS_TIMEOUT = 1024;       // MAC cycles after a frame's last beat
 localparam integer CQF_MIN_FRAME    = 60;          // bytes without FCS
 localparam integer CQF_MTU_W        = 14;
