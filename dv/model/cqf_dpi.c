@@ -40,6 +40,14 @@ static struct {
 } bf;
 
 static long long radio_released = -1000; /* first cycle after the last radio reset */
+
+/* Model counts the scenario must reach, so that a load or corner test cannot pass on traffic it lost */
+#define MAX_TARGETS 64
+static struct {
+  int index;
+  uint32_t least, most;
+} targets[MAX_TARGETS];
+static int target_count;
 static int cut_reads_left;
 
 /* TIME_LO capture for the following TIME_HI read */
@@ -196,6 +204,17 @@ void cmd_read_counters(uint64_t cycle) {
   cmd_read(cycle, CQM_REG_TIME_HI);
 }
 
+void cmd_target(int index, uint32_t least, uint32_t most) {
+  if (target_count == MAX_TARGETS) {
+    fprintf(stdout, "ERROR model: target list full\n");
+    exit(1);
+  }
+  targets[target_count].index = index;
+  targets[target_count].least = least;
+  targets[target_count].most = most;
+  target_count++;
+}
+
 static int by_cycle(const void *x, const void *y) {
   const command_t *a = (const command_t *)x, *b = (const command_t *)y;
   if (a->cycle != b->cycle) return a->cycle < b->cycle ? -1 : 1;
@@ -213,6 +232,7 @@ int cqf_start(const char *test, int seed, const char *pcap_path) {
   memset(&loose, 0, sizeof(loose));
   radio_released = -1000;
   cut_reads_left = 0;
+  target_count = 0;
   sc.seed = seed;
   sc.random = 0x12345u + (uint32_t)seed * 2654435761u;
   sc.bf_ready_percent = 100;
@@ -381,8 +401,8 @@ static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long lon
     int peak_exact;
     uint32_t in_use = rdata & 0x1FFF, peak_read = (rdata >> 16) & 0x1FFF;
     cqm_buf_bounds(t, CREDIT_SLACK, &low, &high, &peak, &peak_exact);
-    if (getenv("CQM_APB_TRACE"))
-      fprintf(stdout, "apb BUF_STATUS at %lld: in use %u to %u\n", cycle, low, high);
+    fprintf(stdout, "model: BUF_STATUS at cycle %lld: %u blocks in use (%u to %u), peak %u\n", cycle, in_use,
+            low, high, peak_read);
     if (in_use < low || in_use > high)
       report("BUF_STATUS blocks in use %u at cycle %lld, expected %u to %u", in_use, cycle, low, high);
     if (peak_exact ? peak_read != peak : peak_read < peak)
@@ -564,6 +584,12 @@ int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data
   }
   int final = bf.beat == 3 * s->num_prb - 1;
   if (last != final) report("bf tlast %d at beat %d", last, bf.beat);
+  if (final && sc.bf_bound) {
+    long long release_cycle = (long long)((int64_t)s->release - timeline.base);
+    if (accepted - release_cycle > (long long)sc.bf_bound)
+      report("scenario: stream %d symbol %d last beat %lld cycles after its release cycle, beyond %u", s->stream,
+             s->symbol, accepted - release_cycle, sc.bf_bound);
+  }
   if (first != (bf.beat == 0)) report("bf first %d at beat %d", first, bf.beat);
 
   bf.last_accept = (uint64_t)accepted;
@@ -653,6 +679,12 @@ int cqf_finish(long long cycle) {
   if (command_next < command_count) report("run ended after %d of %d commands", command_next, command_count);
   for (int i = 0; i < CQM_COUNTERS; i++)
     if (cqm_counter(i)) fprintf(stdout, "model: counter 0x%03x = %u\n", i, cqm_counter(i));
+  for (int i = 0; i < target_count; i++) {
+    uint32_t value = cqm_counter(targets[i].index);
+    if (value < targets[i].least || value > targets[i].most)
+      report("target: counter 0x%03x is %u, the test needs %u to %u", targets[i].index, value, targets[i].least,
+             targets[i].most);
+  }
   write_cover();
   fprintf(stdout, "model: %llu symbols checked, %d frames, %d errors\n", (unsigned long long)bf.symbols,
           frame_count, errors);

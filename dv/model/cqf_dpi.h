@@ -51,6 +51,7 @@ typedef struct {
   uint64_t watchdog;
   int overflow_possible; /* ingress may cut frames, see cqf_finish */
   int stamp_late;        /* stamp frames with the last nanosecond of their arrival cycle */
+  uint32_t bf_bound;     /* cycles from a release cycle to its last beat, 0 for no bound */
   char dissector_prefs[512]; /* key:value lines for the U-plane dissector */
 } scenario_t;
 
@@ -71,6 +72,7 @@ void cmd_reset(uint64_t cycle, int domains, int length);
 void cmd_lost(void);
 uint64_t mac_duration(int length);
 void cmd_read_counters(uint64_t cycle);
+void cmd_target(int index, uint32_t least, uint32_t most);
 
 int run_scenario(const char *name);
 
