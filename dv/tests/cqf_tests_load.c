@@ -550,7 +550,7 @@ static void test_frame_wrap_load(void) {
 
 /* CORNER: 1 US TOD STEPS FORWARD AND BACK WHILE BOTH DIRECTIONS CARRY TRAFFIC */
 static void test_tod_step_load(void) {
-  enum { DL_STREAMS = 4, UL_STREAMS = 2, FIRST = 1, SLOTS = 4, GAP = 700, CLEAR = 1024 };
+  enum { DL_STREAMS = 4, UL_STREAMS = 2, FIRST = 1, SLOTS = 4, GAP = 700, ACROSS = 400, CLEAR = 1024 };
   const int64_t steps[2] = {491, -491};
   const int step_slot[2] = {2, 3}, step_symbol = 6;
   uint64_t seconds;
@@ -568,14 +568,18 @@ static void test_tod_step_load(void) {
   load_setup();
   ul_sc.inside_ta3 = 1;
 
-  /* Each pulse comes GAP cycles before the first release of a symbol, so every stream's release of that
-     symbol falls before its restart point and is passed over, while the restart point itself lies well
-     clear of any release. Arrivals, captures and egress decisions stay clear of both timelines' edges. */
+  /* On odd seeds each pulse comes GAP cycles before the first release of a symbol, so every stream's
+     release of that symbol falls before its restart point and is passed over. On even seeds it comes
+     ACROSS cycles after the second stream's release, so that symbol is still being sent across the step
+     and only the last two are passed over. The restart point lies well clear of any release either way,
+     and arrivals, captures and egress decisions stay clear of both timelines' edges. */
+  const int across = sc.seed % 2 == 0;
   uint64_t low = 0;
   for (int k = 0; k <= 2; k++) {
     uint64_t high = UINT64_MAX, pulse = 0, old_local = 0;
     if (k < 2) {
-      old_local = air_of(1, step_slot[k], step_symbol) - plan.latency[0] - GAP;
+      uint64_t air = air_of(1, step_slot[k], step_symbol);
+      old_local = across ? air - plan.latency[1] + ACROSS : air - plan.latency[0] - GAP;
       pulse = tb_cycle_of(old_local);
       high = old_local - CLEAR;
     }
@@ -607,7 +611,7 @@ static void test_tod_step_load(void) {
     target_exact(counter_dlc(n, CQM_ONTIME), SLOTS);
   }
   for (int n = 0; n < UL_STREAMS; n++) target_exact(counter_ulc(n, CQM_UL_SENT), 14 * SLOTS);
-  target_exact(CQM_GLOBAL(CQM_REL_MISSED), 2 * DL_STREAMS);
+  target_exact(CQM_GLOBAL(CQM_REL_MISSED), across ? 4 : 2 * DL_STREAMS);
   target_exact(CQM_GLOBAL(CQM_TIME_STEP), 2);
   cmd_target(CQM_GLOBAL(CQM_REL_LATE), 1, UINT32_MAX);
   target_zero(CQM_DL_EXHAUST);
