@@ -266,6 +266,69 @@ edge in reset, because the state is arbitrary until the first edge has
 applied the reset. Formal proofs (``make formal``) cover frameId resolution
 and the buffer free lists.
 
+Load and corner tests
+---------------------
+
+These tests run the full load of the requirements at the edges of the
+windows, and the corner cases under that load. The load tests use 8 streams
+of 273 PRBs at 9-bit BFP and 30 kHz per direction, with downlink latencies
+staggered by 819 cycles so that the releases of a symbol run back to back.
+Downlink frames of each symbol go out back to back at line rate, the last
+one starting on the late edge of the U-plane window. There, odd seeds use
+MTU 9,000 and even seeds MTU 1,500. Each test also sets counts that the
+model must reach (every message on time, no drop, the exact number of
+refusals or passed-over symbols), so that it fails if the traffic it is
+about was lost on the way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``dl_load_window``
+     - the downlink full load over two slots with ``T2a_min_up`` 150 us
+       above its smallest legal value and ``T2a_max_up`` at 14 symbols, so
+       the buffer holds 150 us of data. No drop and no late release.
+       ``BUF_STATUS`` is read after every symbol's burst
+   * - ``dl_exhaust_late``
+     - as ``dl_load_window`` with 250 us held, so the buffer runs out, and
+       the beamformer ready on 65 percent of cycles. Every refusal is
+       predicted, and each symbol's last beat is checked to be within
+       7,680 cycles of its release cycle
+   * - ``ul_load_window``
+     - the uplink full load over two slots with Ta3 from 120 to 150 us,
+       every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles
+   * - ``desc_pool``
+     - 64 one-PRB fragments in each of 32 contexts, the 65th fragment of a
+       context (``DL_DESC``), a fragment refused with the descriptor pool
+       full, a fragment one cycle before a credit is due (refused) and one
+       on its due cycle (admitted), each frame sent in its own 3,000 cycles
+   * - ``desc_pool_line_rate``
+     - ``desc_pool`` with the frames of 64 one-PRB sections back to back at
+       line rate
+   * - ``frame_wrap_load``
+     - both full loads across frameId 255 to 0, with the ToD second
+       rollover inside the burst of the first symbol of frame 0, C-plane
+       for frame 0 sent in frame 255 and half the captures of the last
+       symbol of frame 255 taken in frame 0
+   * - ``tod_step_load``
+     - 1 us steps forward and back with 4 downlink and 2 uplink streams
+       running. On odd seeds each pulse comes 700 cycles before a symbol's
+       releases, so all four are passed over. On even seeds it comes 400
+       cycles after the second release, so that symbol is sent across the
+       step and the last two are passed over. The restart point is 450
+       cycles or more from any release. Frames, captures and egress
+       decisions are kept 1,024 cycles clear of both timelines, which also
+       keeps the backward step clear of the two-cycle eligibility
+       exception. The beamformer is ready on 90 percent of cycles, so late
+       releases occur
+   * - ``bfp_widths``
+     - uncompressed and BFP at widths 8 to 16 (``0x01`` for 16) per
+       section, three widths per downlink symbol with random exponents, and
+       ten per uplink packet with PRBs of every bit length, saturating
+       peaks and lone negative peaks, reMask in both directions
+
 Planned
 -------
 
