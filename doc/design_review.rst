@@ -39,12 +39,15 @@ First review
      - Local streams are (eAxC entry, numerology) pairs; type 3 selects by
        frameStructure, type 1 takes the default stream, U-plane binds to
        the stream whose section matches.
-     - ``mixed_150``
+     - ``mixed_150``, ``dl_16_entries`` (the same grid beside 15 other
+       entries)
    * - The UL capture buffer of 4,096 blocks is exceeded at full load.
      - high
      - 320 KiB (5,120 blocks).
-     - ``ul_full_load`` reads the peak (1,680 blocks over one slot); the
-       150 us window is not run
+     - ``ul_load_window`` holds 150 us from capture to the last packet over
+       two slots and reads the peak of ``UL_BUF_STATUS``, with no
+       ``UL_EXHAUST``; ``dl_load_window`` reads the peak of ``BUF_STATUS``
+       with 150 us of data held
    * - A window switch retires rows that an on-time U-plane message under
        the new set still needs.
      - medium
@@ -56,7 +59,10 @@ First review
      - medium
      - Admission by reservation in arrival order as of the arrival time,
        credited 8,192 cycles after each release cycle.
-     - buffer unit bench, ``exhaust``
+     - buffer unit bench, ``exhaust``, ``dl_exhaust_late`` (every stream at
+       the late edge, beamformer ready 65 percent, each symbol's last beat
+       checked within 7,680 cycles), ``desc_pool`` (credits taken on their
+       due cycle, the descriptor pool and the 64 of one context)
    * - Overlapping U-plane fragments hide stored PRBs from the walker.
      - medium
      - First arrival wins per PRB; upl stores only new PRBs, one fragment
@@ -75,7 +81,8 @@ First review
      - medium
      - The specification states the narrowest Ta3 window for full load
        (30 us).
-     - ``ul_full_load``
+     - ``ul_full_load``, ``ul_load_window`` (Ta3 of 120 to 150 us over two
+       slots), ``frame_wrap_load`` (50 to 80 us across the frameId wrap)
    * - T_proc was computed in the wrong clock and did not close with LEAD.
      - medium
      - T_proc is 2,560 cycles and LEAD 512, from the pipeline.
