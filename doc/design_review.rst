@@ -81,7 +81,7 @@ First review
      - medium
      - The specification states the narrowest Ta3 window for full load
        (30 us).
-     - ``ul_full_load``, ``ul_load_window`` (Ta3 of 120 to 150 us over two
+     - ``ul_full_load``, ``ul_load_window`` (Ta3 of 130 to 160 us over two
        slots), ``frame_wrap_load`` (50 to 80 us across the frameId wrap)
    * - T_proc was computed in the wrong clock and did not close with LEAD.
      - medium

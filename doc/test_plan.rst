@@ -297,8 +297,9 @@ about was lost on the way.
        predicted, and each symbol's last beat is checked to be within
        7,680 cycles of its release cycle
    * - ``ul_load_window``
-     - the uplink full load over two slots with Ta3 from 120 to 150 us,
-       every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles
+     - the uplink full load over two slots with Ta3 from 130 to 160 us,
+       so the last packet of a symbol leaves about 150 us after its
+       capture, every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles
    * - ``desc_pool``
      - 64 one-PRB fragments in each of 32 contexts, the 65th fragment of a
        context (``DL_DESC``), a fragment refused with the descriptor pool

@@ -396,8 +396,10 @@ static void test_ul_load_window(void) {
   plan.ul_count = FULL_STREAMS;
   plan.ul_up_comp = 1;
   plan.ul_mtu = sc.seed % 2 ? 9000 : 1500;
-  plan.window[CQM_W_TA3_MIN] = 120000;
-  plan.window[CQM_W_TA3_MAX] = 150000;
+  /* The eight jobs of a symbol take about 20 us to drain from Ta3_min, so the last packet leaves about
+     150 us after the capture */
+  plan.window[CQM_W_TA3_MIN] = 130000;
+  plan.window[CQM_W_TA3_MAX] = 160000;
   load_setup();
   ul_sc.inside_ta3 = 1;
 
