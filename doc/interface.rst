@@ -852,9 +852,11 @@ time is after ``air + Ta3_max``. A frame whose timestamp does not come
 back in that time, or is passed over by a later tag, counts ``TX_LOST``
 instead. A returned tag that matches no frame counts ``TX_TS_UNKNOWN``.
 
-At full load (8 streams of 273 PRBs at 9-bit BFP and 30 kHz) every packet
-leaves inside Ta3 when ``Ta3_max - Ta3_min`` is at least 30 us and every
-capture packet has landed by ``air + Ta3_min``.
+No packet starts inside the hold of a one-step delay Request (see
+Initiator). At full load (8 streams of 273 PRBs at 9-bit BFP and 30 kHz)
+every packet leaves inside Ta3 when ``Ta3_max - Ta3_min`` is at least 30 us
+and every capture packet has landed by ``air + Ta3_min``, also while
+one-step measurements run back to back.
 
 Resets and the egress
 ~~~~~~~~~~~~~~~~~~~~~
@@ -898,17 +900,26 @@ Delay messages never hold up the ingress. The block keeps one message
 waiting for processing, and a message that ends while that place is taken is
 dropped and counted ``DELAY_DROP`` instead of ``DM_RX``. So is a message
 that ends while the block clears its tables after a reset (256 cycles).
-Messages normally wait only a few cycles, but answers cannot leave while a
-one-step Request waits for its launch cycle. The egress then queues four
-answers behind it, the next message waits, and every later message is
-dropped until the launch.
+The block handles one job at a time (a message, a start or a returned
+egress timestamp), and a job takes at most 200 cycles unless it waits for
+room for a frame (see below).
 
 The block sends its delay messages to ``UL_DA`` from ``MAC_SA``, with the
 egress tag of ``UL_VLAN`` and ``ETHERTYPE``. Each carries the eCPRI common
 header 0x10, type 5, payload size 20, then the 20 bytes above, and is
-padded to 60 bytes. Delay frames share the egress with uplink packets and
-go ahead of any uplink packet that has not started. Each counts ``DM_TX``
-when its egress timestamp comes back, or ``TX_LOST`` as uplink frames do.
+padded to 60 bytes. Each counts ``DM_TX`` when its egress timestamp comes
+back, or ``TX_LOST`` as uplink frames do.
+
+Responses, Requests with Follow_Up and Follow_Ups are answers. They leave
+in the order they were made, each as soon as the egress is free to start a
+frame, ahead of any uplink packet that has not started, and never inside a
+launch hold (see Initiator). A one-step Request leaves at its launch cycle
+and may pass answers or be passed by them. The egress keeps four answers
+and the block builds a fifth. A job that makes an answer (a Request, a
+two-step start, or the egress timestamp of a Request with Follow_Up) waits
+until there is room for it, and the jobs behind it wait too. Outside a hold
+this lasts at most as long as the uplink frame being sent, while
+``mac_tx_tready`` is low only between frames.
 
 Responder
 ~~~~~~~~~
@@ -925,38 +936,70 @@ Initiator
 
 A measurement of a measurementId is started by a write to ``DM_START`` or
 by a Remote Request (0x03, one step) or Remote Request with Follow_Up (0x04,
-two step) carrying that measurementId. Starts are taken one at a time, and
-while a one-step Request waits for its launch with four answers behind it
-(see Messages) none is taken. A start for an id that is still
-waiting for its Response replaces the measurement. The Requests it replaced
-may still be sent, but their egress timestamps are never taken as ``t1``, even
-when all of the up to 8 delay frames out belong to one id.
+two step) carrying that measurementId. The start time ``s`` is the cycle of
+the write's access phase, or the arrival time of the Remote Request (see
+Resolution).
+
+Starts wait in one queue of four and are taken in order. A ``DM_START``
+write that finds four waiting completes with ``pslverr`` and starts
+nothing, and a Remote Request that does counts ``DELAY_DROP`` instead of
+``DM_RX``. The head of the queue is taken ahead of waiting messages when
+the block finishes its current job, with two exceptions: a one-step start
+waits until the Request of the previous one-step start has started toward
+the MAC or been dropped, and a two-step start waits for room for its
+Request. It is then taken within 200 cycles. Until a start is taken, a
+Response of its id still counts toward the measurement it replaces.
+
+Taking a start for an id that is still waiting replaces the measurement.
+The Requests it replaced may still be sent, but their egress timestamps
+are never taken as ``t1``, even when all of the up to 8 delay frames out
+belong to one id.
 
 - One step: a Request carries ``t1`` in its timeStamp and ``DM_REQ_COMP``
-  as compensationValue. Its launch cycle ``L`` is the first cycle at least
-  2,048 cycles after the start at which local time is a multiple of 1,536.
-  ``t1`` is the PTP time of ``L``: seconds ``L div 491,520,000`` and
-  nanoseconds ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The
-  frame's first beat is presented to the MAC between ``L`` and ``L`` +
-  64 cycles. No other frame starts toward the MAC from 512 cycles after
-  the start until then. A Request that has not started toward the MAC by
-  ``L`` + 64 is dropped and counts ``TX_LOST``, because its ``t1`` would be
-  wrong. This can follow a ToD step over ``L``, a MAC reset whose quiet
-  time covers ``L``, or a Request built late.
+  as compensationValue. Its launch cycle is ``L = 1,536 * m``, where ``m``
+  is the smallest integer with ``1,536 * m >= s + 4,096`` and, if a one-step
+  start was taken before it since reset, ``m >= m_prev + 11`` for the
+  previous one's ``m_prev``. Launch cycles are therefore at least 16,896
+  cycles apart. ``t1`` is the PTP time of ``L``: seconds
+  ``L div 491,520,000`` and nanoseconds
+  ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The frame's first
+  beat is presented to the MAC between ``L`` and ``L`` + 64 cycles.
 - Two step: a Request with Follow_Up carries a zero timeStamp and
-  compensationValue and is sent as soon as the egress is free. When its
-  egress timestamp comes back, a Follow_Up with the same measurementId
-  carries it as timeStamp and ``DM_REQ_COMP`` as compensationValue.
+  compensationValue and is sent as an answer. When its egress timestamp
+  comes back, a Follow_Up with the same measurementId carries it as
+  timeStamp and ``DM_REQ_COMP`` as compensationValue.
 
-When the Response of a waiting id arrives after the egress timestamp of its
-Request came back, the delay is
+From ``L`` - 2,048 until the one-step Request has started toward the MAC,
+and at most until ``L`` + 64, no other frame starts toward the MAC (a frame
+starts toward the MAC when it enters the egress crossing, and this hold also
+applies to answers). A hold therefore lasts at most 2,113 cycles, and at
+most one hold starts in any 16,384 cycles of local time. A Request that has not started
+toward the MAC by ``L`` + 64 is dropped and counts ``TX_LOST``, because its
+``t1`` would be wrong. This can follow a ToD step over ``L``, a MAC reset
+whose quiet time covers ``L``, or ``mac_tx_tready`` held low. Note that
+``L`` and ``m_prev`` are local-time values, so after a step of local time
+backwards the next launch can be up to the size of the step later.
+
+A Response counts toward the current Request of its id only if the id is
+waiting and the Response's ingress time (``mac_rx_sof_ts``) is later than
+that Request's egress timestamp. A Response and the egress timestamp can
+come back in either order:
+
+- When the timestamp is already back, the Response is judged at once.
+- When it is not, the Response is kept, one per id, and judged when the
+  timestamp comes back. If the Request counts ``TX_LOST`` instead, or a new
+  start of the id is taken first, the kept Response counts
+  ``DM_UNMATCHED``. A second Response that arrives while one is kept counts
+  ``DM_UNMATCHED`` and is dropped.
+
+A Response that counts toward its Request gives the delay
 ``floor(((t2 - t1) * 2^16 - tCV2 - DM_REQ_COMP) / 2^16)`` nanoseconds, with
 ``t1`` the egress timestamp of the Request in both modes and ``tCV2`` the
 Response's compensationValue, and the id stops waiting. An id also stops
-waiting when its Request counts ``TX_LOST``. ``DM_RESULT[id]``
-keeps the last delay, the minimum and maximum, and a count of delays. A
-Response for an id that is not waiting, or that arrives before its
-Request's egress timestamp, counts ``DM_UNMATCHED`` and is dropped.
+waiting when its Request counts ``TX_LOST``. ``DM_RESULT[id]`` keeps the
+last delay, the minimum and maximum, and a count of delays. Any other
+Response (for an id that is not waiting, or whose ingress time is not later
+than ``t1``) counts ``DM_UNMATCHED`` and is dropped.
 
 Registers
 ---------
