@@ -901,8 +901,9 @@ waiting for processing, and a message that ends while that place is taken is
 dropped and counted ``DELAY_DROP`` instead of ``DM_RX``. So is a message
 that ends while the block clears its tables after a reset (256 cycles).
 The block handles one job at a time (a message, a start or a returned
-egress timestamp), and a job takes at most 200 cycles unless it waits for
-room for a frame (see below).
+egress timestamp), and a job takes at most 64 cycles once it has started.
+A message waits in that place while the jobs ahead of it run and, if it is
+a Request, until there is room for its Response (see below).
 
 The block sends its delay messages to ``UL_DA`` from ``MAC_SA``, with the
 egress tag of ``UL_VLAN`` and ``ETHERTYPE``. Each carries the eCPRI common
@@ -915,9 +916,11 @@ in the order they were made, each as soon as the egress is free to start a
 frame, ahead of any uplink packet that has not started, and never inside a
 launch hold (see Initiator). A one-step Request leaves at its launch cycle
 and may pass answers or be passed by them. The egress keeps four answers
-and the block builds a fifth. A job that makes an answer (a Request, a
-two-step start, or the egress timestamp of a Request with Follow_Up) waits
-until there is room for it, and the jobs behind it wait too. Outside a hold
+and the block builds a fifth, and at most 8 delay frames are out at a time
+(sent or waiting, until their egress timestamps are back). A job that
+makes a frame (a Request, a two-step start, the egress timestamp of a
+Request with Follow_Up, or the build of a one-step Request) waits until
+there is room for it, while jobs of other kinds go ahead. Outside a hold
 this lasts at most as long as the uplink frame being sent, while
 ``mac_tx_tready`` is low only between frames.
 
@@ -943,12 +946,13 @@ Resolution).
 Starts wait in one queue of four and are taken in order. A ``DM_START``
 write that finds four waiting completes with ``pslverr`` and starts
 nothing, and a Remote Request that does counts ``DELAY_DROP`` instead of
-``DM_RX``. The head of the queue is taken ahead of waiting messages when
-the block finishes its current job, with two exceptions: a one-step start
-waits until the Request of the previous one-step start has started toward
-the MAC or been dropped, and a two-step start waits for room for its
-Request. It is then taken within 200 cycles. Until a start is taken, a
-Response of its id still counts toward the measurement it replaces.
+``DM_RX``. The head of the queue is taken ahead of returned egress
+timestamps and waiting messages when the block finishes its current job,
+with two exceptions: a one-step start waits until local time has passed
+``L`` + 64 of the previous one-step start, by when that Request has started
+or been dropped, and a two-step start waits for room for its Request. It
+is then taken within 64 cycles. Until a start is taken, a Response of its
+id still counts toward the measurement it replaces.
 
 Taking a start for an id that is still waiting replaces the measurement.
 The Requests it replaced may still be sent, but their egress timestamps
