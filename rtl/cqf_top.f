@@ -56,6 +56,8 @@ rtl/tx/cqf_tx_dts.v
 rtl/tx/cqf_tx.v
 rtl/owd/cqf_owd_parse.v
 rtl/owd/cqf_owd_div.v
+rtl/owd/cqf_owd_launch.v
+rtl/owd/cqf_owd_queues.v
 rtl/owd/cqf_owd_frame.v
 rtl/owd/cqf_owd_res.v
 rtl/owd/cqf_owd.v

@@ -15,11 +15,12 @@ localparam integer CQF_DM_FRAME_BYTES = 60;
 localparam integer CQF_DM_BEATS     = 8;
 
 // LAUNCH GRID
-localparam [63:0] CQF_DM_LEAD       = 64'd3583;    // 2,048 cycles plus one grid step less one
+localparam [63:0] CQF_DM_LEAD       = 64'd5631;    // 4,096 cycles plus one grid step less one
 localparam [31:0] CQF_DM_GRID       = 32'd1536;    // cycles per 3,125 ns
 localparam [31:0] CQF_DM_GRID_SEC   = 32'd320000;  // grid steps per second
 localparam [31:0] CQF_DM_GRID_NS    = 32'd3125;
-localparam integer CQF_DM_HOLD      = 4096;        // cycles ahead of a launch with no other start
+localparam [63:0] CQF_DM_SPACING    = 64'd11;      // grid steps from one launch to the next, at least
+localparam [31:0] CQF_DM_SLACK      = 32'd64;      // cycles after a launch that its Request may still start
 
 // PER-ID STATE, LSB first
 localparam integer CQF_DM_ST_T1_LO  = 0;           // [79:0] egress time of the Request
@@ -27,14 +28,30 @@ localparam integer CQF_DM_ST_KNOWN  = 80;
 localparam integer CQF_DM_ST_WAIT   = 81;
 localparam integer CQF_DM_ST_GEN_LO = 82;          // [85:82] measurement generation
 localparam integer CQF_DM_GEN_W     = 4;           // twice the frames out, so a generation is never reused while out
-localparam integer CQF_DM_ST_W      = 86;
+localparam integer CQF_DM_ST_KEPT   = 86;          // a Response waits for the egress time
+localparam integer CQF_DM_ST_W      = 87;
+
+// KEPT RESPONSE, LSB first
+localparam integer CQF_DM_KP_CV_LO  = 0;           // [63:0] compensationValue
+localparam integer CQF_DM_KP_T2_LO  = 64;          // [143:64] timeStamp
+localparam integer CQF_DM_KP_SOF_LO = 144;         // [223:144] ingress time
+localparam integer CQF_DM_KP_W      = 224;
 
 // RESULT, LSB first: last, minimum, maximum, count
 localparam integer CQF_DM_RES_W     = 128;
 
-// OUTSTANDING FRAMES: {request, two step, generation, id}
+// OUTSTANDING FRAMES: answers {request, two step, generation, id}, launches {generation, id}
 localparam integer CQF_DM_OUT_W     = 14;
-localparam integer CQF_DM_OUTST     = 8;
+localparam integer CQF_DM_OUTST     = 8;           // delay frames in tx at most, both lanes
 localparam integer CQF_DM_OUTST_W   = 3;
+localparam integer CQF_DM_LOUT_W    = 12;
+localparam integer CQF_DM_LOUTST    = 2;           // the last launch's report can still be due at the next
+localparam integer CQF_DM_LOUTST_W  = 1;
+
+// START QUEUE: {two step, id, start time}
+localparam integer CQF_DM_START_W   = 73;
+localparam integer CQF_DM_STARTS    = 4;
+localparam integer CQF_DM_START_DEPTH = 8;         // room for pushes judged before a concurrent write lands
+localparam integer CQF_DM_START_ADDR_W = 3;
 
 /* verilator lint_on UNUSEDPARAM */

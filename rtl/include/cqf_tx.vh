@@ -15,11 +15,11 @@ localparam integer CQF_TX_META_DEPTH   = 8;        // frames requested and not y
 localparam integer CQF_TX_META_ADDR_W  = 3;
 
 // DELAY FRAMES
-localparam integer CQF_TX_DLY_DEPTH       = 32;    // beats, four frames of 60 bytes
+localparam integer CQF_TX_DLY_DEPTH       = 32;    // beats, four answers of 60 bytes
 localparam integer CQF_TX_DLY_ADDR_W      = 5;
-localparam integer CQF_TX_DLY_META        = 4;
-localparam integer CQF_TX_DLY_META_ADDR_W = 2;
-localparam [31:0]  CQF_TX_DLY_HOLD        = 32'd4096; // cycles before a launch with no other start
+localparam integer CQF_TX_DLY_SLOT        = 8;     // beats, one launch frame
+localparam integer CQF_TX_DLY_SLOT_ADDR_W = 3;
+localparam [31:0]  CQF_TX_DLY_HOLD        = 32'd2048; // cycles before a launch with no other start
 localparam [31:0]  CQF_TX_DLY_SLACK       = 32'd64;   // cycles after a launch that its frame may still enter
 localparam integer CQF_TX_DLY_OUTST       = 8;     // delay frames that owd keeps out at most
 localparam integer CQF_TX_DLY_OUTST_W     = 3;

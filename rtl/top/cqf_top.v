@@ -385,6 +385,9 @@ module cqf_top (
   wire                    tx_owd_ts_valid;
   wire                    tx_owd_ts_lost;
   wire [79:0]             tx_owd_ts;
+  wire                    tx_owd_ts_launch;
+  wire                    owd_hold_valid;
+  wire [31:0]             owd_hold_at;
   wire                    ulc_ev_valid;
   wire                    ulc_ev_ready;
   wire [10:0]             ulc_ev_id;
@@ -984,7 +987,10 @@ module cqf_top (
       .tx_ev_valid    (tx_ev_valid),
       .tx_ev_ready    (tx_ev_ready),
       .tx_ev_id       (tx_ev_id),
-      .tx_ev_inc      (tx_ev_inc)
+      .tx_ev_inc      (tx_ev_inc),
+      .owd_hold_valid (owd_hold_valid),
+      .owd_hold_at    (owd_hold_at),
+      .tx_owd_ts_launch(tx_owd_ts_launch)
   );
 
   // DELAY MESSAGES
@@ -1029,7 +1035,10 @@ module cqf_top (
       .owd_ev_valid      (owd_ev_valid),
       .owd_ev_ready      (owd_ev_ready),
       .owd_ev_id         (owd_ev_id),
-      .owd_ev_inc        (owd_ev_inc)
+      .owd_ev_inc        (owd_ev_inc),
+      .owd_hold_valid    (owd_hold_valid),
+      .owd_hold_at       (owd_hold_at),
+      .tx_owd_ts_launch  (tx_owd_ts_launch)
   );
 
   // REGISTERS

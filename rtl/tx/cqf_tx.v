@@ -51,7 +51,11 @@ module cqf_tx (
     output wire        tx_ev_valid,
     input  wire        tx_ev_ready,
     output wire [10:0] tx_ev_id,
-    output wire [ 7:0] tx_ev_inc
+    output wire [ 7:0] tx_ev_inc,
+    // launch announced by owd, and the lane of each delay timestamp
+    input  wire        owd_hold_valid,
+    input  wire [31:0] owd_hold_at,
+    output wire        tx_owd_ts_launch
 );
 
   `include "cqf_defs.vh"
@@ -119,26 +123,30 @@ module cqf_tx (
   wire        dly_ready;
   wire [72:0] dly_beat;
   wire        dly_send;
+  wire        dly_launch;
   wire        dly_hold;
   wire        dly_discard;
 
   cqf_tx_dly u_dly (
-      .clk          (clk_radio),
-      .rst_n        (rst_radio_n),
-      .time_now_lo  (time_now[31:0]),
-      .owd_eg_valid (owd_eg_valid),
-      .owd_eg_ready (owd_eg_ready),
-      .owd_eg_data  (owd_eg_data),
-      .owd_eg_keep  (owd_eg_keep),
-      .owd_eg_last  (owd_eg_last),
-      .owd_eg_launch(owd_eg_launch),
-      .owd_eg_at    (owd_eg_at),
-      .dly_valid    (dly_valid),
-      .dly_ready    (dly_ready),
-      .dly_beat     (dly_beat),
-      .dly_send     (dly_send),
-      .dly_hold     (dly_hold),
-      .dly_discard  (dly_discard)
+      .clk           (clk_radio),
+      .rst_n         (rst_radio_n),
+      .time_now_lo   (time_now[31:0]),
+      .owd_eg_valid  (owd_eg_valid),
+      .owd_eg_ready  (owd_eg_ready),
+      .owd_eg_data   (owd_eg_data),
+      .owd_eg_keep   (owd_eg_keep),
+      .owd_eg_last   (owd_eg_last),
+      .owd_eg_launch (owd_eg_launch),
+      .owd_eg_at     (owd_eg_at),
+      .dly_valid     (dly_valid),
+      .dly_ready     (dly_ready),
+      .dly_beat      (dly_beat),
+      .dly_send      (dly_send),
+      .dly_launch    (dly_launch),
+      .dly_hold      (dly_hold),
+      .dly_discard   (dly_discard),
+      .owd_hold_valid(owd_hold_valid),
+      .owd_hold_at   (owd_hold_at)
   );
 
   // FRAME STORE
@@ -303,19 +311,21 @@ module cqf_tx (
   );
 
   cqf_tx_dts u_dts (
-      .clk            (clk_radio),
-      .rst_n          (rst_radio_n),
-      .dts_start      (start_valid && (start_stream == CQF_TX_DELAY_STREAM)),
-      .dts_start_tag  (ts_next_tag),
-      .dts_discard    (dly_discard),
-      .dts_hit        (dts_hit),
-      .dts_hit_tag    (dts_hit_tag),
-      .dts_hit_ts     (dts_hit_ts),
-      .ts_oldest      (ts_oldest),
-      .ts_count       (ts_count),
-      .tx_owd_ts_valid(tx_owd_ts_valid),
-      .tx_owd_ts_lost (tx_owd_ts_lost),
-      .tx_owd_ts      (tx_owd_ts)
+      .clk             (clk_radio),
+      .rst_n           (rst_radio_n),
+      .dts_start       (start_valid && (start_stream == CQF_TX_DELAY_STREAM)),
+      .dts_start_tag   (ts_next_tag),
+      .dts_start_launch(dly_launch),
+      .dts_discard     (dly_discard),
+      .dts_hit         (dts_hit),
+      .dts_hit_tag     (dts_hit_tag),
+      .dts_hit_ts      (dts_hit_ts),
+      .ts_oldest       (ts_oldest),
+      .ts_count        (ts_count),
+      .tx_owd_ts_valid (tx_owd_ts_valid),
+      .tx_owd_ts_lost  (tx_owd_ts_lost),
+      .tx_owd_ts       (tx_owd_ts),
+      .tx_owd_ts_launch(tx_owd_ts_launch)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Delay-frame queue with the launch hold ahead of the frame crossing.
+// Delay frames ahead of the frame crossing: answers in order, and one launch frame on its cycle.
 module cqf_tx_dly (
     input  wire        clk,
     input  wire        rst_n,
@@ -15,128 +15,219 @@ module cqf_tx_dly (
     output wire        dly_valid,
     input  wire        dly_ready,
     output wire [72:0] dly_beat,
-    output wire        dly_send,       // the head frame may start now
-    output reg         dly_hold,       // no other frame may start
-    output wire        dly_discard     // a launch frame missed its cycle
+    output wire        dly_send,        // the selected frame may start now
+    output wire        dly_launch,      // the selected frame is the launch frame
+    output reg         dly_hold,        // no other frame may start
+    output wire        dly_discard,     // a launch frame missed its cycle
+    // launch announced by owd before its frame
+    input  wire        owd_hold_valid,
+    input  wire [31:0] owd_hold_at
 );
 
   `include "cqf_defs.vh"
   `include "cqf_tx.vh"
 
-  // BEATS AND FRAME TIMES
-  // A frame's launch time is kept less one, so the registered compare below
-  // lets the first beat go in the cycle that equals owd_eg_at.
-  reg                             alive_q;
-  reg                             in_frame_q;
-  reg  [                     2:0] whole_q;  // frames stored complete
-  wire                            beat_in = owd_eg_valid && owd_eg_ready;
-  reg                             discard_q;
-  wire                            beat_out = dly_valid && (dly_ready || discard_q);
-  wire                            beat_out_last = beat_out && dly_beat[CQF_TX_BEAT_LAST];
-  wire                            beat_in_ready;
-  wire                            meta_valid;
-  wire [                    32:0] meta_out;
-  wire                            meta_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     CQF_TX_DLY_ADDR_W:0] beat_count;
-  wire [CQF_TX_DLY_META_ADDR_W:0] meta_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // INPUT
+  // A frame flagged launch on its first beat goes to the launch slot, which
+  // takes a first beat only when empty. Every other frame is an answer.
+  reg  alive_q;
+  reg  in_frame_q;
+  reg  in_launch_q;
+  wire lane_launch = in_frame_q ? in_launch_q : owd_eg_launch;
+  wire ans_in_ready;
+  wire slot_in_ready;
+  reg  slot_held_q;  // a launch frame is in the slot, from its first beat in to its last beat out
 
-  // A first beat also waits for a frame time entry. The beats of the head
-  // frame leave before its entry does, so the beat queue can have room for a
-  // fifth frame while the four entries are still taken.
-  assign owd_eg_ready = alive_q && beat_in_ready && (in_frame_q || meta_in_ready);
+  assign owd_eg_ready = alive_q &&
+      (lane_launch ? (slot_in_ready && (in_frame_q || !slot_held_q)) : ans_in_ready);
+
+  wire beat_in = owd_eg_valid && owd_eg_ready;
+  wire ans_beat_in = beat_in && !lane_launch;
+  wire slot_beat_in = beat_in && lane_launch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q    <= 1'b0;
-      in_frame_q <= 1'b0;
-      whole_q    <= 3'd0;
+      alive_q     <= 1'b0;
+      in_frame_q  <= 1'b0;
+      in_launch_q <= 1'b0;
     end else begin
       alive_q <= 1'b1;
       if (beat_in) begin
-        in_frame_q <= !owd_eg_last;
+        in_frame_q  <= !owd_eg_last;
+        in_launch_q <= lane_launch;
       end
-      whole_q <= whole_q + {2'd0, beat_in && owd_eg_last} - {2'd0, beat_out_last};
     end
   end
+
+  // LANES
+  reg                             out_frame_q;  // a frame is being read by the crossing writer
+  reg                             out_launch_q;
+  reg                             discard_q;
+  wire                            sel_launch;
+  wire                            ans_valid;
+  wire                            slot_valid;
+  wire [       CQF_TX_BEAT_W-1:0] ans_out;
+  wire [       CQF_TX_BEAT_W-1:0] slot_out;
+  wire                            ans_pop = !sel_launch && ans_valid && dly_ready;
+  wire                            slot_take = sel_launch && slot_valid && dly_ready;
+  wire                            slot_pop = slot_take || (discard_q && slot_valid);
+  wire                            ans_pop_last = ans_pop && ans_out[CQF_TX_BEAT_LAST];
+  wire                            slot_pop_last = slot_pop && slot_out[CQF_TX_BEAT_LAST];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     CQF_TX_DLY_ADDR_W:0] ans_count;
+  wire [CQF_TX_DLY_SLOT_ADDR_W:0] slot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_fifo #(
       .WIDTH (CQF_TX_BEAT_W),
       .DEPTH (CQF_TX_DLY_DEPTH),
       .ADDR_W(CQF_TX_DLY_ADDR_W)
-  ) u_beats (
+  ) u_answers (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (beat_in),
-      .fifo_in_ready (beat_in_ready),
+      .fifo_in_valid (ans_beat_in),
+      .fifo_in_ready (ans_in_ready),
       .fifo_in_data  ({owd_eg_last, owd_eg_keep, owd_eg_data}),
-      .fifo_out_valid(dly_valid),
-      .fifo_out_ready(dly_ready || discard_q),
-      .fifo_out_data (dly_beat),
-      .fifo_count    (beat_count)
+      .fifo_out_valid(ans_valid),
+      .fifo_out_ready(ans_pop),
+      .fifo_out_data (ans_out),
+      .fifo_count    (ans_count)
   );
 
   cqf_fifo #(
-      .WIDTH (33),
-      .DEPTH (CQF_TX_DLY_META),
-      .ADDR_W(CQF_TX_DLY_META_ADDR_W)
-  ) u_meta (
+      .WIDTH (CQF_TX_BEAT_W),
+      .DEPTH (CQF_TX_DLY_SLOT),
+      .ADDR_W(CQF_TX_DLY_SLOT_ADDR_W)
+  ) u_slot (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (beat_in && !in_frame_q),
-      .fifo_in_ready (meta_in_ready),
-      .fifo_in_data  ({owd_eg_launch, owd_eg_at - 32'd1}),
-      .fifo_out_valid(meta_valid),
-      .fifo_out_ready(beat_out_last),
-      .fifo_out_data (meta_out),
-      .fifo_count    (meta_count)
+      .fifo_in_valid (slot_beat_in),
+      .fifo_in_ready (slot_in_ready),
+      .fifo_in_data  ({owd_eg_last, owd_eg_keep, owd_eg_data}),
+      .fifo_out_valid(slot_valid),
+      .fifo_out_ready(slot_pop),
+      .fifo_out_data (slot_out),
+      .fifo_count    (slot_count)
   );
 
+  // WHOLE FRAMES
+  reg [ 2:0] ans_whole_q;  // answers stored complete
+  reg        slot_whole_q;
+  reg        slot_started_q;  // the launch frame's first beat has left
+  reg [31:0] slot_at_q;  // launch time less one, so the registered compares meet it
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ans_whole_q    <= 3'd0;
+      slot_held_q    <= 1'b0;
+      slot_whole_q   <= 1'b0;
+      slot_started_q <= 1'b0;
+    end else begin
+      ans_whole_q <= ans_whole_q + {2'd0, ans_beat_in && owd_eg_last} - {2'd0, ans_pop_last};
+      if (slot_beat_in && !in_frame_q) begin
+        slot_held_q <= 1'b1;
+      end else if (slot_pop_last) begin
+        slot_held_q <= 1'b0;
+      end
+      if (slot_beat_in && owd_eg_last) begin
+        slot_whole_q <= 1'b1;
+      end else if (slot_pop_last) begin
+        slot_whole_q <= 1'b0;
+      end
+      if (slot_take) begin
+        slot_started_q <= !slot_out[CQF_TX_BEAT_LAST];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_beat_in && !in_frame_q) begin
+      slot_at_q <= owd_eg_at - 32'd1;
+    end
+  end
+
+  // ANNOUNCED LAUNCH
+  // owd announces the launch well before its frame comes, and drops the
+  // announcement the cycle after the first beat is taken, so the slot and
+  // the announcement overlap by a cycle and the hold never lapses.
+  reg        announced_q;
+  reg [31:0] announced_at_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announced_q <= 1'b0;
+    end else begin
+      announced_q <= owd_hold_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    announced_at_q <= owd_hold_at - 32'd1;
+  end
+
   // LAUNCH TIMING
-  // Both compares are registered, and go_q is cleared for the cycle after a
-  // frame leaves so that the next head is judged on its own time.
-  wire        head_launch = meta_valid && meta_out[32];
-  wire [31:0] to_launch = meta_out[31:0] - time_now_lo;
-  wire [31:0] past_launch = time_now_lo - meta_out[31:0];  // cycles since the launch, plus one
+  // All compares are registered. The hold covers the cycles from the launch
+  // less CQF_TX_DLY_HOLD to the launch plus CQF_TX_DLY_SLACK while the launch
+  // frame has not started, and go_q and late_q judge the frame in the slot.
+  wire        slot_waiting = slot_held_q && !slot_started_q;
+  wire        pending = slot_waiting || announced_q;
+  wire [31:0] pending_at = slot_held_q ? slot_at_q : announced_at_q;
+  wire [31:0] to_launch = pending_at - time_now_lo;
+  wire [31:0] past_launch = time_now_lo - pending_at;  // cycles since the launch, plus one
   reg         go_q;
   reg         late_q;
-  reg         head_out_q;  // the head frame has entered the crossing
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       go_q     <= 1'b0;
-      dly_hold <= 1'b0;
       late_q   <= 1'b0;
+      dly_hold <= 1'b0;
     end else begin
-      go_q <= !beat_out_last && head_launch && (to_launch[31] || (to_launch == 32'd0));
-      dly_hold <= !beat_out_last && head_launch && (to_launch[31] || (to_launch <= CQF_TX_DLY_HOLD));
-      late_q <= !beat_out_last && head_launch && !past_launch[31] && (past_launch > CQF_TX_DLY_SLACK);
+      go_q <= slot_waiting && (to_launch[31] || (to_launch == 32'd0));
+      late_q <= slot_waiting && to_launch[31] && (past_launch > CQF_TX_DLY_SLACK);
+      dly_hold <= pending &&
+          ((!to_launch[31] && (to_launch <= CQF_TX_DLY_HOLD)) ||
+           (to_launch[31] && (past_launch <= CQF_TX_DLY_SLACK)));
     end
   end
 
   // LATE LAUNCH FRAMES
   // A launch frame that has not entered the crossing by its cycle plus
-  // CQF_TX_DLY_SLACK is read out here and dropped, because its t1 would no
-  // longer be the time it leaves.
-  assign dly_discard = late_q && !head_out_q && !discard_q;
+  // CQF_TX_DLY_SLACK is read out of the slot and dropped, because its t1
+  // would no longer be the time it leaves.
+  assign dly_discard = late_q && slot_whole_q && !slot_started_q && !discard_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_out_q <= 1'b0;
-      discard_q  <= 1'b0;
-    end else begin
-      if (beat_out) begin
-        head_out_q <= !beat_out_last && !discard_q;
-      end
-      if (dly_discard) begin
-        discard_q <= 1'b1;
-      end else if (beat_out_last) begin
-        discard_q <= 1'b0;
-      end
+      discard_q <= 1'b0;
+    end else if (dly_discard) begin
+      discard_q <= 1'b1;
+    end else if (slot_pop_last) begin
+      discard_q <= 1'b0;
     end
   end
 
-  assign dly_send = meta_valid && (whole_q != 3'd0) && (!meta_out[32] || go_q) && !late_q && !discard_q;
+  // OUTPUT
+  // Between frames the launch frame goes first once due. An answer goes
+  // whenever one is whole and no hold is on, except in the cycle of a
+  // discard, which takes the tag queue's one write that cycle.
+  wire launch_send = slot_whole_q && go_q && !late_q && !discard_q && !slot_started_q;
+  wire answer_send = (ans_whole_q != 3'd0) && !dly_hold && !dly_discard;
+
+  assign sel_launch = out_frame_q ? out_launch_q : launch_send;
+  assign dly_send   = launch_send || answer_send;
+  assign dly_launch = sel_launch;
+  assign dly_valid  = sel_launch ? slot_valid : ans_valid;
+  assign dly_beat   = sel_launch ? slot_out : ans_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_frame_q  <= 1'b0;
+      out_launch_q <= 1'b0;
+    end else if (slot_take || ans_pop) begin
+      out_frame_q  <= !dly_beat[CQF_TX_BEAT_LAST];
+      out_launch_q <= sel_launch;
+    end
+  end
 
 endmodule

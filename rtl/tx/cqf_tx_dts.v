@@ -5,7 +5,8 @@ module cqf_tx_dts (
     // delay frames handed to the crossing
     input  wire        dts_start,
     input  wire [ 7:0] dts_start_tag,
-    input  wire        dts_discard,    // a launch frame dropped before the crossing
+    input  wire        dts_start_launch,
+    input  wire        dts_discard,       // a launch frame dropped before the crossing
     // timestamps matched to delay frames
     input  wire        dts_hit,
     input  wire [ 7:0] dts_hit_tag,
@@ -16,7 +17,8 @@ module cqf_tx_dts (
     // reports to owd
     output reg         tx_owd_ts_valid,
     output reg         tx_owd_ts_lost,
-    output reg  [79:0] tx_owd_ts
+    output reg  [79:0] tx_owd_ts,
+    output reg         tx_owd_ts_launch
 );
 
   `include "cqf_defs.vh"
@@ -27,7 +29,8 @@ module cqf_tx_dts (
   // frame starts for CQF_TX_QUIET MAC cycles after it reopens, so the old
   // tags drain before new ones can alias them.
   wire                        tag_valid;
-  wire [                 8:0] tag_out;
+  wire [                 9:0] tag_out;
+  wire                        tag_launch = tag_out[9];
   wire                        tag_dropped = tag_out[8];
   wire [                 7:0] tag_head = tag_out[7:0];
   wire                        hit_valid;
@@ -44,7 +47,7 @@ module cqf_tx_dts (
   wire                        matched = !tag_dropped && hit_valid && (hit_head[87:80] == tag_head);
 
   cqf_fifo #(
-      .WIDTH (9),
+      .WIDTH (10),
       .DEPTH (CQF_TX_DLY_OUTST),
       .ADDR_W(CQF_TX_DLY_OUTST_W)
   ) u_tags (
@@ -52,7 +55,7 @@ module cqf_tx_dts (
       .rst_n         (rst_n),
       .fifo_in_valid (dts_start || dts_discard),
       .fifo_in_ready (tag_in_ready),
-      .fifo_in_data  ({dts_discard, dts_start_tag}),
+      .fifo_in_data  ({dts_discard || dts_start_launch, dts_discard, dts_start_tag}),
       .fifo_out_valid(tag_valid),
       .fifo_out_ready(resolved),
       .fifo_out_data (tag_out),
@@ -86,7 +89,8 @@ module cqf_tx_dts (
   end
 
   always @(posedge clk) begin
-    tx_owd_ts <= hit_head[79:0];
+    tx_owd_ts        <= hit_head[79:0];
+    tx_owd_ts_launch <= tag_launch;
   end
 
 endmodule
