@@ -19,7 +19,22 @@ module cqf_owd_chk (
     input logic        response_start,
     input logic        frame_start,
     input logic        ts_push,
-    input logic        ts_room
+    input logic        ts_room,
+    input logic        launch_start,
+    input logic [63:0] launch_begin,
+    input logic        launch_scheduled,
+    input logic [63:0] launch_grid,
+    input logic        hold_valid,
+    input logic [31:0] hold_at,
+    input logic        state_write,
+    input logic [ 7:0] state_addr,
+    input logic [86:0] state_data,
+    input logic        delay_begin,
+    input logic        t1_write,
+    input logic [ 7:0] job_id,
+    input logic [ 3:0] job_gen,
+    input logic [79:0] job_t1,
+    input logic [79:0] job_ingress
 );
 
   default clocking @(posedge clk);
@@ -81,8 +96,74 @@ module cqf_owd_chk (
   a_side_single :
   assert property (side_q |-> !csr_dm_req_valid);
 
+  // LAUNCH CYCLES
+  // Each launch cycle is rebuilt here in 64 bits from its grid step when it
+  // is scheduled: it is the first grid cycle at least 4,096 cycles after the
+  // start and 16,384 after the previous launch, and every launch frame
+  // carries its low word.
+  logic [63:0] launch_cycle;
+  logic [63:0] launch_begin_q;
+  logic [63:0] last_launch_q;
+  logic        launched_q;
+
+  assign launch_cycle = launch_grid * 64'd1536;
+
+  always_ff @(posedge clk) begin
+    if (launch_start) launch_begin_q <= launch_begin;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launched_q <= 1'b0;
+    end else if (launch_scheduled) begin
+      launched_q    <= 1'b1;
+      last_launch_q <= launch_cycle;
+    end
+  end
+
+  a_launch_lead :
+  assert property (launch_scheduled |-> launch_cycle >= launch_begin_q + 64'd4096);
+  a_launch_spacing :
+  assert property (launch_scheduled && launched_q |-> launch_cycle >= last_launch_q + 64'd16384);
+  a_launch_smallest :
+  assert property (launch_scheduled |-> (launch_cycle - 64'd1536 < launch_begin_q + 64'd4096) ||
+      (launched_q && (launch_cycle - 64'd1536 < last_launch_q + 64'd16384)));
+  a_launch_at :
+  assert property (owd_eg_valid && owd_eg_launch |-> owd_eg_at == launch_cycle[31:0]);
+  a_hold_at :
+  assert property (hold_valid |-> hold_at == launch_cycle[31:0]);
+
+  // CURRENT REQUEST
+  // A shadow of the per-id state follows every write. A delay is formed only
+  // from the t1 held for its id, of a Response that came in after it, and a
+  // t1 is written only from the egress time of the id's current Request.
+  logic [79:0] shadow_t1  [256];
+  logic        shadow_known[256];
+  logic [ 3:0] shadow_gen [256];
+
+  always_ff @(posedge clk) begin
+    if (state_write) begin
+      shadow_t1[state_addr]    <= state_data[79:0];
+      shadow_known[state_addr] <= state_data[80];
+      shadow_gen[state_addr]   <= state_data[85:82];
+    end
+  end
+
+  function automatic logic ptp_later(logic [79:0] a, logic [79:0] b);
+    return (a[79:32] > b[79:32]) || ((a[79:32] == b[79:32]) && (a[31:0] > b[31:0]));
+  endfunction
+
+  a_delay_current_t1 :
+  assert property (delay_begin |-> shadow_known[job_id] && (shadow_t1[job_id] == job_t1));
+  a_delay_after_t1 :
+  assert property (delay_begin |-> ptp_later(job_ingress, job_t1));
+  a_t1_current :
+  assert property (t1_write |-> job_gen == shadow_gen[job_id]);
+
   c_launch :
   cover property (owd_eg_valid && owd_eg_ready && owd_eg_launch);
+  c_delay_from_kept :
+  cover property (t1_write ##1 delay_begin);
   c_eg_stall :
   cover property (owd_eg_valid && !owd_eg_ready);
   c_two_frames :
@@ -97,36 +178,78 @@ module cqf_tx_dly_chk (
     input logic        start_valid,
     input logic        start_delay,
     input logic        start_launch,
-    input logic [31:0] start_at_less1,
+    input logic [31:0] slot_at_less1,
+    input logic        pending,
+    input logic [31:0] pending_at_less1,
     input logic        dly_hold,
     input logic        go,
-    input logic        send,
+    input logic        launch_send,
     input logic        in_frame,
     input logic        ts_room,
     input logic        xf_open,
-    input logic        xf_ready
+    input logic        xf_ready,
+    input logic        discard
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  wire [31:0] since_at = time_now_lo - start_at_less1 - 32'd1;
+  logic [31:0] time_prev_q;
+  logic [31:0] pending_at_prev_q;
+  logic        counted_q;  // local time counted by one into this cycle
+  logic [11:0] hold_cycles_q;
+
+  always_ff @(posedge clk) begin
+    time_prev_q       <= time_now_lo;
+    pending_at_prev_q <= pending_at_less1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q     <= 1'b0;
+      hold_cycles_q <= 12'd0;
+    end else begin
+      counted_q <= 1'b1;
+      if (!dly_hold || (time_now_lo != time_prev_q + 32'd1)) hold_cycles_q <= 12'd0;
+      else if (hold_cycles_q != 12'hFFF) hold_cycles_q <= hold_cycles_q + 12'd1;
+    end
+  end
+
+  wire        counting = counted_q && (time_now_lo == time_prev_q + 32'd1);
+  wire [31:0] since_slot = time_now_lo - slot_at_less1 - 32'd1;
+  wire [31:0] since_prev = time_now_lo - pending_at_prev_q - 32'd1;  // of the previous cycle's launch
 
   a_no_delay_frame_in_reset :
   assert property (@(posedge clk) !rst_n |-> !owd_eg_ready);
-  // A launch frame never enters the crossing before its cycle, and enters
-  // exactly at it when the crossing is free then.
+  // A launch frame enters the crossing between its cycle and 64 cycles
+  // after it, and exactly at it when the crossing is free then.
   a_launch_not_early :
-  assert property (start_valid && start_delay && start_launch |-> !since_at[31]);
+  assert property (start_valid && start_delay && start_launch |-> !since_slot[31]);
+  a_launch_not_late :
+  assert property (start_valid && start_delay && start_launch |-> since_slot <= 32'd64);
   a_launch_on_time :
-  assert property (go && !$past(go) && send && !in_frame && ts_room && xf_open && xf_ready |->
-      start_valid && start_delay);
-  a_hold :
-  assert property (dly_hold && !go |-> !start_valid);
+  assert property (go && !$past(go) && launch_send && !in_frame && ts_room && xf_open && xf_ready |->
+      start_valid && start_delay && start_launch);
+  // Nothing but the launch frame starts inside a hold, which covers the
+  // 2,048 cycles before the launch and the 64 after it, and no more.
+  a_hold_no_start :
+  assert property (dly_hold && start_valid |-> start_delay && start_launch);
+  a_hold_covers :
+  assert property ($past(pending) && counting && ($signed(since_prev) >= -32'sd2048) &&
+      ($signed(since_prev) <= 32'sd64) |-> dly_hold);
+  a_hold_inside :
+  assert property (dly_hold && counting |-> $past(pending) && ($signed(since_prev) >= -32'sd2048) &&
+      ($signed(since_prev) <= 32'sd64));
+  a_hold_length :
+  assert property (hold_cycles_q <= 12'd2113);
+  a_discard_alone :
+  assert property (discard |-> !(start_valid && start_delay));
 
   c_launch_exact :
-  cover property (start_valid && start_delay && start_launch && since_at == 32'd0);
+  cover property (start_valid && start_delay && start_launch && since_slot == 32'd0);
+  c_answer_after_hold :
+  cover property (dly_hold ##1 !dly_hold ##[0:16] (start_valid && start_delay && !start_launch));
 endmodule
 
 bind cqf_owd cqf_owd_chk u_owd_chk (
@@ -150,23 +273,41 @@ bind cqf_owd cqf_owd_chk u_owd_chk (
     .response_start  (frame_start && (frame_action == 8'h02)),
     .frame_start     (frame_start),
     .ts_push         (tx_owd_ts_valid),
-    .ts_room         (ts_in_ready)
+    .ts_room         (u_queues.ts_in_ready),
+    .launch_start        (launch_start),
+    .launch_begin        (begin_q),
+    .launch_scheduled    (u_launch.state_q == 3'd3),
+    .launch_grid         (u_launch.grid_q),
+    .hold_valid          (owd_hold_valid),
+    .hold_at             (owd_hold_at),
+    .state_write         (st_en && st_we),
+    .state_addr          (st_addr),
+    .state_data          (st_wdata),
+    .delay_begin         (state_q == 5'd10),
+    .t1_write            (st_en && st_we && st_wdata[80] && (state_q == 5'd4)),
+    .job_id              (id_q),
+    .job_gen             (gen_q),
+    .job_t1              (t1_q),
+    .job_ingress         (sof_q)
 );
 
 bind cqf_tx cqf_tx_dly_chk u_tx_dly_chk (
-    .clk           (clk_radio),
-    .rst_n         (rst_radio_n),
-    .time_now_lo   (time_now[31:0]),
-    .owd_eg_ready  (owd_eg_ready),
-    .start_valid   (u_store.start_valid),
-    .start_delay   (u_store.from_delay),
-    .start_launch  (u_dly.meta_out[32]),
-    .start_at_less1(u_dly.meta_out[31:0]),
-    .dly_hold      (dly_hold),
-    .go            (u_dly.go_q),
-    .send          (u_dly.dly_send),
-    .in_frame      (u_store.in_frame_q),
-    .ts_room       (u_store.ts_room),
-    .xf_open       (u_store.xf_open),
-    .xf_ready      (u_store.xf_ready)
+    .clk             (clk_radio),
+    .rst_n           (rst_radio_n),
+    .time_now_lo     (time_now[31:0]),
+    .owd_eg_ready    (owd_eg_ready),
+    .start_valid     (u_store.start_valid),
+    .start_delay     (u_store.from_delay),
+    .start_launch    (u_dly.dly_launch),
+    .slot_at_less1   (u_dly.slot_at_q),
+    .pending         (u_dly.pending),
+    .pending_at_less1(u_dly.pending_at),
+    .dly_hold        (dly_hold),
+    .go              (u_dly.go_q),
+    .launch_send     (u_dly.launch_send),
+    .in_frame        (u_store.in_frame_q),
+    .ts_room         (u_store.ts_room),
+    .xf_open         (u_store.xf_open),
+    .xf_ready        (u_store.xf_ready),
+    .discard         (dly_discard)
 );

@@ -41,7 +41,10 @@ module cqf_tx_chk (
     input logic        ts_valid,
     input logic        ts_taken,
     input logic        due_push,
-    input logic        due_room
+    input logic        due_room,
+    input logic        dly_hold,
+    input logic        frame_start,
+    input logic [ 5:0] frame_stream
 );
 
   // RADIO SIDE
@@ -110,6 +113,9 @@ module cqf_tx_chk (
   assert property (conv_valid == conv_expected);
   a_outstanding_limit :
   assert property (outstanding <= 8'd32);
+  // No uplink frame enters the crossing inside a delay launch hold.
+  a_hold_no_uplink :
+  assert property (dly_hold && frame_start |-> frame_stream == 6'd63);
 
   // No port takes a transfer while the logic behind it is in reset.
   a_no_job_in_reset :
@@ -210,5 +216,8 @@ bind cqf_tx cqf_tx_chk u_tx_chk (
     .ts_valid       (u_mac.ts_take),
     .ts_taken       (u_mac.xt_ready),
     .due_push       (u_mac.out_beat && u_mac.out_last_q && u_mac.out_live_q),
-    .due_room       (u_mac.due_in_ready)
+    .due_room       (u_mac.due_in_ready),
+    .dly_hold       (dly_hold),
+    .frame_start    (u_store.start_valid),
+    .frame_stream   (u_store.start_stream)
 );
