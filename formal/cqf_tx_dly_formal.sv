@@ -8,7 +8,9 @@ module cqf_tx_dly_formal (
     input logic        owd_eg_last,
     input logic        owd_eg_launch,
     input logic [31:0] owd_eg_at,
-    input logic        dly_ready
+    input logic        dly_ready,
+    input logic        owd_hold_valid,
+    input logic [31:0] owd_hold_at
 );
 
   // DESIGN
@@ -16,24 +18,30 @@ module cqf_tx_dly_formal (
   logic        dly_valid;
   logic [72:0] dly_beat;
   logic        dly_send;
+  logic        dly_launch;
   logic        dly_hold;
+  logic        dly_discard;
 
   cqf_tx_dly dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_now_lo  (time_now_lo),
-      .owd_eg_valid (owd_eg_valid),
-      .owd_eg_ready (owd_eg_ready),
-      .owd_eg_data  (owd_eg_data),
-      .owd_eg_keep  (owd_eg_keep),
-      .owd_eg_last  (owd_eg_last),
-      .owd_eg_launch(owd_eg_launch),
-      .owd_eg_at    (owd_eg_at),
-      .dly_valid    (dly_valid),
-      .dly_ready    (dly_ready),
-      .dly_beat     (dly_beat),
-      .dly_send     (dly_send),
-      .dly_hold     (dly_hold)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_now_lo   (time_now_lo),
+      .owd_eg_valid  (owd_eg_valid),
+      .owd_eg_ready  (owd_eg_ready),
+      .owd_eg_data   (owd_eg_data),
+      .owd_eg_keep   (owd_eg_keep),
+      .owd_eg_last   (owd_eg_last),
+      .owd_eg_launch (owd_eg_launch),
+      .owd_eg_at     (owd_eg_at),
+      .dly_valid     (dly_valid),
+      .dly_ready     (dly_ready),
+      .dly_beat      (dly_beat),
+      .dly_send      (dly_send),
+      .dly_launch    (dly_launch),
+      .dly_hold      (dly_hold),
+      .dly_discard   (dly_discard),
+      .owd_hold_valid(owd_hold_valid),
+      .owd_hold_at   (owd_hold_at)
   );
 
   // RESET AT START
@@ -45,79 +53,149 @@ module cqf_tx_dly_formal (
   end
 
   // ENVIRONMENT
-  // Local time counts by one. owd sends frames of eight beats with a launch
-  // time near local time, and the crossing writer takes beats only of a
-  // frame it may start or has started.
+  // Local time counts by one. owd sends frames of eight beats, flags a
+  // launch frame on its first beat, and announces it before with the same
+  // time until that beat is taken. Launch times lie near local time. The
+  // crossing writer takes beats only of a frame it may start or has started.
   logic [31:0] time_prev_q;
   logic [ 2:0] in_beat_q;
+  logic        in_launch_q;
   logic        out_frame_q;
+  logic        out_launch_q;
+  logic        hold_valid_q;
+  logic [31:0] hold_at_q;
+  logic        first_in;
+  logic        launch_in;
+  logic        launch_in_q;
+
+  assign first_in  = owd_eg_valid && owd_eg_ready && (in_beat_q == 3'd0);
+  assign launch_in = first_in && owd_eg_launch;
 
   always_ff @(posedge clk) time_prev_q <= time_now_lo;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_beat_q   <= 3'd0;
-      out_frame_q <= 1'b0;
+      in_beat_q    <= 3'd0;
+      in_launch_q  <= 1'b0;
+      out_frame_q  <= 1'b0;
+      out_launch_q <= 1'b0;
+      hold_valid_q <= 1'b0;
+      launch_in_q  <= 1'b0;
     end else begin
+      launch_in_q  <= launch_in;
       if (owd_eg_valid && owd_eg_ready) in_beat_q <= in_beat_q + 3'd1;
-      if (dly_valid && dly_ready) out_frame_q <= !dly_beat[72];
+      if (first_in) in_launch_q <= owd_eg_launch;
+      if (dly_valid && dly_ready) begin
+        out_frame_q  <= !dly_beat[72];
+        out_launch_q <= dly_launch;
+      end
+      hold_valid_q <= owd_hold_valid;
+      hold_at_q    <= owd_hold_at;
     end
   end
 
   always_comb begin
     if (started_q && rst_n) assume (time_now_lo == time_prev_q + 32'd1);
     assume (owd_eg_last == (in_beat_q == 3'd7));
-    assume ((owd_eg_at - time_now_lo + 32'h0010_0000) < 32'h0020_0000);
+    if (owd_eg_valid && in_beat_q != 3'd0) assume (!owd_eg_launch);
+    if (owd_eg_valid && owd_eg_launch) assume (owd_hold_valid && owd_eg_at == owd_hold_at);
+    if (hold_valid_q && rst_n) assume (owd_hold_at == hold_at_q);
+    if (hold_valid_q && !owd_hold_valid && rst_n) assume (launch_in_q);
+    if (owd_hold_valid) assume ((owd_hold_at - time_now_lo + 32'h0010_0000) < 32'h0020_0000);
     if (dly_ready) assume (out_frame_q || dly_send);
   end
 
   // PROPERTIES
-  // at is the head frame's launch time, kept less one in the queue.
-  logic        head_launch;
-  logic [31:0] head_at;
-  logic [31:0] since_at;
-  logic        popped_q;
+  // Times in the slot are kept less one.
+  logic [31:0] since_slot;
+  logic [31:0] since_prev;
+  logic [31:0] pending_at_prev_q;
+  logic        pending_prev_q;
+  logic        waiting_prev_q;
+  logic        launch_start;
+  logic        answer_start;
 
-  assign head_launch = dut.meta_valid && dut.meta_out[32];
-  assign head_at     = dut.meta_out[31:0] + 32'd1;
-  assign since_at    = time_now_lo - head_at;
+  assign since_slot   = time_now_lo - dut.slot_at_q - 32'd1;
+  assign since_prev   = time_now_lo - pending_at_prev_q - 32'd1;
+  assign launch_start = dly_valid && dly_ready && dly_launch && !out_frame_q;
+  assign answer_start = dly_valid && dly_ready && !dly_launch && !out_frame_q;
 
-  // The compares are registered, so a head is judged from its second cycle.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) popped_q <= 1'b1;
-    else popped_q <= dut.beat_out_last || !dut.meta_valid;
+    if (!rst_n) begin
+      pending_prev_q <= 1'b0;
+      waiting_prev_q <= 1'b0;
+    end else begin
+      pending_prev_q <= dut.pending;
+      waiting_prev_q <= dut.slot_waiting;
+    end
   end
+
+  always_ff @(posedge clk) pending_at_prev_q <= dut.pending_at;
 
   // A launch frame leaves within 2^23 cycles of its time, which keeps the
   // signed compares away from their wrap.
   always_comb begin
-    if (head_launch) assume ((since_at + 32'h0080_0000) < 32'h0100_0000);
+    if (dut.slot_held_q) assume ((since_slot + 32'h0080_0000) < 32'h0100_0000);
   end
 
   always_ff @(posedge clk) begin
     if (rst_n && started_q) begin
       // queue bookkeeping, which the induction needs
-      a_meta_count : assert (dut.u_meta.count_q <= 3'd4);
-      a_meta_ptrs : assert ((dut.u_meta.wr_ptr_q - dut.u_meta.rd_ptr_q) == dut.u_meta.count_q[1:0]);
-      // never early
-      a_not_early : assert (!(dly_send && head_launch) || !since_at[31]);
-      // on time at the exact cycle
-      a_on_time : assert (!(head_launch && since_at == 32'd0 && dut.whole_q != 3'd0 && !popped_q) || dly_send);
-      // never later than 64 cycles after it, and a late head is dropped
-      a_not_late : assert (!(dly_send && head_launch) || since_at[31] || (since_at <= 32'd64));
-      a_out_frame : assert (out_frame_q == dut.head_out_q);
-      a_discard_alone : assert (!(dut.discard_q && dut.head_out_q));
-      a_late : assert (!(dut.late_q || dut.discard_q) || (head_launch && !since_at[31] && (since_at > 32'd64)));
-      // the hold covers the 4,096 cycles before the launch
-      a_hold : assert (!(head_launch && !popped_q && (since_at[31] && since_at >= 32'hFFFF_F000)) || dly_hold);
+      a_slot_count : assert (dut.u_slot.count_q <= 4'd8);
+      a_slot_ptrs : assert ((dut.u_slot.wr_ptr_q - dut.u_slot.rd_ptr_q) == dut.u_slot.count_q[2:0]);
+      a_ans_count : assert (dut.u_answers.count_q <= 6'd32);
+      a_ans_ptrs : assert ((dut.u_answers.wr_ptr_q - dut.u_answers.rd_ptr_q) == dut.u_answers.count_q[4:0]);
+      a_in_frame : assert (dut.in_frame_q == (in_beat_q != 3'd0));
+      a_in_lane : assert (!dut.in_frame_q || (dut.in_launch_q == in_launch_q));
+      a_out_frame : assert (out_frame_q == dut.out_frame_q);
+      a_out_lane : assert (!out_frame_q || (out_launch_q == dut.out_launch_q));
+      a_started : assert (dut.slot_started_q == (out_frame_q && out_launch_q));
+      a_started_held : assert (!dut.slot_started_q || dut.slot_whole_q);
+      a_discard_alone : assert (!(dut.discard_q && dut.slot_started_q));
+      a_discard_held : assert (!dut.discard_q || dut.slot_held_q);
+      a_whole_held : assert (!dut.slot_whole_q || dut.slot_held_q);
+      a_slot_empty : assert (dut.slot_held_q || dut.u_slot.count_q == 4'd0);
+      a_slot_filling : assert (!(dut.slot_held_q && !dut.slot_whole_q) ||
+          (dut.in_frame_q && dut.in_launch_q && dut.u_slot.count_q == {1'b0, in_beat_q}));
+      a_slot_whole : assert (!(dut.slot_whole_q && !dut.slot_started_q && !dut.discard_q) ||
+          dut.u_slot.count_q == 4'd8);
+      a_slot_in_frame : assert (!(dut.in_frame_q && dut.in_launch_q) || (dut.slot_held_q && !dut.slot_whole_q));
+      a_late : assert (!(dut.late_q || dut.discard_q) || (!since_slot[31] && (since_slot > 32'd64)));
+      // never early, never more than 64 cycles late, on time at the exact cycle
+      a_not_early : assert (!launch_start || !since_slot[31]);
+      a_not_late : assert (!launch_start || (since_slot <= 32'd64));
+      a_on_time : assert (!(waiting_prev_q && dut.slot_held_q && dut.slot_whole_q &&
+          since_slot == 32'd0) || dut.launch_send);
+      // the hold covers the 2,048 cycles before the launch and the 64 after,
+      // no more, and no answer starts inside it
+      a_hold_covers : assert (!(pending_prev_q && ($signed(since_prev) >= -32'sd2048) &&
+          ($signed(since_prev) <= 32'sd64)) || dly_hold);
+      a_hold_inside : assert (!dly_hold || (pending_prev_q && ($signed(since_prev) >= -32'sd2048) &&
+          ($signed(since_prev) <= 32'sd64)));
+      a_answer_not_held : assert (!answer_start || !dly_hold);
+      a_discard_no_start : assert (!dly_discard || !(answer_start || launch_start));
+    end
+  end
+
+  // The slot holds one frame, whose last beat is the entry before the
+  // write pointer once the frame is whole, and no valid entry is last before.
+  always_ff @(posedge clk) begin
+    if (rst_n && started_q) begin
+      for (int k = 0; k < 8; k++) begin
+        if (k < dut.u_slot.count_q) begin
+          assert (dut.u_slot.mem[dut.u_slot.rd_ptr_q+3'(k)][72] ==
+              (dut.slot_whole_q && (dut.u_slot.rd_ptr_q + 3'(k) == dut.u_slot.wr_ptr_q - 3'd1)));
+        end
+      end
     end
   end
 
   // COVER
   always_ff @(posedge clk) begin
     if (rst_n && started_q) begin
-      c_launch : cover (dly_send && head_launch && since_at == 32'd0);
-      c_two : cover (dly_send && head_launch && dut.whole_q == 3'd2);
+      c_launch : cover (launch_start && since_slot == 32'd0);
+      c_answer_then_launch : cover (launch_start && dut.ans_whole_q == 3'd1);
+      c_hold_announced : cover (dly_hold && !dut.slot_held_q);
     end
   end
 
