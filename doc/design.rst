@@ -894,43 +894,57 @@ converter never needs backpressure.
 Delay frames
 ~~~~~~~~~~~~
 
-``cqf_tx_dly`` holds up to four delay frames (32 beats) and, per frame, the
-launch flag and ``owd_eg_at - 1``. A first beat is taken only with room for
-its frame's entry, since the head frame's beats leave ahead of its entry
-and the beat queue can free room for a fifth frame while four entries are
-held. Between frames the writer of the crossing takes the head delay frame
-whenever it is whole and either has no launch or its launch is due, so
-delay frames go ahead of every stored uplink frame. A launch is due from
-the cycle whose local time is ``owd_eg_at``. Both launch compares are
-registered, which is why the time is kept less one. While the head frame
-has a launch less than 4,097 cycles ahead, no stored frame starts. A launch
-frame that arrives with its time already past goes at once.
+``cqf_tx_dly`` keeps delay frames in two lanes. Answers go into a beat
+queue of 32 beats (four frames) in the order owd built them. A frame
+flagged ``owd_eg_launch`` goes into the launch slot, an 8-beat queue that
+holds one frame and takes a first beat only when empty, with
+``owd_eg_at - 1`` beside it. Between frames the writer of the crossing
+takes the launch frame once it is whole and due, and otherwise the head
+answer once it is whole and no hold is on, so both lanes go ahead of every
+stored uplink frame. ``dly_launch`` tells which lane is offered.
 
-A launch frame that has not entered the crossing when local time reaches
-``owd_eg_at + 64`` is read out of the queue and dropped, since its ``t1``
-no longer matches the cycle it would leave. The compare is registered like
-the others, and the frame is not offered from that cycle on. The drop pushes
-a lost entry into the tag queue of ``cqf_tx_dts``, so owd gets its report
-in order, and adds one to the ``TX_LOST`` count in ``cqf_tx_ts``.
+owd announces each launch on ``owd_hold_valid`` and ``owd_hold_at`` about
+70 cycles after the start, long before the Request is built, and drops the
+announcement the cycle after the Request's first beat is taken. The
+announcement is registered, so it overlaps the slot by a cycle. A launch is
+pending while it is announced or its frame waits in the slot. All launch
+compares are registered, which is why the times are kept less one:
+
+- ``dly_hold`` is asserted from ``at - 2,048`` to ``at + 64`` while a
+  launch is pending. It stops stored frames and answers alike, so the
+  egress is idle at the launch. A 9,000-byte frame takes about 1,420 cycles
+  at the MAC, so a frame started just before the hold has left by the
+  launch.
+- The slot frame is due from the cycle whose local time is ``at``, and a
+  frame that arrives with its time already past goes at once.
+- A slot frame that has not entered the crossing when local time passes
+  ``at + 64`` is read out and dropped, since its ``t1`` no longer matches
+  the cycle it would leave. The drop pushes a lost entry into the tag queue
+  of ``cqf_tx_dts``, so owd gets its report, and adds one to the
+  ``TX_LOST`` count in ``cqf_tx_ts``. No answer starts in the cycle of a
+  drop, because the tag queue takes one entry a cycle.
 
 A delay frame carries stream code 63 (mu 3, never a real stream) in the
 outstanding table, so ``cqf_tx_ts`` counts no ``UL_SENT`` or ``UL_LATE``
 for it and queues no event bundle when it has nothing else to count. Its
 matched timestamp is pushed with its tag to ``cqf_tx_dts``, which also
-keeps the tags of the delay frames started. The head tag is resolved once
-it has left the outstanding table, and is reported on ``tx_owd_ts_*`` with
-its timestamp if the pushed head matches it, and as lost otherwise. A
-crossing close empties the table, so every delay tag in it is reported
-lost. Both queues hold 8 entries, the most delay frames owd keeps out.
+keeps the tags of the delay frames started, each with its lane. The head
+tag is resolved once it has left the outstanding table, and is reported on
+``tx_owd_ts_*`` with its timestamp if the pushed head matches it, and as
+lost otherwise, with ``tx_owd_ts_launch`` giving the lane. A crossing close
+empties the table, so every delay tag in it is reported lost. Both queues
+hold 8 entries, the most delay frames owd keeps out.
 
 ``formal/cqf_tx_dly.sby`` proves on ``cqf_tx_dly`` by k-induction of depth
 12, with local time counting by one, that a launch frame is never offered
 before its cycle or more than 64 cycles after it, is offered at that cycle
-when it is whole by then, and that the hold covers the 4,096 cycles before
-it. The proof assumes a
-launch time within 2^23 cycles of local time, away from the wrap of the
-signed compares. Its cover task reaches a launch at its cycle and two whole
-frames waiting.
+when it is whole by then, that the hold is on exactly from 2,048 cycles
+before a pending launch to 64 cycles after it, and that no answer starts in
+a hold or in the cycle of a drop. The proof assumes a launch time within
+2^23 cycles of local time, away from the wrap of the signed compares, and
+an announcement that holds its time until the launch frame's first beat.
+Its cover task reaches a launch at its cycle, a launch passing a waiting
+answer, and a hold before the frame has come.
 
 Resets
 ~~~~~~
@@ -958,7 +972,7 @@ Checks
 ~~~~~~
 
 ``dv/checkers/cqf_tx_chk.sv`` holds the concurrent assertions: the egress
-hold, stability of ``tx_pkt_*``, ``tx_ev_*`` and ``mac_tx_*``, no idle cycle
+hold, no uplink frame inside a delay launch hold, stability of ``tx_pkt_*``, ``tx_ev_*`` and ``mac_tx_*``, no idle cycle
 inside a frame toward the MAC, tags in order, one pop per job, the
 in-progress limit, and the room of every internal queue.
 ``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
@@ -981,11 +995,12 @@ Frame port (owd to tx): ``owd_eg_valid``, ``owd_eg_ready``,
 ``owd_eg_data[63:0]``, ``owd_eg_keep[7:0]``, ``owd_eg_last`` (the whole
 frame, padded to 60 bytes), with ``owd_eg_launch`` and ``owd_eg_at[31:0]``
 on the first beat: when ``launch`` is set the frame must enter the egress
-crossing at the cycle whose low 32 bits of local time equal ``at``, and tx
-starts no other frame from ``at - 4,096``, or from the frame's arrival if
-that is later, until then. Timestamp port (tx to
-owd): ``tx_owd_ts_valid``, ``tx_owd_ts_lost``, ``tx_owd_ts[79:0]``, one
-per delay frame, in order.
+crossing at the cycle whose low 32 bits of local time equal ``at``. Hold
+port (owd to tx): ``owd_hold_valid`` and ``owd_hold_at[31:0]`` announce
+that launch until its first beat is taken, and tx starts no other frame
+from ``at - 2,048`` to the launch. Timestamp port (tx to owd):
+``tx_owd_ts_valid``, ``tx_owd_ts_lost``, ``tx_owd_ts[79:0]`` and
+``tx_owd_ts_launch``, one per delay frame, in the order the frames started.
 
 .. list-table:: Register side port
    :header-rows: 1
@@ -1003,9 +1018,14 @@ per delay frame, in order.
      - the start queue can take one more ``DM_START``
 
 We keep owd small because delay messages are rare. It handles one job at a
-time in a state machine, in this priority: a returned egress timestamp, a
-parsed message, a ``DM_START``. A job starts only with room for two events
-and, if it may send a frame, with fewer than 8 frames out in tx.
+time in a state machine, and no job is longer than about 45 cycles (a
+delay update, most of it the shift-add loop). Between jobs it takes, in
+this order: a drop count, a one-step Request whose launch has been
+scheduled, the head start, a returned egress timestamp, a parsed message.
+A job starts only with room for two events. A job that builds a frame
+(a Response, a Request with Follow_Up, a Follow_Up, a one-step Request)
+also waits for the frame builder and for fewer than 8 frames out in tx,
+and other jobs go ahead of it meanwhile.
 
 ``win_dl_ready`` is high from the cycle after reset, because win shares one
 bus from rx with the U-plane and a stalled delay message would overflow the
@@ -1022,6 +1042,12 @@ of any job.
      - Contents
    * - ``cqf_owd_parse``
      - the 20 bytes of fields, the format checks, one record per message
+   * - ``cqf_owd_launch``
+     - launch cycle, spacing and ``t1`` of one-step Requests, the hold
+       announcement
+   * - ``cqf_owd_queues``
+     - the start queue, the timestamp queue, the frames out of each lane
+       and the event queue
    * - ``cqf_owd_div``
      - restoring divider, 64 by 32 bits, one bit per cycle
    * - ``cqf_owd_frame``
@@ -1029,48 +1055,96 @@ of any job.
    * - ``cqf_owd_res``
      - results RAM, its update and the register side port
    * - ``cqf_owd``
-     - job state machine, per-id state, queues, arithmetic
+     - job state machine, per-id state, kept Responses, delay arithmetic
 
-- Per-id state sits in a ``cqf_ram_sp`` of 256 by 86 bits (``t1``, a known
-  bit, the waiting bit and a 4-bit generation). The generation goes up with
-  every start and is kept with the frame in the outstanding queue, so an
-  egress timestamp of a replaced Request is ignored. A lost report for the
-  current Request clears the waiting bit. Every start sends one
-  Request and waits for room among the 8 frames out, so at most 8
-  generations of an id are out and 4 bits never repeat one among them.
-- Results sit in a second ``cqf_ram_sp`` of 256 by 128 bits (last, minimum,
+Starts
+~~~~~~
+
+``DM_START`` pulses and Remote Requests share one start queue. owd tells
+csr whether it has room for a fourth start, counting a pulse not yet
+pushed, and csr judges a write at its setup phase and gives it
+``pslverr`` when full. A Remote Request is judged when its message is
+taken and counts ``DELAY_DROP`` when four wait. It is pushed a cycle later
+if a pulse takes the queue's write that cycle. Because a write is judged
+two cycles before its pulse lands, a Remote Request judged in between can
+make a fifth entry, so the queue has eight places.
+
+The head start is taken when it may go. A two-step start needs room for
+its Request. A one-step start needs ``cqf_owd_launch`` idle, which it is
+once local time has passed the previous launch plus 64 cycles, by when that
+Request has started or been dropped in tx. Taking a start writes the id's
+new generation and waiting bit, and counts ``DM_UNMATCHED`` for a kept
+Response of the measurement it replaces.
+
+Launch schedule
+~~~~~~~~~~~~~~~
+
+``cqf_owd_launch`` schedules one launch at a time. The grid step is
+``q = (start + 5,631) div 1,536`` (the first grid cycle at least 4,096
+cycles after the start), raised to ``m_prev + 11`` when it falls short, and
+the launch cycle is ``m * 1,536``, formed as two shifted adds. The lead of
+4,096 cycles leaves the announcement about 2,000 cycles of margin ahead of
+the hold, even for a Remote Request of 9,000 bytes whose start is its SOF
+and which is taken after its last beat. The spacing of 11 grid steps
+(16,896 cycles) keeps the holds of back-to-back measurements apart, so
+the egress loses at most 2,113 cycles in any 16,384 to delay measurement.
+``t1`` is ``m div 320,000`` seconds and ``(m mod 320,000) * 3,125``
+nanoseconds, since 320,000 grid steps make one second. The divisions go
+through its own ``cqf_owd_div`` and the product through a 12-step
+shift-add loop, in about 150 cycles. The start is the cycle of the write's
+access phase for ``DM_START``, and the SOF cycle (``CQF_MH_ARRIVAL``) for
+a Remote Request. The Request is built as soon as ``t1`` is known, well
+before the hold, and waits in the slot of ``cqf_tx_dly``.
+
+Per-id state and matching
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Per-id state sits in a ``cqf_ram_sp`` of 256 by 87 bits (``t1``, a known
+  bit, the waiting bit, a 4-bit generation and a kept bit). The generation
+  goes up with every start and is kept with the frame in its lane's
+  outstanding queue, so an egress timestamp of a replaced Request is
+  ignored. A lost report for the current Request clears the waiting bit.
+  Every start sends one Request and waits for room among the 8 frames out
+  in both lanes, so at most 8 generations of an id are out and 4 bits never
+  repeat one among them.
+- A Response that comes before its Request's egress timestamp is kept in a
+  second ``cqf_ram_sp`` of 256 by 224 bits (ingress time, ``t2`` and
+  ``tCV2``), one per id, read together with the state. When the timestamp
+  comes back the kept Response is judged, and when the report is lost or a
+  new start is taken it counts ``DM_UNMATCHED``.
+- A Response counts only when its ingress time is later than ``t1``
+  (seconds as a 48-bit signed difference, then nanoseconds). A Response to
+  a replaced Request that comes in before the new Request has left
+  therefore never records a delay against the new ``t1``. One that comes in
+  after it cannot be told from the new Request's own Response by the
+  message alone.
+- Results sit in a third ``cqf_ram_sp`` of 256 by 128 bits (last, minimum,
   maximum, count). The side port uses it in any cycle where the state
   machine does not, which is all but two cycles of a delay update.
-- Both RAMs are cleared in 256 cycles after reset. No message is taken
-  before that, and result reads answer 0.
+- The state RAM and the results are cleared in 256 cycles after reset. No
+  message is taken before that, and result reads answer 0.
 - ``t2`` is the SOF time plus ``DM_RX_DELAY``, corrected by one second a
   cycle until the nanoseconds are in range (at most three steps).
-- The launch cycle is ``m * 1,536`` with ``m = (start + 3,583) div 1,536``.
-  ``t1`` is ``m div 320,000`` seconds and ``(m mod 320,000) * 3,125``
-  nanoseconds, since 320,000 grid steps make one second. The two divisions
-  go through ``cqf_owd_div`` and the products through a shift-add loop, in
-  about 170 cycles. The start is the cycle of the write's access phase
-  for ``DM_START``, and the SOF cycle (``CQF_MH_ARRIVAL``) for a Remote
-  Request.
 - The delay is formed in 64 bits: the seconds difference times 10^9 in the
   shift-add loop (30 cycles), plus the nanoseconds difference, shifted up 16
   bits, minus ``tCV2`` and ``DM_REQ_COMP``. The result keeps bits [47:16],
   and minimum and maximum compare them as signed.
-- ``DM_START`` writes wait in a 4-entry queue. owd tells csr whether it has
-  room, counting a pulse not yet pushed, and csr judges a write at its setup
-  phase and gives it ``pslverr`` when full. Holding ``pready`` instead would
-  not be bounded, since the queue can stay full until a launch.
 
-The launch frame reaches tx about 200 cycles after the start, and tx holds
-every other frame from then on, which meets the 512 cycles of the
-specification, because the launch is at most 3,583 cycles after the
-start, so ``at - 4,096`` is always before the frame arrives.
+Checks
+~~~~~~
 
 ``dv/checkers/cqf_owd_chk.sv`` checks the handshakes, the frame length and
-keep, one Response per Request within 8 cycles, the side port bound, and
-in tx that a launch frame never enters the crossing early, enters exactly
-at its cycle when the crossing is free, and that no other frame starts
-during the hold.
+keep, one Response per Request within 8 cycles, and the side port bound.
+It rebuilds every launch cycle in 64 bits and checks that it is the first
+grid cycle at least 4,096 cycles after its start and 16,384 after the
+previous launch, and that the frame and the announcement carry it. It keeps
+a shadow of the per-id state and checks that every delay is formed from
+the ``t1`` held for its id, of a Response that came in after it, and that
+a ``t1`` is written only for the id's current generation. Bound into tx,
+it checks that a launch frame enters the crossing between its cycle and 64
+cycles after, exactly at its cycle when the crossing is free, that the
+hold is on exactly over its window and never longer than 2,113 cycles, and
+that nothing but the launch frame starts in it.
 
 Registers (``cqf_csr``)
 -----------------------

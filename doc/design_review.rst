@@ -163,8 +163,11 @@ sections of ``interface.rst`` and ``design.rst``.
    * - filterIndex is not carried from the C-plane, so PRACH data goes out
        with filterIndex 0.
      - high
-     - None yet; listed as a known issue.
-     - not covered
+     - One-step launches are at least 11 grid steps (16,896 cycles) apart,
+       and the hold runs only from 2,048 cycles before the launch until the
+       Request starts or 64 cycles after the launch.
+     - ``cqf_tx_dly.sby`` (hold window), launch assertions in
+       ``cqf_owd_chk.sv``; no test runs measurements beside uplink load
    * - PRACH sections share the default stream with PUSCH, so a PRACH
        section overlapping a PUSCH one in PRB is rejected, and a PRACH
        packet after the FFT packet of the same symbol is dropped as not
@@ -241,15 +244,19 @@ from the requirements, the plan and the delay sections of
    * - One-step launches started every 1,536 cycles chain their egress
        holds, so uplink frames wait past Ta3 and the EDF margin fails.
      - high
-     - None yet; listed as a known issue.
-     - not covered
+     - One-step launches are at least 11 grid steps (16,896 cycles) apart,
+       and the hold runs only from 2,048 cycles before the launch until the
+       Request starts or 64 cycles after the launch.
+     - ``cqf_tx_dly.sby`` (hold window), launch assertions in
+       ``cqf_owd_chk.sv``; no test runs measurements beside uplink load
    * - A launch frame waiting for its cycle fills owd's frame queue, owd
        stops taking delay messages, the rx bus stalls and the ingress
        overflows under downlink load.
      - high
-     - owd never holds up the delay message path: behind a waiting launch
-       frame four answers queue, one more message waits, and later
-       messages are dropped and counted ``DELAY_DROP``.
+     - owd never holds up the delay message path, and a launch frame waits
+       in a slot of its own in tx, so answers pass it outside the hold.
+       Messages are dropped and counted ``DELAY_DROP`` only while the one
+       waiting place is taken.
      - ``dm_busy``
    * - A launch frame that reaches tx after its launch cycle is sent late
        with the old t1.
@@ -267,8 +274,9 @@ from the requirements, the plan and the delay sections of
    * - A Response that comes back before its Request's egress timestamp
        is counted unmatched, which a short link can do every time.
      - medium
-     - None yet; the specification states it, listed as a known issue.
-     - ``dm_errors``
+     - The Response is kept, one per id, and judged when the timestamp
+       comes back.
+     - ``dm_errors``, ``c_delay_from_kept`` in ``cqf_owd_chk.sv``
    * - ``DM_START`` writes that find the 4-entry queue full are lost
        without a trace.
      - medium
@@ -277,6 +285,8 @@ from the requirements, the plan and the delay sections of
    * - A second start of a waiting id can match the first Request's
        Response and record a short delay.
      - medium
-     - None; the specification's replace rule allows it, and the
-       known-issues list says so.
-     - not covered
+     - A Response counts only if it came in after its Request's egress
+       time. One that comes in after the new Request has left still counts,
+       which the known-issues list says.
+     - ``a_delay_after_t1`` and ``a_delay_current_t1`` in
+       ``cqf_owd_chk.sv``
