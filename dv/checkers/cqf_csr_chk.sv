@@ -15,7 +15,10 @@ module cqf_csr_chk (
     input logic [71:0] ev_inc,
     input logic [ 6:0] irq_status,
     input logic [ 6:0] irq_enable,
-    input logic        irq
+    input logic        irq,
+    input logic        epoch_stb,
+    input logic        dm_start_valid,
+    input logic        dm_req_valid
 );
 
   default clocking cb @(posedge clk);
@@ -72,6 +75,11 @@ module cqf_csr_chk (
   a_irq_level :
   assert property (irq == $past(|(irq_status & irq_enable)));
 
+  // QUIET IN RESET
+  // Checked from the second edge in reset, because the state is arbitrary until the first edge has applied it
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !epoch_stb && !dm_start_valid && !dm_req_valid);
+
 endmodule
 
 module cqf_csr_wset_chk (
@@ -124,7 +132,10 @@ bind cqf_csr cqf_csr_chk u_csr_chk (
              time_ev_inc, rx_ev_inc}),
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
-    .irq(irq)
+    .irq(irq),
+    .epoch_stb(cfg_epoch_stb),
+    .dm_start_valid(csr_dm_start_valid),
+    .dm_req_valid(csr_dm_req_valid)
 );
 
 bind cqf_csr_wset cqf_csr_wset_chk u_wset_chk (
