@@ -2,38 +2,27 @@
 # Runs every mutant of mutants.tsv on its own copy of the tree: run.sh [ID...]
 # (run.sh --one ID runs a single one and appends its verdict)
 # A mutant is killed when its test fails (the cycle watchdog counts); a build
-# error is no kill and fails the run, as does a survivor listed neither in
-# waived.tsv nor, as a known issue still to be closed, in known_survivors.tsv.
+# error is no kill and fails the run. A survivor must be listed in waived.tsv,
+# in proved.tsv, whose equivalence proofs are then run and must pass, or, as
+# a known issue still to be closed, in known_survivors.tsv.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waived=$root/dv/mutants/waived.tsv
 known=$root/dv/mutants/known_survivors.tsv
+proved=$root/dv/mutants/proved.tsv
 out=$root/build/mutants
 mkdir -p "$out"
 
 run_one() {
   id=$1
   row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
-  file=$(echo "$row" | cut -f2)
-  line=$(echo "$row" | cut -f3)
-  old=$(echo "$row" | cut -f5)
-  new=$(echo "$row" | cut -f6)
   test=$(echo "$row" | cut -f7)
   copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && tar cf - rtl dv tools Makefile) | (cd "$copy" && tar xf -)
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(1)
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 "$root/dv/mutants/apply.py" "$table" "$id" "$copy"; then
     echo "$id gone" >>"$out/results.txt"
     return
   fi
@@ -67,12 +56,15 @@ echo "$ids" | tr ' ' '\n' | grep . | xargs -P "${JOBS:-4}" -n 1 "$0" --one
 
 sort "$out/results.txt"
 status=0
+to_prove=""
 while read -r id verdict; do
   case $verdict in
     killed) ;;
     survived)
       if grep -q "^$id	" "$waived" 2>/dev/null; then
         echo "$id waived"
+      elif grep -q "^$id	" "$proved" 2>/dev/null; then
+        to_prove="$to_prove $id"
       elif grep -q "^$id	" "$known" 2>/dev/null; then
         echo "$id known survivor, listed as a known issue"
       else
@@ -83,4 +75,25 @@ while read -r id verdict; do
   esac
 done <"$out/results.txt"
 [ "$(wc -l <"$out/results.txt")" -eq "$(echo "$ids" | wc -w)" ] || status=1
+
+# EQUIVALENCE PROOFS
+proofs_passed=0
+if [ -n "$to_prove" ]; then
+  # shellcheck disable=SC2086
+  BUILD_DIR=$out "$root/formal/equiv/run.sh" $to_prove >"$out/equiv.txt" 2>&1 || status=1
+  cat "$out/equiv.txt"
+  for id in $to_prove; do
+    if grep -q "^PASS $id equal" "$out/equiv.txt"; then
+      proofs_passed=$((proofs_passed + 1))
+    else
+      status=1
+    fi
+  done
+fi
+
+count() { grep -c " $1\$" "$out/results.txt"; }
+survived=$(count survived)
+waived_count=$(for id in $(grep -v '^#' "$waived" | cut -f1); do grep -x "$id survived" "$out/results.txt"; done | wc -l)
+echo "$(wc -l <"$out/results.txt") run: $(count killed) killed, $waived_count waived, $proofs_passed proved" \
+  "equivalent, $((survived - waived_count - proofs_passed)) other survivors"
 exit $status
