@@ -12,15 +12,20 @@
 #define NS_PER_SECOND 1000000000ll
 #define SECONDS_MASK 0xFFFFFFFFFFFFull
 #define LAUNCH_GRID 1536u
-#define LAUNCH_GAP 2048u
+#define LAUNCH_GAP 4096u
+#define LAUNCH_SPACING (11u * LAUNCH_GRID) /* from one one-step launch cycle to the next, at least */
 #define LAUNCH_SLACK 64u
-#define LAUNCH_QUIET 512u /* after the start, the egress takes no new frame until the launch */
-#define REMOTE_START_SLACK 1536u /* a Remote Request starts its measurement within this after its frame ends */
+#define LAUNCH_HOLD 2048u /* before the launch, the egress starts no other frame */
+#define CROSSING_LAG 64u  /* from entering the egress crossing to the first beat at the MAC, at most */
 #define SETTLE 1024u             /* events closer than this may reach the design in either order */
-#define HELD_FRAMES 4u           /* answers behind a waiting launch frame, three queued in tx and one being built */
-#define HELD_SETTLE 600u         /* the held frames leave within this after the launch */
 #define PRESENT_SETTLE 200u      /* from entering the crossing to the model seeing the frame */
+#define ANSWER_BOUND 2048u       /* an answer leaves within this of its cause, one uplink frame and owd's work */
 #define START_QUEUE 4
+#define START_TAKE 128u /* a start is taken within this once it may be, behind the job in progress */
+#define START_HISTORY 64
+#define HOLDS 16
+#define HELD_ANSWERS 5   /* four in the egress and one built */
+#define HOLD_EDGE 300u   /* a message this close to a hold edge may fall either side */
 
 enum { ACT_REQUEST, ACT_REQUEST_FOLLOW_UP, ACT_RESPONSE, ACT_REMOTE, ACT_REMOTE_FOLLOW_UP, ACT_FOLLOW_UP };
 
@@ -34,10 +39,11 @@ typedef struct {
   uint8_t bytes[CQM_MIN_FRAME + 8];
   int length;
   int stamp_at;       /* first byte of the timeStamp */
-  int one_step;       /* timeStamp is t1 of a launch cycle the model only bounds */
+  int one_step;       /* timeStamp is t1 of its launch cycle */
   uint64_t launch[2]; /* first and last launch cycle allowed */
-  uint64_t quiet;     /* from here to the launch no other frame starts */
   uint64_t earliest;
+  int answer;         /* leaves as soon as the egress is free */
+  uint64_t cause;     /* latest cycle the event that makes the answer can come */
   char belief[512];
 } expected_t;
 
@@ -45,17 +51,30 @@ typedef struct {
   int action, id;
   ptp_t stamp;
   int64_t compensation;
-  uint64_t end;
+  ptp_t ingress;
+  uint64_t arrival, end;
 } received_t;
 
 typedef struct {
   int waiting, generation;
   int stamped;
   ptp_t t1;
-  uint64_t stamped_at;
-  int unmatched; /* a Response came before the stamp */
-  uint64_t unmatched_at;
+  int kept; /* a Response came before the stamp */
+  received_t early;
 } measurement_t;
+
+typedef struct {
+  uint64_t launch;
+  int made;    /* answers made inside the hold */
+  int stalled; /* a Request waits for room for its answer */
+} hold_t;
+
+typedef struct {
+  int id, two_step, remote;
+  uint64_t arrived;
+  uint64_t taken[2]; /* earliest and latest cycle it is taken */
+  uint64_t launch;
+} pending_start_t;
 
 typedef struct {
   int32_t last, minimum, maximum;
@@ -76,18 +95,23 @@ static struct {
   int response_seen[DM_IDS];
   uint64_t starts[DM_STARTS];
   int start_count;
-  uint64_t hold_from, hold_until; /* a launch frame waits at the head of the egress */
-  unsigned held;                  /* answers behind it, and one message waiting for owd */
-  int held_starts;                /* DM_START writes queued while owd is stuck behind it */
+  uint64_t last_launch; /* of the previous one-step start */
+  int launched;
+  pending_start_t pending[START_HISTORY];
+  int start_head, start_tail;
+  hold_t holds[HOLDS];
+  int hold_count;
   int errors;
 } dm;
 
 /* COVER POINTS */
-#define DM_COVER_LIST(X)                                                                              \
-  X(DM_RESPONSE_CARRY) X(DM_RESPONSE_BORROW) X(DM_RESPONSE_VLAN) X(DM_FOLLOW_UP_IN) X(DM_START_ONE)   \
-  X(DM_START_TWO) X(DM_REMOTE_ONE) X(DM_REMOTE_TWO) X(DM_FOLLOW_UP_OUT) X(DM_MATCHED) X(DM_NEW_MIN)   \
-  X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_EARLY) X(DM_DROP_SHORT) \
-  X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_DROP_BUSY) X(DM_LAUNCH_DROPPED) X(DM_START_FULL)
+#define DM_COVER_LIST(X)                                                                            \
+  X(DM_RESPONSE_CARRY) X(DM_RESPONSE_BORROW) X(DM_RESPONSE_VLAN) X(DM_FOLLOW_UP_IN) X(DM_START_ONE) \
+  X(DM_START_TWO) X(DM_REMOTE_ONE) X(DM_REMOTE_TWO) X(DM_FOLLOW_UP_OUT) X(DM_MATCHED) X(DM_NEW_MIN) \
+  X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_AFTER)                \
+  X(DM_DROP_SHORT) X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_LAUNCH_DROPPED)           \
+  X(DM_START_FULL) X(DM_LAUNCH_SPACED) X(DM_ANSWER_IN_WAIT) X(DM_EARLY_KEPT) X(DM_EARLY_LOST)       \
+  X(DM_REMOTE_FULL) X(DM_SECOND_KEPT) X(DM_BEFORE_T1) X(DM_DROP_BUSY)
 #define DM_COVER_ENUM(name) COVER_##name,
 #define DM_COVER_NAME(name) #name,
 enum { DM_COVER_LIST(DM_COVER_ENUM) DM_COVER_POINTS };
@@ -228,90 +252,149 @@ static expected_t *expect(int action, int id, ptp_t stamp, uint64_t compensation
 }
 
 /* INITIATOR */
-static void start(int id, int two_step, uint64_t first, uint64_t last, int remote) {
-  measurement_t *measurement = &dm.measurement[id];
+
+/* Starts wait in one queue and are taken in order, a one-step start only once
+   the Request before it has started toward the MAC */
+static int starts_waiting(uint64_t t, int late) {
+  int waiting = 0, first = dm.start_tail > START_HISTORY ? dm.start_tail - START_HISTORY : 0;
+  for (int i = first; i < dm.start_tail; i++) {
+    const pending_start_t *p = &dm.pending[i % START_HISTORY];
+    waiting += (int64_t)(t - p->arrived) >= 0 && (int64_t)(t - p->taken[late]) < 0;
+  }
+  return waiting;
+}
+
+static int start_queue_full(uint64_t t) {
+  int early = starts_waiting(t, 0), late = starts_waiting(t, 1);
+  if ((early >= START_QUEUE) != (late >= START_QUEUE))
+    dm_error("scenario: a start at %llu may or may not find the queue full", (unsigned long long)t);
+  return late >= START_QUEUE;
+}
+
+static uint64_t later_of(uint64_t x, uint64_t y) { return (int64_t)(x - y) > 0 ? x : y; }
+
+/* The start joins the queue at arrived; its launch cycle follows from s and the launch before */
+static void queue_start(int id, int two_step, int remote, uint64_t s, uint64_t arrived) {
+  pending_start_t *p = &dm.pending[dm.start_tail % START_HISTORY];
+  if (dm.start_tail - dm.start_head == START_HISTORY) {
+    dm_error("start list full");
+    return;
+  }
+  memset(p, 0, sizeof(*p));
+  p->id = id;
+  p->two_step = two_step;
+  p->remote = remote;
+  p->arrived = arrived;
+  p->taken[0] = p->taken[1] = arrived;
+  if (dm.start_tail) {
+    const pending_start_t *before = &dm.pending[(dm.start_tail - 1) % START_HISTORY];
+    p->taken[0] = later_of(p->taken[0], before->taken[0]);
+    p->taken[1] = later_of(p->taken[1], before->taken[1]);
+  }
+  if (!two_step) {
+    p->launch = launch_after(s + LAUNCH_GAP);
+    if (dm.launched && (int64_t)(dm.last_launch + LAUNCH_SPACING - p->launch) >= 0) {
+      cover(COVER_DM_LAUNCH_SPACED);
+      p->launch = dm.last_launch + LAUNCH_SPACING;
+    } else if (!remote && p->launch != launch_after(s + LAUNCH_GAP + 1)) {
+      dm_error("scenario: a start at %llu leaves its launch cycle open", (unsigned long long)s);
+    }
+    if (dm.launched) {
+      p->taken[0] = later_of(p->taken[0], dm.last_launch + LAUNCH_SLACK + 1);
+      p->taken[1] = later_of(p->taken[1], dm.last_launch + LAUNCH_SLACK + 1);
+    }
+    dm.last_launch = p->launch;
+    dm.launched = 1;
+    memset(&dm.holds[dm.hold_count % HOLDS], 0, sizeof(hold_t));
+    dm.holds[dm.hold_count++ % HOLDS].launch = p->launch;
+  }
+  p->taken[1] += START_TAKE;
+  dm.start_tail++;
+}
+
+static void unmatch_kept(measurement_t *measurement) {
+  if (!measurement->kept) return;
+  measurement->kept = 0;
+  cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
+}
+
+/* Inside a hold answers pile up: five are made, the next Request waits for
+   room in the one message place and later messages are dropped */
+static hold_t *hold_at(uint64_t t) {
+  for (int i = 0; i < HOLDS && i < dm.hold_count; i++) {
+    hold_t *h = &dm.holds[(dm.hold_count - 1 - i) % HOLDS];
+    if ((int64_t)(t - (h->launch - LAUNCH_HOLD)) >= 0 && (int64_t)(t - (h->launch + LAUNCH_SLACK)) < 0) return h;
+  }
+  return NULL;
+}
+
+static int held_message(uint64_t end, int answered) {
+  hold_t *h = hold_at(end - HOLD_EDGE);
+  hold_t *g = hold_at(end + HOLD_EDGE);
+  if (h != g && ((h && h->made >= HELD_ANSWERS - 1) || (g && g->made >= HELD_ANSWERS - 1)))
+    dm_error("scenario: delay message at %llu near the edge of a full hold", (unsigned long long)end);
+  h = hold_at(end);
+  if (!h) return 0;
+  if (h->stalled) {
+    cover(COVER_DM_DROP_BUSY);
+    return 1;
+  }
+  if (answered && h->made < HELD_ANSWERS)
+    h->made++;
+  else if (answered)
+    h->stalled = 1;
+  return 0;
+}
+
+/* A start or an egress timestamp that makes an answer in a hold, in an order with messages the model does not keep */
+static void held_answer(uint64_t t) {
+  hold_t *h = hold_at(t);
+  if (h && ++h->made >= HELD_ANSWERS)
+    dm_error("scenario: answer made at %llu fills a hold", (unsigned long long)t);
+}
+
+/* A start replaces the measurement of its id when it is taken */
+static void start(const pending_start_t *p) {
+  measurement_t *measurement = &dm.measurement[p->id];
   ptp_t zero = {0, 0};
   if (measurement->waiting) cover(COVER_DM_RESTART);
+  unmatch_kept(measurement);
   measurement->waiting = 1;
   measurement->generation++;
   measurement->stamped = 0;
-  measurement->unmatched = 0;
-  cover(remote ? (two_step ? COVER_DM_REMOTE_TWO : COVER_DM_REMOTE_ONE)
-               : (two_step ? COVER_DM_START_TWO : COVER_DM_START_ONE));
-  if (two_step) {
-    expect(ACT_REQUEST_FOLLOW_UP, id, zero, 0, first)->generation = measurement->generation;
+  cover(p->remote ? (p->two_step ? COVER_DM_REMOTE_TWO : COVER_DM_REMOTE_ONE)
+                  : (p->two_step ? COVER_DM_START_TWO : COVER_DM_START_ONE));
+  if (p->two_step) {
+    held_answer(p->taken[0]);
+    expected_t *entry = expect(ACT_REQUEST_FOLLOW_UP, p->id, zero, 0, p->taken[0]);
+    entry->generation = measurement->generation;
+    entry->answer = 1;
+    entry->cause = p->taken[1];
     return;
   }
-  expected_t *entry = expect(ACT_REQUEST, id, zero, comp_of(dm.req_comp), first);
+  expected_t *entry = expect(ACT_REQUEST, p->id, zero, comp_of(dm.req_comp), p->launch);
   entry->generation = measurement->generation;
   entry->one_step = 1;
-  entry->launch[0] = launch_after(first + LAUNCH_GAP);
-  entry->launch[1] = launch_after(last + LAUNCH_GAP);
-  entry->quiet = last + LAUNCH_QUIET;
-  entry->earliest = entry->launch[0];
-  dm.hold_from = entry->quiet;
-  dm.hold_until = entry->launch[0];
-  dm.held = 0;
-  dm.held_starts = 0;
+  entry->launch[0] = entry->launch[1] = p->launch;
 }
 
-/* While answers fill the egress behind a launch frame owd takes no start, so
-   the fifth write finds the queue full */
-static int start_queue_full(uint64_t t) {
-  if ((int64_t)(t - dm.hold_from) < 0 || (int64_t)(t - dm.hold_until) >= 0 || dm.held < HELD_FRAMES) return 0;
-  if (dm.held_starts < START_QUEUE) {
-    dm.held_starts++;
-    return 0;
+/* Something of an id that meets the take of a start of that id may come before or after it */
+static void near_take(int id, uint64_t t, const char *what) {
+  for (int i = dm.start_tail > START_HISTORY ? dm.start_tail - START_HISTORY : 0; i < dm.start_tail; i++) {
+    const pending_start_t *p = &dm.pending[i % START_HISTORY];
+    if (p->id == id && (int64_t)(t - p->taken[0] + SETTLE / 4) >= 0 && (int64_t)(t - p->taken[1] - SETTLE / 4) <= 0)
+      dm_error("scenario: %s of id %d at %llu meets the take of a start", what, id, (unsigned long long)t);
   }
-  cover(COVER_DM_START_FULL);
-  return 1;
 }
 
-/* Behind a launch frame that waits for its cycle, HELD_FRAMES answers fill the
-   egress and the frame builder, one more message waits, and the rest are lost */
-static int lost_while_busy(int answered, uint64_t end) {
-  if ((int64_t)(end - dm.hold_from) < 0 || (int64_t)(end - dm.hold_until - HELD_SETTLE) >= 0) return 0;
-  if ((int64_t)(end - dm.hold_until) >= 0) {
-    if (dm.held >= HELD_FRAMES)
-      dm_error("scenario: delay message ends %llu cycles after a launch with answers held",
-               (unsigned long long)(end - dm.hold_until));
-    return 0;
-  }
-  if (dm.held < HELD_FRAMES) {
-    dm.held += answered != 0;
-    return 0;
-  }
-  if (dm.held == HELD_FRAMES) {
-    dm.held++;
-    return 0;
-  }
-  cover(COVER_DM_DROP_BUSY);
-  return 1;
-}
-
-static void response(const received_t *message) {
-  measurement_t *measurement = &dm.measurement[message->id];
-  result_t *result = &dm.result[message->id];
-  dm.response_end[message->id] = message->end;
-  dm.response_seen[message->id] = 1;
-  if (!measurement->waiting || !measurement->stamped) {
-    cover(measurement->waiting ? COVER_DM_UNMATCHED_EARLY : COVER_DM_UNMATCHED_IDLE);
-    cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
-    if (measurement->waiting) {
-      measurement->unmatched = 1;
-      measurement->unmatched_at = message->end;
-    }
-    return;
-  }
-  if (message->end - measurement->stamped_at < SETTLE)
-    dm_error("scenario: Response for id %d ends %llu cycles after its Request's egress timestamp", message->id,
-             (unsigned long long)(message->end - measurement->stamped_at));
+static void record(int id, received_t *message, measurement_t *measurement, uint64_t at) {
+  result_t *result = &dm.result[id];
 
   /* floor(((t2 - t1) * 2^16 - tCV2 - DM_REQ_COMP) / 2^16) */
   __int128 scaled = (__int128)ptp_difference(message->stamp, measurement->t1) * 65536 - message->compensation -
                     (int64_t)comp_of(dm.req_comp);
   __int128 delay = scaled >> 16;
-  if (delay > INT32_MAX || delay < INT32_MIN) dm_error("scenario: delay of id %d beyond 32 bits", message->id);
+  if (delay > INT32_MAX || delay < INT32_MIN) dm_error("scenario: delay of id %d beyond 32 bits", id);
   int32_t value = (int32_t)delay;
   cover(COVER_DM_MATCHED);
   if (result->count && value < result->minimum) cover(COVER_DM_NEW_MIN);
@@ -321,6 +404,41 @@ static void response(const received_t *message) {
   result->last = value;
   result->count++;
   measurement->waiting = 0;
+  dm.response_end[id] = at;
+  dm.response_seen[id] = 1;
+}
+
+/* Only a Response that entered after its Request left counts */
+static void judge(received_t *message, measurement_t *measurement, uint64_t at) {
+  if (ptp_difference(message->ingress, measurement->t1) <= 0) {
+    cover(COVER_DM_BEFORE_T1);
+    cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
+    return;
+  }
+  record(message->id, message, measurement, at);
+}
+
+/* A Response before its Request's egress timestamp is kept until the timestamp comes */
+static void response(received_t *message) {
+  measurement_t *measurement = &dm.measurement[message->id];
+  dm.response_end[message->id] = message->end;
+  dm.response_seen[message->id] = 1;
+  if (!measurement->waiting) {
+    cover(measurement->generation ? COVER_DM_UNMATCHED_AFTER : COVER_DM_UNMATCHED_IDLE);
+    cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
+    return;
+  }
+  if (!measurement->stamped) {
+    if (measurement->kept) {
+      cover(COVER_DM_SECOND_KEPT);
+      cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
+      return;
+    }
+    measurement->kept = 1;
+    measurement->early = *message;
+    return;
+  }
+  judge(message, measurement, message->end);
 }
 
 /* A launch frame not in the crossing LAUNCH_SLACK cycles after its launch is
@@ -335,22 +453,40 @@ static void drop_late_launches(uint64_t t) {
     entry->seen = 1;
     cover(COVER_DM_LAUNCH_DROPPED);
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
-    if (measurement->waiting && measurement->generation == entry->generation) measurement->waiting = 0;
+    if (measurement->waiting && measurement->generation == entry->generation) {
+      measurement->waiting = 0;
+      unmatch_kept(measurement);
+    }
   }
 }
 
-/* Received messages take effect in arrival order, interleaved with egress timestamps by time */
+/* Received messages and starts take effect in time order, interleaved with egress timestamps */
 static void advance(uint64_t t) {
-  while (dm.received_head != dm.received_tail) {
-    received_t *message = &dm.received[dm.received_head % DM_RECEIVED];
-    if ((int64_t)(message->end - t) > 0) break;
+  for (;;) {
+    received_t *message = dm.received_head != dm.received_tail ? &dm.received[dm.received_head % DM_RECEIVED] : NULL;
+    pending_start_t *p = dm.start_head != dm.start_tail ? &dm.pending[dm.start_head % START_HISTORY] : NULL;
+    if (message && (int64_t)(message->end - t) > 0) message = NULL;
+    if (p && (int64_t)(p->taken[0] - t) > 0) p = NULL;
+    if (message && p && (int64_t)(p->taken[0] - message->end) <= 0) message = NULL;
+    if (!message && !p) break;
+    if (p) {
+      drop_late_launches(p->taken[0]);
+      dm.start_head++;
+      start(p);
+      continue;
+    }
     drop_late_launches(message->end);
     dm.received_head++;
-    if (message->action == ACT_RESPONSE)
+    if (message->action == ACT_RESPONSE) {
+      near_take(message->id, message->end, "a Response");
       response(message);
-    else
-      start(message->id, message->action == ACT_REMOTE_FOLLOW_UP, message->end,
-            message->end + REMOTE_START_SLACK - 1, 1);
+    } else if (start_queue_full(message->end)) {
+      cover(COVER_DM_REMOTE_FULL);
+      cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
+    } else {
+      cqm_count(CQM_GLOBAL(CQM_DM_RX));
+      queue_start(message->id, message->action == ACT_REMOTE_FOLLOW_UP, 1, message->arrival, message->end);
+    }
   }
   drop_late_launches(t);
 }
@@ -364,20 +500,19 @@ void cqm_dm_sof(uint64_t seconds, uint32_t nanoseconds) {
 void cqm_dm_message(const uint8_t *payload, int size, int frame_length, uint64_t a) {
   uint64_t end = a + frame_cycles(frame_length);
   int malformed = size < DM_PAYLOAD || payload[1] > ACT_FOLLOW_UP || get(payload + 8, 4) >= (uint64_t)NS_PER_SECOND;
-  int answered = !malformed && (payload[1] == ACT_REQUEST || payload[1] == ACT_REQUEST_FOLLOW_UP ||
-                                payload[1] == ACT_REMOTE_FOLLOW_UP);
-  if (lost_while_busy(answered, end)) {
-    cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
-    return;
-  }
   if (malformed) {
     cover(size < DM_PAYLOAD ? COVER_DM_DROP_SHORT : payload[1] > ACT_FOLLOW_UP ? COVER_DM_DROP_ACTION
                                                                                : COVER_DM_DROP_NS);
     cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
     return;
   }
-  cqm_count(CQM_GLOBAL(CQM_DM_RX));
   int id = payload[0], action = payload[1];
+  int remote = action == ACT_REMOTE || action == ACT_REMOTE_FOLLOW_UP;
+  if (held_message(end, action == ACT_REQUEST || action == ACT_REQUEST_FOLLOW_UP)) {
+    cqm_count(CQM_GLOBAL(CQM_DELAY_DROP));
+    return;
+  }
+  if (!remote) cqm_count(CQM_GLOBAL(CQM_DM_RX));
   switch (action) {
     case ACT_REQUEST:
     case ACT_REQUEST_FOLLOW_UP: {
@@ -385,7 +520,9 @@ void cqm_dm_message(const uint8_t *payload, int size, int frame_length, uint64_t
       if (t2.seconds != dm.sof.seconds)
         cover((int32_t)dm.rx_delay < 0 ? COVER_DM_RESPONSE_BORROW : COVER_DM_RESPONSE_CARRY);
       if ((dm.ul_vlan >> 16) & 1) cover(COVER_DM_RESPONSE_VLAN);
-      expect(ACT_RESPONSE, id, t2, comp_of(dm.resp_comp), end);
+      expected_t *entry = expect(ACT_RESPONSE, id, t2, comp_of(dm.resp_comp), end);
+      entry->answer = 1;
+      entry->cause = end;
       return;
     }
     case ACT_FOLLOW_UP:
@@ -404,6 +541,8 @@ void cqm_dm_message(const uint8_t *payload, int size, int frame_length, uint64_t
   message->stamp.seconds = get(payload + 2, 6);
   message->stamp.nanoseconds = (uint32_t)get(payload + 8, 4);
   message->compensation = (int64_t)get(payload + 12, 8);
+  message->ingress = dm.sof;
+  message->arrival = a;
   message->end = end;
 }
 
@@ -445,17 +584,11 @@ int cqm_dm_apb(uint32_t address, int write, uint32_t data, uint64_t t, int timel
   switch (address) {
     case CQM_REG_DM_START:
       if (write && start_queue_full(t)) {
+        cover(COVER_DM_START_FULL);
         result->slverr = 1;
         return 1;
       }
-      if (write) {
-        uint64_t first = t, last = t;
-        if (!((data >> 8) & 1) && launch_after(t + LAUNCH_GAP) != launch_after(t + LAUNCH_GAP + 1)) {
-          dm_error("scenario: DM_START at %llu leaves its launch cycle open", (unsigned long long)t);
-          last = t + 1;
-        }
-        start((int)(data & 0xFF), (data >> 8) & 1, first, last, 0);
-      }
+      if (write) queue_start((int)(data & 0xFF), (data >> 8) & 1, 0, t, t);
       result->value = 0;
       return 1;
     case CQM_REG_DM_RX_DELAY:
@@ -506,7 +639,7 @@ static int same_bytes(const expected_t *entry, const uint8_t *frame, int length,
 }
 
 /* The one-step Request's t1 must name its launch cycle, and its first beat must follow it closely
-   with the egress quiet before it */
+   with the egress held before it */
 static void check_launch(expected_t *entry, const uint8_t *frame, uint64_t presented) {
   ptp_t t1 = {get(frame + entry->stamp_at, 6), (uint32_t)get(frame + entry->stamp_at + 6, 4)};
   uint64_t launch = cqm_ptp_to_local(t1.seconds, t1.nanoseconds);
@@ -517,26 +650,45 @@ static void check_launch(expected_t *entry, const uint8_t *frame, uint64_t prese
     return;
   }
   if (launch < entry->launch[0] || launch > entry->launch[1])
-    dm_error("one-step Request of id %d launched at %llu, expected %llu%s%llu", entry->id, (unsigned long long)launch,
-             (unsigned long long)entry->launch[0], entry->launch[1] != entry->launch[0] ? " to " : "",
-             entry->launch[1] != entry->launch[0] ? (unsigned long long)entry->launch[1] : 0ull);
+    dm_error("one-step Request of id %d launched at %llu, expected %llu to %llu", entry->id,
+             (unsigned long long)launch, (unsigned long long)entry->launch[0], (unsigned long long)entry->launch[1]);
   if ((int64_t)(presented - launch) < 0 || presented - launch > LAUNCH_SLACK)
     dm_error("one-step Request of id %d presented at %llu, launch cycle %llu", entry->id,
              (unsigned long long)presented, (unsigned long long)launch);
   for (int i = 0; i < dm.expected_count; i++) {
     const expected_t *other = &dm.expected[i];
-    if (other != entry && (int64_t)(other->earliest - entry->quiet) >= 0 &&
+    if (other != entry && (int64_t)(other->earliest - (launch - LAUNCH_HOLD)) >= 0 &&
         (int64_t)(other->earliest - launch) < 0)
       cover(COVER_DM_LAUNCH_HELD);
   }
   int known = dm.start_count < DM_STARTS ? dm.start_count : DM_STARTS;
   for (int i = 0; i < known; i++) {
     uint64_t other = dm.starts[i];
-    if (other != presented && (int64_t)(other - entry->quiet) >= 0 && (int64_t)(other - presented) < 0)
-      dm_error("frame started at %llu, inside the quiet time before the one-step Request launched at %llu",
+    if (other != presented && (int64_t)(other - (launch - LAUNCH_HOLD + CROSSING_LAG)) >= 0 &&
+        (int64_t)(other - presented) < 0)
+      dm_error("frame started at %llu, inside the hold before the one-step Request launched at %llu",
                (unsigned long long)other, (unsigned long long)launch);
   }
   fill(entry, t1, get(entry->bytes + entry->stamp_at + 10, 8));
+}
+
+/* An answer waits for nothing but a frame in flight, owd's own work and the holds before launches */
+static uint64_t answer_latest(const expected_t *answer) {
+  uint64_t latest = answer->cause + ANSWER_BOUND;
+  int moved = 1;
+  while (moved) {
+    moved = 0;
+    for (int i = 0; i < dm.expected_count; i++) {
+      const expected_t *entry = &dm.expected[i];
+      uint64_t hold = entry->launch[0] - LAUNCH_HOLD, end = entry->launch[1] + LAUNCH_SLACK + ANSWER_BOUND;
+      if (!entry->one_step || (int64_t)(hold - latest) > 0 || (int64_t)(end - latest) <= 0 ||
+          (int64_t)(entry->launch[1] + LAUNCH_SLACK - answer->cause) < 0)
+        continue;
+      latest = end;
+      moved = 1;
+    }
+  }
+  return latest;
 }
 
 int cqm_dm_take(const uint8_t *frame, int length, uint64_t presented, uint64_t now, int cut, cqm_packet_t *out,
@@ -563,6 +715,18 @@ int cqm_dm_take(const uint8_t *frame, int length, uint64_t presented, uint64_t n
       snprintf(why, why_size, "delay frame action %d id %d presented at %llu, before %llu", action, id,
                (unsigned long long)presented, (unsigned long long)entry->earliest);
     if (entry->one_step && !cut) check_launch(entry, frame, presented);
+    if (entry->answer && (int64_t)(presented - answer_latest(entry)) > 0)
+      snprintf(why, why_size, "delay frame action %d id %d presented at %llu, %llu cycles after its cause at %llu",
+               action, id, (unsigned long long)presented, (unsigned long long)(presented - entry->cause),
+               (unsigned long long)entry->cause);
+    if (entry->answer) {
+      for (int k = 0; k < dm.expected_count; k++) {
+        const expected_t *launch = &dm.expected[k];
+        if (launch->one_step && !launch->seen && (int64_t)(entry->earliest - launch->earliest) < 0 &&
+            (int64_t)(presented - (launch->launch[0] - LAUNCH_HOLD)) < 0)
+          cover(COVER_DM_ANSWER_IN_WAIT);
+      }
+    }
     if (action == ACT_FOLLOW_UP) cover(COVER_DM_FOLLOW_UP_OUT);
     out->stream = -1;
     out->job = -1;
@@ -587,18 +751,23 @@ void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseco
   measurement_t *measurement = &dm.measurement[entry->id];
   advance(now);
   cqm_count(CQM_GLOBAL(CQM_DM_TX));
-  if ((entry->action != ACT_REQUEST && entry->action != ACT_REQUEST_FOLLOW_UP) || !measurement->waiting ||
-      entry->generation != measurement->generation)
-    return;
+  if (entry->action != ACT_REQUEST && entry->action != ACT_REQUEST_FOLLOW_UP) return;
+  near_take(entry->id, now, "an egress timestamp");
+  if (!measurement->waiting || entry->generation != measurement->generation) return;
   measurement->stamped = 1;
   measurement->t1.seconds = seconds & SECONDS_MASK;
   measurement->t1.nanoseconds = nanoseconds;
-  measurement->stamped_at = now;
-  if (measurement->unmatched && now - measurement->unmatched_at < SETTLE)
-    dm_error("scenario: Response for id %d ends %llu cycles before its Request's egress timestamp", entry->id,
-             (unsigned long long)(now - measurement->unmatched_at));
-  if (entry->action == ACT_REQUEST_FOLLOW_UP)
-    expect(ACT_FOLLOW_UP, entry->id, measurement->t1, comp_of(dm.req_comp), now);
+  if (entry->action == ACT_REQUEST_FOLLOW_UP) {
+    held_answer(now);
+    expected_t *follow_up = expect(ACT_FOLLOW_UP, entry->id, measurement->t1, comp_of(dm.req_comp), now);
+    follow_up->answer = 1;
+    follow_up->cause = now;
+  }
+  if (measurement->kept) {
+    measurement->kept = 0;
+    cover(COVER_DM_EARLY_KEPT);
+    judge(&measurement->early, measurement, now);
+  }
 }
 
 /* A Request counted TX_LOST ends the wait of its id */
@@ -606,8 +775,11 @@ void cqm_dm_lost(const cqm_packet_t *packet) {
   const expected_t *entry = &dm.expected[packet->index];
   measurement_t *measurement = &dm.measurement[entry->id];
   if ((entry->action == ACT_REQUEST || entry->action == ACT_REQUEST_FOLLOW_UP) &&
-      entry->generation == measurement->generation && !measurement->stamped)
+      entry->generation == measurement->generation && !measurement->stamped && measurement->waiting) {
     measurement->waiting = 0;
+    if (measurement->kept) cover(COVER_DM_EARLY_LOST);
+    unmatch_kept(measurement);
+  }
 }
 
 /* Every frame the model expects must have left */

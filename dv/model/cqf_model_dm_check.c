@@ -117,11 +117,11 @@ int main(int argc, char **argv) {
   cqm_frame(frame, 60, 2600, 1);
   expect_int("DELAY_DROP", cqm_counter(CQM_GLOBAL(CQM_DELAY_DROP)), 2);
 
-  /* One step: a start at 10,000 launches at 12,288 (8 x 1,536), so t1 is 25,000 ns */
+  /* One step: a start at 10,000 launches at 15,360 (10 x 1,536), so t1 is 31,250 ns */
   write_reg(CQM_REG_DM_START, 9, 10000);
-  delay_frame(frame, PEER, OWN, 9, 0, 0, 25000, 0x14000);
+  delay_frame(frame, PEER, OWN, 9, 0, 0, 31250, 0x14000);
   printf("a launch 65 cycles late, which the model must flag:\n");
-  expect_int("one-step Request late", take(frame, 12288 + 65, &packet), 0);
+  expect_int("one-step Request late", take(frame, 15360 + 65, &packet), 0);
   expect_int("late launch flagged", cqm_dm_finish(0) > 0, 1);
   cqm_reset();
   write_reg(CQM_REG_MAC_SA_LO, (uint32_t)OWN, 10);
@@ -133,15 +133,15 @@ int main(int argc, char **argv) {
   write_reg(CQM_REG_DM_REQ_COMP_LO, 0x14000, 16);
   int errors = cqm_dm_finish(0);
   write_reg(CQM_REG_DM_START, 9, 10000);
-  delay_frame(frame, PEER, OWN, 9, 0, 0, 25000, 0x14000);
-  expect_int("one-step Request", take(frame, 12300, &packet), 0);
+  delay_frame(frame, PEER, OWN, 9, 0, 0, 31250, 0x14000);
+  expect_int("one-step Request", take(frame, 15372, &packet), 0);
   expect_int("no model error", cqm_dm_finish(0) - errors, 0);
 
   /* Delay: t2 - t1 = 10,000 ns less 0.5 ns and 1.25 ns of compensation, floored */
-  cqm_dm_sent(&packet, 0, 25010, 15000);
-  delay_frame(frame, OWN, PEER, 9, 2, 0, 35010, 0x8000);
-  cqm_dm_sof(0, 40000);
-  cqm_frame(frame, 60, 20000, 1);
+  cqm_dm_sent(&packet, 0, 31260, 18000);
+  delay_frame(frame, OWN, PEER, 9, 2, 0, 41260, 0x8000);
+  cqm_dm_sof(0, 46250);
+  cqm_frame(frame, 60, 23000, 1);
   expect_int("DM_RESULT last", (int32_t)read_reg(CQM_REG_DM_RESULT + 16 * 9, 30000), 9998);
   expect_int("DM_RESULT count", read_reg(CQM_REG_DM_RESULT + 16 * 9 + 12, 30001), 1);
   cqm_frame(frame, 60, 31000, 1);
@@ -157,7 +157,31 @@ int main(int argc, char **argv) {
   delay_frame(frame, PEER, OWN, 77, 5, 0, 81600, 0x14000);
   expect_int("Follow_Up", take(frame, 41100, &packet), 0);
   expect_int("PSLVERR on a result word", cqm_apb(CQM_REG_DM_RESULT + 4, 1, 0, 0xF, 42000, 1).slverr, 1);
-  expect_int("all sent", cqm_dm_finish(50000) - errors, 0);
+
+  /* Spacing: starts at 50,000 and 51,000 launch at 55,296 (36 x 1,536) and 11 steps later at 72,192 */
+  write_reg(CQM_REG_DM_START, 20, 50000);
+  write_reg(CQM_REG_DM_START, 21, 51000);
+  delay_frame(frame, PEER, OWN, 20, 0, 0, 112500, 0x14000);
+  expect_int("first spaced Request", take(frame, 55300, &packet), 0);
+  cqm_dm_sent(&packet, 0, 112500, 56000);
+
+  /* A Response before the timestamp is kept and judged when it comes */
+  delay_frame(frame, PEER, OWN, 21, 0, 0, 146875, 0x14000);
+  expect_int("second spaced Request", take(frame, 72200, &packet), 0);
+  delay_frame(frame, OWN, PEER, 21, 2, 0, 150875, 0);
+  cqm_dm_sof(0, 147500);
+  cqm_frame(frame, 60, 72300, 1);
+  expect_int("kept, no count yet", read_reg(CQM_REG_DM_RESULT + 16 * 21 + 12, 73400), 0);
+  cqm_dm_sent(&packet, 0, 146875, 73500);
+  expect_int("kept Response judged", (int32_t)read_reg(CQM_REG_DM_RESULT + 16 * 21, 80000), 3998);
+
+  /* A Response that entered before its Request left counts DM_UNMATCHED */
+  delay_frame(frame, OWN, PEER, 20, 2, 0, 150000, 0);
+  cqm_dm_sof(0, 100000);
+  cqm_frame(frame, 60, 80100, 1);
+  read_reg(CQM_REG_ID, 81200);
+  expect_int("Response before t1", cqm_counter(CQM_GLOBAL(CQM_DM_UNMATCHED)), 2);
+  expect_int("all sent", cqm_dm_finish(90000) - errors, 0);
 
   fclose(pcap);
   fclose(beliefs);
