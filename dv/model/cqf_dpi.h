@@ -86,6 +86,7 @@ typedef struct {
   int ts_drop_every;                      /* every Nth timestamp is not returned */
   int ts_corrupt_every;                   /* every Nth comes back with a tag of no frame */
   int ts_return_min;                      /* radio cycles before a timestamp comes back, at least */
+  int ts_return_max;                      /* and below this, 0 for the default */
   int ts_stale_every;                     /* every Nth repeats the tag of the frame before */
   uint8_t static_comp;                    /* udCompHdr the dissector assumes without UP_COMP */
   int inside_ta3;                         /* every packet must leave inside Ta3 */

@@ -7,6 +7,7 @@
 #define MAX_CAPTURES 1024
 #define PORTS 2
 #define TS_RETURN_MAX 1000 /* radio cycles after the last beat, inside the 1,024 MAC cycles allowed */
+#define TS_RETURN_LIMIT 1250 /* the most a scenario may ask for, 996 MAC cycles with the 4 of the crossing */
 #define OUTSTANDING 256
 #define UL_READY_CMD 0
 #define UL_READY_MAC 1
@@ -328,8 +329,9 @@ static void frame_done(long long cycle, int user, int cut) {
   /* Timestamp, returned in order */
   int n = (int)(tx.frames);
   int slot = pending_tail % OUTSTANDING;
-  long long due = cycle + 4 + ul_sc.ts_return_min;
-  due += (long long)(next_random() % (TS_RETURN_MAX - ul_sc.ts_return_min));
+  int most = ul_sc.ts_return_max ? ul_sc.ts_return_max : TS_RETURN_MAX;
+  long long due = cycle + 4 + ul_sc.ts_return_min + (long long)(next_random() % (uint32_t)(most - ul_sc.ts_return_min));
+  if (most > TS_RETURN_LIMIT) dpi_error("scenario: timestamps returned past the MAC's bound");
   if (due <= tx.last_due) due = tx.last_due + 1;
   tx.last_due = due;
   pending[slot].tag = rx.tag;
