@@ -5,7 +5,8 @@
 
 #define DM_UL_DA 0x02DDEEFF0022ull
 #define LAUNCH_GRID 1536u
-#define LAUNCH_GAP 2048u
+#define LAUNCH_GAP 4096u
+#define LAUNCH_SPACING (11u * LAUNCH_GRID)
 #define LAUNCH_PHASE 700u    /* start + LAUNCH_GAP this far past a grid cycle, clear of either neighbour */
 #define ANSWER_AFTER 4000u   /* from a launch cycle to the O-DU's Response, past the egress timestamp */
 #define TWO_STEP_ANSWER 6000u
@@ -14,6 +15,8 @@
 #define REQUEST_COMP 0x14000ll
 
 enum { DM_REQUEST, DM_REQUEST_FOLLOW_UP, DM_RESPONSE, DM_REMOTE, DM_REMOTE_FOLLOW_UP, DM_FOLLOW_UP };
+
+static uint64_t last_launch; /* of the last one-step start, 0 until one after reset */
 
 /* SET-UP */
 static void dm_setup(uint64_t start) {
@@ -101,13 +104,20 @@ static void odu_response(uint64_t arrival, int id, uint64_t from, int64_t nanose
   odu_delay(arrival, id, DM_RESPONSE, seconds, ns, compensation, 0);
 }
 
+/* Launch cycles keep 11 grid steps apart */
+static uint64_t spaced(uint64_t launch) {
+  if (last_launch && launch < last_launch + LAUNCH_SPACING) launch = last_launch + LAUNCH_SPACING;
+  last_launch = launch;
+  return launch;
+}
+
 /* A one-step DM_START placed so that its launch cycle is known, which it returns */
 static uint64_t start_one_step(uint64_t not_before, int id) {
   uint64_t c = tb_cycle_of(not_before);
   uint64_t phase = (local_of(c + 1) + LAUNCH_GAP) % LAUNCH_GRID;
   c += (LAUNCH_GRID + LAUNCH_PHASE - phase) % LAUNCH_GRID;
   cmd_write(c, CQM_REG_DM_START, (uint32_t)id);
-  return local_of(c + 1) + LAUNCH_GAP - LAUNCH_PHASE + LAUNCH_GRID;
+  return spaced(local_of(c + 1) + LAUNCH_GAP - LAUNCH_PHASE + LAUNCH_GRID);
 }
 
 static uint64_t start_two_step(uint64_t at, int id) {
@@ -156,10 +166,10 @@ static void test_dm_initiator(void) {
   write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
   t += 1000;
 
-  /* Three one-step measurements of id 3; an O-DU Request before the second meets the quiet time */
+  /* Three one-step measurements of id 3; an O-DU Request before the second falls in the hold */
   for (int k = 0; k < 3; k++) {
     uint64_t launch = start_one_step(t, 3);
-    if (k == 1) odu_request(launch - 2500, 40, DM_REQUEST);
+    if (k == 1) odu_request(launch - 1500, 40, DM_REQUEST);
     odu_response(launch + ANSWER_AFTER, 3, launch, delays[k], comps[k]);
     flush(0);
     read_result(launch + ANSWER_AFTER + READ_AFTER, 3);
@@ -210,7 +220,7 @@ static void test_dm_remote(void) {
   odu_request(t + 20000, 18, DM_REMOTE_FOLLOW_UP);
   odu_response(t + 32000, 18, t + 20000, 2500, -0x30000);
 
-  /* An O-DU Request right behind a Remote Request: its Response must wait for the launch */
+  /* An O-DU Request right behind a Remote Request is answered before the launch */
   odu_request(t + 40000, 19, DM_REMOTE);
   odu_request(t + 40500, 60, DM_REQUEST);
   odu_response(t + 52000, 19, t + 40000, 8000, 0);
@@ -236,7 +246,7 @@ static void test_dm_errors(void) {
   odu_delay(t + 4000, 5, DM_RESPONSE, tod_seconds, 0xFFFFFFFFu, 0, 0);
   flush(1);
 
-  /* Unmatched: no measurement, before the Request's egress timestamp, and after the match */
+  /* Unmatched: no measurement, a Response that entered before its Request left, and one after the match */
   odu_response(t + 6000, 50, t, 1000, 0);
   uint64_t launch = start_one_step(t + 8000, 51);
   odu_response(launch - 1500, 51, launch, 1000, 0);
@@ -301,10 +311,11 @@ static void test_dm_busy(void) {
   uint64_t t = sc.t0 + 2000;
   write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
 
-  /* Requests behind a launch frame: four answers fill the egress, one waits, the rest are dropped */
+  /* Requests inside the hold: five answers are made, the sixth Request waits for room, and the three
+     Requests and the Response behind it are dropped */
   uint64_t launch = start_one_step(t + 1000, 12);
-  for (int k = 0; k < 9; k++) odu_request(launch - 2000 + 150 * k, 70 + k, k == 4 ? DM_REQUEST_FOLLOW_UP : DM_REQUEST);
-  odu_response(launch - 600, 12, launch, 1000, 0);
+  for (int k = 0; k < 9; k++) odu_request(launch - 1800 + 150 * k, 70 + k, k == 4 ? DM_REQUEST_FOLLOW_UP : DM_REQUEST);
+  odu_response(launch - 400, 12, launch, 1000, 0);
   odu_response(launch + ANSWER_AFTER, 12, launch, 5000, 0x10000);
   flush(1);
   read_result(launch + ANSWER_AFTER + READ_AFTER, 12);
@@ -323,7 +334,7 @@ static void test_dm_generation(void) {
   uint64_t t = sc.t0 + 2000;
   write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
 
-  /* Four two-step starts replace a one-step one while all five Requests wait behind its launch */
+  /* Four two-step starts inside the hold replace a one-step one, so all five Requests leave together */
   uint64_t launch = start_one_step(t + 1000, 5);
   uint64_t started = 0;
   for (int k = 0; k < 4; k++) started = start_two_step(launch - 2000 + 100 * k, 5);
@@ -366,24 +377,27 @@ static void test_dm_late_launch(void) {
 
 /* TEST DM9: DM_START WITH ITS QUEUE FULL */
 static void test_dm_start_full(void) {
+  uint64_t launch[5];
   dm_setup(SETUP_CYCLE);
   uint64_t t = sc.t0 + 2000;
   write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
 
-  /* Five Requests stop owd behind a launch frame; four starts queue and the fifth fails */
-  uint64_t launch = start_one_step(t + 1000, 12);
-  for (int k = 0; k < 5; k++) odu_request(launch - 2000 + 150 * k, 70 + k, DM_REQUEST);
-  for (int k = 0; k < 5; k++) start_two_step(launch - 1000 + 20 * k, 100 + k);
-  cmd_read(tb_cycle_of(launch - 900), CQM_REG_DM_START);
-  flush(1);
+  /* The first one-step start is taken, four wait for the launches before theirs and the sixth fails */
+  launch[0] = start_one_step(t + 1000, 100);
+  for (int k = 1; k < 6; k++) {
+    cmd_write(tb_cycle_of(launch[0] - 3000) + 20 * (uint64_t)k, CQM_REG_DM_START, 100u + (uint32_t)k);
+    if (k < 5) launch[k] = spaced(0);
+  }
+  cmd_read(tb_cycle_of(launch[0] - 2800), CQM_REG_DM_START);
 
-  /* With room again a start is taken */
-  uint64_t started = start_two_step(launch + 3000, 104);
-  odu_response(started + TWO_STEP_ANSWER, 104, started, 4000, 0);
+  /* With room again a start is taken once the three ahead of it are */
+  start_two_step(launch[0] + 3000, 104);
+  uint64_t sent = launch[3] + 1000;
+  odu_response(sent + TWO_STEP_ANSWER, 104, sent, 4000, 0);
   flush(1);
-  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 104);
-  read_dm_counters(started + TWO_STEP_ANSWER + READ_AFTER + 100);
-  finish(started + TWO_STEP_ANSWER + READ_AFTER + 2000);
+  read_result(sent + TWO_STEP_ANSWER + READ_AFTER, 104);
+  read_dm_counters(launch[4] + READ_AFTER);
+  finish(launch[4] + READ_AFTER + 2000);
 }
 
 /* TEST LIST */
