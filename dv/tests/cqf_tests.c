@@ -1084,7 +1084,8 @@ static void test_mixed_150(void) {
 }
 
 /* LOAD: 8 STREAMS OF 273 PRBS IN 9-BIT BFP, BACK TO BACK UP TO THE LATE EDGE */
-static void test_full_load(void) {
+/* The downlink full load without its flush, with the cycle each symbol's burst ends */
+uint64_t dl_full_load_traffic(uint64_t *burst_end) {
   setup_t s = {1, 273, 0, 0, 0x91, 100};
   enum { STREAMS = 8, BEATS = 3 * 273 };
   odu_frame_t frame[STREAMS];
@@ -1115,13 +1116,19 @@ static void test_full_load(void) {
       odu_header_t u = header_for(0, 1, n, (uint16_t)(EAXC_ID + n));
       uplane_frame(&frame[n], &u, 0, 0, symbol, 1, 0, 273);
     }
+    if (burst_end) burst_end[symbol - 4] = arrival + mac_duration(frame[STREAMS - 1].length);
     for (int n = STREAMS - 1; n >= 0; n--) {
       send_frame(arrival, &frame[n], 0, 0);
       if (n) arrival -= mac_duration(frame[n - 1].length);
     }
   }
+  return air(1, 0, 1, 0) + 5000;
+}
+
+static void test_full_load(void) {
+  uint64_t end = dl_full_load_traffic(NULL);
   flush(1);
-  finish(air(1, 0, 1, 0) + 5000);
+  finish(end);
 }
 
 /* BUFFER EXHAUSTION: 6 UNCOMPRESSED 273-PRB STREAMS ARRIVING EARLY IN A WIDE WINDOW */

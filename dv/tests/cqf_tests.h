@@ -31,6 +31,8 @@ void send_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_bea
 void flush(int exact);
 void finish(uint64_t after);
 uint64_t symbol_offset(int mu, int n);
+uint64_t dl_full_load_traffic(uint64_t *burst_end);
+uint64_t ul_full_load_traffic(void);
 int run_ul_scenario(const char *name);
 int run_dm_scenario(const char *name);
 int run_scenario_cov(const char *name);

@@ -533,7 +533,7 @@ static void test_ul_resets(void) {
 }
 
 /* TEST UL11: FULL LOAD, 8 STREAMS OF 273 PRBs AT 9-BIT BFP AND 30 kHz */
-static void test_ul_full_load(void) {
+uint64_t ul_full_load_traffic(void) {
   ul_stream_t streams[8];
   ul.up_comp = 1;
   ul.mtu = 9000;
@@ -552,8 +552,10 @@ static void test_ul_full_load(void) {
   for (int symbol = 0; symbol < 14; symbol++)
     for (int n = 0; n < 8; n++) ul_capture(n & 1, n << 2 | 1, 0, 1, 0, symbol, 0, 273, 0);
   for (int k = 1; k <= 16; k++) read_ul_status(tb_cycle_of(ul_air(0, 1, 1, 0, 0) + (uint64_t)k * 15000));
-  finish(ul_air(0, 1, 1, 1, 2) + 40000);
+  return ul_air(0, 1, 1, 1, 2) + 40000;
 }
+
+static void test_ul_full_load(void) { finish(ul_full_load_traffic()); }
 
 /* TEST UL12: A MESSAGE FOR SLOT n + 4 WHILE ROW n IS LIVE */
 static void test_ul_row_stale(void) {
