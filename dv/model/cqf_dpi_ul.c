@@ -129,12 +129,12 @@ void ul_start(const char *pcap_path) {
 }
 
 /* A reset of the MAC side drops the timestamps the MAC still owes, and each of their frames is lost */
-static void drop_pending(void) {
+static void drop_pending(uint64_t now) {
   while (pending_head != pending_tail) {
     int slot = pending_head % OUTSTANDING;
     if (!pending[slot].drop && !pending[slot].stale) {
       cqm_count(CQM_GLOBAL(CQM_TX_LOST));
-      if (pending[slot].packet->stream < 0) cqm_dm_lost(pending[slot].packet);
+      if (pending[slot].packet->stream < 0) cqm_dm_lost(pending[slot].packet, now);
     }
     free(pending[slot].packet);
     pending_head++;
@@ -320,7 +320,7 @@ static void frame_done(long long cycle, int user, int cut) {
   if (cut) {
     tx.cut++;
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
-    if (delay) cqm_dm_lost(packet);
+    if (delay) cqm_dm_lost(packet, now);
     free(packet);
     return;
   }
@@ -350,7 +350,7 @@ static void frame_done(long long cycle, int user, int cut) {
   if (pending[slot].drop || pending[slot].corrupt) {
     tx.lost++;
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
-    if (delay) cqm_dm_lost(packet);
+    if (delay) cqm_dm_lost(packet, now);
   }
   if (pending[slot].corrupt) {
     tx.unknown++;
@@ -394,8 +394,9 @@ void cqf_mac_tx_cut(long long cycle) {
 }
 
 void cqf_mac_reset(long long cycle) {
-  (void)cycle;
-  drop_pending();
+  uint64_t now;
+  dpi_local(cycle, &now);
+  drop_pending(now);
   cqm_ul_mac_reset();
 }
 

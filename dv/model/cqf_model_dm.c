@@ -35,7 +35,7 @@ typedef struct {
 } ptp_t;
 
 typedef struct {
-  int seen, action, id, generation;
+  int seen, dropped, action, id, generation;
   uint8_t bytes[CQM_MIN_FRAME + 8];
   int length;
   int stamp_at;       /* first byte of the timeStamp */
@@ -44,6 +44,7 @@ typedef struct {
   uint64_t earliest;
   int answer;         /* leaves as soon as the egress is free */
   uint64_t cause;     /* latest cycle the event that makes the answer can come */
+  uint64_t taken;     /* of the start that made a Request */
   char belief[512];
 } expected_t;
 
@@ -370,19 +371,22 @@ static void start(const pending_start_t *p) {
     entry->generation = measurement->generation;
     entry->answer = 1;
     entry->cause = p->taken[1];
+    entry->taken = p->taken[0];
     return;
   }
   expected_t *entry = expect(ACT_REQUEST, p->id, zero, comp_of(dm.req_comp), p->launch);
   entry->generation = measurement->generation;
   entry->one_step = 1;
   entry->launch[0] = entry->launch[1] = p->launch;
+  entry->taken = p->taken[0];
 }
 
-/* Something of an id that meets the take of a start of that id may come before or after it */
-static void near_take(int id, uint64_t t, const char *what) {
+/* Something of an id that meets the take of a later start of that id may come before or after it */
+static void near_take(int id, uint64_t after, uint64_t t, const char *what) {
   for (int i = dm.start_tail > START_HISTORY ? dm.start_tail - START_HISTORY : 0; i < dm.start_tail; i++) {
     const pending_start_t *p = &dm.pending[i % START_HISTORY];
-    if (p->id == id && (int64_t)(t - p->taken[0] + SETTLE / 4) >= 0 && (int64_t)(t - p->taken[1] - SETTLE / 4) <= 0)
+    if (p->id == id && (int64_t)(p->taken[0] - after) > 0 && (int64_t)(t - p->taken[0] + SETTLE / 4) >= 0 &&
+        (int64_t)(t - p->taken[1] - SETTLE / 4) <= 0)
       dm_error("scenario: %s of id %d at %llu meets the take of a start", what, id, (unsigned long long)t);
   }
 }
@@ -451,6 +455,7 @@ static void drop_late_launches(uint64_t t) {
         (int64_t)(t - entry->launch[1] - LAUNCH_SLACK - PRESENT_SETTLE) <= 0)
       continue;
     entry->seen = 1;
+    entry->dropped = 1;
     cover(COVER_DM_LAUNCH_DROPPED);
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
     if (measurement->waiting && measurement->generation == entry->generation) {
@@ -478,7 +483,7 @@ static void advance(uint64_t t) {
     drop_late_launches(message->end);
     dm.received_head++;
     if (message->action == ACT_RESPONSE) {
-      near_take(message->id, message->end, "a Response");
+      near_take(message->id, 0, message->end, "a Response");
       response(message);
     } else if (start_queue_full(message->end)) {
       cover(COVER_DM_REMOTE_FULL);
@@ -735,6 +740,17 @@ int cqm_dm_take(const uint8_t *frame, int length, uint64_t presented, uint64_t n
     snprintf(out->belief, sizeof(out->belief), "%s", entry->belief);
     return why[0] != 0;
   }
+  for (int i = 0; i < dm.expected_count && closest < 0; i++) {
+    const expected_t *entry = &dm.expected[i];
+    if (!entry->dropped || entry->id != id || entry->action != action || length < entry->stamp_at + 10) continue;
+    const uint8_t *stamp = frame + entry->stamp_at;
+    uint64_t stamped = cqm_ptp_to_local(get(stamp, 6), (uint32_t)get(stamp + 6, 4));
+    snprintf(why, why_size,
+             "one-step Request of id %d presented at %llu, %lld cycles after launch cycle %llu, t1 of cycle %llu", id,
+             (unsigned long long)presented, (long long)(presented - entry->launch[0]),
+             (unsigned long long)entry->launch[0], (unsigned long long)stamped);
+    return 1;
+  }
   if (closest >= 0)
     snprintf(why, why_size,
              "delay frame action %d id %d of %d bytes differs from the model at byte %d (0x%02x, expected 0x%02x)",
@@ -752,7 +768,7 @@ void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseco
   advance(now);
   cqm_count(CQM_GLOBAL(CQM_DM_TX));
   if (entry->action != ACT_REQUEST && entry->action != ACT_REQUEST_FOLLOW_UP) return;
-  near_take(entry->id, now, "an egress timestamp");
+  near_take(entry->id, entry->taken, now, "an egress timestamp");
   if (!measurement->waiting || entry->generation != measurement->generation) return;
   measurement->stamped = 1;
   measurement->t1.seconds = seconds & SECONDS_MASK;
@@ -771,9 +787,10 @@ void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseco
 }
 
 /* A Request counted TX_LOST ends the wait of its id */
-void cqm_dm_lost(const cqm_packet_t *packet) {
+void cqm_dm_lost(const cqm_packet_t *packet, uint64_t now) {
   const expected_t *entry = &dm.expected[packet->index];
   measurement_t *measurement = &dm.measurement[entry->id];
+  advance(now);
   if ((entry->action == ACT_REQUEST || entry->action == ACT_REQUEST_FOLLOW_UP) &&
       entry->generation == measurement->generation && !measurement->stamped && measurement->waiting) {
     measurement->waiting = 0;
