@@ -120,6 +120,12 @@ static uint64_t start_one_step(uint64_t not_before, int id) {
   return spaced(local_of(c + 1) + LAUNCH_GAP - LAUNCH_PHASE + LAUNCH_GRID);
 }
 
+/* A Remote Request starts at its arrival, so its launch cycle follows from it */
+static uint64_t remote_one_step(uint64_t arrival, int id) {
+  odu_request(arrival, id, DM_REMOTE);
+  return spaced((arrival + LAUNCH_GAP + LAUNCH_GRID - 1) / LAUNCH_GRID * LAUNCH_GRID);
+}
+
 static uint64_t start_two_step(uint64_t at, int id) {
   cmd_write(tb_cycle_of(at), CQM_REG_DM_START, (uint32_t)id | 1u << 8);
   return at + 1;
@@ -400,6 +406,360 @@ static void test_dm_start_full(void) {
   finish(launch[4] + READ_AFTER + 2000);
 }
 
+/* TEST DM10: ONE-STEP MEASUREMENTS BACK TO BACK */
+static void test_dm_back_to_back(void) {
+  static const int64_t delays[4] = {4200, 3900, 5100, 4600};
+  uint64_t launch[4], remote[4];
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  write_comp(tb_cycle_of(t) + 10, CQM_REG_DM_RESP_COMP_LO, RESPONSE_COMP);
+
+  /* Four DM_START writes in a row launch 11 grid steps apart, with two-step starts between them */
+  launch[0] = start_one_step(t + 1000, 1);
+  for (int k = 1; k < 4; k++) {
+    cmd_write(tb_cycle_of(launch[0] - 3000) + 50 * (uint64_t)k, CQM_REG_DM_START, 1u + (uint32_t)k);
+    launch[k] = spaced(0);
+  }
+  /* Two-step starts queue behind them, so their Requests leave once the fourth start is taken */
+  start_two_step(launch[0] + 2000, 30);
+  start_two_step(launch[1] + 2000, 31);
+  for (int k = 0; k < 4; k++) odu_response(launch[k] + ANSWER_AFTER, 1 + k, launch[k], delays[k], 0x4000 * k);
+  for (int k = 0; k < 2; k++)
+    odu_response(launch[2] + 6000 + 500 * (uint64_t)k, 30 + k, launch[2] + 1000, 6000 + 500 * k, 0);
+  flush(1);
+  for (int k = 0; k < 4; k++) read_result(launch[3] + ANSWER_AFTER + READ_AFTER + 10 * (uint64_t)k, 1 + k);
+  for (int k = 0; k < 2; k++) read_result(launch[3] + ANSWER_AFTER + READ_AFTER + 50 + 10 * (uint64_t)k, 30 + k);
+
+  /* Four Remote Requests in a row, each launch spaced from the one before */
+  t = launch[3] + ANSWER_AFTER + READ_AFTER + 1000;
+  for (int k = 0; k < 4; k++) remote[k] = remote_one_step(t + 400 * (uint64_t)k, 40 + k);
+  for (int k = 0; k < 4; k++) odu_response(remote[k] + ANSWER_AFTER, 40 + k, remote[k], delays[3 - k], 0);
+  flush(1);
+  for (int k = 0; k < 4; k++) read_result(remote[3] + ANSWER_AFTER + READ_AFTER + 10 * (uint64_t)k, 40 + k);
+  read_dm_counters(remote[3] + ANSWER_AFTER + READ_AFTER + 200);
+  finish(remote[3] + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
+/* TEST DM11: RESPONSES BEFORE THE EGRESS TIMESTAMP */
+static void test_dm_early_response(void) {
+  dm_setup(SETUP_CYCLE);
+  ul_sc.ts_return_min = 1150; /* each timestamp comes back near the end of the MAC's 1,024 cycles */
+  ul_sc.ts_return_max = 1250;
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* One step: the Response enters 400 cycles after the launch and waits for t1 */
+  uint64_t launch = start_one_step(t + 1000, 5);
+  odu_response(launch + 400, 5, launch, 900, 0x8000);
+  flush(1);
+  read_result(launch + 3000, 5);
+
+  /* Two step: the Response comes before the timestamp, and so before the Follow_Up */
+  uint64_t started = start_two_step(launch + 5000, 6);
+  odu_response(started + 700, 6, started, 1100, 0);
+  flush(1);
+  read_result(started + 3000, 6);
+
+  /* A second Response while one is kept counts DM_UNMATCHED and leaves the first to be judged */
+  launch = start_one_step(started + 5000, 7);
+  odu_response(launch + 300, 7, launch, 800, 0);
+  odu_response(launch + 600, 7, launch, 50000, 0);
+  flush(1);
+  read_result(launch + 3000, 7);
+
+  /* A Response that entered before its Request left is kept and then counts DM_UNMATCHED */
+  launch = start_one_step(launch + 5000, 8);
+  odu_response(launch - 700, 8, launch, 800, 0);
+  odu_response(launch + 3000, 8, launch, 1500, 0);
+  flush(1);
+  read_result(launch + 3000 + READ_AFTER, 8);
+  read_dm_counters(launch + 3000 + READ_AFTER + 100);
+  finish(launch + 3000 + READ_AFTER + 2000);
+}
+
+/* TEST DM12: A SECOND START OF A WAITING ID */
+static void test_dm_restart(void) {
+  dm_setup(SETUP_CYCLE);
+  ul_sc.ts_return_min = 800; /* so that the first Request's timestamp comes after the second start */
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* The Response to the replaced Request enters before the new Request leaves, so it never counts */
+  uint64_t first = start_one_step(t + 1000, 9);
+  uint64_t second = start_one_step(first + 2000, 9);
+  odu_response(first + 5000, 9, first, 700, 0);
+  odu_response(second + ANSWER_AFTER, 9, second, 2500, 0);
+  flush(1);
+  read_result(second + ANSWER_AFTER + READ_AFTER, 9);
+
+  /* Two step: the first Request's timestamp comes back after the restart and is never t1 */
+  uint64_t started = start_two_step(second + ANSWER_AFTER + READ_AFTER + 1000, 10);
+  start_two_step(started + 200, 10);
+  odu_response(started + 5000, 10, started + 200, 1800, 0);
+  flush(1);
+  read_result(started + 5000 + READ_AFTER, 10);
+
+  /* A start queued behind waiting one-step starts does not replace its id until taken */
+  t = started + 5000 + READ_AFTER + 1000;
+  uint64_t launch = start_one_step(t, 11);
+  cmd_write(tb_cycle_of(launch - 3000), CQM_REG_DM_START, 12);
+  uint64_t behind = spaced(0);
+  cmd_write(tb_cycle_of(launch - 2990), CQM_REG_DM_START, 13);
+  spaced(0);
+  cmd_write(tb_cycle_of(launch - 2980), CQM_REG_DM_START, 11u | 1u << 8);
+  odu_response(launch + ANSWER_AFTER, 11, launch, 3300, 0);
+  odu_response(behind + 9000, 11, behind + 1000, 2100, 0);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + READ_AFTER, 11);
+  read_result(behind + 9000 + READ_AFTER, 11);
+  read_dm_counters(last_launch + READ_AFTER);
+  finish(last_launch + READ_AFTER + 2000);
+}
+
+/* TEST DM13: ANSWERS WHILE A LAUNCH WAITS */
+static void test_dm_answers_wait(void) {
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* The second launch waits 11 grid steps; answers made meanwhile leave at once */
+  uint64_t first = start_one_step(t + 1000, 20);
+  cmd_write(tb_cycle_of(first - 3000), CQM_REG_DM_START, 21);
+  uint64_t second = spaced(0);
+  for (int k = 0; k < 6; k++) {
+    uint64_t at = first + 2000 + 1500 * (uint64_t)k;
+    odu_request(at, 50 + k, k & 1 ? DM_REQUEST_FOLLOW_UP : DM_REQUEST);
+    if (k == 2) odu_delay(at + 300, 50 + k, DM_FOLLOW_UP, tod_seconds, 1000, 0, 0);
+  }
+  uint64_t started = start_two_step(first + 12000, 60);
+  odu_response(started + TWO_STEP_ANSWER, 60, started, 2000, 0);
+
+  /* Three Requests inside the hold wait for the launch and then go */
+  for (int k = 0; k < 3; k++) odu_request(second - 1500 + 300 * (uint64_t)k, 70 + k, DM_REQUEST);
+  odu_response(first + ANSWER_AFTER, 20, first, 3000, 0);
+  odu_response(second + ANSWER_AFTER, 21, second, 3500, 0);
+  flush(1);
+  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 60);
+  read_result(second + ANSWER_AFTER + READ_AFTER, 20);
+  read_result(second + ANSWER_AFTER + READ_AFTER + 10, 21);
+  read_dm_counters(second + ANSWER_AFTER + READ_AFTER + 100);
+  finish(second + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
+/* TEST DM14: THE START QUEUE FULL */
+static void test_dm_queue_full(void) {
+  uint64_t launch[5];
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Two DM_START writes and two Remote Requests wait behind a one-step start */
+  launch[0] = start_one_step(t + 1000, 110);
+  cmd_write(tb_cycle_of(launch[0] - 3000), CQM_REG_DM_START, 111);
+  launch[1] = spaced(0);
+  launch[2] = remote_one_step(launch[0] - 2700, 112);
+  odu_request(launch[0] - 2400, 113, DM_REMOTE_FOLLOW_UP);
+  cmd_write(tb_cycle_of(launch[0] - 2100), CQM_REG_DM_START, 114u | 1u << 8);
+
+  /* With four waiting a Remote Request counts DELAY_DROP and a write fails */
+  odu_request(launch[0] - 1800, 115, DM_REMOTE);
+  odu_request(launch[0] - 1500, 116, DM_REMOTE_FOLLOW_UP);
+  cmd_write(tb_cycle_of(launch[0] - 1200), CQM_REG_DM_START, 117);
+  cmd_write(tb_cycle_of(launch[0] - 1100), CQM_REG_DM_START, 118u | 1u << 8);
+
+  /* The launch frees one place */
+  launch[3] = remote_one_step(launch[0] + 1500, 119);
+  odu_request(launch[0] + 1800, 120, DM_REMOTE);
+  odu_response(launch[2] + ANSWER_AFTER, 112, launch[2], 2000, 0);
+  odu_response(launch[3] + ANSWER_AFTER, 119, launch[3], 2200, 0);
+  flush(1);
+  read_result(launch[3] + ANSWER_AFTER + READ_AFTER, 112);
+  read_result(launch[3] + ANSWER_AFTER + READ_AFTER + 10, 119);
+  read_dm_counters(launch[3] + ANSWER_AFTER + READ_AFTER + 100);
+  finish(launch[3] + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
+/* TEST DM15: MINIMUM AND MAXIMUM OVER MANY MEASUREMENTS */
+static void test_dm_min_max(void) {
+  static const int ids[4] = {0, 77, 128, 255};
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  uint32_t state = 0x600DF00Du;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, -REQUEST_COMP);
+  t += 1000;
+
+  /* Six rounds over four ids, one-step every third round, delays from -3 us to 60 us */
+  for (int round = 0; round < 6; round++) {
+    for (int i = 0; i < 4; i++) {
+      int64_t delay = (int64_t)(odu_random(&state) % 63000u) - 3000;
+      int64_t comp = (int64_t)(odu_random(&state) % 0x40000u) - 0x20000;
+      uint64_t sent;
+      if (round % 3 == 2) {
+        sent = start_one_step(t, ids[i]);
+      } else {
+        sent = start_two_step(t, ids[i]);
+      }
+      odu_response(sent + TWO_STEP_ANSWER, ids[i], sent, delay, comp);
+      t = sent + TWO_STEP_ANSWER + READ_AFTER;
+    }
+    for (int i = 0; i < 4; i++) read_result(t + 10 * (uint64_t)i, ids[i]);
+    t += 200;
+  }
+  flush(1);
+  read_dm_counters(t + 100);
+  finish(t + 2000);
+}
+
+/* TEST DM16: MEASUREMENTS BESIDE THE FULL UPLINK LOAD */
+static void test_dm_ul_load(void) {
+  enum { ROUNDS = 15 };
+  uint64_t launch[ROUNDS], started[ROUNDS];
+  uint64_t end = ul_full_load_traffic();
+  uint64_t air = boundary + CQM_CYCLES_PER_SUBFRAME;
+  write_comp(tb_cycle_of(air - 30000), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  write_comp(tb_cycle_of(air - 30000) + 10, CQM_REG_DM_RESP_COMP_LO, RESPONSE_COMP);
+
+  /* Each round starts a one-step measurement once the launch before has gone, so launches are 11 grid
+     steps apart, and a two-step one between them */
+  uint64_t t = air - 12000;
+  for (int k = 0; k < ROUNDS; k++) {
+    launch[k] = start_one_step(k ? launch[k - 1] + 3000 : t, 1 + k);
+    started[k] = start_two_step(launch[k] + 6000, 100 + k);
+    odu_response(launch[k] + ANSWER_AFTER, 1 + k, launch[k], 4000 + 150 * k, 0);
+    odu_response(started[k] + TWO_STEP_ANSWER, 100 + k, started[k], 5000 - 100 * k, 0);
+    odu_request(launch[k] + 9000, 200 + k, k & 1 ? DM_REQUEST_FOLLOW_UP : DM_REQUEST);
+  }
+  flush(1);
+  uint64_t read_at = started[ROUNDS - 1] + TWO_STEP_ANSWER + READ_AFTER;
+  for (int k = 0; k < ROUNDS; k++) {
+    read_result(read_at + 8 * (uint64_t)k, 1 + k);
+    read_result(read_at + 200 + 8 * (uint64_t)k, 100 + k);
+  }
+  read_dm_counters(read_at + 400);
+  finish(end > read_at + 2000 ? end : read_at + 2000);
+}
+
+/* TEST DM17: REQUESTS ANSWERED BESIDE THE FULL DOWNLINK LOAD */
+static void test_dm_dl_load(void) {
+  uint64_t burst_end[10];
+  uint64_t end = dl_full_load_traffic(burst_end);
+  uint64_t c = sc.pps_cycle + 600;
+  cmd_write(c, CQM_REG_MAC_SA_LO, (uint32_t)OWN_DA);
+  cmd_write(c + 1, CQM_REG_MAC_SA_HI, (uint32_t)(OWN_DA >> 32));
+  cmd_write(c + 2, CQM_REG_UL_DA_LO, (uint32_t)DM_UL_DA);
+  cmd_write(c + 3, CQM_REG_UL_DA_HI, (uint32_t)(DM_UL_DA >> 32));
+  cmd_write(c + 4, CQM_REG_DM_RX_DELAY, 250);
+  write_comp(c + 5, CQM_REG_DM_RESP_COMP_LO, RESPONSE_COMP);
+
+  /* Requests in the gaps between the symbol bursts, a one-step measurement across two of them */
+  for (int k = 0; k < 10; k++) {
+    odu_request(burst_end[k] + 200, 10 + k, k & 1 ? DM_REQUEST_FOLLOW_UP : DM_REQUEST);
+    odu_request(burst_end[k] + 400, 30 + k, DM_REQUEST);
+  }
+  uint64_t launch = start_one_step(burst_end[2] + 1000, 50);
+  odu_response(burst_end[6] + 600, 50, launch, 6000, 0);
+  flush(1);
+  read_result(burst_end[9] + 1000, 50);
+  finish(end);
+}
+
+/* Set-up again after a radio reset, on a new alignment */
+static void dm_setup_after_reset(uint64_t reset_end) {
+  tod_seconds += 2;
+  last_launch = 0;
+  dm_setup(reset_end + 200);
+  write_comp(tb_cycle_of(sc.t0 + 1500), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+}
+
+static void read_after_reset(uint64_t cycle, int id) {
+  cmd_read(cycle, CQM_REG_DM_REQ_COMP_LO);
+  cmd_read(cycle + 1, CQM_REG_DM_RESULT + 16 * id + 12);
+  cmd_read(cycle + 2, CQM_REG_DM_START);
+}
+
+/* TEST DM18: RADIO RESETS DURING A MEASUREMENT */
+static void test_dm_reset_radio(void) {
+  const int length = 20;
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* A reset while a one-step Request waits for its launch: the Request never leaves */
+  uint64_t launch = start_one_step(t + 1000, 30);
+  odu_request(launch - 6000, 90, DM_REQUEST);
+  flush(1);
+  uint64_t reset = tb_cycle_of(launch - 3000);
+  cmd_reset(reset, RESET_RADIO, length);
+  read_after_reset(reset + length, 30);
+  dm_setup_after_reset(reset + length);
+
+  /* The old Response finds the id idle; a new measurement counts once */
+  odu_response(sc.t0 + 2000, 30, sc.t0, 1000, 0);
+  launch = start_one_step(sc.t0 + 3000, 30);
+  odu_response(launch + ANSWER_AFTER, 30, launch, 2400, 0);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + READ_AFTER, 30);
+
+  /* A reset while the Response is outstanding: the Response after it counts DM_UNMATCHED */
+  launch = start_one_step(launch + ANSWER_AFTER + READ_AFTER + 500, 31);
+  reset = tb_cycle_of(launch + 2500);
+  cmd_reset(reset, RESET_RADIO, length);
+  read_after_reset(reset + length, 31);
+  dm_setup_after_reset(reset + length);
+  odu_response(sc.t0 + 2000, 31, sc.t0, 1000, 0);
+  launch = start_one_step(sc.t0 + 3000, 31);
+  odu_response(launch + ANSWER_AFTER, 31, launch, 2600, 0);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + READ_AFTER, 31);
+  read_dm_counters(launch + ANSWER_AFTER + READ_AFTER + 100);
+  finish(launch + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
+/* TEST DM19: MAC RESETS DURING A MEASUREMENT */
+static void test_dm_reset_mac(void) {
+  const int length = 20;
+  dm_setup(SETUP_CYCLE);
+  ul_sc.ts_return_min = 1150; /* so that a Response can come before its timestamp */
+  ul_sc.ts_return_max = 1250;
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* A reset well before the launch: the Request leaves on time after the quiet time */
+  uint64_t launch = start_one_step(t + 1000, 32);
+  uint64_t reset = tb_cycle_of(launch - 3500);
+  cmd_reset(reset, RESET_MAC, length);
+  read_after_reset(reset + length, 32);
+  odu_response(launch + ANSWER_AFTER, 32, launch, 1900, 0);
+
+  /* A reset whose quiet time covers the launch: TX_LOST, and the Response counts DM_UNMATCHED */
+  launch = start_one_step(launch + ANSWER_AFTER + READ_AFTER, 33);
+  reset = tb_cycle_of(launch - 600);
+  cmd_reset(reset, RESET_MAC, length);
+  odu_response(launch + ANSWER_AFTER, 33, launch, 2000, 0);
+
+  /* A reset while the Response is outstanding, after the timestamp came back */
+  launch = start_one_step(launch + ANSWER_AFTER + READ_AFTER, 34);
+  reset = tb_cycle_of(launch + 2500);
+  cmd_reset(reset, RESET_MAC, length);
+  read_after_reset(reset + length, 34);
+  odu_response(launch + ANSWER_AFTER + 1000, 34, launch, 2100, 0);
+
+  /* A Response kept for a timestamp that the reset loses counts DM_UNMATCHED */
+  launch = start_one_step(launch + ANSWER_AFTER + READ_AFTER, 35);
+  odu_response(launch + 300, 35, launch, 2200, 0);
+  reset = tb_cycle_of(launch + 800);
+  cmd_reset(reset, RESET_MAC, length);
+
+  /* A new measurement after it goes through */
+  uint64_t last = start_one_step(launch + 6000, 35);
+  odu_response(last + ANSWER_AFTER, 35, last, 2300, 0);
+  flush(1);
+  for (int id = 32; id <= 35; id++) read_result(last + ANSWER_AFTER + READ_AFTER + 10 * (uint64_t)(id - 32), id);
+  read_dm_counters(last + ANSWER_AFTER + READ_AFTER + 100);
+  finish(last + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -408,7 +768,11 @@ static const struct {
     {"dm_responder", test_dm_responder}, {"dm_initiator", test_dm_initiator}, {"dm_remote", test_dm_remote},
     {"dm_errors", test_dm_errors},       {"dm_registers", test_dm_registers}, {"dm_busy", test_dm_busy},
     {"dm_generation", test_dm_generation}, {"dm_late_launch", test_dm_late_launch},
-    {"dm_start_full", test_dm_start_full},
+    {"dm_start_full", test_dm_start_full}, {"dm_back_to_back", test_dm_back_to_back},
+    {"dm_early_response", test_dm_early_response}, {"dm_restart", test_dm_restart},
+    {"dm_answers_wait", test_dm_answers_wait}, {"dm_queue_full", test_dm_queue_full},
+    {"dm_min_max", test_dm_min_max}, {"dm_ul_load", test_dm_ul_load}, {"dm_dl_load", test_dm_dl_load},
+    {"dm_reset_radio", test_dm_reset_radio}, {"dm_reset_mac", test_dm_reset_mac},
 };
 
 int run_dm_scenario(const char *name) {
