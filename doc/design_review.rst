@@ -84,7 +84,10 @@ First review
      - medium
      - One-step Requests launch on a scheduled cycle on the 1,536-cycle
        grid.
-     - ``dm_initiator``, ``dm_remote``, ``dm_late_launch``
+     - ``dm_initiator``, ``dm_remote``, ``dm_late_launch``,
+       ``dm_back_to_back`` (launches spaced from DM_START and Remote
+       Requests), ``dm_ul_load`` (back to back beside the full uplink
+       load), ``dm_reset_radio``, ``dm_reset_mac``
 
 Second review
 -------------

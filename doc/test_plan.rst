@@ -211,18 +211,29 @@ We also check:
 - a Response's ``t2`` against the SOF time that the MAC model put on
   ``mac_rx_sof_ts`` plus ``DM_RX_DELAY``;
 - a one-step Request's ``t1`` names a cycle on the 1,536-cycle grid that
-  is the launch cycle of its start, its first beat is presented within 64
-  cycles of it, and no other frame starts in the 4,096 cycles before;
+  is the launch cycle of its start, with the spacing from the launch
+  before, its first beat is presented within 64 cycles of it, and no other
+  frame starts in the 2,048 cycles before;
+- an answer is presented within 2,048 cycles of the event that causes it,
+  or of the end of a hold that it meets;
 - a Follow_Up carries the egress timestamp that the MAC model returned;
 - every delay in ``DM_RESULT`` from that egress timestamp, with
   ``DM_RX``, ``DM_TX``, ``DM_UNMATCHED`` and ``DELAY_DROP`` exact.
 
 The model applies Responses and Remote Requests at the end of their frame,
-in time order with the egress timestamps. A Remote Request may start its
-measurement up to 1,536 cycles after its frame ends, so its launch cycle
-is one of two. The tests keep a Response and the timestamp of its Request,
-and a Response and a ``DM_RESULT`` read, at least 1,024 cycles apart, and
-the model flags a scenario that does not.
+in time order with the egress timestamps and with the starts it takes. It
+places each start in the queue of four and takes it at the earliest cycle
+the rules allow, which the design may pass by up to 128 cycles. The tests
+keep a Response or an egress timestamp of an id 256 cycles clear of that
+span for a start of the same id, a start that finds three or four waiting
+clear of a take, and a Response and a ``DM_RESULT`` read at least 1,024
+cycles apart, and the model flags a scenario that does not. Inside a hold
+the model counts answers made (five fit), then lets the next Request wait
+for room in the message place and drops later messages. Tests keep
+messages 300 cycles clear of the edges of a hold that holds four or more
+answers. The MAC model returns timestamps within 1,000 cycles of a frame's
+last beat, or between 1,150 and 1,250 where a test asks for Responses
+ahead of their timestamps.
 
 .. list-table::
    :header-rows: 1
@@ -240,7 +251,7 @@ the model flags a scenario that does not.
        and a compensation value, last, minimum, maximum and count of two
        ids over several measurements, a clear, a start that replaces a
        waiting measurement, an O-DU Request whose Response falls in the
-       quiet time before a launch
+       hold before a launch
    * - ``dm_remote``
      - Remote Request and Remote Request with Follow_Up, and a Request
        right behind a Remote Request
@@ -253,6 +264,54 @@ the model flags a scenario that does not.
      - reset values and every bit of the ``DM_*`` registers, ``DM_START``
        reading 0, the read-only words and clear of ``DM_RESULT``,
        ``pslverr`` on unmapped addresses around them and partial strobes
+   * - ``dm_busy``
+     - nine Requests and a Response inside a hold: five Requests are
+       answered at the launch and one after it, and the last three and the
+       Response are dropped
+   * - ``dm_start_full``
+     - six one-step ``DM_START`` writes in a row, the sixth refused with
+       ``pslverr``, then a start accepted once the launch has freed a place
+   * - ``dm_back_to_back``
+     - four one-step ``DM_START`` writes and four Remote Requests in a row,
+       each launched 11 grid steps after the one before, two-step starts
+       queued behind them, every ``t1``, launch cycle and result
+   * - ``dm_early_response``
+     - Responses that arrive before the egress timestamp of their Request
+       in both modes, a second Response while one is kept, and a Response
+       that entered before its Request left
+   * - ``dm_restart``
+     - a second start of a waiting id in both modes, with the Response to
+       the replaced Request after the restart, and a start queued behind
+       one-step starts that leaves its id's measurement to complete first
+   * - ``dm_answers_wait``
+     - Requests, Requests with Follow_Up, a Follow_Up and a two-step start
+       answered while a launch waits 11 grid steps, and three Requests
+       inside the hold answered after the launch
+   * - ``dm_queue_full``
+     - a start queue of four filled by writes and Remote Requests, a
+       Remote Request of each kind counted ``DELAY_DROP`` and two writes
+       refused, then a place freed by the launch
+   * - ``dm_min_max``
+     - last, minimum, maximum and count of four ids over six rounds of
+       one-step and two-step measurements with random delays and
+       compensation values
+   * - ``dm_ul_load``
+     - ``ul_full_load`` with fifteen one-step measurements back to back,
+       a two-step measurement and an O-DU Request between each pair of
+       launches, every uplink packet inside Ta3 and every result read
+   * - ``dm_dl_load``
+     - ``full_load`` with twenty Requests answered between the symbol
+       bursts and a one-step measurement across them
+   * - ``dm_reset_radio``
+     - a radio reset while a one-step Request waits for its launch and
+       while its Response is outstanding, reads in the first cycle after
+       each, the late Response counted ``DM_UNMATCHED`` and a new
+       measurement of the id on a new alignment
+   * - ``dm_reset_mac``
+     - MAC resets before a launch, over a launch (``TX_LOST``), with a
+       Response outstanding and with a Response kept for a timestamp that
+       the reset loses, reads in the first cycle after, then a new
+       measurement
 
 ``make test-model`` runs a self-test of the delay model on worked cases:
 carry and borrow of ``t2``, the launch cycle and its 64-cycle bound, the
@@ -275,5 +334,4 @@ test is not built or the test is still to come:
 - disabling a downlink stream under traffic and enabling it again;
 - the capture buffer filled to refusal (``UL_EXHAUST``), which the model
   does not predict;
-- delay measurement with lost egress timestamps, with resets and beside
-  uplink load.
+- delay measurement with egress timestamps that the MAC never returns.
