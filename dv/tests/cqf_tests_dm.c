@@ -104,7 +104,7 @@ static void odu_response(uint64_t arrival, int id, uint64_t from, int64_t nanose
   odu_delay(arrival, id, DM_RESPONSE, seconds, ns, compensation, 0);
 }
 
-/* Launch cycles keep 11 grid steps apart */
+/* Launch cycles keep 11 grid steps apart, and spaced(0) gives the launch of a start that waits */
 static uint64_t spaced(uint64_t launch) {
   if (last_launch && launch < last_launch + LAUNCH_SPACING) launch = last_launch + LAUNCH_SPACING;
   last_launch = launch;
@@ -415,12 +415,13 @@ static void test_dm_back_to_back(void) {
   write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
   write_comp(tb_cycle_of(t) + 10, CQM_REG_DM_RESP_COMP_LO, RESPONSE_COMP);
 
-  /* Four DM_START writes in a row launch 11 grid steps apart, with two-step starts between them */
+  /* Four DM_START writes in a row launch 11 grid steps apart */
   launch[0] = start_one_step(t + 1000, 1);
   for (int k = 1; k < 4; k++) {
     cmd_write(tb_cycle_of(launch[0] - 3000) + 50 * (uint64_t)k, CQM_REG_DM_START, 1u + (uint32_t)k);
     launch[k] = spaced(0);
   }
+
   /* Two-step starts queue behind them, so their Requests leave once the fourth start is taken */
   start_two_step(launch[0] + 2000, 30);
   start_two_step(launch[1] + 2000, 31);
