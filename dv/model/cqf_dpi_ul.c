@@ -7,6 +7,7 @@
 #define MAX_CAPTURES 1024
 #define PORTS 2
 #define TS_RETURN_MAX 1000 /* radio cycles after the last beat, inside the 1,024 MAC cycles allowed */
+#define TS_RETURN_LIMIT 1250 /* the most a scenario may ask for, 996 MAC cycles with the 4 of the crossing */
 #define OUTSTANDING 256
 #define UL_READY_CMD 0
 #define UL_READY_MAC 1
@@ -128,12 +129,12 @@ void ul_start(const char *pcap_path) {
 }
 
 /* A reset of the MAC side drops the timestamps the MAC still owes, and each of their frames is lost */
-static void drop_pending(void) {
+static void drop_pending(uint64_t now) {
   while (pending_head != pending_tail) {
     int slot = pending_head % OUTSTANDING;
     if (!pending[slot].drop && !pending[slot].stale) {
       cqm_count(CQM_GLOBAL(CQM_TX_LOST));
-      if (pending[slot].packet->stream < 0) cqm_dm_lost(pending[slot].packet);
+      if (pending[slot].packet->stream < 0) cqm_dm_lost(pending[slot].packet, now);
     }
     free(pending[slot].packet);
     pending_head++;
@@ -319,7 +320,7 @@ static void frame_done(long long cycle, int user, int cut) {
   if (cut) {
     tx.cut++;
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
-    if (delay) cqm_dm_lost(packet);
+    if (delay) cqm_dm_lost(packet, now);
     free(packet);
     return;
   }
@@ -328,8 +329,9 @@ static void frame_done(long long cycle, int user, int cut) {
   /* Timestamp, returned in order */
   int n = (int)(tx.frames);
   int slot = pending_tail % OUTSTANDING;
-  long long due = cycle + 4 + ul_sc.ts_return_min;
-  due += (long long)(next_random() % (TS_RETURN_MAX - ul_sc.ts_return_min));
+  int most = ul_sc.ts_return_max ? ul_sc.ts_return_max : TS_RETURN_MAX;
+  long long due = cycle + 4 + ul_sc.ts_return_min + (long long)(next_random() % (uint32_t)(most - ul_sc.ts_return_min));
+  if (most > TS_RETURN_LIMIT) dpi_error("scenario: timestamps returned past the MAC's bound");
   if (due <= tx.last_due) due = tx.last_due + 1;
   tx.last_due = due;
   pending[slot].tag = rx.tag;
@@ -348,7 +350,7 @@ static void frame_done(long long cycle, int user, int cut) {
   if (pending[slot].drop || pending[slot].corrupt) {
     tx.lost++;
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
-    if (delay) cqm_dm_lost(packet);
+    if (delay) cqm_dm_lost(packet, now);
   }
   if (pending[slot].corrupt) {
     tx.unknown++;
@@ -392,8 +394,9 @@ void cqf_mac_tx_cut(long long cycle) {
 }
 
 void cqf_mac_reset(long long cycle) {
-  (void)cycle;
-  drop_pending();
+  uint64_t now;
+  dpi_local(cycle, &now);
+  drop_pending(now);
   cqm_ul_mac_reset();
 }
 
