@@ -173,11 +173,8 @@ sections of ``interface.rst`` and ``design.rst``.
    * - filterIndex is not carried from the C-plane, so PRACH data goes out
        with filterIndex 0.
      - high
-     - One-step launches are at least 11 grid steps (16,896 cycles) apart,
-       and the hold runs only from 2,048 cycles before the launch until the
-       Request starts or 64 cycles after the launch.
-     - ``cqf_tx_dly.sby`` (hold window), launch assertions in
-       ``cqf_owd_chk.sv``; no test runs measurements beside uplink load
+     - None yet; listed as a known issue.
+     - not covered
    * - PRACH sections share the default stream with PUSCH, so a PRACH
        section overlapping a PUSCH one in PRB is rejected, and a PRACH
        packet after the FFT packet of the same symbol is dropped as not
@@ -258,7 +255,8 @@ from the requirements, the plan and the delay sections of
        and the hold runs only from 2,048 cycles before the launch until the
        Request starts or 64 cycles after the launch.
      - ``cqf_tx_dly.sby`` (hold window), launch assertions in
-       ``cqf_owd_chk.sv``; no test runs measurements beside uplink load
+       ``cqf_owd_chk.sv``, ``dm_back_to_back``, ``dm_ul_load`` (launches
+       back to back beside the full uplink load, every packet inside Ta3)
    * - A launch frame waiting for its cycle fills owd's frame queue, owd
        stops taking delay messages, the rx bus stalls and the ingress
        overflows under downlink load.
