@@ -856,7 +856,10 @@ No packet starts inside the hold of a one-step delay Request (see
 Initiator). At full load (8 streams of 273 PRBs at 9-bit BFP and 30 kHz)
 every packet leaves inside Ta3 when ``Ta3_max - Ta3_min`` is at least 30 us
 and every capture packet has landed by ``air + Ta3_min``, also while
-one-step measurements run back to back.
+one-step measurements run back to back. This figure holds for ``UL_MTU`` of
+1,500 bytes and above. Smaller values add a section header and a frame gap
+to every few PRBs, and at 256 bytes a symbol's packets need about 29.6 us
+with a hold.
 
 Resets and the egress
 ~~~~~~~~~~~~~~~~~~~~~
@@ -903,7 +906,10 @@ that ends while the block clears its tables after a reset (256 cycles).
 The block handles one job at a time (a message, a start or a returned
 egress timestamp), and a job takes at most 64 cycles once it has started.
 A message waits in that place while the jobs ahead of it run and, if it is
-a Request, until there is room for its Response (see below).
+a Request, until there is room for its Response (see below). A message in
+the waiting place is taken ahead of every start that joined the start
+queue after the message took that place, unless it is a Request waiting
+for room, which such starts pass.
 
 The block sends its delay messages to ``UL_DA`` from ``MAC_SA``, with the
 egress tag of ``UL_VLAN`` and ``ETHERTYPE``. Each carries the eCPRI common
@@ -920,9 +926,14 @@ and the block builds a fifth, and at most 8 delay frames are out at a time
 (sent or waiting, until their egress timestamps are back). A job that
 makes a frame (a Request, a two-step start, the egress timestamp of a
 Request with Follow_Up, or the build of a one-step Request) waits until
-there is room for it, while jobs of other kinds go ahead. Outside a hold
-this lasts at most as long as the uplink frame being sent, while
-``mac_tx_tready`` is low only between frames.
+there is room for it, while jobs of other kinds go ahead. Room in the
+egress comes when the uplink frame being sent ends, and room among the 8
+frames out when the oldest one's egress timestamp comes back, up to 1,024
+MAC cycles (1,289 cycles) after its last beat. Outside a hold the wait
+therefore lasts at most the uplink frame being sent plus 1,300 cycles,
+while ``mac_tx_tready`` is low only between frames. From the cycle a
+one-step start is taken until its Request is built (at most 200 cycles),
+no answer is built.
 
 Responder
 ~~~~~~~~~
@@ -946,13 +957,18 @@ Resolution).
 Starts wait in one queue of four and are taken in order. A ``DM_START``
 write that finds four waiting completes with ``pslverr`` and starts
 nothing, and a Remote Request that does counts ``DELAY_DROP`` instead of
-``DM_RX``. The head of the queue is taken ahead of returned egress
+``DM_RX``. A Remote Request takes its place in the queue in the cycle it
+reaches the waiting place, and a write is judged in its setup phase. When
+the two are less than 3 cycles apart, the order between them is free, and
+tests keep them apart. The head of the queue is taken ahead of returned egress
 timestamps and waiting messages when the block finishes its current job,
 with two exceptions: a one-step start waits until local time has passed
 ``L`` + 64 of the previous one-step start, by when that Request has started
 or been dropped, and a two-step start waits for room for its Request. It
 is then taken within 64 cycles. Until a start is taken, a Response of its
-id still counts toward the measurement it replaces.
+id still counts toward the measurement it replaces. A start is taken at a
+cycle ``T``, and its effective start time ``s'`` is ``s``, or ``T`` if a
+step of local time backwards has put ``s`` after ``T``.
 
 Taking a start for an id that is still waiting replaces the measurement.
 The Requests it replaced may still be sent, but their egress timestamps
@@ -961,10 +977,14 @@ belong to one id.
 
 - One step: a Request carries ``t1`` in its timeStamp and ``DM_REQ_COMP``
   as compensationValue. Its launch cycle is ``L = 1,536 * m``, where ``m``
-  is the smallest integer with ``1,536 * m >= s + 4,096`` and, if a one-step
-  start was taken before it since reset, ``m >= m_prev + 11`` for the
-  previous one's ``m_prev``. Launch cycles are therefore at least 16,896
-  cycles apart. ``t1`` is the PTP time of ``L``: seconds
+  is the smallest integer with ``1,536 * m >= s' + 5,120``,
+  ``1,536 * m >= T + 2,304`` and, if a one-step start was taken before it
+  since reset and since the last step of local time,
+  ``m >= m_prev + 11`` for the previous one's ``m_prev``. Launch cycles
+  are therefore at least 16,896 cycles apart between steps. The term in
+  ``T`` decides only for a start taken more than 2,816 cycles after ``s'``,
+  which needs a long queue of jobs ahead of it. It keeps the hold announced
+  before it begins, and tests keep clear of it. ``t1`` is the PTP time of ``L``: seconds
   ``L div 491,520,000`` and nanoseconds
   ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The frame's first
   beat is presented to the MAC between ``L`` and ``L`` + 64 cycles.
@@ -977,24 +997,36 @@ From ``L`` - 2,048 until the one-step Request has started toward the MAC,
 and at most until ``L`` + 64, no other frame starts toward the MAC (a frame
 starts toward the MAC when it enters the egress crossing, and this hold also
 applies to answers). A hold therefore lasts at most 2,113 cycles, and at
-most one hold starts in any 16,384 cycles of local time. A Request that has not started
-toward the MAC by ``L`` + 64 is dropped and counts ``TX_LOST``, because its
-``t1`` would be wrong. This can follow a ToD step over ``L``, a MAC reset
-whose quiet time covers ``L``, or ``mac_tx_tready`` held low. Note that
-``L`` and ``m_prev`` are local-time values, so after a step of local time
-backwards the next launch can be up to the size of the step later.
+most one hold starts in any 16,384 cycles of local time between steps. A
+Request that has not started toward the MAC by ``L`` + 64 is dropped and
+counts ``TX_LOST``, because its ``t1`` would be wrong. This can follow a
+MAC reset whose quiet time covers ``L``, or ``mac_tx_tready`` held low.
+
+``L`` is a local-time value, so a step of local time ends it. A one-step
+Request that has not started toward the MAC when local time steps is
+dropped, counts ``TX_LOST``, and its id stops waiting. Its hold ends with
+the step, and the next one-step start is scheduled on the new timeline
+without ``m_prev``. The drop takes effect within 4 cycles of the step, and
+tests keep every launch cycle more than 64 cycles away from a step.
+
+The ``t1`` of a one-step Request is the time its first beat is presented
+to the MAC only while ``mac_tx_tready`` stays high from ``L`` - 2,048 until
+that beat is taken. A frame ahead of it that the MAC holds up can delay
+it past ``L`` + 64 with nothing counted. The delay is computed from the
+egress timestamp in any case.
 
 A Response counts toward the current Request of its id only if the id is
-waiting and the Response's ingress time (``mac_rx_sof_ts``) is later than
-that Request's egress timestamp. A Response and the egress timestamp can
-come back in either order:
+waiting, and both the Response's ingress time (``mac_rx_sof_ts``) and its
+timeStamp ``t2`` are later than that Request's egress timestamp ``t1``. A
+Response and the egress timestamp can come back in either order:
 
 - When the timestamp is already back, the Response is judged at once.
 - When it is not, the Response is kept, one per id, and judged when the
   timestamp comes back. If the Request counts ``TX_LOST`` instead, or a new
   start of the id is taken first, the kept Response counts
-  ``DM_UNMATCHED``. A second Response that arrives while one is kept counts
-  ``DM_UNMATCHED`` and is dropped.
+  ``DM_UNMATCHED``. A Response that arrives while one is kept replaces it,
+  and the replaced one counts ``DM_UNMATCHED``. A kept Response that fails
+  the test above counts ``DM_UNMATCHED``, and the id goes on waiting.
 
 A Response that counts toward its Request gives the delay
 ``floor(((t2 - t1) * 2^16 - tCV2 - DM_REQ_COMP) / 2^16)`` nanoseconds, with
@@ -1002,8 +1034,15 @@ A Response that counts toward its Request gives the delay
 Response's compensationValue, and the id stops waiting. An id also stops
 waiting when its Request counts ``TX_LOST``. ``DM_RESULT[id]`` keeps the
 last delay, the minimum and maximum, and a count of delays. Any other
-Response (for an id that is not waiting, or whose ingress time is not later
-than ``t1``) counts ``DM_UNMATCHED`` and is dropped.
+Response (for an id that is not waiting, or whose ingress time or ``t2`` is
+not later than ``t1``) counts ``DM_UNMATCHED`` and is dropped.
+
+A Response carries only the measurementId, so the block cannot tell a late
+Response to a replaced Request from the new Request's own once its ``t2``
+is later than the new ``t1``. That happens when the replaced Request
+reached the peer after the new one left, and the late Response then counts
+toward the new Request. Software avoids it by starting an id again only
+after the longest expected round trip since its previous Request left.
 
 Registers
 ---------
