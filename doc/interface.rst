@@ -909,7 +909,8 @@ A message waits in that place while the jobs ahead of it run and, if it is
 a Request, until there is room for its Response (see below). A message in
 the waiting place is taken ahead of every start that joined the start
 queue after the message took that place, unless it is a Request waiting
-for room, which such starts pass.
+for room, which such starts pass. A Remote Request (0x03) in the waiting
+place is taken ahead of returned egress timestamps and of every start.
 
 The block sends its delay messages to ``UL_DA`` from ``MAC_SA``, with the
 egress tag of ``UL_VLAN`` and ``ETHERTYPE``. Each carries the eCPRI common
@@ -977,14 +978,14 @@ belong to one id.
 
 - One step: a Request carries ``t1`` in its timeStamp and ``DM_REQ_COMP``
   as compensationValue. Its launch cycle is ``L = 1,536 * m``, where ``m``
-  is the smallest integer with ``1,536 * m >= s' + 5,120``,
+  is the smallest integer with ``1,536 * m >= s' + 4,096``,
   ``1,536 * m >= T + 2,304`` and, if a one-step start was taken before it
   since reset and since the last step of local time,
   ``m >= m_prev + 11`` for the previous one's ``m_prev``. Launch cycles
   are therefore at least 16,896 cycles apart between steps. The term in
-  ``T`` decides only for a start taken more than 2,816 cycles after ``s'``,
-  which needs a long queue of jobs ahead of it. It keeps the hold announced
-  before it begins, and tests keep clear of it. ``t1`` is the PTP time of ``L``: seconds
+  ``T`` decides only for a start taken more than 1,792 cycles after ``s'``,
+  which needs two-step starts ahead of it that wait for room. It keeps the
+  hold announced before it begins, and tests keep clear of it. ``t1`` is the PTP time of ``L``: seconds
   ``L div 491,520,000`` and nanoseconds
   ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The frame's first
   beat is presented to the MAC between ``L`` and ``L`` + 64 cycles.
