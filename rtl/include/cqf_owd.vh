@@ -16,6 +16,8 @@ localparam integer CQF_DM_BEATS     = 8;
 
 // LAUNCH GRID
 localparam [63:0] CQF_DM_LEAD       = 64'd5631;    // 4,096 cycles plus one grid step less one
+localparam [63:0] CQF_DM_LEAD_LATE  = 64'd3839;    // 2,304 cycles after the take, plus one grid step less one
+localparam [31:0] CQF_DM_AGE_MAX    = 32'd1792;    // start age above which the take time decides
 localparam [31:0] CQF_DM_GRID       = 32'd1536;    // cycles per 3,125 ns
 localparam [31:0] CQF_DM_GRID_SEC   = 32'd320000;  // grid steps per second
 localparam [31:0] CQF_DM_GRID_NS    = 32'd3125;

@@ -3,6 +3,7 @@ module cqf_owd (
     input  wire         clk,
     input  wire         rst_n,
     input  wire [ 63:0] time_now,
+    input  wire         time_step_stb,
     // delay messages from win
     input  wire         win_dl_valid,
     output wire         win_dl_ready,
@@ -120,47 +121,52 @@ module cqf_owd (
   );
 
   // JOB REGISTERS
-  reg  [               7:0] id_q;
-  reg                       two_q;
-  reg  [  CQF_DM_GEN_W-1:0] gen_q;
-  reg  [              79:0] time_q;  // message timeStamp or returned egress time
-  reg                       ts_lost_q;
-  reg  [              63:0] cv_q;
-  reg  [              79:0] sof_q;  // ingress time of the message
-  reg  [              63:0] begin_q;  // start of a measurement, local time
-  reg  [              79:0] t1_q;
-  reg  [              79:0] t2_q;
-  reg  [              47:0] order_sec_q;  // ingress time of the Response less t1
-  reg  [              32:0] order_ns_q;
-  reg  [              47:0] sec_q;
-  reg  [              33:0] nsum_q;  // signed
-  reg  [              63:0] mul_a_q;
-  reg  [              31:0] mul_b_q;
-  reg  [              63:0] acc_q;
-  reg  [               7:0] init_addr_q;
-  reg  [               7:0] launch_id_q;
-  reg  [  CQF_DM_GEN_W-1:0] launch_gen_q;
+  reg  [                  7:0] id_q;
+  reg                          two_q;
+  reg  [     CQF_DM_GEN_W-1:0] gen_q;
+  reg  [                 79:0] time_q;  // message timeStamp or returned egress time
+  reg                          ts_lost_q;
+  reg  [                 63:0] cv_q;
+  reg  [                 79:0] sof_q;  // ingress time of the message
+  reg  [                 63:0] begin_q;  // start of a measurement, local time
+  reg  [                 79:0] t1_q;
+  reg  [                 79:0] t2_q;
+  reg  [                 47:0] order_sec_q;  // ingress time of the Response less t1
+  reg  [                 32:0] order_ns_q;
+  reg  [                 47:0] stamp_sec_q;  // timeStamp of the Response less t1
+  reg  [                 32:0] stamp_ns_q;
+  reg  [                 47:0] sec_q;
+  reg  [                 33:0] nsum_q;  // signed
+  reg  [                 63:0] mul_a_q;
+  reg  [                 31:0] mul_b_q;
+  reg  [                 63:0] acc_q;
+  reg  [                  7:0] init_addr_q;
+  reg  [                  7:0] launch_id_q;
+  reg  [     CQF_DM_GEN_W-1:0] launch_gen_q;
 
   // QUEUES
-  reg                       start_pop;
-  reg                       remote_push;
-  wire                      starts_full;
-  wire                      start_valid;
-  wire [CQF_DM_START_W-1:0] start_out;
-  reg                       ts_pop;
-  wire                      ts_valid;
-  wire [              81:0] ts_out;
-  reg                       out_push;
-  reg  [  CQF_DM_OUT_W-1:0] out_in;
-  wire [  CQF_DM_OUT_W-1:0] out_head;
-  reg                       lout_push;
-  wire [ CQF_DM_LOUT_W-1:0] lout_head;
-  wire                      out_room;
-  wire                      lout_room;
-  reg                       ev_push;
-  reg  [               8:0] ev_in;
-  reg  [               7:0] ev_in_inc;
-  wire                      ev_room;
+  wire [CQF_DM_START_ADDR_W:0] start_count;
+  reg                          remote_held_q;  // a waiting Remote Request holds a start place
+
+  reg                          start_pop;
+  reg                          remote_push;
+  wire                         starts_full;
+  wire                         start_valid;
+  wire [   CQF_DM_START_W-1:0] start_out;
+  reg                          ts_pop;
+  wire                         ts_valid;
+  wire [                 81:0] ts_out;
+  reg                          out_push;
+  reg  [     CQF_DM_OUT_W-1:0] out_in;
+  wire [     CQF_DM_OUT_W-1:0] out_head;
+  reg                          lout_push;
+  wire [    CQF_DM_LOUT_W-1:0] lout_head;
+  wire                         out_room;
+  wire                         lout_room;
+  reg                          ev_push;
+  reg  [                  8:0] ev_in;
+  reg  [                  7:0] ev_in_inc;
+  wire                         ev_room;
 
   cqf_owd_queues u_queues (
       .clk               (clk),
@@ -172,6 +178,8 @@ module cqf_owd (
       .remote_push       (remote_push),
       .remote_start      ({two_q, id_q, begin_q}),
       .starts_full       (starts_full),
+      .remote_held       (remote_held_q),
+      .start_count       (start_count),
       .start_valid       (start_valid),
       .start_pop         (start_pop),
       .start_out         (start_out),
@@ -252,25 +260,30 @@ module cqf_owd (
 
   // LAUNCH SCHEDULE
   wire                    launch_idle;
+  wire                    launch_pending;
   reg                     launch_start;
   wire                    launch_req_valid;
+  wire                    launch_drop_valid;
   reg                     launch_req_taken;
   wire [            31:0] launch_at;
   wire [            79:0] launch_t1;
 
   cqf_owd_launch u_launch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .time_now_lo     (time_now[31:0]),
-      .launch_idle     (launch_idle),
-      .launch_start    (launch_start),
-      .launch_begin    (begin_q),
-      .launch_req_valid(launch_req_valid),
-      .launch_req_taken(launch_req_taken),
-      .launch_at       (launch_at),
-      .launch_t1       (launch_t1),
-      .launch_handed   (owd_eg_valid && owd_eg_ready && owd_eg_launch),
-      .owd_hold_valid  (owd_hold_valid)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_now         (time_now),
+      .time_step        (time_step_stb),
+      .launch_idle      (launch_idle),
+      .launch_pending   (launch_pending),
+      .launch_start     (launch_start),
+      .launch_begin     (begin_q),
+      .launch_req_valid (launch_req_valid),
+      .launch_drop_valid(launch_drop_valid),
+      .launch_req_taken (launch_req_taken),
+      .launch_at        (launch_at),
+      .launch_t1        (launch_t1),
+      .launch_handed    (owd_eg_valid && owd_eg_ready && owd_eg_launch),
+      .owd_hold_valid   (owd_hold_valid)
   );
 
   assign owd_hold_at = launch_at;
@@ -317,20 +330,67 @@ module cqf_owd (
   wire [CQF_DM_GEN_W-1:0] gen_next = st_gen + {{(CQF_DM_GEN_W - 1) {1'b0}}, 1'b1};
   wire answer_room = !frame_busy && out_room;
 
+  // No answer build starts while a one-step Request is prepared, so the
+  // builder is free for it before its hold begins.
+  wire build_room = answer_room && !launch_pending;
+
   wire ts_answer = !ts_launch && head_req && head_two && !ts_lost;  // a Follow_Up follows
-  wire ts_take = ts_valid && ev_room && (!ts_answer || !frame_busy);
-  wire start_take = start_valid && ev_room && (start_two ? answer_room : launch_idle);
   wire rec_request = !rec_drop && ((rec_action == CQF_DM_REQ) || (rec_action == CQF_DM_REQ_FUP));
   wire rec_remote = !rec_drop && ((rec_action == CQF_DM_REMOTE) || (rec_action == CQF_DM_REMOTE_FUP));
-  wire rec_take = rec_valid && ev_room && (!rec_request || answer_room);
+  wire rec_take = rec_valid && ev_room && (!rec_request || build_room);
   wire launch_take = launch_req_valid && answer_room && lout_room;
+  wire launch_drop = launch_drop_valid && ev_room;
+
+  // MESSAGE AND START ORDER
+  // A waiting message goes ahead of starts that joined the queue after it
+  // took the waiting place, unless it is a Request waiting for room. A
+  // Remote Request takes its place in the start queue on arrival.
+  localparam [CQF_DM_START_ADDR_W:0] NoStart = {(CQF_DM_START_ADDR_W + 1) {1'b0}};
+
+  reg rec_placed_q;
+  reg [CQF_DM_START_ADDR_W:0] rec_ahead_q;  // starts queued before the waiting message
+  wire rec_new = rec_valid && !rec_placed_q;
+  wire [CQF_DM_START_ADDR_W:0] rec_ahead = rec_new ? start_count : rec_ahead_q;
+  wire rec_first = rec_valid && (rec_ahead == NoStart) && !(rec_request && !build_room);
+  wire remote_room = rec_new ? !starts_full : remote_held_q;
+
+  // A one-step Remote Request goes ahead of timestamps and starts, so its
+  // own start is taken early enough to announce the hold in time.
+  wire rec_urgent = rec_take && !rec_drop && (rec_action == CQF_DM_REMOTE);
+  wire ts_take = ts_valid && ev_room && !rec_urgent && (!ts_answer || (!frame_busy && !launch_pending));
+  wire start_take = start_valid && ev_room && !rec_first && !rec_urgent &&
+      (start_two ? build_room : launch_idle);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_placed_q  <= 1'b0;
+      rec_ahead_q   <= NoStart;
+      remote_held_q <= 1'b0;
+    end else begin
+      rec_placed_q <= rec_valid && !rec_ready;
+      rec_ahead_q <= rec_ahead - {{CQF_DM_START_ADDR_W{1'b0}}, start_pop && (rec_ahead != NoStart)};
+      if (rec_new && rec_remote && !starts_full) begin
+        remote_held_q <= 1'b1;
+      end
+      if (remote_push || (rec_ready && !remote_room)) begin
+        remote_held_q <= 1'b0;
+      end
+    end
+  end
 
   // ORDER OF A RESPONSE AND ITS REQUEST
   // A Response counts only if it came in after its Request went out.
   wire [79:0] order_in = (state_q == S_TS_ORD) ? kept_sof : sof_q;
   wire [79:0] order_t1 = (state_q == S_TS_ORD) ? time_q : st_t1;
-  wire        order_after = (!order_sec_q[47] && (order_sec_q != 48'd0)) ||
+  wire [79:0] order_t2 = (state_q == S_TS_ORD) ? kept_t2 : time_q;
+  wire        in_after = (!order_sec_q[47] && (order_sec_q != 48'd0)) ||
       ((order_sec_q == 48'd0) && !order_ns_q[32] && (order_ns_q != 33'd0));
+  wire        stamp_after = (!stamp_sec_q[47] && (stamp_sec_q != 48'd0)) ||
+      ((stamp_sec_q == 48'd0) && !stamp_ns_q[32] && (stamp_ns_q != 33'd0));
+
+  // A Response also needs a timeStamp after t1, which refuses most late
+  // Responses to a replaced Request.
+  wire order_after = in_after && stamp_after;
 
   wire [47:0] t_sec_diff = t2_q[79:32] - t1_q[79:32];
   wire [32:0] t_ns_diff = {1'b0, t2_q[31:0]} - {1'b0, t1_q[31:0]};
@@ -392,6 +452,10 @@ module cqf_owd (
           ev_push   = 1'b1;
           ev_in     = CQF_CG_DELAY_DROP;
           ev_in_inc = lost_inc;
+        end else if (launch_drop) begin
+          launch_req_taken = 1'b1;
+          ev_push          = 1'b1;
+          ev_in            = CQF_CG_TX_LOST;
         end else if (launch_take) begin
           launch_req_taken = 1'b1;
           lout_push        = 1'b1;
@@ -410,7 +474,7 @@ module cqf_owd (
         end else if (rec_take) begin
           rec_ready = 1'b1;
           ev_push   = 1'b1;
-          ev_in     = (rec_drop || (rec_remote && starts_full)) ? CQF_CG_DELAY_DROP : CQF_CG_DM_RX;
+          ev_in     = (rec_drop || (rec_remote && !remote_room)) ? CQF_CG_DELAY_DROP : CQF_CG_DM_RX;
         end
       end
       S_TS_RD, S_RESP_RD, S_START_RD: begin
@@ -442,11 +506,13 @@ module cqf_owd (
           st_en                    = 1'b1;
           st_we                    = 1'b1;
           st_wdata[CQF_DM_ST_WAIT] = 1'b0;
-        end else if (st_wait && !st_known && !st_kept) begin
+        end else if (st_wait && !st_known) begin
           st_en                    = 1'b1;
           st_we                    = 1'b1;
           kept_we                  = 1'b1;
           st_wdata[CQF_DM_ST_KEPT] = 1'b1;
+          ev_push                  = st_kept;
+          ev_in                    = CQF_CG_DM_UNMATCHED;
         end else begin
           ev_push = 1'b1;
           ev_in   = CQF_CG_DM_UNMATCHED;
@@ -492,7 +558,9 @@ module cqf_owd (
           end
         end
         S_IDLE: begin
-          if (start_pop) begin
+          if (launch_drop && !lost_drain) begin
+            state_q <= S_TS_RD;
+          end else if (start_pop) begin
             state_q <= S_START_RD;
           end else if (ts_pop) begin
             state_q <= (ts_launch || head_req) ? S_TS_RD : S_IDLE;
@@ -500,7 +568,7 @@ module cqf_owd (
             state_q <= S_T2_ADD;
           end else if (rec_ready && !rec_drop && (rec_action == CQF_DM_RESP)) begin
             state_q <= S_RESP_RD;
-          end else if (rec_ready && rec_remote && !starts_full) begin
+          end else if (rec_ready && rec_remote && remote_room) begin
             state_q <= S_REMOTE;
           end
         end
@@ -549,7 +617,12 @@ module cqf_owd (
   always @(posedge clk) begin
     case (state_q)
       S_IDLE: begin
-        if (start_pop) begin
+        if (launch_drop && !lost_drain) begin
+          id_q      <= launch_id_q;
+          two_q     <= 1'b0;
+          gen_q     <= launch_gen_q;
+          ts_lost_q <= 1'b1;
+        end else if (start_pop) begin
           id_q    <= start_out[71:64];
           two_q   <= start_two;
           begin_q <= start_out[63:0];
@@ -571,6 +644,8 @@ module cqf_owd (
       S_TS_ORD, S_RESP_ORD: begin
         order_sec_q <= order_in[79:32] - order_t1[79:32];
         order_ns_q  <= {1'b0, order_in[31:0]} - {1'b0, order_t1[31:0]};
+        stamp_sec_q <= order_t2[79:32] - order_t1[79:32];
+        stamp_ns_q  <= {1'b0, order_t2[31:0]} - {1'b0, order_t1[31:0]};
         if (state_q == S_TS_ORD) begin
           t1_q  <= time_q;
           t2_q  <= kept_t2;

@@ -2,13 +2,16 @@
 module cqf_owd_launch (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire [31:0] time_now_lo,
+    input  wire [63:0] time_now,
+    input  wire        time_step,
     // start of a one-step measurement
     output wire        launch_idle,
+    output wire        launch_pending,
     input  wire        launch_start,
     input  wire [63:0] launch_begin,
-    // Request ready to be built
+    // Request ready to be built, or dropped by a step before it was built
     output wire        launch_req_valid,
+    output wire        launch_drop_valid,
     input  wire        launch_req_taken,
     output reg  [31:0] launch_at,
     output wire [79:0] launch_t1,
@@ -23,19 +26,29 @@ module cqf_owd_launch (
   `include "cqf_owd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [2:0] L_IDLE = 3'd0;
-  localparam [2:0] L_GRID = 3'd1;
-  localparam [2:0] L_SPACE = 3'd2;
-  localparam [2:0] L_CYCLE = 3'd3;
-  localparam [2:0] L_SECONDS = 3'd4;
-  localparam [2:0] L_NS = 3'd5;
-  localparam [2:0] L_REQ = 3'd6;
+  localparam [3:0] L_IDLE = 4'd0;
+  localparam [3:0] L_AGE_LO = 4'd1;
+  localparam [3:0] L_AGE_HI = 4'd2;
+  localparam [3:0] L_BASE = 4'd3;
+  localparam [3:0] L_GRID = 4'd4;
+  localparam [3:0] L_SPACE = 4'd5;
+  localparam [3:0] L_CYCLE = 4'd6;
+  localparam [3:0] L_SECONDS = 4'd7;
+  localparam [3:0] L_NS = 4'd8;
+  localparam [3:0] L_REQ = 4'd9;
 
-  reg  [ 2:0] state_q;
+  reg  [ 3:0] state_q;
+  reg  [63:0] begin_q;  // start time
+  reg  [63:0] take_q;  // local time when the start was taken
+  reg  [31:0] age_lo_q;  // take less start, low word first
+  reg         age_borrow_q;
+  reg  [31:0] age_hi_q;
+  reg         age_lo_big_q;
   reg  [63:0] grid_q;  // launch cycle over 1,536
   reg  [63:0] grid_min_q;  // earliest grid step of the next launch
-  reg         spaced_q;  // a launch was scheduled since reset
+  reg         spaced_q;  // a launch was scheduled since reset and the last step
   reg         over_q;  // local time has passed the last launch plus its slack
+  reg         dead_q;  // local time stepped while this launch was prepared
   reg  [47:0] sec_q;
   reg  [31:0] ns_q;
   reg  [31:0] mul_a_q;
@@ -64,12 +77,26 @@ module cqf_owd_launch (
       .div_remainder(div_remainder)
   );
 
+  // EARLIEST LAUNCH
+  // A start older than CQF_DM_AGE_MAX is scheduled from the take instead,
+  // so the hold is always announced before it begins. A start that a
+  // backward step has put after the take is scheduled from the take.
+  wire start_future = age_hi_q[31];
+  wire start_old = !start_future && ((age_hi_q != 32'd0) || age_lo_big_q);
+
   always @(*) begin
     div_start    = 1'b0;
-    div_dividend = launch_begin + CQF_DM_LEAD;
+    div_dividend = begin_q + CQF_DM_LEAD;
     div_divisor  = CQF_DM_GRID;
     case (state_q)
-      L_IDLE:  div_start = launch_start;
+      L_BASE: begin
+        div_start = 1'b1;
+        if (start_future) begin
+          div_dividend = take_q + CQF_DM_LEAD;
+        end else if (start_old) begin
+          div_dividend = take_q + CQF_DM_LEAD_LATE;
+        end
+      end
       L_CYCLE: begin
         div_start    = 1'b1;
         div_dividend = grid_q;
@@ -79,40 +106,50 @@ module cqf_owd_launch (
     endcase
   end
 
-  assign launch_idle      = (state_q == L_IDLE) && over_q;
-  assign launch_req_valid = (state_q == L_REQ);
-  assign launch_t1        = {sec_q, ns_q};
+  assign launch_idle       = (state_q == L_IDLE) && over_q;
+  assign launch_pending    = (state_q != L_IDLE);
+  assign launch_req_valid  = (state_q == L_REQ) && !dead_q && !time_step;
+  assign launch_drop_valid = (state_q == L_REQ) && dead_q;
+  assign launch_t1         = {sec_q, ns_q};
 
   // SCHEDULE
   // The next launch may not come before 11 grid steps (16,896 cycles) after
-  // this one, so at most one egress hold falls in any 16,384 cycles.
+  // this one, so at most one egress hold falls in any 16,384 cycles. A step
+  // of local time drops the launch being prepared and forgets the last one.
   wire        grid_early = spaced_q && (grid_q < grid_min_q);
-  wire [31:0] since_launch = time_now_lo - launch_at;
+  wire [31:0] since_launch = time_now[31:0] - launch_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= L_IDLE;
       spaced_q       <= 1'b0;
       over_q         <= 1'b1;
+      dead_q         <= 1'b0;
       owd_hold_valid <= 1'b0;
     end else begin
       case (state_q)
         L_IDLE: begin
+          dead_q <= 1'b0;
           if (launch_start) begin
-            state_q <= L_GRID;
+            state_q <= L_AGE_LO;
           end
         end
+        L_AGE_LO: state_q <= L_AGE_HI;
+        L_AGE_HI: state_q <= L_BASE;
+        L_BASE:   state_q <= L_GRID;
         L_GRID: begin
           if (div_done) begin
             state_q <= L_SPACE;
           end
         end
-        L_SPACE: state_q <= L_CYCLE;
+        L_SPACE:  state_q <= L_CYCLE;
         L_CYCLE: begin
-          state_q        <= L_SECONDS;
-          spaced_q       <= 1'b1;
-          over_q         <= 1'b0;
-          owd_hold_valid <= 1'b1;
+          state_q <= L_SECONDS;
+          if (!dead_q && !time_step) begin
+            spaced_q       <= 1'b1;
+            over_q         <= 1'b0;
+            owd_hold_valid <= 1'b1;
+          end
         end
         L_SECONDS: begin
           if (div_done) begin
@@ -129,7 +166,7 @@ module cqf_owd_launch (
             state_q <= L_IDLE;
           end
         end
-        default: state_q <= L_IDLE;
+        default:  state_q <= L_IDLE;
       endcase
 
       if (launch_handed) begin
@@ -141,12 +178,34 @@ module cqf_owd_launch (
       if ((state_q == L_IDLE) && !since_launch[31] && (since_launch > CQF_DM_SLACK)) begin
         over_q <= 1'b1;
       end
+
+      if (time_step) begin
+        spaced_q       <= 1'b0;
+        over_q         <= 1'b1;
+        owd_hold_valid <= 1'b0;
+        if ((state_q != L_IDLE) && !((state_q == L_REQ) && launch_req_taken)) begin
+          dead_q <= 1'b1;
+        end
+      end
     end
   end
 
   // DATAPATH
   always @(posedge clk) begin
     case (state_q)
+      L_IDLE: begin
+        if (launch_start) begin
+          begin_q <= launch_begin;
+          take_q  <= time_now;
+        end
+      end
+      L_AGE_LO: begin
+        {age_borrow_q, age_lo_q} <= {1'b0, take_q[31:0]} - {1'b0, begin_q[31:0]};
+      end
+      L_AGE_HI: begin
+        age_hi_q     <= take_q[63:32] - begin_q[63:32] - {31'd0, age_borrow_q};
+        age_lo_big_q <= (age_lo_q > CQF_DM_AGE_MAX);
+      end
       L_GRID: begin
         if (div_done) begin
           grid_q <= div_quotient;

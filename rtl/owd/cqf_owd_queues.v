@@ -10,6 +10,8 @@ module cqf_owd_queues (
     input  wire        remote_push,
     input  wire [72:0] remote_start,
     output wire        starts_full,
+    input  wire        remote_held,
+    output wire [ 3:0] start_count,
     output wire        start_valid,
     input  wire        start_pop,
     output wire [72:0] start_out,
@@ -53,9 +55,8 @@ module cqf_owd_queues (
   // phase of the next write, which can be the cycle of this pulse, so the
   // pulse counts as taken. A Remote Request judged in the same window can
   // land behind it, which the spare places absorb.
-  wire [CQF_DM_START_ADDR_W:0] start_count;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                         start_in_ready;
+  wire start_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [CQF_DM_START_ADDR_W:0] StartsFull = CQF_DM_STARTS[CQF_DM_START_ADDR_W:0];
@@ -66,8 +67,11 @@ module cqf_owd_queues (
       {csr_dm_start, time_now - 64'd1} : remote_start;
   assign starts_full = (start_count >= StartsFull) || ((start_count == StartsLast) && csr_dm_start_valid);
 
-  assign owd_dm_start_room = (start_count < StartsLast) ||
-      ((start_count == StartsLast) && !csr_dm_start_valid);
+  // A waiting Remote Request holds its place until it is pushed.
+  wire [CQF_DM_START_ADDR_W:0] start_taken = start_count + {{CQF_DM_START_ADDR_W{1'b0}}, remote_held};
+
+  assign owd_dm_start_room = (start_taken < StartsLast) ||
+      ((start_taken == StartsLast) && !csr_dm_start_valid);
 
   cqf_fifo #(
       .WIDTH (CQF_DM_START_W),

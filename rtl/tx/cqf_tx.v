@@ -48,6 +48,7 @@ module cqf_tx (
     input  wire [79:0] mac_txts_ts,
     // local time and counter events
     input  wire [63:0] time_now,
+    input  wire        time_step_stb,
     output wire        tx_ev_valid,
     input  wire        tx_ev_ready,
     output wire [10:0] tx_ev_id,
@@ -131,6 +132,7 @@ module cqf_tx (
       .clk           (clk_radio),
       .rst_n         (rst_radio_n),
       .time_now_lo   (time_now[31:0]),
+      .time_step     (time_step_stb),
       .owd_eg_valid  (owd_eg_valid),
       .owd_eg_ready  (owd_eg_ready),
       .owd_eg_data   (owd_eg_data),

@@ -3,6 +3,7 @@ module cqf_tx_dly (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [31:0] time_now_lo,
+    input  wire        time_step,       // a step of local time, reported late
     // frames from owd
     input  wire        owd_eg_valid,
     output wire        owd_eg_ready,
@@ -165,12 +166,50 @@ module cqf_tx_dly (
     announced_at_q <= owd_hold_at - 32'd1;
   end
 
+  // TIME STEPS
+  // A launch frame that has not started when local time steps is dropped,
+  // because its cycle belongs to the old timeline. The step is seen here in
+  // the cycle the low word jumps, before any compare below can act on it,
+  // and again on the time base's late report, which also covers a step
+  // that leaves the low word counting.
+  reg  [31:0] time_next_q;
+  reg         time_next_ok_q;
+  reg         stepped_q;  // the launch frame in or entering the slot is dropped
+  reg         stale_q;  // the announced launch is dropped by owd
+  wire        time_jump = time_next_ok_q && (time_now_lo != time_next_q);
+  wire        launch_entering = owd_eg_valid && owd_eg_launch && !in_frame_q;
+
+  always @(posedge clk) begin
+    time_next_q <= time_now_lo + 32'd1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_next_ok_q <= 1'b0;
+      stepped_q      <= 1'b0;
+      stale_q        <= 1'b0;
+    end else begin
+      time_next_ok_q <= 1'b1;
+      if ((time_jump || time_step) && (owd_hold_valid || announced_q)) begin
+        stale_q <= 1'b1;
+      end else if (!owd_hold_valid) begin
+        stale_q <= 1'b0;
+      end
+      if ((time_jump || time_step) &&
+          ((slot_held_q && !slot_started_q && !slot_pop_last) || launch_entering)) begin
+        stepped_q <= 1'b1;
+      end else if (slot_pop_last && discard_q) begin
+        stepped_q <= 1'b0;
+      end
+    end
+  end
+
   // LAUNCH TIMING
   // All compares are registered. The hold covers the cycles from the launch
   // less CQF_TX_DLY_HOLD to the launch plus CQF_TX_DLY_SLACK while the launch
   // frame has not started, and go_q and late_q judge the frame in the slot.
   wire        slot_waiting = slot_held_q && !slot_started_q;
-  wire        pending = slot_waiting || announced_q;
+  wire        pending = (slot_waiting && !stepped_q) || (announced_q && !stale_q);
   wire [31:0] pending_at = slot_held_q ? slot_at_q : announced_at_q;
   wire [31:0] to_launch = pending_at - time_now_lo;
   wire [31:0] past_launch = time_now_lo - pending_at;  // cycles since the launch, plus one
@@ -195,7 +234,7 @@ module cqf_tx_dly (
   // A launch frame that has not entered the crossing by its cycle plus
   // CQF_TX_DLY_SLACK is read out of the slot and dropped, because its t1
   // would no longer be the time it leaves.
-  assign dly_discard = late_q && slot_whole_q && !slot_started_q && !discard_q;
+  assign dly_discard = (late_q || stepped_q) && slot_whole_q && !slot_started_q && !discard_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,7 +250,8 @@ module cqf_tx_dly (
   // Between frames the launch frame goes first once due. An answer goes
   // whenever one is whole and no hold is on, except in the cycle of a
   // discard, which takes the tag queue's one write that cycle.
-  wire launch_send = slot_whole_q && go_q && !late_q && !discard_q && !slot_started_q;
+  wire launch_send = slot_whole_q && go_q && !late_q && !discard_q && !slot_started_q &&
+      !stepped_q && !time_jump && !time_step;
   wire answer_send = (ans_whole_q != 3'd0) && !dly_hold && !dly_discard;
 
   assign sel_launch = out_frame_q ? out_launch_q : launch_send;
