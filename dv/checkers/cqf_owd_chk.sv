@@ -1,6 +1,8 @@
 module cqf_owd_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic [63:0] time_now,
+    input logic        time_step,
     input logic        win_dl_valid,
     input logic        win_dl_ready,
     input logic        owd_eg_valid,
@@ -18,11 +20,14 @@ module cqf_owd_chk (
     input logic        request_taken,
     input logic        response_start,
     input logic        frame_start,
+    input logic        frame_launch,
     input logic        ts_push,
     input logic        ts_room,
     input logic        launch_start,
     input logic [63:0] launch_begin,
     input logic        launch_scheduled,
+    input logic        launch_dead,
+    input logic        launch_dropped,
     input logic [63:0] launch_grid,
     input logic        hold_valid,
     input logic [31:0] hold_at,
@@ -34,7 +39,16 @@ module cqf_owd_chk (
     input logic [ 7:0] job_id,
     input logic [ 3:0] job_gen,
     input logic [79:0] job_t1,
-    input logic [79:0] job_ingress
+    input logic [79:0] job_t2,
+    input logic [79:0] job_ingress,
+    input logic [ 3:0] start_count,
+    input logic        start_pop,
+    input logic        message_valid,
+    input logic        message_taken,
+    input logic        message_needs_room,
+    input logic        message_remote,
+    input logic        ts_pop,
+    input logic        build_room
 );
 
   default clocking @(posedge clk);
@@ -99,39 +113,115 @@ module cqf_owd_chk (
   // LAUNCH CYCLES
   // Each launch cycle is rebuilt here in 64 bits from its grid step when it
   // is scheduled: it is the first grid cycle at least 4,096 cycles after the
-  // start and 16,384 after the previous launch, and every launch frame
-  // carries its low word.
+  // start (or after the take, when a backward step put the start later),
+  // 2,304 after the take and 16,896 after the previous launch since the
+  // last step. Every launch frame carries its low word.
   logic [63:0] launch_cycle;
   logic [63:0] launch_begin_q;
+  logic [63:0] launch_take_q;
   logic [63:0] last_launch_q;
   logic        launched_q;
+  logic [63:0] start_eff;
+  logic [63:0] earliest;
 
   assign launch_cycle = launch_grid * 64'd1536;
+  assign start_eff = (launch_begin_q > launch_take_q) ? launch_take_q : launch_begin_q;
+
+  always_comb begin
+    earliest = start_eff + 64'd4096;
+    if (launch_take_q + 64'd2304 > earliest) earliest = launch_take_q + 64'd2304;
+    if (launched_q && (last_launch_q + 64'd16896 > earliest)) earliest = last_launch_q + 64'd16896;
+  end
 
   always_ff @(posedge clk) begin
-    if (launch_start) launch_begin_q <= launch_begin;
+    if (launch_start) begin
+      launch_begin_q <= launch_begin;
+      launch_take_q  <= time_now;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launched_q <= 1'b0;
-    end else if (launch_scheduled) begin
+    end else if (time_step) begin
+      launched_q <= 1'b0;
+    end else if (launch_scheduled && !launch_dead) begin
       launched_q    <= 1'b1;
       last_launch_q <= launch_cycle;
     end
   end
 
-  a_launch_lead :
-  assert property (launch_scheduled |-> launch_cycle >= launch_begin_q + 64'd4096);
-  a_launch_spacing :
-  assert property (launch_scheduled && launched_q |-> launch_cycle >= last_launch_q + 64'd16384);
+  a_launch_earliest :
+  assert property (launch_scheduled && !launch_dead |-> launch_cycle >= earliest);
   a_launch_smallest :
-  assert property (launch_scheduled |-> (launch_cycle - 64'd1536 < launch_begin_q + 64'd4096) ||
-      (launched_q && (launch_cycle - 64'd1536 < last_launch_q + 64'd16384)));
+  assert property (launch_scheduled && !launch_dead |-> launch_cycle - 64'd1536 < earliest);
+  // A launch frame that a step overtook can still be offered while the
+  // next launch is scheduled, so its time is checked when first offered.
+  logic offered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offered_q <= 1'b0;
+    else offered_q <= owd_eg_valid && owd_eg_launch && !owd_eg_ready;
+  end
+
   a_launch_at :
-  assert property (owd_eg_valid && owd_eg_launch |-> owd_eg_at == launch_cycle[31:0]);
+  assert property (owd_eg_valid && owd_eg_launch && !offered_q |-> owd_eg_at == launch_cycle[31:0]);
   a_hold_at :
   assert property (hold_valid |-> hold_at == launch_cycle[31:0]);
+
+  // LAUNCHES AND TIME STEPS
+  // A step drops the launch being prepared and its hold, and no answer is
+  // built between a one-step start and its Request's build or drop.
+  logic preparing_q;
+  logic stepped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preparing_q <= 1'b0;
+      stepped_q   <= 1'b0;
+    end else begin
+      if (launch_start) preparing_q <= 1'b1;
+      else if ((frame_start && frame_launch) || launch_dropped) preparing_q <= 1'b0;
+      if (launch_start) stepped_q <= 1'b0;
+      else if (time_step && preparing_q) stepped_q <= 1'b1;
+    end
+  end
+
+  a_step_ends_hold :
+  assert property (time_step |=> !hold_valid);
+  a_step_drops_launch :
+  assert property (frame_start && frame_launch |-> !stepped_q && !time_step);
+  a_dropped_after_step :
+  assert property (launch_dropped |-> stepped_q);
+  a_no_answer_while_preparing :
+  assert property (frame_start && !frame_launch |-> !preparing_q);
+
+  // START QUEUE
+  // A waiting Remote Request holds one place, so no more than five starts
+  // wait, and a start is taken ahead of a waiting message only if it was
+  // queued before that message, or the message is a Request without room.
+  logic       placed_q;
+  logic [3:0] ahead_q;
+  logic [3:0] ahead;
+
+  assign ahead = (message_valid && !placed_q) ? start_count : ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_q <= 1'b0;
+      ahead_q  <= 4'd0;
+    end else begin
+      placed_q <= message_valid && !message_taken;
+      ahead_q  <= ahead - 4'((start_pop && (ahead != 4'd0)) ? 1 : 0);
+    end
+  end
+
+  a_start_limit :
+  assert property (start_count <= 4'd5);
+  a_remote_first :
+  assert property ((start_pop || ts_pop) |-> !message_valid || !message_remote);
+  a_start_order :
+  assert property (start_pop && message_valid |-> (ahead != 4'd0) || (message_needs_room && !build_room));
 
   // CURRENT REQUEST
   // A shadow of the per-id state follows every write. A delay is formed only
@@ -156,7 +246,7 @@ module cqf_owd_chk (
   a_delay_current_t1 :
   assert property (delay_begin |-> shadow_known[job_id] && (shadow_t1[job_id] == job_t1));
   a_delay_after_t1 :
-  assert property (delay_begin |-> ptp_later(job_ingress, job_t1));
+  assert property (delay_begin |-> ptp_later(job_ingress, job_t1) && ptp_later(job_t2, job_t1));
   a_t1_current :
   assert property (t1_write |-> job_gen == shadow_gen[job_id]);
 
@@ -168,6 +258,10 @@ module cqf_owd_chk (
   cover property (owd_eg_valid && !owd_eg_ready);
   c_two_frames :
   cover property (frame_start ##[1:20] frame_start);
+  c_launch_dropped :
+  cover property (launch_dropped);
+  c_start_behind_message :
+  cover property (message_valid && (ahead == 4'd0) && (start_count != 4'd0) && !message_needs_room);
 endmodule
 
 module cqf_tx_dly_chk (
@@ -188,7 +282,8 @@ module cqf_tx_dly_chk (
     input logic        ts_room,
     input logic        xf_open,
     input logic        xf_ready,
-    input logic        discard
+    input logic        discard,
+    input logic        slot_waiting
 );
 
   default clocking @(posedge clk);
@@ -246,15 +341,31 @@ module cqf_tx_dly_chk (
   a_discard_alone :
   assert property (discard |-> !(start_valid && start_delay));
 
+  // A launch frame waiting when local time jumps never starts.
+  logic jumped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) jumped_q <= 1'b0;
+    else if (!slot_waiting) jumped_q <= 1'b0;
+    else if (counted_q && (time_now_lo != time_prev_q + 32'd1)) jumped_q <= 1'b1;
+  end
+
+  a_step_no_launch :
+  assert property (start_valid && start_delay && start_launch |-> !jumped_q);
+
   c_launch_exact :
   cover property (start_valid && start_delay && start_launch && since_slot == 32'd0);
   c_answer_after_hold :
   cover property (dly_hold ##1 !dly_hold ##[0:16] (start_valid && start_delay && !start_launch));
+  c_step_drop :
+  cover property (jumped_q && discard);
 endmodule
 
 bind cqf_owd cqf_owd_chk u_owd_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .time_now        (time_now),
+    .time_step       (time_step_stb),
     .win_dl_valid    (win_dl_valid),
     .win_dl_ready    (win_dl_ready),
     .owd_eg_valid    (owd_eg_valid),
@@ -272,11 +383,14 @@ bind cqf_owd cqf_owd_chk u_owd_chk (
     .request_taken   (rec_ready && !rec_drop && (rec_action <= 8'h01)),
     .response_start  (frame_start && (frame_action == 8'h02)),
     .frame_start     (frame_start),
+    .frame_launch    (frame_launch),
     .ts_push         (tx_owd_ts_valid),
     .ts_room         (u_queues.ts_in_ready),
     .launch_start        (launch_start),
     .launch_begin        (begin_q),
-    .launch_scheduled    (u_launch.state_q == 3'd3),
+    .launch_scheduled    (u_launch.state_q == 4'd6),
+    .launch_dead         (u_launch.dead_q),
+    .launch_dropped      (launch_drop && !lost_drain && (state_q == 5'd1)),
     .launch_grid         (u_launch.grid_q),
     .hold_valid          (owd_hold_valid),
     .hold_at             (owd_hold_at),
@@ -288,7 +402,16 @@ bind cqf_owd cqf_owd_chk u_owd_chk (
     .job_id              (id_q),
     .job_gen             (gen_q),
     .job_t1              (t1_q),
-    .job_ingress         (sof_q)
+    .job_t2              (t2_q),
+    .job_ingress         (sof_q),
+    .start_count         (start_count),
+    .start_pop           (start_pop),
+    .message_valid       (rec_valid),
+    .message_taken       (rec_ready),
+    .message_needs_room  (rec_request),
+    .message_remote      (!rec_drop && (rec_action == 8'h03)),
+    .ts_pop              (ts_pop),
+    .build_room          (build_room)
 );
 
 bind cqf_tx cqf_tx_dly_chk u_tx_dly_chk (
@@ -309,5 +432,6 @@ bind cqf_tx cqf_tx_dly_chk u_tx_dly_chk (
     .ts_room         (u_store.ts_room),
     .xf_open         (u_store.xf_open),
     .xf_ready        (u_store.xf_ready),
-    .discard         (dly_discard)
+    .discard         (dly_discard),
+    .slot_waiting    (u_dly.slot_waiting)
 );

@@ -21,6 +21,7 @@ module cqf_tx_chk (
     input logic        mac_tx_tuser,
     input logic [ 7:0] mac_tx_tag,
     input logic [63:0] time_now,
+    input logic        time_step_stb,
     input logic        tx_ev_valid,
     input logic        tx_ev_ready,
     input logic [10:0] tx_ev_id,
@@ -116,6 +117,10 @@ module cqf_tx_chk (
   // No uplink frame enters the crossing inside a delay launch hold.
   a_hold_no_uplink :
   assert property (dly_hold && frame_start |-> frame_stream == 6'd63);
+  // A step of local time ends the hold, and the next launch is prepared
+  // for far longer than two cycles.
+  a_step_ends_hold :
+  assert property (time_step_stb |-> ##2 !dly_hold);
 
   // No port takes a transfer while the logic behind it is in reset.
   a_no_job_in_reset :
@@ -196,6 +201,7 @@ bind cqf_tx cqf_tx_chk u_tx_chk (
     .mac_tx_tuser   (mac_tx_tuser),
     .mac_tx_tag     (mac_tx_tag),
     .time_now       (time_now),
+    .time_step_stb  (time_step_stb),
     .tx_ev_valid    (tx_ev_valid),
     .tx_ev_ready    (tx_ev_ready),
     .tx_ev_id       (tx_ev_id),
