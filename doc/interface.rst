@@ -961,9 +961,9 @@ nothing, and a Remote Request that does counts ``DELAY_DROP`` instead of
 ``DM_RX``. A Remote Request takes its place in the queue in the cycle it
 reaches the waiting place, and a write is judged in its setup phase. When
 the two are less than 3 cycles apart, the order between them is free, and
-tests keep them apart. The head of the queue is taken ahead of returned egress
-timestamps and waiting messages when the block finishes its current job,
-with two exceptions: a one-step start waits until local time has passed
+tests keep them apart. The head of the queue is taken ahead of returned
+egress timestamps, and of a waiting message as stated under Messages, when
+the block finishes its current job, with two exceptions: a one-step start waits until local time has passed
 ``L`` + 64 of the previous one-step start, by when that Request has started
 or been dropped, and a two-step start waits for room for its Request. It
 is then taken within 64 cycles. Until a start is taken, a Response of its
@@ -985,8 +985,8 @@ belong to one id.
   are therefore at least 16,896 cycles apart between steps. The term in
   ``T`` decides only for a start taken more than 1,792 cycles after ``s'``,
   which needs two-step starts ahead of it that wait for room. It keeps the
-  hold announced before it begins, and tests keep clear of it. ``t1`` is the PTP time of ``L``: seconds
-  ``L div 491,520,000`` and nanoseconds
+  hold announced before it begins, and tests keep clear of it. ``t1`` is
+  the PTP time of ``L``: seconds ``L div 491,520,000`` and nanoseconds
   ``(L mod 491,520,000) * 3,125 / 1,536``, which is whole. The frame's first
   beat is presented to the MAC between ``L`` and ``L`` + 64 cycles.
 - Two step: a Request with Follow_Up carries a zero timeStamp and
