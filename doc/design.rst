@@ -924,6 +924,16 @@ compares are registered, which is why the times are kept less one:
   ``TX_LOST`` count in ``cqf_tx_ts``. No answer starts in the cycle of a
   drop, because the tag queue takes one entry a cycle.
 
+A launch time belongs to the timeline on which it was computed, so a step
+of local time drops the launch frame. ``cqf_tx_dly`` sees a step in the
+cycle the low word of local time stops counting by one, before any launch
+compare can act on the new value, and again on ``time_step_stb`` from the
+time base three cycles later, which also covers a step of a whole multiple
+of 2^32 cycles. A launch frame that waits in the slot or is being offered
+at either point is marked and dropped once whole, like a late one, and an
+announcement standing at the step stops holding the egress until owd
+withdraws it. The hold therefore ends two cycles after the report.
+
 A delay frame carries stream code 63 (mu 3, never a real stream) in the
 outstanding table, so ``cqf_tx_ts`` counts no ``UL_SENT`` or ``UL_LATE``
 for it and queues no event bundle when it has nothing else to count. Its
@@ -936,15 +946,19 @@ empties the table, so every delay tag in it is reported lost. Both queues
 hold 8 entries, the most delay frames owd keeps out.
 
 ``formal/cqf_tx_dly.sby`` proves on ``cqf_tx_dly`` by k-induction of depth
-12, with local time counting by one, that a launch frame is never offered
-before its cycle or more than 64 cycles after it, is offered at that cycle
-when it is whole by then, that the hold is on exactly from 2,048 cycles
-before a pending launch to 64 cycles after it, and that no answer starts in
-a hold or in the cycle of a drop. The proof assumes a launch time within
-2^23 cycles of local time, away from the wrap of the signed compares, and
-an announcement that holds its time until the launch frame's first beat.
-Its cover task reaches a launch at its cycle, a launch passing a waiting
-answer, and a hold before the frame has come.
+12, with local time free to jump anywhere and each jump reported three
+cycles later, that a launch frame waiting or offered at a jump or a report
+never starts, and that any other launch frame is never offered before its
+cycle or more than 64 cycles after it and is offered at that cycle when it
+is whole by then. It also proves that, while local time counts by one, the
+hold is on exactly from 2,048 cycles before a pending launch to 64 cycles
+after it, that the hold is off two cycles after a report, and that no
+answer starts in a hold or in the cycle of a drop. The proof assumes a
+launch time within 2^23 cycles of local time when announced, an
+announcement that holds its time until the launch frame's first beat or a
+report, and no new announcement in the 8 cycles after a report. Its cover
+task reaches a launch at its cycle, a launch passing a waiting answer, a
+hold before the frame has come, and the drop of a frame after a step.
 
 Resets
 ~~~~~~
@@ -972,7 +986,8 @@ Checks
 ~~~~~~
 
 ``dv/checkers/cqf_tx_chk.sv`` holds the concurrent assertions: the egress
-hold, no uplink frame inside a delay launch hold, stability of ``tx_pkt_*``, ``tx_ev_*`` and ``mac_tx_*``, no idle cycle
+hold, no uplink frame inside a delay launch hold, the end of that hold two
+cycles after a step report, stability of ``tx_pkt_*``, ``tx_ev_*`` and ``mac_tx_*``, no idle cycle
 inside a frame toward the MAC, tags in order, one pop per job, the
 in-progress limit, and the room of every internal queue.
 ``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
@@ -986,7 +1001,7 @@ Delay measurement (``cqf_owd``)
 -------------------------------
 
 Ports: ``win_dl_*`` in (the delay messages, whose header record carries
-the SOF time as received), the time base, configuration (``cfg_mac_sa``,
+the SOF time as received), the time base with ``time_step_stb``, configuration (``cfg_mac_sa``,
 ``cfg_ul_da``, ``cfg_ul_vlan_en``, ``cfg_ul_vlan_tci``, ``cfg_ethertype``
 and the ``DM_*`` registers), the frame port to tx, the timestamp port from
 tx, the register side port, ``owd_ev_*``.
@@ -1020,12 +1035,23 @@ from ``at - 2,048`` to the launch. Timestamp port (tx to owd):
 We keep owd small because delay messages are rare. It handles one job at a
 time in a state machine, and no job is longer than about 45 cycles (a
 delay update, most of it the shift-add loop). Between jobs it takes, in
-this order: a drop count, a one-step Request whose launch has been
-scheduled, the head start, a returned egress timestamp, a parsed message.
-A job starts only with room for two events. A job that builds a frame
-(a Response, a Request with Follow_Up, a Follow_Up, a one-step Request)
-also waits for the frame builder and for fewer than 8 frames out in tx,
-and other jobs go ahead of it meanwhile.
+this order: a drop count, the drop of a one-step Request that a step
+overtook, a one-step Request whose launch has been scheduled, a one-step
+Remote Request, the head start, a returned egress timestamp, a parsed
+message. A job starts only with room for two events. A job that builds a
+frame (a Response, a Request with Follow_Up, a Follow_Up, a one-step
+Request) also waits for the frame builder and for fewer than 8 frames out
+in tx, and other jobs go ahead of it meanwhile. Answer builds also wait
+while ``cqf_owd_launch`` prepares a Request, about 150 cycles, so the
+builder is free for the Request when it is ready.
+
+The head start yields to the waiting message when that message took its
+place before the start was pushed. owd counts, when a record first shows,
+the starts already queued and counts them down as they are taken, and
+while the count is zero the message goes first. A Request that waits for
+room does not hold starts back. A Remote Request of either kind reserves
+its place in the start queue when its record first shows, which ends the
+race between it and ``DM_START`` writes that come while it waits.
 
 ``win_dl_ready`` is high from the cycle after reset, because win shares one
 bus from rx with the U-plane and a stalled delay message would overflow the
@@ -1062,12 +1088,13 @@ Starts
 
 ``DM_START`` pulses and Remote Requests share one start queue. owd tells
 csr whether it has room for a fourth start, counting a pulse not yet
-pushed, and csr judges a write at its setup phase and gives it
-``pslverr`` when full. A Remote Request is judged when its message is
-taken and counts ``DELAY_DROP`` when four wait. It is pushed a cycle later
-if a pulse takes the queue's write that cycle. Because a write is judged
-two cycles before its pulse lands, a Remote Request judged in between can
-make a fifth entry, so the queue has eight places.
+pushed and a Remote Request that holds a place, and csr judges a write at
+its setup phase and gives it ``pslverr`` when full. A Remote Request is
+judged when its record first shows and counts ``DELAY_DROP`` when four
+wait. It is pushed after its message is taken, a cycle later if a pulse
+takes the queue's write that cycle. Because a write is judged two cycles
+before its pulse lands, a Remote Request judged in between can make a
+fifth entry, so the queue has eight places.
 
 The head start is taken when it may go. A two-step start needs room for
 its Request. A one-step start needs ``cqf_owd_launch`` idle, which it is
@@ -1079,13 +1106,25 @@ Response of the measurement it replaces.
 Launch schedule
 ~~~~~~~~~~~~~~~
 
-``cqf_owd_launch`` schedules one launch at a time. The grid step is
-``q = (start + 5,631) div 1,536`` (the first grid cycle at least 4,096
-cycles after the start), raised to ``m_prev + 11`` when it falls short, and
-the launch cycle is ``m * 1,536``, formed as two shifted adds. The lead of
-4,096 cycles leaves the announcement about 2,000 cycles of margin ahead of
-the hold, even for a Remote Request of 9,000 bytes whose start is its SOF
-and which is taken after its last beat. The spacing of 11 grid steps
+``cqf_owd_launch`` schedules one launch at a time. It first forms the age
+of the start, the take time less the start, in two 32-bit halves. The grid
+step is ``q = (start + 5,631) div 1,536`` (the first grid cycle at least
+4,096 cycles after the start), raised to ``m_prev + 11`` when it falls
+short, and the launch cycle is ``m * 1,536``, formed as two shifted adds.
+A Remote Request of 9,000 bytes, whose start is its SOF, reaches owd about
+1,480 cycles after it, and since it goes ahead of timestamps and starts
+its own start is taken about 100 cycles later, which leaves the
+announcement about 350 cycles ahead of the hold. A start older than 1,792
+cycles, held up behind starts that wait for room, is scheduled from the
+take as ``(take + 3,839) div 1,536``, so the hold is always announced at
+least 256 cycles before it begins. A start that a backward step has put
+after the take is scheduled from the take with the usual lead.
+
+A step of local time (``time_step_stb``) forgets ``m_prev`` and the last
+launch, drops the announcement and marks a launch still being prepared.
+A marked launch is never built: owd counts it ``TX_LOST`` and ends its
+id's wait through the lost-timestamp path. A launch already handed to tx
+is dropped there. The spacing of 11 grid steps
 (16,896 cycles) keeps the holds of back-to-back measurements apart, so
 the egress loses at most 2,113 cycles in any 16,384 to delay measurement.
 ``t1`` is ``m div 320,000`` seconds and ``(m mod 320,000) * 3,125``
@@ -1112,12 +1151,17 @@ Per-id state and matching
   ``tCV2``), one per id, read together with the state. When the timestamp
   comes back the kept Response is judged, and when the report is lost or a
   new start is taken it counts ``DM_UNMATCHED``.
-- A Response counts only when its ingress time is later than ``t1``
-  (seconds as a 48-bit signed difference, then nanoseconds). A Response to
-  a replaced Request that comes in before the new Request has left
-  therefore never records a delay against the new ``t1``. One that comes in
-  after it cannot be told from the new Request's own Response by the
-  message alone.
+- A Response counts only when its ingress time and its ``t2`` are both
+  later than ``t1`` (seconds as a 48-bit signed difference, then
+  nanoseconds, two subtractions side by side). A Response to a replaced
+  Request that comes in before the new Request has left, or that the peer
+  stamped before it left, therefore never records a delay against the new
+  ``t1``. One that the peer stamped after it cannot be told from the new
+  Request's own Response by the message alone.
+- A Response that arrives while another is kept for its id replaces it,
+  and the replaced one counts ``DM_UNMATCHED``. On a path that keeps
+  order, a late Response to a replaced Request always comes before the
+  new Request's own, so the one kept last is the one that can count.
 - Results sit in a third ``cqf_ram_sp`` of 256 by 128 bits (last, minimum,
   maximum, count). The side port uses it in any cycle where the state
   machine does not, which is all but two cycles of a delay update.
@@ -1136,15 +1180,23 @@ Checks
 ``dv/checkers/cqf_owd_chk.sv`` checks the handshakes, the frame length and
 keep, one Response per Request within 8 cycles, and the side port bound.
 It rebuilds every launch cycle in 64 bits and checks that it is the first
-grid cycle at least 4,096 cycles after its start and 16,384 after the
-previous launch, and that the frame and the announcement carry it. It keeps
-a shadow of the per-id state and checks that every delay is formed from
-the ``t1`` held for its id, of a Response that came in after it, and that
-a ``t1`` is written only for the id's current generation. Bound into tx,
-it checks that a launch frame enters the crossing between its cycle and 64
-cycles after, exactly at its cycle when the crossing is free, that the
-hold is on exactly over its window and never longer than 2,113 cycles, and
-that nothing but the launch frame starts in it.
+grid cycle at least 4,096 cycles after its start (or the take, after a
+backward step), 2,304 after the take and 16,896 after the previous launch
+since the last step, and that the frame and the announcement carry it. It
+checks that a step withdraws the announcement, that no launch frame is
+built for a start that a step overtook and every drop follows one, and
+that no answer is built while a launch is prepared. It checks that no more
+than five starts wait, that a start passes a waiting message only when
+queued before it or when the message is a Request without room, and that
+a one-step Remote Request goes ahead of starts and timestamps. It keeps a
+shadow of the per-id state and checks that every delay is formed from the
+``t1`` held for its id, of a Response whose ingress time and ``t2`` are
+later, and that a ``t1`` is written only for the id's current generation.
+Bound into tx, it checks that a launch frame enters the crossing between
+its cycle and 64 cycles after, exactly at its cycle when the crossing is
+free, that one waiting when local time jumps never starts, that the hold
+is on exactly over its window and never longer than 2,113 cycles, and that
+nothing but the launch frame starts in it.
 
 Registers (``cqf_csr``)
 -----------------------

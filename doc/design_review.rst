@@ -290,3 +290,100 @@ from the requirements, the plan and the delay sections of
        which the known-issues list says.
      - ``a_delay_after_t1`` and ``a_delay_current_t1`` in
        ``cqf_owd_chk.sv``
+
+Delay measurement launch review
+-------------------------------
+
+The spaced one-step launches, the short egress hold, the second delay lane
+and Responses matched in either order were reviewed again from the
+specification and the design notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Id 5 is restarted 100 us after its one-step Request left. On a 20 km
+       link the old Response comes in after the new Request left, counts
+       toward it and records about -9 us as the minimum.
+     - high
+     - A Response also needs its ``t2`` later than ``t1``, which refuses
+       every late Response whose Request reached the peer before the new
+       one left. The remaining case, and the rule that software restarts an
+       id only after the longest round trip, are in the specification and
+       the known issues.
+     - ``a_delay_after_t1`` in ``cqf_owd_chk.sv``; dm_* tests after the
+       model follows the rule
+   * - A backward ToD step of 37 s comes 3,000 cycles before a pending
+       launch. The 32-bit launch compare wraps, the Request leaves 35 s
+       early with the old ``t1``, and the spacing rule holds every later
+       start for 37 s. A 1 us backward step inside a hold stretches it to
+       2,604 cycles.
+     - high
+     - A step drops a launch that has not started (``TX_LOST``, the id
+       stops waiting), ends its hold and forgets ``m_prev``. tx sees the
+       step in the cycle the low word jumps, before any compare acts on
+       it, and again on the time base's report. A start that a step put
+       in the future is scheduled from its take.
+     - ``cqf_tx_dly.sby`` (``a_step_no_launch``, ``a_step_ends_hold``),
+       step assertions in ``cqf_owd_chk.sv`` and ``cqf_tx_chk.sv``; dm_*
+       tests after the model follows the rule
+   * - A one-step Remote Request of 9,000 bytes reaches owd 1,480 cycles
+       after its start, waits behind 8 timestamps and 4 starts, and is
+       announced 330 cycles into its own hold. Its Request then needs a
+       frame builder that a blocked answer holds.
+     - medium
+     - A one-step Remote Request goes ahead of timestamps and starts, no
+       answer build starts while a Request is prepared, and a start older
+       than 1,792 cycles is scheduled at least 2,304 cycles after its take,
+       so the hold is always announced before it begins.
+     - ``a_launch_earliest``, ``a_launch_smallest``,
+       ``a_no_answer_while_preparing`` and ``a_remote_first`` in
+       ``cqf_owd_chk.sv``; dm_* tests after the model follows the rule
+   * - A 9,018-byte uplink frame enters the crossing at L - 2,049 and the
+       MAC holds ``mac_tx_tready`` low for 700 cycles. The Request is
+       presented near L + 95 with ``t1`` = L and nothing is counted.
+     - medium
+     - No change in the design. The specification states that ``t1`` is
+       the presentation time only while ``mac_tx_tready`` stays high
+       through the hold, and the delay itself uses the egress timestamp.
+       Dropping such a Request on the MAC side would need a budget carried
+       through the crossing for a case the MAC does not cause in operation.
+     - none; the rule is in the specification
+   * - Id 7 is restarted, the old Response is kept, and the genuine
+       Response arrives before the egress timestamp, so it is dropped as a
+       second one. The kept one then fails and the id never stops waiting.
+     - medium
+     - A Response that arrives while one is kept replaces it, and the
+       replaced one counts ``DM_UNMATCHED``. A kept Response that fails
+       leaves the id waiting for a later one.
+     - dm_* tests after the model follows the rule
+   * - Eight Responses leave back to back and each timestamp returns 1,289
+       cycles after its last beat, so a Request waits about 1,200 cycles
+       for room, not the one uplink frame the specification gave.
+     - medium
+     - The specification bounds the wait by the uplink frame being sent
+       plus 1,300 cycles.
+     - dm_* tests after the model follows the rule
+   * - A Response of waiting id 3 sits in the waiting place while owd is
+       busy, and ``DM_START`` of id 3 comes 10 cycles later and goes first.
+       With three starts waiting, a write and a Remote Request a few cycles
+       apart can both be taken, so five wait.
+     - medium
+     - A waiting message goes ahead of starts queued after it took its
+       place, unless it is a Request waiting for room. A Remote Request
+       reserves its place in the start queue on arrival, and the order of
+       one and a write less than 3 cycles apart is stated as free.
+     - ``a_start_order`` and ``a_start_limit`` in ``cqf_owd_chk.sv``; dm_*
+       tests after the model follows the rule
+   * - At ``UL_MTU`` 256 a symbol's 280 packets take 29.6 us of the 30 us
+       window with a hold, so the full-load Ta3 figure fails for small
+       MTUs, and the figure names no ``UL_MTU``.
+     - medium
+     - The specification limits the figure to ``UL_MTU`` of 1,500 bytes
+       and above.
+     - ``ul_full_load`` at ``UL_MTU`` 9,000; no test runs full load at
+       1,500
