@@ -764,7 +764,8 @@ Egress (``cqf_tx``)
 Ports: ``clk_mac``, ``rst_mac_n``, ``clk_radio``, ``rst_radio_n`` (and the
 raw resets for the crossing), the job port, the packet request and frame
 ports of the builder, the MAC TX and timestamp ports of ``interface.rst``,
-``time_now``, ``tx_ev_*``.
+``time_now``, ``time_step_stb``, ``tx_ev_*``, and the frame, hold and
+timestamp ports of owd.
 
 The unit is built from five modules. Everything but ``cqf_tx_mac`` runs on
 ``clk_radio``.
