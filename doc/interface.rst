@@ -566,6 +566,9 @@ order, each as of its message's arrival time ``a``:
 - A refused fragment is dropped whole and nothing is overwritten. An
   admitted fragment whose message ends bad returns its blocks at once.
 
+A flush returns the blocks of a disabled stream as a credit of the same
+kind (see Disabling a stream).
+
 A credit that no fragment has taken is also returned once the low 32 bits
 of local time are at least 65,536 cycles past its due time, compared
 modulo 2^32 as a signed difference. The blocks in use of ``BUF_STATUS``
@@ -617,14 +620,53 @@ its data discarded and counted ``REL_MISSED``, raising ``IRQ_REL_MISS``.
 When the release of symbol 13 of a slot is sealed, the stream's row for
 that slot stops being live.
 
-A stream's ``LATENCY`` may be changed only while it is disabled.
+Disabling a stream
+~~~~~~~~~~~~~~~~~~
 
-Disabling a stream under traffic is not built yet. It is to work as a
-flush: no new section or fragment is stored for the stream, its contexts,
-blocks and descriptors are freed, its rows and reservations cleared, and
-done is reported, after which it may be enabled again, starting by the
-start rule above. Until then, software must stop a stream's traffic and
-let its last slot be released before disabling it.
+A downlink stream is disabled by clearing the enable of its ``STREAM_DL``
+register, or the enable or the stream's ``MU_MASK`` bit of its ``EAXC_DL`` entry. A
+write that disables one or more streams starts a flush of each of them at
+the cycle ``W`` of its access phase. From ``W + 1`` on, for every such
+stream ``s``:
+
+- no section is stored in the rows of ``s``, and its rows are not live
+  while it stays disabled, so none of them is live again after a later
+  enable;
+- no fragment of ``s`` is admitted to the buffer;
+- the record of which PRBs of its symbols were stored is cleared, so data
+  for a symbol of ``s`` that arrives after a later enable is stored as new.
+
+A message for ``s`` whose first byte arrives after ``W`` is handled as for
+any disabled stream: an on-time C-plane message counts ``CORRUPT``, and a
+U-plane message finds no section of ``s`` (see Matching). A message whose
+last byte arrives at least 1,024 cycles before ``W`` is counted and stored
+as usual, and what it stored is then flushed. A message in between may be
+counted either way. Its sections are not stored, and each of its fragments
+is either admitted and then flushed, or refused and counted
+``CTX_SEALED``. Tests keep the messages of a stream out of that time when
+they disable it, and keep disabling writes 1,024 cycles clear of a ToD
+step or an epoch write.
+
+Symbols of ``s`` whose release cycle is at most ``W + 514`` (``LEAD`` + 2)
+are released in full as usual, and their blocks come back with their own
+credits. No later symbol of ``s`` is released, and none of them counts
+``REL_MISSED`` or ``REL_LATE``. The blocks and descriptors of every context
+of ``s`` that is not released, and of the fragments of ``s`` still
+arriving, come back as one credit due at ``W + 16,384``, under the credit
+rules of Buffer admission. The streams disabled by one write share one
+credit. The due time is later than that of a released symbol because the
+flush of a context waits for the release unit to seal the symbols of ``s``
+it keeps, which can take up to the beamformer limit below.
+
+``DL_FLUSH.BUSY`` is set from ``W`` until the flush is done, and stays set
+until every flush started while it was set is done. A flush is done when
+every context of its streams is free and their rows and PRB records are
+cleared. ``BUSY`` falls at most 12,288 cycles after the last disabling
+write, and raises ``IRQ_FLUSH_DONE`` when it falls. This holds while every
+symbol's last beat is accepted by the beamformer within 7,680 cycles of its
+release cycle. While ``BUSY`` is set, a stream cannot be enabled (see
+Registers). A stream enabled after the flush starts by the start rule
+above.
 
 Uplink C-plane
 --------------
@@ -1051,6 +1093,10 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``UL_BUF_STATUS``
      - RO
      - [12:0] capture buffer blocks in use, [28:16] peak since reset
+   * - 0x0098
+     - ``DL_FLUSH``
+     - RO
+     - [0] ``BUSY``, a downlink flush is in progress (see Disabling a stream)
    * - 0x00A0, 0x00A4
      - ``MAC_SA_LO``, ``MAC_SA_HI``
      - RW
@@ -1124,6 +1170,17 @@ outside 256 to 9,000, or a write to a ``STREAM_DL``, ``STREAM_UL`` or ``EAXC_*``
 ``DEF_MU`` not in ``MU_MASK``, whether or not the entry is enabled)
 completes with ``pslverr`` and changes nothing. Writes to registers at
 stream codes with mu = 3 do the same; reads there return 0.
+
+The downlink stream registers are also guarded, and each of these writes
+completes with ``pslverr`` and changes nothing:
+
+- a write to ``LATENCY_DL[s]`` while the enable of ``STREAM_DL[s]`` is set;
+- a write to ``STREAM_DL[s]`` with the enable set, while its enable is
+  set, that changes ``NUM_PRB``;
+- while ``DL_FLUSH.BUSY`` is set, a write to a ``STREAM_DL`` or
+  ``EAXC_DL`` register with its enable bit set.
+
+A stream's latency is therefore written before it is enabled.
 
 Counters
 --------
@@ -1240,6 +1297,8 @@ Interrupts
      - ``IRQ_WIN_SWITCH``, a window set took effect
    * - 6
      - ``IRQ_ABORT``, a frame aborted
+   * - 7
+     - ``IRQ_FLUSH_DONE``, ``DL_FLUSH.BUSY`` fell
 
 Ordering
 --------
