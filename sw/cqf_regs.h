@@ -29,6 +29,7 @@
 #define CQF_TIME_STEP_HI      0x008Cu
 #define CQF_BUF_STATUS        0x0090u
 #define CQF_UL_BUF_STATUS     0x0094u
+#define CQF_DL_FLUSH          0x0098u
 #define CQF_MAC_SA_LO         0x00A0u
 #define CQF_MAC_SA_HI         0x00A4u
 #define CQF_UL_DA_LO          0x00A8u
@@ -72,7 +73,8 @@
 #define CQF_IRQ_WIN_REFUSED   (1u << 4)
 #define CQF_IRQ_WIN_SWITCH    (1u << 5)
 #define CQF_IRQ_ABORT         (1u << 6)
-#define CQF_IRQ_ALL           0x7Fu
+#define CQF_IRQ_FLUSH_DONE    (1u << 7)
+#define CQF_IRQ_ALL           0xFFu
 
 /* MAC_DA_HI, ETHERTYPE */
 #define CQF_MAC_DA_HI_MASK    0x0000FFFFu
@@ -108,6 +110,9 @@
 #define CQF_BUF_USED_MASK     (0x1FFFu << 0)
 #define CQF_BUF_PEAK_SHIFT    16u
 #define CQF_BUF_PEAK_MASK     (0x1FFFu << 16)
+
+/* DL_FLUSH */
+#define CQF_DL_FLUSH_BUSY     (1u << 0)
 
 /* MAC_SA_HI, UL_DA_HI: address bits [47:32] */
 #define CQF_MAC_SA_HI_MASK    0x0000FFFFu

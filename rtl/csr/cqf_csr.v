@@ -102,7 +102,9 @@ module cqf_csr (
     input  wire          rx_irq_overflow,
     input  wire          rel_irq_missed,
     input  wire          rx_irq_abort,
-    output reg           irq
+    output reg           irq,
+    input  wire          buf_flush_busy,
+    input  wire          upl_flush_busy
 );
 
   `include "cqf_defs.vh"
@@ -183,6 +185,45 @@ module cqf_csr (
       {2'b00, pwdata[15:12]};
   wire fields_bad = (fields_sum != 6'd16) || (pwdata[3:0] > CQF_DU_PORT_MAX_W[3:0]);
 
+  // DOWNLINK FLUSH
+  // A disabling write shows on the stream enables in the next cycle, and the fall is
+  // taken as busy at once so that an access set up in that cycle already sees it.
+  reg  [CQF_NUM_STREAM-1:0] dl_en_q;
+  reg                       flush_busy_q;
+  reg  [               1:0] flush_settle_q;
+  wire                      dl_en_fall = |(dl_en_q & ~cfg_stream_dl_en);
+  wire                      flush_busy = flush_busy_q || dl_en_fall;
+  wire                      flush_done = flush_busy_q && !dl_en_fall && (flush_settle_q == 2'd0) &&
+      !buf_flush_busy && !upl_flush_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_en_q        <= {CQF_NUM_STREAM{1'b0}};
+      flush_busy_q   <= 1'b0;
+      flush_settle_q <= 2'd0;
+    end else begin
+      dl_en_q <= cfg_stream_dl_en;
+      if (dl_en_fall) begin
+        flush_busy_q   <= 1'b1;
+        flush_settle_q <= CSR_FLUSH_SETTLE;
+      end else begin
+        if (flush_settle_q != 2'd0) begin
+          flush_settle_q <= flush_settle_q - 2'd1;
+        end
+        if (flush_done) begin
+          flush_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Enabling is refused during a flush, and an enabled stream keeps its latency and size.
+  wire wr_enable = pwdata[CQF_STREAM_F_EN];
+  wire stream_guard_bad = wr_enable &&
+      (flush_busy || (stream_en_q[stream_index] && (wr_nprb != stream_nprb_q[stream_index])));
+  wire latency_guard_bad = stream_en_q[stream_index];
+  wire eaxc_guard_bad = flush_busy && pwdata[CQF_EAXC_F_EN];
+
   // SETUP PHASE: READ MUX AND ERRORS
   // A request is captured once, normally in its setup phase. One whose setup
   // phase fell in reset is captured in its access phase and waits a cycle.
@@ -206,21 +247,21 @@ module cqf_csr (
       addr_ro = !result_count;
     end else if (in_eaxc_dl) begin
       rd_value  = eaxc_dl_q[entry_index];
-      value_bad = def_mu_bad;
+      value_bad = def_mu_bad || eaxc_guard_bad;
     end else if (in_eaxc_ul) begin
       rd_value  = eaxc_ul_q[entry_index];
       value_bad = def_mu_bad;
     end else if (in_stream) begin
       rd_value[CQF_NUM_PRB_W-1:0] = stream_nprb_q[stream_index];
       rd_value[CQF_STREAM_F_EN]   = stream_en_q[stream_index];
-      value_bad                   = nprb_bad || stream_mu_reserved;
+      value_bad                   = nprb_bad || stream_mu_reserved || stream_guard_bad;
     end else if (in_stream_ul) begin
       rd_value[CQF_NUM_PRB_W-1:0] = stream_ul_nprb_q[stream_index];
       rd_value[CQF_STREAM_F_EN]   = stream_ul_en_q[stream_index];
       value_bad                   = nprb_bad || stream_mu_reserved;
     end else if (in_latency) begin
       rd_value[CQF_LATENCY_W-1:0] = latency_q[stream_index];
-      value_bad                   = stream_mu_reserved;
+      value_bad                   = stream_mu_reserved || latency_guard_bad;
     end else if (in_vid) begin
       rd_value[CSR_VID_W-1:0] = vlan_vid_q[vid_index];
     end else if (in_wshadow) begin
@@ -281,6 +322,10 @@ module cqf_csr (
           rd_value[CQF_BLK_IDX_W-1:0] = ulbuf_used_blocks;
           rd_value[CSR_BUF_PEAK_LO+:CQF_BLK_IDX_W] = ulbuf_peak_blocks;
           addr_ro = 1'b1;
+        end
+        CQF_REG_DL_FLUSH: begin
+          rd_value[0] = flush_busy;
+          addr_ro     = 1'b1;
         end
         CQF_REG_MAC_SA_LO:   rd_value = mac_sa_q[31:0];
         CQF_REG_MAC_SA_HI:   rd_value[15:0] = mac_sa_q[47:32];
@@ -545,6 +590,7 @@ module cqf_csr (
   assign irq_cause[CQF_IRQ_WIN_REFUSED] = wset_irq_refused;
   assign irq_cause[CQF_IRQ_WIN_SWITCH]  = wset_irq_switch;
   assign irq_cause[CQF_IRQ_ABORT]       = rx_irq_abort;
+  assign irq_cause[CQF_IRQ_FLUSH_DONE]  = flush_done;
 
   wire wr_irq_clear = wr_single && (word_addr == CQF_REG_IRQ_STATUS);
   wire [CSR_NUM_IRQ-1:0] irq_clear = wr_irq_clear ? pwdata[CSR_NUM_IRQ-1:0] : {CSR_NUM_IRQ{1'b0}};

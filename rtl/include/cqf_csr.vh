@@ -11,7 +11,10 @@ localparam integer CSR_EV_INC_W  = 8;
 localparam integer CSR_CNT_W     = 32;
 
 // INTERRUPTS
-localparam integer CSR_NUM_IRQ   = 7;
+localparam integer CSR_NUM_IRQ   = 8;
+
+// DOWNLINK FLUSH
+localparam [1:0]   CSR_FLUSH_SETTLE = 2'd3;  // cycles before the units' busy flags are trusted
 
 // WRITABLE FIELDS AND RESET VALUES
 localparam [31:0] CSR_EAXC_MASK       = 32'hFF7F_FFFF;

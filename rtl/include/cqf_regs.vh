@@ -30,6 +30,7 @@ localparam [15:0] CQF_REG_TIME_STEP_LO  = 16'h0088;
 localparam [15:0] CQF_REG_TIME_STEP_HI  = 16'h008C;
 localparam [15:0] CQF_REG_BUF_STATUS    = 16'h0090;
 localparam [15:0] CQF_REG_UL_BUF_STATUS = 16'h0094;
+localparam [15:0] CQF_REG_DL_FLUSH      = 16'h0098;
 localparam [15:0] CQF_REG_MAC_SA_LO     = 16'h00A0;
 localparam [15:0] CQF_REG_MAC_SA_HI     = 16'h00A4;
 localparam [15:0] CQF_REG_UL_DA_LO      = 16'h00A8;
