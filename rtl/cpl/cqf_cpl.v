@@ -280,7 +280,8 @@ module cqf_cpl (
       .sum_stale          (sum_stale),
       .sum_full           (sum_full),
       .sum_overlap        (sum_overlap),
-      .sum_ul_sec         (sum_ul_sec)
+      .sum_ul_sec         (sum_ul_sec),
+      .cfg_stream_dl_en   (cfg_stream_dl_en)
   );
 
   // EVENTS

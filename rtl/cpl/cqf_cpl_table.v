@@ -42,7 +42,8 @@ module cqf_cpl_table (
     output wire [ 7:0] sum_stale,
     output wire [ 7:0] sum_full,
     output wire [ 7:0] sum_overlap,
-    output wire [ 7:0] sum_ul_sec
+    output wire [ 7:0] sum_ul_sec,
+    input  wire [63:0] cfg_stream_dl_en
 );
 
   `include "cqf_defs.vh"
@@ -282,10 +283,12 @@ module cqf_cpl_table (
   wire pop_run = item1_pop && (state_q == CPL_TS_RUN);
   wire sec_store = ins2_valid_q && (row_check == CPL_RC_STORE);
   wire bypass = held_valid_q && (held_row_q == start_row);
-  wire retire_hit = rel_retire_valid && (state_q != CPL_TS_IDLE)
-      && ({rel_retire_stream, rel_retire_slot[1:0]} == msg_row) && (rel_retire_slot == msg_slot_q);
-  wire retire_at_start = rel_retire_valid && ({rel_retire_stream, rel_retire_slot[1:0]} == start_row)
-      && (rel_retire_slot == item1_slot_q);
+  // A disabled stream's rows are flushed, so a pending insert to one is dropped as for a seal.
+  wire retire_hit = (rel_retire_valid && (state_q != CPL_TS_IDLE)
+      && ({rel_retire_stream, rel_retire_slot[1:0]} == msg_row) && (rel_retire_slot == msg_slot_q))
+      || (msg_dir_q && (state_q != CPL_TS_IDLE) && !cfg_stream_dl_en[msg_stream_q]);
+  wire retire_at_start = (rel_retire_valid && ({rel_retire_stream, rel_retire_slot[1:0]} == start_row)
+      && (rel_retire_slot == item1_slot_q)) || (item1_dir_q && !cfg_stream_dl_en[item1_stream_q]);
   wire finish = (state_q == CPL_TS_FIN) && (!msg_ok_q || sum_ready);
   wire write_done = (state_q == CPL_TS_WRITE) && (msg_retired_q || ins_grant);
 
@@ -457,6 +460,13 @@ module cqf_cpl_table (
       end
       if (rel_retire_valid && row_write && (retire_row == msg_row) && (rel_retire_slot == msg_slot_q)) begin
         row_live_q[retire_row] <= 1'b0;
+      end
+
+      // flush
+      for (i = 0; i < CQF_NUM_ROW; i = i + 1) begin
+        if (!cfg_stream_dl_en[i/4]) begin
+          row_live_q[i] <= 1'b0;
+        end
       end
     end
   end
