@@ -42,7 +42,8 @@ module cqf_upl (
     output wire         upl_ev_valid,
     input  wire         upl_ev_ready,
     output wire [ 10:0] upl_ev_id,
-    output wire [  7:0] upl_ev_inc
+    output wire [  7:0] upl_ev_inc,
+    output wire         upl_flush_busy
 );
 
   // Shared constant files hold more than this module uses.
@@ -224,7 +225,9 @@ module cqf_upl (
       .frag_start   (frag_start),
       .frag_num     (frag_num),
       .msg_done     (msg_done),
-      .msg_commit   (msg_commit)
+      .msg_commit   (msg_commit),
+      .stream_en    (cfg_stream_dl_en),
+      .flush_busy   (upl_flush_busy)
   );
 
   cqf_upl_move u_move (

@@ -20,7 +20,10 @@ module cqf_upl_resolve (
     input  wire [ 8:0] frag_start,
     input  wire [ 8:0] frag_num,
     input  wire        msg_done,
-    input  wire        msg_commit
+    input  wire        msg_commit,
+    // flush of disabled streams
+    input  wire [63:0] stream_en,
+    output wire        flush_busy
 );
 
   // Shared constant files hold more than this module uses.
@@ -90,12 +93,61 @@ module cqf_upl_resolve (
   };
   wire [UPL_BYTES_W-1:0] run_bytes = run_len_q * size_q;  // at most 273 x 49
 
+  // FLUSH CLEAR
+  // The map entries of a disabled stream are cleared once no message is with the mover.
+  // Messages are held from the disable until the clear ends, so no end write meets it.
+  reg [CQF_NUM_STREAM-1:0] dl_en_q;
+  reg [CQF_NUM_STREAM-1:0] clear_pend_q;
+  reg clearing_q;
+  reg [CQF_STREAM_W-1:0] clear_stream_q;
+  reg [CQF_SYM_W-1:0] clear_sym_q;
+  reg [CQF_STREAM_W-1:0] clear_pick;
+  wire clear_hold = clearing_q || (|clear_pend_q);
+  wire                      clear_start = !clearing_q && (|clear_pend_q) && !open_q &&
+      (state_q == R_IDLE) && !sweeping_q;
+  integer s;
+
+  always @(*) begin
+    clear_pick = {CQF_STREAM_W{1'b0}};
+    for (s = CQF_NUM_STREAM - 1; s >= 0; s = s - 1) begin
+      if (clear_pend_q[s]) begin
+        clear_pick = s[CQF_STREAM_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_en_q        <= {CQF_NUM_STREAM{1'b0}};
+      clear_pend_q   <= {CQF_NUM_STREAM{1'b0}};
+      clearing_q     <= 1'b0;
+      clear_stream_q <= {CQF_STREAM_W{1'b0}};
+      clear_sym_q    <= {CQF_SYM_W{1'b0}};
+    end else begin
+      dl_en_q <= stream_en;
+      if (clear_start) begin
+        clearing_q     <= 1'b1;
+        clear_stream_q <= clear_pick;
+        clear_sym_q    <= {CQF_SYM_W{1'b0}};
+      end else if (clearing_q) begin
+        clear_sym_q <= clear_sym_q + 1'b1;
+        if (clear_sym_q == {CQF_SYM_W{1'b1}}) begin
+          clearing_q <= 1'b0;
+        end
+      end
+      clear_pend_q <= (clear_pend_q & ~({{(CQF_NUM_STREAM - 1) {1'b0}}, clear_start} << clear_pick))
+          | (dl_en_q & ~stream_en);
+    end
+  end
+
+  assign flush_busy = clear_hold;
+
   // OCCUPANCY RAM
   reg ram_wr_en;
   reg [CQF_CTX_W-1:0] ram_wr_addr;
   reg [UPL_OCC_W-1:0] ram_wr_data;
   wire ram_rd_en = (state_q == R_IDLE) && rec_valid && (rec_type == UPL_REC_MSG) && !open_q &&
-      !sweeping_q;
+      !sweeping_q && !clear_hold;
   wire [UPL_OCC_W-1:0] ram_rd_data;
 
   // Reads come only between messages and writes only at a message end or during the clear, so one port
@@ -120,6 +172,10 @@ module cqf_upl_resolve (
     if (sweeping_q) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_q;
+      ram_wr_data = {UPL_OCC_W{1'b0}};
+    end else if (clearing_q) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = {clear_stream_q, clear_sym_q};
       ram_wr_data = {UPL_OCC_W{1'b0}};
     end else if (msg_done && msg_commit && ontime_q) begin
       ram_wr_en = 1'b1;
@@ -181,7 +237,8 @@ module cqf_upl_resolve (
       R_IDLE: begin
         if (rec_valid) begin
           case (rec_type)
-            UPL_REC_MSG: rec_ready = !open_q && !(sweeping_q && rec_data[UPL_RM_ONTIME]);
+            UPL_REC_MSG:
+            rec_ready = !open_q && !clear_hold && !(sweeping_q && rec_data[UPL_RM_ONTIME]);
             UPL_REC_SEC: begin
               rec_ready = !ontime_q || rsp_valid;
               rsp_ready = ontime_q && rec_data[UPL_RS_LOOKUP];
