@@ -61,7 +61,8 @@ module cqf_rel (
     input wire rel_ev_ready,
     output reg [10:0] rel_ev_id,
     output reg [7:0] rel_ev_inc,
-    output reg rel_irq_missed
+    output reg rel_irq_missed,
+    output wire [63:0] rel_stream_busy
 );
 
   // Shared constant files hold more than this module uses.
@@ -114,7 +115,8 @@ module cqf_rel (
       .job_ready        (job_ready),
       .job_data         (job_data),
       .skip_valid       (skip_valid),
-      .skip_count       (skip_count)
+      .skip_count       (skip_count),
+      .sched_stream_busy(rel_stream_busy)
   );
 
   cqf_rel_fetch u_fetch (
