@@ -46,7 +46,11 @@ module cqf_buf #(
     // status
     output wire [ 12:0] buf_used_blocks,
     output wire [ 12:0] buf_peak_blocks,
-    output wire         buf_irq_exhaust
+    output wire         buf_irq_exhaust,
+    // flush
+    input  wire [ 63:0] flush_stream_en,
+    input  wire [ 63:0] flush_rel_busy,
+    output wire         buf_flush_busy
 );
 
   `include "cqf_defs.vh"
@@ -96,16 +100,21 @@ module cqf_buf #(
   reg  [ BUF_PEND_W:0] end_ptr_q;
   wire                 wd_idle;
 
+  wire                 fl_req_valid;
+  wire [          5:0] fl_req_stream;
   wire                 accept_base = !init_q && cmdq_in_ready;
+  wire                 fl_req_ready = accept_base && !rd_seal_valid && !rd_free_valid;
   assign rd_seal_ready = accept_base;
   assign rd_free_ready = accept_base && !rd_seal_valid;
-  assign wr_end_ready  = accept_base && !rd_seal_valid && !rd_free_valid &&
+  assign wr_end_ready  = accept_base && !rd_seal_valid && !rd_free_valid && !fl_req_valid &&
                          (undecided_q == {(BUF_PEND_W + 1){1'b0}}) &&
                          (dat_ptr_q == adm_ptr_q) && wd_idle;
-  assign wr_open_ready = accept_base && !rd_seal_valid && !rd_free_valid && !wr_end_valid;
+  assign wr_open_ready = accept_base && !rd_seal_valid && !rd_free_valid && !fl_req_valid &&
+                         !wr_end_valid;
 
   wire take_seal = rd_seal_valid && rd_seal_ready;
   wire take_free = rd_free_valid && rd_free_ready;
+  wire take_flush = fl_req_valid && fl_req_ready;
   wire take_end = wr_end_valid && wr_end_ready;
   wire take_open = wr_open_valid && wr_open_ready;
 
@@ -120,6 +129,10 @@ module cqf_buf #(
     end else if (take_free) begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_FREE;
       cmd_in[BUF_CM_CTX_LO+:CTX_W] = rd_free_ctx;
+    end else if (take_flush) begin
+      cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_FREE;
+      cmd_in[BUF_CM_COMMIT] = 1'b1;
+      cmd_in[BUF_CM_CTX_LO+:CTX_W] = {fl_req_stream, 4'd0};
     end else if (take_end) begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_END;
       cmd_in[BUF_CM_COMMIT] = wr_end_commit;
@@ -140,7 +153,7 @@ module cqf_buf #(
   ) u_cmdq (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (take_seal || take_free || take_end || take_open),
+      .fifo_in_valid (take_seal || take_free || take_flush || take_end || take_open),
       .fifo_in_ready (cmdq_in_ready),
       .fifo_in_data  (cmd_in),
       .fifo_out_valid(cmd_valid),
@@ -172,6 +185,9 @@ module cqf_buf #(
   wire [BUF_PEND_W-1:0] end_slot = end_ptr_q[BUF_PEND_W-1:0];
 
   // CREDITS
+  wire fl_credit_valid;
+  wire fl_credit_ready;
+  wire [BUF_FC_W-1:0] fl_credit_data;
   wire credit_ready;
   wire credit_known;  // head present or queue empty
   wire credit_stale_q;
@@ -185,8 +201,10 @@ module cqf_buf #(
   wire at_open = cmd_valid && (cmd_kind == BUF_CMD_OPEN);
   wire at_end = cmd_valid && (cmd_kind == BUF_CMD_END);
   wire at_seal = cmd_valid && (cmd_kind == BUF_CMD_SEAL);
-  wire at_free = cmd_valid && (cmd_kind == BUF_CMD_FREE);
+  wire at_free = cmd_valid && (cmd_kind == BUF_CMD_FREE) && !cmd_commit;
+  wire at_flush = cmd_valid && (cmd_kind == BUF_CMD_FREE) && cmd_commit;
   wire walk_busy;
+  reg [3:0] flush_sym_q;  // next context of the stream in a flush pass
 
   wire s0_free = !c1_q && !init_q;
   wire credit_judged = s0_free && at_open && credit_ready;
@@ -196,9 +214,10 @@ module cqf_buf #(
   wire end_empty = s0_free && at_end && group_done;
   wire issue = s0_free && !apply_cred && !end_empty &&
                ((at_open && credit_known) ||
-                (at_end) || (at_seal && !walk_busy) || at_free);
+                (at_end) || (at_seal && !walk_busy) || at_free || at_flush);
 
-  wire [CTX_W-1:0] ctx_rd_addr = at_end ? pend_ctx[end_slot] : cmd_ctx;
+  wire [CTX_W-1:0] ctx_rd_addr = at_end ? pend_ctx[end_slot] :
+                                 (at_flush ? {cmd_ctx[CTX_W-1:4], flush_sym_q} : cmd_ctx);
 
   // CONTEXT RAM
   wire ctx_wr_en;
@@ -248,6 +267,7 @@ module cqf_buf #(
   wire c1_end = c1_q && at_end;
   wire c1_seal = c1_q && at_seal;
   wire c1_free = c1_q && at_free;
+  wire c1_flush = c1_q && at_flush;
   wire admit = c1_open && (open_code == BUF_RSP_OK);
 
   // end of one pending fragment
@@ -281,7 +301,8 @@ module cqf_buf #(
     end
   end
 
-  wire e_orphan = e_orphan_q;
+  // A fragment of a disabled stream ends as an orphan, so its blocks go with the flush credit.
+  wire e_orphan = e_orphan_q || !flush_stream_en[c1_ctx_q[CTX_W-1:4]];
   wire [BUF_NEED_W-1:0] e_need = e_need_q;
   wire [BLK_W-1:0] e_first = e_first_q;
   wire [BLK_W-1:0] e_last = e_last_q;
@@ -294,7 +315,10 @@ module cqf_buf #(
   // seal and free
   wire seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
   wire free_ok = c1_free && (cx_state == BUF_CTX_SEALED);
-  wire free_lists = free_ok && cx_has_desc;
+  // A flush frees an open context at once and leaves a sealed one to the release unit.
+  wire flush_ok = c1_flush && (cx_state == BUF_CTX_OPEN);
+  wire flush_held = c1_flush && (cx_state == BUF_CTX_SEALED);
+  wire free_lists = (free_ok || flush_ok) && cx_has_desc;
 
   // record update
   reg [BUF_CX_W-1:0] cx_next;
@@ -325,19 +349,20 @@ module cqf_buf #(
     if (seal_ok) begin
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_SEALED;
     end
-    if (free_ok) begin
+    if (free_ok || flush_ok) begin
       cx_next = {BUF_CX_W{1'b0}};
     end
   end
 
-  assign ctx_wr_en   = init_q || admit || e_unres || e_link || seal_ok || free_ok;
+  assign ctx_wr_en   = init_q || admit || e_unres || e_link || seal_ok || free_ok || flush_ok;
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
 
   // END AND COMMAND PROGRESS
   wire end_step = c1_end;
   wire end_last = end_step && (end_ptr_q + 1'b1 == adm_ptr_q);
-  assign cmd_pop = c1_open || c1_seal || c1_free || end_last || end_empty;
+  wire flush_last = c1_flush && (flush_sym_q == 4'hF);
+  assign cmd_pop = c1_open || c1_seal || c1_free || flush_last || end_last || end_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +373,14 @@ module cqf_buf #(
       if (issue) begin
         c1_ctx_q <= ctx_rd_addr;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_sym_q <= 4'd0;
+    end else if (c1_flush) begin
+      flush_sym_q <= flush_sym_q + 4'd1;
     end
   end
 
@@ -378,7 +411,38 @@ module cqf_buf #(
       .adm_credit_stale    (credit_stale_q),
       .buf_used_blocks     (buf_used_blocks),
       .buf_peak_blocks     (buf_peak_blocks),
-      .buf_irq_exhaust     (buf_irq_exhaust)
+      .buf_irq_exhaust     (buf_irq_exhaust),
+      .adm_apply_judged    (credit_judged),
+      .adm_stream_off      (!flush_stream_en[c1_ctx_q[CTX_W-1:4]]),
+      .adm_fl_valid        (fl_credit_valid),
+      .adm_fl_ready        (fl_credit_ready),
+      .adm_fl_data         (fl_credit_data)
+  );
+
+  // FLUSH
+  cqf_buf_flush u_flush (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fl_stream_en   (flush_stream_en),
+      .fl_rel_busy    (flush_rel_busy),
+      .fl_seal_valid  (rd_seal_valid),
+      .fl_seal_stream (rd_seal_ctx[CTX_W-1:4]),
+      .fl_time_lo     (time_now_lo),
+      .fl_req_valid   (fl_req_valid),
+      .fl_req_ready   (fl_req_ready),
+      .fl_req_stream  (fl_req_stream),
+      .fl_op_valid    (c1_flush),
+      .fl_op_open     (flush_ok),
+      .fl_op_held     (flush_held),
+      .fl_op_last     (flush_last),
+      .fl_op_descs    (cx_cnt),
+      .fl_op_blocks   (cx_res),
+      .fl_freed       (free_ok),
+      .fl_freed_stream(c1_ctx_q[CTX_W-1:4]),
+      .fl_credit_valid(fl_credit_valid),
+      .fl_credit_ready(fl_credit_ready),
+      .fl_credit_data (fl_credit_data),
+      .fl_busy        (buf_flush_busy)
   );
 
   // RESPONSES
@@ -481,7 +545,7 @@ module cqf_buf #(
       for (j = 0; j < BUF_PEND; j = j + 1) begin
         if (admit && adm_slot == j[BUF_PEND_W-1:0]) begin
           pend_orphan[j] <= 1'b0;
-        end else if (seal_ok && pend_ctx[j] == c1_ctx_q) begin
+        end else if ((seal_ok || flush_ok) && pend_ctx[j] == c1_ctx_q) begin
           pend_orphan[j] <= 1'b1;
         end
       end

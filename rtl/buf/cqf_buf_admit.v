@@ -22,10 +22,15 @@ module cqf_buf_admit #(
     output wire [ 8:0] adm_need,
     output wire        adm_credit_ready,
     output wire        adm_credit_known,
-    output reg         adm_credit_stale,
+    output wire        adm_credit_stale,
     output wire [12:0] buf_used_blocks,
     output wire [12:0] buf_peak_blocks,
-    output wire        buf_irq_exhaust
+    output wire        buf_irq_exhaust,
+    input  wire        adm_apply_judged,
+    input  wire        adm_stream_off,
+    input  wire        adm_fl_valid,
+    output wire        adm_fl_ready,
+    input  wire [56:0] adm_fl_data
 );
 
   // Shared constant files hold more than this module uses.
@@ -52,22 +57,48 @@ module cqf_buf_admit #(
   wire [31:0] credit_age = adm_cmd_time - credit_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign adm_credit_ready = credq_head_valid && !credit_age[31];
-  assign adm_credit_known = credq_empty || credq_head_valid;
+  // FLUSH CREDIT HEAD
+  // Flush credits are due in the order of their disabling writes, so they keep a queue
+  // of their own beside the seal credits, and an open takes every due head of both.
+  wire flq_head_valid;
+  wire [BUF_FC_W-1:0] flq_head;
+  wire flq_empty;
+  wire [BUF_FLQ_AW:0] flq_count;
+  wire [31:0] flush_due = flq_head[BUF_FC_DUE_LO+:32];
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
+  wire [31:0] flush_age = adm_cmd_time - flush_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire seal_ready = credq_head_valid && !credit_age[31];
+  wire flush_ready = flq_head_valid && !flush_age[31];
+  assign adm_credit_ready = seal_ready || flush_ready;
+  assign adm_credit_known = (credq_empty || credq_head_valid) && (flq_empty || flq_head_valid);
+  assign adm_fl_ready = (flq_count != BUF_FLQ_DEPTH[BUF_FLQ_AW:0]);
 
   // A credit no open has taken is returned CQF_CREDIT_MARGIN after it fell due, so its
   // age never reaches the sign bit and the status falls while no fragment arrives. The
   // compare is registered, which holds because the head only moves on a pop.
   wire [31:0] credit_lag = adm_time_now_lo - credit_due;
   wire credit_overdue = !credit_lag[31] && (credit_lag >= CQF_CREDIT_MARGIN);
+  wire [31:0] flush_lag = adm_time_now_lo - flush_due;
+  wire flush_overdue = !flush_lag[31] && (flush_lag >= CQF_CREDIT_MARGIN);
+  reg seal_stale_q;
+  reg flush_stale_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_credit_stale <= 1'b0;
+      seal_stale_q  <= 1'b0;
+      flush_stale_q <= 1'b0;
     end else begin
-      adm_credit_stale <= credq_head_valid && !adm_apply_credit && credit_overdue;
+      seal_stale_q  <= credq_head_valid && !adm_apply_credit && credit_overdue;
+      flush_stale_q <= flq_head_valid && !adm_apply_credit && flush_overdue;
     end
   end
+
+  assign adm_credit_stale = seal_stale_q || flush_stale_q;
+
+  wire pop_seal = adm_apply_credit && (adm_apply_judged ? seal_ready : seal_stale_q);
+  wire pop_flush = adm_apply_credit && !pop_seal;
 
   // OPEN CHECK
   reg [BUF_TOT_W-1:0] res_blocks_q;
@@ -78,8 +109,11 @@ module cqf_buf_admit #(
                     {{(BUF_NEED_W - 1) {1'b0}}, |adm_cmd_bytes[BUF_BLK_SHIFT-1:0]};
   wire [BUF_TOT_W-1:0] blocks_after = res_blocks_q + {{(BUF_TOT_W - BUF_NEED_W) {1'b0}}, adm_need};
 
+  // A disabled stream takes no fragment, and the refusal counts as a seal.
   always @(*) begin
-    if (adm_cx_live && !adm_cx_tag_match) begin
+    if (adm_stream_off) begin
+      adm_code = BUF_RSP_CTX_SEALED;
+    end else if (adm_cx_live && !adm_cx_tag_match) begin
       adm_code = BUF_RSP_CTX_BUSY;
     end else if (adm_cx_state == BUF_CTX_SEALED) begin
       adm_code = BUF_RSP_CTX_SEALED;
@@ -114,16 +148,33 @@ module cqf_buf_admit #(
       .credq_push_data (credit_new),
       .credq_head_valid(credq_head_valid),
       .credq_head_data (credq_head),
-      .credq_pop       (adm_apply_credit),
+      .credq_pop       (pop_seal),
       .credq_empty     (credq_empty),
       .credq_count     (credq_count)
   );
 
+  cqf_buf_credq #(
+      .DEPTH (BUF_FLQ_DEPTH),
+      .ADDR_W(BUF_FLQ_AW),
+      .WIDTH (BUF_FC_W)
+  ) u_flq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credq_push      (adm_fl_valid && adm_fl_ready),
+      .credq_push_data (adm_fl_data),
+      .credq_head_valid(flq_head_valid),
+      .credq_head_data (flq_head),
+      .credq_pop       (pop_flush),
+      .credq_empty     (flq_empty),
+      .credq_count     (flq_count)
+  );
+
   // RESERVATION TOTALS
-  wire [BUF_TOT_W-1:0] cred_blocks = {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
-  wire [BUF_TOT_W-1:0] cred_descs = {
-    {(BUF_TOT_W - BUF_CCNT_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CCNT_W]
-  };
+  wire [BUF_TOT_W-1:0] cred_blocks = pop_flush ? {1'b0, flq_head[BUF_FC_BLK_LO+:BLK_W]}
+                                               : {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
+  wire [BUF_TOT_W-1:0] cred_descs = pop_flush ?
+      {{(BUF_TOT_W - DESC_W - 1) {1'b0}}, flq_head[BUF_FC_DESC_LO+:DESC_W+1]} :
+      {{(BUF_TOT_W - BUF_CCNT_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CCNT_W]};
   reg exhaust_q;
 
   always @(posedge clk or negedge rst_n) begin

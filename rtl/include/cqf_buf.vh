@@ -43,8 +43,23 @@ localparam integer BUF_CMDQ_AW = 2;
 // CREDITS
 localparam [31:0] CQF_CREDIT_MARGIN = 32'd65536;  // returned without an open this long after due
 
+// FLUSH
+localparam [31:0] BUF_FLUSH_CREDIT_CYC = 32'd16384;  // flush credit due after the disabling write
+localparam integer BUF_EV_MASK_LO = 0;  // [2:0] numerologies disabled
+localparam integer BUF_EV_ENTRY_LO = 3;  // [6:3]
+localparam integer BUF_EV_DUE_LO = 7;  // [38:7]
+localparam integer BUF_EV_W = 39;
+localparam integer BUF_EVQ_DEPTH = 64;
+localparam integer BUF_EVQ_AW = 6;
+localparam integer BUF_FC_DUE_LO = 0;  // [31:0]
+localparam integer BUF_FC_BLK_LO = 32;  // [44:32]
+localparam integer BUF_FC_DESC_LO = 45;  // [56:45]
+localparam integer BUF_FC_W = 57;
+localparam integer BUF_FLQ_DEPTH = 64;  // flush credits not yet returned
+localparam integer BUF_FLQ_AW = 6;
+
 // COMMAND, LSB first
-localparam integer BUF_CM_COMMIT = 0;
+localparam integer BUF_CM_COMMIT = 0;  // end: commit, free: flush the stream of the context
 localparam integer BUF_CM_DESC_LO = 1;  // [53:1]
 localparam integer BUF_CM_BYTES_LO = 54;  // [67:54]
 localparam integer BUF_CM_TIME_LO = 68;  // [99:68] arrival or release cycle

@@ -1,0 +1,180 @@
+// Flush of disabled streams: passes over their contexts and one credit per disabling write.
+module cqf_buf_flush (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [63:0] fl_stream_en,
+    input  wire [63:0] fl_rel_busy,      // the release unit still has a symbol to seal
+    input  wire        fl_seal_valid,
+    input  wire [ 5:0] fl_seal_stream,
+    input  wire [31:0] fl_time_lo,
+    // passes through the command queue
+    output wire        fl_req_valid,
+    input  wire        fl_req_ready,
+    output wire [ 5:0] fl_req_stream,
+    input  wire        fl_op_valid,
+    input  wire        fl_op_open,
+    input  wire        fl_op_held,
+    input  wire        fl_op_last,
+    input  wire [ 6:0] fl_op_descs,
+    input  wire [12:0] fl_op_blocks,
+    input  wire        fl_freed,
+    input  wire [ 5:0] fl_freed_stream,
+    // credits to admission
+    output wire        fl_credit_valid,
+    input  wire        fl_credit_ready,
+    output wire [56:0] fl_credit_data,
+    output wire        fl_busy
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_buf.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NS = CQF_NUM_STREAM;
+
+  // DISABLE EVENTS
+  // One APB write disables the streams of at most one entry, so an event is the
+  // entry, its numerology mask and the due cycle of its credit.
+  reg  [NS-1:0] en_q;
+  wire [NS-1:0] fall = en_q & ~fl_stream_en;
+  reg  [   3:0] fall_entry;
+  integer n;
+
+  always @(*) begin
+    fall_entry = 4'd0;
+    for (n = CQF_NUM_EAXC - 1; n >= 0; n = n - 1) begin
+      if (|fall[4*n+:4]) begin
+        fall_entry = n[3:0];
+      end
+    end
+  end
+
+  wire [         2:0] fall_mask = fall[{fall_entry, 2'b00}+:3];
+  wire [        31:0] fall_due = fl_time_lo + (BUF_FLUSH_CREDIT_CYC - 32'd1);
+
+  wire                evq_valid;
+  wire [BUF_EV_W-1:0] evq_data;
+  wire                evq_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire                evq_in_ready;
+  wire [BUF_EVQ_AW:0] evq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_q <= {NS{1'b0}};
+    end else begin
+      en_q <= fl_stream_en;
+    end
+  end
+
+  // Every stream falls at most once per busy period, so the queue cannot overflow.
+  cqf_fifo #(
+      .WIDTH (BUF_EV_W),
+      .DEPTH (BUF_EVQ_DEPTH),
+      .ADDR_W(BUF_EVQ_AW)
+  ) u_evq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (|fall),
+      .fifo_in_ready (evq_in_ready),
+      .fifo_in_data  ({fall_due, fall_entry, fall_mask}),
+      .fifo_out_valid(evq_valid),
+      .fifo_out_ready(evq_pop),
+      .fifo_out_data (evq_data),
+      .fifo_count    (evq_count)
+  );
+
+  // PASSES
+  // A stream is passed over once the release unit has sealed every symbol it keeps,
+  // so the pass never frees a context that is still to be sealed.
+  reg [2:0] done_mask_q;  // numerologies of the head event already passed
+  reg pass_q;  // a pass is in the command queue or the engine
+  reg [12:0] acc_blocks_q;
+  reg [11:0] acc_descs_q;
+  reg credit_wait_q;
+
+  wire [31:0] ev_due = evq_data[BUF_EV_DUE_LO+:32];
+  wire [3:0] ev_entry = evq_data[BUF_EV_ENTRY_LO+:4];
+  wire [2:0] ev_mask = evq_data[BUF_EV_MASK_LO+:3];
+  wire [2:0] todo = ev_mask & ~done_mask_q;
+  wire [1:0] todo_mu = todo[0] ? 2'd0 : (todo[1] ? 2'd1 : 2'd2);
+  wire [5:0] todo_stream = {ev_entry, todo_mu};
+  wire rel_hold = fl_rel_busy[todo_stream] || (fl_seal_valid && (fl_seal_stream == todo_stream));
+
+  assign fl_req_valid  = evq_valid && !pass_q && !credit_wait_q && (todo != 3'd0) && !rel_hold;
+  assign fl_req_stream = todo_stream;
+
+  wire req_take = fl_req_valid && fl_req_ready;
+  wire pass_end = fl_op_valid && fl_op_last;
+  wire ev_passed = evq_valid && !pass_q && !credit_wait_q && (todo == 3'd0);
+  wire credit_some = (acc_descs_q != 12'd0);
+  wire credit_push = credit_wait_q && fl_credit_ready;
+
+  assign evq_pop = (ev_passed && !credit_some) || credit_push;
+  assign fl_credit_valid = credit_wait_q;
+  assign fl_credit_data = {acc_descs_q, acc_blocks_q, ev_due};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_mask_q   <= 3'd0;
+      pass_q        <= 1'b0;
+      acc_blocks_q  <= 13'd0;
+      acc_descs_q   <= 12'd0;
+      credit_wait_q <= 1'b0;
+    end else begin
+      if (req_take) begin
+        pass_q <= 1'b1;
+        done_mask_q[todo_mu] <= 1'b1;
+      end else if (pass_end) begin
+        pass_q <= 1'b0;
+      end
+      if (fl_op_valid && fl_op_open) begin
+        acc_blocks_q <= acc_blocks_q + fl_op_blocks;
+        acc_descs_q  <= acc_descs_q + {5'd0, fl_op_descs};
+      end
+      if (ev_passed && credit_some) begin
+        credit_wait_q <= 1'b1;
+      end
+      if (evq_pop) begin
+        credit_wait_q <= 1'b0;
+        done_mask_q   <= 3'd0;
+        acc_blocks_q  <= 13'd0;
+        acc_descs_q   <= 12'd0;
+      end
+    end
+  end
+
+  // HELD CONTEXTS
+  // A pass leaves the contexts that the release unit sealed before the disable, and
+  // the flush is done once every one of them has been freed.
+  reg  [NS-1:0] flushed_q;
+  reg  [   9:0] held_q;
+  reg  [   5:0] pass_stream_q;
+  wire          held_freed = fl_freed && flushed_q[fl_freed_stream];
+  wire          held_found = fl_op_valid && fl_op_held;
+  wire          idle = !evq_valid && !pass_q && (held_q == 10'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q     <= {NS{1'b0}};
+      held_q        <= 10'd0;
+      pass_stream_q <= 6'd0;
+    end else begin
+      if (req_take) begin
+        pass_stream_q <= todo_stream;
+      end
+      if (fl_op_valid) begin
+        flushed_q[pass_stream_q] <= 1'b1;
+      end else if (idle) begin
+        flushed_q <= {NS{1'b0}};
+      end
+      held_q <= held_q + {9'd0, held_found} - {9'd0, held_freed};
+    end
+  end
+
+  assign fl_busy = !idle || (|fall);
+
+endmodule
