@@ -34,6 +34,7 @@ rtl/upl/cqf_upl_window.v
 rtl/buf/cqf_buf_admit.v
 rtl/buf/cqf_buf.v
 rtl/buf/cqf_buf_credq.v
+rtl/buf/cqf_buf_flush.v
 rtl/buf/cqf_buf_list.v
 rtl/buf/cqf_buf_rd.v
 rtl/buf/cqf_buf_wdata.v

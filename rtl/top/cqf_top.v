@@ -399,6 +399,10 @@ module cqf_top (
   wire [7:0]              tx_ev_inc;
   wire                    time_irq_step;
   wire                    buf_irq_exhaust;
+  wire                    buf_flush_busy;
+  wire                    ulbuf_flush_busy;
+  wire                    upl_flush_busy;
+  wire [63:0]             rel_stream_busy;
   wire                    rx_irq_overflow;
   wire                    rx_irq_abort;
   wire                    rel_irq_missed;
@@ -615,7 +619,8 @@ module cqf_top (
       .upl_ev_valid       (upl_ev_valid),
       .upl_ev_ready       (upl_ev_ready),
       .upl_ev_id          (upl_ev_id),
-      .upl_ev_inc         (upl_ev_inc)
+      .upl_ev_inc         (upl_ev_inc),
+      .upl_flush_busy     (upl_flush_busy)
   );
 
   // DOWNLINK BUFFER
@@ -663,7 +668,10 @@ module cqf_top (
       .rd_free_ctx     (rd_free_ctx),
       .buf_used_blocks (buf_used_blocks),
       .buf_peak_blocks (buf_peak_blocks),
-      .buf_irq_exhaust (buf_irq_exhaust)
+      .buf_irq_exhaust (buf_irq_exhaust),
+      .flush_stream_en (cfg_stream_dl_en),
+      .flush_rel_busy  (rel_stream_busy),
+      .buf_flush_busy  (buf_flush_busy)
   );
 
   // RELEASE
@@ -725,7 +733,8 @@ module cqf_top (
       .rel_ev_ready      (rel_ev_ready),
       .rel_ev_id         (rel_ev_id),
       .rel_ev_inc        (rel_ev_inc),
-      .rel_irq_missed    (rel_irq_missed)
+      .rel_irq_missed    (rel_irq_missed),
+      .rel_stream_busy   (rel_stream_busy)
   );
 
   // UPLINK C-PLANE
@@ -888,7 +897,10 @@ module cqf_top (
       .rd_free_ctx     (ulrd_free_ctx),
       .buf_used_blocks (ulbuf_used_blocks),
       .buf_peak_blocks (ulbuf_peak_blocks),
-      .buf_irq_exhaust (ulbuf_irq_exhaust)
+      .buf_irq_exhaust (ulbuf_irq_exhaust),
+      .flush_stream_en ({CQF_NUM_STREAM{1'b1}}),
+      .flush_rel_busy  ({CQF_NUM_STREAM{1'b0}}),
+      .buf_flush_busy  (ulbuf_flush_busy)
   );
 
   // UPLINK PACKET BUILD
@@ -1134,12 +1146,14 @@ module cqf_top (
       .rx_irq_overflow   (rx_irq_overflow),
       .rel_irq_missed    (rel_irq_missed),
       .rx_irq_abort      (rx_irq_abort),
-      .irq               (irq)
+      .irq               (irq),
+      .buf_flush_busy    (buf_flush_busy),
+      .upl_flush_busy    (upl_flush_busy)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The capture buffer has no interrupt cause of its own.
-  wire unused_irq = &{1'b0, ulbuf_irq_exhaust};
+  wire unused_irq = &{1'b0, ulbuf_irq_exhaust, ulbuf_flush_busy};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
