@@ -351,7 +351,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       return r;
     case CQM_REG_IRQ_ENABLE:
       target = &m.irq_enable;
-      mask = 0x7F;
+      mask = 0xFF;
       break;
     case CQM_REG_MAC_DA_LO:
       target = &m.da_lo;
