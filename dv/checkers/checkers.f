@@ -11,3 +11,5 @@ dv/checkers/cqf_ulp_cap_chk.sv
 dv/checkers/cqf_ulp_bld_chk.sv
 dv/checkers/cqf_tx_chk.sv
 dv/checkers/cqf_owd_chk.sv
+dv/checkers/cqf_buf_flush_chk.sv
+dv/checkers/cqf_flush_chk.sv

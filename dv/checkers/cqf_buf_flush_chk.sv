@@ -1,0 +1,198 @@
+module cqf_buf_flush_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_q,
+    input logic [63:0] flush_stream_en,
+    input logic        buf_flush_busy,
+    // context engine
+    input logic        ctx_wr_en,
+    input logic [ 9:0] ctx_wr_addr,
+    input logic [ 1:0] ctx_wr_state,
+    input logic [ 9:0] c1_ctx_q,
+    input logic        admit,
+    input logic [ 8:0] open_need,
+    input logic        e_unres,
+    input logic [12:0] e_need_b,
+    input logic        seal_ok,
+    input logic        flush_ok,
+    input logic [ 6:0] cx_cnt,
+    input logic [12:0] cx_res,
+    // reservations and credits
+    input logic [13:0] res_blocks_q,
+    input logic [13:0] res_descs_q,
+    input logic        credit_push,
+    input logic        pop_seal,
+    input logic        pop_flush,
+    input logic [13:0] cred_blocks,
+    input logic [13:0] cred_descs,
+    input logic        flq_push,
+    input logic [56:0] flq_push_data,
+    input logic [12:0] acc_blocks_q,
+    input logic [11:0] acc_descs_q,
+    input logic        evq_push,
+    input logic        evq_in_ready,
+    input logic [63:0] fall
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ADMISSION
+  a_no_admit_off :
+  assert property (admit |-> flush_stream_en[c1_ctx_q[9:4]]);
+  a_evq_room :
+  assert property (evq_push |-> evq_in_ready);
+  // One write disables the streams of one entry at most.
+  logic [15:0] fall_entries;
+  always_comb for (int n = 0; n < 16; n++) fall_entries[n] = |fall[4*n+:4];
+  a_fall_one_entry :
+  assert property ($onehot0(fall_entries));
+
+  // RESERVATIONS
+  // Every reserved block and descriptor belongs to one open or sealed context not yet
+  // credited, to a queued seal or flush credit, or to the flush pass being summed.
+  int ctx_res[1024];
+  int ctx_cnt[1024];
+  int in_ctx_blocks;
+  int in_ctx_descs;
+  int credit_blocks;
+  int credit_descs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 1024; c++) begin
+        ctx_res[c] <= 0;
+        ctx_cnt[c] <= 0;
+      end
+      in_ctx_blocks <= 0;
+      in_ctx_descs  <= 0;
+      credit_blocks <= 0;
+      credit_descs  <= 0;
+    end else begin
+      if (admit) begin
+        ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] + int'(open_need);
+        ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] + 1;
+      end
+      if (e_unres) begin
+        ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] - int'(e_need_b);
+        ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] - 1;
+      end
+      if (seal_ok || flush_ok) begin
+        a_ctx_res :
+        assert (int'(cx_res) == ctx_res[c1_ctx_q] && int'(cx_cnt) == ctx_cnt[c1_ctx_q])
+        else
+          $error(
+              "context %0d holds %0d blocks and %0d descriptors, reserved %0d and %0d",
+              c1_ctx_q,
+              cx_res,
+              cx_cnt,
+              ctx_res[c1_ctx_q],
+              ctx_cnt[c1_ctx_q]
+          );
+        ctx_res[c1_ctx_q] <= 0;
+        ctx_cnt[c1_ctx_q] <= 0;
+      end
+      in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
+          (e_unres ? int'(e_need_b) : 0) - ((seal_ok || flush_ok) ? int'(cx_res) : 0);
+      in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - (e_unres ? 1 : 0) -
+          ((seal_ok || flush_ok) ? int'(cx_cnt) : 0);
+      credit_blocks <= credit_blocks + (credit_push ? int'(cx_res) : 0) +
+          (flq_push ? int'(flq_push_data[44:32]) : 0) -
+          ((pop_seal || pop_flush) ? int'(cred_blocks) : 0);
+      credit_descs <= credit_descs + (credit_push ? int'(cx_cnt) : 0) +
+          (flq_push ? int'(flq_push_data[56:45]) : 0) -
+          ((pop_seal || pop_flush) ? int'(cred_descs) : 0);
+    end
+  end
+
+  a_res_blocks_kept :
+  assert property (int'(res_blocks_q) == in_ctx_blocks + credit_blocks + int'(acc_blocks_q))
+  else
+    $error(
+        "reserved blocks %0d: contexts %0d credits %0d flush pass %0d",
+        res_blocks_q,
+        in_ctx_blocks,
+        credit_blocks,
+        acc_blocks_q
+    );
+  a_res_descs_kept :
+  assert property (int'(res_descs_q) == in_ctx_descs + credit_descs + int'(acc_descs_q))
+  else
+    $error(
+        "reserved descriptors %0d: contexts %0d credits %0d flush pass %0d",
+        res_descs_q,
+        in_ctx_descs,
+        credit_descs,
+        acc_descs_q
+    );
+
+  // DONE
+  // Busy falls only once every context of the streams disabled since it rose is free.
+  logic [ 1:0] ctx_state[1024];
+  logic [63:0] flushed;
+  logic        busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 1024; c++) ctx_state[c] <= 2'd0;
+      flushed <= '0;
+      busy_q  <= 1'b0;
+    end else begin
+      busy_q <= buf_flush_busy;
+      if (ctx_wr_en && !init_q) ctx_state[ctx_wr_addr] <= ctx_wr_state;
+      if (busy_q && !buf_flush_busy) begin
+        for (int c = 0; c < 1024; c++) begin
+          if (flushed[c/16]) begin
+            a_done_free :
+            assert (ctx_state[c] == 2'd0)
+            else $error("flush done with context %0d in state %0d", c, ctx_state[c]);
+          end
+        end
+        flushed <= fall;
+      end else begin
+        flushed <= flushed | fall;
+      end
+    end
+  end
+
+  c_flush_pass :
+  cover property (flush_ok);
+  c_flush_credit :
+  cover property (pop_flush);
+
+endmodule
+
+bind cqf_buf cqf_buf_flush_chk u_cqf_buf_flush_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_q         (init_q),
+    .flush_stream_en(flush_stream_en),
+    .buf_flush_busy (buf_flush_busy),
+    .ctx_wr_en      (ctx_wr_en),
+    .ctx_wr_addr    (ctx_wr_addr),
+    .ctx_wr_state   (ctx_wr_data[1:0]),
+    .c1_ctx_q       (c1_ctx_q),
+    .admit          (admit),
+    .open_need      (open_need),
+    .e_unres        (e_unres),
+    .e_need_b       (e_need_b),
+    .seal_ok        (seal_ok),
+    .flush_ok       (flush_ok),
+    .cx_cnt         (cx_cnt),
+    .cx_res         (cx_res),
+    .res_blocks_q   (u_admit.res_blocks_q),
+    .res_descs_q    (u_admit.res_descs_q),
+    .credit_push    (u_admit.credit_push),
+    .pop_seal       (u_admit.pop_seal),
+    .pop_flush      (u_admit.pop_flush),
+    .cred_blocks    (u_admit.cred_blocks),
+    .cred_descs     (u_admit.cred_descs),
+    .flq_push       (fl_credit_valid && fl_credit_ready),
+    .flq_push_data  (fl_credit_data),
+    .acc_blocks_q   (u_flush.acc_blocks_q),
+    .acc_descs_q    (u_flush.acc_descs_q),
+    .evq_push       (|u_flush.fall),
+    .evq_in_ready   (u_flush.evq_in_ready),
+    .fall           (u_flush.fall)
+);
