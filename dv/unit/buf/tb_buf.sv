@@ -9,6 +9,8 @@ module tb_buf;
   localparam int NUM_DESC = 2048;
   localparam int CREDIT_CYC = 8192;
   localparam int CREDIT_MARGIN = 65536;
+  localparam int FLUSH_CREDIT_CYC = 16384;
+  localparam int NUM_STREAM = 64;
   localparam int RING = 64;
   localparam int WATCHDOG_CYC = 600000;
   localparam int STALL_CYC = 40000;
@@ -67,6 +69,9 @@ module tb_buf;
   logic [ 12:0] buf_used_blocks;
   logic [ 12:0] buf_peak_blocks;
   logic         buf_irq_exhaust;
+  logic [ 63:0] flush_stream_en = '1;
+  logic [ 63:0] flush_rel_busy = '0;
+  logic         buf_flush_busy;
 
   always #5 clk = ~clk;
 
@@ -117,7 +122,10 @@ module tb_buf;
       .rd_free_ctx     (rd_free_ctx),
       .buf_used_blocks (buf_used_blocks),
       .buf_peak_blocks (buf_peak_blocks),
-      .buf_irq_exhaust (buf_irq_exhaust)
+      .buf_irq_exhaust (buf_irq_exhaust),
+      .flush_stream_en (flush_stream_en),
+      .flush_rel_busy  (flush_rel_busy),
+      .buf_flush_busy  (buf_flush_busy)
   );
 
   // RANDOM SOURCE
@@ -156,30 +164,42 @@ module tb_buf;
   endclass
 
   // REFERENCE MODEL
-  int    m_state        [NUM_CTX];
-  int    m_tag          [NUM_CTX];
-  int    m_count        [NUM_CTX];
-  int    m_res          [NUM_CTX];
-  frag_c m_list         [NUM_CTX] [$];
-  frag_c m_pending      [      $];
+  int    m_state        [   NUM_CTX];
+  int    m_tag          [   NUM_CTX];
+  int    m_count        [   NUM_CTX];
+  int    m_res          [   NUM_CTX];
+  frag_c m_list         [   NUM_CTX] [         $];
+  frag_c m_pending      [         $];
   int    m_res_blocks;
   int    m_res_descs;
   int    m_peak;
-  int    cq_due         [      $];
-  int    cq_blocks      [      $];
-  int    cq_descs       [      $];
+  int    cq_due         [         $];
+  int    cq_blocks      [         $];
+  int    cq_descs       [         $];
+  // flush credits, and the disables whose passes are still to come
+  int    fq_due         [         $];
+  int    fq_blocks      [         $];
+  int    fq_descs       [         $];
+  bit    m_off          [NUM_STREAM];
+  int    ev_due         [         $];
+  bit    ev_left        [         $] [NUM_STREAM];
+  int    ev_blocks;
+  int    ev_descs;
+  int    flush_passes;
+  int    flush_freed;
+  int    flush_refused;
 
   // expected responses with the totals after each open
-  int    exp_code       [      $];
-  int    exp_used       [      $];
-  int    exp_peak       [      $];
+  int    exp_code       [         $];
+  int    exp_used       [         $];
+  int    exp_peak       [         $];
   // expected descriptor lists, one per seal
-  walk_c exp_walk       [      $];
-  int    hw_code        [      $];
+  walk_c exp_walk       [         $];
+  int    hw_code        [         $];
 
   int    errors;
   int    opens_done;
-  int    code_seen      [      6];
+  int    code_seen      [         6];
   int    commits;
   int    aborts;
   int    walks;
@@ -203,6 +223,14 @@ module tb_buf;
     cq_due.delete();
     cq_blocks.delete();
     cq_descs.delete();
+    fq_due.delete();
+    fq_blocks.delete();
+    fq_descs.delete();
+    foreach (m_off[s]) m_off[s] = 0;
+    ev_due.delete();
+    ev_left.delete();
+    ev_blocks = 0;
+    ev_descs  = 0;
     exp_code.delete();
     exp_used.delete();
     exp_peak.delete();
@@ -222,7 +250,15 @@ module tb_buf;
       void'(cq_blocks.pop_front());
       void'(cq_descs.pop_front());
     end
-    if (m_state[f.ctx] != ST_FREE && m_tag[f.ctx] != f.tag) code = RSP_BUSY;
+    while (fq_due.size() > 0 && signed'(32'(f.sof - fq_due[0])) >= 0) begin
+      m_res_blocks -= fq_blocks[0];
+      m_res_descs -= fq_descs[0];
+      void'(fq_due.pop_front());
+      void'(fq_blocks.pop_front());
+      void'(fq_descs.pop_front());
+    end
+    if (m_off[f.ctx/16]) code = RSP_SEALED;
+    else if (m_state[f.ctx] != ST_FREE && m_tag[f.ctx] != f.tag) code = RSP_BUSY;
     else if (m_state[f.ctx] == ST_SEALED) code = RSP_SEALED;
     else if (m_count[f.ctx] >= 64 || m_pending.size() >= RING) code = RSP_DESC_LIMIT;
     else if (m_res_blocks + f.need > BLOCKS) code = RSP_EXHAUST;
@@ -264,6 +300,66 @@ module tb_buf;
       void'(cq_blocks.pop_front());
       void'(cq_descs.pop_front());
     end
+    while (fq_due.size() > 0 && signed'(32'(time_now - 32'(fq_due[0]))) >= CREDIT_MARGIN) begin
+      m_res_blocks -= fq_blocks[0];
+      m_res_descs -= fq_descs[0];
+      void'(fq_due.pop_front());
+      void'(fq_blocks.pop_front());
+      void'(fq_descs.pop_front());
+    end
+  endfunction
+
+  // A disable stops the streams at once: their fragments still arriving become orphans,
+  // and their credit is due a fixed time after the disable.
+  function automatic void model_disable(logic [63:0] fall, logic [31:0] time_now);
+    bit left[NUM_STREAM];
+    for (int s = 0; s < NUM_STREAM; s++) begin
+      left[s] = fall[s];
+      if (fall[s]) begin
+        m_off[s] = 1;
+        foreach (m_pending[i]) begin
+          if (m_pending[i].ctx / 16 == s) m_pending[i].orphan = 1;
+        end
+      end
+    end
+    ev_due.push_back(int'(time_now) + FLUSH_CREDIT_CYC - 1);
+    ev_left.push_back(left);
+    if ($test$plusargs("trace")) $display("%0d disable %h", now, fall);
+  endfunction
+
+  // A pass frees the open contexts of its stream and leaves the sealed ones to the reader.
+  function automatic void model_pass(int s);
+    for (int k = 0; k < 16; k++) begin
+      int ctx = s * 16 + k;
+      if (m_state[ctx] == ST_OPEN) begin
+        ev_blocks += m_res[ctx];
+        ev_descs += m_count[ctx];
+        foreach (m_pending[i]) begin
+          if (m_pending[i].ctx == ctx) m_pending[i].orphan = 1;
+        end
+        m_state[ctx] = ST_FREE;
+        m_count[ctx] = 0;
+        m_res[ctx]   = 0;
+        m_list[ctx].delete();
+      end
+    end
+    flush_passes++;
+    if (ev_left.size() == 0 || !ev_left[0][s]) begin
+      $error("pass of stream %0d with no disable waiting for it", s);
+      errors++;
+      return;
+    end
+    ev_left[0][s] = 0;
+    for (int t = 0; t < NUM_STREAM; t++) if (ev_left[0][t]) return;
+    if (ev_descs != 0) begin
+      fq_due.push_back(ev_due[0]);
+      fq_blocks.push_back(ev_blocks);
+      fq_descs.push_back(ev_descs);
+    end
+    void'(ev_due.pop_front());
+    void'(ev_left.pop_front());
+    ev_blocks = 0;
+    ev_descs  = 0;
   endfunction
 
   function automatic void model_end(bit commit);
@@ -315,11 +411,19 @@ module tb_buf;
   // MONITOR
   // Requests are applied to the model in the order the buffer accepted them.
   frag_c drv_open_frag;
+  logic [63:0] en_seen;
 
   always @(posedge clk) begin
     now <= now + 1;
+    if (!rst_n) en_seen <= '0;
+    else en_seen <= flush_stream_en;
     if (rst_n) begin
       model_overdue(time_now_lo);
+      if ((en_seen & ~flush_stream_en) != '0)
+        model_disable(en_seen & ~flush_stream_en, time_now_lo);
+      for (int s = 0; s < NUM_STREAM; s++) if (flush_stream_en[s] && !en_seen[s]) m_off[s] = 0;
+      // The pass goes into the command queue and takes its place among the requests.
+      if (dut.fl_req_valid && dut.fl_req_ready) model_pass(int'(dut.fl_req_stream));
       if (rd_seal_valid && rd_seal_ready) begin
         model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
         last_progress <= now;
@@ -1072,6 +1176,126 @@ module tb_buf;
     send_end(1, ok);
   endtask
 
+  // Flush of a disabled stream under traffic. One context of the stream is sealed before
+  // the disable and one after it while the release side still holds the stream, a message
+  // is still arriving, and opens after the disable are refused. The flush credit comes back
+  // exactly at its due cycle, and busy falls only once the sealed contexts are freed.
+  task automatic expect_busy(bit busy, string when);
+    if (buf_flush_busy !== busy) begin
+      $error("%s: flush busy %b, expected %b", when, buf_flush_busy, busy);
+      errors++;
+    end
+  endtask
+
+  task automatic run_flush();
+    bit ok;
+    int code;
+    int s = 21;
+    int other = 22;
+    int due;
+    frag_c late[$];
+    int late_code[$];
+    frag_c f;
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    for (int k = 0; k < 6; k++) ctx_pool.push_back(s * 16 + k);
+    ctx_pool.push_back(other * 16);
+
+    // stored data in six contexts of the stream and one of another
+    for (int k = 0; k < 6; k++) begin
+      f = make_frag(s * 16 + k, ctx_symbol[s*16+k], range(64, 900));
+      send_open(f, now, ok);
+      wait_code(code, ok);
+      if (code == RSP_OK) send_data(f, 0, ok);
+      send_end(1, ok);
+    end
+    for (int m = 0; m < 12; m++) send_message(range(1, 4), 64, 1200, now, 90, 0, 10, ok);
+    seal_and_read(s * 16 + 0, ctx_symbol[s*16+0], 0, ok);
+
+    // a message of the stream still arriving at the disable
+    for (int i = 0; i < 3; i++) begin
+      late.push_back(make_frag(s * 16 + 4 + i % 2, ctx_symbol[s*16+4+i%2], range(100, 900)));
+      send_open(late[i], now, ok);
+    end
+    foreach (late[i]) begin
+      wait_code(code, ok);
+      late_code.push_back(code);
+    end
+    if (late_code[0] == RSP_OK) send_data(late[0], 0, ok);
+
+    @(negedge clk);
+    flush_rel_busy[s]  = 1'b1;
+    flush_stream_en[s] = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_busy(1, "after the disable");
+
+    // the release side seals the symbol it keeps after the disable
+    seal_and_read(s * 16 + 1, ctx_symbol[s*16+1], 0, ok);
+    for (int i = 1; i < 3; i++) begin
+      if (late_code[i] == RSP_OK) send_data(late[i], 0, ok);
+    end
+    send_end(1, ok);
+
+    // opens of the stream are refused, another stream goes on
+    for (int m = 0; m < 3; m++) begin
+      f = make_frag(s * 16 + 2 + m, ctx_symbol[s*16+2+m], 200);
+      send_open(f, now, ok);
+      wait_code(code, ok);
+      if (code == RSP_OK) send_data(f, 0, ok);
+      send_end(1, ok);
+      if (code == RSP_SEALED) flush_refused++;
+    end
+    repeat (40) @(negedge clk);
+    if (flush_passes != 0) begin
+      $error("the stream was passed over while the release side held it");
+      errors++;
+    end
+    flush_rel_busy[s] = 1'b0;
+    repeat (100) @(negedge clk);
+    if (flush_passes != 1) begin
+      $error("%0d passes after the release side let the stream go, expected 1", flush_passes);
+      errors++;
+    end
+    expect_busy(1, "with two contexts sealed and not freed");
+    free_context(s * 16 + 0, ok);
+    repeat (20) @(negedge clk);
+    expect_busy(1, "with one context sealed and not freed");
+    free_context(s * 16 + 1, ok);
+    repeat (20) @(negedge clk);
+    expect_busy(0, "after the last free");
+    for (int k = 0; k < 16; k++) begin
+      if (m_state[s*16+k] != ST_FREE) begin
+        $error("context %0d of the flushed stream not free", s * 16 + k);
+        errors++;
+      end
+    end
+    flush_freed++;
+
+    // the credit is taken by an open that arrived at its due cycle, not one before
+    due = fq_due.size() ? fq_due[0] : 0;
+    if (fq_due.size() != 1) begin
+      $error("%0d flush credits queued, expected 1", fq_due.size());
+      errors++;
+    end
+    ctx_pool.delete();
+    ctx_pool.push_back(other * 16 + 1);
+    send_message(1, 64, 64, due - 1, 100, 0, 0, ok);
+    send_message(1, 64, 64, due, 100, 0, 0, ok);
+    if (fq_due.size() != 0) begin
+      $error("flush credit not returned at its due cycle");
+      errors++;
+    end
+
+    // enabled again, the stream stores as new
+    flush_stream_en[s] = 1'b1;
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < 6; k++) ctx_pool.push_back(s * 16 + k);
+    ctx_pool.push_back(other * 16);
+    for (int m = 0; m < 6; m++) send_message(range(1, 3), 64, 600, now, 100, 0, 0, ok);
+    drain_all();
+  endtask
+
   // MAIN
   int seed;
   string test;
@@ -1119,6 +1343,9 @@ module tb_buf;
     if (test == "all" || test == "idle") begin
       run_idle_credit();
     end
+    if (test == "all" || test == "flush") begin
+      run_flush();
+    end
     if (test == "all" || test == "reset") begin
       pool(8, 37);
       run_reset_under_traffic(range(500, 3000));
@@ -1147,6 +1374,8 @@ module tb_buf;
     $display("cycles of data waiting for a block %0d, fragments orphaned by a seal %0d",
              block_waits, orphans);
     $display("beats taken %0d, held with a block at hand %0d", beats_taken, beats_held);
+    $display("flush passes %0d, opens refused by a flush %0d, flushes done %0d", flush_passes,
+             flush_refused, flush_freed);
     if (opens_done == 0 || blocks_checked == 0) begin
       $error("bench checked nothing");
       errors++;
