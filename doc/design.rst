@@ -335,7 +335,7 @@ unit testbench runs with 512 blocks and, from ``files_ul.f``, with
      - one per open, in order: 0 admitted, 1 blocks exhausted, 2
        descriptor pool empty, 3 context descriptor limit or 64 fragments
        waiting for an end, 4 context held by another symbol, 5 context
-       sealed
+       sealed or stream disabled
    * - ``wr_data_valid``, ``wr_data_ready``, ``wr_data[63:0]``, ``wr_data_last``
      - the admitted fragment's bytes, first byte in ``[63:56]``
    * - ``wr_end_valid``, ``wr_end_ready``, ``wr_end_commit``
@@ -358,6 +358,11 @@ unit testbench runs with 512 blocks and, from ``files_ul.f``, with
      - frees the sealed context, its blocks and descriptors
    * - ``buf_used_blocks``, ``buf_peak_blocks``
      - status, 13 bits each
+   * - ``flush_stream_en[63:0]``, ``flush_rel_busy[63:0]``,
+       ``buf_flush_busy``
+     - stream enables, streams the release unit has still to seal, and the
+       flush in progress (see Downlink flush); the capture buffer ties them
+       to all ones, zero and nothing
 
 Requests are taken at most one per cycle, in the order seal, free, end,
 open, and take effect in that order. An end is taken only once every open
@@ -425,6 +430,102 @@ starts a symbol no earlier than two cycles after that segment reaches it.
 The release flags of the head symbol are registered for each of the two
 records and for the FIFO head, and the record that becomes the head picks
 among them in the next cycle.
+
+Downlink flush
+--------------
+
+A downlink stream is flushed when its bit of ``cfg_stream_dl_en`` falls,
+whatever register write caused it. Every unit watches the bus itself and
+acts from the first cycle the bit is low, so there is no flush command
+between units. The units and what each one does:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Action
+     - Done
+   * - cpl
+     - keeps every row of the stream not live, and drops an insert still
+       waiting for the stream as if its slot had been sealed
+     - at once
+   * - upl
+     - holds new messages until none is with the mover, then writes the
+       16 occupancy entries of the stream to zero
+     - ``upl_flush_busy`` low
+   * - rel
+     - emits no job for the stream, and drops the job in its slot unless
+       its seal key had been reached
+     - reports ``rel_stream_busy`` per stream
+   * - buf
+     - refuses opens of the stream, ends its pending fragments as orphans,
+       and frees its open contexts in a pass
+     - ``buf_flush_busy`` low
+   * - csr
+     - sets ``DL_FLUSH.BUSY`` from the fall
+     - clears it when both units are done
+
+Release
+~~~~~~~
+
+The scheduler keeps a 7-bit count per stream slot of the cycles left until
+the job's seal key, loaded when the job is emitted and counted down to
+zero. When the stream's enable falls, a job whose count is not zero is
+marked and later popped without being passed to the loader, so it is
+neither sealed nor counted. A job already due is kept and released
+normally. The key is the release cycle minus ``LEAD + 1`` and the fall is
+seen one cycle after the write, which gives the specification's limit of
+``W + LEAD + 2``. A job that pops in the very cycle of the fall is checked
+against the count directly, because the mark is not yet registered.
+
+``rel_stream_busy`` is set for a stream while its slot holds a job that is
+not marked, or while the job just popped for it waits for the loader. The
+buffer also treats a seal request of the stream that is still presented as
+pending.
+
+Buffer
+~~~~~~
+
+``cqf_buf_flush`` queues one event per cycle in which enables fall, with
+the entry, its numerology mask and the due cycle of the credit, local time
+plus 16,383. One APB write changes the streams of one entry at most, so an
+event never needs more than that. For each stream of the head event it
+waits until the release unit has nothing left to seal for it, then puts a
+flush request into the command queue. The request has the priority of a
+free and goes behind every seal already taken, so the pass never frees a
+context whose seal is still to come.
+
+The engine runs a pass as 16 operations, one per context of the stream,
+in place of a single command:
+
+- an open context is written free, its committed lists go back to the free
+  lists, pending fragments of it become orphans, and its reserved blocks
+  and descriptors are added to the event's sum;
+- a sealed context belongs to the release unit, which reads and frees it as
+  usual, and the pass counts it as held;
+- a free context is left alone.
+
+When every stream of the event has been passed, the sum goes as one credit
+into a second credit queue of 64 entries in ``cqf_buf_admit``. Its due
+cycles rise with the events, so it needs no merge with the seal credits.
+An open takes every due head of both queues before it is judged, and an
+overdue head of either leaves after the usual margin. The flush is done
+when no event waits, no pass runs and every held context has been freed,
+which the flush unit sees from the free commands of flushed streams.
+
+A pass holds the command queue for 32 cycles, and opens and ends of other
+streams wait behind it. If the credit queue is full, the event waits with
+its sum and ``BUSY`` stays set until a flush credit has been returned.
+
+Registers
+~~~~~~~~~
+
+csr keeps a registered copy of ``cfg_stream_dl_en`` and treats a fall as
+busy in the same cycle, so an access set up right after the disabling write
+already sees ``BUSY``. ``BUSY`` is held for three more cycles before the
+units' busy flags are trusted, because they are registered one cycle after
+the fall. The guards on ``STREAM_DL``, ``LATENCY_DL`` and ``EAXC_DL`` are
+part of the setup-phase value check, like the range checks.
 
 Uplink sections (``cpl`` to ``cqf_ulc``)
 ----------------------------------------

@@ -108,7 +108,7 @@ Second review
        never retire.
      - high
      - Disable flushes the stream's rows, contexts and reservations.
-     - not built; disabling under traffic is stated as unsupported
+     - buffer bench (flush case) and the bound flush checkers
    * - 16 local streams cannot carry 16 eAxCs when any has mixed
        numerology.
      - high

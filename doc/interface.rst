@@ -624,10 +624,10 @@ Disabling a stream
 ~~~~~~~~~~~~~~~~~~
 
 A downlink stream is disabled by clearing the enable of its ``STREAM_DL``
-register, or the enable or the stream's ``MU_MASK`` bit of its ``EAXC_DL`` entry. A
-write that disables one or more streams starts a flush of each of them at
-the cycle ``W`` of its access phase. From ``W + 1`` on, for every such
-stream ``s``:
+register, or the enable or the stream's ``MU_MASK`` bit of its ``EAXC_DL``
+entry. A write that disables one or more streams starts a flush of each of
+them at the cycle ``W`` of its access phase. From ``W + 1`` on, for every
+such stream ``s``:
 
 - no section is stored in the rows of ``s``, and its rows are not live
   while it stays disabled, so none of them is live again after a later
@@ -656,7 +656,9 @@ arriving, come back as one credit due at ``W + 16,384``, under the credit
 rules of Buffer admission. The streams disabled by one write share one
 credit. The due time is later than that of a released symbol because the
 flush of a context waits for the release unit to seal the symbols of ``s``
-it keeps, which can take up to the beamformer limit below.
+it keeps, which can take up to the beamformer limit below. The block holds
+at most 64 flush credits that have not been returned, and tests stay below
+that.
 
 ``DL_FLUSH.BUSY`` is set from ``W`` until the flush is done, and stays set
 until every flush started while it was set is done. A flush is done when
