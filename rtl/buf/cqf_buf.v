@@ -282,11 +282,12 @@ module cqf_buf #(
   reg [BUF_BYTES_W-1:0] e_bytes_q;
   reg [BUF_FDESC_W-1:0] e_desc_q;
 
+  // A fragment of a disabled stream ends as an orphan, so its blocks go with the flush credit.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_orphan_q <= 1'b0;
     end else if (issue && at_end) begin
-      e_orphan_q <= pend_orphan[end_slot];
+      e_orphan_q <= pend_orphan[end_slot] || !flush_stream_en[pend_ctx[end_slot][CTX_W-1:4]];
     end
   end
 
@@ -301,8 +302,7 @@ module cqf_buf #(
     end
   end
 
-  // A fragment of a disabled stream ends as an orphan, so its blocks go with the flush credit.
-  wire e_orphan = e_orphan_q || !flush_stream_en[c1_ctx_q[CTX_W-1:4]];
+  wire e_orphan = e_orphan_q;
   wire [BUF_NEED_W-1:0] e_need = e_need_q;
   wire [BLK_W-1:0] e_first = e_first_q;
   wire [BLK_W-1:0] e_last = e_last_q;

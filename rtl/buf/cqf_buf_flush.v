@@ -104,7 +104,9 @@ module cqf_buf_flush (
   wire [5:0] todo_stream = {ev_entry, todo_mu};
   wire rel_hold = fl_rel_busy[todo_stream] || (fl_seal_valid && (fl_seal_stream == todo_stream));
 
-  assign fl_req_valid  = evq_valid && !pass_q && !credit_wait_q && (todo != 3'd0) && !rel_hold;
+  reg clear_q;  // the release unit has nothing left to seal for the stream
+
+  assign fl_req_valid  = evq_valid && !pass_q && !credit_wait_q && (todo != 3'd0) && clear_q;
   assign fl_req_stream = todo_stream;
 
   wire req_take = fl_req_valid && fl_req_ready;
@@ -116,6 +118,18 @@ module cqf_buf_flush (
   assign evq_pop = (ev_passed && !credit_some) || credit_push;
   assign fl_credit_valid = credit_wait_q;
   assign fl_credit_data = {acc_descs_q, acc_blocks_q, ev_due};
+
+  // A stream that has fallen never holds the release unit again, so the check can be
+  // registered, and it starts over whenever the head stream changes.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else if (req_take || evq_pop) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= evq_valid && (todo != 3'd0) && !rel_hold;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
