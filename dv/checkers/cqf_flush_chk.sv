@@ -38,8 +38,19 @@ module cqf_flush_chk (
     end else begin
       en_q <= cfg_stream_dl_en;
       for (int s = 0; s < 64; s++) begin
-        if (en_q[s] && !cfg_stream_dl_en[s]) fall_time[s] <= time_now[31:0];
+        if (en_q[s] && !cfg_stream_dl_en[s]) begin
+          fall_time[s] <= time_now[31:0];
+          if ($test$plusargs("trace_flush"))
+            $display("flush: stream %0d falls at %0d", s, time_now);
+        end
       end
+      if ($test$plusargs("trace_flush") && rd_seal_valid && rd_seal_ready)
+        $display(
+            "flush: seal of stream %0d release %0d at %0d",
+            rd_seal_ctx[9:4],
+            rd_seal_release,
+            time_now
+        );
       if (rd_seal_valid && rd_seal_ready && !cfg_stream_dl_en[rd_seal_ctx[9:4]]) begin
         a_seal_kept :
         assert ($signed(rd_seal_release - fall_time[rd_seal_ctx[9:4]]) <= LEAD + 1)
