@@ -1,4 +1,4 @@
-// Flush of disabled streams: passes over their contexts and one credit per disabling write.
+// Flush of disabled streams, one pass over each stream's contexts and one credit per write.
 module cqf_buf_flush (
     input  wire        clk,
     input  wire        rst_n,
