@@ -661,14 +661,41 @@ module cqf_rel_sched (
   // POP
   // The tree shows a slot change only after REL_TREE_LAT cycles, so a pop, or a
   // job that is due at once, holds the next pop that long.
-  wire win_live = node_q[1][NODE_W-1];
-  wire win_job = node_q[1][NODE_W-2];
+  wire        win_live = node_q[1][NODE_W-1];
+  wire        win_job = node_q[1][NODE_W-2];
   wire [31:0] win_key = node_q[1][CQF_STREAM_W+:32];
-  wire win_due = $signed(sched_now + 32'd1 - win_key) >= 0;
+  wire        win_due = $signed(sched_now + 32'd1 - win_key) >= 0;
   wire [31:0] insert_ahead = v2_seal_q - sched_now;
-  wire insert_due = emit_ok && ($signed(insert_ahead) <= $signed(REL_TREE_LAT + 32'd1));
-  reg [2:0] pop_wait_q;
-  reg out_valid_q;
+  wire        insert_due = emit_ok && ($signed(insert_ahead) <= $signed(REL_TREE_LAT + 32'd1));
+  reg  [ 2:0] pop_wait_q;
+  reg         out_valid_q;
+
+  // The next pop waits for the tree anyway, so it also waits for the job to be taken.
+  assign pop       = win_live && win_job && win_due && (pop_wait_q == 3'd0) && !out_valid_q;
+  assign pop_idx   = node_q[1][CQF_STREAM_W-1:0];
+  assign pop_bound = win_key + REL_PEND_GAP_CYC;
+  assign job_valid = out_valid_q;
+  assign job_data  = job_rd;
+
+  wire pop_drop;  // the job popped belongs to a flushed stream
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_wait_q  <= 3'd0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (pop || insert_due) begin
+        pop_wait_q <= REL_TREE_LAT[2:0];
+      end else if (pop_wait_q != 3'd0) begin
+        pop_wait_q <= pop_wait_q - 3'd1;
+      end
+      if (pop && !pop_drop) begin
+        out_valid_q <= 1'b1;
+      end else if (job_ready) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // FLUSH
   // A disabled stream keeps the job in its slot only if the job was already due, so
@@ -677,8 +704,7 @@ module cqf_rel_sched (
   reg [NS-1:0] slot_drop_q;
   wire [NS-1:0] en_fall = en_q & ~cfg_stream_dl_en;
   wire [31:0] emit_ahead = insert_ahead - 32'd1;
-  wire [              6:0] emit_wait = emit_ahead[31] ? 7'd0 :
-      ((emit_ahead[30:7] != 24'd0) ? 7'h7F : emit_ahead[6:0]);
+  wire [6:0] emit_wait = emit_ahead[31] ? 7'd0 : ((|emit_ahead[30:7]) ? 7'h7F : emit_ahead[6:0]);
   reg [NS-1:0] slot_late;  // key still ahead at the fall
   integer f;
 
@@ -688,7 +714,7 @@ module cqf_rel_sched (
     end
   end
 
-  wire pop_drop = slot_drop_q[pop_idx] || slot_late[pop_idx];
+  assign pop_drop = slot_drop_q[pop_idx] || slot_late[pop_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -710,31 +736,5 @@ module cqf_rel_sched (
 
   assign sched_stream_busy = (slot_valid_q & ~slot_drop_q) |
       ({{(NS - 1) {1'b0}}, out_valid_q} << job_rd[REL_JOB_STREAM_LO+:CQF_STREAM_W]);
-
-
-  // The next pop waits for the tree anyway, so it also waits for the job to be taken.
-  assign pop = win_live && win_job && win_due && (pop_wait_q == 3'd0) && !out_valid_q;
-  assign pop_idx = node_q[1][CQF_STREAM_W-1:0];
-  assign pop_bound = win_key + REL_PEND_GAP_CYC;
-  assign job_valid = out_valid_q;
-  assign job_data = job_rd;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_wait_q  <= 3'd0;
-      out_valid_q <= 1'b0;
-    end else begin
-      if (pop || insert_due) begin
-        pop_wait_q <= REL_TREE_LAT[2:0];
-      end else if (pop_wait_q != 3'd0) begin
-        pop_wait_q <= pop_wait_q - 3'd1;
-      end
-      if (pop && !pop_drop) begin
-        out_valid_q <= 1'b1;
-      end else if (job_ready) begin
-        out_valid_q <= 1'b0;
-      end
-    end
-  end
 
 endmodule
