@@ -491,9 +491,10 @@ the entry, its numerology mask and the due cycle of the credit, local time
 plus 16,383. One APB write changes the streams of one entry at most, so an
 event never needs more than that. For each stream of the head event it
 waits until the release unit has nothing left to seal for it, then puts a
-flush request into the command queue. The request has the priority of a
-free and goes behind every seal already taken, so the pass never frees a
-context whose seal is still to come.
+flush request into the command queue. The request is taken after seals
+and frees and ahead of ends and opens, and it goes behind every seal
+already taken, so the pass never frees a context whose seal is still to
+come.
 
 The engine runs a pass as 16 operations, one per context of the stream,
 in place of a single command:
