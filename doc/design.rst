@@ -426,6 +426,15 @@ The release flags of the head symbol are registered for each of the two
 records and for the FIFO head, and the record that becomes the head picks
 among them in the next cycle.
 
+The output queue holds 64 beats in a ``cqf_ram_1r1w``. The RAM is read in
+every cycle at the place that will be the head in the next cycle, so its
+output register holds the head beat, and ``bf_tdata`` and the beat
+sideband come from registers. A beat written to that place in the same
+cycle reads back old from the RAM, so the head is then taken from a copy
+of the write. Dropping a symbol moves the read pointer past its beats, or
+the write pointer back over them while they are the newest, and reads
+nothing.
+
 Uplink sections (``cpl`` to ``cqf_ulc``)
 ----------------------------------------
 

@@ -44,7 +44,12 @@ module cqf_rel_chk (
     input logic [  6:0] out_count,
     input logic         head_dropped,
     input logic         rewind,
-    input logic         rewind_is_tail
+    input logic         rewind_is_tail,
+    input logic         out_valid,
+    input logic [  6:0] rd_ptr,
+    input logic [  6:0] push_ptr,
+    input logic [156:0] push_data,
+    input logic [156:0] head_data
 );
 
   default clocking @(posedge clk);
@@ -148,6 +153,20 @@ module cqf_rel_chk (
   a_rewind_tail :
   assert property (rewind |-> rewind_is_tail);
 
+  // OUTPUT QUEUE RAM
+  // A copy of every beat written is kept here, and the registered head must
+  // always show the beat at the read pointer.
+  logic [156:0] shadow_q[64];
+  always_ff @(posedge clk) begin
+    if (out_push) shadow_q[push_ptr[5:0]] <= push_data;
+  end
+  a_push_place :
+  assert property (out_push |-> 7'(push_ptr - rd_ptr) < 7'd64);
+  a_head_data :
+  assert property (out_valid |-> head_data == shadow_q[rd_ptr[5:0]]);
+  a_valid_with_data :
+  assert property (bf_tvalid |-> out_valid && out_count != 7'd0);
+
 endmodule
 
 bind cqf_rel cqf_rel_chk u_rel_chk (
@@ -196,5 +215,10 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .out_count       (u_dec.out_count),
     .head_dropped    (u_dec.dropped_q[u_dec.out_data[156:154]]),
     .rewind          (u_dec.rewind),
-    .rewind_is_tail  (u_dec.has_beats_q[u_dec.ent1_seq] && u_dec.drop_mask_q[u_dec.ent1_seq])
+    .rewind_is_tail  (u_dec.has_beats_q[u_dec.ent1_seq] && u_dec.drop_mask_q[u_dec.ent1_seq]),
+    .out_valid       (u_dec.out_valid),
+    .rd_ptr          (u_dec.rd_ptr_q),
+    .push_ptr        (u_dec.push_ptr),
+    .push_data       (u_dec.out_in),
+    .head_data       (u_dec.out_data)
 );

@@ -315,7 +315,6 @@ module cqf_rel_dec (
   // one on the port. Otherwise the read pointer jumps past them when it gets there.
   localparam integer PTR_W = REL_OUT_ADDR_W + 1;
 
-  reg [REL_BEAT_W-1:0] out_mem_q[0:REL_OUT_DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
   reg [PTR_W-1:0] sym_start_q[0:REL_NUM_SEQ-1];
@@ -344,13 +343,43 @@ module cqf_rel_dec (
   assign out_in_ready = (out_count != REL_OUT_DEPTH[PTR_W-1:0]);
   assign out_count = wr_ptr_q - rd_ptr_q;
   assign out_valid = (wr_ptr_q != rd_ptr_q);
-  assign out_data = out_mem_q[rd_ptr_q[REL_OUT_ADDR_W-1:0]];
+
+  // The RAM is read every cycle at the next head place, so its output register
+  // holds the head beat. A beat written to that place in the same cycle is read
+  // back old, and is taken from the write instead.
+  wire [REL_BEAT_W-1:0] ram_head;
+  reg head_from_write_q;
+  reg [REL_BEAT_W-1:0] head_write_q;
+
+  cqf_ram_1r1w #(
+      .DEPTH (REL_OUT_DEPTH),
+      .WIDTH (REL_BEAT_W),
+      .ADDR_W(REL_OUT_ADDR_W)
+  ) u_out_ram (
+      .clk        (clk),
+      .ram_wr_en  (out_push),
+      .ram_wr_addr(push_ptr[REL_OUT_ADDR_W-1:0]),
+      .ram_wr_data(out_in),
+      .ram_rd_en  (1'b1),
+      .ram_rd_addr(rd_next[REL_OUT_ADDR_W-1:0]),
+      .ram_rd_data(ram_head)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_from_write_q <= 1'b0;
+    end else begin
+      head_from_write_q <= out_push && (push_ptr == rd_next);
+    end
+  end
 
   always @(posedge clk) begin
     if (out_push) begin
-      out_mem_q[push_ptr[REL_OUT_ADDR_W-1:0]] <= out_in;
+      head_write_q <= out_in;
     end
   end
+
+  assign out_data = head_from_write_q ? head_write_q : ram_head;
 
   always @(*) begin
     rd_next = rd_ptr_q + {{(PTR_W - 1) {1'b0}}, out_pop};
