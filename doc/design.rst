@@ -79,6 +79,29 @@ Conventions
   when it is full.
 - Interrupt causes are one-cycle pulses into csr.
 
+Memories
+--------
+
+Every array of more than 4,096 bits sits behind ``cqf_ram_sp`` or
+``cqf_ram_1r1w``, which synthesis maps to the platform's SRAM and
+register-file macros. Smaller arrays stay in flops. The row tags of cpl and
+ulc (256 rows of 16 bits) are exactly at that size. They stay in flops
+because they are read at up to four rows in one cycle and cleared at reset.
+
+One larger array is kept in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Reason
+   * - ingress crossing FIFO in rx (``cqf_afifo``, 64 entries of 155 bits)
+     - 9,920
+     - It is written on ``clk_mac`` and read on ``clk_radio``, while the
+       RAM wrappers run on one clock. The read side also takes its head
+       entry straight from the array, without a read cycle.
+
 Configuration buses
 -------------------
 
