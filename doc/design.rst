@@ -442,12 +442,13 @@ behind the run can start one or more cycles after the previous symbol
 ends. A fix needs more symbols loaded ahead or a loader that overlaps
 seals, and goes through design review first.
 
-The decoder registers the late check of a symbol's first segment in two
-steps (the time it turns late, then the compare with local time), so it
-starts a symbol no earlier than two cycles after that segment reaches it.
-The release flags of the head symbol are registered for each of the two
-records and for the FIFO head, and the record that becomes the head picks
-among them in the next cycle.
+The walker puts in every segment the local time from which its symbol is
+dropped (release cycle plus symbol length minus 4), so the decoder only
+compares it with local time. This compare is registered, and the decoder
+starts a symbol no earlier than one cycle after its first segment reaches
+it. The release flags of the head symbol are registered for each of the
+two records and for the FIFO head, and the record that becomes the head
+picks among them in the next cycle.
 
 The output queue holds 64 beats in a ``cqf_ram_1r1w``. The RAM is read in
 every cycle at the place that will be the head in the next cycle, so its

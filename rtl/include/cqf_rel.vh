@@ -73,10 +73,8 @@ localparam integer REL_SEG_REMASK_LO = 27;         // [38:27]
 localparam integer REL_SEG_BEAM_LO  = 39;          // [53:39]
 localparam integer REL_SEG_LAST     = 54;          // last segment of the symbol
 localparam integer REL_SEG_SEQ_LO   = 55;          // [57:55]
-localparam integer REL_SEG_REL_LO   = 58;          // [89:58] release cycle
-localparam integer REL_SEG_LONG     = 90;
-localparam integer REL_SEG_MU_LO    = 91;          // [92:91]
-localparam integer REL_SEG_W        = 93;
+localparam integer REL_SEG_LATE_LO  = 58;          // [89:58] time from which the symbol is dropped
+localparam integer REL_SEG_W        = 90;
 
 // BLOCK REQUEST LIST, walker to fetcher
 localparam integer REL_REQ_FRAG     = 0;

@@ -10,7 +10,7 @@ module cqf_rel_dec (
     output wire [  1:0] blk_release,
     input  wire         seg_valid,
     output wire         seg_ready,
-    input  wire [ 92:0] seg_data,
+    input  wire [ 89:0] seg_data,
     input  wire         sym_valid,
     output wire         sym_ready,
     input  wire [103:0] sym_data,
@@ -87,8 +87,7 @@ module cqf_rel_dec (
   wire [14:0] seg_beam = seg_data[REL_SEG_BEAM_LO+:15];
   wire seg_last = seg_data[REL_SEG_LAST];
   wire [REL_SEQ_W-1:0] seg_seq = seg_data[REL_SEG_SEQ_LO+:REL_SEQ_W];
-  wire [31:0] seg_release = seg_data[REL_SEG_REL_LO+:32];
-  wire [31:0] seg_len = rel_sym_len(seg_data[REL_SEG_MU_LO+:2], seg_data[REL_SEG_LONG]);
+  wire [31:0] seg_late_at = seg_data[REL_SEG_LATE_LO+:32];
 
   reg [8:0] prb_idx_q;
   reg [1:0] beat_q;
@@ -96,9 +95,7 @@ module cqf_rel_dec (
   reg [3:0] exp_q;
   reg s1_valid_q;
   reg s2_valid_q;
-  reg seg_seen_q;
-  reg seg_held_q;  // the head was also in place the cycle before
-  reg [31:0] seg_late_at_q;  // local time from which the head symbol is late
+  reg seg_seen_q;  // the head was also in place the cycle before
   reg seg_late_q;
   reg [REL_NUM_SEQ-1:0] drop_mask_q;  // symbols being dropped, by walk tag
   wire port_drop;
@@ -107,11 +104,11 @@ module cqf_rel_dec (
 
   // A symbol whose first beat could reach the port only after its window has passed
   // is dropped before it is written, with its blocks, so it never holds up the next.
-  // The late flag is taken in two registered steps off the segment queue, so a symbol
-  // starts only once its head segment has been in place for two cycles.
+  // The late flag is registered off the segment queue, so a symbol starts only once
+  // its head segment has been in place for a cycle.
   wire seg_sym_start = (seg_prb == 9'd0) && (prb_idx_q == 9'd0) && (beat_q == 2'd0);
-  wire seg_settled = seg_seen_q && seg_held_q;
-  wire [31:0] seg_late_diff = dec_now - seg_late_at_q;
+  wire seg_settled = seg_seen_q;
+  wire [31:0] seg_late_diff = dec_now - seg_late_at;
   wire drop_start = seg_valid && seg_settled && seg_sym_start && seg_late_q && !drop_mask_q[seg_seq]
                   && !port_drop;
   wire seg_dropped = drop_mask_q[seg_seq];
@@ -158,16 +155,12 @@ module cqf_rel_dec (
       beat_q      <= 2'd0;
       off_q       <= 6'd0;
       exp_q       <= 4'd0;
-      seg_seen_q    <= 1'b0;
-      seg_held_q    <= 1'b0;
-      seg_late_at_q <= 32'd0;
-      seg_late_q    <= 1'b0;
-      drop_mask_q   <= {REL_NUM_SEQ{1'b0}};
+      seg_seen_q  <= 1'b0;
+      seg_late_q  <= 1'b0;
+      drop_mask_q <= {REL_NUM_SEQ{1'b0}};
     end else begin
-      seg_seen_q    <= seg_valid && !seg_ready;
-      seg_held_q    <= seg_seen_q;
-      seg_late_at_q <= seg_release + seg_len - 32'd4;
-      seg_late_q    <= $signed(seg_late_diff) >= 32'sd0;
+      seg_seen_q <= seg_valid && !seg_ready;
+      seg_late_q <= $signed(seg_late_diff) >= 32'sd0;
       if (drop_start) begin
         drop_mask_q[seg_seq] <= 1'b1;
       end

@@ -31,7 +31,7 @@ module cqf_rel_fetch (
     output reg  [ 15:0] rel_retire_slot,
     output wire         seg_valid,
     input  wire         seg_ready,
-    output wire [ 92:0] seg_data,
+    output wire [ 89:0] seg_data,
     output wire         sym_valid,
     input  wire         sym_ready,
     output wire [103:0] sym_data,
@@ -276,9 +276,7 @@ module cqf_rel_fetch (
   reg [8:0] walk_nprb_q;
   reg [9:0] walk_ctx_q;
   reg [REL_SEQ_W-1:0] walk_seq_q;
-  reg [31:0] walk_release_q;
-  reg walk_long_q;
-  reg [1:0] walk_mu_q;
+  reg [31:0] walk_late_at_q;  // local time from which the decoder drops the symbol
   reg w1_valid_q;
   reg w1_hit_q;
   reg w1_last_q;
@@ -370,9 +368,7 @@ module cqf_rel_fetch (
       walk_p_q    <= 9'd0;
       walk_nprb_q <= rec_nprb;
       walk_ctx_q  <= {rec_stream, rec_ctx_sym};
-      walk_release_q <= rec_release;
-      walk_long_q <= rec_data[REL_JOB_LONG];
-      walk_mu_q   <= rec_stream[1:0];
+      walk_late_at_q <= rec_release + rec_len - 32'd4;
     end else if (walk_fire) begin
       walk_p_q <= walk_next[8:0];
     end
@@ -388,9 +384,7 @@ module cqf_rel_fetch (
   wire [13:0] pay_bytes = pay_rd_data[REL_PAY_BYTES_LO+:14];
   wire [REL_BLK_COUNT_W-1:0] pay_blocks = {1'b0, pay_bytes[13:6]} + {8'd0, |pay_bytes[5:0]};
   wire [REL_SEG_W-1:0] seg_in = {
-    walk_mu_q,
-    walk_long_q,
-    walk_release_q,
+    walk_late_at_q,
     walk_seq_q,
     w1_last_q,
     pay_rd_data[REL_PAY_BEAM_LO+:15],
