@@ -434,13 +434,23 @@ any job with a later seal that left the tree before the visit that
 emitted it.
 
 Between the scheduler and the port, a symbol needs one of two match
-banks, then a place among four symbol records (two in the decoder, two
-in a FIFO). The loader spends about six cycles on a symbol of one
-fragment. A run of 1-PRB symbols after a long symbol therefore drains
-these places faster than the loader refills them, and a late symbol
-behind the run can start one or more cycles after the previous symbol
-ends. A fix needs more symbols loaded ahead or a loader that overlaps
-seals, and goes through design review first.
+banks, then a place among 18 symbol records (two in the decoder and a
+FIFO of 16 ahead of them). The walker takes a record when it starts a
+symbol, and the bank is free again as soon as the walk ends. The segment
+and block request queues hold eight entries each, so the walker can go on
+while the output queue is full of a long symbol. The symbols behind a long
+symbol are therefore walked and the banks loaded again well before the
+long symbol ends.
+
+This depth is what keeps short symbols on time. The scheduler pops a job
+every eight cycles and the loader needs about six, while a 1-PRB symbol
+leaves the port in three. A run of 1-PRB symbols released three cycles
+apart behind a long symbol is sent from what was loaded ahead. In the unit
+bench, runs of up to 17 such symbols behind a 273-PRB symbol, late or on
+time, left as specified on every seed tried, while runs of 18 and 19
+started some symbols a few cycles late. One numerology allows at most 15
+behind a long symbol (16 entries), so only mixed numerology can make a
+longer run. Walk tags are kept at twice the records, 64 in all.
 
 The walker puts in every segment the local time from which its symbol is
 dropped (release cycle plus symbol length minus 4), so the decoder only

@@ -48,8 +48,8 @@ module cqf_rel_chk (
     input logic         out_valid,
     input logic [  6:0] rd_ptr,
     input logic [  6:0] push_ptr,
-    input logic [156:0] push_data,
-    input logic [156:0] head_data
+    input logic [159:0] push_data,
+    input logic [159:0] head_data
 );
 
   default clocking @(posedge clk);
@@ -156,7 +156,7 @@ module cqf_rel_chk (
   // OUTPUT QUEUE RAM
   // A copy of every beat written is kept here, and the registered head must
   // always show the beat at the read pointer.
-  logic [156:0] shadow_q[64];
+  logic [159:0] shadow_q[64];
   always_ff @(posedge clk) begin
     if (out_push) shadow_q[push_ptr[5:0]] <= push_data;
   end
@@ -211,9 +211,9 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .out_push        (u_dec.out_push),
     .out_push_ready  (u_dec.out_in_ready),
     .reserved        (u_fetch.reserved_q),
-    .head_is_current (u_dec.out_data[156:154] == u_dec.ent0_seq && u_dec.ent_valid_q[0]),
+    .head_is_current (u_dec.out_data[159:154] == u_dec.ent0_seq && u_dec.ent_valid_q[0]),
     .out_count       (u_dec.out_count),
-    .head_dropped    (u_dec.dropped_q[u_dec.out_data[156:154]]),
+    .head_dropped    (u_dec.dropped_q[u_dec.out_data[159:154]]),
     .rewind          (u_dec.rewind),
     .rewind_is_tail  (u_dec.has_beats_q[u_dec.ent1_seq] && u_dec.drop_mask_q[u_dec.ent1_seq]),
     .out_valid       (u_dec.out_valid),

@@ -36,11 +36,12 @@ localparam integer REL_JOB_SYMBOL_LO = 86;         // [89:86]
 localparam integer REL_JOB_LONG     = 90;          // first symbol of a half subframe
 localparam integer REL_JOB_SKIP     = 91;          // passed over after a restart, sealed and freed only
 localparam integer REL_JOB_W        = 92;
-localparam integer REL_SEQ_W        = 3;           // walk tag, twice the symbols in flight
-localparam integer REL_NUM_SEQ      = 8;
+localparam integer REL_SEQ_W        = 6;           // walk tag, twice the symbols in flight
+localparam integer REL_NUM_SEQ      = 64;
 localparam integer REL_SYM_SEQ_LO   = REL_JOB_W;
 localparam integer REL_SYM_NPRB_LO  = REL_JOB_W + REL_SEQ_W;
 localparam integer REL_SYM_W        = REL_JOB_W + REL_SEQ_W + CQF_NUM_PRB_W; // {numPrb, seq, job}
+localparam integer REL_SYM_DEPTH    = 16;          // walked symbols queued ahead of the decoder
 
 // READ DESCRIPTOR FIELDS
 localparam integer REL_RD_START_LO  = 0;           // [8:0]
@@ -72,9 +73,9 @@ localparam integer REL_SEG_COMP_LO  = 19;          // [26:19]
 localparam integer REL_SEG_REMASK_LO = 27;         // [38:27]
 localparam integer REL_SEG_BEAM_LO  = 39;          // [53:39]
 localparam integer REL_SEG_LAST     = 54;          // last segment of the symbol
-localparam integer REL_SEG_SEQ_LO   = 55;          // [57:55]
-localparam integer REL_SEG_LATE_LO  = 58;          // [89:58] time from which the symbol is dropped
-localparam integer REL_SEG_W        = 90;
+localparam integer REL_SEG_SEQ_LO   = 55;          // [60:55]
+localparam integer REL_SEG_LATE_LO  = 61;          // [92:61] time from which the symbol is dropped
+localparam integer REL_SEG_W        = 93;
 
 // BLOCK REQUEST LIST, walker to fetcher
 localparam integer REL_REQ_FRAG     = 0;
@@ -82,16 +83,16 @@ localparam integer REL_REQ_BLOCK_LO = 1;           // [13:1]
 localparam integer REL_REQ_COUNT_LO = 14;          // [22:14] blocks
 localparam integer REL_REQ_END      = 23;          // free the context after this entry
 localparam integer REL_REQ_CTX_LO   = 24;          // [33:24]
-localparam integer REL_REQ_SEQ_LO   = 34;          // [36:34]
-localparam integer REL_REQ_W        = 37;
+localparam integer REL_REQ_SEQ_LO   = 34;          // [39:34]
+localparam integer REL_REQ_W        = 40;
 localparam integer REL_BLK_COUNT_W  = 9;
 
 // IN FLIGHT, one per block request or context free, in request order
 localparam integer REL_FL_LINK      = 0;           // the chain waits for this block's link
 localparam integer REL_FL_FREE      = 1;           // no request, free the context
 localparam integer REL_FL_CTX_LO    = 2;           // [11:2]
-localparam integer REL_FL_SEQ_LO    = 12;          // [14:12]
-localparam integer REL_FL_W         = 15;
+localparam integer REL_FL_SEQ_LO    = 12;          // [17:12]
+localparam integer REL_FL_W         = 18;
 
 // DECODER AND OUTPUT
 localparam integer REL_BLKQ_DEPTH   = 4;           // block words held or requested
@@ -103,8 +104,8 @@ localparam integer REL_BEAT_PRB_LO  = 128;         // [136:128]
 localparam integer REL_BEAT_BEAM_LO = 137;         // [151:137]
 localparam integer REL_BEAT_FIRST   = 152;
 localparam integer REL_BEAT_LAST    = 153;
-localparam integer REL_BEAT_SEQ_LO  = 154;         // [156:154]
-localparam integer REL_BEAT_W       = 157;
+localparam integer REL_BEAT_SEQ_LO  = 154;         // [159:154]
+localparam integer REL_BEAT_W       = 160;
 localparam [3:0]   REL_UNCOMP_W     = 4'd0;        // udCompHdr width code 0 is 16 bits
 
 // EVENTS

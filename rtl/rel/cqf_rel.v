@@ -86,11 +86,11 @@ module cqf_rel (
   wire [          1:0] blk_release;
   wire                 load_missed;
   wire                 walk_missed;
-  wire [          2:0] blk_seq;
+  wire [REL_SEQ_W-1:0] blk_seq;
   wire                 dec_drop_valid;
-  wire [          2:0] dec_drop_seq;
+  wire [REL_SEQ_W-1:0] dec_drop_seq;
   wire                 walk_tag_valid;
-  wire [          2:0] walk_tag;
+  wire [REL_SEQ_W-1:0] walk_tag;
   wire                 out_late;
   wire                 out_missed;
 

@@ -6,14 +6,14 @@ module cqf_rel_dec (
     input  wire         time_valid,
     input  wire         blk_push,
     input  wire [511:0] blk_data,
-    input  wire [  2:0] blk_seq,
+    input  wire [  5:0] blk_seq,
     output wire [  1:0] blk_release,
     input  wire         seg_valid,
     output wire         seg_ready,
-    input  wire [ 89:0] seg_data,
+    input  wire [ 92:0] seg_data,
     input  wire         sym_valid,
     output wire         sym_ready,
-    input  wire [103:0] sym_data,
+    input  wire [106:0] sym_data,
     output wire         bf_tvalid,
     input  wire         bf_tready,
     output wire [127:0] bf_tdata,
@@ -30,9 +30,9 @@ module cqf_rel_dec (
     output reg          out_late,
     output reg          out_missed,
     output wire         dec_drop_valid,
-    output wire [  2:0] dec_drop_seq,
+    output wire [  5:0] dec_drop_seq,
     input  wire         walk_tag_valid,
-    input  wire [  2:0] walk_tag
+    input  wire [  5:0] walk_tag
 );
 
   // Shared constant files hold more than this module uses.

@@ -31,16 +31,16 @@ module cqf_rel_fetch (
     output reg  [ 15:0] rel_retire_slot,
     output wire         seg_valid,
     input  wire         seg_ready,
-    output wire [ 89:0] seg_data,
+    output wire [ 92:0] seg_data,
     output wire         sym_valid,
     input  wire         sym_ready,
-    output wire [103:0] sym_data,
+    output wire [106:0] sym_data,
     input  wire [  1:0] blk_release,         // block words the decoder dropped this cycle
-    output wire [  2:0] blk_seq,
+    output wire [  5:0] blk_seq,
     input  wire         dec_drop_valid,
-    input  wire [  2:0] dec_drop_seq,
+    input  wire [  5:0] dec_drop_seq,
     output wire         walk_tag_valid,
-    output wire [  2:0] walk_tag,
+    output wire [  5:0] walk_tag,
     output reg          load_missed,
     output wire         walk_missed
 );
@@ -264,11 +264,11 @@ module cqf_rel_fetch (
   );
 
   // WALKER
-  localparam integer SEG_DEPTH = 4;
-  localparam integer REQ_DEPTH = 4;
+  localparam integer SEG_DEPTH = 8;
+  localparam integer REQ_DEPTH = 8;
 
-  wire [2:0] seg_count;
-  wire [2:0] req_count;
+  wire [3:0] seg_count;
+  wire [3:0] req_count;
   wire sym_in_ready;
   reg walking_q;
   reg walk_bank_q;
@@ -287,8 +287,8 @@ module cqf_rel_fetch (
   wire [5:0] rec_stream = rec_data[REL_JOB_STREAM_LO+:6];
   wire [3:0] rec_ctx_sym = rec_data[REL_JOB_ABS_LO+:4];
   wire [8:0] rec_nprb = cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
-  wire       room = ({1'b0, seg_count} + {3'd0, w1_valid_q} < SEG_DEPTH[3:0])
-                 && ({1'b0, req_count} + {3'd0, w1_valid_q} < REQ_DEPTH[3:0]);
+  wire       room = ({1'b0, seg_count} + {4'd0, w1_valid_q} < SEG_DEPTH[4:0])
+                 && ({1'b0, req_count} + {4'd0, w1_valid_q} < REQ_DEPTH[4:0]);
   // A symbol still waiting for the walker when its window has passed is dropped here,
   // before any of its beats can hold up the port.
   reg rec_seen_q;
@@ -409,7 +409,7 @@ module cqf_rel_fetch (
   cqf_fifo #(
       .WIDTH (REL_SEG_W),
       .DEPTH (SEG_DEPTH),
-      .ADDR_W(2)
+      .ADDR_W(3)
   ) u_segments (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -425,7 +425,7 @@ module cqf_rel_fetch (
   cqf_fifo #(
       .WIDTH (REL_REQ_W),
       .DEPTH (REQ_DEPTH),
-      .ADDR_W(2)
+      .ADDR_W(3)
   ) u_requests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -439,13 +439,13 @@ module cqf_rel_fetch (
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] sym_count;  // the decoder holds at most the streaming and the next symbol
+  wire [4:0] sym_count;  // walk_start waits for room
   /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_fifo #(
       .WIDTH (REL_SYM_W),
-      .DEPTH (2),
-      .ADDR_W(1)
+      .DEPTH (REL_SYM_DEPTH),
+      .ADDR_W(4)
   ) u_symbols (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -501,10 +501,11 @@ module tb_rel;
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
           if (rd_seal_release != syms[si].rel_cycle[31:0]) fail("seal release cycle wrong");
           if (time_now < syms[si].rel_cycle - LEAD) fail("seal earlier than release - LEAD");
-          // the seal is presented LEAD cycles ahead unless a stall has put the unit behind
+          // The seal is presented LEAD cycles ahead unless a stall has put the unit behind.
+          // In short_run the late symbols wait for a match bank, so their seals lag too.
           if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
-          if (stall_len == 0 && !syms[si].passed
+          if (stall_len == 0 && test_name != "short_run" && !syms[si].passed
               && time_now - seal_wait != syms[si].rel_cycle - LEAD)
             fail($sformatf(
                  "seal of stream %0d symbol %0d presented %0d cycles after release - LEAD",
@@ -748,7 +749,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[10] = '{
+  localparam string TESTS[11] = '{
       "single",
       "mixed",
       "b2b",
@@ -758,7 +759,8 @@ module tb_rel;
       "step_far",
       "late",
       "late_edge",
-      "aslot"
+      "aslot",
+      "short_run"
   };
 
   task automatic setup_test();
@@ -794,6 +796,11 @@ module tb_rel;
       end
       "aslot": begin
         run_cycles = 260000;
+      end
+      "short_run": begin
+        // the long symbol leaves about 90 cycles late, so the whole run behind it is late
+        ready_pct  = 90;
+        run_cycles = 200000;
       end
       "late": begin
         ready_pct   = 90;
@@ -889,6 +896,13 @@ module tb_rel;
         enable_stream(6'd2, 2000, 40);
         enable_stream(6'd5, 2500, 30);
         enable_stream(6'd6, 1500, 20, start_time + 110000);
+      end
+      "short_run": begin
+        // 17 1-PRB symbols released 3 cycles apart right behind a 273-PRB symbol: 15 at
+        // 60 kHz, then 2 at 30 kHz, whose symbols start with every other 60 kHz symbol
+        enable_stream(6'd2, 2000, 273);
+        for (int e = 1; e < 16; e++) enable_stream(e * 4 + 2, 2000 - 819 - 3 * (e - 1), 1);
+        for (int e = 0; e < 2; e++) enable_stream(e * 4 + 1, 2000 - 819 - 45 - 3 * e, 1);
       end
       "late", "late_edge": begin
         enable_stream(6'd2, 2000, 60);
@@ -1052,6 +1066,7 @@ module tb_rel;
            ));
     if (stall_len != 0 && (exp_late == 0 || exp_missed == 0))
       fail("stalls made no late or missed release");
+    if (test_name == "short_run" && exp_late < 15) fail("the run of short symbols was not late");
     $display(
         "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d seal_lag_max=%0d errors=%0d",
         test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, seal_lag_max,
