@@ -452,9 +452,10 @@ started some symbols a few cycles late. One numerology allows at most 15
 behind a long symbol (16 entries), so only mixed numerology can make a
 longer run. Walk tags are kept at twice the records, 64 in all.
 
-The walker puts in every segment the local time from which its symbol is
-dropped (release cycle plus symbol length minus 4), so the decoder only
-compares it with local time. This compare is registered, and the decoder
+The loader forms the local time from which a symbol is dropped (release
+cycle plus symbol length minus 4) and passes it with the symbol's record.
+The walker puts it in every segment, so the decoder only compares it with
+local time. This compare is registered, and the decoder
 starts a symbol no earlier than one cycle after its first segment reaches
 it. The release flags of the head symbol are registered for each of the
 two records and for the FIFO head, and the record that becomes the head

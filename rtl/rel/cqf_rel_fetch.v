@@ -53,7 +53,7 @@ module cqf_rel_fetch (
 
   localparam integer SLOTS = REL_BANKS * REL_MATCH_N;
   localparam integer SLOT_W = REL_MATCH_IDX_W + 1;
-  localparam integer REC_W = REL_JOB_W + 1;  // {bank, job}
+  localparam integer REC_W = 32 + 1 + REL_JOB_W;  // {drop time, bank, job}
 
   // LOADER
   localparam [2:0] LD_IDLE = 3'd0;
@@ -76,6 +76,11 @@ module cqf_rel_fetch (
   wire [5:0] ld_stream = ld_job_q[REL_JOB_STREAM_LO+:6];
   wire [15:0] ld_abs = ld_job_q[REL_JOB_ABS_LO+:16];
   wire [31:0] ld_release = ld_job_q[REL_JOB_REL_LO+:32];
+
+  // The decoder drops a symbol from this time on. It is formed here from registers,
+  // because the walker takes it straight off the record queue.
+  wire [31:0] ld_len = rel_sym_len(ld_stream[1:0], ld_job_q[REL_JOB_LONG]);
+  wire [31:0] ld_late_at = ld_release + ld_len - 32'd4;
 
   // A job whose window has already passed, or that a restart passed over, needs no
   // bank, so a backlog after a long beamformer stall is cleared while the banks are
@@ -256,7 +261,7 @@ module cqf_rel_fetch (
       .rst_n         (rst_n),
       .fifo_in_valid (rec_push),
       .fifo_in_ready (rec_ready),
-      .fifo_in_data  ({ld_bank_q, ld_job_q}),
+      .fifo_in_data  ({ld_late_at, ld_bank_q, ld_job_q}),
       .fifo_out_valid(rec_valid),
       .fifo_out_ready(rec_pop),
       .fifo_out_data (rec_data),
@@ -284,6 +289,7 @@ module cqf_rel_fetch (
   reg [9:0] w1_ctx_q;
 
   wire rec_bank = rec_data[REL_JOB_W];
+  wire [31:0] rec_late_at = rec_data[REL_JOB_W+1+:32];
   wire [5:0] rec_stream = rec_data[REL_JOB_STREAM_LO+:6];
   wire [3:0] rec_ctx_sym = rec_data[REL_JOB_ABS_LO+:4];
   wire [8:0] rec_nprb = cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
@@ -368,7 +374,7 @@ module cqf_rel_fetch (
       walk_p_q    <= 9'd0;
       walk_nprb_q <= rec_nprb;
       walk_ctx_q  <= {rec_stream, rec_ctx_sym};
-      walk_late_at_q <= rec_release + rec_len - 32'd4;
+      walk_late_at_q <= rec_late_at;
     end else if (walk_fire) begin
       walk_p_q <= walk_next[8:0];
     end
