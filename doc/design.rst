@@ -79,6 +79,29 @@ Conventions
   when it is full.
 - Interrupt causes are one-cycle pulses into csr.
 
+Memories
+--------
+
+Every array of more than 4,096 bits sits behind ``cqf_ram_sp`` or
+``cqf_ram_1r1w``, which synthesis maps to the platform's SRAM and
+register-file macros. Smaller arrays stay in flops. The row tags of cpl and
+ulc (256 rows of 16 bits) are exactly at that size. They stay in flops
+because they are read at up to four rows in one cycle and cleared at reset.
+
+One larger array is kept in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Reason
+   * - ingress crossing FIFO in rx (``cqf_afifo``, 64 entries of 155 bits)
+     - 9,920
+     - It is written on ``clk_mac`` and read on ``clk_radio``, while the
+       RAM wrappers run on one clock. The read side also takes its head
+       entry straight from the array, without a read cycle.
+
 Configuration buses
 -------------------
 
@@ -416,20 +439,41 @@ any job with a later seal that left the tree before the visit that
 emitted it.
 
 Between the scheduler and the port, a symbol needs one of two match
-banks, then a place among four symbol records (two in the decoder, two
-in a FIFO). The loader spends about six cycles on a symbol of one
-fragment. A run of 1-PRB symbols after a long symbol therefore drains
-these places faster than the loader refills them, and a late symbol
-behind the run can start one or more cycles after the previous symbol
-ends. A fix needs more symbols loaded ahead or a loader that overlaps
-seals, and goes through design review first.
+banks, then a place among 18 symbol records (two in the decoder and a
+FIFO of 16 ahead of them). The walker takes a record when it starts a
+symbol, and the bank is free again as soon as the walk ends. The segment
+and block request queues hold eight entries each, so the walker can go on
+while the output queue is full of a long symbol. The symbols behind a long
+symbol are therefore walked and the banks loaded again well before the
+long symbol ends.
 
-The decoder registers the late check of a symbol's first segment in two
-steps (the time it turns late, then the compare with local time), so it
-starts a symbol no earlier than two cycles after that segment reaches it.
-The release flags of the head symbol are registered for each of the two
-records and for the FIFO head, and the record that becomes the head picks
-among them in the next cycle.
+This depth is what keeps short symbols on time. The scheduler pops a job
+every eight cycles and the loader needs about six, while a 1-PRB symbol
+leaves the port in three. A run of 1-PRB symbols released three cycles
+apart behind a long symbol is sent from what was loaded ahead. In the unit
+bench, runs of up to 17 such symbols behind a 273-PRB symbol, late or on
+time, left as specified on every seed tried, while runs of 18 and 19
+started some symbols a few cycles late. One numerology allows at most 15
+behind a long symbol (16 entries), so only mixed numerology can make a
+longer run. Walk tags are kept at twice the records, 64 in all.
+
+The loader forms the local time from which a symbol is dropped (release
+cycle plus symbol length minus 4) and passes it with the symbol's record.
+The walker puts it in every segment, so the decoder only compares it with
+local time. This compare is registered, and the decoder
+starts a symbol no earlier than one cycle after its first segment reaches
+it. The release flags of the head symbol are registered for each of the
+two records and for the FIFO head, and the record that becomes the head
+picks among them in the next cycle.
+
+The output queue holds 64 beats in a ``cqf_ram_1r1w``. The RAM is read in
+every cycle at the place that will be the head in the next cycle, so its
+output register holds the head beat, and ``bf_tdata`` and the beat
+sideband come from registers. A beat written to that place in the same
+cycle reads back old from the RAM, so the head is then taken from a copy
+of the write. Dropping a symbol moves the read pointer past its beats, or
+the write pointer back over them while they are the newest, and reads
+nothing.
 
 Downlink flush
 --------------

@@ -34,13 +34,13 @@ module cqf_rel_fetch (
     output wire [ 92:0] seg_data,
     output wire         sym_valid,
     input  wire         sym_ready,
-    output wire [103:0] sym_data,
+    output wire [106:0] sym_data,
     input  wire [  1:0] blk_release,         // block words the decoder dropped this cycle
-    output wire [  2:0] blk_seq,
+    output wire [  5:0] blk_seq,
     input  wire         dec_drop_valid,
-    input  wire [  2:0] dec_drop_seq,
+    input  wire [  5:0] dec_drop_seq,
     output wire         walk_tag_valid,
-    output wire [  2:0] walk_tag,
+    output wire [  5:0] walk_tag,
     output reg          load_missed,
     output wire         walk_missed
 );
@@ -53,7 +53,7 @@ module cqf_rel_fetch (
 
   localparam integer SLOTS = REL_BANKS * REL_MATCH_N;
   localparam integer SLOT_W = REL_MATCH_IDX_W + 1;
-  localparam integer REC_W = REL_JOB_W + 1;  // {bank, job}
+  localparam integer REC_W = 32 + 1 + REL_JOB_W;  // {drop time, bank, job}
 
   // LOADER
   localparam [2:0] LD_IDLE = 3'd0;
@@ -76,6 +76,11 @@ module cqf_rel_fetch (
   wire [5:0] ld_stream = ld_job_q[REL_JOB_STREAM_LO+:6];
   wire [15:0] ld_abs = ld_job_q[REL_JOB_ABS_LO+:16];
   wire [31:0] ld_release = ld_job_q[REL_JOB_REL_LO+:32];
+
+  // The decoder drops a symbol from this time on. It is formed here from registers,
+  // because the walker takes it straight off the record queue.
+  wire [31:0] ld_len = rel_sym_len(ld_stream[1:0], ld_job_q[REL_JOB_LONG]);
+  wire [31:0] ld_late_at = ld_release + ld_len - 32'd4;
 
   // A job whose window has already passed, or that a restart passed over, needs no
   // bank, so a backlog after a long beamformer stall is cleared while the banks are
@@ -256,7 +261,7 @@ module cqf_rel_fetch (
       .rst_n         (rst_n),
       .fifo_in_valid (rec_push),
       .fifo_in_ready (rec_ready),
-      .fifo_in_data  ({ld_bank_q, ld_job_q}),
+      .fifo_in_data  ({ld_late_at, ld_bank_q, ld_job_q}),
       .fifo_out_valid(rec_valid),
       .fifo_out_ready(rec_pop),
       .fifo_out_data (rec_data),
@@ -264,11 +269,11 @@ module cqf_rel_fetch (
   );
 
   // WALKER
-  localparam integer SEG_DEPTH = 4;
-  localparam integer REQ_DEPTH = 4;
+  localparam integer SEG_DEPTH = 8;
+  localparam integer REQ_DEPTH = 8;
 
-  wire [2:0] seg_count;
-  wire [2:0] req_count;
+  wire [3:0] seg_count;
+  wire [3:0] req_count;
   wire sym_in_ready;
   reg walking_q;
   reg walk_bank_q;
@@ -276,9 +281,7 @@ module cqf_rel_fetch (
   reg [8:0] walk_nprb_q;
   reg [9:0] walk_ctx_q;
   reg [REL_SEQ_W-1:0] walk_seq_q;
-  reg [31:0] walk_release_q;
-  reg walk_long_q;
-  reg [1:0] walk_mu_q;
+  reg [31:0] walk_late_at_q;  // local time from which the decoder drops the symbol
   reg w1_valid_q;
   reg w1_hit_q;
   reg w1_last_q;
@@ -286,11 +289,12 @@ module cqf_rel_fetch (
   reg [9:0] w1_ctx_q;
 
   wire rec_bank = rec_data[REL_JOB_W];
+  wire [31:0] rec_late_at = rec_data[REL_JOB_W+1+:32];
   wire [5:0] rec_stream = rec_data[REL_JOB_STREAM_LO+:6];
   wire [3:0] rec_ctx_sym = rec_data[REL_JOB_ABS_LO+:4];
   wire [8:0] rec_nprb = cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
-  wire       room = ({1'b0, seg_count} + {3'd0, w1_valid_q} < SEG_DEPTH[3:0])
-                 && ({1'b0, req_count} + {3'd0, w1_valid_q} < REQ_DEPTH[3:0]);
+  wire       room = ({1'b0, seg_count} + {4'd0, w1_valid_q} < SEG_DEPTH[4:0])
+                 && ({1'b0, req_count} + {4'd0, w1_valid_q} < REQ_DEPTH[4:0]);
   // A symbol still waiting for the walker when its window has passed is dropped here,
   // before any of its beats can hold up the port.
   reg rec_seen_q;
@@ -370,9 +374,7 @@ module cqf_rel_fetch (
       walk_p_q    <= 9'd0;
       walk_nprb_q <= rec_nprb;
       walk_ctx_q  <= {rec_stream, rec_ctx_sym};
-      walk_release_q <= rec_release;
-      walk_long_q <= rec_data[REL_JOB_LONG];
-      walk_mu_q   <= rec_stream[1:0];
+      walk_late_at_q <= rec_late_at;
     end else if (walk_fire) begin
       walk_p_q <= walk_next[8:0];
     end
@@ -388,9 +390,7 @@ module cqf_rel_fetch (
   wire [13:0] pay_bytes = pay_rd_data[REL_PAY_BYTES_LO+:14];
   wire [REL_BLK_COUNT_W-1:0] pay_blocks = {1'b0, pay_bytes[13:6]} + {8'd0, |pay_bytes[5:0]};
   wire [REL_SEG_W-1:0] seg_in = {
-    walk_mu_q,
-    walk_long_q,
-    walk_release_q,
+    walk_late_at_q,
     walk_seq_q,
     w1_last_q,
     pay_rd_data[REL_PAY_BEAM_LO+:15],
@@ -415,7 +415,7 @@ module cqf_rel_fetch (
   cqf_fifo #(
       .WIDTH (REL_SEG_W),
       .DEPTH (SEG_DEPTH),
-      .ADDR_W(2)
+      .ADDR_W(3)
   ) u_segments (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -431,7 +431,7 @@ module cqf_rel_fetch (
   cqf_fifo #(
       .WIDTH (REL_REQ_W),
       .DEPTH (REQ_DEPTH),
-      .ADDR_W(2)
+      .ADDR_W(3)
   ) u_requests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -445,13 +445,13 @@ module cqf_rel_fetch (
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] sym_count;  // the decoder holds at most the streaming and the next symbol
+  wire [4:0] sym_count;  // walk_start waits for room
   /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_fifo #(
       .WIDTH (REL_SYM_W),
-      .DEPTH (2),
-      .ADDR_W(1)
+      .DEPTH (REL_SYM_DEPTH),
+      .ADDR_W(4)
   ) u_symbols (
       .clk           (clk),
       .rst_n         (rst_n),
