@@ -11,7 +11,7 @@ foreach lib $::env(SYNTH_LIBS) {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
-# Arrays outside the RAM wrappers (the release output FIFO has 10,048 bits)
+# Arrays outside the RAM wrappers (the ingress crossing FIFO has 9,920 bits)
 # stay flops, so the limit is raised above them. The wrappers map every
 # larger array of their own to macros under CQF_MACROS.
 set_memory_limit 12288
