@@ -20,9 +20,9 @@ module cqf_upl_move (
     output wire [31:0] upl_wr_open_sof,
     input  wire        upl_wr_rsp_valid,
     input  wire [ 2:0] upl_wr_rsp_code,
-    output reg         upl_wr_data_valid,
+    output wire        upl_wr_data_valid,
     input  wire        upl_wr_data_ready,
-    output reg  [63:0] upl_wr_data,
+    output wire [63:0] upl_wr_data,
     output wire        upl_wr_data_last,
     output reg         upl_wr_end_valid,
     input  wire        upl_wr_end_ready,
@@ -201,7 +201,6 @@ module cqf_upl_move (
   wire [UPL_BYTES_W-1:0] next_bytes = queue_out_data[UPL_BYTES_W-1:0];
   wire                   next_frag = (next_type == UPL_OP_FRAG);
 
-  assign upl_wr_data_last = last_q;
   assign upl_wr_end_commit = commit;
   assign msg_done = (state_q == D_EVENT) && (event_ready || !window_ok);
   assign msg_commit = commit;
@@ -221,7 +220,10 @@ module cqf_upl_move (
   wire [ 3:0] avail = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
   wire [ 3:0] skip_take = (avail < need) ? avail : need;
   wire        data_ready_out = (count >= {1'b0, need}) || ended;
-  wire        data_take = upl_wr_data_valid && upl_wr_data_ready;
+  reg         move_valid;
+  wire        move_ready;
+  reg  [63:0] move_data;
+  wire        data_take = move_valid && move_ready;
   reg  [63:0] byte_mask;
 
   always @(*) begin
@@ -242,23 +244,38 @@ module cqf_upl_move (
   assign verdict_out_ready = load && next_frag;
 
   always @(*) begin
-    take              = 4'd0;
-    upl_wr_data_valid = 1'b0;
-    upl_wr_data       = head & byte_mask;
-    upl_wr_end_valid  = 1'b0;
-    event_valid       = 1'b0;
+    take             = 4'd0;
+    move_valid       = 1'b0;
+    move_data        = head & byte_mask;
+    upl_wr_end_valid = 1'b0;
+    event_valid      = 1'b0;
     case (state_q)
       D_SKIP:  take = skip_take;
       D_DATA: begin
-        upl_wr_data_valid = data_ready_out;
-        take = (data_ready_out && upl_wr_data_ready) ? skip_take : 4'd0;
+        move_valid = data_ready_out;
+        take = (data_ready_out && move_ready) ? skip_take : 4'd0;
       end
       D_DRAIN: take = avail;
-      D_END:   upl_wr_end_valid = 1'b1;
+      D_END:   upl_wr_end_valid = !upl_wr_data_valid;
       D_EVENT: event_valid = window_ok;
       default: ;
     endcase
   end
+
+  // The buffer's write ready is taken through a skid register, so it never reaches the
+  // window shift. The end waits until the skid has drained.
+  cqf_skid #(
+      .WIDTH(65)
+  ) u_data_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (move_valid),
+      .skid_in_ready (move_ready),
+      .skid_in_data  ({last_q, move_data}),
+      .skid_out_valid(upl_wr_data_valid),
+      .skid_out_ready(upl_wr_data_ready),
+      .skid_out_data ({upl_wr_data_last, upl_wr_data})
+  );
 
   // NEXT BYTE COUNT
   reg [UPL_BYTES_W-1:0] remain_next;
@@ -298,7 +315,7 @@ module cqf_upl_move (
           end
         end
         D_END: begin
-          if (upl_wr_end_ready) begin
+          if (upl_wr_end_valid && upl_wr_end_ready) begin
             state_q <= D_EVENT;
           end
         end

@@ -21,28 +21,27 @@ module cqf_upl_window (
   `include "cqf_upl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  reg     [7:0] bytes_q                                   [0:UPL_WIN_BYTES-1];
-  reg     [4:0] count_q;
-  reg           ended_q;
-  reg           ok_q;
+  localparam integer POS_W = 4;  // byte position in the ring
 
-  reg     [3:0] in_count;
-  reg     [7:0] bytes_d                                   [0:UPL_WIN_BYTES-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [4:0] src;  // top bit only widens the sum
-  /* verilator lint_on UNUSEDSIGNAL */
-  integer       i;
+  // The bytes sit in a ring, so a take only moves the head position and the late take
+  // never selects a byte.
+  reg     [      7:0] bytes_q                                   [0:UPL_WIN_BYTES-1];
+  reg     [POS_W-1:0] head_q;
+  reg     [POS_W-1:0] tail_q;  // head plus count
+  reg     [      4:0] count_q;
+  reg                 ended_q;
+  reg                 ok_q;
 
-  wire    [4:0] remain = count_q - {1'b0, window_take};
-  wire          push = window_in_valid && window_in_ready;
+  reg     [      3:0] in_count;
+  integer             i;
+
+  wire    [      4:0] remain = count_q - {1'b0, window_take};
+  wire                push = window_in_valid && window_in_ready;
 
   assign window_in_ready = !ended_q && (remain <= UPL_BEAT_COUNT);
-  assign window_head = {
-    bytes_q[0], bytes_q[1], bytes_q[2], bytes_q[3], bytes_q[4], bytes_q[5], bytes_q[6], bytes_q[7]
-  };
-  assign window_count = count_q;
-  assign window_ended = ended_q;
-  assign window_ok = ok_q;
+  assign window_count    = count_q;
+  assign window_ended    = ended_q;
+  assign window_ok       = ok_q;
 
   // BYTES IN THE BEAT
   always @(*) begin
@@ -52,34 +51,38 @@ module cqf_upl_window (
     end
   end
 
-  // SHIFT AND FILL
-  always @(*) begin
-    for (i = 0; i < UPL_WIN_BYTES; i = i + 1) begin
-      src = i[4:0] + {1'b0, window_take};
-      bytes_d[i] = bytes_q[i];
-      if (i[4:0] < remain) begin
-        // Only bytes below the count are read, so src stays inside the window.
-        bytes_d[i] = bytes_q[src[3:0]];
-      end else if (push && (i[4:0] - remain) < UPL_BEAT_COUNT) begin
-        src = i[4:0] - remain;
-        bytes_d[i] = window_in_data[63-8*src[2:0]-:8];
+  // HEAD
+  genvar g;
+  generate
+    for (g = 0; g < UPL_BEAT_BYTES; g = g + 1) begin : g_head
+      localparam [POS_W-1:0] OFFSET = g;
+      wire [POS_W-1:0] position = head_q + OFFSET;
+      assign window_head[63-8*g-:8] = bytes_q[position];
+    end
+  endgenerate
+
+  // BEAT WRITE
+  // A beat is written whole at the tail. Its bytes past the keep land in free room,
+  // because a beat is only taken with at most one beat left after the take.
+  always @(posedge clk) begin
+    if (push) begin
+      for (i = 0; i < UPL_BEAT_BYTES; i = i + 1) begin
+        bytes_q[tail_q+i[POS_W-1:0]] <= window_in_data[63-8*i-:8];
       end
     end
   end
 
-  always @(posedge clk) begin
-    for (i = 0; i < UPL_WIN_BYTES; i = i + 1) begin
-      bytes_q[i] <= bytes_d[i];
-    end
-  end
-
-  // COUNT AND MESSAGE END
+  // POSITIONS, COUNT AND MESSAGE END
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_q  <= {POS_W{1'b0}};
+      tail_q  <= {POS_W{1'b0}};
       count_q <= 5'd0;
       ended_q <= 1'b0;
       ok_q    <= 1'b0;
     end else begin
+      head_q  <= head_q + window_take;
+      tail_q  <= tail_q + (push ? in_count : 4'd0);
       count_q <= remain + (push ? {1'b0, in_count} : 5'd0);
       if (push && window_in_last) begin
         ended_q <= 1'b1;
