@@ -118,6 +118,10 @@ module cqf_rx_parse (
   end
 
   // STAGE 1: REGISTERED BEAT
+  // The beat fields load from the FIFO head whether or not it is popped, because the pop
+  // decision comes too late after the head read. They are only read with valid_s1. The
+  // arrival time follows the head until a frame's first beat is popped and holds from
+  // then until the checker has taken it.
   reg                         valid_s1;
   reg                         first_s1;
   reg                         last_s1;
@@ -142,19 +146,7 @@ module cqf_rx_parse (
       hdr_sof  <= {CQF_PTP_W{1'b0}};
     end else begin
       valid_s1 <= pop || cut;
-      if (pop) begin
-        first_s1 <= !mid_q;
-        last_s1  <= ent_last;
-        abort_s1 <= afifo_rd_data[CQF_RX_ENT_ABORT];
-        ovf_s1   <= afifo_rd_data[CQF_RX_ENT_OVF];
-        data_s1  <= afifo_rd_data[CQF_RX_ENT_DATA_LO+:64] & ent_mask;
-        keep_s1  <= ent_keep;
-        idx_s1   <= mid_q ? next_idx_q : {IdxW{1'b0}};
-        beats_s1 <= mid_q ? next_beats_q : {CQF_RX_BEAT_CNT_W{1'b0}};
-        if (!mid_q) begin
-          hdr_sof <= afifo_rd_data[CQF_RX_ENT_SOF_LO+:CQF_PTP_W];
-        end
-      end else if (cut) begin
+      if (cut) begin
         first_s1 <= 1'b0;
         last_s1  <= 1'b1;
         abort_s1 <= 1'b1;
@@ -163,6 +155,18 @@ module cqf_rx_parse (
         keep_s1  <= 8'd0;
         idx_s1   <= next_idx_q;
         beats_s1 <= next_beats_q;
+      end else if (afifo_rd_valid) begin
+        first_s1 <= !mid_q;
+        last_s1  <= ent_last;
+        abort_s1 <= afifo_rd_data[CQF_RX_ENT_ABORT];
+        ovf_s1   <= afifo_rd_data[CQF_RX_ENT_OVF];
+        data_s1  <= afifo_rd_data[CQF_RX_ENT_DATA_LO+:64] & ent_mask;
+        keep_s1  <= ent_keep;
+        idx_s1   <= mid_q ? next_idx_q : {IdxW{1'b0}};
+        beats_s1 <= mid_q ? next_beats_q : {CQF_RX_BEAT_CNT_W{1'b0}};
+      end
+      if (!mid_q && token_q && afifo_rd_valid) begin
+        hdr_sof <= afifo_rd_data[CQF_RX_ENT_SOF_LO+:CQF_PTP_W];
       end
     end
   end
