@@ -76,7 +76,8 @@ Conventions
   ``<unit>_ev_ready``, ``<unit>_ev_id[10:0]`` (the counter index of
   ``cqf_defs.vh``) and ``<unit>_ev_inc[7:0]``, the amount added (1 for
   almost every event; time merges steps that wait for csr). A unit queues its events in a small FIFO and stalls
-  when it is full.
+  when it is full. csr takes every port through a two-entry skid register,
+  so a unit's ready is a register and never waits for the arbiter's grant.
 - Interrupt causes are one-cycle pulses into csr.
 
 Configuration buses

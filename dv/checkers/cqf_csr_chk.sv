@@ -13,6 +13,8 @@ module cqf_csr_chk (
     input logic [ 8:0] ev_ready,
     input logic [98:0] ev_id,
     input logic [71:0] ev_inc,
+    input logic [ 8:0] arb_valid,
+    input logic [ 8:0] arb_ready,
     input logic [ 6:0] irq_status,
     input logic [ 6:0] irq_enable,
     input logic        irq
@@ -52,10 +54,11 @@ module cqf_csr_chk (
   assert property (access |-> ##[0:17] pready);
 
   // EVENT PORTS
+  // The grant is checked behind the port registers, where the arbiter sees the ports.
   a_one_grant :
-  assert property ($onehot0(ev_ready));
+  assert property ($onehot0(arb_ready));
   a_ready_needs_valid :
-  assert property ((ev_ready & ~ev_valid) == 9'd0);
+  assert property ((arb_ready & ~arb_valid) == 9'd0);
 
   for (genvar p = 0; p < 9; p++) begin : g_port
     a_valid_holds :
@@ -122,6 +125,8 @@ bind cqf_csr cqf_csr_chk u_csr_chk (
             rx_ev_id}),
     .ev_inc({tx_ev_inc, cap_ev_inc, ulc_ev_inc, owd_ev_inc, rel_ev_inc, upl_ev_inc, cpl_ev_inc,
              time_ev_inc, rx_ev_inc}),
+    .arb_valid(u_cnt.arb_valid),
+    .arb_ready(u_cnt.arb_ready),
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
     .irq(irq)

@@ -15,15 +15,51 @@ module cqf_csr_cnt (
   `include "cqf_defs.vh"
   `include "cqf_csr.vh"
 
+  // PORT REGISTERS
+  // Every port is taken through a skid register, so a unit never sees the
+  // grant in the cycle that it is made.
+  localparam integer EV_W = CQF_CNT_IDX_W + CSR_EV_INC_W;
+
+  wire [CSR_NUM_EV-1:0] arb_valid;
+  wire [CSR_NUM_EV-1:0] arb_ready;
+  wire [CSR_NUM_EV*CQF_CNT_IDX_W-1:0] arb_id;
+  wire [CSR_NUM_EV*CSR_EV_INC_W-1:0] arb_inc;
+
+  genvar g;
+  generate
+    for (g = 0; g < CSR_NUM_EV; g = g + 1) begin : g_port
+      wire [EV_W-1:0] port_in = {
+        cnt_ev_id[g*CQF_CNT_IDX_W+:CQF_CNT_IDX_W], cnt_ev_inc[g*CSR_EV_INC_W+:CSR_EV_INC_W]
+      };
+      wire [EV_W-1:0] port_out;
+
+      assign arb_id[g*CQF_CNT_IDX_W+:CQF_CNT_IDX_W] = port_out[EV_W-1-:CQF_CNT_IDX_W];
+      assign arb_inc[g*CSR_EV_INC_W+:CSR_EV_INC_W]  = port_out[CSR_EV_INC_W-1:0];
+
+      cqf_skid #(
+          .WIDTH(EV_W)
+      ) u_skid (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .skid_in_valid (cnt_ev_valid[g]),
+          .skid_in_ready (cnt_ev_ready[g]),
+          .skid_in_data  (port_in),
+          .skid_out_valid(arb_valid[g]),
+          .skid_out_ready(arb_ready[g]),
+          .skid_out_data (port_out)
+      );
+    end
+  endgenerate
+
   // ROUND ROBIN
   localparam integer PORT_SLOTS = 1 << CSR_EV_IDX_W;
 
-  wire [PORT_SLOTS-1:0] valid_padded = {{(PORT_SLOTS - CSR_NUM_EV) {1'b0}}, cnt_ev_valid};
+  wire [PORT_SLOTS-1:0] valid_padded = {{(PORT_SLOTS - CSR_NUM_EV) {1'b0}}, arb_valid};
   wire [PORT_SLOTS*CQF_CNT_IDX_W-1:0] id_padded = {
-    {((PORT_SLOTS - CSR_NUM_EV) * CQF_CNT_IDX_W) {1'b0}}, cnt_ev_id
+    {((PORT_SLOTS - CSR_NUM_EV) * CQF_CNT_IDX_W) {1'b0}}, arb_id
   };
   wire [PORT_SLOTS*CSR_EV_INC_W-1:0] inc_padded = {
-    {((PORT_SLOTS - CSR_NUM_EV) * CSR_EV_INC_W) {1'b0}}, cnt_ev_inc
+    {((PORT_SLOTS - CSR_NUM_EV) * CSR_EV_INC_W) {1'b0}}, arb_inc
   };
   localparam [CSR_EV_IDX_W:0] NUM_EV_WIDE = CSR_NUM_EV[CSR_EV_IDX_W:0];
   localparam [CSR_EV_IDX_W-1:0] NUM_EV_NARROW = CSR_NUM_EV[CSR_EV_IDX_W-1:0];
@@ -52,7 +88,7 @@ module cqf_csr_cnt (
   wire [CSR_NUM_EV-1:0] grant = {{(CSR_NUM_EV - 1) {1'b0}}, grant_any} << grant_index;
 
   // A pending APB read takes the slot, so no event is accepted in that cycle.
-  assign cnt_ev_ready = cnt_rd_valid ? {CSR_NUM_EV{1'b0}} : grant;
+  assign arb_ready = cnt_rd_valid ? {CSR_NUM_EV{1'b0}} : grant;
 
   wire take_event = grant_any && !cnt_rd_valid;
 
@@ -143,6 +179,15 @@ module cqf_csr_cnt (
     end
   end
 
+  // The increment is added to the low byte, and its carry picks the upper bits or
+  // their increment, so no carry ripples through the whole word after the forward.
+  wire [CSR_EV_INC_W:0] s2_low = {1'b0, s2_base[CSR_EV_INC_W-1:0]} + {1'b0, s2_inc_q};
+  wire s2_carry = s2_low[CSR_EV_INC_W];
+  wire [CSR_CNT_W-CSR_EV_INC_W-1:0] s2_base_up = s2_base[CSR_CNT_W-1:CSR_EV_INC_W] + 1'b1;
+  wire [CSR_CNT_W-1:0] s2_sum = {
+    s2_carry ? s2_base_up : s2_base[CSR_CNT_W-1:CSR_EV_INC_W], s2_low[CSR_EV_INC_W-1:0]
+  };
+
   // STAGE 3: WRITE BACK
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +200,7 @@ module cqf_csr_cnt (
     end else begin
       s3_valid_q    <= s2_valid_q && !s2_read_q;
       s3_id_q       <= s2_id_q;
-      s3_sum_q      <= s2_base + {{(CSR_CNT_W - CSR_EV_INC_W) {1'b0}}, s2_inc_q};
+      s3_sum_q      <= s2_sum;
       s4_sum_q      <= s3_sum_q;
       cnt_rsp_valid <= s2_valid_q && s2_read_q;
       if (s2_valid_q && s2_read_q) begin
