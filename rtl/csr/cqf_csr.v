@@ -204,27 +204,14 @@ module cqf_csr (
       addr_ro = 1'b1;
     end else if (in_result) begin
       addr_ro = !result_count;
-    end else if (in_eaxc_dl) begin
-      rd_value  = eaxc_dl_q[entry_index];
+    end else if (in_eaxc_dl || in_eaxc_ul) begin
       value_bad = def_mu_bad;
-    end else if (in_eaxc_ul) begin
-      rd_value  = eaxc_ul_q[entry_index];
-      value_bad = def_mu_bad;
-    end else if (in_stream) begin
-      rd_value[CQF_NUM_PRB_W-1:0] = stream_nprb_q[stream_index];
-      rd_value[CQF_STREAM_F_EN]   = stream_en_q[stream_index];
-      value_bad                   = nprb_bad || stream_mu_reserved;
-    end else if (in_stream_ul) begin
-      rd_value[CQF_NUM_PRB_W-1:0] = stream_ul_nprb_q[stream_index];
-      rd_value[CQF_STREAM_F_EN]   = stream_ul_en_q[stream_index];
-      value_bad                   = nprb_bad || stream_mu_reserved;
+    end else if (in_stream || in_stream_ul) begin
+      value_bad = nprb_bad || stream_mu_reserved;
     end else if (in_latency) begin
-      rd_value[CQF_LATENCY_W-1:0] = latency_q[stream_index];
-      value_bad                   = stream_mu_reserved;
-    end else if (in_vid) begin
-      rd_value[CSR_VID_W-1:0] = vlan_vid_q[vid_index];
-    end else if (in_wshadow) begin
-      rd_value = wshadow_padded[param_index*WORD_W+:WORD_W];
+      value_bad = stream_mu_reserved;
+    end else if (in_vid || in_wshadow) begin
+      value_bad = 1'b0;  // every value is taken
     end else begin
       case (word_addr)
         CQF_REG_ID: begin
@@ -302,6 +289,38 @@ module cqf_csr (
     end
   end
 
+  // The table reads are ORed beside the chain above, because their address ranges
+  // exclude each other and a priority chain puts every table behind the others.
+  reg [WORD_W-1:0] table_value;
+
+  always @(*) begin
+    table_value = {WORD_W{1'b0}};
+    if (in_eaxc_dl) begin
+      table_value = table_value | eaxc_dl_q[entry_index];
+    end
+    if (in_eaxc_ul) begin
+      table_value = table_value | eaxc_ul_q[entry_index];
+    end
+    if (in_stream) begin
+      table_value[CQF_NUM_PRB_W-1:0] = table_value[CQF_NUM_PRB_W-1:0] | stream_nprb_q[stream_index];
+      table_value[CQF_STREAM_F_EN] = table_value[CQF_STREAM_F_EN] | stream_en_q[stream_index];
+    end
+    if (in_stream_ul) begin
+      table_value[CQF_NUM_PRB_W-1:0] = table_value[CQF_NUM_PRB_W-1:0] |
+          stream_ul_nprb_q[stream_index];
+      table_value[CQF_STREAM_F_EN] = table_value[CQF_STREAM_F_EN] | stream_ul_en_q[stream_index];
+    end
+    if (in_latency) begin
+      table_value[CQF_LATENCY_W-1:0] = table_value[CQF_LATENCY_W-1:0] | latency_q[stream_index];
+    end
+    if (in_vid) begin
+      table_value[CSR_VID_W-1:0] = table_value[CSR_VID_W-1:0] | vlan_vid_q[vid_index];
+    end
+    if (in_wshadow) begin
+      table_value = table_value | wshadow_padded[param_index*WORD_W+:WORD_W];
+    end
+  end
+
   wire setup_err = pwrite ? (!addr_hit || addr_ro || value_bad || (pstrb != 4'hF)) : !addr_hit;
   wire setup_cnt_read = apb_setup && !pwrite && in_counter;
   wire setup_result = apb_setup && in_result && !setup_err;
@@ -334,7 +353,7 @@ module cqf_csr (
         held_q <= 1'b0;
       end
       if (apb_setup) begin
-        prdata_q <= pwrite ? {WORD_W{1'b0}} : rd_value;
+        prdata_q <= pwrite ? {WORD_W{1'b0}} : (rd_value | table_value);
         err_q    <= setup_err;
       end
       if (setup_cnt_read) begin
@@ -363,17 +382,44 @@ module cqf_csr (
   assign pslverr = apb_access && pready && err_q;
 
   // ACCESS PHASE: WRITES
+  // Writes decode the address captured with the request, which APB holds stable
+  // until the access ends, so the address pins only reach the read mux.
+  reg [15:2] acc_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_addr_q <= 14'd0;
+    end else if (apb_setup) begin
+      acc_addr_q <= paddr[15:2];
+    end
+  end
+
+  wire [15:0] acc_word = {acc_addr_q, 2'b00};
+  wire [CQF_EAXC_IDX_W-1:0] acc_entry = acc_word[5:2];
+  wire [CQF_STREAM_W-1:0] acc_stream = acc_word[7:2];
+  wire [2:0] acc_param = acc_word[4:2];
+  wire [1:0] acc_vid = acc_word[3:2];
+  wire acc_in_eaxc_dl = (acc_word[15:6] == CQF_REG_EAXC_DL0[15:6]);
+  wire acc_in_eaxc_ul = (acc_word[15:6] == CQF_REG_EAXC_UL0[15:6]);
+  wire acc_in_stream = (acc_word[15:8] == CQF_REG_STREAM_DL0[15:8]);
+  wire acc_in_stream_ul = (acc_word[15:8] == CQF_REG_STREAM_UL0[15:8]);
+  wire acc_in_latency = (acc_word[15:8] == CQF_REG_LATENCY_DL0[15:8]);
+  wire acc_in_result = (acc_word[15:12] == CQF_REG_DM_RESULT0[15:12]);
+  wire acc_in_vid = (acc_word[15:4] == CQF_REG_VLAN_VID0[15:4]);
+  wire acc_in_wshadow = (acc_word[15:5] == CQF_REG_T2A_MIN_UP[15:5]) &&
+      (acc_word != CQF_REG_WIN_CTRL);
+
   wire wr_fire = apb_access && pready && pwrite && !err_q;
-  wire wr_eaxc_dl = wr_fire && in_eaxc_dl;
-  wire wr_eaxc_ul = wr_fire && in_eaxc_ul;
-  wire wr_stream = wr_fire && in_stream;
-  wire wr_stream_ul = wr_fire && in_stream_ul;
-  wire wr_latency = wr_fire && in_latency;
-  wire wr_vid = wr_fire && in_vid;
-  wire wr_wshadow = wr_fire && in_wshadow;
-  wire wr_single = wr_fire && !in_eaxc_dl && !in_eaxc_ul && !in_stream && !in_stream_ul &&
-      !in_latency && !in_vid && !in_wshadow && !in_result;
-  wire wset_commit = wr_single && (word_addr == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
+  wire wr_eaxc_dl = wr_fire && acc_in_eaxc_dl;
+  wire wr_eaxc_ul = wr_fire && acc_in_eaxc_ul;
+  wire wr_stream = wr_fire && acc_in_stream;
+  wire wr_stream_ul = wr_fire && acc_in_stream_ul;
+  wire wr_latency = wr_fire && acc_in_latency;
+  wire wr_vid = wr_fire && acc_in_vid;
+  wire wr_wshadow = wr_fire && acc_in_wshadow;
+  wire wr_single = wr_fire && !acc_in_eaxc_dl && !acc_in_eaxc_ul && !acc_in_stream &&
+      !acc_in_stream_ul && !acc_in_latency && !acc_in_vid && !acc_in_wshadow && !acc_in_result;
+  wire wset_commit = wr_single && (acc_word == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
   integer i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -395,7 +441,7 @@ module cqf_csr (
     end else begin
       cfg_epoch_stb <= 1'b0;
       if (wr_single) begin
-        case (word_addr)
+        case (acc_word)
           CQF_REG_CTRL:        ctrl_q <= pwdata[1:0];
           CQF_REG_IRQ_ENABLE:  irq_enable_q <= pwdata[CSR_NUM_IRQ-1:0];
           CQF_REG_MAC_DA_LO:   mac_da_q[31:0] <= pwdata;
@@ -444,7 +490,7 @@ module cqf_csr (
         csr_dm_req_index <= paddr[11:2];
       end
       if (wr_single) begin
-        case (word_addr)
+        case (acc_word)
           CQF_REG_DM_START: begin
             csr_dm_start_valid <= 1'b1;
             csr_dm_start       <= pwdata[8:0];
@@ -471,10 +517,10 @@ module cqf_csr (
       end
     end else begin
       if (wr_vid) begin
-        vlan_vid_q[vid_index] <= pwdata[CSR_VID_W-1:0];
+        vlan_vid_q[acc_vid] <= pwdata[CSR_VID_W-1:0];
       end
       if (wr_wshadow) begin
-        wshadow_q[param_index] <= pwdata;
+        wshadow_q[acc_param] <= pwdata;
       end
     end
   end
@@ -488,10 +534,10 @@ module cqf_csr (
       end
     end else begin
       if (wr_eaxc_dl) begin
-        eaxc_dl_q[entry_index] <= pwdata & CSR_EAXC_MASK;
+        eaxc_dl_q[acc_entry] <= pwdata & CSR_EAXC_MASK;
       end
       if (wr_eaxc_ul) begin
-        eaxc_ul_q[entry_index] <= pwdata & CSR_EAXC_MASK;
+        eaxc_ul_q[acc_entry] <= pwdata & CSR_EAXC_MASK;
       end
     end
   end
@@ -506,11 +552,11 @@ module cqf_csr (
       end
     end else begin
       if (wr_stream) begin
-        stream_nprb_q[stream_index] <= wr_nprb;
-        stream_en_q[stream_index]   <= pwdata[CQF_STREAM_F_EN];
+        stream_nprb_q[acc_stream] <= wr_nprb;
+        stream_en_q[acc_stream]   <= pwdata[CQF_STREAM_F_EN];
       end
       if (wr_latency) begin
-        latency_q[stream_index] <= pwdata[CQF_LATENCY_W-1:0];
+        latency_q[acc_stream] <= pwdata[CQF_LATENCY_W-1:0];
       end
     end
   end
@@ -522,8 +568,8 @@ module cqf_csr (
         stream_ul_nprb_q[i] <= {CQF_NUM_PRB_W{1'b0}};
       end
     end else if (wr_stream_ul) begin
-      stream_ul_nprb_q[stream_index] <= wr_nprb;
-      stream_ul_en_q[stream_index]   <= pwdata[CQF_STREAM_F_EN];
+      stream_ul_nprb_q[acc_stream] <= wr_nprb;
+      stream_ul_en_q[acc_stream]   <= pwdata[CQF_STREAM_F_EN];
     end
   end
 
@@ -546,7 +592,7 @@ module cqf_csr (
   assign irq_cause[CQF_IRQ_WIN_SWITCH]  = wset_irq_switch;
   assign irq_cause[CQF_IRQ_ABORT]       = rx_irq_abort;
 
-  wire wr_irq_clear = wr_single && (word_addr == CQF_REG_IRQ_STATUS);
+  wire wr_irq_clear = wr_single && (acc_word == CQF_REG_IRQ_STATUS);
   wire [CSR_NUM_IRQ-1:0] irq_clear = wr_irq_clear ? pwdata[CSR_NUM_IRQ-1:0] : {CSR_NUM_IRQ{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
