@@ -367,15 +367,25 @@ module cqf_ulc (
   wire [N-1:0] pend_pick = work_pend_q & (~work_pend_q + {{(N - 1) {1'b0}}, 1'b1});
 
   // LOAD: liveness and slot tag of the message's row, read with the row
+  // The tag is taken in the read cycle. Only a row write changes it, and this
+  // insert owns the only one.
+  reg [CQF_ABS_W-1:0] load_tag_q;
+
+  always @(posedge clk) begin
+    if (state_q == ULC_TS_READ) begin
+      load_tag_q <= row_tag_q[msg_row];
+    end
+  end
+
   wire load_live = row_live(
       msg_stream_q,
       row_valid_q[msg_row],
-      row_tag_q[msg_row],
+      load_tag_q,
       cfg_stream_ul_en,
       time_valid,
       time_sym_aslot
   );
-  wire load_stale = load_live && (row_tag_q[msg_row] != msg_aslot_q);
+  wire load_stale = load_live && (load_tag_q != msg_aslot_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,6 +576,8 @@ module cqf_ulc (
   // LOOKUP
   // The row's tag and liveness are read with the RAM row, in the request's
   // cycle, in which no row write can happen because the lookup has the port.
+  // Liveness is judged on the requested slot, which only counts where it equals
+  // the tag, so the age check runs beside the row mux instead of after it.
   reg lk1_valid_q;
   reg lk1_tag_ok_q;
   reg [CQF_SYM_W-1:0] lk1_sym_q;
@@ -573,7 +585,7 @@ module cqf_ulc (
   wire lk_tag_ok = row_live(
       cap_lk_stream,
       row_valid_q[lk_row],
-      row_tag_q[lk_row],
+      cap_lk_aslot,
       cfg_stream_ul_en,
       time_valid,
       time_sym_aslot

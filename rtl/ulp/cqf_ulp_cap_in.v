@@ -345,27 +345,45 @@ module cqf_ulp_cap_in (
 
   // LOOKUP
   // A request goes out only while its answer has a free place, because answers
-  // cannot be held back.
-  reg  [ULP_SECQ_AW+1:0] lk_out_q;
-  wire [  ULP_SECQ_AW:0] secq_count;
-  wire                   secq_in_ready;
-  wire                   pktq_in_ready;
-  wire [   ULP_PK_W-1:0] lkq_pkt = lkq_out[ULP_PK_W-1:0];
-  wire                   lkq_drop = lkq_pkt[ULP_PK_DROP];
-  wire                   lk_room = (lk_out_q + {1'b0, secq_count}) < SECQ_LIMIT;
-  wire                   lk_take = cap_lk_valid && cap_lk_ready;
+  // cannot be held back. Requests leave through a skid register, so that ulc
+  // indexes its row flags from flops, and one counts as out from the time it
+  // enters the skid.
+  reg [ULP_SECQ_AW+1:0] lk_out_q;
+  wire [ULP_SECQ_AW:0] secq_count;
+  wire secq_in_ready;
+  wire pktq_in_ready;
+  wire [ULP_PK_W-1:0] lkq_pkt = lkq_out[ULP_PK_W-1:0];
+  wire lkq_drop = lkq_pkt[ULP_PK_DROP];
+  wire lk_room = (lk_out_q + {1'b0, secq_count}) < SECQ_LIMIT;
+  wire lk_send = lkq_valid && !lkq_drop && pktq_in_ready && lk_room;
+  wire lk_skid_ready;
+  wire lk_push = lk_send && lk_skid_ready;
+  wire [CQF_ABS_W+CQF_STREAM_W+3:0] lk_request = {
+    lkq_out[ULP_PK_W+:CQF_ABS_W],
+    lkq_pkt[ULP_PK_STREAM_LO+:CQF_STREAM_W],
+    lkq_pkt[ULP_PK_SYMID_LO+:4]
+  };
 
-  assign cap_lk_valid  = lkq_valid && !lkq_drop && pktq_in_ready && lk_room;
-  assign cap_lk_stream = lkq_pkt[ULP_PK_STREAM_LO+:CQF_STREAM_W];
-  assign cap_lk_aslot  = lkq_out[ULP_PK_W+:CQF_ABS_W];
-  assign cap_lk_symbol = lkq_pkt[ULP_PK_SYMID_LO+:4];
-  assign lkq_pop       = lk_take || (lkq_valid && lkq_drop && pktq_in_ready);
+  assign lkq_pop = lk_push || (lkq_valid && lkq_drop && pktq_in_ready);
+
+  cqf_skid #(
+      .WIDTH(CQF_ABS_W + CQF_STREAM_W + 4)
+  ) u_lk_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (lk_send),
+      .skid_in_ready (lk_skid_ready),
+      .skid_in_data  (lk_request),
+      .skid_out_valid(cap_lk_valid),
+      .skid_out_ready(cap_lk_ready),
+      .skid_out_data ({cap_lk_aslot, cap_lk_stream, cap_lk_symbol})
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_out_q <= {(ULP_SECQ_AW + 2) {1'b0}};
     end else begin
-      lk_out_q <= lk_out_q + {{(ULP_SECQ_AW + 1) {1'b0}}, lk_take}
+      lk_out_q <= lk_out_q + {{(ULP_SECQ_AW + 1) {1'b0}}, lk_push}
                   - {{(ULP_SECQ_AW + 1) {1'b0}}, ulc_lk_rsp_valid};
     end
   end
