@@ -565,7 +565,9 @@ The capture is a pipeline of five parts, each behind a valid/ready queue:
   it has been answered and fed. Every packet that was taken at a port,
   dropped ones included, gets one end with commit set. The job follows the
   end if the packet kept a fragment, with ``air + Ta3_min`` and
-  ``air + Ta3_max`` from ``cfg_wset_active`` in the cycle the end is taken.
+  ``air + Ta3_max`` from ``cfg_wset_active`` in the cycle before the end is
+  taken. The sums are registered in 16-bit halves, so an end waits one
+  cycle in the writer before it is offered.
 
 A PRB record travels beside the compressor in an 8-entry queue. It carries
 the section fields, the run start flag and the packet end, and the drop and

@@ -234,6 +234,9 @@ module cqf_ulp_cap (
   wire                    run_in_valid;
   wire                    run_in_ready;
   wire [    ULP_RN_W-1:0] run_in_data;
+  wire                    run_pack_valid;
+  wire                    run_pack_ready;
+  wire [    ULP_RN_W-1:0] run_pack_data;
 
   cqf_ulp_cap_pack u_pack (
       .clk           (clk),
@@ -249,9 +252,23 @@ module cqf_ulp_cap (
       .stage_wr_addr (stage_wr_addr),
       .stage_wr_data (stage_wr_data),
       .stage_rd_ptr  (stage_rd_ptr),
-      .run_valid     (run_in_valid),
-      .run_ready     (run_in_ready),
-      .run_data      (run_in_data)
+      .run_valid     (run_pack_valid),
+      .run_ready     (run_pack_ready),
+      .run_data      (run_pack_data)
+  );
+
+  // The packer's item decode reaches the run queue through a skid register.
+  cqf_skid #(
+      .WIDTH(ULP_RN_W)
+  ) u_run_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (run_pack_valid),
+      .skid_in_ready (run_pack_ready),
+      .skid_in_data  (run_pack_data),
+      .skid_out_valid(run_in_valid),
+      .skid_out_ready(run_in_ready),
+      .skid_out_data (run_in_data)
   );
 
   // STAGING RAM

@@ -194,11 +194,23 @@ module cqf_ulp_cap_wr (
   assign cap_wr_data_last  = beat_last;
   assign wbuf_pop          = beat_take && (half_q || beat_last);
 
-  assign cap_wr_end_valid  = (state_q == D_END);
+  // The job times are summed in a register behind air_q, so an end is offered from
+  // the second cycle of D_END, when they hold the new air time.
+  reg end_armed_q;
+
+  assign cap_wr_end_valid  = (state_q == D_END) && end_armed_q;
   assign cap_wr_end_commit = 1'b1;
   assign ctx_ready         = cap_wr_end_valid && cap_wr_end_ready;
 
   wire end_take = cap_wr_end_valid && cap_wr_end_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_armed_q <= 1'b0;
+    end else begin
+      end_armed_q <= (state_q == D_END) && !end_take;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,12 +294,25 @@ module cqf_ulp_cap_wr (
     end
   end
 
+  // Each sum is kept as two 16-bit halves, and the carry enters the high half as the
+  // job is loaded.
+  reg  [16:0] eligible_lo_q;
+  reg  [15:0] eligible_hi_q;
+  reg  [16:0] deadline_lo_q;
+  reg  [15:0] deadline_hi_q;
+  wire [31:0] eligible = {eligible_hi_q + {15'd0, eligible_lo_q[16]}, eligible_lo_q[15:0]};
+  wire [31:0] deadline = {deadline_hi_q + {15'd0, deadline_lo_q[16]}, deadline_lo_q[15:0]};
+
   always @(posedge clk) begin
+    eligible_lo_q <= {1'b0, air_q[15:0]} + {1'b0, ta3_min[15:0]};
+    eligible_hi_q <= air_q[31:16] + ta3_min[31:16];
+    deadline_lo_q <= {1'b0, air_q[15:0]} + {1'b0, ta3_max[15:0]};
+    deadline_hi_q <= air_q[31:16] + ta3_max[31:16];
     if (end_take) begin
       job_stream_q <= ctx_stream;
       job_data_q <= {
-        air_q + ta3_max,
-        air_q + ta3_min,
+        deadline,
+        eligible,
         ctx_data[ULP_PK_SYMID_LO+:4],
         ctx_data[ULP_PK_SLOT_LO+:4],
         ctx_data[ULP_PK_SUBF_LO+:4],
