@@ -82,6 +82,7 @@ module cqf_ulp_bld_plan (
   reg [CQF_BLK_IDX_W-1:0] fr_block_q;
   reg [5:0] fr_prb_bytes_q;
   reg [15:0] fr_recip_q;
+  reg [17:0] fr_recip3_q;  // three times the reciprocal
   reg [2:0] fr_hdr_q;
   reg [CQF_NUM_PRB_W-1:0] fr_remain_q;
 
@@ -164,8 +165,19 @@ module cqf_ulp_bld_plan (
   wire frag_done = (sc_take_q == fr_remain_q);
   wire last_frag = (pl_idx_q + 1'b1 == pl_count_q);
   wire run_end = frag_done || !next_fits;
-  // The multiply is split into four slices of the room, summed one stage later.
+  // The multiply is split into four slices of the room, summed one stage later. Each
+  // slice adds two multiples of the reciprocal picked by a pair of room bits, so the
+  // stage holds one add.
   wire [15:0] room_pad = {2'd0, sc_room_q[CQF_MTU_W-1:0]};
+  wire [17:0] recip_multiple[0:7];
+  genvar pair;
+  generate
+    for (pair = 0; pair < 8; pair = pair + 1) begin : g_recip_multiple
+      assign recip_multiple[pair] = (room_pad[2*pair+:2] == 2'd3) ? fr_recip3_q :
+          (room_pad[2*pair+:2] == 2'd2) ? {1'b0, fr_recip_q, 1'b0} :
+          (room_pad[2*pair+:2] == 2'd1) ? {2'd0, fr_recip_q} : 18'd0;
+    end
+  endgenerate
   /* verilator lint_off UNUSEDSIGNAL */
   wire [29:0] quotient_full = {sc_prod_q[3][17:0], 12'd0} + {2'd0, sc_prod_q[2], 8'd0}
       + {6'd0, sc_prod_q[1], 4'd0} + {10'd0, sc_prod_q[0]};
@@ -306,12 +318,13 @@ module cqf_ulp_bld_plan (
       sc_carrier_q     <= (pl_prb_q == {CQF_PRB_W{1'b0}}) && (fr_start_q == {CQF_PRB_W{1'b0}})
           && (fr_num_q == pl_nprb_q);
       sc_hdr_prb_q <= {4'd0, fr_hdr_q} + {1'b0, fr_prb_bytes_q};
+      fr_recip3_q <= {2'd0, fr_recip_q} + {1'b0, fr_recip_q, 1'b0};
     end
 
     // PRBs that fit
     if (pl_state_q == PL_DIV) begin
       for (slice = 0; slice < 4; slice = slice + 1) begin
-        sc_prod_q[slice] <= {16'd0, room_pad[slice*4+:4]} * {4'd0, fr_recip_q};
+        sc_prod_q[slice] <= {2'd0, recip_multiple[2*slice]} + {recip_multiple[2*slice+1], 2'd0};
       end
       sc_fits_all_q <= !sc_room_q[CQF_MTU_W] && (sc_whole_bytes_q <= sc_room_q);
     end
