@@ -80,6 +80,9 @@ module cqf_buf #(
   // engine applies them in that order. An end is taken only when every fragment before
   // it has all its data, so it can never hold up a seal or free queued behind it.
   wire                 cmdq_in_ready;
+  wire                 cmdq_out_valid;
+  wire                 cmdq_out_ready;
+  wire [BUF_CMD_W-1:0] cmdq_out_data;
   wire                 cmd_valid;
   wire [BUF_CMD_W-1:0] cmd_data;
   wire                 cmd_pop;
@@ -143,10 +146,25 @@ module cqf_buf #(
       .fifo_in_valid (take_seal || take_free || take_end || take_open),
       .fifo_in_ready (cmdq_in_ready),
       .fifo_in_data  (cmd_in),
-      .fifo_out_valid(cmd_valid),
-      .fifo_out_ready(cmd_pop),
-      .fifo_out_data (cmd_data),
+      .fifo_out_valid(cmdq_out_valid),
+      .fifo_out_ready(cmdq_out_ready),
+      .fifo_out_data (cmdq_out_data),
       .fifo_count    (cmdq_count)
+  );
+
+  // The head command is held in a skid register, so the engine decodes it from flops
+  // and not through the queue's read mux.
+  cqf_skid #(
+      .WIDTH(BUF_CMD_W)
+  ) u_cmd_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (cmdq_out_valid),
+      .skid_in_ready (cmdq_out_ready),
+      .skid_in_data  (cmdq_out_data),
+      .skid_out_valid(cmd_valid),
+      .skid_out_ready(cmd_pop),
+      .skid_out_data (cmd_data)
   );
 
   wire [1:0] cmd_kind = cmd_data[BUF_CM_KIND_LO+:2];
@@ -237,6 +255,14 @@ module cqf_buf #(
   wire cx_tag_match = (cx_tag == cmd_tag);
   wire cx_has_desc = (cx_dcnt != {BUF_CCNT_W{1'b0}});
 
+  // Record sums are formed on the raw fields and a free record's zeros are chosen
+  // after them, so the state decode runs beside the adders and not in front.
+  wire [BUF_CCNT_W-1:0] raw_cnt = ctx_rd_data[BUF_CX_CNT_LO+:BUF_CCNT_W];
+  wire [BLK_W-1:0] raw_res = ctx_rd_data[BUF_CX_RES_LO+:BLK_W];
+  wire [BUF_CCNT_W-1:0] raw_dcnt = ctx_rd_data[BUF_CX_DCNT_LO+:BUF_CCNT_W];
+  wire [BLK_W-1:0] raw_chain = ctx_rd_data[BUF_CX_CHAIN_LO+:BLK_W];
+  wire [BLK_W-1:0] open_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, open_need};
+
   // Opens are never held back, so a message with more fragments than a context
   // takes cannot stall its own end. The ring holds one context's limit, and a
   // writer that mixes contexts before an end is refused once it is full.
@@ -262,16 +288,20 @@ module cqf_buf #(
   reg [BUF_BYTES_W-1:0] e_bytes_q;
   reg [BUF_FDESC_W-1:0] e_desc_q;
 
+  // This is issue && at_end written out, because an end never waits on the credit
+  // compare and its capture must not either.
+  wire end_issue = s0_free && at_end && !credit_stale_q && !group_done;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_orphan_q <= 1'b0;
-    end else if (issue && at_end) begin
+    end else if (end_issue) begin
       e_orphan_q <= pend_orphan[end_slot];
     end
   end
 
   always @(posedge clk) begin
-    if (issue && at_end) begin
+    if (end_issue) begin
       e_need_q  <= pend_need[end_slot];
       e_first_q <= pend_first[end_slot];
       e_last_q  <= pend_last[end_slot];
@@ -294,7 +324,8 @@ module cqf_buf #(
   // seal and free
   wire seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
   wire free_ok = c1_free && (cx_state == BUF_CTX_SEALED);
-  wire free_lists = free_ok && cx_has_desc;
+  // A free acts on a sealed record, so its counts are taken raw, without the live gate.
+  wire free_lists = free_ok && (raw_dcnt != {BUF_CCNT_W{1'b0}});
 
   // record update
   reg [BUF_CX_W-1:0] cx_next;
@@ -303,20 +334,21 @@ module cqf_buf #(
     if (c1_open) begin
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_OPEN;
       cx_next[BUF_CX_TAG_LO+:BUF_TAG_W] = cmd_tag;
-      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_cnt + 1'b1;
-      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_res + {{(BLK_W - BUF_NEED_W) {1'b0}}, open_need};
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_live ? raw_cnt + 1'b1 : {{(BUF_CCNT_W - 1) {1'b0}}, 1'b1};
+      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_live ? raw_res + open_need_b : open_need_b;
       cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_dcnt;
       cx_next[BUF_CX_CHAIN_LO+:BLK_W] = cx_chain;
     end
     if (e_unres) begin
-      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_cnt - 1'b1;
-      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_res - e_need_b;
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_live ? raw_cnt - 1'b1 : {BUF_CCNT_W{1'b1}};
+      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_live ? raw_res - e_need_b : {BLK_W{1'b0}} - e_need_b;
     end
     if (e_link) begin
-      cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_dcnt + 1'b1;
+      cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_live ? raw_dcnt + 1'b1 :
+          {{(BUF_CCNT_W - 1) {1'b0}}, 1'b1};
       cx_next[BUF_CX_DTAIL_LO+:DESC_W] = e_didx;
       cx_next[BUF_CX_BTAIL_LO+:BLK_W] = e_last;
-      cx_next[BUF_CX_CHAIN_LO+:BLK_W] = cx_chain + e_need_b;
+      cx_next[BUF_CX_CHAIN_LO+:BLK_W] = cx_live ? raw_chain + e_need_b : e_need_b;
       if (!cx_has_desc) begin
         cx_next[BUF_CX_DHEAD_LO+:DESC_W] = e_didx;
         cx_next[BUF_CX_BHEAD_LO+:BLK_W]  = e_first;
@@ -455,9 +487,12 @@ module cqf_buf #(
   );
 
   // PENDING RING AND POINTERS
+  // Every open fills the free slot at the admission pointer, which only moves on an
+  // admit, so the late admission verdict does not gate the ring writes.
+  wire    pend_fill = c1_open && !ring_full;
   integer j;
   always @(posedge clk) begin
-    if (admit) begin
+    if (pend_fill) begin
       pend_ctx[adm_slot]   <= c1_ctx_q;
       pend_need[adm_slot]  <= open_need;
       pend_bytes[adm_slot] <= cmd_bytes;
@@ -479,7 +514,7 @@ module cqf_buf #(
       end
     end else begin
       for (j = 0; j < BUF_PEND; j = j + 1) begin
-        if (admit && adm_slot == j[BUF_PEND_W-1:0]) begin
+        if (pend_fill && adm_slot == j[BUF_PEND_W-1:0]) begin
           pend_orphan[j] <= 1'b0;
         end else if (seal_ok && pend_ctx[j] == c1_ctx_q) begin
           pend_orphan[j] <= 1'b1;
@@ -515,7 +550,7 @@ module cqf_buf #(
   wire                 blk_ret_valid = e_return || free_lists;
   wire [    BLK_W-1:0] blk_ret_head = free_lists ? cx_bhead : e_first;
   wire [    BLK_W-1:0] blk_ret_tail = free_lists ? cx_btail : e_last;
-  wire [BUF_TOT_W-1:0] blk_ret_count = free_lists ? {1'b0, cx_chain} : {1'b0, e_need_b};
+  wire [BUF_TOT_W-1:0] blk_ret_count = free_lists ? {1'b0, raw_chain} : {1'b0, e_need_b};
   wire                 blk_lk_eng = e_link && cx_has_desc;
   wire [    BLK_W-1:0] blk_lk_rd_data;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
@@ -556,7 +591,7 @@ module cqf_buf #(
   wire desc_ret_valid = e_return || free_lists;
   wire [DESC_W-1:0] desc_ret_head = free_lists ? cx_dhead : e_didx;
   wire [DESC_W-1:0] desc_ret_tail = free_lists ? cx_dtail : e_didx;
-  wire [DESC_W+1:0] desc_ret_count = free_lists ? {{(DESC_W + 2 - BUF_CCNT_W) {1'b0}}, cx_dcnt}
+  wire [DESC_W+1:0] desc_ret_count = free_lists ? {{(DESC_W + 2 - BUF_CCNT_W) {1'b0}}, raw_dcnt}
                                                 : {{(DESC_W + 1) {1'b0}}, 1'b1};
   wire desc_lk_eng = e_link && cx_has_desc;
   wire [DESC_W-1:0] desc_lk_rd_data;

@@ -22,6 +22,10 @@ module cqf_buf_credq #(
 
   wire              fetch = (!head_valid_q || credq_pop) && (stored_q != {(ADDR_W + 1) {1'b0}});
 
+  // The pop is late, so both counts are formed ahead and the fetch only picks one.
+  wire [  ADDR_W:0] stored_kept = stored_q + {{ADDR_W{1'b0}}, credq_push};
+  wire [  ADDR_W:0] stored_taken = stored_q - {{ADDR_W{1'b0}}, !credq_push};
+
   cqf_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
@@ -49,7 +53,7 @@ module cqf_buf_credq #(
       if (fetch) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      stored_q <= stored_q + {{ADDR_W{1'b0}}, credq_push} - {{ADDR_W{1'b0}}, fetch};
+      stored_q <= fetch ? stored_taken : stored_kept;
       if (fetch) begin
         head_valid_q <= 1'b1;
       end else if (credq_pop) begin

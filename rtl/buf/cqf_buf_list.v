@@ -48,7 +48,8 @@ module cqf_buf_list #(
   wire pf_room = pf_in_ready;
 
   // Returns and client reads take the cycle, so a pop waits behind them.
-  wire pop_linked = have_linked && !pop_wait_q && !list_ret_valid && !list_lk_rd_valid && pf_room;
+  wire pop_ready = have_linked && !pop_wait_q && !list_lk_rd_valid && pf_room;
+  wire pop_linked = pop_ready && !list_ret_valid;
   wire pop_virgin = !have_linked && !pop_wait_q && have_virgin && !list_ret_valid && pf_room;
   wire pf_push = pop_linked || pop_virgin;
   wire [IDX_W-1:0] pf_push_index = pop_linked ? head_q : virgin_q[IDX_W-1:0];
@@ -93,6 +94,11 @@ module cqf_buf_list #(
   assign list_lk_rd_data = ram_rd_data;
 
   // LIST STATE
+  // A return and a pop never meet, so the late return count is added on its own and
+  // the two outcomes are picked after the adders.
+  wire [CNT_W-1:0] linked_returned = linked_q + list_ret_count;
+  wire [CNT_W-1:0] linked_popped = linked_q - {{(CNT_W - 1) {1'b0}}, pop_ready};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q     <= {IDX_W{1'b0}};
@@ -108,8 +114,7 @@ module cqf_buf_list #(
         head_q <= ram_rd_data;
       end
 
-      linked_q <= linked_q + (list_ret_valid ? list_ret_count : {CNT_W{1'b0}})
-                  - {{(CNT_W - 1) {1'b0}}, pop_linked};
+      linked_q <= list_ret_valid ? linked_returned : linked_popped;
 
       if (pop_virgin) begin
         virgin_q <= virgin_q + 1'b1;

@@ -1,5 +1,6 @@
 -Irtl/include
 rtl/common/cqf_fifo.v
+rtl/common/cqf_skid.v
 rtl/common/cqf_ram_1r1w.v
 rtl/common/cqf_ram_sp.v
 rtl/buf/cqf_buf_list.v
