@@ -451,9 +451,11 @@ module cqf_cpl_parse (
     end
   end
 
-  // Payload fields are not reset, so the item register stays a plain data path.
+  // Payload fields are not reset, so the item register stays a plain data path. They
+  // load with every beat, because they are only read with s1_valid_q and the item
+  // decode comes too late to gate them.
   always @(posedge clk) begin
-    if (beat && beat_item) begin
+    if (beat) begin
       s1_start_q   <= first;
       s1_sec_q     <= hi_sec_done || lo_sec_done;
       s1_end_q     <= cp_last;
