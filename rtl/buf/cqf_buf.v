@@ -547,10 +547,12 @@ module cqf_buf #(
   end
 
   // BLOCK AND DESCRIPTOR LISTS
+  // A return comes from a free or an end, never both, so its fields are picked by the
+  // command alone and only the valid waits for the record's state.
   wire                 blk_ret_valid = e_return || free_lists;
-  wire [    BLK_W-1:0] blk_ret_head = free_lists ? cx_bhead : e_first;
-  wire [    BLK_W-1:0] blk_ret_tail = free_lists ? cx_btail : e_last;
-  wire [BUF_TOT_W-1:0] blk_ret_count = free_lists ? {1'b0, raw_chain} : {1'b0, e_need_b};
+  wire [    BLK_W-1:0] blk_ret_head = c1_free ? cx_bhead : e_first;
+  wire [    BLK_W-1:0] blk_ret_tail = c1_free ? cx_btail : e_last;
+  wire [BUF_TOT_W-1:0] blk_ret_count = c1_free ? {1'b0, raw_chain} : {1'b0, e_need_b};
   wire                 blk_lk_eng = e_link && cx_has_desc;
   wire [    BLK_W-1:0] blk_lk_rd_data;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
@@ -589,9 +591,9 @@ module cqf_buf #(
   );
 
   wire desc_ret_valid = e_return || free_lists;
-  wire [DESC_W-1:0] desc_ret_head = free_lists ? cx_dhead : e_didx;
-  wire [DESC_W-1:0] desc_ret_tail = free_lists ? cx_dtail : e_didx;
-  wire [DESC_W+1:0] desc_ret_count = free_lists ? {{(DESC_W + 2 - BUF_CCNT_W) {1'b0}}, raw_dcnt}
+  wire [DESC_W-1:0] desc_ret_head = c1_free ? cx_dhead : e_didx;
+  wire [DESC_W-1:0] desc_ret_tail = c1_free ? cx_dtail : e_didx;
+  wire [DESC_W+1:0] desc_ret_count = c1_free ? {{(DESC_W + 2 - BUF_CCNT_W) {1'b0}}, raw_dcnt}
                                                 : {{(DESC_W + 1) {1'b0}}, 1'b1};
   wire desc_lk_eng = e_link && cx_has_desc;
   wire [DESC_W-1:0] desc_lk_rd_data;
