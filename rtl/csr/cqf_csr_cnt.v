@@ -179,14 +179,14 @@ module cqf_csr_cnt (
     end
   end
 
-  // The increment is added to the low byte, and its carry picks the upper bits or
-  // their increment, so no carry ripples through the whole word after the forward.
-  wire [CSR_EV_INC_W:0] s2_low = {1'b0, s2_base[CSR_EV_INC_W-1:0]} + {1'b0, s2_inc_q};
-  wire s2_carry = s2_low[CSR_EV_INC_W];
-  wire [CSR_CNT_W-CSR_EV_INC_W-1:0] s2_base_up = s2_base[CSR_CNT_W-1:CSR_EV_INC_W] + 1'b1;
-  wire [CSR_CNT_W-1:0] s2_sum = {
-    s2_carry ? s2_base_up : s2_base[CSR_CNT_W-1:CSR_EV_INC_W], s2_low[CSR_EV_INC_W-1:0]
-  };
+  // Each source is added to the increment on its own and the forward picks among the
+  // sums, so the RAM read meets one adder and no select in front of it.
+  wire [CSR_CNT_W-1:0] s2_inc_wide = {{(CSR_CNT_W - CSR_EV_INC_W) {1'b0}}, s2_inc_q};
+  wire [CSR_CNT_W-1:0] s2_sum_fwd3 = s3_sum_q + s2_inc_wide;
+  wire [CSR_CNT_W-1:0] s2_sum_fwd4 = s4_sum_q + s2_inc_wide;
+  wire [CSR_CNT_W-1:0] s2_sum_ram = ram_rd_data + s2_inc_wide;
+  wire [CSR_CNT_W-1:0] s2_sum = s2_fwd3_q ? s2_sum_fwd3 : s2_fwd4_q ? s2_sum_fwd4 :
+      s2_live_q ? s2_sum_ram : s2_inc_wide;
 
   // STAGE 3: WRITE BACK
   always @(posedge clk or negedge rst_n) begin
