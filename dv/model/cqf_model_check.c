@@ -28,8 +28,8 @@ static void configure(uint64_t epoch) {
   wr(CQM_REG_MAC_DA_LO, (uint32_t)DA, 0);
   wr(CQM_REG_MAC_DA_HI, (uint32_t)(DA >> 32), 0);
   wr(CQM_REG_EAXC_DL, EAXC | 1u << 16 | 2u << 17 | 1u << 20, 0);
-  wr(CQM_REG_STREAM_DL + 4, 24 | 1u << 31, 0);
   wr(CQM_REG_LATENCY_DL + 4, 2000, 0);
+  wr(CQM_REG_STREAM_DL + 4, 24 | 1u << 31, 0);
   wr(CQM_REG_EPOCH_LO, (uint32_t)epoch, 0);
   wr(CQM_REG_EPOCH_HI, (uint32_t)(epoch >> 32), 0);
   cqm_align(0);

@@ -293,8 +293,8 @@ static void setup(const setup_t *given, int commit_windows, uint64_t start) {
   cmd_write(c++, CQM_REG_MAC_DA_LO, (uint32_t)OWN_DA);
   cmd_write(c++, CQM_REG_MAC_DA_HI, (uint32_t)(OWN_DA >> 32));
   cmd_write(c++, CQM_REG_EAXC_DL, eaxc_value());
-  cmd_write(c++, CQM_REG_STREAM_DL + 4 * stream_code(), (uint32_t)cfg.num_prb | 1u << 31);
   cmd_write(c++, CQM_REG_LATENCY_DL + 4 * stream_code(), cfg.latency);
+  cmd_write(c++, CQM_REG_STREAM_DL + 4 * stream_code(), (uint32_t)cfg.num_prb | 1u << 31);
   cmd_write(c++, CQM_REG_EPOCH_LO, (uint32_t)epoch);
   cmd_write(c++, CQM_REG_EPOCH_HI, (uint32_t)(epoch >> 32));
   cmd_pps(pps_cycle, tod_seconds, tod_ns);
@@ -970,8 +970,8 @@ static void test_streams(void) {
     int code = n << 2 | stream[n].mu;
     cmd_write(c, CQM_REG_EAXC_DL + 4 * n,
               entry_value((uint16_t)(EAXC_ID + n), 1 << stream[n].mu, stream[n].mu));
-    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * code, (uint32_t)stream[n].prbs | 1u << 31);
-    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * code, stream[n].latency);
+    cmd_write(c + 1, CQM_REG_LATENCY_DL + 4 * code, stream[n].latency);
+    cmd_write(c + 2, CQM_REG_STREAM_DL + 4 * code, (uint32_t)stream[n].prbs | 1u << 31);
   }
   commit_default_windows(sc.pps_cycle + 400);
 
@@ -1061,8 +1061,8 @@ static void test_mixed_150(void) {
   setup(&s, 0, SETUP_CYCLE);
   cmd_write(SETUP_CYCLE + 10, CQM_REG_EAXC_DL, entry_value(EAXC_ID, 7, 1));
   for (int mu = 0; mu < 3; mu++) {
-    cmd_write(SETUP_CYCLE + 11 + 2 * mu, CQM_REG_STREAM_DL + 4 * mu, 50u | 1u << 31);
-    cmd_write(SETUP_CYCLE + 12 + 2 * mu, CQM_REG_LATENCY_DL + 4 * mu, latency[mu]);
+    cmd_write(SETUP_CYCLE + 11 + 2 * mu, CQM_REG_LATENCY_DL + 4 * mu, latency[mu]);
+    cmd_write(SETUP_CYCLE + 12 + 2 * mu, CQM_REG_STREAM_DL + 4 * mu, 50u | 1u << 31);
   }
   commit_default_windows(sc.pps_cycle + 400);
 
@@ -1098,8 +1098,8 @@ static void test_full_load(void) {
   for (int n = 1; n < STREAMS; n++) {
     uint64_t c = SETUP_CYCLE + 10 + 3 * n;
     cmd_write(c, CQM_REG_EAXC_DL + 4 * n, entry_value((uint16_t)(EAXC_ID + n), 2, 1));
-    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
-    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+    cmd_write(c + 1, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+    cmd_write(c + 2, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
   }
   commit_default_windows(sc.pps_cycle + 400);
 
@@ -1138,8 +1138,8 @@ static void test_exhaust(void) {
   for (int n = 1; n < STREAMS; n++) {
     uint64_t c = SETUP_CYCLE + 10 + 3 * n;
     cmd_write(c, CQM_REG_EAXC_DL + 4 * n, entry_value((uint16_t)(EAXC_ID + n), 2, 1));
-    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
-    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+    cmd_write(c + 1, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+    cmd_write(c + 2, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
   }
   commit_default_windows(sc.pps_cycle + 400);
   cmd_write(sc.pps_cycle + 500, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_EXHAUST);
@@ -1351,8 +1351,8 @@ static void write_config(uint64_t c) {
   cmd_write(c, CQM_REG_MAC_DA_LO, (uint32_t)OWN_DA);
   cmd_write(c, CQM_REG_MAC_DA_HI, (uint32_t)(OWN_DA >> 32));
   cmd_write(c, CQM_REG_EAXC_DL, eaxc_value());
-  cmd_write(c, CQM_REG_STREAM_DL + 4 * stream_code(), (uint32_t)cfg.num_prb | 1u << 31);
   cmd_write(c, CQM_REG_LATENCY_DL + 4 * stream_code(), cfg.latency);
+  cmd_write(c, CQM_REG_STREAM_DL + 4 * stream_code(), (uint32_t)cfg.num_prb | 1u << 31);
 }
 
 static void read_ingress_counters(uint64_t c) {
@@ -1682,8 +1682,8 @@ static void test_overflow(void) {
   for (int n = 1; n < STREAMS; n++) {
     uint64_t c = SETUP_CYCLE + 10 + 3 * n;
     cmd_write(c, CQM_REG_EAXC_DL + 4 * n, entry_value((uint16_t)(EAXC_ID + n), 2, 1));
-    cmd_write(c + 1, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
-    cmd_write(c + 2, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+    cmd_write(c + 1, CQM_REG_LATENCY_DL + 4 * (n << 2 | 1), latency[n]);
+    cmd_write(c + 2, CQM_REG_STREAM_DL + 4 * (n << 2 | 1), 273u | 1u << 31);
   }
   commit_default_windows(sc.pps_cycle + 400);
   cmd_write(sc.pps_cycle + 500, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_OVERFLOW);

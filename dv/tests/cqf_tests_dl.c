@@ -311,8 +311,8 @@ static void setup_streams(uint64_t start) {
     for (int mu = 0; mu < 3; mu++) {
       int s = n << 2 | mu;
       if (!enabled(s)) continue;
-      cmd_write(c++, CQM_REG_STREAM_DL + 4 * s, (uint32_t)dl.stream[s].num_prb | 1u << 31);
       cmd_write(c++, CQM_REG_LATENCY_DL + 4 * s, dl.stream[s].latency);
+      cmd_write(c++, CQM_REG_STREAM_DL + 4 * s, (uint32_t)dl.stream[s].num_prb | 1u << 31);
     }
   }
   cmd_write(c++, CQM_REG_EPOCH_LO, (uint32_t)dl.epoch);
