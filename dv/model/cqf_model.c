@@ -81,6 +81,12 @@ static struct {
   uint64_t last_judged; /* arrival of the last fragment judged for admission */
   int bad_frames;
   int internal_errors;
+  uint32_t irq_due_mask; /* causes placed at an exact cycle, not yet visible */
+  uint64_t irq_due_at[8];
+  int flushed[CQM_STREAMS];            /* disabled by a flush and not enabled since */
+  uint64_t flush_keep_air[CQM_STREAMS]; /* last air time it still releases */
+  int flush_busy;
+  uint64_t flush_last, flush_certain_until;
 } m;
 
 /* COVER POINTS */
@@ -93,7 +99,7 @@ static struct {
   X(UMSG_DEFAULT_BIND) X(EDGE_EARLY_EXACT) X(EDGE_LATE_EXACT) X(EDGE_EARLY_MINUS_1) X(EDGE_LATE_PLUS_1) \
   X(INVALID_TIMELINE) X(PREVIOUS_SET) X(CREDIT_RETURNED) X(FRAGMENT_SPLIT) X(IRQ_TIME_STEP)             \
   X(IRQ_EXHAUST) X(IRQ_OVERFLOW) X(IRQ_REL_MISS) X(IRQ_WIN_REFUSED) X(IRQ_WIN_SWITCH) X(IRQ_ABORT)      \
-  X(PSLVERR_VALUE) X(PSLVERR_ADDRESS) X(PSLVERR_STROBE) X(LENGTH_DELAY)
+  X(IRQ_FLUSH_DONE) X(FLUSH) X(FLUSH_SHARED) X(PSLVERR_GUARD) X(PSLVERR_VALUE) X(PSLVERR_ADDRESS) X(PSLVERR_STROBE) X(LENGTH_DELAY)
 #define COVER_ENUM(name) COVER_##name,
 #define COVER_NAME(name) #name,
 enum { COVER_LIST(COVER_ENUM) COVER_POINTS };
@@ -163,15 +169,46 @@ static void raise_irq(int bit) {
   cover(COVER_IRQ_TIME_STEP + bit);
 }
 
+/* A cause placed at cycle t shows in IRQ_STATUS from t + 1, and a clear in cycle t leaves it set */
+static void raise_irq_at(int bit, uint64_t t) {
+  m.irq_due_mask |= 1u << bit;
+  m.irq_due_at[bit] = t;
+}
+
+static void settle_irq(uint64_t t) {
+  for (int bit = 0; bit < 8; bit++) {
+    if (!((m.irq_due_mask >> bit) & 1) || (int64_t)(m.irq_due_at[bit] - t) >= 0) continue;
+    m.irq_due_mask &= ~(1u << bit);
+    raise_irq(bit);
+  }
+}
+
+/* The step is reported 3 cycles after the pulse, whose cycle is one before local_after */
 void cqm_time_step(int64_t step, uint64_t local_after) {
   m.time_step = step;
   count(CQM_GLOBAL(CQM_TIME_STEP));
-  raise_irq(CQM_IRQ_TIME_STEP);
+  raise_irq_at(CQM_IRQ_TIME_STEP, local_after + 2);
   cqm_set_valid_from(local_after);
+}
+
+/* FLUSH */
+static void flush_advance(uint64_t t) {
+  if (!m.flush_busy || (int64_t)(t - (m.flush_last + CQM_FLUSH_DONE_BOUND)) <= 0) return;
+  m.flush_busy = 0;
+  raise_irq(CQM_IRQ_FLUSH_DONE);
+}
+
+/* BUSY is certain from the write until the last symbol kept by a flush is released, and clear once
+   the bound after the last disabling write has passed */
+static int flush_busy_exact(uint64_t t, int *exact) {
+  flush_advance(t);
+  *exact = !m.flush_busy || (int64_t)(t - m.flush_certain_until) <= 0;
+  return m.flush_busy;
 }
 
 /* WINDOW SETS */
 static void advance(uint64_t t) {
+  flush_advance(t);
   if (m.pending_valid && (int64_t)(t - m.pending_at) >= 0) {
     m.previous = m.active;
     m.active = m.pending;
@@ -192,10 +229,15 @@ uint64_t cqm_window(uint64_t a, int which) {
 
 int cqm_irq(uint64_t t) {
   advance(t);
+  settle_irq(t - 1);
   return (m.irq_status & m.irq_enable) != 0;
 }
 
-static int stream_enabled(int s) { return (m.stream_dl[s] >> 31) & 1; }
+/* A stream runs while its STREAM_DL enable, its entry's enable and its MU_MASK bit are all set */
+static int stream_enabled(int s) {
+  uint32_t entry = m.eaxc_dl[s >> 2];
+  return (m.stream_dl[s] >> 31) & 1 && (entry >> 16) & 1 && (entry >> (17 + (s & 3))) & 1 && (s & 3) != 3;
+}
 static int stream_prbs(int s) { return m.stream_dl[s] & 0x1FF; }
 int cqm_stream_prbs(int s) { return stream_prbs(s); }
 
@@ -262,11 +304,41 @@ static int eaxc_fields_ok(uint32_t value) {
   return sum == 16 && du_port <= 2;
 }
 
+static void flush_start(const int *stopped, uint64_t t);
+
+/* Streams stopped and started by a write to a STREAM_DL or EAXC_DL register, applied at t */
+static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
+  int was[CQM_STREAMS], stopped[CQM_STREAMS], any = 0;
+  for (int s = 0; s < CQM_STREAMS; s++) was[s] = stream_enabled(s);
+  *reg = value;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    int now = stream_enabled(s);
+    stopped[s] = was[s] && !now;
+    any |= stopped[s];
+    if (!was[s] && now) {
+      m.enabled_at[s] = t;
+      m.flushed[s] = 0;
+    }
+  }
+  if (any) flush_start(stopped, t);
+}
+
+/* An enable written while BUSY is refused, so a scenario must not write one while BUSY may have fallen */
+static int enable_refused(uint64_t t) {
+  int exact, busy = flush_busy_exact(t, &exact);
+  if (!exact) {
+    m.internal_errors++;
+    printf("ERROR model: scenario writes an enable while DL_FLUSH.BUSY may or may not be set\n");
+  }
+  return busy;
+}
+
 cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe, uint64_t t,
                      int timeline_known) {
   cqm_access_t r = {0, 1, 0};
   uint32_t *target = NULL;
   uint32_t mask = 0xFFFFFFFFu;
+  int exact;
 
   if (timeline_known) advance(t);
   if (write && strobe != 0xF) {
@@ -300,8 +372,20 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       r.slverr = 1;
       return r;
     }
-    if (is_stream && !stream_enabled(s) && (data >> 31)) m.enabled_at[s] = t;
-    *reg = data & field;
+
+    /* Guarded writes: latency and carrier of an enabled stream, and enables while a flush runs */
+    int enabled_bit = (m.stream_dl[s] >> 31) & 1;
+    if ((!is_stream && enabled_bit) ||
+        (is_stream && (data >> 31) && enabled_bit && (data & 0x1FF) != (m.stream_dl[s] & 0x1FF)) ||
+        (is_stream && (data >> 31) && enable_refused(t))) {
+      cover(COVER_PSLVERR_GUARD);
+      r.slverr = 1;
+      return r;
+    }
+    if (is_stream)
+      apply_enables(reg, data & field, t);
+    else
+      *reg = data & field;
     return r;
   }
   if (address >= CQM_REG_EAXC_DL && address < CQM_REG_EAXC_UL + 0x40) {
@@ -316,7 +400,15 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       r.slverr = 1;
       return r;
     }
-    *reg = data & 0xFF7FFFFFu;
+    if (n < CQM_ENTRIES && ((data >> 16) & 1) && enable_refused(t)) {
+      cover(COVER_PSLVERR_GUARD);
+      r.slverr = 1;
+      return r;
+    }
+    if (n < CQM_ENTRIES)
+      apply_enables(reg, data & 0xFF7FFFFFu, t);
+    else
+      *reg = data & 0xFF7FFFFFu;
     return r;
   }
   if (address >= CQM_REG_VLAN_VID && address < CQM_REG_VLAN_VID + 16) {
@@ -345,13 +437,15 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       if (commit_in_check(t)) r.exact = 0;
       return r;
     case CQM_REG_IRQ_STATUS:
+      if (timeline_known) settle_irq(t);
       if (write) m.irq_status &= ~data;
       r.value = m.irq_status;
       if (!write && commit_in_check(t)) r.exact = 0;
+      if (!write && timeline_known && flush_busy_exact(t, &exact) && !exact) r.exact = 0;
       return r;
     case CQM_REG_IRQ_ENABLE:
       target = &m.irq_enable;
-      mask = 0x7F;
+      mask = 0xFF;
       break;
     case CQM_REG_MAC_DA_LO:
       target = &m.da_lo;
@@ -400,6 +494,15 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
     case CQM_REG_BUF_STATUS:
       if (write) r.slverr = 1;
       r.exact = 0;
+      return r;
+    case CQM_REG_DL_FLUSH:
+      if (write) {
+        r.slverr = 1;
+        return r;
+      }
+      exact = 1;
+      r.value = (uint32_t)(timeline_known ? flush_busy_exact(t, &exact) : m.flush_busy);
+      r.exact = exact;
       return r;
     case CQM_REG_TIME_STEP_LO:
     case CQM_REG_TIME_STEP_HI:
@@ -1107,6 +1210,38 @@ static uint64_t stream_next(int s, uint64_t not_before, cqm_symbol_t *out) {
   }
 }
 
+/* A flush keeps the symbols released up to W + 514. Its rows end, and its other contexts leave the
+   lookup and come back as one credit due at W + 16,384, which the release field carries. */
+static void flush_start(const int *stopped, uint64_t t) {
+  int count_stopped = 0;
+  if (!m.flush_busy) m.flush_certain_until = t + 1;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!stopped[s]) continue;
+    count_stopped++;
+    m.flushed[s] = 1;
+    m.flush_keep_air[s] = t + CQM_FLUSH_KEEP + m.latency_dl[s];
+    for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
+    if (m.aligned) {
+      uint64_t from = first_release(s, m.valid_hi), last_kept = 0;
+      cqm_symbol_t next;
+      if ((int64_t)(t - 2 * CQM_SYMBOL_BASE - from) > 0) from = t - 2 * CQM_SYMBOL_BASE;
+      for (stream_next(s, from, &next); (int64_t)(next.release - (t + CQM_FLUSH_KEEP)) <= 0;
+           stream_next(s, next.release + 1, &next))
+        last_kept = next.release;
+      if (last_kept && (int64_t)(last_kept - m.flush_certain_until) > 0) m.flush_certain_until = last_kept;
+    }
+    for (int i = 0; i < STORES; i++) {
+      store_t *store = &m.store[i];
+      if (!store->used || store->stream != s || (int64_t)(store->air - m.flush_keep_air[s]) <= 0) continue;
+      store->stream = -1;
+      store->release = t + CQM_FLUSH_CREDIT_DELAY - CQM_CREDIT_DELAY;
+    }
+  }
+  cover(count_stopped > 1 || m.flush_busy ? COVER_FLUSH_SHARED : COVER_FLUSH);
+  m.flush_busy = 1;
+  m.flush_last = t;
+}
+
 /* After a step each running stream restarts by the first-release rule but never before its first
    unreleased symbol, and every symbol in between is discarded as a missed one. Symbols up to the
    pulse's local time on the old timeline count as released. */
@@ -1132,7 +1267,8 @@ int cqm_next_symbol(uint64_t not_before, cqm_symbol_t *symbol) {
   if (!m.aligned) return 0;
   for (int s = 0; s < CQM_STREAMS; s++) {
     cqm_symbol_t candidate;
-    if (!stream_enabled(s) || (s & 3) == 3) continue;
+    int kept = !stream_enabled(s) && m.flushed[s];
+    if ((!stream_enabled(s) && !kept) || (s & 3) == 3) continue;
     uint64_t low = first_release(s, m.valid_lo), high = first_release(s, m.valid_hi);
     uint64_t from = not_before > high ? not_before : high;
     if (not_before < high) {
@@ -1141,6 +1277,7 @@ int cqm_next_symbol(uint64_t not_before, cqm_symbol_t *symbol) {
       if (early.release < high) ambiguous = 1;
     }
     stream_next(s, from, &candidate);
+    if (kept && (int64_t)(candidate.air - m.flush_keep_air[s]) > 0) continue;
     if (!found || candidate.release < symbol->release) *symbol = candidate;
     found = 1;
   }

@@ -20,6 +20,10 @@ extern "C" {
 #define CQM_CREDIT_DELAY 8192u
 #define CQM_CREDIT_TIMEOUT 65536u
 #define CQM_T_PROC 2560u
+#define CQM_FLUSH_KEEP 514u          /* symbols released up to W + LEAD + 2 */
+#define CQM_FLUSH_CREDIT_DELAY 16384u
+#define CQM_FLUSH_DONE_BOUND 12288u
+#define CQM_FLUSH_MARGIN 1024u       /* messages of a flushed stream ending this close to W may count either way */
 
 /* SIZES */
 #define CQM_ENTRIES 16
@@ -95,7 +99,8 @@ enum {
   CQM_IRQ_REL_MISS,
   CQM_IRQ_WIN_REFUSED,
   CQM_IRQ_WIN_SWITCH,
-  CQM_IRQ_ABORT
+  CQM_IRQ_ABORT,
+  CQM_IRQ_FLUSH_DONE
 };
 
 /* REGISTERS */
@@ -126,6 +131,7 @@ enum {
 #define CQM_REG_TIME_STEP_HI 0x008C
 #define CQM_REG_BUF_STATUS 0x0090
 #define CQM_REG_UL_BUF_STATUS 0x0094
+#define CQM_REG_DL_FLUSH 0x0098
 #define CQM_REG_MAC_SA_LO 0x00A0
 #define CQM_REG_MAC_SA_HI 0x00A4
 #define CQM_REG_UL_DA_LO 0x00A8
