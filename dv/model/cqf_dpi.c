@@ -433,6 +433,17 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
             slverr ? ", pslverr" : "");
   if (slverr != expect.slverr)
     report("%s 0x%04x: pslverr %d", write ? "write" : "read", (unsigned)address, slverr);
+
+  /* Reads that the scenario itself expects something of */
+  if (!write && c->flags == APB_MODEL_NONZERO && (!expect.exact || !(expect.value & c->strobe)))
+    report("scenario expects the model to predict read 0x%04x with a bit of 0x%08x set, model 0x%08x%s",
+           (unsigned)address, c->strobe, expect.value, expect.exact ? "" : " (not exact)");
+  if (!write && c->flags == APB_BITS_SET && ((uint32_t)rdata & c->strobe) != c->strobe)
+    report("read 0x%04x at cycle %lld: 0x%08x, expected bits 0x%08x set", (unsigned)address, cycle,
+           (uint32_t)rdata, c->strobe);
+  if (!write && c->flags == APB_BITS_CLEAR && ((uint32_t)rdata & c->strobe) != 0)
+    report("read 0x%04x at cycle %lld: 0x%08x, expected bits 0x%08x clear", (unsigned)address, cycle,
+           (uint32_t)rdata, c->strobe);
   if (!write && cut_reads_left && (address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_OVERFLOW) ||
                                    address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_ABORT)))
     return cut_read((uint32_t)address, (uint32_t)rdata, cycle) + errors - before;
@@ -467,10 +478,13 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
 
 /* DPI: INTERRUPT PIN */
 int cqf_irq_seen(long long cycle, int level) {
+  const command_t *c = &commands[command_next - 1];
   int expect = cqm_irq((uint64_t)(cycle + timeline.base));
-  if (level == expect) return 0;
-  report("irq %d at cycle %lld, expected %d", level, cycle, expect);
-  return 1;
+  int before = errors;
+  if (c->kind == CMD_IRQ && (int)c->data != expect)
+    report("scenario expects irq %d at cycle %lld, model %d", (int)c->data, cycle, expect);
+  if (level != expect) report("irq %d at cycle %lld, expected %d", level, cycle, expect);
+  return errors - before;
 }
 
 /* DPI: BEAMFORMER */

@@ -17,6 +17,9 @@ enum { RESET_RADIO = 1, RESET_MAC = 2 };
 /* Reads compare with the model unless told otherwise */
 #define APB_CHECK 0
 #define APB_IGNORE_DATA 1
+#define APB_MODEL_NONZERO 2 /* also the model's exact value has a bit of the read's strobe set */
+#define APB_BITS_SET 3      /* also the design returns every bit of the strobe set */
+#define APB_BITS_CLEAR 4    /* also the design returns every bit of the strobe clear */
 
 typedef struct {
   int kind;
