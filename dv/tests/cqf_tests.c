@@ -2043,5 +2043,6 @@ int run_scenario(const char *name) {
       return 1;
     }
   }
-  return run_ul_scenario(name) || run_scenario_dl(name) || run_dm_scenario(name) || run_scenario_cov(name);
+  return run_ul_scenario(name) || run_scenario_dl(name) || run_dm_scenario(name) || run_scenario_cov(name) ||
+         run_scenario_csr(name);
 }

@@ -34,5 +34,6 @@ uint64_t symbol_offset(int mu, int n);
 int run_ul_scenario(const char *name);
 int run_dm_scenario(const char *name);
 int run_scenario_cov(const char *name);
+int run_scenario_csr(const char *name);
 
 #endif
