@@ -27,7 +27,8 @@ grep -v '^#' "$list" | awk 'NF >= 2' | xargs -P "${JOBS:-4}" -L 1 sh -c '
   timeout '"${TEST_TIMEOUT:-1800}"' '"$build"'/obj/Vtb +test=$test +seed=$seed +pcap=$out.pcap \
     +verilator+seed+$seed +verilator+rand+reset+2 +verilator+error+limit+1000000 \
     +verilator+coverage+file+$out.dat >$out.log 2>&1
-  if grep -q "^test $test passed" $out.log; then echo "PASS $test $seed"; else echo "FAIL $test $seed"; fi' |
+  if grep -q "^test $test passed" $out.log && ! grep -q "%Error" $out.log; then echo "PASS $test $seed"
+  else echo "FAIL $test $seed"; fi' |
   tee "$build/results.txt"
 
 # A failed run fails the target unless its test is a known issue

@@ -33,6 +33,8 @@ fi
 
 status=${status:-0}
 grep -q "^test $test passed" "$build/$test.log" || status=1
+# a bound checker's assertion that fails below the error limit does not stop the run
+grep -q "%Error" "$build/$test.log" && status=1
 tail -n 3 "$build/$test.log"
 python3 "$root/dv/scripts/check_pcap.py" "$build/$test.pcap" || status=1
 python3 "$root/dv/scripts/check_pcap.py" "$build/$test.pcap.tx.pcap" || status=1
