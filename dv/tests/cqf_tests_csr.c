@@ -638,8 +638,9 @@ static void test_dl_flush(void) {
   commit_windows(sc.pps_cycle + 400, windows);
   cmd_write(sc.pps_cycle + 600, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_FLUSH_DONE);
 
-  /* Every stream, every symbol of four slots. Flushed streams send their data early. */
-  for (int k = 0; k < FLUSH_SLOTS; k++) {
+  /* Every stream, every symbol of four slots from the first switched one. Flushed streams send their data
+     early. */
+  for (int k = 1; k <= FLUSH_SLOTS; k++) {
     int late_position = 0, early_position = 0;
     for (int n = 0; n < FLUSH_STREAMS; n++) {
       int early = n == flushed || n == second;
@@ -720,7 +721,7 @@ static void test_dl_flush(void) {
   }
 
   /* Every credit returned or timed out, and every counter */
-  uint64_t end = air_at(0, 1, FLUSH_SLOTS / 2, 0, 0);
+  uint64_t end = air_at(0, 1, (FLUSH_SLOTS + 1) / 2, (FLUSH_SLOTS + 1) % 2, 0);
   finish(end + 10000);
   cmd_apb(tb_cycle_of(end + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT) + 60000, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF,
           APB_BITS_CLEAR);
