@@ -1060,8 +1060,9 @@ static void test_mixed_150(void) {
   qam_scale = 1500;
   setup(&s, 0, SETUP_CYCLE);
   cmd_write(SETUP_CYCLE + 10, CQM_REG_EAXC_DL, entry_value(EAXC_ID, 7, 1));
+  /* setup has enabled stream mu 1 already, with its latency */
   for (int mu = 0; mu < 3; mu++) {
-    cmd_write(SETUP_CYCLE + 11 + 2 * mu, CQM_REG_LATENCY_DL + 4 * mu, latency[mu]);
+    if (mu != s.mu) cmd_write(SETUP_CYCLE + 11 + 2 * mu, CQM_REG_LATENCY_DL + 4 * mu, latency[mu]);
     cmd_write(SETUP_CYCLE + 12 + 2 * mu, CQM_REG_STREAM_DL + 4 * mu, 50u | 1u << 31);
   }
   commit_default_windows(sc.pps_cycle + 400);
