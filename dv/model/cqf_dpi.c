@@ -455,7 +455,7 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   }
   if (!write && (uint32_t)address == CQM_REG_IRQ_STATUS && sc.overflow_possible) {
     uint32_t open_bits = 1u << CQM_IRQ_OVERFLOW | 1u << CQM_IRQ_ABORT;
-    loose.irq_status = (uint32_t)rdata;
+    loose.irq_status |= (uint32_t)rdata; /* a bit once seen set was raised, whatever clears follow */
     loose.irq_seen = 1;
     if (((uint32_t)rdata ^ expect.value) & ~open_bits)
       report("read IRQ_STATUS expected 0x%08x outside the overflow bits, got 0x%08x", expect.value,
