@@ -50,7 +50,7 @@ First review
      - medium
      - A row stops being live when rel seals its slot's last symbol, which
        does not depend on the window set.
-     - ``win_switch``
+     - ``win_switch``, ``win_switch_late``
    * - Admission on exhaustion depends on beamformer backpressure, which the
        model cannot see.
      - medium

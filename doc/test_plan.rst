@@ -114,6 +114,213 @@ Top-level tests
        UL C-plane messages are checked by their ``ONTIME``, ``EARLY`` and
        ``LATE`` counters only.
 
+Registers, interrupts and the flush
+-----------------------------------
+
+These tests drive the register port, the interrupts and the downlink flush
+at the top level with the same models. Where a check could pass with the
+model and the design agreeing on nothing, the read carries an expectation
+of its own: a bit that the model must predict set, or bits that the design
+must return set or clear. Every ``irq`` check also compares the level the
+test planned with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``reg_map``
+     - the reset value of every register and counter, write and read-back
+       of every read-write register with all ones, zero and two
+       alternating patterns, legal and refused values of the indexed
+       registers (reserved bits, stream codes with mu = 3, ``DEF_MU``
+       outside ``MU_MASK``, ``NUM_PRB`` 0 and 274, ``UL_MTU`` 255 and
+       9,001), reads and writes of every read-only register and of unmapped
+       addresses between and after them, partial strobes on read-write,
+       read-only, W1C and unmapped addresses, and every register again
+   * - ``reset_access``
+     - an access starting 0 to 3 cycles after each reset ends
+       (``clk_radio`` alone, ``clk_mac`` alone, both): reads, a write, a
+       counter read, a read-only write and a partial strobe, with at most 3
+       wait cycles after a radio reset and none after a MAC reset
+   * - ``irq_causes``
+     - ``IRQ_WIN_SWITCH``, ``IRQ_WIN_REFUSED``, ``IRQ_ABORT``,
+       ``IRQ_TIME_STEP`` and ``IRQ_REL_MISS`` (a step forward over a
+       release) on one stream. Each is read set, ``irq`` is checked with
+       its enable clear, set, masked and set again, and the bit is cleared
+       by writing 1
+   * - ``irq_exhaust``, ``irq_overflow``
+     - the same for ``IRQ_EXHAUST`` on the traffic of ``exhaust``, and for
+       ``IRQ_OVERFLOW`` and ``IRQ_ABORT`` after ``overflow_read``, whose
+       cuts the model cannot place, so the test holds the bits to their
+       cause itself
+   * - ``irq_same_cycle``
+     - ``IRQ_TIME_STEP`` is set 3 cycles after the pulse, and clears whose
+       access phase is 2, 3 and 4 cycles after it leave the bit set, set
+       and clear
+   * - ``dl_flush``
+     - six 273-PRB streams at 30 kHz in 9-bit BFP, three sections per
+       message, with one stream's data sent 90 us ahead. That stream is
+       disabled under traffic 300 cycles before a release, which must go
+       out in full while no later symbol does. Its messages after the write
+       find no section, an on-time C-plane message counts ``CORRUPT``,
+       ``BUSY`` is read set, the guarded writes are refused, ``BUF_STATUS``
+       is read before the flush credit is due, after it and once every
+       credit has timed out (then 0), ``IRQ_FLUSH_DONE`` is checked as
+       above, and the stream is enabled again with a new latency. Seed 2
+       also disables a second stream by its ``EAXC_DL`` enable while
+       ``BUSY`` is set
+   * - ``win_switch_late``
+     - a switch to a set whose late edge is 1,000 cycles later and whose
+       early edge is 2,000 cycles later, with local time stepped to just
+       before the boundary. Three U-plane frames sent back to back from the
+       cycle before the boundary are late, on time and late (seed 1), or two
+       C-plane frames late and on time (seed 2), so the first is judged by
+       the set in force at its SOF although it ends under the new one. The
+       rest of the slot arrives on the new late edge, after the old one,
+       and must be released, and the next slot tests both early edges
+   * - ``seq_planes``
+     - SEQ_ID of the DL and UL C-planes on two DU_ports: duplicates, gaps,
+       reordering, values far behind and missing values
+
+Counters
+~~~~~~~~
+
+The table gives, for every counter kind of each plane and every global
+counter, the tests whose traffic the model counts it in, from the model's
+counter lines at the end of one run of each test (``win_edges`` is left
+out, because its run did not finish in the time allowed). The counters
+that no test provokes are those that the specification puts out of a
+test's reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Provoked by
+   * - DL C-plane ``ONTIME``
+     - ``abort``, ``buf_time``, ``carrier_273``, ``cmsg_errors`` and 31 more
+   * - DL C-plane ``EARLY``
+     - ``cp_window``, ``csections``, ``dl_random``, ``seq_planes``
+   * - DL C-plane ``LATE``
+     - ``cp_late_abort``, ``cp_window``, ``csections``, ``dl_random`` and 1 more
+   * - DL C-plane ``CORRUPT``
+     - ``cmsg_errors``, ``cp_late_abort``, ``csections``, ``dl_flush`` and 2 more
+   * - DL C-plane ``DUPLICATE``
+     - ``cmsg_errors``, ``dl_random``, ``seq_id``, ``seq_planes``
+   * - DL C-plane ``MISSING``
+     - ``cmsg_errors``, ``seq_planes``
+   * - DL C-plane ``REORDER``
+     - ``cmsg_errors``, ``seq_planes``
+   * - DL C-plane ``EXTENSION``
+     - ``csections``, ``dl_random``, ``sections``
+   * - DL U-plane ``ONTIME``
+     - ``abort``, ``buf_time``, ``carrier_273``, ``cmsg_errors`` and 32 more
+   * - DL U-plane ``EARLY``
+     - ``dl_random``, ``frame_wrap``, ``up_window``, ``win_switch`` and 1 more
+   * - DL U-plane ``LATE``
+     - ``dl_random``, ``frame_wrap``, ``reset_edges``, ``up_window`` and 2 more
+   * - DL U-plane ``CORRUPT``
+     - ``cmsg_errors``, ``dl_random``, ``filters``
+   * - DL U-plane ``DUPLICATE``
+     - ``dl_random``, ``reset_edges``, ``seq_id``
+   * - DL U-plane ``MISSING``
+     - ``dl_flush``, ``seq_id``
+   * - DL U-plane ``REORDER``
+     - ``cmsg_errors``, ``seq_id``
+   * - DL U-plane ``EXTENSION``
+     - none: U-plane messages carry no extensions
+   * - UL C-plane ``ONTIME``
+     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 9 more
+   * - UL C-plane ``EARLY``
+     - ``seq_planes``, ``ul_cp_window``
+   * - UL C-plane ``LATE``
+     - ``ul_cp_window``, ``ul_resets``
+   * - UL C-plane ``CORRUPT``
+     - ``cmsg_errors``, ``ul_capture_errors``
+   * - UL C-plane ``DUPLICATE``
+     - ``cmsg_errors``, ``seq_planes``
+   * - UL C-plane ``MISSING``
+     - ``cmsg_errors``, ``seq_planes``
+   * - UL C-plane ``REORDER``
+     - ``cmsg_errors``, ``seq_planes``
+   * - UL C-plane ``EXTENSION``
+     - ``ul_capture_errors``
+   * - UL C-plane ``UL_SENT``
+     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 9 more
+   * - UL C-plane ``UL_LATE``
+     - ``ul_edf``, ``ul_ta3``
+   * - ``FILTER_DA``
+     - ``filters``, ``resets``
+   * - ``FILTER_VLAN``
+     - ``filters``
+   * - ``FILTER_ETYPE``
+     - ``filters``
+   * - ``ECPRI_HDR``
+     - ``filters``
+   * - ``ECPRI_TYPE``
+     - ``filters``
+   * - ``UNKNOWN_EAXC``
+     - ``csections``, ``dl_flush``, ``filters``
+   * - ``ABORT``
+     - ``abort``, ``cp_late_abort``, ``dl_random``, ``irq_causes``
+   * - ``OVERFLOW``
+     - ``overflow``, ``overflow_read``, ``irq_overflow``, read from the design because the model does not place the cuts
+   * - ``LENGTH``
+     - ``csections``, ``filters``
+   * - ``DELAY_DROP``
+     - ``dm_busy``, ``dm_errors``, ``filters``
+   * - ``DL_EXHAUST``
+     - ``exhaust``, ``irq_overflow``, ``overflow``, ``overflow_read``
+   * - ``DL_DESC``
+     - ``cmsg_errors``
+   * - ``CTX_BUSY``
+     - none: the window limits rule it out
+   * - ``CTX_SEALED``
+     - none: an on-time message never meets it, and a message a flush meets may count it or not
+   * - ``ROW_FULL``
+     - ``cp_burst``, ``ul_capture_errors``
+   * - ``ROW_OVERLAP``
+     - ``dl_random``, ``rows``, ``ul_capture_errors``
+   * - ``ROW_STALE``
+     - ``ul_row_stale``
+   * - ``UP_NOMATCH``
+     - ``abort``, ``cp_late_abort``, ``cp_window``, ``csections`` and 6 more
+   * - ``UP_RANGE``
+     - ``cmsg_errors``, ``dl_random``, ``up_before_cp``
+   * - ``REL_LATE``
+     - ``dl_16_entries``, ``dl_random``, ``irq_overflow``, ``mixed_150`` and 2 more
+   * - ``REL_MISSED``
+     - ``irq_causes``, ``irq_overflow``, ``overflow``, ``overflow_read``
+   * - ``TIME_STEP``
+     - ``dm_late_launch``, ``irq_causes``, ``irq_same_cycle``, ``tod_step`` and 2 more
+   * - ``UP_DIR``
+     - ``csections``, ``filters``
+   * - ``UL_SECTION``
+     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 9 more
+   * - ``UP_DUP_PRB``
+     - ``dl_random``, ``overlap``
+   * - ``SEQ_SUBSEQ``
+     - ``filters``
+   * - ``UL_CAP_DROP``
+     - ``ul_capture_errors``, ``ul_stream_reenable``
+   * - ``UL_CAP_ORDER``
+     - ``ul_capture_errors``
+   * - ``UL_EXHAUST``
+     - none: the model does not predict capture refusals
+   * - ``TX_LOST``
+     - ``dm_late_launch``, ``ul_backpressure``
+   * - ``TX_TS_UNKNOWN``
+     - ``ul_backpressure``
+   * - ``DM_RX``
+     - ``dm_busy``, ``dm_errors``, ``dm_generation``, ``dm_initiator`` and 4 more
+   * - ``DM_TX``
+     - ``dm_busy``, ``dm_errors``, ``dm_generation``, ``dm_initiator`` and 5 more
+   * - ``DM_UNMATCHED``
+     - ``dm_errors``, ``dm_late_launch``
+
 Uplink tests
 ------------
 
@@ -272,7 +479,6 @@ Planned
 These cases are in the plan and not yet written, because the part they
 test is not built or the test is still to come:
 
-- disabling a downlink stream under traffic and enabling it again;
 - the capture buffer filled to refusal (``UL_EXHAUST``), which the model
   does not predict;
 - delay measurement with lost egress timestamps, with resets and beside
