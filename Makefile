@@ -39,8 +39,6 @@ test-unit: test-model
 # self-tests of the compression and uplink packet models, and the register header against the specification
 test-model:
 	mkdir -p $(BUILD)/model
-	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Isw dv/model/cqf_regs_check.c -o $(BUILD)/model/cqf_regs_check
-	$(BUILD)/model/cqf_regs_check
 	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model dv/model/cqf_bfp.c dv/model/cqf_bfp_check.c \
 	  -o $(BUILD)/model/cqf_bfp_check
 	$(BUILD)/model/cqf_bfp_check
@@ -54,6 +52,8 @@ test-model:
 	  -o $(BUILD)/model/cqf_model_dm_check
 	$(BUILD)/model/cqf_model_dm_check $(BUILD)/model/cqf_model_dm_check.pcap
 	python3 dv/scripts/check_pcap.py $(BUILD)/model/cqf_model_dm_check.pcap
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Isw dv/model/cqf_regs_check.c -o $(BUILD)/model/cqf_regs_check
+	$(BUILD)/model/cqf_regs_check
 
 test-top:
 	dv/scripts/run_all.sh dv/tests/tests.list

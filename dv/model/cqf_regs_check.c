@@ -13,6 +13,8 @@ static void expect(const char *name, unsigned long header, unsigned long specifi
 
 #define SAME(macro, value) expect(#macro, (unsigned long)(macro), (unsigned long)(value))
 
+#define MISSING(macro) (checked++, failures++, printf("FAIL %s: not in the header\n", #macro))
+
 /* OFFSETS */
 static void offsets(void) {
   SAME(CQF_ID, 0x0000);
@@ -42,6 +44,11 @@ static void offsets(void) {
   SAME(CQF_TIME_STEP_HI, 0x008C);
   SAME(CQF_BUF_STATUS, 0x0090);
   SAME(CQF_UL_BUF_STATUS, 0x0094);
+#ifdef CQF_DL_FLUSH
+  SAME(CQF_DL_FLUSH, 0x0098);
+#else
+  MISSING(CQF_DL_FLUSH);
+#endif
   SAME(CQF_MAC_SA_LO, 0x00A0);
   SAME(CQF_MAC_SA_HI, 0x00A4);
   SAME(CQF_UL_DA_LO, 0x00A8);
@@ -145,6 +152,11 @@ static void fields(void) {
   SAME(CQF_STREAM_NUM_PRB_MASK, 0x1FF);
   SAME(CQF_STREAM_EN, 1u << 31);
   SAME(CQF_LATENCY_MASK, 0xFFFFF);
+#ifdef CQF_DL_FLUSH_BUSY
+  SAME(CQF_DL_FLUSH_BUSY, 1u << 0);
+#else
+  MISSING(CQF_DL_FLUSH_BUSY);
+#endif
 }
 
 /* INTERRUPTS */
@@ -153,12 +165,13 @@ static void interrupts(void) {
                                       "IRQ_WIN_REFUSED", "IRQ_WIN_SWITCH", "IRQ_ABORT"};
   const unsigned long header[] = {CQF_IRQ_TIME_STEP,   CQF_IRQ_EXHAUST,    CQF_IRQ_OVERFLOW, CQF_IRQ_REL_MISS,
                                   CQF_IRQ_WIN_REFUSED, CQF_IRQ_WIN_SWITCH, CQF_IRQ_ABORT};
-  unsigned long all = 0;
-  for (unsigned bit = 0; bit < sizeof(header) / sizeof(header[0]); bit++) {
-    expect(names[bit], header[bit], 1ul << bit);
-    all |= 1ul << bit;
-  }
-  SAME(CQF_IRQ_ALL, all);
+  for (unsigned bit = 0; bit < sizeof(header) / sizeof(header[0]); bit++) expect(names[bit], header[bit], 1ul << bit);
+#ifdef CQF_IRQ_FLUSH_DONE
+  SAME(CQF_IRQ_FLUSH_DONE, 1u << 7);
+#else
+  MISSING(CQF_IRQ_FLUSH_DONE);
+#endif
+  SAME(CQF_IRQ_ALL, 0xFF);
 }
 
 /* COUNTERS */
