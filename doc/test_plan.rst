@@ -201,7 +201,7 @@ test's reach.
    * - Counter
      - Provoked by
    * - DL C-plane ``ONTIME``
-     - ``abort``, ``buf_time``, ``carrier_273``, ``cmsg_errors`` and 31 more
+     - ``abort``, ``buf_time``, ``carrier_273``, ``cmsg_errors`` and 32 more
    * - DL C-plane ``EARLY``
      - ``cp_window``, ``csections``, ``dl_random``, ``seq_planes``
    * - DL C-plane ``LATE``
@@ -217,7 +217,7 @@ test's reach.
    * - DL C-plane ``EXTENSION``
      - ``csections``, ``dl_random``, ``sections``
    * - DL U-plane ``ONTIME``
-     - ``abort``, ``buf_time``, ``carrier_273``, ``cmsg_errors`` and 32 more
+     - ``abort``, ``buf_time``, ``carrier_273``, ``cmsg_errors`` and 33 more
    * - DL U-plane ``EARLY``
      - ``dl_random``, ``frame_wrap``, ``up_window``, ``win_switch`` and 1 more
    * - DL U-plane ``LATE``
@@ -233,7 +233,7 @@ test's reach.
    * - DL U-plane ``EXTENSION``
      - none: U-plane messages carry no extensions
    * - UL C-plane ``ONTIME``
-     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 9 more
+     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 10 more
    * - UL C-plane ``EARLY``
      - ``seq_planes``, ``ul_cp_window``
    * - UL C-plane ``LATE``
@@ -249,7 +249,7 @@ test's reach.
    * - UL C-plane ``EXTENSION``
      - ``ul_capture_errors``
    * - UL C-plane ``UL_SENT``
-     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 9 more
+     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 10 more
    * - UL C-plane ``UL_LATE``
      - ``ul_edf``, ``ul_ta3``
    * - ``FILTER_DA``
@@ -273,7 +273,7 @@ test's reach.
    * - ``DELAY_DROP``
      - ``dm_busy``, ``dm_errors``, ``filters``
    * - ``DL_EXHAUST``
-     - ``exhaust``, ``irq_overflow``, ``overflow``, ``overflow_read``
+     - ``exhaust``, ``irq_exhaust``, ``irq_overflow``, ``overflow`` and 1 more
    * - ``DL_DESC``
      - ``cmsg_errors``
    * - ``CTX_BUSY``
@@ -299,7 +299,7 @@ test's reach.
    * - ``UP_DIR``
      - ``csections``, ``filters``
    * - ``UL_SECTION``
-     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 9 more
+     - ``ul_backpressure``, ``ul_capture_errors``, ``ul_cp_window``, ``ul_edf`` and 10 more
    * - ``UP_DUP_PRB``
      - ``dl_random``, ``overlap``
    * - ``SEQ_SUBSEQ``
@@ -311,9 +311,9 @@ test's reach.
    * - ``UL_EXHAUST``
      - none: the model does not predict capture refusals
    * - ``TX_LOST``
-     - ``dm_late_launch``, ``ul_backpressure``
+     - ``dm_late_launch``, ``ul_backpressure``, ``ul_ts_stale``
    * - ``TX_TS_UNKNOWN``
-     - ``ul_backpressure``
+     - ``ul_backpressure``, ``ul_ts_stale``
    * - ``DM_RX``
      - ``dm_busy``, ``dm_errors``, ``dm_generation``, ``dm_initiator`` and 4 more
    * - ``DM_TX``
