@@ -72,7 +72,10 @@ module cqf_buf_chk #(
     input logic [ 11:0] credq_count,
     input logic         credq_head_valid,
     input logic [ 31:0] credit_due,
+    input logic [ 31:0] flush_due,
     input logic         apply_cred,
+    input logic         pop_seal,
+    input logic         pop_flush,
     input logic         at_open,
     input logic [ 31:0] cmd_time
 );
@@ -181,12 +184,21 @@ module cqf_buf_chk #(
   logic        overdue;
   logic        head_overdue;
   always_ff @(posedge clk) time_prev <= time_now_lo;
-  assign judged       = at_open && late_by(cmd_time, credit_due, 32'd0);
-  assign overdue      = late_by(time_prev, credit_due, MARGIN);
-  assign head_overdue = credq_head_valid && late_by(time_now_lo, credit_due, MARGIN);
+  logic        flush_judged;
+  logic        flush_overdue;
+  assign judged        = at_open && late_by(cmd_time, credit_due, 32'd0);
+  assign overdue       = late_by(time_prev, credit_due, MARGIN);
+  assign head_overdue  = credq_head_valid && late_by(time_now_lo, credit_due, MARGIN);
+  assign flush_judged  = at_open && late_by(cmd_time, flush_due, 32'd0);
+  assign flush_overdue = late_by(time_prev, flush_due, MARGIN);
 
+  // Seal credits and flush credits leave their own queues, each by its own due cycle.
   a_credit_due :
-  assert property (apply_cred |-> judged || overdue);
+  assert property (pop_seal |-> judged || overdue);
+  a_flush_credit_due :
+  assert property (pop_flush |-> flush_judged || flush_overdue);
+  a_credit_one_queue :
+  assert property (apply_cred == (pop_seal || pop_flush));
   a_credit_overdue :
   assert property (head_overdue && !apply_cred ##1 head_overdue |-> ##[0:1] apply_cred);
   // The late return is only safe while every open is judged within the margin.
@@ -401,7 +413,10 @@ bind cqf_buf cqf_buf_chk #(
     .credq_count     (u_admit.credq_count),
     .credq_head_valid(u_admit.credq_head_valid),
     .credit_due      (u_admit.credit_due),
+    .flush_due       (u_admit.flush_due),
     .apply_cred      (apply_cred),
+    .pop_seal        (u_admit.pop_seal),
+    .pop_flush       (u_admit.pop_flush),
     .at_open         (at_open),
     .cmd_time        (cmd_time)
 );
