@@ -428,6 +428,15 @@ downstream latency of an enabled downlink stream:
 
 With no enabled downlink stream, ``mu_max`` and ``L_max`` are 0.
 
+The same limits hold for a stream when it is enabled. A write that enables
+a downlink stream (see Registers) completes with ``pslverr`` and changes
+nothing if the stream's ``LATENCY`` or numerology breaks a limit of the
+active set, or of the pending set while ``WIN_CTRL.PENDING`` is set. The
+active set is checked only once a set has taken effect, because before
+that the first commit checks every enabled stream. An enabling write in the
+100 cycles after a commit, while the set is still being checked, is
+refused, so tests keep enabling writes 100 cycles clear of a commit.
+
 Downlink C-plane
 ----------------
 
@@ -564,7 +573,9 @@ order, each as of its message's arrival time ``a``:
   the fragment's exceed the totals (``DL_EXHAUST``, which raises
   ``IRQ_EXHAUST``).
 - A refused fragment is dropped whole and nothing is overwritten. An
-  admitted fragment whose message ends bad returns its blocks at once.
+  admitted fragment whose message ends bad returns its blocks at once,
+  unless its stream was disabled before the message ended (see Disabling
+  a stream).
 
 A flush returns the blocks of a disabled stream as a credit of the same
 kind (see Disabling a stream).
@@ -652,9 +663,18 @@ are released in full as usual, and their blocks come back with their own
 credits. No later symbol of ``s`` is released, and none of them counts
 ``REL_MISSED`` or ``REL_LATE``. The blocks and descriptors of every context
 of ``s`` that is not released, and of the fragments of ``s`` still
-arriving, come back as one credit due at ``W + 16,384``, under the credit
-rules of Buffer admission. The streams disabled by one write share one
-credit. The due time is later than that of a released symbol because the
+arriving, come back as one credit under the credit rules of Buffer
+admission. A fragment of ``s`` whose message ends after ``W`` comes back
+with this credit whether the message ends good or bad, and nothing of it
+is returned at the message's end. The streams disabled by one write share
+one credit.
+
+The flush credit of a write at ``W`` is due at ``W + 16,384``, or at the
+due time of the previous flush credit if that is later, so flush credits
+fall due in the order of their writes even across a backward step. Due
+times are compared as signed differences of their low 32 bits, and the
+previous due time is compared only until local time is 65,536 cycles past
+it. The due time is later than that of a released symbol because the
 flush of a context waits for the release unit to seal the symbols of ``s``
 it keeps, which can take up to the beamformer limit below. The block holds
 at most 64 flush credits that have not been returned, and tests stay below
@@ -669,6 +689,10 @@ symbol's last beat is accepted by the beamformer within 7,680 cycles of its
 release cycle. While ``BUSY`` is set, a stream cannot be enabled (see
 Registers). A stream enabled after the flush starts by the start rule
 above.
+
+A flush holds up no message of another stream. It works in cycles that the
+buffer and the U-plane unit have free, so a disable under line-rate
+traffic causes no ``OVERFLOW``.
 
 Uplink C-plane
 --------------
@@ -1264,12 +1288,21 @@ The downlink stream registers are also guarded, and each of these writes
 completes with ``pslverr`` and changes nothing:
 
 - a write to ``LATENCY_DL[s]`` while the enable of ``STREAM_DL[s]`` is set;
-- a write to ``STREAM_DL[s]`` with the enable set, while its enable is
-  set, that changes ``NUM_PRB``;
+- a write to ``STREAM_DL[s]`` that changes ``NUM_PRB`` while ``s`` is
+  enabled or ``DL_FLUSH.BUSY`` is set;
 - while ``DL_FLUSH.BUSY`` is set, a write to a ``STREAM_DL`` or
-  ``EAXC_DL`` register with its enable bit set.
+  ``EAXC_DL`` register that enables a stream;
+- a write that enables a stream whose latency or numerology breaks a limit
+  of the window sets (see Window sets).
 
-A stream's latency is therefore written before it is enabled.
+A write enables a stream ``s`` when ``s`` is not enabled before it and is
+after it, that is, when it leaves the enable of ``STREAM_DL[s]``, the
+enable of the ``EAXC_DL`` entry and the entry's ``MU_MASK`` bit of ``s``
+all set where one of them was clear. Other writes to these registers, such
+as one that only clears a ``MU_MASK`` bit or changes ``STATIC_COMP`` of an
+enabled entry, are not refused by these rules. A stream's latency is
+therefore written before it is enabled, and a symbol that is released
+always has the ``NUM_PRB`` that was in force when it was sealed.
 
 Counters
 --------
