@@ -80,9 +80,10 @@ module cqf_buf #(
   end
 
   // COMMAND QUEUE
-  // One request is taken per cycle, seal before free before end before open, and the
-  // engine applies them in that order. An end is taken only when every fragment before
-  // it has all its data, so it can never hold up a seal or free queued behind it.
+  // One request is taken per cycle, seal before free before end before open before a
+  // flush pass operation, and the engine applies them in that order. An end is taken
+  // only when every fragment before it has all its data, so it can never hold up a
+  // seal or free queued behind it.
   wire                 cmdq_in_ready;
   wire                 cmd_valid;
   wire [BUF_CMD_W-1:0] cmd_data;
@@ -101,22 +102,21 @@ module cqf_buf #(
   wire                 wd_idle;
 
   wire                 fl_req_valid;
-  wire [          5:0] fl_req_stream;
+  wire [    CTX_W-1:0] fl_req_ctx;
   wire                 accept_base = !init_q && cmdq_in_ready;
-  wire                 fl_req_ready = accept_base && !rd_seal_valid && !rd_free_valid;
   assign rd_seal_ready = accept_base;
   assign rd_free_ready = accept_base && !rd_seal_valid;
-  assign wr_end_ready  = accept_base && !rd_seal_valid && !rd_free_valid && !fl_req_valid &&
+  assign wr_end_ready  = accept_base && !rd_seal_valid && !rd_free_valid &&
                          (undecided_q == {(BUF_PEND_W + 1){1'b0}}) &&
                          (dat_ptr_q == adm_ptr_q) && wd_idle;
-  assign wr_open_ready = accept_base && !rd_seal_valid && !rd_free_valid && !fl_req_valid &&
-                         !wr_end_valid;
+  assign wr_open_ready = accept_base && !rd_seal_valid && !rd_free_valid && !wr_end_valid;
 
   wire take_seal = rd_seal_valid && rd_seal_ready;
   wire take_free = rd_free_valid && rd_free_ready;
-  wire take_flush = fl_req_valid && fl_req_ready;
   wire take_end = wr_end_valid && wr_end_ready;
   wire take_open = wr_open_valid && wr_open_ready;
+  wire fl_req_ready = accept_base && !rd_seal_valid && !rd_free_valid && !take_end && !take_open;
+  wire take_flush = fl_req_valid && fl_req_ready;
 
   reg [BUF_CMD_W-1:0] cmd_in;
   always @(*) begin
@@ -132,7 +132,7 @@ module cqf_buf #(
     end else if (take_flush) begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_FREE;
       cmd_in[BUF_CM_COMMIT] = 1'b1;
-      cmd_in[BUF_CM_CTX_LO+:CTX_W] = {fl_req_stream, 4'd0};
+      cmd_in[BUF_CM_CTX_LO+:CTX_W] = fl_req_ctx;
     end else if (take_end) begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_END;
       cmd_in[BUF_CM_COMMIT] = wr_end_commit;
@@ -204,7 +204,6 @@ module cqf_buf #(
   wire at_free = cmd_valid && (cmd_kind == BUF_CMD_FREE) && !cmd_commit;
   wire at_flush = cmd_valid && (cmd_kind == BUF_CMD_FREE) && cmd_commit;
   wire walk_busy;
-  reg [3:0] flush_sym_q;  // next context of the stream in a flush pass
 
   wire s0_free = !c1_q && !init_q;
   wire credit_judged = s0_free && at_open && credit_ready;
@@ -216,8 +215,7 @@ module cqf_buf #(
                ((at_open && credit_known) ||
                 (at_end) || (at_seal && !walk_busy) || at_free || at_flush);
 
-  wire [CTX_W-1:0] ctx_rd_addr = at_end ? pend_ctx[end_slot] :
-                                 (at_flush ? {cmd_ctx[CTX_W-1:4], flush_sym_q} : cmd_ctx);
+  wire [CTX_W-1:0] ctx_rd_addr = at_end ? pend_ctx[end_slot] : cmd_ctx;
 
   // CONTEXT RAM
   wire ctx_wr_en;
@@ -361,8 +359,7 @@ module cqf_buf #(
   // END AND COMMAND PROGRESS
   wire end_step = c1_end;
   wire end_last = end_step && (end_ptr_q + 1'b1 == adm_ptr_q);
-  wire flush_last = c1_flush && (flush_sym_q == 4'hF);
-  assign cmd_pop = c1_open || c1_seal || c1_free || flush_last || end_last || end_empty;
+  assign cmd_pop = c1_open || c1_seal || c1_free || c1_flush || end_last || end_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,14 +370,6 @@ module cqf_buf #(
       if (issue) begin
         c1_ctx_q <= ctx_rd_addr;
       end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_sym_q <= 4'd0;
-    end else if (c1_flush) begin
-      flush_sym_q <= flush_sym_q + 4'd1;
     end
   end
 
@@ -430,15 +419,14 @@ module cqf_buf #(
       .fl_time_lo     (time_now_lo),
       .fl_req_valid   (fl_req_valid),
       .fl_req_ready   (fl_req_ready),
-      .fl_req_stream  (fl_req_stream),
+      .fl_req_ctx     (fl_req_ctx),
       .fl_op_valid    (c1_flush),
       .fl_op_open     (flush_ok),
       .fl_op_held     (flush_held),
-      .fl_op_last     (flush_last),
       .fl_op_descs    (cx_cnt),
       .fl_op_blocks   (cx_res),
       .fl_freed       (free_ok),
-      .fl_freed_stream(c1_ctx_q[CTX_W-1:4]),
+      .fl_freed_ctx   (c1_ctx_q),
       .fl_credit_valid(fl_credit_valid),
       .fl_credit_ready(fl_credit_ready),
       .fl_credit_data (fl_credit_data),

@@ -7,18 +7,17 @@ module cqf_buf_flush (
     input  wire        fl_seal_valid,
     input  wire [ 5:0] fl_seal_stream,
     input  wire [31:0] fl_time_lo,
-    // passes through the command queue
+    // pass operations through the command queue
     output wire        fl_req_valid,
     input  wire        fl_req_ready,
-    output wire [ 5:0] fl_req_stream,
+    output wire [ 9:0] fl_req_ctx,
     input  wire        fl_op_valid,
     input  wire        fl_op_open,
     input  wire        fl_op_held,
-    input  wire        fl_op_last,
     input  wire [ 6:0] fl_op_descs,
     input  wire [12:0] fl_op_blocks,
     input  wire        fl_freed,
-    input  wire [ 5:0] fl_freed_stream,
+    input  wire [ 9:0] fl_freed_ctx,
     // credits to admission
     output wire        fl_credit_valid,
     input  wire        fl_credit_ready,
@@ -51,8 +50,40 @@ module cqf_buf_flush (
     end
   end
 
-  wire [         2:0] fall_mask = fall[{fall_entry, 2'b00}+:3];
-  wire [        31:0] fall_due = fl_time_lo + (BUF_FLUSH_CREDIT_CYC - 32'd1);
+  wire [ 2:0] fall_mask = fall[{fall_entry, 2'b00}+:3];
+
+  // DUE TIMES
+  // A credit is never due before the one queued ahead of it, because the admission
+  // only looks at the head. The previous due time is dropped once it is far in the
+  // past, where the modular compare would turn.
+  reg  [31:0] due_base_q;  // write cycle plus the credit delay
+  reg  [31:0] last_due_q;
+  reg         last_valid_q;
+  reg         last_past_q;
+  wire [31:0] due_ahead = last_due_q - due_base_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign and the high bits are used
+  wire [31:0] due_lag = fl_time_lo - last_due_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        keep_last = last_valid_q && !due_ahead[31] && (due_ahead != 32'd0);
+  wire [31:0] fall_due = keep_last ? last_due_q : due_base_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_base_q   <= 32'd0;
+      last_due_q   <= 32'd0;
+      last_valid_q <= 1'b0;
+      last_past_q  <= 1'b0;
+    end else begin
+      due_base_q  <= fl_time_lo + BUF_FLUSH_CREDIT_CYC;
+      last_past_q <= !(|fall) && !due_lag[31] && (due_lag[30:16] != 15'd0);
+      if (|fall) begin
+        last_due_q   <= fall_due;
+        last_valid_q <= 1'b1;
+      end else if (last_past_q) begin
+        last_valid_q <= 1'b0;
+      end
+    end
+  end
 
   wire                evq_valid;
   wire [BUF_EV_W-1:0] evq_data;
@@ -89,9 +120,13 @@ module cqf_buf_flush (
 
   // PASSES
   // A stream is passed over once the release unit has sealed every symbol it keeps,
-  // so the pass never frees a context that is still to be sealed.
+  // so the pass never frees a context that is still to be sealed. Each context is one
+  // request that the command queue takes in a cycle with no other request, and only
+  // one is out at a time, so a pass never holds up an open or end for more than one
+  // engine operation.
   reg [2:0] done_mask_q;  // numerologies of the head event already passed
-  reg pass_q;  // a pass is in the command queue or the engine
+  reg op_wait_q;  // a pass operation is in the command queue or the engine
+  reg [3:0] sym_q;  // next context of the stream
   reg [12:0] acc_blocks_q;
   reg [11:0] acc_descs_q;
   reg credit_wait_q;
@@ -106,12 +141,12 @@ module cqf_buf_flush (
 
   reg clear_q;  // the release unit has nothing left to seal for the stream
 
-  assign fl_req_valid  = evq_valid && !pass_q && !credit_wait_q && (todo != 3'd0) && clear_q;
-  assign fl_req_stream = todo_stream;
+  assign fl_req_valid = evq_valid && !op_wait_q && !credit_wait_q && (todo != 3'd0) && clear_q;
+  assign fl_req_ctx   = {todo_stream, sym_q};
 
   wire req_take = fl_req_valid && fl_req_ready;
-  wire pass_end = fl_op_valid && fl_op_last;
-  wire ev_passed = evq_valid && !pass_q && !credit_wait_q && (todo == 3'd0);
+  wire pass_end = fl_op_valid && (sym_q == 4'hF);
+  wire ev_passed = evq_valid && !op_wait_q && !credit_wait_q && (todo == 3'd0);
   wire credit_some = (acc_descs_q != 12'd0);
   wire credit_push = credit_wait_q && fl_credit_ready;
 
@@ -124,7 +159,7 @@ module cqf_buf_flush (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_q <= 1'b0;
-    end else if (req_take || evq_pop) begin
+    end else if (pass_end || evq_pop) begin
       clear_q <= 1'b0;
     end else begin
       clear_q <= evq_valid && (todo != 3'd0) && !rel_hold;
@@ -134,16 +169,20 @@ module cqf_buf_flush (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_mask_q   <= 3'd0;
-      pass_q        <= 1'b0;
+      op_wait_q     <= 1'b0;
+      sym_q         <= 4'd0;
       acc_blocks_q  <= 13'd0;
       acc_descs_q   <= 12'd0;
       credit_wait_q <= 1'b0;
     end else begin
       if (req_take) begin
-        pass_q <= 1'b1;
+        op_wait_q <= 1'b1;
+      end else if (fl_op_valid) begin
+        op_wait_q <= 1'b0;
+        sym_q     <= sym_q + 4'd1;
+      end
+      if (pass_end) begin
         done_mask_q[todo_mu] <= 1'b1;
-      end else if (pass_end) begin
-        pass_q <= 1'b0;
       end
       if (fl_op_valid && fl_op_open) begin
         acc_blocks_q <= acc_blocks_q + fl_op_blocks;
@@ -163,25 +202,24 @@ module cqf_buf_flush (
 
   // HELD CONTEXTS
   // A pass leaves the contexts that the release unit sealed before the disable, and
-  // the flush is done once every one of them has been freed.
-  reg  [NS-1:0] flushed_q;
-  reg  [   9:0] held_q;
-  reg  [   5:0] pass_stream_q;
-  wire          held_freed = fl_freed && flushed_q[fl_freed_stream];
-  wire          held_found = fl_op_valid && fl_op_held;
-  wire          idle = !evq_valid && !pass_q && (held_q == 10'd0);
+  // the flush is done once every one of them has been freed. Frees interleave with
+  // the pass, so only a free of a context that the pass has already visited counts.
+  reg [NS-1:0] flushed_q;
+  reg [9:0] held_q;
+  wire [5:0] freed_stream = fl_freed_ctx[9:4];
+  wire freed_visited = flushed_q[freed_stream] ||
+      ((freed_stream == todo_stream) && (fl_freed_ctx[3:0] < sym_q));
+  wire held_freed = fl_freed && freed_visited;
+  wire held_found = fl_op_valid && fl_op_held;
+  wire idle = !evq_valid && !op_wait_q && (held_q == 10'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flushed_q     <= {NS{1'b0}};
-      held_q        <= 10'd0;
-      pass_stream_q <= 6'd0;
+      flushed_q <= {NS{1'b0}};
+      held_q    <= 10'd0;
     end else begin
-      if (req_take) begin
-        pass_stream_q <= todo_stream;
-      end
-      if (fl_op_valid) begin
-        flushed_q[pass_stream_q] <= 1'b1;
+      if (pass_end) begin
+        flushed_q[todo_stream] <= 1'b1;
       end else if (idle) begin
         flushed_q <= {NS{1'b0}};
       end
