@@ -94,64 +94,53 @@ module cqf_upl_resolve (
   wire [UPL_BYTES_W-1:0] run_bytes = run_len_q * size_q;  // at most 273 x 49
 
   // FLUSH CLEAR
-  // The map entries of a disabled stream are cleared once no message is with the mover.
-  // Messages are held from the disable until the clear ends, so no end write meets it.
+  // The map entries of a disabled stream are marked stale when its enable falls and
+  // read as empty until the next message end writes them, so no message waits for a
+  // clear. A message whose stream falls while it is with the mover writes nothing.
   reg [CQF_NUM_STREAM-1:0] dl_en_q;
-  reg [CQF_NUM_STREAM-1:0] clear_pend_q;
-  reg clearing_q;
-  reg [CQF_STREAM_W-1:0] clear_stream_q;
-  reg [CQF_SYM_W-1:0] clear_sym_q;
-  reg [CQF_STREAM_W-1:0] clear_pick;
-  wire clear_hold = clearing_q || (|clear_pend_q);
-  wire                      clear_start = !clearing_q && (|clear_pend_q) && !open_q &&
-      (state_q == R_IDLE) && !sweeping_q;
-  integer s;
-
-  always @(*) begin
-    clear_pick = {CQF_STREAM_W{1'b0}};
-    for (s = CQF_NUM_STREAM - 1; s >= 0; s = s - 1) begin
-      if (clear_pend_q[s]) begin
-        clear_pick = s[CQF_STREAM_W-1:0];
-      end
-    end
-  end
+  reg [CQF_NUM_CTX-1:0] stale_q;
+  reg msg_fell_q;
+  wire [CQF_NUM_STREAM-1:0] fall = dl_en_q & ~stream_en;
+  wire msg_take = (state_q == R_IDLE) && rec_valid && rec_ready && (rec_type == UPL_REC_MSG);
+  wire [CQF_STREAM_W-1:0] rec_stream = rec_data[UPL_RM_CTX_LO+CQF_SYM_W+:CQF_STREAM_W];
+  wire [CQF_STREAM_W-1:0] msg_stream = ctx_q[CQF_CTX_W-1:CQF_SYM_W];
+  wire map_write = msg_done && msg_commit && ontime_q && !msg_fell_q && stream_en[msg_stream];
+  integer c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dl_en_q        <= {CQF_NUM_STREAM{1'b0}};
-      clear_pend_q   <= {CQF_NUM_STREAM{1'b0}};
-      clearing_q     <= 1'b0;
-      clear_stream_q <= {CQF_STREAM_W{1'b0}};
-      clear_sym_q    <= {CQF_SYM_W{1'b0}};
+      dl_en_q    <= {CQF_NUM_STREAM{1'b0}};
+      stale_q    <= {CQF_NUM_CTX{1'b0}};
+      msg_fell_q <= 1'b0;
     end else begin
       dl_en_q <= stream_en;
-      if (clear_start) begin
-        clearing_q     <= 1'b1;
-        clear_stream_q <= clear_pick;
-        clear_sym_q    <= {CQF_SYM_W{1'b0}};
-      end else if (clearing_q) begin
-        clear_sym_q <= clear_sym_q + 1'b1;
-        if (clear_sym_q == {CQF_SYM_W{1'b1}}) begin
-          clearing_q <= 1'b0;
+      if (msg_take) begin
+        msg_fell_q <= fall[rec_stream];
+      end else if (fall[msg_stream]) begin
+        msg_fell_q <= 1'b1;
+      end
+      for (c = 0; c < CQF_NUM_CTX; c = c + 1) begin
+        if (fall[c/16]) begin
+          stale_q[c] <= 1'b1;
+        end else if (map_write && (ctx_q == c[CQF_CTX_W-1:0])) begin
+          stale_q[c] <= 1'b0;
         end
       end
-      clear_pend_q <= (clear_pend_q & ~({{(CQF_NUM_STREAM - 1) {1'b0}}, clear_start} << clear_pick))
-          | (dl_en_q & ~stream_en);
     end
   end
 
-  assign flush_busy = clear_hold;
+  assign flush_busy = |fall;
 
   // OCCUPANCY RAM
   reg ram_wr_en;
   reg [CQF_CTX_W-1:0] ram_wr_addr;
   reg [UPL_OCC_W-1:0] ram_wr_data;
   wire ram_rd_en = (state_q == R_IDLE) && rec_valid && (rec_type == UPL_REC_MSG) && !open_q &&
-      !sweeping_q && !clear_hold;
+      !sweeping_q;
   wire [UPL_OCC_W-1:0] ram_rd_data;
 
-  // Reads come only between messages and writes only at a message end or during the clear, so one port
-  // serves both. Only on-time messages touch the map, and they wait for the clear to finish.
+  // Reads come only between messages and writes only at a message end or during the
+  // sweep after reset, so one port serves both.
   cqf_ram_sp #(
       .DEPTH (CQF_NUM_CTX),
       .WIDTH (UPL_OCC_W),
@@ -173,11 +162,7 @@ module cqf_upl_resolve (
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_q;
       ram_wr_data = {UPL_OCC_W{1'b0}};
-    end else if (clearing_q) begin
-      ram_wr_en   = 1'b1;
-      ram_wr_addr = {clear_stream_q, clear_sym_q};
-      ram_wr_data = {UPL_OCC_W{1'b0}};
-    end else if (msg_done && msg_commit && ontime_q) begin
+    end else if (map_write) begin
       ram_wr_en = 1'b1;
     end
   end
@@ -237,8 +222,7 @@ module cqf_upl_resolve (
       R_IDLE: begin
         if (rec_valid) begin
           case (rec_type)
-            UPL_REC_MSG:
-            rec_ready = !open_q && !clear_hold && !(sweeping_q && rec_data[UPL_RM_ONTIME]);
+            UPL_REC_MSG: rec_ready = !open_q && !(sweeping_q && rec_data[UPL_RM_ONTIME]);
             UPL_REC_SEC: begin
               rec_ready = !ontime_q || rsp_valid;
               rsp_ready = ontime_q && rec_data[UPL_RS_LOOKUP];
@@ -418,8 +402,8 @@ module cqf_upl_resolve (
   // PENDING AND STORED PRBS
   always @(posedge clk) begin
     if (state_q == R_READ) begin
-      taken_q   <= (ram_rd_data[UPL_MAP_W+:16] == tag_q) ? ram_rd_data[UPL_MAP_W-1:0]
-          : {UPL_MAP_W{1'b0}};
+      taken_q   <= ((ram_rd_data[UPL_MAP_W+:16] == tag_q) && !stale_q[ctx_q]) ?
+          ram_rd_data[UPL_MAP_W-1:0] : {UPL_MAP_W{1'b0}};
       pending_q <= {UPL_MAP_W{1'b0}};
     end else begin
       if (state_q == R_MASK && op_valid && op_ready) begin
