@@ -217,12 +217,37 @@ module cqf_csr (
     end
   end
 
-  // Enabling is refused during a flush, and an enabled stream keeps its latency and size.
-  wire wr_enable = pwdata[CQF_STREAM_F_EN];
-  wire stream_guard_bad = wr_enable &&
-      (flush_busy || (stream_en_q[stream_index] && (wr_nprb != stream_nprb_q[stream_index])));
+  // STREAM GUARDS
+  // A write that turns a stream on is refused during a flush and when the window sets
+  // do not allow its latency and numerology. A stream keeps its latency while its own
+  // enable is set and its size while it is on or flushed.
+  wire [CQF_LATENCY_W-1:0] enable_room;
+  wire [2:0] enable_mu_ok;
+  wire [CQF_EAXC_IDX_W-1:0] stream_entry = stream_index[CQF_STREAM_W-1:2];
+  wire [1:0] stream_mu = stream_index[1:0];
+  wire [WORD_W-1:0] stream_eaxc = eaxc_dl_q[stream_entry];
+  wire [3:0] stream_eaxc_mask = {1'b0, stream_eaxc[CQF_EAXC_F_MUMASK_LO+:3]};
+  wire stream_turns_on = pwdata[CQF_STREAM_F_EN] && stream_eaxc[CQF_EAXC_F_EN] &&
+      stream_eaxc_mask[stream_mu] && !cfg_stream_dl_en[stream_index];
+  wire [3:0] enable_mu_padded = {1'b0, enable_mu_ok};
+  wire stream_fits = enable_mu_padded[stream_mu] && (latency_q[stream_index] <= enable_room);
+  wire stream_guard_bad = (stream_turns_on && (flush_busy || !stream_fits)) ||
+      ((wr_nprb != stream_nprb_q[stream_index]) && (cfg_stream_dl_en[stream_index] || flush_busy));
   wire latency_guard_bad = stream_en_q[stream_index];
-  wire eaxc_guard_bad = flush_busy && pwdata[CQF_EAXC_F_EN];
+
+  reg [2:0] eaxc_turns_on;
+  reg [2:0] eaxc_fits;
+  integer m;
+
+  always @(*) begin
+    for (m = 0; m < 3; m = m + 1) begin
+      eaxc_turns_on[m] = pwdata[CQF_EAXC_F_EN] && pwdata[CQF_EAXC_F_MUMASK_LO+m] &&
+          stream_en_q[{entry_index, m[1:0]}] && !cfg_stream_dl_en[{entry_index, m[1:0]}];
+      eaxc_fits[m] = enable_mu_ok[m] && (latency_q[{entry_index, m[1:0]}] <= enable_room);
+    end
+  end
+
+  wire eaxc_guard_bad = |(eaxc_turns_on & ({3{flush_busy}} | ~eaxc_fits));
 
   // SETUP PHASE: READ MUX AND ERRORS
   // A request is captured once, normally in its setup phase. One whose setup
@@ -670,7 +695,9 @@ module cqf_csr (
       .wset_pending    (wset_pending),
       .wset_refused    (wset_refused),
       .wset_irq_refused(wset_irq_refused),
-      .wset_irq_switch (wset_irq_switch)
+      .wset_irq_switch (wset_irq_switch),
+      .wset_room       (enable_room),
+      .wset_mu_ok      (enable_mu_ok)
   );
 
   // COUNTERS

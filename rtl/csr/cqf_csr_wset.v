@@ -14,7 +14,9 @@ module cqf_csr_wset (
     output wire          wset_pending,
     output reg           wset_refused,
     output reg           wset_irq_refused,
-    output reg           wset_irq_switch
+    output reg           wset_irq_switch,
+    output wire [  19:0] wset_room,         // largest latency a stream may be enabled with
+    output wire [   2:0] wset_mu_ok         // numerologies a stream may be enabled with
 );
 
   `include "cqf_defs.vh"
@@ -150,6 +152,23 @@ module cqf_csr_wset (
   wire [CQF_WIN_W:0] min_need = {{(CQF_WIN_W + 1 - CQF_LATENCY_W) {1'b0}}, lat_max_q} + {1'b0, CQF_TPROC_CYC};
   wire accept = order_ok_q && min_ok_q && max_ok_q && sum_ok_q;
 
+  // ENABLE LIMITS
+  // A stream enabled later must meet the active set, once one has taken effect, and
+  // the armed set. While a set is checked the scan could miss it, so nothing fits.
+  localparam [CQF_LATENCY_W-1:0] ROOM_ALL = {CQF_LATENCY_W{1'b1}};
+  reg  [CQF_LATENCY_W-1:0] act_room_q;
+  reg  [              2:0] act_mu_ok_q;
+  reg  [CQF_LATENCY_W-1:0] arm_room_q;
+  reg  [              2:0] arm_mu_ok_q;
+  reg                      arm_tighter_q;
+  wire [    CQF_WIN_W-1:0] room_full = min_up_cyc - CQF_TPROC_CYC;
+  wire                     room_any = (min_up_cyc >= CQF_TPROC_CYC);
+  wire                     armed = (state_q == CSR_WS_ARMED);
+  wire                     checking = (state_q != CSR_WS_IDLE) && !armed;
+
+  assign wset_room  = (armed && arm_tighter_q) ? arm_room_q : act_room_q;
+  assign wset_mu_ok = checking ? 3'b000 : (act_mu_ok_q & (armed ? arm_mu_ok_q : 3'b111));
+
   // SEQUENCE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,6 +190,11 @@ module cqf_csr_wset (
       wset_refused     <= 1'b0;
       wset_irq_refused <= 1'b0;
       wset_irq_switch  <= 1'b0;
+      act_room_q       <= ROOM_ALL;
+      act_mu_ok_q      <= 3'b111;
+      arm_room_q       <= ROOM_ALL;
+      arm_mu_ok_q      <= 3'b111;
+      arm_tighter_q    <= 1'b0;
     end else begin
       wset_irq_refused <= 1'b0;
       wset_irq_switch  <= 1'b0;
@@ -205,9 +229,17 @@ module cqf_csr_wset (
           min_ok_q <= ({1'b0, min_up_cyc} >= min_need);
           max_ok_q <= (max_up_cyc <= lim_max_up);
           sum_ok_q <= (cp_sum <= lim_cp_sum);
+          arm_room_q <= (room_full[CQF_WIN_W-1:CQF_LATENCY_W] != 0) ? ROOM_ALL :
+              room_full[CQF_LATENCY_W-1:0];
+          arm_mu_ok_q <= {3{room_any}} & {
+            (max_up_cyc <= CSR_LIM_MAX_UP_MU2) && (cp_sum <= CSR_LIM_CP_SUM_MU2),
+            (max_up_cyc <= CSR_LIM_MAX_UP_MU1) && (cp_sum <= CSR_LIM_CP_SUM_MU1),
+            (max_up_cyc <= CSR_LIM_MAX_UP_MU0) && (cp_sum <= CSR_LIM_CP_SUM_MU0)
+          };
           state_q <= CSR_WS_DECIDE;
         end
         CSR_WS_DECIDE: begin
+          arm_tighter_q <= (arm_room_q < act_room_q);
           if (accept) begin
             state_q <= CSR_WS_ARMED;
           end else begin
@@ -222,6 +254,8 @@ module cqf_csr_wset (
             cfg_wset_active <= armed_q;
             cfg_wset_switch <= time_frame_start;
             wset_irq_switch <= 1'b1;
+            act_room_q      <= arm_room_q;
+            act_mu_ok_q     <= arm_mu_ok_q;
             state_q         <= CSR_WS_IDLE;
           end
         end
