@@ -31,7 +31,18 @@ module cqf_buf_flush_chk (
     input logic [11:0] acc_descs_q,
     input logic        evq_push,
     input logic        evq_in_ready,
-    input logic [63:0] fall
+    input logic [63:0] fall,
+    // ends, pass operations and due times
+    input logic        c1_end,
+    input logic        e_orphan,
+    input logic        e_link,
+    input logic        take_flush,
+    input logic        take_other,
+    input logic        c1_flush,
+    input logic        held_freed,
+    input logic [ 9:0] held_q,
+    input logic [31:0] time_now_lo,
+    input logic [31:0] fall_due
 );
 
   default clocking cb @(posedge clk);
@@ -156,6 +167,50 @@ module cqf_buf_flush_chk (
     end
   end
 
+  // ORPHANS
+  // A fragment whose stream was flushed before its message ended keeps its reservation
+  // for the flush credit, whether the message ends good or bad.
+  a_orphan_end_keeps :
+  assert property (c1_end && e_orphan |-> !e_unres && !e_link);
+
+  // PASS OPERATIONS
+  // A pass operation takes a cycle that no other request wants, and only one is out, so
+  // it holds up an open or end by one engine operation at most.
+  int pass_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_out <= 0;
+    else pass_out <= pass_out + (take_flush ? 1 : 0) - (c1_flush ? 1 : 0);
+  end
+
+  a_pass_one_out :
+  assert property (pass_out <= 1);
+  a_pass_idle_slot :
+  assert property (take_flush |-> !take_other);
+  a_held_freed_counted :
+  assert property (held_freed |-> held_q != 10'd0);
+
+  // DUE ORDER
+  // Flush credits fall due in the order of their writes while the previous due time is
+  // less than the credit margin behind local time.
+  logic [31:0] prev_due;
+  logic        prev_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid <= 1'b0;
+      prev_due   <= '0;
+    end else if (evq_push) begin
+      if (prev_valid && $signed(time_now_lo - prev_due) < 32'sd65536) begin
+        a_due_order :
+        assert ($signed(fall_due - prev_due) >= 0)
+        else $error("flush credit due at %0d before the previous one at %0d", fall_due, prev_due);
+      end
+      prev_valid <= 1'b1;
+      prev_due   <= fall_due;
+    end
+  end
+
   c_flush_pass :
   cover property (flush_ok);
   c_flush_credit :
@@ -194,5 +249,15 @@ bind cqf_buf cqf_buf_flush_chk u_cqf_buf_flush_chk (
     .acc_descs_q    (u_flush.acc_descs_q),
     .evq_push       (|u_flush.fall),
     .evq_in_ready   (u_flush.evq_in_ready),
-    .fall           (u_flush.fall)
+    .fall           (u_flush.fall),
+    .c1_end         (c1_end),
+    .e_orphan       (e_orphan),
+    .e_link         (e_link),
+    .take_flush     (take_flush),
+    .take_other     (take_seal || take_free || take_end || take_open),
+    .c1_flush       (c1_flush),
+    .held_freed     (u_flush.held_freed),
+    .held_q         (u_flush.held_q),
+    .time_now_lo    (time_now_lo),
+    .fall_due       (u_flush.fall_due)
 );

@@ -188,6 +188,9 @@ module tb_buf;
   int    flush_passes;
   int    flush_freed;
   int    flush_refused;
+  int    flush_ops;
+  int    m_last_due;
+  bit    m_last_valid;
 
   // expected responses with the totals after each open
   int    exp_code       [         $];
@@ -230,7 +233,8 @@ module tb_buf;
     ev_due.delete();
     ev_left.delete();
     ev_blocks = 0;
-    ev_descs  = 0;
+    ev_descs = 0;
+    m_last_valid = 0;
     exp_code.delete();
     exp_used.delete();
     exp_peak.delete();
@@ -293,6 +297,7 @@ module tb_buf;
 
   // A credit no open has taken comes back once local time is the margin past due.
   function automatic void model_overdue(logic [31:0] time_now);
+    if (m_last_valid && signed'(32'(time_now - 32'(m_last_due))) >= CREDIT_MARGIN) m_last_valid = 0;
     while (cq_due.size() > 0 && signed'(32'(time_now - 32'(cq_due[0]))) >= CREDIT_MARGIN) begin
       m_res_blocks -= cq_blocks[0];
       m_res_descs -= cq_descs[0];
@@ -310,9 +315,13 @@ module tb_buf;
   endfunction
 
   // A disable stops the streams at once: their fragments still arriving become orphans,
-  // and their credit is due a fixed time after the disable.
+  // and their credit is due a fixed time after the disable, never before the previous one.
   function automatic void model_disable(logic [63:0] fall, logic [31:0] time_now);
     bit left[NUM_STREAM];
+    int due = int'(time_now) + FLUSH_CREDIT_CYC - 1;
+    if (m_last_valid && signed'(32'(m_last_due - due)) > 0) due = m_last_due;
+    m_last_due   = due;
+    m_last_valid = 1;
     for (int s = 0; s < NUM_STREAM; s++) begin
       left[s] = fall[s];
       if (fall[s]) begin
@@ -322,27 +331,28 @@ module tb_buf;
         end
       end
     end
-    ev_due.push_back(int'(time_now) + FLUSH_CREDIT_CYC - 1);
+    ev_due.push_back(due);
     ev_left.push_back(left);
     if ($test$plusargs("trace")) $display("%0d disable %h", now, fall);
   endfunction
 
-  // A pass frees the open contexts of its stream and leaves the sealed ones to the reader.
-  function automatic void model_pass(int s);
-    for (int k = 0; k < 16; k++) begin
-      int ctx = s * 16 + k;
-      if (m_state[ctx] == ST_OPEN) begin
-        ev_blocks += m_res[ctx];
-        ev_descs += m_count[ctx];
-        foreach (m_pending[i]) begin
-          if (m_pending[i].ctx == ctx) m_pending[i].orphan = 1;
-        end
-        m_state[ctx] = ST_FREE;
-        m_count[ctx] = 0;
-        m_res[ctx]   = 0;
-        m_list[ctx].delete();
+  // A pass frees the open contexts of its stream one at a time and leaves the sealed ones
+  // to the reader.
+  function automatic void model_pass(int ctx);
+    int s = ctx / 16;
+    if (m_state[ctx] == ST_OPEN) begin
+      ev_blocks += m_res[ctx];
+      ev_descs += m_count[ctx];
+      foreach (m_pending[i]) begin
+        if (m_pending[i].ctx == ctx) m_pending[i].orphan = 1;
       end
+      m_state[ctx] = ST_FREE;
+      m_count[ctx] = 0;
+      m_res[ctx]   = 0;
+      m_list[ctx].delete();
     end
+    flush_ops++;
+    if (ctx % 16 != 15) return;
     flush_passes++;
     if (ev_left.size() == 0 || !ev_left[0][s]) begin
       $error("pass of stream %0d with no disable waiting for it", s);
@@ -422,8 +432,8 @@ module tb_buf;
       if ((en_seen & ~flush_stream_en) != '0)
         model_disable(en_seen & ~flush_stream_en, time_now_lo);
       for (int s = 0; s < NUM_STREAM; s++) if (flush_stream_en[s] && !en_seen[s]) m_off[s] = 0;
-      // The pass goes into the command queue and takes its place among the requests.
-      if (dut.fl_req_valid && dut.fl_req_ready) model_pass(int'(dut.fl_req_stream));
+      // Each pass operation takes its place among the requests in the command queue.
+      if (dut.fl_req_valid && dut.fl_req_ready) model_pass(int'(dut.fl_req_ctx));
       if (rd_seal_valid && rd_seal_ready) begin
         model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
         last_progress <= now;
@@ -1247,12 +1257,12 @@ module tb_buf;
       if (code == RSP_SEALED) flush_refused++;
     end
     repeat (40) @(negedge clk);
-    if (flush_passes != 0) begin
+    if (flush_ops != 0) begin
       $error("the stream was passed over while the release side held it");
       errors++;
     end
     flush_rel_busy[s] = 1'b0;
-    repeat (100) @(negedge clk);
+    repeat (200) @(negedge clk);
     if (flush_passes != 1) begin
       $error("%0d passes after the release side let the stream go, expected 1", flush_passes);
       errors++;
@@ -1293,6 +1303,125 @@ module tb_buf;
     for (int k = 0; k < 6; k++) ctx_pool.push_back(s * 16 + k);
     ctx_pool.push_back(other * 16);
     for (int m = 0; m < 6; m++) send_message(range(1, 3), 64, 600, now, 100, 0, 0, ok);
+    drain_all();
+  endtask
+
+  // Open waits, measured from a valid open to its acceptance.
+  int open_wait;
+  int open_wait_max;
+
+  always @(posedge clk) begin
+    if (wr_open_valid && !wr_open_ready) open_wait <= open_wait + 1;
+    else open_wait <= 0;
+    if (wr_open_valid && !wr_open_ready && open_wait + 1 > open_wait_max)
+      open_wait_max <= open_wait + 1;
+  end
+
+  // Three numerologies of one entry are disabled while another stream sends messages
+  // back to back. The passes take only cycles in which no open or end is offered, so no
+  // open waits longer than it does with no flush at all.
+  task automatic run_flush_entry();
+    bit ok;
+    int code;
+    int entry = 9;
+    int other = 40;
+    int quiet_max;
+    frag_c f;
+    apply_reset(2);
+    wait_open();
+    for (int mu = 0; mu < 3; mu++) begin
+      for (int k = 0; k < 4; k++) begin
+        f = make_frag((entry * 4 + mu) * 16 + k, ctx_symbol[(entry*4+mu)*16+k], range(64, 600));
+        send_open(f, now, ok);
+        wait_code(code, ok);
+        if (code == RSP_OK) send_data(f, 0, ok);
+        send_end(1, ok);
+      end
+    end
+    ctx_pool.delete();
+    for (int k = 0; k < 8; k++) ctx_pool.push_back(other * 16 + k);
+    open_wait_max = 0;
+    for (int m = 0; m < 30; m++) send_message(range(1, 4), 32, 128, now, 100, 0, 0, ok);
+    quiet_max = open_wait_max;
+
+    open_wait_max = 0;
+    fork
+      begin
+        @(negedge clk);
+        for (int mu = 0; mu < 3; mu++) flush_stream_en[entry*4+mu] = 1'b0;
+      end
+      for (int m = 0; m < 60; m++) send_message(range(1, 4), 32, 128, now, 100, 0, 0, ok);
+    join
+    if (flush_passes != 3) begin
+      $error("%0d passes while the writer ran, expected 3", flush_passes);
+      errors++;
+    end
+    if (open_wait_max > quiet_max + 2) begin
+      $error("an open waited %0d cycles during the passes, %0d without them", open_wait_max,
+             quiet_max);
+      errors++;
+    end
+    repeat (20) @(negedge clk);
+    expect_busy(0, "after the passes of an entry");
+    $display("open wait at most %0d cycles without a flush, %0d with one", quiet_max,
+             open_wait_max);
+    for (int mu = 0; mu < 3; mu++) flush_stream_en[entry*4+mu] = 1'b1;
+    drain_all();
+  endtask
+
+  // Two disables straddle a backward step of local time. The second credit is due with
+  // the first, never before it, so the queue head alone decides.
+  task automatic run_flush_order();
+    bit ok;
+    int code;
+    int first_due;
+    int raw_due;
+    int held;
+    int a = 44;
+    int b = 48;
+    frag_c f;
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    ctx_pool.push_back(52 * 16);
+    for (int k = 0; k < 2; k++) begin
+      f = make_frag((k ? b : a) * 16, ctx_symbol[(k?b : a)*16], 640);
+      send_open(f, int'(time_now_lo), ok);
+      wait_code(code, ok);
+      if (code == RSP_OK) send_data(f, 0, ok);
+      send_end(1, ok);
+    end
+    held = m_res_blocks;
+
+    @(negedge clk);
+    flush_stream_en[a] = 1'b0;
+    repeat (2200) @(negedge clk);
+    step_time(-32'd4915);
+    repeat (1024) @(negedge clk);
+    raw_due = int'(time_now_lo) + FLUSH_CREDIT_CYC;
+    flush_stream_en[b] = 1'b0;
+    repeat (400) @(negedge clk);
+    expect_busy(0, "after two flushes");
+    if (fq_due.size() != 2 || fq_due[1] != fq_due[0]) begin
+      $error("flush credits due %p, expected two at the same cycle", fq_due);
+      errors++;
+    end
+    first_due = fq_due.size() ? fq_due[0] : 0;
+    if (signed'(32'(first_due - raw_due)) <= 0) begin
+      $error("the step did not put the second write's own due time first");
+      errors++;
+    end
+    expect_used(held, "both credits queued");
+
+    // an open at the second write's own due time takes nothing, one at the first takes both
+    send_message(1, 64, 64, raw_due, 0, 0, 0, ok);
+    repeat (10) @(negedge clk);
+    expect_used(held, "at the second write's own due time");
+    send_message(1, 64, 64, first_due, 0, 0, 0, ok);
+    repeat (10) @(negedge clk);
+    expect_used(0, "at the shared due time");
+    flush_stream_en[a] = 1'b1;
+    flush_stream_en[b] = 1'b1;
     drain_all();
   endtask
 
@@ -1345,6 +1474,13 @@ module tb_buf;
     end
     if (test == "all" || test == "flush") begin
       run_flush();
+    end
+    if (test == "all" || test == "flush_entry") begin
+      flush_passes = 0;
+      run_flush_entry();
+    end
+    if (test == "all" || test == "flush_order") begin
+      run_flush_order();
     end
     if (test == "all" || test == "reset") begin
       pool(8, 37);
