@@ -1188,7 +1188,7 @@ module tb_buf;
 
   // Flush of a disabled stream under traffic. One context of the stream is sealed before
   // the disable and one after it while the release side still holds the stream, a message
-  // is still arriving, and opens after the disable are refused. The flush credit comes back
+  // is still arriving and ends bad, and opens after the disable are refused. The flush credit comes back
   // exactly at its due cycle, and busy falls only once the sealed contexts are freed.
   task automatic expect_busy(bit busy, string when);
     if (buf_flush_busy !== busy) begin
@@ -1242,10 +1242,12 @@ module tb_buf;
 
     // the release side seals the symbol it keeps after the disable
     seal_and_read(s * 16 + 1, ctx_symbol[s*16+1], 0, ok);
+
+    // the message still arriving ends bad, and its fragments wait for the flush credit
     for (int i = 1; i < 3; i++) begin
       if (late_code[i] == RSP_OK) send_data(late[i], 0, ok);
     end
-    send_end(1, ok);
+    send_end(0, ok);
 
     // opens of the stream are refused, another stream goes on
     for (int m = 0; m < 3; m++) begin
