@@ -365,7 +365,8 @@ unit testbench runs with 512 blocks and, from ``files_ul.f``, with
        to all ones, zero and nothing
 
 Requests are taken at most one per cycle, in the order seal, free, end,
-open, and take effect in that order. An end is taken only once every open
+open, and take effect in that order. A flush pass operation is taken only
+in a cycle in which none of them is (see Downlink flush). An end is taken only once every open
 before it has been answered and every admitted fragment has had its last
 beat. A fragment carries 1 to 16,383 bytes, sent only if admitted, as
 ``ceil(bytes / 8)`` beats. At most 64 admitted fragments may wait for an
@@ -450,9 +451,10 @@ between units. The units and what each one does:
        waiting for the stream as if its slot had been sealed
      - at once
    * - upl
-     - holds new messages until none is with the mover, then writes the
-       16 occupancy entries of the stream to zero
-     - ``upl_flush_busy`` low
+     - marks the 16 occupancy entries of the stream stale, and writes
+       nothing back for a message whose stream fell while it was with the
+       mover
+     - at once
    * - rel
      - emits no job for the stream, and drops the job in its slot unless
        its seal key had been reached
@@ -463,7 +465,7 @@ between units. The units and what each one does:
      - ``buf_flush_busy`` low
    * - csr
      - sets ``DL_FLUSH.BUSY`` from the fall
-     - clears it when both units are done
+     - clears it when buf is done
 
 Release
 ~~~~~~~
@@ -487,17 +489,27 @@ Buffer
 ~~~~~~
 
 ``cqf_buf_flush`` queues one event per cycle in which enables fall, with
-the entry, its numerology mask and the due cycle of the credit, local time
-plus 16,383. One APB write changes the streams of one entry at most, so an
-event never needs more than that. For each stream of the head event it
-waits until the release unit has nothing left to seal for it, then puts a
-flush request into the command queue. The request is taken after seals
-and frees and ahead of ends and opens, and it goes behind every seal
-already taken, so the pass never frees a context whose seal is still to
-come.
+the entry, its numerology mask and the due cycle of the credit. One APB
+write changes the streams of one entry at most, so an event never needs
+more than that. The due cycle is the write cycle plus 16,384, taken from a
+register that adds the delay to local time one cycle ahead, or the due
+cycle of the previous event if that is later. The previous due cycle is
+forgotten once local time is 65,536 cycles past it, so the 32-bit compare
+never turns. Due cycles therefore rise along the queue even across a
+backward step, and the head alone decides when a flush credit is due.
 
-The engine runs a pass as 16 operations, one per context of the stream,
-in place of a single command:
+For each stream of the head event the unit waits until the release unit
+has nothing left to seal for it, then puts 16 pass operations into the
+command queue, one per context. An operation is offered only when no
+other operation of the pass is in the queue or the engine, and the queue
+takes it only in a cycle in which it takes no seal, free, end or open. It
+goes behind every seal already taken, so the pass never frees a context
+whose seal is still to come. A pass therefore delays an open or an end by
+one engine operation (two cycles) at most, and only while the queue was
+idle when the operation was taken. The engine is idle most of the time at
+full load, so the three passes of an entry end within a few hundred cycles.
+
+Each operation acts on its context as follows:
 
 - an open context is written free, its committed lists go back to the free
   lists, pending fragments of it become orphans, and its reserved blocks
@@ -513,10 +525,27 @@ An open takes every due head of both queues before it is judged, and an
 overdue head of either leaves after the usual margin. The flush is done
 when no event waits, no pass runs and every held context has been freed,
 which the flush unit sees from the free commands of flushed streams.
+Frees of the release unit interleave with the pass, so a free counts
+against the held contexts only if the pass has already visited its context.
 
-A pass holds the command queue for 32 cycles, and opens and ends of other
-streams wait behind it. If the credit queue is full, the event waits with
-its sum and ``BUSY`` stays set until a flush credit has been returned.
+An end of a fragment whose stream is disabled, or whose context a pass or
+seal has freed, is an orphan. Its blocks go back to the free list, but its
+reservation stays in the context record or in the sum of the pass, so it
+comes back with the flush credit whether the message ended good or bad.
+
+If the credit queue is full, the event waits with its sum and ``BUSY``
+stays set until a flush credit has been returned.
+
+U-plane records
+~~~~~~~~~~~~~~~
+
+upl keeps a stale flag per context, 256 flops beside the occupancy RAM.
+The flags of a stream are set in the cycle its enable falls, and the flag
+of a context is cleared by the next message end that writes its entry. A
+read of a stale entry gives an empty map, so the record is cleared without
+a RAM sweep and no message waits for it. A message whose stream falls
+while it is with the mover writes nothing at its end, because its map was
+read before the fall.
 
 Registers
 ~~~~~~~~~
@@ -527,6 +556,22 @@ already sees ``BUSY``. ``BUSY`` is held for three more cycles before the
 units' busy flags are trusted, because they are registered one cycle after
 the fall. The guards on ``STREAM_DL``, ``LATENCY_DL`` and ``EAXC_DL`` are
 part of the setup-phase value check, like the range checks.
+
+A write enables a stream when the stream's effective enable is low and
+the written value, with the other two enable bits as they stand, sets it.
+A ``STREAM_DL`` write checks its own stream and an ``EAXC_DL`` write the
+three streams of its entry. Such a write is refused while ``BUSY`` is set
+or when the window sets do not take the stream. ``cqf_csr_wset`` gives
+the limit as two values, the largest latency that fits (``T2a_min_up``
+less ``T_proc``, saturated to 20 bits) and a mask of the numerologies
+whose ``T2a_max_up`` and ``Tcp_adv_dl`` limits hold. Both are worked out
+for a set in its limit state, copied to the active values when it takes
+effect, and merged with the active values while it is armed. Before the
+first switch the active values let every stream in. While a commit is
+being checked the mask is zero, because the scan of enabled streams could
+miss a stream enabled behind it. A write that changes ``NUM_PRB`` is
+refused while the stream is on or ``BUSY`` is set, so a kept symbol is
+released with the size it was sealed with.
 
 Uplink sections (``cpl`` to ``cqf_ulc``)
 ----------------------------------------

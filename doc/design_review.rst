@@ -395,3 +395,72 @@ specification and the design notes.
        and above.
      - ``ul_full_load`` at ``UL_MTU`` 9,000; no test runs full load at
        1,500
+
+Downlink flush review
+---------------------
+
+Disabling a downlink stream under traffic touches cpl, upl, buf, rel and
+csr at once, so the flush was reviewed from the same documents as the
+delay measurement. The review confirmed the kept-symbol limit of
+``W + 514``, the credit and ``BUSY`` bounds, and the re-enable by the start
+rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An ``EAXC_DL`` write disables three numerologies under line-rate
+       traffic. The three passes hold the buffer's command queue for 96
+       cycles and upl holds every message for its 48-entry clear, so the
+       64-beat ingress FIFO overflows and a frame of another stream is cut.
+     - medium
+     - A pass is 16 single-context operations. The command queue takes one
+       only in a cycle in which it takes no other request, and only one is
+       out at a time, so an open or end waits two cycles at most. upl marks
+       the stream's occupancy entries stale instead of writing them, and
+       holds no message.
+     - buffer bench case ``flush_entry`` (open waits with and without three
+       passes), ``a_pass_one_out`` and ``a_pass_idle_slot`` in
+       ``cqf_buf_flush_chk.sv``; flush tests of the verifier at the top
+   * - ``STREAM_DL[s]`` is written with enable 0 and ``NUM_PRB`` 100 while
+       a kept symbol of 273 PRBs waits for release, and its beat count is
+       not defined.
+     - medium
+     - A write that changes ``NUM_PRB`` is refused while the stream is
+       enabled or ``DL_FLUSH.BUSY`` is set.
+     - flush tests of the verifier
+   * - Two disabling writes straddle a 10 us backward ToD step. The second
+       flush credit falls due 2,715 cycles before the first, but only the
+       queue head is taken, so it returns late and admission differs from
+       the model.
+     - medium
+     - A flush credit is due at ``W + 16,384`` or at the previous flush
+       credit's due time if that is later, and the specification states
+       the rule.
+     - buffer bench case ``flush_order``, ``a_due_order`` in
+       ``cqf_buf_flush_chk.sv``
+   * - A stream is enabled again with a latency the active window set does
+       not allow, or a mu 2 stream under a set sized for mu 1, and on-time
+       messages meet a seal or the context ring breaks.
+     - medium
+     - A write that enables a stream is refused if the stream's latency or
+       numerology breaks a limit of the active set (once one has taken
+       effect) or of the pending set, and while a commit is being checked.
+     - flush tests of the verifier
+   * - While ``BUSY`` is set, clearing one ``MU_MASK`` bit of a mixed entry
+       or rewriting ``STATIC_COMP`` of another entry is refused.
+     - low
+     - Only a write that enables a stream that is not enabled is refused.
+     - flush tests of the verifier
+   * - A message of the stream starts before ``W`` and ends bad after it,
+       and its fragment falls under both the bad-end return and the flush
+       credit.
+     - low
+     - Its blocks come back with the flush credit however the message
+       ends, and the specification says so.
+     - ``a_orphan_end_keeps`` in ``cqf_buf_flush_chk.sv``, the orphan ends
+       of buffer bench case ``flush``
