@@ -66,9 +66,14 @@ module cqf_flush_chk (
   end
 
   // ROWS
-  // No row of a disabled stream is live from the cycle after the disable shows.
+  // No row of a disabled stream is live from the cycle after the disable shows. From a
+  // random start state the reset itself may not yet be seen at the first edge, so the
+  // check waits for one.
+  bit reset_seen = 1'b0;
+
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (rst_n && reset_seen) begin
       for (int r = 0; r < 256; r++) begin
         a_row_off :
         assert (!(row_live_q[r] && !en_q[r/4]))
