@@ -1308,20 +1308,25 @@ module tb_buf;
     drain_all();
   endtask
 
-  // Open waits, measured from a valid open to its acceptance.
-  int open_wait;
+  // Open latency, from the cycle an open is taken to its answer.
+  int open_taken[$];
   int open_wait_max;
 
   always @(posedge clk) begin
-    if (wr_open_valid && !wr_open_ready) open_wait <= open_wait + 1;
-    else open_wait <= 0;
-    if (wr_open_valid && !wr_open_ready && open_wait + 1 > open_wait_max)
-      open_wait_max <= open_wait + 1;
+    if (!rst_n) begin
+      open_taken.delete();
+    end else begin
+      if (wr_open_valid && wr_open_ready) open_taken.push_back(now);
+      if (wr_rsp_valid && open_taken.size() != 0) begin
+        int taken = open_taken.pop_front();
+        if (now - taken > open_wait_max) open_wait_max = now - taken;
+      end
+    end
   end
 
   // Three numerologies of one entry are disabled while another stream sends messages
-  // back to back. The passes take only cycles in which no open or end is offered, so no
-  // open waits longer than it does with no flush at all.
+  // back to back. The passes take only cycles in which no other request is taken, so no
+  // open is answered later than two cycles beyond its latency with no flush at all.
   task automatic run_flush_entry();
     bit ok;
     int code;
@@ -1359,13 +1364,13 @@ module tb_buf;
       errors++;
     end
     if (open_wait_max > quiet_max + 2) begin
-      $error("an open waited %0d cycles during the passes, %0d without them", open_wait_max,
-             quiet_max);
+      $error("an open was answered after %0d cycles during the passes, %0d without them",
+             open_wait_max, quiet_max);
       errors++;
     end
     repeat (20) @(negedge clk);
     expect_busy(0, "after the passes of an entry");
-    $display("open wait at most %0d cycles without a flush, %0d with one", quiet_max,
+    $display("open answered within %0d cycles without a flush, %0d with one", quiet_max,
              open_wait_max);
     for (int mu = 0; mu < 3; mu++) flush_stream_en[entry*4+mu] = 1'b1;
     drain_all();
