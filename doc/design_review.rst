@@ -423,9 +423,11 @@ rule.
        out at a time, so an open or end waits two cycles at most. upl marks
        the stream's occupancy entries stale instead of writing them, and
        holds no message.
-     - buffer bench case ``flush_entry`` (open waits with and without three
-       passes), ``a_pass_one_out`` and ``a_pass_idle_slot`` in
-       ``cqf_buf_flush_chk.sv``; flush tests of the verifier at the top
+     - buffer bench case ``flush_entry`` (open answer times with and
+       without three passes, 12 cycles in both where the single-command
+       passes gave 38), ``a_pass_one_out`` and ``a_pass_idle_slot`` in
+       ``cqf_buf_flush_chk.sv``; the upl side only by the flush tests of the
+       verifier
    * - ``STREAM_DL[s]`` is written with enable 0 and ``NUM_PRB`` 100 while
        a kept symbol of 273 PRBs waits for release, and its beat count is
        not defined.
