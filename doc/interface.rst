@@ -433,9 +433,10 @@ a downlink stream (see Registers) completes with ``pslverr`` and changes
 nothing if the stream's ``LATENCY`` or numerology breaks a limit of the
 active set, or of the pending set while ``WIN_CTRL.PENDING`` is set. The
 active set is checked only once a set has taken effect, because before
-that the first commit checks every enabled stream. An enabling write in the
-100 cycles after a commit, while the set is still being checked, is
-refused, so tests keep enabling writes 100 cycles clear of a commit.
+that the first commit checks every enabled stream. While a committed set
+is being checked, which ends at most 100 cycles after the commit, every
+enabling write is refused, so tests keep enabling writes 100 cycles clear
+of a commit.
 
 Downlink C-plane
 ----------------
