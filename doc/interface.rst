@@ -1280,7 +1280,8 @@ completes with ``pslverr``. Reserved bits read as zero.
 
 Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
 not add up to 16 or whose DU_port width is above 2, a write to ``UL_MTU``
-outside 256 to 9,000, or a write to a ``STREAM_DL``, ``STREAM_UL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
+whose whole 32-bit value is outside 256 to 9,000 (so a write with a
+reserved bit set is refused), or a write to a ``STREAM_DL``, ``STREAM_UL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` 0 or above 273, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
 ``DEF_MU`` not in ``MU_MASK``, whether or not the entry is enabled)
 completes with ``pslverr`` and changes nothing. Writes to registers at
 stream codes with mu = 3 do the same; reads there return 0.
