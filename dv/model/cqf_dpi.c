@@ -305,6 +305,7 @@ void cqf_pps_done(long long cycle) {
   if (!timeline.aligned) {
     cqm_align(local_after);
   } else if (base != timeline.base) {
+    cqm_dm_time_step((uint64_t)((int64_t)cycle + timeline.base), local_after);
     cqm_step_discard((uint64_t)((int64_t)cycle + timeline.base), local_after);
     cqm_time_step(base - timeline.base, local_after);
   }

@@ -298,6 +298,7 @@ int cqm_dm_take(const uint8_t *frame, int length, uint64_t presented, uint64_t n
                 char *why, size_t why_size);
 void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseconds, uint64_t now);
 void cqm_dm_lost(const cqm_packet_t *packet, uint64_t now);
+void cqm_dm_time_step(uint64_t old_local, uint64_t local_after);
 int cqm_dm_finish(uint64_t now);
 int cqm_dm_cover_report(FILE *out);
 

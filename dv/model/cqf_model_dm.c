@@ -15,6 +15,7 @@
 #define LAUNCH_GAP 4096u
 #define LAUNCH_SPACING (11u * LAUNCH_GRID) /* from one one-step launch cycle to the next, at least */
 #define LAUNCH_SLACK 64u
+#define LATE_TAKE_LEAD 2304u /* from the take of a start to its launch cycle, at least */
 #define LAUNCH_HOLD 2048u /* before the launch, the egress starts no other frame */
 #define CROSSING_LAG 64u  /* from entering the egress crossing to the first beat at the MAC, at most */
 #define SETTLE 1024u             /* events closer than this may reach the design in either order */
@@ -26,6 +27,10 @@
 #define HOLDS 16
 #define HELD_ANSWERS 5   /* four in the egress and one built */
 #define HOLD_EDGE 300u   /* a message this close to a hold edge may fall either side */
+#define PLACE_LAG 128u   /* from a message's end to the cycle it takes the waiting place, at most */
+#define FRAMES_OUT 8
+#define ROOM_WAIT 1300u  /* for the oldest of eight delay frames out to come back */
+#define STEP_CLEAR 300u  /* a launch or a take this close to a step may fall either side */
 
 enum { ACT_REQUEST, ACT_REQUEST_FOLLOW_UP, ACT_RESPONSE, ACT_REMOTE, ACT_REMOTE_FOLLOW_UP, ACT_FOLLOW_UP };
 
@@ -45,6 +50,9 @@ typedef struct {
   int answer;         /* leaves as soon as the egress is free */
   uint64_t cause;     /* latest cycle the event that makes the answer can come */
   uint64_t taken;     /* of the start that made a Request */
+  int stepped;        /* a one-step Request dropped by a step of local time */
+  int out;            /* counted among the delay frames out */
+  uint64_t room;      /* made with eight frames out, so it may wait for the oldest to come back */
   char belief[512];
 } expected_t;
 
@@ -72,7 +80,8 @@ typedef struct {
 
 typedef struct {
   int id, two_step, remote;
-  uint64_t arrived;
+  uint64_t start;   /* s, as local time read then */
+  uint64_t arrived; /* joined the queue */
   uint64_t taken[2]; /* earliest and latest cycle it is taken */
   uint64_t launch;
 } pending_start_t;
@@ -102,6 +111,7 @@ static struct {
   int start_head, start_tail;
   hold_t holds[HOLDS];
   int hold_count;
+  int frames_out;
   int errors;
 } dm;
 
@@ -112,7 +122,9 @@ static struct {
   X(DM_NEW_MAX) X(DM_RESTART) X(DM_CLEAR) X(DM_UNMATCHED_IDLE) X(DM_UNMATCHED_AFTER)                \
   X(DM_DROP_SHORT) X(DM_DROP_ACTION) X(DM_DROP_NS) X(DM_LAUNCH_HELD) X(DM_LAUNCH_DROPPED)           \
   X(DM_START_FULL) X(DM_LAUNCH_SPACED) X(DM_ANSWER_IN_WAIT) X(DM_EARLY_KEPT) X(DM_EARLY_LOST)       \
-  X(DM_REMOTE_FULL) X(DM_SECOND_KEPT) X(DM_BEFORE_T1) X(DM_DROP_BUSY)
+  X(DM_REMOTE_FULL) X(DM_SECOND_KEPT) X(DM_BEFORE_T1) X(DM_DROP_BUSY) X(DM_T2_BEFORE_T1)   \
+  X(DM_STEP_DROPPED) X(DM_STEP_HOLD) X(DM_LATE_TAKE) X(DM_START_AFTER_STEP) X(DM_RESPONSE_FIRST)         \
+  X(DM_START_FIRST) X(DM_ROOM_WAIT)
 #define DM_COVER_ENUM(name) COVER_##name,
 #define DM_COVER_NAME(name) #name,
 enum { DM_COVER_LIST(DM_COVER_ENUM) DM_COVER_POINTS };
@@ -185,6 +197,12 @@ static ptp_t ptp_of(uint64_t local) {
 
 static uint64_t comp_of(const uint32_t *pair) { return (uint64_t)pair[1] << 32 | pair[0]; }
 
+static void frame_back(expected_t *entry) {
+  if (!entry->out) return;
+  entry->out = 0;
+  dm.frames_out--;
+}
+
 static uint64_t launch_after(uint64_t t) { return (t + LAUNCH_GRID - 1) / LAUNCH_GRID * LAUNCH_GRID; }
 
 /* Radio cycles from a frame's first beat to its last at the MAC */
@@ -230,6 +248,12 @@ static expected_t *expect(int action, int id, ptp_t stamp, uint64_t compensation
   }
   entry = &dm.expected[dm.expected_count++];
   memset(entry, 0, sizeof(*entry));
+  if (dm.frames_out >= FRAMES_OUT) {
+    cover(COVER_DM_ROOM_WAIT);
+    entry->room = ROOM_WAIT;
+  }
+  entry->out = 1;
+  dm.frames_out++;
   entry->action = action;
   entry->id = id;
   entry->earliest = earliest;
@@ -274,7 +298,49 @@ static int start_queue_full(uint64_t t) {
 
 static uint64_t later_of(uint64_t x, uint64_t y) { return (int64_t)(x - y) > 0 ? x : y; }
 
-/* The start joins the queue at arrived; its launch cycle follows from s and the launch before */
+/* L is the first grid cycle at least 4,096 after s' and 2,304 after the take T, and 11 grid steps
+   after the launch before since the last step */
+static uint64_t launch_of(const pending_start_t *p, uint64_t taken) {
+  uint64_t s = (int64_t)(p->start - taken) > 0 ? taken : p->start;
+  uint64_t launch = launch_after(s + LAUNCH_GAP);
+  uint64_t from_take = launch_after(taken + LATE_TAKE_LEAD);
+  if ((int64_t)(from_take - launch) > 0) launch = from_take;
+  if (dm.launched && (int64_t)(dm.last_launch + LAUNCH_SPACING - launch) > 0) launch = dm.last_launch + LAUNCH_SPACING;
+  return launch;
+}
+
+/* The take window follows the start ahead; a one-step start also waits for the launch before */
+static void plan_start(pending_start_t *p, const pending_start_t *before) {
+  p->taken[0] = p->taken[1] = p->arrived;
+  if (before) {
+    p->taken[0] = later_of(p->taken[0], before->taken[0]);
+    p->taken[1] = later_of(p->taken[1], before->taken[1]);
+  }
+  if (!p->two_step) {
+    if (dm.launched) {
+      p->taken[0] = later_of(p->taken[0], dm.last_launch + LAUNCH_SLACK + 1);
+      p->taken[1] = later_of(p->taken[1], dm.last_launch + LAUNCH_SLACK + 1);
+    }
+    p->launch = launch_of(p, p->taken[0]);
+    if (p->launch != launch_of(p, p->taken[1] + START_TAKE))
+      dm_error("scenario: the launch cycle of a start at %llu depends on when it is taken",
+               (unsigned long long)p->start);
+    else if (dm.launched && p->launch == dm.last_launch + LAUNCH_SPACING)
+      cover(COVER_DM_LAUNCH_SPACED);
+    else if ((int64_t)(p->taken[0] - p->start) > (int64_t)(LAUNCH_GAP - LATE_TAKE_LEAD))
+      cover(COVER_DM_LATE_TAKE);
+    else if (!p->remote && (int64_t)(p->start - p->taken[0]) <= 0 &&
+             p->launch != launch_after(p->start + LAUNCH_GAP + 1))
+      dm_error("scenario: a start at %llu leaves its launch cycle open", (unsigned long long)p->start);
+    dm.last_launch = p->launch;
+    dm.launched = 1;
+    memset(&dm.holds[dm.hold_count % HOLDS], 0, sizeof(hold_t));
+    dm.holds[dm.hold_count++ % HOLDS].launch = p->launch;
+  }
+  p->taken[1] += START_TAKE;
+}
+
+/* The start joins the queue at arrived */
 static void queue_start(int id, int two_step, int remote, uint64_t s, uint64_t arrived) {
   pending_start_t *p = &dm.pending[dm.start_tail % START_HISTORY];
   if (dm.start_tail - dm.start_head == START_HISTORY) {
@@ -285,31 +351,9 @@ static void queue_start(int id, int two_step, int remote, uint64_t s, uint64_t a
   p->id = id;
   p->two_step = two_step;
   p->remote = remote;
+  p->start = s;
   p->arrived = arrived;
-  p->taken[0] = p->taken[1] = arrived;
-  if (dm.start_tail) {
-    const pending_start_t *before = &dm.pending[(dm.start_tail - 1) % START_HISTORY];
-    p->taken[0] = later_of(p->taken[0], before->taken[0]);
-    p->taken[1] = later_of(p->taken[1], before->taken[1]);
-  }
-  if (!two_step) {
-    p->launch = launch_after(s + LAUNCH_GAP);
-    if (dm.launched && (int64_t)(dm.last_launch + LAUNCH_SPACING - p->launch) >= 0) {
-      cover(COVER_DM_LAUNCH_SPACED);
-      p->launch = dm.last_launch + LAUNCH_SPACING;
-    } else if (!remote && p->launch != launch_after(s + LAUNCH_GAP + 1)) {
-      dm_error("scenario: a start at %llu leaves its launch cycle open", (unsigned long long)s);
-    }
-    if (dm.launched) {
-      p->taken[0] = later_of(p->taken[0], dm.last_launch + LAUNCH_SLACK + 1);
-      p->taken[1] = later_of(p->taken[1], dm.last_launch + LAUNCH_SLACK + 1);
-    }
-    dm.last_launch = p->launch;
-    dm.launched = 1;
-    memset(&dm.holds[dm.hold_count % HOLDS], 0, sizeof(hold_t));
-    dm.holds[dm.hold_count++ % HOLDS].launch = p->launch;
-  }
-  p->taken[1] += START_TAKE;
+  plan_start(p, dm.start_tail ? &dm.pending[(dm.start_tail - 1) % START_HISTORY] : NULL);
   dm.start_tail++;
 }
 
@@ -391,6 +435,29 @@ static void near_take(int id, uint64_t after, uint64_t t, const char *what) {
   }
 }
 
+/* A Response goes ahead of a start of its id that joined the queue after the Response took the waiting
+   place, and behind one that joined before and may be taken by then */
+static void response_order(const received_t *message) {
+  for (int i = dm.start_tail > START_HISTORY ? dm.start_tail - START_HISTORY : 0; i < dm.start_tail; i++) {
+    const pending_start_t *p = &dm.pending[i % START_HISTORY];
+    if ((int64_t)(message->end - p->taken[1]) > (int64_t)(SETTLE / 4) ||
+        (int64_t)(p->arrived - message->end) > (int64_t)SETTLE)
+      continue;
+    int joined_before = (int64_t)(message->end - p->arrived) >= 3;
+    int joined_after = (int64_t)(p->arrived - message->end) > (int64_t)PLACE_LAG;
+    int eligible_after = (int64_t)(p->taken[0] - message->end) > (int64_t)(PLACE_LAG + START_TAKE);
+    if (p->id != message->id) continue;
+    if (joined_after || (joined_before && eligible_after)) {
+      cover(COVER_DM_RESPONSE_FIRST);
+    } else if (joined_before && (int64_t)(p->taken[0] - message->end) <= 0) {
+      cover(COVER_DM_START_FIRST);
+    } else {
+      dm_error("scenario: a Response of id %d at %llu meets a start of the id that joined at %llu",
+               message->id, (unsigned long long)message->end, (unsigned long long)p->arrived);
+    }
+  }
+}
+
 static void record(int id, received_t *message, measurement_t *measurement, uint64_t at) {
   result_t *result = &dm.result[id];
 
@@ -412,17 +479,20 @@ static void record(int id, received_t *message, measurement_t *measurement, uint
   dm.response_seen[id] = 1;
 }
 
-/* Only a Response that entered after its Request left counts */
+/* Only a Response that entered after its Request left, and was stamped after it, counts */
 static void judge(received_t *message, measurement_t *measurement, uint64_t at) {
-  if (ptp_difference(message->ingress, measurement->t1) <= 0) {
-    cover(COVER_DM_BEFORE_T1);
+  int entered_before = ptp_difference(message->ingress, measurement->t1) <= 0;
+  int stamped_before = ptp_difference(message->stamp, measurement->t1) <= 0;
+  if (entered_before || stamped_before) {
+    cover(entered_before ? COVER_DM_BEFORE_T1 : COVER_DM_T2_BEFORE_T1);
     cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
     return;
   }
   record(message->id, message, measurement, at);
 }
 
-/* A Response before its Request's egress timestamp is kept until the timestamp comes */
+/* A Response before its Request's egress timestamp is kept until the timestamp comes, and a later
+   one replaces it */
 static void response(received_t *message) {
   measurement_t *measurement = &dm.measurement[message->id];
   dm.response_end[message->id] = message->end;
@@ -436,7 +506,6 @@ static void response(received_t *message) {
     if (measurement->kept) {
       cover(COVER_DM_SECOND_KEPT);
       cqm_count(CQM_GLOBAL(CQM_DM_UNMATCHED));
-      return;
     }
     measurement->kept = 1;
     measurement->early = *message;
@@ -456,6 +525,7 @@ static void drop_late_launches(uint64_t t) {
       continue;
     entry->seen = 1;
     entry->dropped = 1;
+    frame_back(entry);
     cover(COVER_DM_LAUNCH_DROPPED);
     cqm_count(CQM_GLOBAL(CQM_TX_LOST));
     if (measurement->waiting && measurement->generation == entry->generation) {
@@ -483,7 +553,7 @@ static void advance(uint64_t t) {
     drop_late_launches(message->end);
     dm.received_head++;
     if (message->action == ACT_RESPONSE) {
-      near_take(message->id, 0, message->end, "a Response");
+      response_order(message);
       response(message);
     } else if (start_queue_full(message->end)) {
       cover(COVER_DM_REMOTE_FULL);
@@ -494,6 +564,63 @@ static void advance(uint64_t t) {
     }
   }
   drop_late_launches(t);
+}
+
+/* STEPS OF LOCAL TIME */
+
+/* A step drops every one-step Request that has not started, ends its hold and forgets the spacing.
+   Starts still queued are scheduled again on the new timeline, and times kept as cycles move with it. */
+void cqm_dm_time_step(uint64_t old_local, uint64_t local_after) {
+  uint64_t delta = local_after - (old_local + 1);
+  advance(old_local);
+  const hold_t *hold = hold_at(old_local);
+  uint64_t hold_from = hold ? hold->launch - LAUNCH_HOLD : 0;
+
+  for (int i = 0; i < dm.expected_count; i++) {
+    expected_t *entry = &dm.expected[i];
+    measurement_t *measurement = &dm.measurement[entry->id];
+    if (entry->seen) continue;
+    if (entry->one_step) {
+      if ((int64_t)(entry->launch[1] + LAUNCH_SLACK + PRESENT_SETTLE - old_local) >= 0 &&
+          (int64_t)(entry->launch[0] - LAUNCH_SLACK - STEP_CLEAR - old_local) <= 0)
+        dm_error("scenario: step at %llu meets the launch at %llu", (unsigned long long)old_local,
+                 (unsigned long long)entry->launch[0]);
+      if ((int64_t)(entry->launch[0] - old_local) <= 0) continue;
+      entry->seen = 1;
+      entry->dropped = 1;
+      entry->stepped = 1;
+      frame_back(entry);
+      cover(hold ? COVER_DM_STEP_HOLD : COVER_DM_STEP_DROPPED);
+      cqm_count(CQM_GLOBAL(CQM_TX_LOST));
+      if (measurement->waiting && measurement->generation == entry->generation) {
+        measurement->waiting = 0;
+        unmatch_kept(measurement);
+      }
+      continue;
+    }
+    /* An answer held at the step may leave once the hold has ended with it */
+    if (entry->answer && hold && (int64_t)(entry->cause - hold_from) >= 0)
+      entry->cause = local_after;
+    else
+      entry->cause += delta;
+    entry->earliest += delta;
+    entry->taken += delta;
+  }
+
+  for (int i = 0; i < DM_STARTS; i++) dm.starts[i] += delta;
+  for (int id = 0; id < DM_IDS; id++) dm.response_end[id] += delta;
+  memset(dm.holds, 0, sizeof(dm.holds));
+  dm.hold_count = 0;
+  dm.launched = 0;
+
+  for (int i = dm.start_head; i < dm.start_tail; i++) {
+    pending_start_t *p = &dm.pending[i % START_HISTORY];
+    if ((int64_t)(p->taken[1] + STEP_CLEAR - old_local) >= 0 && (int64_t)(p->taken[0] - STEP_CLEAR - old_local) <= 0)
+      dm_error("scenario: step at %llu meets the take of a start", (unsigned long long)old_local);
+    p->arrived = later_of(p->arrived + delta, local_after);
+    plan_start(p, i > dm.start_head ? &dm.pending[(i - 1) % START_HISTORY] : NULL);
+    cover(COVER_DM_START_AFTER_STEP);
+  }
 }
 
 /* INGRESS */
@@ -679,14 +806,14 @@ static void check_launch(expected_t *entry, const uint8_t *frame, uint64_t prese
 
 /* An answer waits for nothing but a frame in flight, owd's own work and the holds before launches */
 static uint64_t answer_latest(const expected_t *answer) {
-  uint64_t latest = answer->cause + ANSWER_BOUND;
+  uint64_t latest = answer->cause + ANSWER_BOUND + answer->room;
   int moved = 1;
   while (moved) {
     moved = 0;
     for (int i = 0; i < dm.expected_count; i++) {
       const expected_t *entry = &dm.expected[i];
       uint64_t hold = entry->launch[0] - LAUNCH_HOLD, end = entry->launch[1] + LAUNCH_SLACK + ANSWER_BOUND;
-      if (!entry->one_step || (int64_t)(hold - latest) > 0 || (int64_t)(end - latest) <= 0 ||
+      if (!entry->one_step || entry->stepped || (int64_t)(hold - latest) > 0 || (int64_t)(end - latest) <= 0 ||
           (int64_t)(entry->launch[1] + LAUNCH_SLACK - answer->cause) < 0)
         continue;
       latest = end;
@@ -766,6 +893,7 @@ void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseco
   expected_t *entry = &dm.expected[packet->index];
   measurement_t *measurement = &dm.measurement[entry->id];
   advance(now);
+  frame_back(entry);
   cqm_count(CQM_GLOBAL(CQM_DM_TX));
   if (entry->action != ACT_REQUEST && entry->action != ACT_REQUEST_FOLLOW_UP) return;
   near_take(entry->id, entry->taken, now, "an egress timestamp");
@@ -788,9 +916,10 @@ void cqm_dm_sent(const cqm_packet_t *packet, uint64_t seconds, uint32_t nanoseco
 
 /* A Request counted TX_LOST ends the wait of its id */
 void cqm_dm_lost(const cqm_packet_t *packet, uint64_t now) {
-  const expected_t *entry = &dm.expected[packet->index];
+  expected_t *entry = &dm.expected[packet->index];
   measurement_t *measurement = &dm.measurement[entry->id];
   advance(now);
+  frame_back(entry);
   if ((entry->action == ACT_REQUEST || entry->action == ACT_REQUEST_FOLLOW_UP) &&
       entry->generation == measurement->generation && !measurement->stamped && measurement->waiting) {
     measurement->waiting = 0;

@@ -183,6 +183,59 @@ int main(int argc, char **argv) {
   expect_int("Response before t1", cqm_counter(CQM_GLOBAL(CQM_DM_UNMATCHED)), 2);
   expect_int("all sent", cqm_dm_finish(90000) - errors, 0);
 
+  /* A Response stamped before t1 counts DM_UNMATCHED and the id goes on waiting */
+  write_reg(CQM_REG_DM_START, 22, 100000);
+  delay_frame(frame, PEER, OWN, 22, 0, 0, 212500, 0x14000);
+  expect_int("Request at 104,448", take(frame, 104460, &packet), 0);
+  cqm_dm_sent(&packet, 0, 212510, 105000);
+  delay_frame(frame, OWN, PEER, 22, 2, 0, 212000, 0);
+  cqm_dm_sof(0, 220000);
+  cqm_frame(frame, 60, 105500, 1);
+  read_reg(CQM_REG_ID, 106700);
+  expect_int("t2 before t1", cqm_counter(CQM_GLOBAL(CQM_DM_UNMATCHED)), 3);
+  delay_frame(frame, OWN, PEER, 22, 2, 0, 222510, 0);
+  cqm_dm_sof(0, 221000);
+  cqm_frame(frame, 60, 106800, 1);
+  expect_int("still waiting after t2 before t1", (int32_t)read_reg(CQM_REG_DM_RESULT + 16 * 22, 108000), 9998);
+
+  /* A second Response before the timestamp replaces the kept one */
+  write_reg(CQM_REG_DM_START, 23, 110000);
+  delay_frame(frame, PEER, OWN, 23, 0, 0, 246875, 0x14000);
+  expect_int("Request spaced to 121,344", take(frame, 121350, &packet), 0);
+  delay_frame(frame, OWN, PEER, 23, 2, 0, 250000, 0);
+  cqm_dm_sof(0, 247500);
+  cqm_frame(frame, 60, 121500, 1);
+  delay_frame(frame, OWN, PEER, 23, 2, 0, 251000, 0);
+  cqm_dm_sof(0, 248500);
+  cqm_frame(frame, 60, 122000, 1);
+  cqm_dm_sent(&packet, 0, 246880, 122500);
+  expect_int("replaced Response", cqm_counter(CQM_GLOBAL(CQM_DM_UNMATCHED)), 4);
+  expect_int("replacing Response judged", (int32_t)read_reg(CQM_REG_DM_RESULT + 16 * 23, 124000), 4118);
+
+  /* A forward step drops the launch at 138,240, and the start behind it is taken after the step more
+     than 1,792 cycles after s, so its launch is the first grid cycle 2,304 after the take */
+  write_reg(CQM_REG_DM_START, 24, 130000);
+  write_reg(CQM_REG_DM_START, 25, 130100);
+  cqm_dm_time_step(133000, 138001);
+  expect_int("TX_LOST on a forward step", cqm_counter(CQM_GLOBAL(CQM_TX_LOST)), 1);
+  delay_frame(frame, PEER, OWN, 25, 0, 0, 287500, 0x14000);
+  expect_int("Request taken late, at 141,312", take(frame, 141320, &packet), 0);
+  delay_frame(frame, OWN, PEER, 24, 2, 0, 290000, 0);
+  cqm_dm_sof(0, 290000);
+  cqm_frame(frame, 60, 142000, 1);
+  read_reg(CQM_REG_ID, 143200);
+  expect_int("id no longer waits after the step", cqm_counter(CQM_GLOBAL(CQM_DM_UNMATCHED)), 5);
+
+  /* A backward step drops the launch at 158,208, and the start behind it, whose s is now after its take,
+     is scheduled from the take */
+  write_reg(CQM_REG_DM_START, 26, 150000);
+  write_reg(CQM_REG_DM_START, 27, 150100);
+  cqm_dm_time_step(152000, 140001);
+  expect_int("TX_LOST on a backward step", cqm_counter(CQM_GLOBAL(CQM_TX_LOST)), 2);
+  delay_frame(frame, PEER, OWN, 27, 0, 0, 293750, 0x14000);
+  expect_int("Request from the take, at 144,384", take(frame, 144390, &packet), 0);
+  expect_int("all sent after the steps", cqm_dm_finish(150000) - errors, 0);
+
   fclose(pcap);
   fclose(beliefs);
   printf("%s: %d failures\n", "cqf_model_dm_check", failures);
