@@ -102,6 +102,7 @@ static struct {
   measurement_t measurement[DM_IDS];
   result_t result[DM_IDS];
   uint64_t response_end[DM_IDS];
+  uint64_t response_place[DM_IDS]; /* end of the last Response, from which it holds the waiting place */
   int response_seen[DM_IDS];
   uint64_t starts[DM_STARTS];
   int start_count;
@@ -353,6 +354,14 @@ static void queue_start(int id, int two_step, int remote, uint64_t s, uint64_t a
   p->remote = remote;
   p->start = s;
   p->arrived = arrived;
+  if (dm.response_seen[id]) {
+    int64_t after = (int64_t)(arrived - dm.response_place[id]);
+    if (after >= 0 && after <= (int64_t)PLACE_LAG)
+      dm_error("scenario: a start of id %d at %llu meets a Response of the id at %llu", id,
+               (unsigned long long)arrived, (unsigned long long)dm.response_place[id]);
+    else if (after > (int64_t)PLACE_LAG && after < (int64_t)SETTLE)
+      cover(COVER_DM_RESPONSE_FIRST);
+  }
   plan_start(p, dm.start_tail ? &dm.pending[(dm.start_tail - 1) % START_HISTORY] : NULL);
   dm.start_tail++;
 }
@@ -496,6 +505,7 @@ static void judge(received_t *message, measurement_t *measurement, uint64_t at) 
 static void response(received_t *message) {
   measurement_t *measurement = &dm.measurement[message->id];
   dm.response_end[message->id] = message->end;
+  dm.response_place[message->id] = message->end;
   dm.response_seen[message->id] = 1;
   if (!measurement->waiting) {
     cover(measurement->generation ? COVER_DM_UNMATCHED_AFTER : COVER_DM_UNMATCHED_IDLE);
@@ -608,11 +618,20 @@ void cqm_dm_time_step(uint64_t old_local, uint64_t local_after) {
   }
 
   for (int i = 0; i < DM_STARTS; i++) dm.starts[i] += delta;
-  for (int id = 0; id < DM_IDS; id++) dm.response_end[id] += delta;
+  for (int id = 0; id < DM_IDS; id++) {
+    dm.response_end[id] += delta;
+    dm.response_place[id] += delta;
+  }
   memset(dm.holds, 0, sizeof(dm.holds));
   dm.hold_count = 0;
   dm.launched = 0;
 
+  for (int i = dm.start_tail > START_HISTORY ? dm.start_tail - START_HISTORY : 0; i < dm.start_head; i++) {
+    pending_start_t *p = &dm.pending[i % START_HISTORY];
+    p->arrived += delta;
+    p->taken[0] += delta;
+    p->taken[1] += delta;
+  }
   for (int i = dm.start_head; i < dm.start_tail; i++) {
     pending_start_t *p = &dm.pending[i % START_HISTORY];
     if ((int64_t)(p->taken[1] + STEP_CLEAR - old_local) >= 0 && (int64_t)(p->taken[0] - STEP_CLEAR - old_local) <= 0)
