@@ -221,15 +221,15 @@ static void test_dm_remote(void) {
   t += 1000;
 
   /* One step, then two step, each answered once its Request has left */
-  odu_request(t, 17, DM_REMOTE);
-  odu_response(t + 12000, 17, t, 6000, 0x8000);
+  uint64_t launch = remote_one_step(t, 17);
+  odu_response(t + 12000, 17, launch, 6000, 0x8000);
   odu_request(t + 20000, 18, DM_REMOTE_FOLLOW_UP);
   odu_response(t + 32000, 18, t + 20000, 2500, -0x30000);
 
   /* An O-DU Request right behind a Remote Request is answered before the launch */
-  odu_request(t + 40000, 19, DM_REMOTE);
+  launch = remote_one_step(t + 40000, 19);
   odu_request(t + 40500, 60, DM_REQUEST);
-  odu_response(t + 52000, 19, t + 40000, 8000, 0);
+  odu_response(t + 52000, 19, launch, 8000, 0);
   flush(1);
 
   read_result(t + 56000, 17);
@@ -590,7 +590,8 @@ static void test_dm_min_max(void) {
   write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, -REQUEST_COMP);
   t += 1000;
 
-  /* Six rounds over four ids, one-step every third round, delays from -3 us to 60 us */
+  /* Six rounds over four ids, one-step every third round, delays from -3 us to 60 us. The peer stamps
+     t2 6 us later and adds 6 us to its compensation value, because a t2 before t1 is refused. */
   for (int round = 0; round < 6; round++) {
     for (int i = 0; i < 4; i++) {
       int64_t delay = (int64_t)(odu_random(&state) % 63000u) - 3000;
@@ -601,7 +602,7 @@ static void test_dm_min_max(void) {
       } else {
         sent = start_two_step(t, ids[i]);
       }
-      odu_response(sent + TWO_STEP_ANSWER, ids[i], sent, delay, comp);
+      odu_response(sent + TWO_STEP_ANSWER, ids[i], sent, delay + 6000, comp + 6000ll * 65536);
       t = sent + TWO_STEP_ANSWER + READ_AFTER;
     }
     for (int i = 0; i < 4; i++) read_result(t + 10 * (uint64_t)i, ids[i]);
