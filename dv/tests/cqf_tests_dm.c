@@ -762,6 +762,123 @@ static void test_dm_reset_mac(void) {
   finish(last + ANSWER_AFTER + READ_AFTER + 2000);
 }
 
+/* A ToD step of the given size at the cycle given, seen by the model as local time from then on */
+static uint64_t step_tod(uint64_t pulse, int64_t cycles) {
+  uint64_t seconds;
+  uint32_t ns;
+  uint64_t local = local_of(pulse + 1) + (uint64_t)cycles;
+  flush(1);
+  cqm_local_to_ptp(local, &seconds, &ns);
+  cmd_pps(pulse, seconds, ns);
+  sc.t0 = local;
+  sc.pps_cycle = pulse;
+  sc.mac_free = local;
+  last_launch = 0;
+  return local;
+}
+
+/* TEST DM20: TOD STEPS OVER A PENDING LAUNCH */
+static void test_dm_step_launch(void) {
+  static const int64_t steps[4] = {6000, -20000, -10000, 7000};
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  t += 1000;
+
+  /* Forward and backward, before the hold and inside it with two answers held. Each drop counts
+     TX_LOST and ends the wait, and a start after the step launches without the spacing. */
+  for (int k = 0; k < 4; k++) {
+    int id = 41 + 2 * k;
+    uint64_t launch = start_one_step(t, id);
+    uint64_t pulse = tb_cycle_of(launch - (k < 2 ? 3000 : 700));
+    if (k >= 2) {
+      odu_request(launch - 1990, 80 + 2 * k, DM_REQUEST);
+      odu_request(launch - 1960, 81 + 2 * k, DM_REQUEST_FOLLOW_UP);
+    }
+    uint64_t local = step_tod(pulse, steps[k]);
+    odu_response(local + 2000, id, local, 1000, 0);
+    uint64_t next = start_one_step(local + 3000, id + 1);
+    odu_response(next + ANSWER_AFTER, id + 1, next, 2000 + 300 * k, 0);
+    flush(1);
+    read_result(next + ANSWER_AFTER + READ_AFTER, id);
+    read_result(next + ANSWER_AFTER + READ_AFTER + 10, id + 1);
+    t = next + ANSWER_AFTER + READ_AFTER + 1000;
+  }
+  read_dm_counters(t);
+  finish(t + 2000);
+}
+
+/* TEST DM21: WHICH RESPONSE COUNTS */
+static void test_dm_matching(void) {
+  dm_setup(SETUP_CYCLE);
+  ul_sc.ts_return_min = 1150; /* so that two Responses can come before the timestamp */
+  ul_sc.ts_return_max = 1250;
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  t += 1000;
+
+  /* A Response stamped before t1 is refused and the id goes on waiting for the next */
+  uint64_t launch = start_one_step(t, 61);
+  odu_response(launch + ANSWER_AFTER, 61, launch, -2000, 0);
+  odu_response(launch + ANSWER_AFTER + 2000, 61, launch, 3000, 0);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + 2000 + READ_AFTER, 61);
+
+  /* After a restart the late Response to the replaced Request is kept, and the new Request's own
+     Response replaces it before the timestamp comes back */
+  uint64_t first = start_one_step(launch + ANSWER_AFTER + 2000 + READ_AFTER + 500, 64);
+  uint64_t second = start_one_step(first + 2000, 64);
+  odu_response(second + 300, 64, first, 5000, 0);
+  odu_response(second + 700, 64, second, 900, 0);
+  flush(1);
+  read_result(second + 700 + READ_AFTER, 64);
+
+  /* A Response that took the waiting place goes ahead of a start of its id written 200 cycles later */
+  launch = start_one_step(second + 700 + READ_AFTER + 500, 62);
+  uint64_t arrival = launch + ANSWER_AFTER;
+  odu_response(arrival, 62, launch, 2500, 0);
+  uint64_t started = start_two_step(arrival + 200, 62);
+  odu_response(started + TWO_STEP_ANSWER, 62, started, 3500, 0);
+  flush(1);
+  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 62);
+
+  /* A start written 5 cycles before the Response arrives goes first, so the Response is kept for the
+     new Request and refused when its timestamp comes back */
+  launch = start_one_step(started + TWO_STEP_ANSWER + READ_AFTER + 500, 63);
+  arrival = launch + ANSWER_AFTER;
+  started = start_two_step(arrival - 5, 63);
+  odu_response(arrival, 63, launch, 2700, 0);
+  odu_response(started + TWO_STEP_ANSWER, 63, started, 3700, 0);
+  flush(1);
+  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 63);
+  read_dm_counters(started + TWO_STEP_ANSWER + READ_AFTER + 100);
+  finish(started + TWO_STEP_ANSWER + READ_AFTER + 2000);
+}
+
+/* TEST DM22: A REMOTE REQUEST IN THE FOURTH PLACE OF THE START QUEUE */
+static void test_dm_remote_place(void) {
+  uint64_t launch[5];
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Three writes wait behind a one-step start, a Remote Request takes the fourth place on arrival and
+     the write after it is refused */
+  launch[0] = start_one_step(t + 1000, 130);
+  for (int k = 1; k < 4; k++) {
+    cmd_write(tb_cycle_of(launch[0] - 3000) + 20 * (uint64_t)k, CQM_REG_DM_START, 130u + (uint32_t)k);
+    launch[k] = spaced(0);
+  }
+  launch[4] = remote_one_step(launch[0] - 2600, 134);
+  cmd_write(tb_cycle_of(launch[0] - 2300), CQM_REG_DM_START, 135);
+  cmd_write(tb_cycle_of(launch[0] - 2200), CQM_REG_DM_START, 136u | 1u << 8);
+  for (int k = 0; k < 5; k++) odu_response(launch[k] + ANSWER_AFTER, 130 + k, launch[k], 2000 + 100 * k, 0);
+  flush(1);
+  for (int k = 0; k < 5; k++) read_result(launch[4] + ANSWER_AFTER + READ_AFTER + 10 * (uint64_t)k, 130 + k);
+  read_dm_counters(launch[4] + ANSWER_AFTER + READ_AFTER + 100);
+  finish(launch[4] + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -775,6 +892,8 @@ static const struct {
     {"dm_answers_wait", test_dm_answers_wait}, {"dm_queue_full", test_dm_queue_full},
     {"dm_min_max", test_dm_min_max}, {"dm_ul_load", test_dm_ul_load}, {"dm_dl_load", test_dm_dl_load},
     {"dm_reset_radio", test_dm_reset_radio}, {"dm_reset_mac", test_dm_reset_mac},
+    {"dm_step_launch", test_dm_step_launch}, {"dm_matching", test_dm_matching},
+    {"dm_remote_place", test_dm_remote_place},
 };
 
 int run_dm_scenario(const char *name) {
