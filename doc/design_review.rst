@@ -323,8 +323,8 @@ specification and the design notes.
        one left. The remaining case, and the rule that software restarts an
        id only after the longest round trip, are in the specification and
        the known issues.
-     - ``a_delay_after_t1`` in ``cqf_owd_chk.sv``; dm_* tests after the
-       model follows the rule
+     - ``a_delay_after_t1`` in ``cqf_owd_chk.sv``, ``dm_matching`` (a
+       ``t2`` before ``t1`` refused), ``dm_remote`` and ``dm_min_max``
    * - A backward ToD step of 37 s comes 3,000 cycles before a pending
        launch. The 32-bit launch compare wraps, the Request leaves 35 s
        early with the old ``t1``, and the spacing rule holds every later
@@ -337,8 +337,10 @@ specification and the design notes.
        it, and again on the time base's report. A start that a step put
        in the future is scheduled from its take.
      - ``cqf_tx_dly.sby`` (``a_step_no_launch``, ``a_step_ends_hold``),
-       step assertions in ``cqf_owd_chk.sv`` and ``cqf_tx_chk.sv``; dm_*
-       tests after the model follows the rule
+       step assertions in ``cqf_owd_chk.sv`` and ``cqf_tx_chk.sv``,
+       ``dm_step_launch`` (steps both ways before and inside a hold) and
+       ``dm_late_launch``. A start that a step put in the future is checked
+       only by the delay model's self-test
    * - A one-step Remote Request of 9,000 bytes reaches owd 1,480 cycles
        after its start, waits behind 8 timestamps and 4 starts, and is
        announced 330 cycles into its own hold. Its Request then needs a
@@ -350,7 +352,10 @@ specification and the design notes.
        so the hold is always announced before it begins.
      - ``a_launch_earliest``, ``a_launch_smallest``,
        ``a_no_answer_while_preparing`` and ``a_remote_first`` in
-       ``cqf_owd_chk.sv``; dm_* tests after the model follows the rule
+       ``cqf_owd_chk.sv``, Remote Requests in ``dm_back_to_back``,
+       ``dm_queue_full`` and ``dm_remote_place``. No top-level test takes a
+       start more than 1,792 cycles late. The delay model's self-test
+       checks that rule
    * - A 9,018-byte uplink frame enters the crossing at L - 2,049 and the
        MAC holds ``mac_tx_tready`` low for 700 cycles. The Request is
        presented near L + 95 with ``t1`` = L and nothing is counted.
@@ -368,14 +373,16 @@ specification and the design notes.
      - A Response that arrives while one is kept replaces it, and the
        replaced one counts ``DM_UNMATCHED``. A kept Response that fails
        leaves the id waiting for a later one.
-     - dm_* tests after the model follows the rule
+     - ``dm_matching`` (the restarted id) and ``dm_early_response``
    * - Eight Responses leave back to back and each timestamp returns 1,289
        cycles after its last beat, so a Request waits about 1,200 cycles
        for room, not the one uplink frame the specification gave.
      - medium
      - The specification bounds the wait by the uplink frame being sent
        plus 1,300 cycles.
-     - dm_* tests after the model follows the rule
+     - ``dm_dl_load``, whose answers are made with eight frames out, under
+       the answer bound of the delay model, which allows 1,300 cycles more
+       for such an answer
    * - A Response of waiting id 3 sits in the waiting place while owd is
        busy, and ``DM_START`` of id 3 comes 10 cycles later and goes first.
        With three starts waiting, a write and a Remote Request a few cycles
@@ -385,8 +392,10 @@ specification and the design notes.
        place, unless it is a Request waiting for room. A Remote Request
        reserves its place in the start queue on arrival, and the order of
        one and a write less than 3 cycles apart is stated as free.
-     - ``a_start_order`` and ``a_start_limit`` in ``cqf_owd_chk.sv``; dm_*
-       tests after the model follows the rule
+     - ``a_start_order`` and ``a_start_limit`` in ``cqf_owd_chk.sv``,
+       ``dm_matching`` (a Response and a ``DM_START`` of its id in either
+       order) and ``dm_remote_place`` (a Remote Request in the fourth
+       place)
    * - At ``UL_MTU`` 256 a symbol's 280 packets take 29.6 us of the 30 us
        window with a hold, so the full-load Ta3 figure fails for small
        MTUs, and the figure names no ``UL_MTU``.

@@ -215,7 +215,8 @@ We also check:
   before, its first beat is presented within 64 cycles of it, and no other
   frame starts in the 2,048 cycles before;
 - an answer is presented within 2,048 cycles of the event that causes it,
-  or of the end of a hold that it meets;
+  or of the end of a hold that it meets, and 1,300 cycles later when it
+  was made with eight delay frames out;
 - a Follow_Up carries the egress timestamp that the MAC model returned;
 - every delay in ``DM_RESULT`` from that egress timestamp, with
   ``DM_RX``, ``DM_TX``, ``DM_UNMATCHED`` and ``DELAY_DROP`` exact.
@@ -223,11 +224,22 @@ We also check:
 The model applies Responses and Remote Requests at the end of their frame,
 in time order with the egress timestamps and with the starts it takes. It
 places each start in the queue of four and takes it at the earliest cycle
-the rules allow, which the design may pass by up to 128 cycles. The tests
-keep a Response or an egress timestamp of an id 256 cycles clear of that
-span for a start of the same id, a start that finds three or four waiting
-clear of a take, and a Response and a ``DM_RESULT`` read at least 1,024
-cycles apart, and the model flags a scenario that does not. Inside a hold
+the rules allow, which the design may pass by up to 128 cycles. A Response
+goes ahead of a start of its id that joined the queue after the Response
+ended, and behind one that joined before it and could be taken by then.
+Because a message takes the waiting place some cycles after its end, the
+tests keep a start of an id out of the 128 cycles after a Response of the
+id ends. They also keep an egress timestamp of an id 256 cycles clear of
+the take span of a start of the same id, a start that finds three or four
+waiting clear of a take, and a Response and a ``DM_RESULT`` read at least
+1,024 cycles apart, and the model flags a scenario that does not.
+
+At a step of local time the model drops every one-step Request whose
+launch cycle has not come, counts ``TX_LOST`` and ends the wait of its id.
+It forgets the spacing and the hold, moves the cycles it keeps by the
+step, and schedules the starts still queued from their take after the
+step. Tests keep launch cycles 400 cycles and takes 300 cycles clear of a
+step. Inside a hold
 the model counts answers made (five fit), then lets the next Request wait
 for room in the message place and drops later messages. Tests keep
 messages 300 cycles clear of the edges of a hold that holds four or more
@@ -277,8 +289,8 @@ ahead of their timestamps.
        queued behind them, every ``t1``, launch cycle and result
    * - ``dm_early_response``
      - Responses that arrive before the egress timestamp of their Request
-       in both modes, a second Response while one is kept, and a Response
-       that entered before its Request left
+       in both modes, a second Response that replaces the kept one, and a
+       Response that entered before its Request left
    * - ``dm_restart``
      - a second start of a waiting id in both modes, with the Response to
        the replaced Request after the restart, and a start queued behind
@@ -312,10 +324,32 @@ ahead of their timestamps.
        Response outstanding and with a Response kept for a timestamp that
        the reset loses, reads in the first cycle after, then a new
        measurement
+   * - ``dm_step_launch``
+     - ToD steps of +6,000 and -20,000 cycles before the hold of a pending
+       launch, and of -10,000 and +7,000 cycles inside it with two answers
+       held: each launch dropped (``TX_LOST``), the id's Response counted
+       ``DM_UNMATCHED``, the held answers sent after the step, and the next
+       start launched without the spacing
+   * - ``dm_matching``
+     - a Response whose ``t2`` is before ``t1`` refused while the id goes on
+       waiting, a restarted id whose late Response is kept and replaced by
+       the new Request's own, a Response that goes ahead of a ``DM_START``
+       of its id written 200 cycles after it, and a ``DM_START`` written 5
+       cycles before a Response of its id, which is then kept for the new
+       Request and refused
+   * - ``dm_remote_place``
+     - a one-step Remote Request that takes the fourth place of the start
+       queue behind three waiting writes, so the next two writes get
+       ``pslverr``, and all five launches with their delays
 
 ``make test-model`` runs a self-test of the delay model on worked cases:
 carry and borrow of ``t2``, the launch cycle and its 64-cycle bound, the
-delay formula and the Follow_Up.
+delay formula and the Follow_Up, a ``t2`` before ``t1``, a replaced kept
+Response, and a forward and a backward step over a pending launch. After
+the forward step the start queued behind it is taken more than 1,792
+cycles after its start time and launches 2,304 cycles after the take, and
+after the backward step it is scheduled from its take. No top-level test
+takes a start that late.
 
 Unit benches run for the buffer (``dv/unit/buf``) and the release unit
 (``dv/unit/rel``), from a random initial state of the unit as at the top
