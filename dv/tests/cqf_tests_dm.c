@@ -808,6 +808,36 @@ static void test_dm_step_launch(void) {
   finish(t + 2000);
 }
 
+/* TEST DM23: A QUEUED START TAKEN AFTER A STEP */
+static void test_dm_step_queued(void) {
+  static const int64_t steps[2] = {6000, -20000};
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  t += 1000;
+
+  /* A second start waits behind a pending launch that a step drops. After the forward step it is
+     taken more than 1,792 cycles after its start and launches on the first grid cycle 2,304 cycles
+     after the take; after the backward step its start is later than the take, so it launches 4,096
+     cycles after the take. */
+  for (int k = 0; k < 2; k++) {
+    int id = 51 + 2 * k;
+    uint64_t launch = start_one_step(t, id);
+    cmd_write(tb_cycle_of(launch - 4700), CQM_REG_DM_START, (uint32_t)id + 1);
+    uint64_t local = step_tod(tb_cycle_of(launch - 3000), steps[k]);
+    uint64_t lead = k == 0 ? 2304 : LAUNCH_GAP;
+    uint64_t queued = (local + lead + LAUNCH_GRID - 1) / LAUNCH_GRID * LAUNCH_GRID;
+    last_launch = queued;
+    odu_response(queued + ANSWER_AFTER, id + 1, queued, 2200 + 200 * k, 0);
+    flush(1);
+    read_result(queued + ANSWER_AFTER + READ_AFTER, id);
+    read_result(queued + ANSWER_AFTER + READ_AFTER + 10, id + 1);
+    t = queued + ANSWER_AFTER + READ_AFTER + 1000;
+  }
+  read_dm_counters(t);
+  finish(t + 2000);
+}
+
 /* TEST DM21: WHICH RESPONSE COUNTS */
 static void test_dm_matching(void) {
   dm_setup(SETUP_CYCLE);
@@ -893,7 +923,7 @@ static const struct {
     {"dm_min_max", test_dm_min_max}, {"dm_ul_load", test_dm_ul_load}, {"dm_dl_load", test_dm_dl_load},
     {"dm_reset_radio", test_dm_reset_radio}, {"dm_reset_mac", test_dm_reset_mac},
     {"dm_step_launch", test_dm_step_launch}, {"dm_matching", test_dm_matching},
-    {"dm_remote_place", test_dm_remote_place},
+    {"dm_remote_place", test_dm_remote_place}, {"dm_step_queued", test_dm_step_queued},
 };
 
 int run_dm_scenario(const char *name) {
