@@ -339,8 +339,8 @@ specification and the design notes.
      - ``cqf_tx_dly.sby`` (``a_step_no_launch``, ``a_step_ends_hold``),
        step assertions in ``cqf_owd_chk.sv`` and ``cqf_tx_chk.sv``,
        ``dm_step_launch`` (steps both ways before and inside a hold) and
-       ``dm_late_launch``. A start that a step put in the future is checked
-       only by the delay model's self-test
+       ``dm_late_launch``. ``dm_step_queued`` takes a start that a step put
+       in the future
    * - A one-step Remote Request of 9,000 bytes reaches owd 1,480 cycles
        after its start, waits behind 8 timestamps and 4 starts, and is
        announced 330 cycles into its own hold. Its Request then needs a
@@ -353,9 +353,9 @@ specification and the design notes.
      - ``a_launch_earliest``, ``a_launch_smallest``,
        ``a_no_answer_while_preparing`` and ``a_remote_first`` in
        ``cqf_owd_chk.sv``, Remote Requests in ``dm_back_to_back``,
-       ``dm_queue_full`` and ``dm_remote_place``. No top-level test takes a
-       start more than 1,792 cycles late. The delay model's self-test
-       checks that rule
+       ``dm_queue_full`` and ``dm_remote_place``. ``dm_step_queued`` takes
+       a start more than 1,792 cycles late after a forward step. No test
+       holds one up behind two-step starts that wait for room
    * - A 9,018-byte uplink frame enters the crossing at L - 2,049 and the
        MAC holds ``mac_tx_tready`` low for 700 cycles. The Request is
        presented near L + 95 with ``t1`` = L and nothing is counted.

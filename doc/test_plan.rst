@@ -330,6 +330,11 @@ ahead of their timestamps.
        held: each launch dropped (``TX_LOST``), the id's Response counted
        ``DM_UNMATCHED``, the held answers sent after the step, and the next
        start launched without the spacing
+   * - ``dm_step_queued``
+     - a one-step start queued behind a launch that a step of +6,000 or
+       -20,000 cycles drops: taken after the forward step more than 1,792
+       cycles after its start and launched 2,304 cycles after the take or
+       later, and after the backward step scheduled from its take
    * - ``dm_matching``
      - a Response whose ``t2`` is before ``t1`` refused while the id goes on
        waiting, a restarted id whose late Response is kept and replaced by
@@ -345,11 +350,8 @@ ahead of their timestamps.
 ``make test-model`` runs a self-test of the delay model on worked cases:
 carry and borrow of ``t2``, the launch cycle and its 64-cycle bound, the
 delay formula and the Follow_Up, a ``t2`` before ``t1``, a replaced kept
-Response, and a forward and a backward step over a pending launch. After
-the forward step the start queued behind it is taken more than 1,792
-cycles after its start time and launches 2,304 cycles after the take, and
-after the backward step it is scheduled from its take. No top-level test
-takes a start that late.
+Response, and a forward and a backward step over a pending launch with a
+start queued behind it.
 
 Unit benches run for the buffer (``dv/unit/buf``) and the release unit
 (``dv/unit/rel``), from a random initial state of the unit as at the top
