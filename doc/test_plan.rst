@@ -232,20 +232,20 @@ tests keep a start of an id out of the 128 cycles after a Response of the
 id ends. They also keep an egress timestamp of an id 256 cycles clear of
 the take span of a start of the same id, a start that finds three or four
 waiting clear of a take, and a Response and a ``DM_RESULT`` read at least
-1,024 cycles apart, and the model flags a scenario that does not.
-
-At a step of local time the model drops every one-step Request whose
-launch cycle has not come, counts ``TX_LOST`` and ends the wait of its id.
-It forgets the spacing and the hold, moves the cycles it keeps by the
-step, and schedules the starts still queued from their take after the
-step. Tests keep launch cycles 400 cycles and takes 300 cycles clear of a
-step. Inside a hold
+1,024 cycles apart, and the model flags a scenario that does not. Inside a hold
 the model counts answers made (five fit), then lets the next Request wait
 for room in the message place and drops later messages. Tests keep
 messages 300 cycles clear of the edges of a hold that holds four or more
 answers. The MAC model returns timestamps within 1,000 cycles of a frame's
 last beat, or between 1,150 and 1,250 where a test asks for Responses
 ahead of their timestamps.
+
+At a step of local time the model drops every one-step Request whose
+launch cycle has not come, counts ``TX_LOST`` and ends the wait of its id.
+It forgets the spacing and the hold, moves the cycles it keeps by the
+step, and schedules the starts still queued from their take after the
+step. Tests keep launch cycles 400 cycles and takes 300 cycles clear of a
+step.
 
 .. list-table::
    :header-rows: 1
