@@ -221,15 +221,15 @@ static void test_dm_remote(void) {
   t += 1000;
 
   /* One step, then two step, each answered once its Request has left */
-  odu_request(t, 17, DM_REMOTE);
-  odu_response(t + 12000, 17, t, 6000, 0x8000);
+  uint64_t launch = remote_one_step(t, 17);
+  odu_response(t + 12000, 17, launch, 6000, 0x8000);
   odu_request(t + 20000, 18, DM_REMOTE_FOLLOW_UP);
   odu_response(t + 32000, 18, t + 20000, 2500, -0x30000);
 
   /* An O-DU Request right behind a Remote Request is answered before the launch */
-  odu_request(t + 40000, 19, DM_REMOTE);
+  launch = remote_one_step(t + 40000, 19);
   odu_request(t + 40500, 60, DM_REQUEST);
-  odu_response(t + 52000, 19, t + 40000, 8000, 0);
+  odu_response(t + 52000, 19, launch, 8000, 0);
   flush(1);
 
   read_result(t + 56000, 17);
@@ -590,7 +590,8 @@ static void test_dm_min_max(void) {
   write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, -REQUEST_COMP);
   t += 1000;
 
-  /* Six rounds over four ids, one-step every third round, delays from -3 us to 60 us */
+  /* Six rounds over four ids, one-step every third round, delays from -3 us to 60 us. The peer stamps
+     t2 6 us later and adds 6 us to its compensation value, because a t2 before t1 is refused. */
   for (int round = 0; round < 6; round++) {
     for (int i = 0; i < 4; i++) {
       int64_t delay = (int64_t)(odu_random(&state) % 63000u) - 3000;
@@ -601,7 +602,7 @@ static void test_dm_min_max(void) {
       } else {
         sent = start_two_step(t, ids[i]);
       }
-      odu_response(sent + TWO_STEP_ANSWER, ids[i], sent, delay, comp);
+      odu_response(sent + TWO_STEP_ANSWER, ids[i], sent, delay + 6000, comp + 6000ll * 65536);
       t = sent + TWO_STEP_ANSWER + READ_AFTER;
     }
     for (int i = 0; i < 4; i++) read_result(t + 10 * (uint64_t)i, ids[i]);
@@ -761,6 +762,153 @@ static void test_dm_reset_mac(void) {
   finish(last + ANSWER_AFTER + READ_AFTER + 2000);
 }
 
+/* A ToD step of the given size at the cycle given, seen by the model as local time from then on */
+static uint64_t step_tod(uint64_t pulse, int64_t cycles) {
+  uint64_t seconds;
+  uint32_t ns;
+  uint64_t local = local_of(pulse + 1) + (uint64_t)cycles;
+  flush(1);
+  cqm_local_to_ptp(local, &seconds, &ns);
+  cmd_pps(pulse, seconds, ns);
+  sc.t0 = local;
+  sc.pps_cycle = pulse;
+  sc.mac_free = local;
+  last_launch = 0;
+  return local;
+}
+
+/* TEST DM20: TOD STEPS OVER A PENDING LAUNCH */
+static void test_dm_step_launch(void) {
+  static const int64_t steps[4] = {6000, -20000, -10000, 7000};
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  t += 1000;
+
+  /* Forward and backward, before the hold and inside it with two answers held. Each drop counts
+     TX_LOST and ends the wait, and a start after the step launches without the spacing. */
+  for (int k = 0; k < 4; k++) {
+    int id = 41 + 2 * k;
+    uint64_t launch = start_one_step(t, id);
+    uint64_t pulse = tb_cycle_of(launch - (k < 2 ? 3000 : 700));
+    if (k >= 2) {
+      odu_request(launch - 1990, 80 + 2 * k, DM_REQUEST);
+      odu_request(launch - 1960, 81 + 2 * k, DM_REQUEST_FOLLOW_UP);
+    }
+    uint64_t local = step_tod(pulse, steps[k]);
+    odu_response(local + 2000, id, local, 1000, 0);
+    uint64_t next = start_one_step(local + 3000, id + 1);
+    odu_response(next + ANSWER_AFTER, id + 1, next, 2000 + 300 * k, 0);
+    flush(1);
+    read_result(next + ANSWER_AFTER + READ_AFTER, id);
+    read_result(next + ANSWER_AFTER + READ_AFTER + 10, id + 1);
+    t = next + ANSWER_AFTER + READ_AFTER + 1000;
+  }
+  read_dm_counters(t);
+  finish(t + 2000);
+}
+
+/* TEST DM23: A QUEUED START TAKEN AFTER A STEP */
+static void test_dm_step_queued(void) {
+  static const int64_t steps[2] = {6000, -20000};
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  t += 1000;
+
+  /* A second start waits behind a pending launch that a step drops. After the forward step it is
+     taken more than 1,792 cycles after its start and launches on the first grid cycle 2,304 cycles
+     after the take; after the backward step its start is later than the take, so it launches 4,096
+     cycles after the take. */
+  for (int k = 0; k < 2; k++) {
+    int id = 51 + 2 * k;
+    uint64_t launch = start_one_step(t, id);
+    cmd_write(tb_cycle_of(launch - 4700), CQM_REG_DM_START, (uint32_t)id + 1);
+    uint64_t local = step_tod(tb_cycle_of(launch - 3000), steps[k]);
+    uint64_t lead = k == 0 ? 2304 : LAUNCH_GAP;
+    uint64_t queued = (local + lead + LAUNCH_GRID - 1) / LAUNCH_GRID * LAUNCH_GRID;
+    last_launch = queued;
+    odu_response(queued + ANSWER_AFTER, id + 1, queued, 2200 + 200 * k, 0);
+    flush(1);
+    read_result(queued + ANSWER_AFTER + READ_AFTER, id);
+    read_result(queued + ANSWER_AFTER + READ_AFTER + 10, id + 1);
+    t = queued + ANSWER_AFTER + READ_AFTER + 1000;
+  }
+  read_dm_counters(t);
+  finish(t + 2000);
+}
+
+/* TEST DM21: WHICH RESPONSE COUNTS */
+static void test_dm_matching(void) {
+  dm_setup(SETUP_CYCLE);
+  ul_sc.ts_return_min = 1150; /* so that two Responses can come before the timestamp */
+  ul_sc.ts_return_max = 1250;
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+  t += 1000;
+
+  /* A Response stamped before t1 is refused and the id goes on waiting for the next */
+  uint64_t launch = start_one_step(t, 61);
+  odu_response(launch + ANSWER_AFTER, 61, launch, -2000, 0);
+  odu_response(launch + ANSWER_AFTER + 2000, 61, launch, 3000, 0);
+  flush(1);
+  read_result(launch + ANSWER_AFTER + 2000 + READ_AFTER, 61);
+
+  /* After a restart the late Response to the replaced Request is kept, and the new Request's own
+     Response replaces it before the timestamp comes back */
+  uint64_t first = start_one_step(launch + ANSWER_AFTER + 2000 + READ_AFTER + 500, 64);
+  uint64_t second = start_one_step(first + 2000, 64);
+  odu_response(second + 300, 64, first, 5000, 0);
+  odu_response(second + 700, 64, second, 900, 0);
+  flush(1);
+  read_result(second + 700 + READ_AFTER, 64);
+
+  /* A Response that took the waiting place goes ahead of a start of its id written 200 cycles later */
+  launch = start_one_step(second + 700 + READ_AFTER + 500, 62);
+  uint64_t arrival = launch + ANSWER_AFTER;
+  odu_response(arrival, 62, launch, 2500, 0);
+  uint64_t started = start_two_step(arrival + 200, 62);
+  odu_response(started + TWO_STEP_ANSWER, 62, started, 3500, 0);
+  flush(1);
+  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 62);
+
+  /* A start written 5 cycles before the Response arrives goes first, so the Response is kept for the
+     new Request and refused when its timestamp comes back */
+  launch = start_one_step(started + TWO_STEP_ANSWER + READ_AFTER + 500, 63);
+  arrival = launch + ANSWER_AFTER;
+  started = start_two_step(arrival - 5, 63);
+  odu_response(arrival, 63, launch, 2700, 0);
+  odu_response(started + TWO_STEP_ANSWER, 63, started, 3700, 0);
+  flush(1);
+  read_result(started + TWO_STEP_ANSWER + READ_AFTER, 63);
+  read_dm_counters(started + TWO_STEP_ANSWER + READ_AFTER + 100);
+  finish(started + TWO_STEP_ANSWER + READ_AFTER + 2000);
+}
+
+/* TEST DM22: A REMOTE REQUEST IN THE FOURTH PLACE OF THE START QUEUE */
+static void test_dm_remote_place(void) {
+  uint64_t launch[5];
+  dm_setup(SETUP_CYCLE);
+  uint64_t t = sc.t0 + 2000;
+  write_comp(tb_cycle_of(t), CQM_REG_DM_REQ_COMP_LO, REQUEST_COMP);
+
+  /* Three writes wait behind a one-step start, a Remote Request takes the fourth place on arrival and
+     the write after it is refused */
+  launch[0] = start_one_step(t + 1000, 130);
+  for (int k = 1; k < 4; k++) {
+    cmd_write(tb_cycle_of(launch[0] - 3000) + 20 * (uint64_t)k, CQM_REG_DM_START, 130u + (uint32_t)k);
+    launch[k] = spaced(0);
+  }
+  launch[4] = remote_one_step(launch[0] - 2600, 134);
+  cmd_write(tb_cycle_of(launch[0] - 2300), CQM_REG_DM_START, 135);
+  cmd_write(tb_cycle_of(launch[0] - 2200), CQM_REG_DM_START, 136u | 1u << 8);
+  for (int k = 0; k < 5; k++) odu_response(launch[k] + ANSWER_AFTER, 130 + k, launch[k], 2000 + 100 * k, 0);
+  flush(1);
+  for (int k = 0; k < 5; k++) read_result(launch[4] + ANSWER_AFTER + READ_AFTER + 10 * (uint64_t)k, 130 + k);
+  read_dm_counters(launch[4] + ANSWER_AFTER + READ_AFTER + 100);
+  finish(launch[4] + ANSWER_AFTER + READ_AFTER + 2000);
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -774,6 +922,8 @@ static const struct {
     {"dm_answers_wait", test_dm_answers_wait}, {"dm_queue_full", test_dm_queue_full},
     {"dm_min_max", test_dm_min_max}, {"dm_ul_load", test_dm_ul_load}, {"dm_dl_load", test_dm_dl_load},
     {"dm_reset_radio", test_dm_reset_radio}, {"dm_reset_mac", test_dm_reset_mac},
+    {"dm_step_launch", test_dm_step_launch}, {"dm_matching", test_dm_matching},
+    {"dm_remote_place", test_dm_remote_place}, {"dm_step_queued", test_dm_step_queued},
 };
 
 int run_dm_scenario(const char *name) {
