@@ -556,13 +556,18 @@ order, each as of its message's arrival time ``a``:
 - First, every credit due at or before ``a`` is returned. When a symbol is
   released, the blocks and descriptors of its context come back as a credit
   due 8,192 cycles after its release cycle.
-- The fragment is refused if the context still holds another symbol
-  (``CTX_BUSY``), which within the window limits cannot happen because a
-  context is read out and freed well before the next symbol that maps to
-  it can arrive, is sealed (``CTX_SEALED``), or already has 64
-  descriptors (``DL_DESC``), or if the blocks or descriptors in use plus
-  the fragment's exceed the totals (``DL_EXHAUST``, which raises
-  ``IRQ_EXHAUST``).
+- The fragment is then checked in the order below. The first check that
+  fails refuses it, and only that one is counted.
+
+  #. The context still holds another symbol (``CTX_BUSY``). Within the
+     window limits this cannot happen, because a context is read out and
+     freed well before the next symbol that maps to it can arrive.
+  #. The context is sealed (``CTX_SEALED``).
+  #. The context already has 64 descriptors (``DL_DESC``).
+  #. The blocks in use plus the fragment's exceed 6,144, or all 2,048
+     descriptors are in use (``DL_EXHAUST``, which raises
+     ``IRQ_EXHAUST``).
+
 - A refused fragment is dropped whole and nothing is overwritten. An
   admitted fragment whose message ends bad returns its blocks at once.
 
@@ -750,15 +755,44 @@ Capture buffer
 ~~~~~~~~~~~~~~
 
 The capture buffer holds 5,120 blocks of 64 bytes and 2,048 descriptors,
-with contexts (stream, absolute symbol modulo 16), and admits fragments
-like the downlink buffer, each as of the cycle its packet's first beat was
-taken. The blocks and descriptors of a symbol come back as a credit due
-8,192 cycles after its context is sealed for the job's first packet. A
-refused fragment is dropped whole and counted ``UL_EXHAUST``, and the
-symbol's other fragments are kept. The model does not predict refusals in
-the capture buffer, so tests keep its blocks and descriptors in use below
-the totals and every symbol below 64 fragments. ``UL_BUF_STATUS`` gives its blocks
-in use and their peak.
+with contexts (stream, absolute symbol modulo 16). Fragments are judged in
+capture order, each as of the cycle ``a`` in which its packet's first beat
+was taken, by the rules of the downlink buffer with the differences below.
+
+- Credits are queued in capture order. When a packet that kept a fragment
+  ends, the blocks and descriptors of its admitted fragments are queued as
+  one credit, due 8,192 cycles after the deadline of its job (see Jobs).
+  This happens before any fragment of a later packet is judged.
+- Before a fragment is checked, credits are returned from the head of the
+  queue for as long as the head is due at or before ``a``. A credit behind
+  one that falls due later therefore waits for it. The head is also
+  returned 65,536 cycles after its due time, as in the downlink buffer.
+- The checks and their order are those of the downlink buffer, with a total
+  of 5,120 blocks. Every refusal, whatever the check, counts ``UL_EXHAUST``
+  once and raises no interrupt. The symbol's other fragments are kept.
+- A symbol has one packet, so the descriptor check refuses every fragment
+  of a packet after its first 64 admitted ones.
+- A context holds its symbol from the first admitted fragment until the
+  egress has built the last packet of the job, and it is sealed when the
+  job's first packet is started. A packet meets ``CTX_BUSY`` only while the
+  job of the symbol 16 before it in its stream has not been built, and
+  never when it is taken at or after the due time of that job's credit.
+  Because the outcome before that time depends on the egress, tests take
+  each capture packet no earlier than that due time.
+- A stream captures a symbol once, so a packet finds its own symbol's
+  context sealed, or already holding fragments, only if its stream was
+  disabled and enabled again while that symbol's job was still in the
+  buffer. Tests avoid this.
+
+``UL_BUF_STATUS`` gives the blocks reserved in the capture buffer and their
+peak since reset, like ``BUF_STATUS``. A credit comes off them when it
+leaves the queue, which is when a fragment judged at or after its due time
+finds it at the head, or 65,536 cycles after it is due at the latest.
+
+This holds while the MAC accepts the last beat of every job within 7,680
+cycles after the job's deadline. Beyond that, the capture may wait for
+blocks and hold ``fft_tready`` and ``prach_tready`` low, and a packet may
+meet ``CTX_BUSY`` after the credit of the symbol 16 before it is due.
 
 Jobs
 ~~~~
