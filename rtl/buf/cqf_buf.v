@@ -1,6 +1,7 @@
 // Compressed IQ buffer with reservation-based admission and per-context chains.
 module cqf_buf #(
-    parameter integer BLOCKS = 6144
+    parameter integer BLOCKS     = 6144,
+    parameter integer END_CREDIT = 0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -22,6 +23,7 @@ module cqf_buf #(
     input  wire         wr_end_valid,
     output wire         wr_end_ready,
     input  wire         wr_end_commit,
+    input  wire [ 31:0] wr_end_due,
     // reader
     input  wire         rd_seal_valid,
     output wire         rd_seal_ready,
@@ -123,6 +125,7 @@ module cqf_buf #(
     end else if (take_end) begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_END;
       cmd_in[BUF_CM_COMMIT] = wr_end_commit;
+      cmd_in[BUF_CM_TIME_LO+:32] = wr_end_due;
     end else begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_OPEN;
       cmd_in[BUF_CM_CTX_LO+:CTX_W] = wr_open_ctx;
@@ -353,7 +356,8 @@ module cqf_buf #(
 
   // ADMISSION AND RESERVATIONS
   cqf_buf_admit #(
-      .BLOCKS(BLOCKS)
+      .BLOCKS    (BLOCKS),
+      .END_CREDIT(END_CREDIT)
   ) u_admit (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -368,6 +372,9 @@ module cqf_buf #(
       .adm_ring_full       (ring_full),
       .adm_open            (c1_open),
       .adm_seal            (seal_ok),
+      .adm_end_step        (end_step),
+      .adm_end_last        (end_last),
+      .adm_end_blocks      (e_need_b),
       .adm_unreserve       (e_unres),
       .adm_unreserve_blocks(e_need_b),
       .adm_apply_credit    (apply_cred),

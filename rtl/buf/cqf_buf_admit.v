@@ -1,6 +1,7 @@
 // Buffer admission of opens against the block and descriptor reservations, and their credits.
 module cqf_buf_admit #(
-    parameter integer BLOCKS = 6144
+    parameter integer BLOCKS     = 6144,
+    parameter integer END_CREDIT = 0
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -15,6 +16,9 @@ module cqf_buf_admit #(
     input  wire        adm_ring_full,
     input  wire        adm_open,
     input  wire        adm_seal,
+    input  wire        adm_end_step,
+    input  wire        adm_end_last,
+    input  wire [12:0] adm_end_blocks,
     input  wire        adm_unreserve,
     input  wire [12:0] adm_unreserve_blocks,
     input  wire        adm_apply_credit,
@@ -99,9 +103,46 @@ module cqf_buf_admit #(
   // CREDIT QUEUE
   // Sized for the descriptor pool: every queued credit still holds at least one reserved
   // descriptor, so the queue cannot overflow.
-  wire                credit_push = adm_seal && (adm_cx_cnt != {BUF_CCNT_W{1'b0}});
+  wire                credit_push;
+  wire [BUF_CR_W-1:0] credit_new;
   wire [        31:0] credit_new_due = adm_cmd_time + CQF_CREDIT_CYC;
-  wire [BUF_CR_W-1:0] credit_new = {adm_cx_cnt, adm_cx_res, credit_new_due};
+
+  generate
+    if (END_CREDIT != 0) begin : g_end_credit
+      // End group total
+      // The fragments of one end are credited together when its last one is done, due
+      // after the time that the end carries. A fragment returned unreserved is left out.
+      reg  [BUF_CCNT_W-1:0] grp_descs_q;
+      reg  [     BLK_W-1:0] grp_blocks_q;
+      wire                  grp_keep = adm_end_step && !adm_unreserve;
+      wire [BUF_CCNT_W-1:0] grp_descs = grp_descs_q + {{(BUF_CCNT_W - 1) {1'b0}}, grp_keep};
+      wire [     BLK_W-1:0] grp_blocks = grp_blocks_q + (grp_keep ? adm_end_blocks : {BLK_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grp_descs_q  <= {BUF_CCNT_W{1'b0}};
+          grp_blocks_q <= {BLK_W{1'b0}};
+        end else if (adm_end_step) begin
+          grp_descs_q  <= adm_end_last ? {BUF_CCNT_W{1'b0}} : grp_descs;
+          grp_blocks_q <= adm_end_last ? {BLK_W{1'b0}} : grp_blocks;
+        end
+      end
+
+      assign credit_push = adm_end_last && (grp_descs != {BUF_CCNT_W{1'b0}});
+      assign credit_new  = {grp_descs, grp_blocks, credit_new_due};
+
+      /* verilator lint_off UNUSEDSIGNAL */  // a seal credits nothing here
+      wire [13:0] seal_unused = {adm_seal, adm_cx_res};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_seal_credit
+      assign credit_push = adm_seal && (adm_cx_cnt != {BUF_CCNT_W{1'b0}});
+      assign credit_new  = {adm_cx_cnt, adm_cx_res, credit_new_due};
+
+      /* verilator lint_off UNUSEDSIGNAL */  // ends credit nothing here
+      wire [14:0] end_unused = {adm_end_step, adm_end_last, adm_end_blocks};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   cqf_buf_credq #(
       .DEPTH (CQF_NUM_DESC),

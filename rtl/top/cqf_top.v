@@ -294,6 +294,7 @@ module cqf_top (
   wire                    cap_wr_end_valid;
   wire                    cap_wr_end_ready;
   wire                    cap_wr_end_commit;
+  wire [31:0]             cap_wr_end_due;
 
   // CAPTURE BUFFER READER
   wire                    ulrd_seal_valid;
@@ -641,6 +642,7 @@ module cqf_top (
       .wr_end_valid    (upl_wr_end_valid),
       .wr_end_ready    (upl_wr_end_ready),
       .wr_end_commit   (upl_wr_end_commit),
+      .wr_end_due      (32'd0),
       .rd_seal_valid   (rd_seal_valid),
       .rd_seal_ready   (rd_seal_ready),
       .rd_seal_ctx     (rd_seal_ctx),
@@ -833,6 +835,7 @@ module cqf_top (
       .cap_wr_end_valid (cap_wr_end_valid),
       .cap_wr_end_ready (cap_wr_end_ready),
       .cap_wr_end_commit(cap_wr_end_commit),
+      .cap_wr_end_due   (cap_wr_end_due),
       .cap_job_valid    (cap_job_valid),
       .cap_job_ready    (cap_job_ready),
       .cap_job_stream   (cap_job_stream),
@@ -845,7 +848,8 @@ module cqf_top (
 
   // CAPTURE BUFFER
   cqf_buf #(
-      .BLOCKS(CQF_UL_BLOCKS)
+      .BLOCKS    (CQF_UL_BLOCKS),
+      .END_CREDIT(1)
   ) u_ul_buf (
       .clk             (clk_radio),
       .rst_n           (rst_radio_sync_n),
@@ -866,6 +870,7 @@ module cqf_top (
       .wr_end_valid    (cap_wr_end_valid),
       .wr_end_ready    (cap_wr_end_ready),
       .wr_end_commit   (cap_wr_end_commit),
+      .wr_end_due      (cap_wr_end_due),
       .rd_seal_valid   (ulrd_seal_valid),
       .rd_seal_ready   (ulrd_seal_ready),
       .rd_seal_ctx     (ulrd_seal_ctx),

@@ -60,6 +60,7 @@ module cqf_ulp_cap (
     output wire          cap_wr_end_valid,
     input  wire          cap_wr_end_ready,
     output wire          cap_wr_end_commit,
+    output wire [  31:0] cap_wr_end_due,
     // jobs to tx
     output wire          cap_job_valid,
     input  wire          cap_job_ready,
@@ -324,6 +325,7 @@ module cqf_ulp_cap (
       .cap_wr_end_valid (cap_wr_end_valid),
       .cap_wr_end_ready (cap_wr_end_ready),
       .cap_wr_end_commit(cap_wr_end_commit),
+      .cap_wr_end_due   (cap_wr_end_due),
       .cap_job_valid    (cap_job_valid),
       .cap_job_ready    (cap_job_ready),
       .cap_job_stream   (cap_job_stream),

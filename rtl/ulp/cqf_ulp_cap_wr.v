@@ -33,6 +33,7 @@ module cqf_ulp_cap_wr (
     output wire         cap_wr_end_valid,
     input  wire         cap_wr_end_ready,
     output wire         cap_wr_end_commit,
+    output wire [ 31:0] cap_wr_end_due,
     // jobs and counter events
     output wire         cap_job_valid,
     input  wire         cap_job_ready,
@@ -261,11 +262,13 @@ module cqf_ulp_cap_wr (
   end
 
   // JOB
-  // Eligible time and deadline use the window set in force at the end.
+  // Eligible time and deadline use the window set in force at the end, and the
+  // packet's credit in the buffer falls due a fixed time after the same deadline.
   reg  [                  5:0] job_stream_q;
   reg  [         CQF_JB_W-1:0] job_data_q;
   wire [                 31:0] ta3_min = cfg_wset_active[CQF_WP_TA3_MIN*32+:32];
   wire [                 31:0] ta3_max = cfg_wset_active[CQF_WP_TA3_MAX*32+:32];
+  wire [                 31:0] job_deadline = air_q + ta3_max;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CQF_WP_TA3_MIN*32-1:0] rx_windows_unused = cfg_wset_active[CQF_WP_TA3_MIN*32-1:0];
   wire                         ctx_drop_unused = ctx_data[ULP_PK_DROP];
@@ -286,7 +289,7 @@ module cqf_ulp_cap_wr (
     if (end_take) begin
       job_stream_q <= ctx_stream;
       job_data_q <= {
-        air_q + ta3_max,
+        job_deadline,
         air_q + ta3_min,
         ctx_data[ULP_PK_SYMID_LO+:4],
         ctx_data[ULP_PK_SLOT_LO+:4],
@@ -297,6 +300,7 @@ module cqf_ulp_cap_wr (
     end
   end
 
+  assign cap_wr_end_due = job_deadline;
   assign cap_job_valid  = job_valid_q;
   assign cap_job_stream = job_stream_q;
   assign cap_job_data   = job_data_q;
