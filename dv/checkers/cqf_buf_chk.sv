@@ -1,5 +1,6 @@
 module cqf_buf_chk #(
-    parameter int BLOCKS = 6144
+    parameter int BLOCKS     = 6144,
+    parameter int END_CREDIT = 0
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -307,6 +308,89 @@ module cqf_buf_chk #(
         desc_in_ctx
     );
 
+  // RESERVATIONS AHEAD OF THE LISTS
+  // Within the egress bound of the specification a capture context is freed before any
+  // credit that covers it is due, so no block or descriptor is held that is not also
+  // reserved. A context still held at such a due time is late, which only happens past the
+  // bound, and the checks wait until every late context has been freed.
+  if (END_CREDIT != 0) begin : g_ahead
+    logic [31:0] held_due   [1024];  // earliest credit due time over the context's fragments
+    bit          late       [1024];
+    int          late_count;
+    int          watch_ctx  [   $];
+    logic [31:0] watch_due  [   $];
+
+    function automatic bit reached(input logic [31:0] now_lo, input logic [31:0] due);
+      logic [31:0] diff;
+      diff = now_lo - due;
+      return !diff[31];
+    endfunction
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_count = 0;
+        watch_ctx.delete();
+        watch_due.delete();
+        for (int c = 0; c < 1024; c++) late[c] = 1'b0;
+      end else begin
+        logic [31:0] due;
+        int          at;
+        due = cmd_time + 32'd8192;
+
+        // each linked fragment
+        if (e_link && (ctx_descs[c1_ctx_q] == 0 || reached(held_due[c1_ctx_q], due))) begin
+          held_due[c1_ctx_q] = due;
+          at = watch_due.size();
+          while (at > 0 && !reached(due, watch_due[at-1])) at--;
+          watch_due.insert(at, due);
+          watch_ctx.insert(at, int'(c1_ctx_q));
+        end
+
+        // a freed context
+        if (free_lists && late[c1_ctx_q]) begin
+          late[c1_ctx_q] = 1'b0;
+          late_count--;
+        end
+
+        // contexts whose credit may come back
+        while (watch_due.size() > 0 && reached(
+            time_now_lo, watch_due[0]
+        )) begin
+          int c;
+          c = watch_ctx.pop_front();
+          if (ctx_descs[c] != 0 && !late[c] && held_due[c] == watch_due[0]) begin
+            late[c] = 1'b1;
+            late_count++;
+          end
+          void'(watch_due.pop_front());
+        end
+      end
+    end
+
+    a_blocks_reserved :
+    assert property (late_count == 0 |-> blk_private + blk_in_ctx <= int'(res_blocks_q))
+    else
+      $error(
+          "blocks held %0d (private %0d, contexts %0d) above the %0d reserved",
+          blk_private + blk_in_ctx,
+          blk_private,
+          blk_in_ctx,
+          res_blocks_q
+      );
+    a_descs_reserved :
+    assert property (late_count == 0 |-> desc_private + desc_in_ctx <= int'(res_descs_q))
+    else
+      $error(
+          "descriptors held %0d (private %0d, contexts %0d) above the %0d reserved",
+          desc_private + desc_in_ctx,
+          desc_private,
+          desc_in_ctx,
+          res_descs_q
+      );
+    c_context_late :
+    cover property (late_count != 0);
+  end
+
   // COVERAGE
   c_wait_blocks :
   cover property (wr_data_valid && !wr_data_ready && !blk_alloc_valid);
@@ -330,7 +414,8 @@ module cqf_buf_chk #(
 endmodule
 
 bind cqf_buf cqf_buf_chk #(
-    .BLOCKS(BLOCKS)
+    .BLOCKS    (BLOCKS),
+    .END_CREDIT(END_CREDIT)
 ) u_cqf_buf_chk (
     .clk             (clk),
     .rst_n           (rst_n),
