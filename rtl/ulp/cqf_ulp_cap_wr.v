@@ -138,8 +138,11 @@ module cqf_ulp_cap_wr (
   reg order_ev_q;
   reg job_valid_q;
   reg read_wait_q;  // a read returns this cycle
-  reg [31:0] air_q;
+  reg [31:0] eligible_q;
+  reg [31:0] deadline_q;  // also the time the end's credit follows
   wire [31:0] ctx_air = ctx_data[ULP_PK_AIR_LO+:32];
+  wire [31:0] ta3_min = cfg_wset_active[CQF_WP_TA3_MIN*32+:32];
+  wire [31:0] ta3_max = cfg_wset_active[CQF_WP_TA3_MAX*32+:32];
 
   wire fl_end = flight_out[FLIGHT_W-1];
   wire fl_order = flight_out[FLIGHT_W-2];
@@ -211,7 +214,8 @@ module cqf_ulp_cap_wr (
       read_wait_q  <= 1'b0;
       admitted_q   <= 1'b0;
       end_wait_q   <= 1'b0;
-      air_q        <= 32'd0;
+      eligible_q   <= 32'd0;
+      deadline_q   <= 32'd0;
     end else begin
       read_wait_q <= stage_rd_en;
       if (stage_rd_en) begin
@@ -237,7 +241,8 @@ module cqf_ulp_cap_wr (
             end
           end else if (load_end) begin
             state_q <= D_END;
-            air_q   <= ctx_air;
+            eligible_q <= ctx_air + ta3_min;
+            deadline_q <= ctx_air + ta3_max;
           end
         end
         D_DATA: begin
@@ -262,13 +267,10 @@ module cqf_ulp_cap_wr (
   end
 
   // JOB
-  // Eligible time and deadline use the window set in force at the end, and the
-  // packet's credit in the buffer falls due a fixed time after the same deadline.
+  // Eligible time and deadline use the window set in force when the end is loaded, and
+  // the end carries the same deadline for the packet's credit in the buffer.
   reg  [                  5:0] job_stream_q;
   reg  [         CQF_JB_W-1:0] job_data_q;
-  wire [                 31:0] ta3_min = cfg_wset_active[CQF_WP_TA3_MIN*32+:32];
-  wire [                 31:0] ta3_max = cfg_wset_active[CQF_WP_TA3_MAX*32+:32];
-  wire [                 31:0] job_deadline = air_q + ta3_max;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CQF_WP_TA3_MIN*32-1:0] rx_windows_unused = cfg_wset_active[CQF_WP_TA3_MIN*32-1:0];
   wire                         ctx_drop_unused = ctx_data[ULP_PK_DROP];
@@ -289,8 +291,8 @@ module cqf_ulp_cap_wr (
     if (end_take) begin
       job_stream_q <= ctx_stream;
       job_data_q <= {
-        job_deadline,
-        air_q + ta3_min,
+        deadline_q,
+        eligible_q,
         ctx_data[ULP_PK_SYMID_LO+:4],
         ctx_data[ULP_PK_SLOT_LO+:4],
         ctx_data[ULP_PK_SUBF_LO+:4],
@@ -300,7 +302,7 @@ module cqf_ulp_cap_wr (
     end
   end
 
-  assign cap_wr_end_due = job_deadline;
+  assign cap_wr_end_due = deadline_q;
   assign cap_job_valid  = job_valid_q;
   assign cap_job_stream = job_stream_q;
   assign cap_job_data   = job_data_q;
