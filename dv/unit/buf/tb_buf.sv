@@ -5,6 +5,11 @@ module tb_buf;
 `else
   localparam int BLOCKS = 512;
 `endif
+`ifdef BUF_END_CREDIT
+  localparam int END_CREDIT = 1;
+`else
+  localparam int END_CREDIT = 0;
+`endif
   localparam int NUM_CTX = 1024;
   localparam int NUM_DESC = 2048;
   localparam int CREDIT_CYC = 8192;
@@ -44,6 +49,7 @@ module tb_buf;
   logic         wr_end_valid = 1'b0;
   logic         wr_end_ready;
   logic         wr_end_commit = 1'b0;
+  logic [ 31:0] wr_end_due = '0;
   logic         rd_seal_valid = 1'b0;
   logic         rd_seal_ready;
   logic [  9:0] rd_seal_ctx = '0;
@@ -74,7 +80,8 @@ module tb_buf;
   initial #2 rst_n = 1'b0;
 
   cqf_buf #(
-      .BLOCKS(BLOCKS)
+      .BLOCKS    (BLOCKS),
+      .END_CREDIT(END_CREDIT)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -95,6 +102,7 @@ module tb_buf;
       .wr_end_valid    (wr_end_valid),
       .wr_end_ready    (wr_end_ready),
       .wr_end_commit   (wr_end_commit),
+      .wr_end_due      (wr_end_due),
       .rd_seal_valid   (rd_seal_valid),
       .rd_seal_ready   (rd_seal_ready),
       .rd_seal_ctx     (rd_seal_ctx),
@@ -266,9 +274,16 @@ module tb_buf;
     end
   endfunction
 
-  function automatic void model_end(bit commit);
+  // With END_CREDIT every fragment that keeps its reservation is credited at the end.
+  function automatic void model_end(bit commit, int due_base);
+    int group_blocks = 0;
+    int group_descs = 0;
     foreach (m_pending[i]) begin
       frag_c f = m_pending[i];
+      if (f.orphan || commit) begin
+        group_blocks += f.need;
+        group_descs += 1;
+      end
       if (!f.orphan) begin
         if (commit) begin
           m_list[f.ctx].push_back(f);
@@ -281,13 +296,18 @@ module tb_buf;
       end
     end
     m_pending.delete();
+    if (END_CREDIT != 0 && group_descs != 0) begin
+      cq_due.push_back(due_base + CREDIT_CYC);
+      cq_blocks.push_back(group_blocks);
+      cq_descs.push_back(group_descs);
+    end
   endfunction
 
   function automatic void model_seal(int ctx, int tag, int release_cyc);
     walk_c walk = new();
     if (m_state[ctx] == ST_OPEN && m_tag[ctx] == tag) begin
       m_state[ctx] = ST_SEALED;
-      if (m_count[ctx] != 0) begin
+      if (END_CREDIT == 0 && m_count[ctx] != 0) begin
         cq_due.push_back(release_cyc + CREDIT_CYC);
         cq_blocks.push_back(m_res[ctx]);
         cq_descs.push_back(m_count[ctx]);
@@ -329,7 +349,7 @@ module tb_buf;
         last_progress <= now;
       end
       if (wr_end_valid && wr_end_ready) begin
-        model_end(wr_end_commit);
+        model_end(wr_end_commit, int'(wr_end_due));
         last_progress <= now;
       end
       if (wr_open_valid && wr_open_ready) begin
@@ -425,6 +445,18 @@ module tb_buf;
     rst_n = 1;
   endtask
 
+  // CREDIT TIMES
+  // Release cycles, or with END_CREDIT the times that ends carry, trail the clock so that
+  // credits fall due soon. Random traffic may give an end an earlier time than the last.
+  int release_clock = -1000000;
+  int credit_lead = CREDIT_CYC - 1500;
+  int due_jitter_pct = 0;
+
+  function automatic void next_credit_time();
+    release_clock += range(1, 64);
+    if (release_clock < now - credit_lead) release_clock = now - credit_lead;
+  endfunction
+
   // WRITER DRIVER
   int ctx_pool[$];
   int ctx_symbol[NUM_CTX];  // symbol the writer currently targets per context
@@ -498,6 +530,10 @@ module tb_buf;
 
   task automatic send_end(bit commit, output bit ok);
     int my_epoch = writer_epoch;
+    if (END_CREDIT != 0) begin
+      next_credit_time();
+      wr_end_due = 32'(release_clock - (chance(due_jitter_pct) ? range(1, 3000) : 0));
+    end
     wr_end_commit = commit;
     wr_end_valid  = 1;
     do begin
@@ -555,8 +591,6 @@ module tb_buf;
   endtask
 
   // READER DRIVER
-  int release_clock = -1000000;
-  int credit_lead = CREDIT_CYC - 1500;  // release cycles trail the clock, so credits fall due soon
   int block_waits = 0;
   int beats_taken = 0;
   int beats_held = 0;  // offered and refused although a block was at hand
@@ -615,8 +649,7 @@ module tb_buf;
     int    index;
 
     // seal
-    release_clock += range(1, 64);
-    if (release_clock < now - credit_lead) release_clock = now - credit_lead;
+    if (END_CREDIT == 0) next_credit_time();
     rd_seal_ctx     = 10'(ctx);
     rd_seal_tag     = 16'(tag);
     rd_seal_release = 32'(release_clock);
@@ -735,12 +768,20 @@ module tb_buf;
     end
   endtask
 
+  // With END_CREDIT a credit can fall due before its context is read, so the reader goes
+  // on until the writer is done, which may be waiting for the blocks it frees.
+  bit writer_busy = 0;
+
   task automatic reader_loop(int seals, int wrong_pct, int lag, int pause);
     bit ok;
-    for (int s = 0; s < seals && epoch == reader_epoch; s++) begin
-      int ctx = ctx_pool[range(0, ctx_pool.size()-1)];
-      int tag = (m_state[ctx] == ST_OPEN) ? m_tag[ctx] : ctx_symbol[ctx];
-      bit wrong = chance(wrong_pct);
+    for (int s = 0; epoch == reader_epoch; s++) begin
+      int ctx;
+      int tag;
+      bit wrong;
+      if (s >= seals && (END_CREDIT == 0 || !writer_busy)) break;
+      ctx   = ctx_pool[range(0, ctx_pool.size()-1)];
+      tag   = (m_state[ctx] == ST_OPEN) ? m_tag[ctx] : ctx_symbol[ctx];
+      wrong = chance(wrong_pct);
       if (wrong) tag = tag + 16;
       read_context(ctx, tag & 32'hffff, lag, ok);
       if ($test$plusargs("trace")) $display("%0d reader seal %0d ok %0d", now, s, ok);
@@ -774,10 +815,16 @@ module tb_buf;
   // SCENARIOS
   // Random traffic on a small pool of contexts, so contexts are busy, sealed and full.
   task automatic run_random(int messages, int seals);
+    due_jitter_pct = 20;
     fork
-      writer_loop(messages, 6, 1, 700, 85, 10, 20, 3000, 20);
+      begin
+        writer_busy = 1;
+        writer_loop(messages, 6, 1, 700, 85, 10, 20, 3000, 20);
+        writer_busy = 0;
+      end
       reader_loop(seals, 10, 0, 120);
     join
+    due_jitter_pct = 0;
   endtask
 
   // Credits due before the blocks come back: a context fills the buffer and is sealed with
@@ -793,14 +840,16 @@ module tb_buf;
     apply_reset(2);
     wait_open();
     pool(2, 11);
+    base_sof = now;
     while (m_res_blocks + fill_bytes / 64 <= BLOCKS && m_count[ctx_pool[0]] < 64) begin
-      send_message(1, fill_bytes, fill_bytes, now, 100, 0, 0, ok);
+      send_message(1, fill_bytes, fill_bytes, base_sof, 100, 0, 0, ok);
     end
     credit_lead = CREDIT_CYC + 20000;
     fork
       read_context(ctx_pool[0], m_tag[ctx_pool[0]], 30, ok);
       begin
-        repeat (20) @(negedge clk);
+        // End credits were due 1,500 cycles after each end.
+        repeat ((END_CREDIT != 0) ? 2000 : 20) @(negedge clk);
         f = make_frag(ctx_pool[1] + 1, ctx_pool[1] + 1, 1024);
         send_open(f, now, ok);
         wait_code(code, ok);
@@ -857,13 +906,14 @@ module tb_buf;
   task automatic run_desc_pool();
     bit ok;
     pool(40, 7);
+    base_sof = now;
     for (int c = 0; c < 33; c++) begin
       for (int m = 0; m < 2; m++) begin
         frag_c frags[$];
         int code;
         for (int i = 0; i < 32; i++) begin
           frags.push_back(make_frag(ctx_pool[c], ctx_symbol[ctx_pool[c]], range(1, 64)));
-          send_open(frags[i], now, ok);
+          send_open(frags[i], base_sof, ok);
         end
         foreach (frags[i]) begin
           wait_code(code, ok);
@@ -941,23 +991,27 @@ module tb_buf;
     drain_all();
   endtask
 
+  // Every open is judged as of the start, so no credit of the fill comes back during it.
   task automatic fill_context(int ctx, int bytes);
     bit ok;
     int code;
+    int sof = int'(time_now_lo);
     frag_c f;
     while (m_res_blocks + (bytes + 63) / 64 <= BLOCKS && m_count[ctx] < 64) begin
       f = make_frag(ctx, ctx_symbol[ctx], bytes);
-      send_open(f, int'(time_now_lo), ok);
+      send_open(f, sof, ok);
       wait_code(code, ok);
       if (code == RSP_OK) send_data(f, 0, ok);
       send_end(1, ok);
     end
   endtask
 
+  // Overdue credits leave one every few cycles, and ends queue one credit each, so the
+  // buffer gets time to return them all before local time moves on again.
   task automatic step_time(int unsigned cycles);
     @(negedge clk);
     time_skip += cycles;
-    repeat (8) @(negedge clk);
+    repeat ((END_CREDIT != 0) ? 400 : 8) @(negedge clk);
   endtask
 
   task automatic expect_used(int used, string when);
