@@ -310,9 +310,10 @@ configuration, the buffer writer port, ``upl_ev_*``.
 Buffer (``cqf_buf``)
 --------------------
 
-Parameter ``BLOCKS`` (6,144 downlink, 5,120 for the capture buffer). The
-unit testbench runs with 512 blocks and, from ``files_ul.f``, with
-5,120. Ports on ``clk_radio``:
+Parameters ``BLOCKS`` (6,144 downlink, 5,120 for the capture buffer) and
+``END_CREDIT`` (0 downlink, 1 for the capture buffer). The unit testbench
+runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
+``END_CREDIT`` set. Ports on ``clk_radio``:
 
 .. list-table::
    :header-rows: 1
@@ -341,9 +342,12 @@ unit testbench runs with 512 blocks and, from ``files_ul.f``, with
    * - ``wr_end_valid``, ``wr_end_ready``, ``wr_end_commit``
      - ends every fragment opened since the last end, committing or
        returning them
+   * - ``wr_end_due[31:0]``
+     - with ``END_CREDIT``, the time after which the end's credit falls due
    * - ``rd_seal_valid``, ``rd_seal_ready``, ``rd_seal_ctx[9:0]``,
        ``rd_seal_tag[15:0]``, ``rd_seal_release[31:0]``
-     - seals a context for reading; the release cycle sets its credit time
+     - seals a context for reading; without ``END_CREDIT`` the release
+       cycle sets its credit time
    * - ``rd_desc_valid``, ``rd_desc_ready``, ``rd_desc_data[79:0]``,
        ``rd_desc_last``, ``rd_desc_empty``
      - the context's descriptors in arrival order,
@@ -377,6 +381,68 @@ holds the block and descriptor reservation totals, the peak, and the
 credit queue of sealed contexts, and answers the open code from the
 context record that the engine read in stage 0. The context table, the
 pending ring, the lists and the data RAM stay in ``cqf_buf``.
+
+Capture credits
+~~~~~~~~~~~~~~~
+
+A capture context is sealed when the egress starts the job's first
+packet, and the model cannot see when that is. The capture buffer
+(``END_CREDIT`` = 1) therefore credits at the end of each packet instead
+of at the seal:
+
+- The capture writer puts the job's deadline on ``wr_end_due``. It is the
+  same register that goes into the job (``air + Ta3_max`` with the window
+  set in force when the end is loaded), so the credit and the job never
+  disagree.
+- As the engine ends the group's fragments one by one, ``cqf_buf_admit``
+  adds up the blocks and the count of those that keep their reservation
+  (committed or orphaned). After the last one it queues a single credit,
+  due 8,192 cycles after ``wr_end_due``. A group that kept nothing queues
+  nothing, and a seal queues nothing in this mode.
+- The opens of the next packet sit behind the end in the command queue, so
+  every later fragment is judged with the credit already queued.
+
+Credits enter the queue in capture order, which is not deadline order
+across streams: a PRACH packet may land after FFT packets of later
+symbols. We keep the head-only return, so a credit behind a later one
+waits for it. This only returns reservations later, never earlier, and the
+specification describes the same queue.
+
+The free lists must still run ahead of the reservations. A packet's blocks
+and descriptors are reserved from its opens until its credit leaves the
+queue, which is never before deadline + 8,192. Physically they are private
+to the writer until the end, then held by the context until the builder
+frees it. The builder queues the free right after the last block read of
+the job's last packet, before that packet's last word reaches the egress,
+and the buffer takes it within a few tens of cycles (seal and free go
+ahead of ends and opens, and the command queue is four deep). The MAC sees
+the last beat later still. If the MAC accepts the last beat of every job
+within 7,680 cycles after its deadline, the bound that the specification
+states, each context is therefore freed with more than 400 cycles to spare
+before its credit can return, and the blocks and descriptors held never
+exceed those reserved. An admitted fragment then always finds its blocks on
+the free list, and a packet taken after the credit of the symbol 16 before
+it is due finds the context free.
+
+The bound checker asserts that the capture buffer never holds more blocks
+or descriptors than it has reserved (``a_blocks_reserved``,
+``a_descs_reserved``). It notes, for every context, the earliest due time
+of the credits that cover it. A context still held at that time is late,
+which can only happen past the bound, and the two checks wait while any
+context is late. ``ul_edf`` holds the MAC for seven symbols and goes past
+the bound in this way, as does the unit testbench, which reads contexts at
+random times.
+
+Reservations last until the deadline, not until the job is sent. At
+full load a symbol reserves 960 blocks from its capture, which starts at
+least a symbol length after its air time, until ``Ta3_max`` + 8,192 cycles
+after its air time. With ``Ta3_max`` at 150 us that is at most five
+symbols, or 4,800 of the 5,120 blocks, and ``ul_full_load`` (``Ta3_max`` =
+60 us) peaks at 2,160.
+
+With ``END_CREDIT`` = 0 the downlink buffer credits at the seal. The end's
+time is ignored there, and the seal queues the context's credit. The builder
+still passes its seal cycle to the capture buffer, which ignores it.
 
 Release (``cqf_rel``)
 ---------------------
@@ -564,7 +630,9 @@ The capture is a pipeline of five parts, each behind a valid/ready queue:
   it has been answered and fed. Every packet that was taken at a port,
   dropped ones included, gets one end with commit set. The job follows the
   end if the packet kept a fragment, with ``air + Ta3_min`` and
-  ``air + Ta3_max`` from ``cfg_wset_active`` in the cycle the end is taken.
+  ``air + Ta3_max`` from ``cfg_wset_active`` in the cycle the end is
+  loaded, a few cycles before it is taken. The end carries the same
+  deadline on ``cap_wr_end_due`` for the credit.
 
 A PRB record travels beside the compressor in an 8-entry queue. It carries
 the section fields, the run start flag and the packet end, and the drop and
