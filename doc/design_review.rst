@@ -43,7 +43,7 @@ First review
    * - The UL capture buffer of 4,096 blocks is exceeded at full load.
      - high
      - 320 KiB (5,120 blocks).
-     - ``ul_full_load`` reads the peak (1,680 blocks over one slot); the
+     - ``ul_full_load`` reads the peak (2,160 blocks over one slot); the
        150 us window is not run
    * - A window switch retires rows that an on-time U-plane message under
        the new set still needs.
@@ -215,11 +215,16 @@ sections of ``interface.rst`` and ``design.rst``.
      - medium
      - None yet; the limits are not refused, listed as a known issue.
      - not covered
-   * - Capture refusals for 64 fragments per symbol or an empty descriptor
-       pool are not predicted by the model.
-     - low
-     - The specification says tests keep below these limits.
-     - stated
+   * - Capture refusals cannot be predicted while a capture credit falls
+       due 8,192 cycles after the seal for the job's first packet, which
+       waits for the egress.
+     - medium
+     - The credit is queued at the packet's end, due 8,192 cycles after the
+       job's deadline, and the specification gives the order of the
+       checks. The bound checker asserts that the free lists stay ahead of
+       the reservations.
+     - uplink tests (assertion), buffer unit testbench with ``files_ul.f``;
+       a capture buffer filled to refusal is planned
 
 Delay measurement review
 ------------------------

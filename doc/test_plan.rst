@@ -135,8 +135,8 @@ second pcap. We also check on every frame:
 The MAC returns each timestamp in order within 1,000 radio cycles of the
 frame's last beat, so ``UL_SENT``, ``UL_LATE``, ``TX_LOST`` and
 ``TX_TS_UNKNOWN`` are exact counter reads. ``UL_BUF_STATUS`` is printed and
-only checked for consistency, because the model does not predict the
-capture buffer occupancy.
+only checked for consistency, because the model does not yet keep the
+capture buffer's reservations.
 
 .. list-table::
    :header-rows: 1
@@ -273,7 +273,7 @@ These cases are in the plan and not yet written, because the part they
 test is not built or the test is still to come:
 
 - disabling a downlink stream under traffic and enabling it again;
-- the capture buffer filled to refusal (``UL_EXHAUST``), which the model
-  does not predict;
+- the capture buffer filled to refusal (``UL_EXHAUST``), with every refusal
+  and ``UL_BUF_STATUS`` predicted by the model;
 - delay measurement with lost egress timestamps, with resets and beside
   uplink load.
