@@ -33,6 +33,7 @@ module cqf_ulp_cap_wr (
     output wire         cap_wr_end_valid,
     input  wire         cap_wr_end_ready,
     output wire         cap_wr_end_commit,
+    output wire [ 31:0] cap_wr_end_due,
     // jobs and counter events
     output wire         cap_job_valid,
     input  wire         cap_job_ready,
@@ -139,6 +140,8 @@ module cqf_ulp_cap_wr (
   reg read_wait_q;  // a read returns this cycle
   reg [31:0] air_q;
   wire [31:0] ctx_air = ctx_data[ULP_PK_AIR_LO+:32];
+  wire [31:0] ta3_min = cfg_wset_active[CQF_WP_TA3_MIN*32+:32];
+  wire [31:0] ta3_max = cfg_wset_active[CQF_WP_TA3_MAX*32+:32];
 
   wire fl_end = flight_out[FLIGHT_W-1];
   wire fl_order = flight_out[FLIGHT_W-2];
@@ -273,11 +276,10 @@ module cqf_ulp_cap_wr (
   end
 
   // JOB
-  // Eligible time and deadline use the window set in force at the end.
+  // Eligible time and deadline use the window set in force when the end is loaded, and
+  // the end carries the same deadline for the packet's credit in the buffer.
   reg  [                  5:0] job_stream_q;
   reg  [         CQF_JB_W-1:0] job_data_q;
-  wire [                 31:0] ta3_min = cfg_wset_active[CQF_WP_TA3_MIN*32+:32];
-  wire [                 31:0] ta3_max = cfg_wset_active[CQF_WP_TA3_MAX*32+:32];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CQF_WP_TA3_MIN*32-1:0] rx_windows_unused = cfg_wset_active[CQF_WP_TA3_MIN*32-1:0];
   wire                         ctx_drop_unused = ctx_data[ULP_PK_DROP];
@@ -322,6 +324,7 @@ module cqf_ulp_cap_wr (
     end
   end
 
+  assign cap_wr_end_due = deadline;
   assign cap_job_valid  = job_valid_q;
   assign cap_job_stream = job_stream_q;
   assign cap_job_data   = job_data_q;
