@@ -151,7 +151,7 @@ int cqm_ul_apb(uint32_t address, int write, uint32_t data, cqm_access_t *result)
     case CQM_REG_UL_MTU:
       target = &ul.ul_mtu;
       mask = 0x3FFF;
-      if (write && ((data & mask) < CQM_UL_MTU_MIN || (data & mask) > CQM_UL_MTU_MAX)) {
+      if (write && (data < CQM_UL_MTU_MIN || data > CQM_UL_MTU_MAX)) {
         result->slverr = 1;
         result->value = ul.ul_mtu;
         return 1;
