@@ -8,6 +8,7 @@
 
 #define WINDOW_REGS 7
 #define STORES 1024
+#define ORPHANS 64
 #define NO_TIME UINT64_MAX
 
 typedef struct {
@@ -49,6 +50,16 @@ typedef struct {
   uint32_t offered_re[CQM_MAX_PRB][12];
 } store_t;
 
+/* Fragments of a message that ends bad, kept while it arrives */
+typedef struct {
+  int used;
+  int stream;
+  uint64_t start, end;
+  int blocks;
+  int flushed;    /* its stream was disabled while it arrived */
+  uint64_t due;   /* flush credit it comes back with */
+} orphan_t;
+
 typedef struct {
   int seen;
   uint8_t expected;
@@ -87,7 +98,14 @@ static struct {
   uint64_t flush_keep_air[CQM_STREAMS]; /* last air time it still releases */
   int flush_busy;
   uint64_t flush_last, flush_certain_until;
+  int flush_due_valid;
+  uint64_t flush_due; /* due time of the last flush credit */
+  int switched;       /* a window set has taken effect */
+  orphan_t orphan[ORPHANS];
 } m;
+
+static int dry; /* parsing a message that ends bad: no counter, store or interrupt changes */
+static uint64_t dry_start, dry_end;
 
 /* COVER POINTS */
 #define COVER_LIST(X)                                                                                 \
@@ -158,6 +176,7 @@ static int trace = -1;
 static int commit_in_check(uint64_t t) { return m.committed && t - m.commit_at <= COMMIT_CHECK_CYCLES; }
 
 static void count(int index) {
+  if (dry) return;
   if (trace) printf("model: counter 0x%03x\n", index);
   m.counter[index]++;
 }
@@ -165,6 +184,7 @@ static void count(int index) {
 void cqm_count(int index) { count(index); }
 
 static void raise_irq(int bit) {
+  if (dry) return;
   m.irq_status |= 1u << bit;
   cover(COVER_IRQ_TIME_STEP + bit);
 }
@@ -214,6 +234,7 @@ static void advance(uint64_t t) {
     m.active = m.pending;
     m.active_from = m.pending_at;
     m.pending_valid = 0;
+    m.switched = 1;
     raise_irq(CQM_IRQ_WIN_SWITCH);
   }
 }
@@ -241,22 +262,27 @@ static int stream_enabled(int s) {
 static int stream_prbs(int s) { return m.stream_dl[s] & 0x1FF; }
 int cqm_stream_prbs(int s) { return stream_prbs(s); }
 
-static void commit(uint64_t t) {
-  uint64_t c[WINDOW_REGS];
+/* Limits of a set in cycles that depend on the enabled downlink streams */
+static int stream_limits_ok(const uint64_t *c) {
   int mu_max = 0;
   uint64_t latency_max = 0;
-  int ok;
-  for (int i = 0; i < WINDOW_REGS; i++) c[i] = cqm_ns_to_cycles(m.shadow[i]);
   for (int s = 0; s < CQM_STREAMS; s++) {
     if (!stream_enabled(s)) continue;
     if ((s & 3) > mu_max) mu_max = s & 3;
     if (m.latency_dl[s] > latency_max) latency_max = m.latency_dl[s];
   }
   uint64_t symbol = symbol_length(mu_max);
+  return c[CQM_W_T2A_MIN_UP] >= latency_max + CQM_T_PROC && c[CQM_W_T2A_MAX_UP] <= 14 * symbol &&
+         c[CQM_W_T2A_MAX_UP] + c[CQM_W_TCP_ADV_DL] <= 42 * symbol;
+}
+
+static void commit(uint64_t t) {
+  uint64_t c[WINDOW_REGS];
+  int ok;
+  for (int i = 0; i < WINDOW_REGS; i++) c[i] = cqm_ns_to_cycles(m.shadow[i]);
   const uint32_t *ns = m.shadow;
   ok = ns[CQM_W_T2A_MIN_UP] <= ns[CQM_W_T2A_MAX_UP] && ns[CQM_W_T2A_MIN_CP_UL] <= ns[CQM_W_T2A_MAX_CP_UL] &&
-       ns[CQM_W_TA3_MIN] <= ns[CQM_W_TA3_MAX] && c[CQM_W_T2A_MIN_UP] >= latency_max + CQM_T_PROC &&
-       c[CQM_W_T2A_MAX_UP] <= 14 * symbol && c[CQM_W_T2A_MAX_UP] + c[CQM_W_TCP_ADV_DL] <= 42 * symbol;
+       ns[CQM_W_TA3_MIN] <= ns[CQM_W_TA3_MAX] && stream_limits_ok(c);
 
   /* A new commit drops the pending set, and its outcome shows within the check time */
   m.pending_valid = 0;
@@ -323,14 +349,38 @@ static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
   if (any) flush_start(stopped, t);
 }
 
-/* An enable written while BUSY is refused, so a scenario must not write one while BUSY may have fallen */
-static int enable_refused(uint64_t t) {
+static int busy_for_write(uint64_t t, const char *what) {
   int exact, busy = flush_busy_exact(t, &exact);
   if (!exact) {
     m.internal_errors++;
-    printf("ERROR model: scenario writes an enable while DL_FLUSH.BUSY may or may not be set\n");
+    printf("ERROR model: scenario writes %s while DL_FLUSH.BUSY may or may not be set\n", what);
   }
   return busy;
+}
+
+/* A write that enables a stream is refused while BUSY is set, while a commit is checked, and when the
+   streams enabled after it break a limit of the active set (once one took effect) or the pending set */
+static int enable_refused(uint32_t *reg, uint32_t value, uint64_t t) {
+  int enables = 0, limits = 1;
+  uint32_t old = *reg;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    int before = stream_enabled(s);
+    *reg = value;
+    enables |= !before && stream_enabled(s);
+    *reg = old;
+  }
+  if (!enables) return 0;
+  if (busy_for_write(t, "an enable")) return 1;
+  if (commit_in_check(t)) {
+    m.internal_errors++;
+    printf("ERROR model: scenario writes an enable while a commit is checked\n");
+    return 1;
+  }
+  *reg = value;
+  if (m.switched && !stream_limits_ok(m.active.cycles)) limits = 0;
+  if (m.pending_valid && !stream_limits_ok(m.pending.cycles)) limits = 0;
+  *reg = old;
+  return !limits;
 }
 
 cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe, uint64_t t,
@@ -373,11 +423,12 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       return r;
     }
 
-    /* Guarded writes: latency and carrier of an enabled stream, and enables while a flush runs */
+    /* Guarded writes: latency of an enabled stream, carrier of an enabled or flushing one, and enables */
     int enabled_bit = (m.stream_dl[s] >> 31) & 1;
+    int carrier_change = is_stream && (data & 0x1FF) != (m.stream_dl[s] & 0x1FF);
     if ((!is_stream && enabled_bit) ||
-        (is_stream && (data >> 31) && enabled_bit && (data & 0x1FF) != (m.stream_dl[s] & 0x1FF)) ||
-        (is_stream && (data >> 31) && enable_refused(t))) {
+        (carrier_change && (stream_enabled(s) || busy_for_write(t, "a carrier change"))) ||
+        (is_stream && enable_refused(reg, data & field, t))) {
       cover(COVER_PSLVERR_GUARD);
       r.slverr = 1;
       return r;
@@ -400,7 +451,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
       r.slverr = 1;
       return r;
     }
-    if (n < CQM_ENTRIES && ((data >> 16) & 1) && enable_refused(t)) {
+    if (n < CQM_ENTRIES && enable_refused(reg, data & 0xFF7FFFFFu, t)) {
       cover(COVER_PSLVERR_GUARD);
       r.slverr = 1;
       return r;
@@ -881,11 +932,34 @@ static store_t *store_find(int stream, uint64_t air, int create, uint64_t a) {
   return free_slot;
 }
 
+/* A fragment of a message that ends bad holds its blocks until the message ends, or until the flush
+   credit if its stream is disabled while it arrives */
+static void orphan_add(int stream, int blocks) {
+  orphan_t *slot = NULL;
+  for (int i = 0; i < ORPHANS && !slot; i++) {
+    orphan_t *o = &m.orphan[i];
+    if (!o->used || (!o->flushed && (int64_t)(dry_start - o->end) > 0) ||
+        (o->flushed && (int64_t)(dry_start - (o->due + 2 * CQM_CREDIT_TIMEOUT)) > 0))
+      slot = o;
+  }
+  if (!slot) {
+    m.internal_errors++;
+    printf("ERROR model: orphan table full\n");
+    return;
+  }
+  memset(slot, 0, sizeof(*slot));
+  slot->used = 1;
+  slot->stream = stream;
+  slot->start = dry_start;
+  slot->end = dry_end;
+  slot->blocks = blocks;
+}
+
 static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   int blocks = (bytes + 63) / 64;
   int blocks_used = 0, descriptors_used = 0;
   store_t *own = store_find(stream, air, 0, a);
-  m.last_judged = a;
+  if (!dry) m.last_judged = a;
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
     if (!s->used) continue;
@@ -913,6 +987,10 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
     count(CQM_GLOBAL(CQM_DL_EXHAUST));
     raise_irq(CQM_IRQ_EXHAUST);
     return 0;
+  }
+  if (dry) {
+    orphan_add(stream, blocks);
+    return 1;
   }
   own = store_find(stream, air, 1, a);
   if (!own) {
@@ -1056,6 +1134,11 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
       int run_end = prb;
       while (run_end < last && !(existing && existing->stored[run_end])) run_end++;
       if (prb != first || run_end != last) cover(COVER_FRAGMENT_SPLIT);
+      if (dry) {
+        admit(stream, where.air, where.abs_symbol & 15, (run_end - prb) * prb_bytes, a);
+        prb = run_end;
+        continue;
+      }
       if (admit(stream, where.air, where.abs_symbol & 15, (run_end - prb) * prb_bytes, a)) {
         store_t *store = store_find(stream, where.air, 0, a);
         existing = store;
@@ -1083,6 +1166,8 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
 }
 
 /* INGRESS */
+static void frame_checks(const uint8_t *bytes, int length, uint64_t a);
+
 void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
   /* Stamped just before a switch, so the design sees it after the switch */
   if (m.pending_valid && (int64_t)(a - m.pending_at) < 0 && (int64_t)(a + 2000 - m.pending_at) >= 0)
@@ -1093,8 +1178,15 @@ void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
     m.bad_frames++;
     count(CQM_GLOBAL(CQM_ABORT));
     raise_irq(CQM_IRQ_ABORT);
-    return;
+    dry = 1;
+    dry_start = a;
+    dry_end = a + ((uint64_t)(length + 7) / 8 * 491520u + 390624u) / 390625u;
   }
+  frame_checks(bytes, length, a);
+  dry = 0;
+}
+
+static void frame_checks(const uint8_t *bytes, int length, uint64_t a) {
 
   /* Ethernet */
   uint64_t da = ((uint64_t)be16(bytes) << 32) | ((uint64_t)be16(bytes + 2) << 16) | be16(bytes + 4);
@@ -1141,6 +1233,7 @@ void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
   }
   int size = be16(e + 2);
   if (type == 5) {
+    if (dry) return;
     if (size > remaining) {
       cover(COVER_LENGTH_DELAY);
       count(CQM_GLOBAL(CQM_LENGTH));
@@ -1169,7 +1262,8 @@ void cqm_frame(const uint8_t *bytes, int length, uint64_t a, int good) {
     return;
   }
   int plane = type == 0 ? CQM_PLANE_DLU : direction ? CQM_PLANE_DLC : CQM_PLANE_ULC;
-  if (!seq_check(plane, entry, du_port(eaxc), e[6])) return;
+  if (dry && type != 0) return;
+  if (!dry && !seq_check(plane, entry, du_port(eaxc), e[6])) return;
 
   if (type == 0)
     uplane(e + 8, e + 4 + size, entry, a);
@@ -1211,9 +1305,18 @@ static uint64_t stream_next(int s, uint64_t not_before, cqm_symbol_t *out) {
 }
 
 /* A flush keeps the symbols released up to W + 514. Its rows end, and its other contexts leave the
-   lookup and come back as one credit due at W + 16,384, which the release field carries. */
+   lookup and come back as one credit, whose due time the release field carries. Fragments of messages
+   still arriving that end bad may or may not have been admitted, and come back with the same credit. */
 static void flush_start(const int *stopped, uint64_t t) {
   int count_stopped = 0;
+  uint64_t due = t + CQM_FLUSH_CREDIT_DELAY;
+
+  /* Credits fall due in write order, while the previous due time is less than the timeout behind */
+  if (m.flush_due_valid && (int32_t)((uint32_t)t - (uint32_t)m.flush_due) < (int32_t)CQM_CREDIT_TIMEOUT &&
+      (int32_t)((uint32_t)m.flush_due - (uint32_t)due) > 0)
+    due = m.flush_due;
+  m.flush_due = due;
+  m.flush_due_valid = 1;
   if (!m.flush_busy) m.flush_certain_until = t + 1;
   for (int s = 0; s < CQM_STREAMS; s++) {
     if (!stopped[s]) continue;
@@ -1234,7 +1337,13 @@ static void flush_start(const int *stopped, uint64_t t) {
       store_t *store = &m.store[i];
       if (!store->used || store->stream != s || (int64_t)(store->air - m.flush_keep_air[s]) <= 0) continue;
       store->stream = -1;
-      store->release = t + CQM_FLUSH_CREDIT_DELAY - CQM_CREDIT_DELAY;
+      store->release = due - CQM_CREDIT_DELAY;
+    }
+    for (int i = 0; i < ORPHANS; i++) {
+      orphan_t *o = &m.orphan[i];
+      if (!o->used || o->flushed || o->stream != s || (int64_t)(o->end - t) <= 0) continue;
+      o->flushed = 1;
+      o->due = due;
     }
   }
   cover(count_stopped > 1 || m.flush_busy ? COVER_FLUSH_SHARED : COVER_FLUSH);
@@ -1317,6 +1426,13 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
     if ((int64_t)(t - due) < 0) *low += (uint32_t)s->blocks;
     if ((int64_t)(judged_by - due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
       *high += (uint32_t)s->blocks;
+  }
+  for (int i = 0; i < ORPHANS; i++) {
+    const orphan_t *o = &m.orphan[i];
+    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)o->due);
+    if (o->used && o->flushed && (int64_t)(judged_by - o->due) < 0 &&
+        (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
+      *high += (uint32_t)o->blocks;
   }
   *peak = m.peak_blocks;
   *peak_exact = m.bad_frames == 0;
