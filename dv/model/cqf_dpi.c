@@ -454,7 +454,11 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   if (slverr != expect.slverr)
     report("%s 0x%04x: pslverr %d", write ? "write" : "read", (unsigned)address, slverr);
 
-  /* Reads that the scenario itself expects something of */
+  /* Writes and reads that the scenario itself expects something of */
+  if (write && c->flags == APB_REFUSED && !expect.slverr)
+    report("scenario expects write 0x%04x at cycle %lld refused, model takes it", (unsigned)address, cycle);
+  if (write && c->flags == APB_TAKEN && expect.slverr)
+    report("scenario expects write 0x%04x at cycle %lld taken, model refuses it", (unsigned)address, cycle);
   if (!write && c->flags == APB_MODEL_NONZERO && (!expect.exact || !(expect.value & c->strobe)))
     report("scenario expects the model to predict read 0x%04x with a bit of 0x%08x set, model 0x%08x%s",
            (unsigned)address, c->strobe, expect.value, expect.exact ? "" : " (not exact)");

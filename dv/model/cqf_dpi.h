@@ -20,6 +20,8 @@ enum { RESET_RADIO = 1, RESET_MAC = 2 };
 #define APB_MODEL_NONZERO 2 /* also the model's exact value has a bit of the read's strobe set */
 #define APB_BITS_SET 3      /* also the design returns every bit of the strobe set */
 #define APB_BITS_CLEAR 4    /* also the design returns every bit of the strobe clear */
+#define APB_REFUSED 5       /* a write that the model must refuse with pslverr */
+#define APB_TAKEN 6         /* a write that the model must take */
 
 typedef struct {
   int kind;
