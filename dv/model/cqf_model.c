@@ -104,9 +104,6 @@ static struct {
   orphan_t orphan[ORPHANS];
 } m;
 
-static int dry; /* parsing a message that ends bad: no counter, store or interrupt changes */
-static uint64_t dry_start, dry_end;
-
 /* COVER POINTS */
 #define COVER_LIST(X)                                                                                 \
   X(SEQ_FIRST) X(SEQ_NEXT) X(SEQ_GAP) X(SEQ_DUPLICATE) X(SEQ_REORDER) X(SEQ_FAR_BEHIND)                 \
@@ -125,7 +122,12 @@ static const char *const cover_names[] = {COVER_LIST(COVER_NAME)};
 static uint32_t cover_hits[COVER_POINTS];
 static uint32_t counter_totals[CQM_COUNTERS]; /* counter events of earlier resets */
 
-static void cover(int point) { cover_hits[point]++; }
+static int dry; /* parsing a message that ends bad: no counter, cover, store or interrupt changes */
+static uint64_t dry_start, dry_end;
+
+static void cover(int point) {
+  if (!dry) cover_hits[point]++;
+}
 
 /* TIME */
 uint64_t cqm_ns_to_cycles(uint64_t ns) { return ns * 1536u / 3125u; }
