@@ -867,6 +867,379 @@ static void test_seq_planes(void) {
   finish(t + 1000);
 }
 
+/* TEST CSR10: GUARDED STREAM WRITES, AND ENABLES AGAINST THE WINDOW SETS */
+
+/* Whether a release of a stream of numerology mu falls in [low, high) within the first three frames */
+static int release_in(int mu, uint64_t latency, uint64_t low, uint64_t high) {
+  for (int frames = 0; frames < 3; frames++)
+    for (int subframe = 0; subframe < 10; subframe++)
+      for (int n = 0; n < (14 << mu); n++) {
+        uint64_t release = air_at(frames, mu, subframe, n / 14, n % 14) - latency;
+        if (release >= low && release < high) return 1;
+      }
+  return 0;
+}
+
+/* The first enable cycle at or after c whose first release is clear of the start rule's edge for every
+   stream given */
+static uint64_t clear_enable_all(uint64_t c, const int *mu, const uint32_t *latency, int count) {
+  for (;; c += 100) {
+    uint64_t edge = local_of(c + 1) + CQM_FIRST_RELEASE_GAP;
+    int clear = 1;
+    for (int i = 0; i < count; i++)
+      if (release_in(mu[i], latency[i], edge - 300, edge + 300)) clear = 0;
+    if (clear) return c;
+  }
+}
+
+/* The first write cycle at or after c whose stream keeps a symbol released 300 to 480 cycles after it, so
+   BUSY is certain for the accesses that follow */
+static uint64_t kept_release_after(uint64_t c, int mu, uint32_t latency) {
+  for (;; c += 20) {
+    uint64_t w = local_of(c + 1);
+    if (release_in(mu, latency, w + 300, w + 480)) return c;
+  }
+}
+
+static uint64_t refused(uint64_t c, uint32_t address, uint32_t data) {
+  cmd_apb(c, address, 1, data, 0xF, APB_REFUSED);
+  cmd_read(c + ACCESS_GAP, address);
+  return c + 2 * ACCESS_GAP;
+}
+
+static uint64_t taken(uint64_t c, uint32_t address, uint32_t data) {
+  cmd_apb(c, address, 1, data, 0xF, APB_TAKEN);
+  cmd_read(c + ACCESS_GAP, address);
+  return c + 2 * ACCESS_GAP;
+}
+
+static void test_flush_guards(void) {
+  const uint32_t set_a[7] = {10000, 260000, 25000, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
+  const uint32_t set_b[7] = {20000, 100000, 25000, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
+  const uint32_t one = entry_word(1, 2, 1), one_low = entry_word(1, 3, 1), one_high = entry_word(1, 6, 1);
+  const uint32_t one_all = entry_word(1, 7, 1);
+  const uint32_t on = 1u << 31;
+  const int mu_low[1] = {0}, mu_all[4] = {0, 1, 2, 1};
+  const uint32_t latency_low[1] = {2300}, latency_all[4] = {2300, 2200, 1500, 2000};
+
+  /* Entry 0 runs mu 1, entry 1 runs mu 1 with the enables of its mu 0 and mu 2 streams already set */
+  start_timeline(400);
+  add_stream(20, 0, 1, 24, 2000);
+  cmd_write(40, CQM_REG_EAXC_DL + 4, one);
+  cmd_write(42, CQM_REG_LATENCY_DL + 4 * 5, 2200);
+  cmd_write(44, CQM_REG_STREAM_DL + 4 * 5, 12 | on);
+  cmd_write(46, CQM_REG_LATENCY_DL + 4 * 6, 1500);
+  cmd_write(48, CQM_REG_STREAM_DL + 4 * 6, 12 | on);
+  cmd_write(50, CQM_REG_LATENCY_DL + 4 * 4, 3000);
+  cmd_write(52, CQM_REG_STREAM_DL + 4 * 4, 12 | on);
+  commit_windows(sc.pps_cycle + 400, set_a);
+
+  /* Set A pending: its T2a_max_up is too long for mu 2, and its T2a_min_up too short for latency 3000 */
+  uint64_t c = sc.pps_cycle + 700;
+  c = refused(c, CQM_REG_EAXC_DL + 4, one_high);
+  c = refused(c, CQM_REG_EAXC_DL + 4, one_low);
+  c = refused(c, CQM_REG_LATENCY_DL + 4 * 4, 2300);
+  c = taken(c, CQM_REG_STREAM_DL + 4 * 4, 12);
+  c = taken(c, CQM_REG_LATENCY_DL + 4 * 4, 2300);
+  c = taken(c, CQM_REG_STREAM_DL + 4 * 4, 12 | on);
+  c = clear_enable_all(c, mu_low, latency_low, 1);
+  c = taken(c, CQM_REG_EAXC_DL + 4, one_low);
+
+  /* Set A active: mu 2 still refused, and the carrier and latency of a running stream */
+  c = tb_cycle_of(plan.boundary) + 1000;
+  c = refused(c, CQM_REG_EAXC_DL + 4, one_all);
+  c = refused(c, CQM_REG_STREAM_DL + 4 * 1, 100 | on);
+  c = refused(c, CQM_REG_STREAM_DL + 4 * 1, 100);
+  c = refused(c, CQM_REG_LATENCY_DL + 4 * 1, 1234);
+
+  /* Set B allows mu 2, but while it is pending the active set still refuses it */
+  commit_windows(c, set_b);
+  c = refused(c + 7 * ACCESS_GAP + 200, CQM_REG_EAXC_DL + 4, one_all);
+  cmd_read(c, CQM_REG_WIN_CTRL);
+
+  /* A flush by the MU_MASK bit of mu 0, and the writes BUSY refuses and those it does not */
+  c = kept_release_after(c + 2000, 0, 2300);
+  cmd_apb(c, CQM_REG_EAXC_DL + 4, 1, one, 0xF, APB_TAKEN);
+  cmd_apb(c + 10, CQM_REG_DL_FLUSH, 0, 0, 1, APB_MODEL_NONZERO);
+  c += 20;
+  c = refused(c, CQM_REG_STREAM_DL + 4 * 4, 100 | on);
+  c = refused(c, CQM_REG_STREAM_DL + 4 * 8, 50);
+  c = taken(c, CQM_REG_STREAM_DL + 4 * 4, 12 | on);
+  c = refused(c, CQM_REG_EAXC_DL + 4, one_low);
+  c = taken(c, CQM_REG_EAXC_DL, plan.entry[0] | 0x91u << 24);
+  c = taken(c, CQM_REG_STREAM_DL + 4 * 1, 24);
+  c = refused(c, CQM_REG_STREAM_DL + 4 * 1, 24 | on);
+  cmd_write(c, CQM_REG_EAXC_DL + 4, one & ~(1u << 16));
+  uint64_t last_write = c;
+
+  /* BUSY falls within the bound, and carriers may change again */
+  c = last_write + CQM_FLUSH_DONE_BOUND + 200;
+  cmd_read(c, CQM_REG_DL_FLUSH);
+  cmd_read(c + 10, CQM_REG_IRQ_STATUS);
+  c = taken(c + 20, CQM_REG_STREAM_DL + 4 * 1, 100);
+  c = taken(c, CQM_REG_STREAM_DL + 4 * 1, 24);
+
+  /* Local time steps to just before the next boundary, with no stream running, and set B takes effect */
+  uint64_t next = plan.boundary + CQM_CYCLES_PER_FRAME;
+  uint64_t pulse = c + 2000;
+  pulse_step(pulse, (int64_t)(next - 30000 - local_of(pulse + 1)));
+  c = tb_cycle_of(next) + 1000;
+  cmd_read(c, CQM_REG_WIN_CTRL);
+
+  /* Every stream of entry 1, mu 2 included, and entry 0 again */
+  c = clear_enable_all(c + 20, mu_all, latency_all, 4);
+  c = taken(c, CQM_REG_EAXC_DL + 4, one_all);
+  cmd_apb(c, CQM_REG_STREAM_DL + 4 * 1, 1, 24 | on, 0xF, APB_TAKEN);
+  cmd_read(c + 200, CQM_REG_STATUS);
+  finish(local_of(c) + 90000);
+}
+
+/* TEST CSR11: TWO DISABLING WRITES AROUND A BACKWARD TOD STEP */
+#define STEP_BACK 4000
+#define STEP_AFTER_WRITE 1100
+#define SECOND_AFTER_STEP 1600
+#define HELD_LEAD 97000 /* held data is sent this far ahead of its symbol, inside the 200 us window */
+
+static uint32_t step_latency(int n) { return n == 0 ? 2000 : n == 1 ? 2600 : 2900; }
+static int step_prbs(int n) { return n == 1 ? 100 : 24; }
+
+/* C-plane of an entry from symbol n (30 kHz) to the end of its slot, near its early edge */
+static void step_control(int entry, int n) {
+  const section_t whole = {1, 0, step_prbs(entry), 10 + entry};
+  odu_frame_t frame;
+  build_control(&frame, entry, 0, (n / 28) % 10, (n / 14) % 2, n % 14, 14 - n % 14, &whole, 1);
+  queue_message(air_30(n) - 105000, &frame, entry, 0);
+}
+
+static void step_data(int entry, int n, uint64_t arrival, int bad) {
+  const section_t whole = {1, 0, step_prbs(entry), 10 + entry};
+  odu_frame_t frame;
+  build_data(&frame, entry, 0, (n / 28) % 10, (n / 14) % 2, n % 14, &whole, 1, 0x00);
+  queue_message(arrival, &frame, entry, bad);
+}
+
+/* The step leaves no release of the running streams near the pulse or before the restart, which comes
+   296 cycles after the pulse's local time */
+static int step_clear(uint64_t old_local) {
+  for (int n = 1; n < 3; n++)
+    if (release_30(step_latency(n), old_local - 1000, old_local + 1500)) return 0;
+  return 1;
+}
+
+static void test_flush_step(void) {
+  const uint32_t windows[7] = {20000, 200000, 25000, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
+  int held[2][8], held_count[2] = {0, 0};
+
+  start_timeline(400);
+  for (int n = 0; n < 3; n++) add_stream(20 + 4 * (uint64_t)n, n, 1, step_prbs(n), step_latency(n));
+  commit_windows(sc.pps_cycle + 400, windows);
+
+  /* W1 keeps a symbol of entry 0 released 300 to 480 cycles after it, and the pulse after it is clear */
+  uint64_t w1 = tb_cycle_of(plan.boundary + 300000);
+  for (;; w1 += 20) {
+    uint64_t x = local_of(w1 + 1);
+    if (release_30(step_latency(0), x + 300, x + 480) && step_clear(local_of(w1 + STEP_AFTER_WRITE))) break;
+  }
+  uint64_t x = local_of(w1 + 1);
+  uint64_t pulse = w1 + STEP_AFTER_WRITE;
+  uint64_t old_local = local_of(pulse);
+
+  /* Held data of entries 0 and 1 for the symbols each flush drops, sent before either write */
+  for (int n = 0; n < 560; n++) {
+    uint64_t air = air_30(n);
+    if (air > x + HELD_LEAD - 3000) break;
+    for (int entry = 0; entry < 2; entry++) {
+      uint64_t dropped_from = entry == 0 ? x + CQM_FLUSH_KEEP + 200 : old_local + 200;
+      if (air - step_latency(entry) < dropped_from || held_count[entry] == 8) continue;
+      if (n % 14 == 0 || held_count[entry] == 0) step_control(entry, n);
+      held[entry][held_count[entry]++] = n;
+    }
+  }
+  for (int entry = 0; entry < 2; entry++)
+    for (int i = 0; i + (entry == 1) < held_count[entry]; i++) {
+      int n = held[entry][i];
+      step_data(entry, n, air_30(n) - HELD_LEAD, 0);
+    }
+
+  /* Entry 2 judges a fragment after the due time that W2 alone would give, and after the shared one. Its
+     C-plane goes before the step. */
+  uint64_t judged[2] = {x + 15250, x + CQM_FLUSH_CREDIT_DELAY + 2000};
+  int judged_symbol[2];
+  for (int i = 0, n = 0; i < 2; i++, n++) {
+    while (air_30(n) < judged[i] + 12000) n++;
+    judged_symbol[i] = n;
+    if (i == 0 || n / 14 != judged_symbol[0] / 14) step_control(2, n);
+  }
+  send_messages();
+  check_clear_of(0, w1);
+  cmd_read(quiet_cycle(w1 - 2000), CQM_REG_BUF_STATUS);
+
+  /* W1 by STREAM_DL, the step back, and W2 by the entry's enable */
+  cmd_write(w1, CQM_REG_STREAM_DL + 4 * 1, 24);
+  cmd_apb(w1 + 20, CQM_REG_DL_FLUSH, 0, 0, 1, APB_MODEL_NONZERO);
+  pulse_step(pulse, -STEP_BACK);
+  sc.mac_free = 0;
+  clear_messages();
+  uint64_t w2 = pulse + SECOND_AFTER_STEP;
+  uint64_t y = local_of(w2 + 1);
+
+  /* A message of entry 1 that starts before W2 and ends bad after it, for a symbol without held data */
+  int orphan = held[1][held_count[1] - 1];
+  step_data(1, orphan, y - 300, 1);
+  cmd_write(w2, CQM_REG_EAXC_DL + 4, plan.entry[1] & ~(1u << 16));
+
+  for (int i = 0; i < 2; i++) step_data(2, judged_symbol[i], judged[i], 0);
+  send_messages();
+  for (int i = 0; i < message_count; i++)
+    if (messages[i].sent != messages[i].arrival)
+      dpi_error("scenario: message %d moved from %llu to %llu", i, (unsigned long long)messages[i].arrival,
+                (unsigned long long)messages[i].sent);
+  if (y >= x || y + CQM_FLUSH_CREDIT_DELAY + 100 > judged[0])
+    dpi_error("scenario: W2 at %llu does not fall due before W1 at %llu", (unsigned long long)y,
+              (unsigned long long)x);
+  cmd_read(quiet_cycle(tb_cycle_of(judged[0] + 100)), CQM_REG_BUF_STATUS);
+  cmd_read(quiet_cycle(tb_cycle_of(judged[1] + 100)), CQM_REG_BUF_STATUS);
+
+  /* Held traffic, one abort, and every block back once the credits time out */
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, 1, CQM_ONTIME), (uint32_t)held_count[0], (uint32_t)held_count[0]);
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, 5, CQM_ONTIME), (uint32_t)held_count[1] - 1, (uint32_t)held_count[1] - 1);
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, 9, CQM_ONTIME), 2, 2);
+  cmd_target(CQM_GLOBAL(CQM_ABORT), 1, 1);
+  uint64_t end = judged[1] + 60000;
+  finish(end);
+  cmd_apb(tb_cycle_of(end + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT) + 2000, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF,
+          APB_BITS_CLEAR);
+}
+
+/* TEST CSR12: A FLUSH BY EAXC_DL ON A MIXED ENTRY WHILE ANOTHER STREAM SENDS BACK TO BACK */
+#define ENTRY_HELD_LEAD 97000
+#define BURST_SYMBOLS 6
+#define BURST_START 15000 /* ahead of the burst's first symbol */
+
+static uint32_t entry_latency(int mu) { return 3400 - 200 * (uint32_t)mu; }
+
+static void build_control3(odu_frame_t *frame, int entry, int mu, int subframe, int slot, int start_symbol,
+                           const section_t *section) {
+  odu_header_t h = message_header(2, entry);
+  odu_cplane_t c;
+  memset(&c, 0, sizeof(c));
+  c.direction = 1;
+  c.frame = (uint8_t)FIRST_FRAME;
+  c.subframe = (uint8_t)subframe;
+  c.slot = (uint8_t)slot;
+  c.start_symbol = (uint8_t)start_symbol;
+  c.section_type = 3;
+  c.comp_hdr = 0x91;
+  c.frame_structure = (uint8_t)(0xC0 | mu);
+  c.num_sections = 1;
+  c.section[0].id = (uint16_t)section->id;
+  c.section[0].start_prb = (uint16_t)section->start_prb;
+  c.section[0].num_prb = (uint8_t)section->num_prb;
+  c.section[0].re_mask = 0xFFF;
+  c.section[0].num_symbol = (uint8_t)(14 - start_symbol);
+  c.section[0].beam = (uint16_t)section->beam;
+  odu_begin(frame, &h);
+  odu_add_cplane(frame, &c);
+  odu_finish(frame, &h);
+}
+
+/* No release of a flushed stream within 60 cycles of the kept limit of a write at w */
+static int keep_edge_clear(uint64_t w, const int *mu, int count) {
+  for (int i = 0; i < count; i++) {
+    uint64_t edge = w + CQM_FLUSH_KEEP;
+    if (release_in(mu[i], entry_latency(mu[i]), edge - 60, edge + 60)) return 0;
+  }
+  return 1;
+}
+
+/* Both halves of the 273-PRB carrier of entry 1 for the 30 kHz symbols first to first + count - 1, sent
+   back to back from start */
+static void burst(int first, int count, uint64_t start) {
+  const section_t whole = {1, 0, 273, 50}, half[2] = {{1, 0, 137, 50}, {1, 137, 136, 50}};
+  odu_frame_t frame;
+  for (int n = first; n < first + count; n++) {
+    if (n == first || n % 14 == 0) {
+      build_control(&frame, 1, 0, (n / 28) % 10, (n / 14) % 2, n % 14, 14 - n % 14, &whole, 1);
+      queue_message(air_30(n) - 105000, &frame, 1, 0);
+    }
+    for (int i = 0; i < 2; i++) {
+      build_data(&frame, 1, 0, (n / 28) % 10, (n / 14) % 2, n % 14, &half[i], 1, 0x00);
+      queue_message(start, &frame, 1, 0);
+    }
+  }
+}
+
+static void test_flush_mixed(void) {
+  const uint32_t windows[7] = {20000, 200000, 25000, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
+  const int first_burst = 18, second_burst = first_burst + BURST_SYMBOLS;
+  const int mu_high[1] = {2}, mu_low[2] = {0, 1};
+  odu_frame_t frame;
+  int held = 0;
+
+  start_timeline(400);
+  plan.entry[0] = entry_word(0, 7, 1);
+  cmd_write(20, CQM_REG_EAXC_DL, plan.entry[0]);
+  for (int mu = 0; mu < 3; mu++) {
+    cmd_write(22 + 4 * (uint64_t)mu, CQM_REG_LATENCY_DL + 4 * mu, entry_latency(mu));
+    cmd_write(24 + 4 * (uint64_t)mu, CQM_REG_STREAM_DL + 4 * mu, 24u | 1u << 31);
+  }
+  add_stream(40, 1, 1, 273, 2000);
+  commit_windows(sc.pps_cycle + 400, windows);
+
+  /* W1 clears the MU_MASK bit of mu 2 three frames into the first burst, W2 the entry's enable in the
+     second */
+  uint64_t start1 = air_30(first_burst) - BURST_START, start2 = air_30(second_burst) - BURST_START;
+  uint64_t w1 = tb_cycle_of(start1 + 3000), w2 = tb_cycle_of(start2 + 3000);
+  while (!keep_edge_clear(local_of(w1 + 1), mu_high, 1)) w1 += 20;
+  while (!keep_edge_clear(local_of(w2 + 1), mu_low, 2)) w2 += 20;
+  uint64_t x = local_of(w1 + 1);
+
+  /* Held data of every numerology of entry 0, one section per numerology, sent before the first burst,
+     after it, and up to the second */
+  uint64_t burst_end = start1 + 14000, cutoff = start2 - 1000;
+  for (int mu = 0; mu < 3; mu++) {
+    const section_t own = {20 + mu, 0, 24, 20 + mu};
+    for (int subframe = 0; subframe < 10; subframe++) {
+      for (int n = 0, opened = 0; n < (14 << mu); n++) {
+        uint64_t air = air_at(0, mu, subframe, n / 14, n % 14);
+        uint64_t control = air - 105000, data = air - ENTRY_HELD_LEAD;
+        if (control > start1 - 1500 && control < burst_end) control = burst_end;
+        if (data > start1 - 1500 && data < burst_end) data = burst_end;
+        if (air < x + 4000 || data > cutoff || ((!opened || n % 14 == 0) && control > cutoff)) continue;
+        if (!opened || n % 14 == 0) {
+          build_control3(&frame, 0, mu, subframe, n / 14, n % 14, &own);
+          queue_message(control, &frame, 0, 0);
+          opened = 1;
+        }
+        build_data(&frame, 0, 0, subframe, n / 14, n % 14, &own, 1, 0x91);
+        queue_message(data, &frame, 0, 0);
+        held++;
+      }
+    }
+  }
+  burst(first_burst, BURST_SYMBOLS, start1);
+  burst(second_burst, BURST_SYMBOLS, start2);
+  send_messages();
+  check_clear_of(0, w1);
+  check_clear_of(0, w2);
+  cmd_read(quiet_cycle(tb_cycle_of(start1) - 3000), CQM_REG_BUF_STATUS);
+
+  cmd_apb(w1, CQM_REG_EAXC_DL, 1, entry_word(0, 3, 1), 0xF, APB_TAKEN);
+  cmd_read(quiet_cycle(w1 + 100), CQM_REG_BUF_STATUS);
+  cmd_apb(w2, CQM_REG_EAXC_DL, 1, entry_word(0, 3, 1) & ~(1u << 16), 0xF, APB_TAKEN);
+  cmd_read(quiet_cycle(w2 + 100), CQM_REG_BUF_STATUS);
+  cmd_read(w2 + CQM_FLUSH_DONE_BOUND + 200, CQM_REG_DL_FLUSH);
+  cmd_read(quiet_cycle(w2 + CQM_FLUSH_CREDIT_DELAY + 3000), CQM_REG_BUF_STATUS);
+
+  /* Traffic of both entries, and no frame cut */
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, 5, CQM_ONTIME), 4 * BURST_SYMBOLS, 4 * BURST_SYMBOLS);
+  for (int mu = 0; mu < 3; mu++) cmd_target(CQM_COUNTER(CQM_PLANE_DLU, mu, CQM_ONTIME), 1, (uint32_t)held);
+  cmd_target(CQM_GLOBAL(CQM_OVERFLOW), 0, 0);
+  finish(air_30(second_burst + BURST_SYMBOLS) + 20000);
+  fprintf(stdout, "scenario: %d held messages of entry 0, W1 at %llu, W2 at %llu\n", held,
+          (unsigned long long)x, (unsigned long long)local_of(w2 + 1));
+}
+
 /* TEST LIST */
 static const struct {
   const char *name;
@@ -881,6 +1254,9 @@ static const struct {
     {"dl_flush", test_dl_flush},
     {"win_switch_late", test_win_switch_late},
     {"seq_planes", test_seq_planes},
+    {"flush_guards", test_flush_guards},
+    {"flush_step", test_flush_step},
+    {"flush_mixed", test_flush_mixed},
 };
 
 int run_scenario_csr(const char *name) {
