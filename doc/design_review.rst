@@ -118,7 +118,8 @@ Second review
        never retire.
      - high
      - Disable flushes the stream's rows, contexts and reservations.
-     - buffer bench (flush case) and the bound flush checkers
+     - buffer bench (flush case), the bound flush checkers, ``dl_flush``
+       and ``flush_mixed``
    * - 16 local streams cannot carry 16 eAxCs when any has mixed
        numerology.
      - high
@@ -426,15 +427,16 @@ rule.
      - buffer bench case ``flush_entry`` (open answer times with and
        without three passes, 12 cycles in both where the single-command
        passes gave 38), ``a_pass_one_out`` and ``a_pass_idle_slot`` in
-       ``cqf_buf_flush_chk.sv``; the upl side only by the flush tests of the
-       verifier
+       ``cqf_buf_flush_chk.sv``; at the top level ``flush_mixed`` (one and
+       then two numerologies of an entry flushed by ``EAXC_DL`` inside
+       back-to-back 273-PRB frames of another entry, no ``OVERFLOW``)
    * - ``STREAM_DL[s]`` is written with enable 0 and ``NUM_PRB`` 100 while
        a kept symbol of 273 PRBs waits for release, and its beat count is
        not defined.
      - medium
      - A write that changes ``NUM_PRB`` is refused while the stream is
        enabled or ``DL_FLUSH.BUSY`` is set.
-     - flush tests of the verifier
+     - ``flush_guards``
    * - Two disabling writes straddle a 10 us backward ToD step. The second
        flush credit falls due 2,715 cycles before the first, but only the
        queue head is taken, so it returns late and admission differs from
@@ -444,7 +446,8 @@ rule.
        credit's due time if that is later, and the specification states
        the rule.
      - buffer bench case ``flush_order``, ``a_due_order`` in
-       ``cqf_buf_flush_chk.sv``
+       ``cqf_buf_flush_chk.sv``, ``flush_step`` (a 4,000-cycle step, with
+       ``BUF_STATUS`` read between the two due times)
    * - A stream is enabled again with a latency the active window set does
        not allow, or a mu 2 stream under a set sized for mu 1, and on-time
        messages meet a seal or the context ring breaks.
@@ -452,12 +455,13 @@ rule.
      - A write that enables a stream is refused if the stream's latency or
        numerology breaks a limit of the active set (once one has taken
        effect) or of the pending set, and while a commit is being checked.
-     - flush tests of the verifier
+     - ``flush_guards`` (the refusal while a commit is checked is not
+       tested, because its end is not fixed)
    * - While ``BUSY`` is set, clearing one ``MU_MASK`` bit of a mixed entry
        or rewriting ``STATIC_COMP`` of another entry is refused.
      - low
      - Only a write that enables a stream that is not enabled is refused.
-     - flush tests of the verifier
+     - ``flush_guards``
    * - A message of the stream starts before ``W`` and ends bad after it,
        and its fragment falls under both the bad-end return and the flush
        credit.
@@ -465,4 +469,4 @@ rule.
      - Its blocks come back with the flush credit however the message
        ends, and the specification says so.
      - ``a_orphan_end_keeps`` in ``cqf_buf_flush_chk.sv``, the orphan ends
-       of buffer bench case ``flush``
+       of buffer bench case ``flush``, ``flush_step``

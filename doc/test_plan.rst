@@ -135,8 +135,8 @@ test planned with the model.
        of every read-write register with all ones, zero and two
        alternating patterns, legal and refused values of the indexed
        registers (reserved bits, stream codes with mu = 3, ``DEF_MU``
-       outside ``MU_MASK``, ``NUM_PRB`` 0 and 274, ``UL_MTU`` 255 and
-       9,001), reads and writes of every read-only register and of unmapped
+       outside ``MU_MASK``, ``NUM_PRB`` 0 and 274, ``UL_MTU`` 255, 9,001
+       and 1,500 with reserved bits set), reads and writes of every read-only register and of unmapped
        addresses between and after them, partial strobes on read-write,
        read-only, W1C and unmapped addresses, and every register again
    * - ``reset_access``
@@ -171,6 +171,36 @@ test planned with the model.
        above, and the stream is enabled again with a new latency. Seed 2
        also disables a second stream by its ``EAXC_DL`` enable while
        ``BUSY`` is set
+   * - ``flush_guards``
+     - every guarded stream write, each checked refused or taken as the
+       test expects and read back. While a set is pending and after it
+       took effect, enables of a mu 2 stream and of a stream with too long
+       a latency are refused, and one the set allows is taken. A running
+       stream's ``LATENCY`` and ``NUM_PRB`` are refused, also in a write
+       that disables it. Under ``BUSY`` after a ``MU_MASK`` clear, a
+       ``NUM_PRB`` change of a disabled stream and every enabling write
+       are refused, while a rewrite, a ``STATIC_COMP`` change and further
+       disabling writes are taken. A second set that allows the refused
+       streams is committed, local time is stepped to just before its
+       boundary, and every one of them is then enabled and released
+   * - ``flush_step``
+     - two flushes around a 4,000-cycle backward ToD step, each stream
+       holding up to 8 symbols of data. The second write falls 1,300
+       cycles of local time before the first, so its credit is due with
+       the first one. A fragment of a third stream judged between the two
+       due times leaves both credits in ``BUF_STATUS``, a later one returns
+       them, and a message of the second stream that starts before its
+       write and ends bad after it is returned with the flush credit. Every
+       credit has timed out at the end (``BUF_STATUS`` 0)
+   * - ``flush_mixed``
+     - an entry with mu 0, 1 and 2 streams, each holding data, is flushed
+       by clearing its mu 2 ``MU_MASK`` bit and later its enable, each
+       write inside a burst of 12 uncompressed frames of a 273-PRB stream
+       of another entry sent back to back. The entry's messages between
+       the bursts include mu 2 ones, which no longer find their stream. No
+       frame is cut (``OVERFLOW`` 0), every beat is checked against the
+       model, and ``BUF_STATUS`` is read between the bursts and after the
+       credits
    * - ``win_switch_late``
      - a switch to a set whose late edge is 1,000 cycles later and whose
        early edge is 2,000 cycles later, with local time stepped to just
