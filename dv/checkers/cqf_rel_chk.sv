@@ -3,6 +3,7 @@ module cqf_rel_chk (
     input logic         rst_n,
     input logic [ 63:0] time_now,
     input logic         time_valid,
+    input logic         time_step_stb,
     input logic [ 47:0] time_sym_abs,
     input logic [ 47:0] time_sym_aslot,
     input logic [ 11:0] time_sym_symbol,
@@ -87,6 +88,41 @@ module cqf_rel_chk (
   // NOTHING BEFORE ITS RELEASE
   a_not_early :
   assert property (bf_tvalid && bf_first |-> $signed(time_now[31:0] - head_release) >= 0);
+
+  // NOTHING FROM A STEP WINDOW
+  // After a step, a symbol due after the last valid cycle of the old timeline and
+  // before the restart point is never started.
+  logic        was_valid_q;
+  logic        step_pending_q;
+  logic        window_q;
+  logic [31:0] last_now_q;
+  logic [31:0] window_low_q;
+  logic [31:0] window_cut_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      was_valid_q    <= 1'b0;
+      step_pending_q <= 1'b0;
+      window_q       <= 1'b0;
+    end else begin
+      was_valid_q <= time_valid;
+      if (time_valid) last_now_q <= time_now[31:0];
+      if (was_valid_q && !time_valid) begin
+        window_low_q <= last_now_q;
+        window_q     <= 1'b0;
+      end
+      if (time_step_stb) step_pending_q <= 1'b1;
+      if (time_valid && !was_valid_q) begin
+        step_pending_q <= 1'b0;
+        if (step_pending_q || time_step_stb) begin
+          window_q     <= 1'b1;
+          window_cut_q <= time_now[31:0] + 32'd4096;
+        end
+      end
+    end
+  end
+  a_step_window :
+  assert property (bf_tvalid && bf_first && window_q |->
+      !($signed(head_release - window_low_q) > 0 && $signed(head_release - window_cut_q) < 0));
 
   // PRB ORDER WITHIN A SYMBOL
   logic [8:0] next_prb_q;
@@ -174,6 +210,7 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .rst_n           (rst_n),
     .time_now        (time_now),
     .time_valid      (time_valid),
+    .time_step_stb   (time_step_stb),
     .time_sym_abs    (time_sym_abs),
     .time_sym_aslot  (time_sym_aslot),
     .time_sym_symbol (time_sym_symbol),

@@ -8,6 +8,7 @@ localparam [31:0]  REL_TREE_LAT     = 32'd7;       // slot change to the root of
 localparam [31:0]  REL_PEND_GAP_CYC = 32'd8192;    // below the shortest symbol
 localparam [5:0]   REL_MU_INVALID   = 6'd3;
 localparam [15:0]  REL_FLUSH_SYMS   = 16'd64;      // symbols past a restart floor that may hold data
+localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the restart, over a symbol
 
 // STREAM STATE, LSB first
 localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]

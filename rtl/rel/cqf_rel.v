@@ -170,6 +170,7 @@ module cqf_rel (
       .rst_n         (rst_n),
       .dec_now       (now),
       .time_valid    (time_valid),
+      .time_step_stb (time_step_stb),
       .blk_push      (rd_blk_valid && rd_blk_ready),
       .blk_data      (rd_blk_data),
       .blk_seq       (blk_seq),

@@ -4,6 +4,7 @@ module cqf_rel_dec (
     input  wire         rst_n,
     input  wire [ 31:0] dec_now,
     input  wire         time_valid,
+    input  wire         time_step_stb,
     input  wire         blk_push,
     input  wire [511:0] blk_data,
     input  wire [  5:0] blk_seq,
@@ -415,6 +416,78 @@ module cqf_rel_dec (
     end
   end
 
+  // STEP WINDOW
+  // After a step, every symbol still waiting whose release cycle lies after the last
+  // cycle of the old timeline and before the restart point is dropped as missed.
+  // The restart point is taken in the same cycle as the scheduler's, when the timeline
+  // becomes valid again, and nothing starts until the window flags are registered.
+  reg step_valid_q;  // time_valid a cycle ago
+  reg step_seen_q;  // a step since the timeline fell
+  reg step_wait_q;  // a step whose window is not yet known
+  reg step_settle_q;
+  reg step_armed_q;
+  reg [31:0] step_last_q;  // local time of the last valid cycle
+  reg [31:0] step_low_q;  // released up to here on the old timeline
+  reg [31:0] step_cut_q;  // first release cycle of the restart
+  wire step_fall = step_valid_q && !time_valid;
+  wire step_rise = time_valid && !step_valid_q;
+  wire step_arm = step_rise && (step_seen_q || time_step_stb);
+  wire [31:0] step_age = dec_now - step_cut_q;
+  // Release cycles are compared modulo 2^32, so the window is closed once every symbol
+  // in it is past its own window anyway.
+  wire step_expired = $signed(step_age) >= $signed(REL_STEP_OPEN_CYC);
+  wire step_hold = step_wait_q || step_settle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_q  <= 1'b0;
+      step_seen_q   <= 1'b0;
+      step_wait_q   <= 1'b0;
+      step_settle_q <= 1'b0;
+      step_armed_q  <= 1'b0;
+    end else begin
+      step_valid_q  <= time_valid;
+      step_settle_q <= step_arm;
+      if (step_rise) begin
+        step_seen_q <= 1'b0;
+        step_wait_q <= 1'b0;
+      end else if (time_step_stb) begin
+        step_seen_q <= 1'b1;
+        step_wait_q <= 1'b1;
+      end else if (step_fall) begin
+        step_seen_q <= 1'b0;
+      end
+      if (step_arm) begin
+        step_armed_q <= 1'b1;
+      end else if (step_fall || step_expired) begin
+        step_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (time_valid) begin
+      step_last_q <= dec_now;
+    end
+    if (step_fall) begin
+      step_low_q <= step_last_q;
+    end
+    if (step_arm) begin
+      step_cut_q <= dec_now + REL_START_GAP_CYC;
+    end
+  end
+
+  function step_passed;  // passed over by the restart after a step
+    input armed;
+    input [31:0] low;
+    input [31:0] cut;
+    input [31:0] release_cycle;
+    begin
+      step_passed = armed && ($signed(release_cycle - low) > 0) &&
+          ($signed(release_cycle - cut) < 0);
+    end
+  endfunction
+
   // SYMBOLS AT THE OUTPUT
   // Release flags are computed a cycle ahead from the next head entry, so the next
   // symbol can start in the cycle after the last beat of the one before.
@@ -428,7 +501,7 @@ module cqf_rel_dec (
   wire head_open;
   wire head_exact;
   wire head_too_late;
-  reg late1_q;  // the second entry can no longer start within its window
+  reg late1_q;  // the second entry can no longer start within its window, or a step passed it over
   reg started_q;
   reg [10:0] left_q;  // beats of the started symbol not yet taken
 
@@ -441,7 +514,7 @@ module cqf_rel_dec (
   assign ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
   wire ent1_dropped = ent_valid_q[1] && dropped_q[ent1_seq];
   wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
-  wire first_ok = waiting && time_valid && head_open && !head_too_late;
+  wire first_ok = waiting && time_valid && !step_hold && head_open && !head_too_late;
   wire missed_now = waiting && head_too_late;
   // The entry behind one still on the port is missed once its window has passed.
   wire missed_next = ent_valid_q[1] && !ent1_dropped && late1_q && !missed_now;
@@ -497,9 +570,15 @@ module cqf_rel_dec (
     end
   endfunction
 
-  wire [2:0] flags_first = head_flags(dec_now, ent_q[0]);
-  wire [2:0] flags_second = head_flags(dec_now, ent_q[1]);
-  wire [2:0] flags_incoming = head_flags(dec_now, sym_data);
+  wire [31:0] first_release = ent_q[0][REL_JOB_REL_LO+:32];
+  wire [31:0] second_release = ent_q[1][REL_JOB_REL_LO+:32];
+  wire [31:0] incoming_release = sym_data[REL_JOB_REL_LO+:32];
+  wire step_first = step_passed(step_armed_q, step_low_q, step_cut_q, first_release);
+  wire step_second = step_passed(step_armed_q, step_low_q, step_cut_q, second_release);
+  wire step_incoming = step_passed(step_armed_q, step_low_q, step_cut_q, incoming_release);
+  wire [2:0] flags_first = head_flags(dec_now, ent_q[0]) | {2'b00, step_first};
+  wire [2:0] flags_second = head_flags(dec_now, ent_q[1]) | {2'b00, step_second};
+  wire [2:0] flags_incoming = head_flags(dec_now, sym_data) | {2'b00, step_incoming};
   localparam [1:0] PickFirst = 2'd0;
   localparam [1:0] PickSecond = 2'd1;
   localparam [1:0] PickIncoming = 2'd2;
@@ -519,7 +598,8 @@ module cqf_rel_dec (
   wire [10:0] beats_ahead = (started_q && (left_q > 11'd2)) ? left_q : 11'd2;
   wire [31:0] second_ahead = dec_now - second[REL_JOB_REL_LO+:32] + {21'd0, beats_ahead};
   wire [31:0] second_len = rel_sym_len(second[REL_JOB_STREAM_LO+:2], second[REL_JOB_LONG]);
-  wire second_missed = $signed(second_ahead) >= $signed(second_len);
+  wire second_late = $signed(second_ahead) >= $signed(second_len);
+  wire second_missed = second_late || step_second;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
