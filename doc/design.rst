@@ -438,6 +438,31 @@ the restart is emitted with a seal in the past, and it is sealed after
 any job with a later seal that left the tree before the visit that
 emitted it.
 
+The restart after a step starts from the stream's first symbol not yet
+emitted, so the scheduler alone cannot pass over symbols that were
+emitted before the step. Those can be anywhere between the job slots and
+the port, and the decoder drops them. It keeps a step window:
+
+- the low end is local time in the last cycle before the timeline fell,
+  so every symbol due up to then counts as released and is sent, late if
+  need be;
+- the high end is local time plus 4,096 in the cycle the timeline becomes
+  valid again, the same cycle from which the scheduler restarts;
+- a symbol whose release cycle lies strictly between them is flagged like
+  one too late to start, as the head or as the entry behind it, and
+  dropped and counted ``REL_MISSED``.
+
+Every job is emitted less than 610 cycles before its release cycle, so
+after any forward step, and any backward step of less than about 3,600
+cycles, all jobs emitted before it fall in the window. The records ahead of the port are in release order and a
+dropped second entry leaves in a cycle or two, so the count comes before
+the symbol's release cycle as long as the symbols ahead leave in time. No
+symbol starts from the step until two cycles after the timeline is valid,
+when the window flags have been registered. The window is closed 65,536
+cycles after its high end, by when anything still in it is missed anyway.
+A second step replaces the window, so a symbol of the first that is still
+waiting then is judged by the second window.
+
 Between the scheduler and the port, a symbol needs one of two match
 banks, then a place among 18 symbol records (two in the decoder and a
 FIFO of 16 ahead of them). The walker takes a record when it starts a
