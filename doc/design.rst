@@ -454,14 +454,15 @@ the port, and the decoder drops them. It keeps a step window:
 
 Every job is emitted less than 610 cycles before its release cycle, so
 after any forward step, and any backward step of less than about 3,600
-cycles, all jobs emitted before it fall in the window. The records ahead of the port are in release order and a
-dropped second entry leaves in a cycle or two, so the count comes before
-the symbol's release cycle as long as the symbols ahead leave in time. No
-symbol starts from the step until two cycles after the timeline is valid,
-when the window flags have been registered. The window is closed 65,536
-cycles after its high end, by when anything still in it is missed anyway.
-A second step replaces the window, so a symbol of the first that is still
-waiting then is judged by the second window.
+cycles, every job emitted before the step and not yet due falls in the
+window. The records ahead of the port are in release order and a dropped
+second entry leaves in a cycle or two, so a symbol in the window is
+counted before its release cycle unless a late symbol ahead of it still
+holds the port. No symbol starts from the step until two cycles after
+the timeline is valid, when the window flags have been registered. The
+window is closed 65,536 cycles after its high end, by when anything still
+in it is missed anyway. A second step replaces the window. Steps come only
+on a 1PPS edge, so this cannot meet a symbol of the first window.
 
 Between the scheduler and the port, a symbol needs one of two match
 banks, then a place among 18 symbol records (two in the decoder and a
