@@ -420,7 +420,8 @@ module cqf_rel_dec (
   // After a step, every symbol still waiting whose release cycle lies after the last
   // cycle of the old timeline and before the restart point is dropped as missed.
   // The restart point is taken in the same cycle as the scheduler's, when the timeline
-  // becomes valid again, and nothing starts until the window flags are registered.
+  // becomes valid again, so a symbol due after the old timeline is held until the
+  // window flags are registered.
   reg step_valid_q;  // time_valid a cycle ago
   reg step_seen_q;  // a step since the timeline fell
   reg step_wait_q;  // a step whose window is not yet known
@@ -436,7 +437,7 @@ module cqf_rel_dec (
   // Release cycles are compared modulo 2^32, so the window is closed once every symbol
   // in it is past its own window anyway.
   wire step_expired = $signed(step_age) >= $signed(REL_STEP_OPEN_CYC);
-  wire step_hold = step_wait_q || step_settle_q;
+  wire step_holding = step_wait_q || step_settle_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,6 +478,15 @@ module cqf_rel_dec (
     end
   end
 
+  function step_held;  // may be in a window not yet known
+    input holding;
+    input [31:0] low;
+    input [31:0] release_cycle;
+    begin
+      step_held = holding && ($signed(release_cycle - low) > 0);
+    end
+  endfunction
+
   function step_passed;  // passed over by the restart after a step
     input armed;
     input [31:0] low;
@@ -514,7 +524,7 @@ module cqf_rel_dec (
   assign ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
   wire ent1_dropped = ent_valid_q[1] && dropped_q[ent1_seq];
   wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
-  wire first_ok = waiting && time_valid && !step_hold && head_open && !head_too_late;
+  wire first_ok = waiting && time_valid && head_open && !head_too_late;
   wire missed_now = waiting && head_too_late;
   // The entry behind one still on the port is missed once its window has passed.
   wire missed_next = ent_valid_q[1] && !ent1_dropped && late1_q && !missed_now;
@@ -576,9 +586,21 @@ module cqf_rel_dec (
   wire step_first = step_passed(step_armed_q, step_low_q, step_cut_q, first_release);
   wire step_second = step_passed(step_armed_q, step_low_q, step_cut_q, second_release);
   wire step_incoming = step_passed(step_armed_q, step_low_q, step_cut_q, incoming_release);
-  wire [2:0] flags_first = head_flags(dec_now, ent_q[0]) | {2'b00, step_first};
-  wire [2:0] flags_second = head_flags(dec_now, ent_q[1]) | {2'b00, step_second};
-  wire [2:0] flags_incoming = head_flags(dec_now, sym_data) | {2'b00, step_incoming};
+  wire held_first = step_held(step_holding, step_low_q, first_release);
+  wire held_second = step_held(step_holding, step_low_q, second_release);
+  wire held_incoming = step_held(step_holding, step_low_q, incoming_release);
+  wire [2:0] time_first = head_flags(dec_now, ent_q[0]);
+  wire [2:0] time_second = head_flags(dec_now, ent_q[1]);
+  wire [2:0] time_incoming = head_flags(dec_now, sym_data);
+  wire [2:0] flags_first = {
+    time_first[2] && !held_first, time_first[1], time_first[0] || step_first
+  };
+  wire [2:0] flags_second = {
+    time_second[2] && !held_second, time_second[1], time_second[0] || step_second
+  };
+  wire [2:0] flags_incoming = {
+    time_incoming[2] && !held_incoming, time_incoming[1], time_incoming[0] || step_incoming
+  };
   localparam [1:0] PickFirst = 2'd0;
   localparam [1:0] PickSecond = 2'd1;
   localparam [1:0] PickIncoming = 2'd2;
