@@ -408,7 +408,8 @@ specification and the design notes.
      - medium
      - The specification limits the figure to ``UL_MTU`` of 1,500 bytes
        and above.
-     - ``ul_full_load`` at ``UL_MTU`` 9,000; no test runs full load at
+     - ``ul_full_load`` at ``UL_MTU`` 9,000, ``ul_load_window`` seed 2 at
+       1,500 (a 30 us window); no one-step launch runs beside either at
        1,500
 
 Downlink flush review
