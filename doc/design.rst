@@ -403,8 +403,17 @@ succeeds only on an open context with the same tag, and seals come in
 release order. A free acts only on a sealed context and follows its last
 descriptor beat and block read. ``wr_rsp_valid`` comes at least 3 cycles
 after the open is taken. The context engine does one operation every two
-cycles, and the descriptor stream and block reads each give at most one
+cycles, except that in the downlink buffer the fragments of one end on
+one context are ended one per cycle. The descriptor stream and block reads each give at most one
 result every two cycles.
+
+An end on a context reads its record for the first fragment only. Each
+further fragment of that context issues in the write cycle of the one
+before and takes the record just written from a holding register, because
+the RAM read in that cycle would return the old word. An end of 64
+fragments therefore holds the opens queued behind it for about 70 cycles.
+An overdue credit stops the chain for one stage 0 slot, so it still leaves
+within two cycles.
 
 Admission is kept apart from the context table in ``cqf_buf_admit``. It
 holds the block and descriptor reservation totals, the peak, and the

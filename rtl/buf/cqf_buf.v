@@ -261,26 +261,32 @@ module cqf_buf #(
   // CONTEXT ENGINE, STAGE 1
   reg [CTX_W-1:0] c1_ctx_q;
 
-  wire [1:0] cx_state = ctx_rd_data[BUF_CX_STATE_LO+:2];
+  // A chained end step takes the record its predecessor wrote in the cycle before, which the
+  // RAM read would miss, so that record is held here and read in its place.
+  reg chained_q;
+  reg [BUF_CX_W-1:0] chain_rec_q;
+  wire [BUF_CX_W-1:0] cx_rec = chained_q ? chain_rec_q : ctx_rd_data;
+
+  wire [1:0] cx_state = cx_rec[BUF_CX_STATE_LO+:2];
   wire cx_live = (cx_state != BUF_CTX_FREE);
-  wire [BUF_TAG_W-1:0] cx_tag = ctx_rd_data[BUF_CX_TAG_LO+:BUF_TAG_W];
-  wire [BUF_CCNT_W-1:0] cx_cnt   = cx_live ? ctx_rd_data[BUF_CX_CNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
-  wire [BLK_W-1:0] cx_res = cx_live ? ctx_rd_data[BUF_CX_RES_LO+:BLK_W] : {BLK_W{1'b0}};
-  wire [BUF_CCNT_W-1:0] cx_dcnt  = cx_live ? ctx_rd_data[BUF_CX_DCNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
-  wire [DESC_W-1:0] cx_dhead = ctx_rd_data[BUF_CX_DHEAD_LO+:DESC_W];
-  wire [DESC_W-1:0] cx_dtail = ctx_rd_data[BUF_CX_DTAIL_LO+:DESC_W];
-  wire [BLK_W-1:0] cx_bhead = ctx_rd_data[BUF_CX_BHEAD_LO+:BLK_W];
-  wire [BLK_W-1:0] cx_btail = ctx_rd_data[BUF_CX_BTAIL_LO+:BLK_W];
-  wire [BLK_W-1:0] cx_chain = cx_live ? ctx_rd_data[BUF_CX_CHAIN_LO+:BLK_W] : {BLK_W{1'b0}};
+  wire [BUF_TAG_W-1:0] cx_tag = cx_rec[BUF_CX_TAG_LO+:BUF_TAG_W];
+  wire [BUF_CCNT_W-1:0] cx_cnt   = cx_live ? cx_rec[BUF_CX_CNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
+  wire [BLK_W-1:0] cx_res = cx_live ? cx_rec[BUF_CX_RES_LO+:BLK_W] : {BLK_W{1'b0}};
+  wire [BUF_CCNT_W-1:0] cx_dcnt  = cx_live ? cx_rec[BUF_CX_DCNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
+  wire [DESC_W-1:0] cx_dhead = cx_rec[BUF_CX_DHEAD_LO+:DESC_W];
+  wire [DESC_W-1:0] cx_dtail = cx_rec[BUF_CX_DTAIL_LO+:DESC_W];
+  wire [BLK_W-1:0] cx_bhead = cx_rec[BUF_CX_BHEAD_LO+:BLK_W];
+  wire [BLK_W-1:0] cx_btail = cx_rec[BUF_CX_BTAIL_LO+:BLK_W];
+  wire [BLK_W-1:0] cx_chain = cx_live ? cx_rec[BUF_CX_CHAIN_LO+:BLK_W] : {BLK_W{1'b0}};
   wire cx_tag_match = (cx_tag == cmd_tag);
   wire cx_has_desc = (cx_dcnt != {BUF_CCNT_W{1'b0}});
 
   // Record sums are formed on the raw fields and a free record's zeros are chosen
   // after them, so the state decode runs beside the adders and not in front.
-  wire [BUF_CCNT_W-1:0] raw_cnt = ctx_rd_data[BUF_CX_CNT_LO+:BUF_CCNT_W];
-  wire [BLK_W-1:0] raw_res = ctx_rd_data[BUF_CX_RES_LO+:BLK_W];
-  wire [BUF_CCNT_W-1:0] raw_dcnt = ctx_rd_data[BUF_CX_DCNT_LO+:BUF_CCNT_W];
-  wire [BLK_W-1:0] raw_chain = ctx_rd_data[BUF_CX_CHAIN_LO+:BLK_W];
+  wire [BUF_CCNT_W-1:0] raw_cnt = cx_rec[BUF_CX_CNT_LO+:BUF_CCNT_W];
+  wire [BLK_W-1:0] raw_res = cx_rec[BUF_CX_RES_LO+:BLK_W];
+  wire [BUF_CCNT_W-1:0] raw_dcnt = cx_rec[BUF_CX_DCNT_LO+:BUF_CCNT_W];
+  wire [BLK_W-1:0] raw_chain = cx_rec[BUF_CX_CHAIN_LO+:BLK_W];
   wire [BLK_W-1:0] open_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, open_need};
 
   // Opens are never held back, so a message with more fragments than a context
@@ -313,22 +319,35 @@ module cqf_buf #(
   // compare and its capture must not either.
   wire end_issue = s0_free && at_end && !credit_stale_q && !group_done;
 
+  // END CHAIN
+  // The next fragment of an end on the same context issues in the write cycle of the one
+  // before, so an end group costs one cycle per fragment. An overdue credit breaks the
+  // chain, because it needs a stage 0 slot of its own. The capture buffer ends a few
+  // fragments per packet and keeps the two-cycle step.
+  localparam CHAIN_ENDS = (END_CREDIT == 0);
+  wire end_step = c1_end;
+  wire end_last = end_step && (end_ptr_q + 1'b1 == adm_ptr_q);
+  wire [BUF_PEND_W-1:0] chain_slot = end_slot + 1'b1;
+  wire end_chain = CHAIN_ENDS && end_step && !end_last && !credit_stale_q && (pend_ctx[chain_slot] == c1_ctx_q);
+  wire end_take = end_issue || end_chain;
+  wire [BUF_PEND_W-1:0] take_slot = end_chain ? chain_slot : end_slot;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_orphan_q <= 1'b0;
-    end else if (end_issue) begin
-      e_orphan_q <= pend_orphan[end_slot] || !flush_stream_en[pend_ctx[end_slot][CTX_W-1:4]];
+    end else if (end_take) begin
+      e_orphan_q <= pend_orphan[take_slot] || !flush_stream_en[pend_ctx[take_slot][CTX_W-1:4]];
     end
   end
 
   always @(posedge clk) begin
-    if (end_issue) begin
-      e_need_q  <= pend_need[end_slot];
-      e_first_q <= pend_first[end_slot];
-      e_last_q  <= pend_last[end_slot];
-      e_didx_q  <= pend_didx[end_slot];
-      e_bytes_q <= pend_bytes[end_slot];
-      e_desc_q  <= pend_desc[end_slot];
+    if (end_take) begin
+      e_need_q  <= pend_need[take_slot];
+      e_first_q <= pend_first[take_slot];
+      e_last_q  <= pend_last[take_slot];
+      e_didx_q  <= pend_didx[take_slot];
+      e_bytes_q <= pend_bytes[take_slot];
+      e_desc_q  <= pend_desc[take_slot];
     end
   end
 
@@ -354,7 +373,7 @@ module cqf_buf #(
   // record update
   reg [BUF_CX_W-1:0] cx_next;
   always @(*) begin
-    cx_next = ctx_rd_data;
+    cx_next = cx_rec;
     if (c1_open) begin
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_OPEN;
       cx_next[BUF_CX_TAG_LO+:BUF_TAG_W] = cmd_tag;
@@ -390,20 +409,26 @@ module cqf_buf #(
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
 
-  // END AND COMMAND PROGRESS
-  wire end_step = c1_end;
-  wire end_last = end_step && (end_ptr_q + 1'b1 == adm_ptr_q);
+  // COMMAND PROGRESS
   assign cmd_pop = c1_open || c1_seal || c1_free || c1_flush || end_last || end_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c1_q     <= 1'b0;
-      c1_ctx_q <= {CTX_W{1'b0}};
+      c1_q      <= 1'b0;
+      c1_ctx_q  <= {CTX_W{1'b0}};
+      chained_q <= 1'b0;
     end else begin
-      c1_q <= issue;
+      c1_q      <= issue || end_chain;
+      chained_q <= end_chain;
       if (issue) begin
         c1_ctx_q <= ctx_rd_addr;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (end_chain) begin
+      chain_rec_q <= cx_next;
     end
   end
 
