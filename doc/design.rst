@@ -331,6 +331,15 @@ U-plane (``cqf_upl``)
 Ports: ``win_up_*`` in, the lookup port, ``cpl_resolved_ticket``,
 configuration, the buffer writer port, ``upl_ev_*``.
 
+The parser takes a section header in one cycle and then 8 bytes of PRB
+data per cycle. The first 8 data bytes are taken in the cycle that works
+out the section's byte count, because a section that is not empty holds
+at least 25 bytes. The mover skips the header in one cycle and writes 8
+bytes per cycle, and the resolver needs five cycles per section. A
+one-PRB uncompressed section (52 bytes) thus takes 7 cycles, where 25 Gb/s
+brings one every 8.2 cycles. The buffer adds one cycle per fragment at the
+message's end, before it answers the next message's first open.
+
 Buffer (``cqf_buf``)
 --------------------
 

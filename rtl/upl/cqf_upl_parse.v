@@ -242,6 +242,10 @@ module cqf_upl_parse (
   wire [UPL_BYTES_W-1:0] data_take8 = (remain_q < UPL_BEAT_REMAIN) ? remain_q : UPL_BEAT_REMAIN;
   wire [3:0] data_take = ({9'd0, count} < data_take8) ? count[3:0] : data_take8[3:0];
   wire [UPL_BYTES_W-1:0] section_bytes = num_prb_q * size_q;  // at most 273 x 49
+  // A section that is not empty holds at least 25 bytes, so its first beat is taken while
+  // its size is worked out, and the count starts one beat lower.
+  wire size_take = (num_prb_q != {UPL_NPRB_W{1'b0}}) && (count >= UPL_BEAT_COUNT);
+  wire [UPL_BYTES_W-1:0] size_remain = size_take ? section_bytes - UPL_BEAT_REMAIN : section_bytes;
   wire [3:0] drain_take = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
 
   always @(*) begin
@@ -294,6 +298,9 @@ module cqf_upl_parse (
         if (!sec_pending_q && (count >= {2'd0, hdr_len})) begin
           take = {1'b0, hdr_len};
         end
+      end
+      S_SIZE: begin
+        take = size_take ? UPL_BEAT_COUNT[3:0] : 4'd0;
       end
       S_DATA: begin
         take = data_take;
@@ -454,7 +461,7 @@ module cqf_upl_parse (
         end
         S_SIZE: begin
           bytes_q       <= section_bytes;
-          remain_q      <= section_bytes;
+          remain_q      <= size_remain;
           sec_pending_q <= 1'b1;
           state_q       <= S_DATA;
         end
