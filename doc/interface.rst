@@ -283,7 +283,8 @@ only there, whatever checks it passed. Nothing it did stays. A frame cut by
 the FIFO filling is also counted under ``OVERFLOW`` and raises
 ``IRQ_OVERFLOW``. The ingress FIFO holds 64 beats; the MAC is never
 backpressured in operation, because the core drains it faster than
-25 Gb/s except while a downstream unit stalls. The ``ABORT`` and
+25 Gb/s except while a downstream unit stalls or downlink U-plane sections
+are smaller than the rate rule allows (see Downlink U-plane). The ``ABORT`` and
 ``OVERFLOW`` events of a frame cut or lost by the FIFO filling are made
 when the MAC side cuts it, and ``IRQ_OVERFLOW`` and ``IRQ_ABORT`` rise
 with them, so the counter read bound below holds for them while the FIFO
@@ -554,6 +555,43 @@ symbol not yet stored are stored, as one fragment per run of new PRBs; a
 section with any PRB already stored counts once under ``UP_DUP_PRB``. Each
 fragment carries startPrb, numPrb, the udCompHdr used, and reMask and
 beamId of the C-plane entry.
+
+Rate
+~~~~
+
+The core takes downlink U-plane frames back to back at 25 Gb/s without
+an ingress overflow while every section of every message carries either
+exactly one uncompressed PRB or at least 56 bytes of PRB data. Smaller
+sections may be taken more slowly than they arrive, and a long enough run
+of them then fills the ingress FIFO and is counted as above. With
+``UP_COMP`` clear (4-byte section headers):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - PRB bytes
+     - At 25 Gb/s
+   * - 1 PRB uncompressed
+     - 48
+     - keeps up
+   * - 2 PRBs or more, BFP 9 to 16 bits
+     - 56 or more
+     - keeps up
+   * - 3 PRBs or more, BFP 8 bits
+     - 75 or more
+     - keeps up
+   * - 1 PRB, any BFP width
+     - 25 to 49
+     - falls behind
+   * - 2 PRBs, BFP 8 bits
+     - 50
+     - falls behind
+
+The rule follows from the cost of a section in the U-plane path, which is
+``2 + ceil(D / 8)`` cycles of ``clk_radio`` for ``D`` bytes of PRB data,
+against the ``(h + D) * 8 / 25`` ns that the section takes on the wire
+(``h`` is the 4- or 6-byte section header).
 
 Buffer admission
 ~~~~~~~~~~~~~~~~
