@@ -78,7 +78,12 @@ module cqf_buf_chk #(
     input logic         pop_seal,
     input logic         pop_flush,
     input logic         at_open,
-    input logic [ 31:0] cmd_time
+    input logic [ 31:0] cmd_time,
+    input logic         ctx_wr_en,
+    input logic [  9:0] ctx_wr_addr,
+    input logic [105:0] ctx_wr_data,
+    input logic         chained_q,
+    input logic [105:0] chain_rec_q
 );
 
   default clocking cb @(posedge clk);
@@ -146,6 +151,23 @@ module cqf_buf_chk #(
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> closed);
   a_init_closed :
   assert property (init_q |-> closed);
+
+  // END CHAIN
+  // A chained end step reads the held record, which must be the word the context RAM holds.
+  logic [105:0] ctx_shadow[1024];
+
+  always_ff @(posedge clk) begin
+    if (ctx_wr_en) begin
+      ctx_shadow[ctx_wr_addr] <= ctx_wr_data;
+    end
+  end
+
+  a_chain_record :
+  assert property (chained_q |-> chain_rec_q == ctx_shadow[c1_ctx_q]);
+  a_chain_context :
+  assert property (chained_q |-> c1_ctx_q == $past(c1_ctx_q));
+  c_chain :
+  cover property (chained_q ##1 chained_q);
 
   // WRITER RULES
   a_bytes_nonzero :
@@ -503,7 +525,12 @@ bind cqf_buf cqf_buf_chk #(
     .pop_seal        (u_admit.pop_seal),
     .pop_flush       (u_admit.pop_flush),
     .at_open         (at_open),
-    .cmd_time        (cmd_time)
+    .cmd_time        (cmd_time),
+    .ctx_wr_en       (ctx_wr_en),
+    .ctx_wr_addr     (ctx_wr_addr),
+    .ctx_wr_data     (ctx_wr_data),
+    .chained_q       (chained_q),
+    .chain_rec_q     (chain_rec_q)
 );
 
 // Every item of a free list is in exactly one place: never handed out, on the
