@@ -331,6 +331,15 @@ U-plane (``cqf_upl``)
 Ports: ``win_up_*`` in, the lookup port, ``cpl_resolved_ticket``,
 configuration, the buffer writer port, ``upl_ev_*``.
 
+The parser takes a section header in one cycle and then 8 bytes of PRB
+data per cycle. The first 8 data bytes are taken in the cycle that works
+out the section's byte count, because a section that is not empty holds
+at least 25 bytes. The mover skips the header in one cycle and writes 8
+bytes per cycle, and the resolver needs five cycles per section. A
+one-PRB uncompressed section (52 bytes) thus takes 7 cycles, where 25 Gb/s
+brings one every 8.2 cycles. The buffer adds one cycle per fragment at the
+message's end, before it answers the next message's first open.
+
 Buffer (``cqf_buf``)
 --------------------
 
@@ -403,8 +412,17 @@ succeeds only on an open context with the same tag, and seals come in
 release order. A free acts only on a sealed context and follows its last
 descriptor beat and block read. ``wr_rsp_valid`` comes at least 3 cycles
 after the open is taken. The context engine does one operation every two
-cycles, and the descriptor stream and block reads each give at most one
+cycles, except that in the downlink buffer the fragments of one end on
+one context are ended one per cycle. The descriptor stream and block reads each give at most one
 result every two cycles.
+
+An end on a context reads its record for the first fragment only. Each
+further fragment of that context issues in the write cycle of the one
+before and takes the record just written from a holding register, because
+the RAM read in that cycle would return the old word. An end of 64
+fragments therefore holds the opens queued behind it for about 70 cycles.
+An overdue credit stops the chain for one stage 0 slot, so it still leaves
+within two cycles.
 
 Admission is kept apart from the context table in ``cqf_buf_admit``. It
 holds the block and descriptor reservation totals, the peak, and the
