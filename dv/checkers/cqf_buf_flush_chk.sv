@@ -1,4 +1,6 @@
-module cqf_buf_flush_chk (
+module cqf_buf_flush_chk #(
+    parameter int END_CREDIT = 0
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        init_q,
@@ -21,6 +23,9 @@ module cqf_buf_flush_chk (
     input logic [13:0] res_blocks_q,
     input logic [13:0] res_descs_q,
     input logic        credit_push,
+    input logic [51:0] credit_new,
+    input logic        end_step,
+    input logic        end_last,
     input logic        pop_seal,
     input logic        pop_flush,
     input logic [13:0] cred_blocks,
@@ -50,6 +55,9 @@ module cqf_buf_flush_chk (
   default disable iff (!rst_n);
 
   // ADMISSION
+  // Reservations credited at packet ends have no flush, so that buffer keeps every stream on.
+  a_end_credit_no_flush :
+  assert property ((END_CREDIT != 0) |-> (flush_stream_en == '1));
   a_no_admit_off :
   assert property (admit |-> flush_stream_en[c1_ctx_q[9:4]]);
   a_evq_room :
@@ -63,6 +71,12 @@ module cqf_buf_flush_chk (
   // RESERVATIONS
   // Every reserved block and descriptor belongs to one open or sealed context not yet
   // credited, to a queued seal or flush credit, or to the flush pass being summed.
+  // With END_CREDIT a committed end moves its fragment into the group of its packet,
+  // which becomes one credit at the packet's last end, and a seal credits nothing.
+  logic end_keep;
+  int   group_blocks;
+  int   group_descs;
+  assign end_keep = (END_CREDIT != 0) && end_step && !e_unres;
   int ctx_res[1024];
   int ctx_cnt[1024];
   int in_ctx_blocks;
@@ -78,6 +92,8 @@ module cqf_buf_flush_chk (
       end
       in_ctx_blocks <= 0;
       in_ctx_descs  <= 0;
+      group_blocks  <= 0;
+      group_descs   <= 0;
       credit_blocks <= 0;
       credit_descs  <= 0;
     end else begin
@@ -89,7 +105,7 @@ module cqf_buf_flush_chk (
         ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] - int'(e_need_b);
         ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] - 1;
       end
-      if (seal_ok || flush_ok) begin
+      if ((END_CREDIT == 0) && (seal_ok || flush_ok)) begin
         a_ctx_res :
         assert (int'(cx_res) == ctx_res[c1_ctx_q] && int'(cx_cnt) == ctx_cnt[c1_ctx_q])
         else
@@ -104,36 +120,50 @@ module cqf_buf_flush_chk (
         ctx_res[c1_ctx_q] <= 0;
         ctx_cnt[c1_ctx_q] <= 0;
       end
-      in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
-          (e_unres ? int'(e_need_b) : 0) - ((seal_ok || flush_ok) ? int'(cx_res) : 0);
-      in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - (e_unres ? 1 : 0) -
-          ((seal_ok || flush_ok) ? int'(cx_cnt) : 0);
-      credit_blocks <= credit_blocks + (credit_push ? int'(cx_res) : 0) +
+      if (END_CREDIT == 0) begin
+        in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
+            (e_unres ? int'(e_need_b) : 0) - ((seal_ok || flush_ok) ? int'(cx_res) : 0);
+        in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - (e_unres ? 1 : 0) -
+            ((seal_ok || flush_ok) ? int'(cx_cnt) : 0);
+      end else begin
+        in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
+            ((e_unres || end_keep) ? int'(e_need_b) : 0);
+        in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - ((e_unres || end_keep) ? 1 : 0);
+        if (end_step) begin
+          group_blocks <= end_last ? 0 : group_blocks + (end_keep ? int'(e_need_b) : 0);
+          group_descs  <= end_last ? 0 : group_descs + (end_keep ? 1 : 0);
+        end
+      end
+      credit_blocks <= credit_blocks + (credit_push ? int'(credit_new[44:32]) : 0) +
           (flq_push ? int'(flq_push_data[44:32]) : 0) -
           ((pop_seal || pop_flush) ? int'(cred_blocks) : 0);
-      credit_descs <= credit_descs + (credit_push ? int'(cx_cnt) : 0) +
+      credit_descs <= credit_descs + (credit_push ? int'(credit_new[51:45]) : 0) +
           (flq_push ? int'(flq_push_data[56:45]) : 0) -
           ((pop_seal || pop_flush) ? int'(cred_descs) : 0);
     end
   end
 
   a_res_blocks_kept :
-  assert property (int'(res_blocks_q) == in_ctx_blocks + credit_blocks + int'(acc_blocks_q))
+  assert property (int'(res_blocks_q) ==
+                   in_ctx_blocks + group_blocks + credit_blocks + int'(acc_blocks_q))
   else
     $error(
-        "reserved blocks %0d: contexts %0d credits %0d flush pass %0d",
+        "reserved blocks %0d: contexts %0d ended %0d credits %0d flush pass %0d",
         res_blocks_q,
         in_ctx_blocks,
+        group_blocks,
         credit_blocks,
         acc_blocks_q
     );
   a_res_descs_kept :
-  assert property (int'(res_descs_q) == in_ctx_descs + credit_descs + int'(acc_descs_q))
+  assert property (int'(res_descs_q) ==
+                   in_ctx_descs + group_descs + credit_descs + int'(acc_descs_q))
   else
     $error(
-        "reserved descriptors %0d: contexts %0d credits %0d flush pass %0d",
+        "reserved descriptors %0d: contexts %0d ended %0d credits %0d flush pass %0d",
         res_descs_q,
         in_ctx_descs,
+        group_descs,
         credit_descs,
         acc_descs_q
     );
@@ -218,7 +248,9 @@ module cqf_buf_flush_chk (
 
 endmodule
 
-bind cqf_buf cqf_buf_flush_chk u_cqf_buf_flush_chk (
+bind cqf_buf cqf_buf_flush_chk #(
+    .END_CREDIT(END_CREDIT)
+) u_cqf_buf_flush_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .init_q         (init_q),
@@ -239,6 +271,9 @@ bind cqf_buf cqf_buf_flush_chk u_cqf_buf_flush_chk (
     .res_blocks_q   (u_admit.res_blocks_q),
     .res_descs_q    (u_admit.res_descs_q),
     .credit_push    (u_admit.credit_push),
+    .credit_new     (u_admit.credit_new),
+    .end_step       (end_step),
+    .end_last       (end_last),
     .pop_seal       (u_admit.pop_seal),
     .pop_flush      (u_admit.pop_flush),
     .cred_blocks    (u_admit.cred_blocks),

@@ -1533,14 +1533,16 @@ module tb_buf;
     if (test == "all" || test == "idle") begin
       run_idle_credit();
     end
-    if (test == "all" || test == "flush") begin
+    // The capture buffer never flushes (its stream enables are tied high), so the flush
+    // cases run only on the downlink configuration.
+    if (END_CREDIT == 0 && (test == "all" || test == "flush")) begin
       run_flush();
     end
-    if (test == "all" || test == "flush_entry") begin
+    if (END_CREDIT == 0 && (test == "all" || test == "flush_entry")) begin
       flush_passes = 0;
       run_flush_entry();
     end
-    if (test == "all" || test == "flush_order") begin
+    if (END_CREDIT == 0 && (test == "all" || test == "flush_order")) begin
       run_flush_order();
     end
     if (test == "all" || test == "reset") begin
