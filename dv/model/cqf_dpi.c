@@ -411,10 +411,17 @@ static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long lon
              peak_exact ? "" : "at least ", peak);
     if ((rdata & 0xE000E000u) != 0) report("BUF_STATUS reserved bits 0x%08x", rdata);
   } else if (address == CQM_REG_UL_BUF_STATUS) {
+    uint32_t low, high, peak_low, peak_high;
     uint32_t in_use = rdata & 0x1FFF, peak = (rdata >> 16) & 0x1FFF;
-    fprintf(stdout, "model: UL_BUF_STATUS at cycle %lld: %u blocks in use, peak %u\n", cycle, in_use, peak);
+    cqm_ul_buf_bounds(t, CREDIT_SLACK, &low, &high, &peak_low, &peak_high);
+    fprintf(stdout, "model: UL_BUF_STATUS at cycle %lld: %u blocks in use (%u to %u), peak %u (%u to %u)\n", cycle,
+            in_use, low, high, peak, peak_low, peak_high);
     if ((rdata & 0xE000E000u) != 0 || in_use > peak || peak > CQM_UL_BLOCKS)
       report("UL_BUF_STATUS 0x%08x at cycle %lld", rdata, cycle);
+    if (in_use < low || in_use > high)
+      report("UL_BUF_STATUS blocks in use %u at cycle %lld, expected %u to %u", in_use, cycle, low, high);
+    if (peak < peak_low || peak > peak_high)
+      report("UL_BUF_STATUS peak %u at cycle %lld, expected %u to %u", peak, cycle, peak_low, peak_high);
   }
 }
 

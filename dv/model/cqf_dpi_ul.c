@@ -454,6 +454,9 @@ void ul_finish(long long cycle) {
   int left = cqm_ul_jobs_left(why, sizeof(why));
   if (left) dpi_error("%d uplink jobs not sent by cycle %lld, first %s", left, cycle, why);
   if (cqm_ulcmd_pending()) dpi_error("%d section commands never came", cqm_ulcmd_pending());
+  if (cqm_ul_open_outcomes(why, sizeof(why)))
+    dpi_error("scenario: %d captures meet a capture buffer outcome the specification leaves open, first %s",
+              cqm_ul_open_outcomes(why, sizeof(why)), why);
   for (int p = 0; p < PORTS; p++)
     if (port[p].next < port[p].count)
       dpi_error("port %d: %d of %d capture packets taken", p, port[p].next, port[p].count);

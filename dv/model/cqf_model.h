@@ -272,6 +272,9 @@ typedef struct {
 int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t first_taken);
 void cqm_ul_capture_end(int job, uint64_t last_taken);
 uint64_t cqm_ul_job_eligible(int job);
+void cqm_ul_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak_low,
+                       uint32_t *peak_high);
+int cqm_ul_open_outcomes(char *why, size_t why_size);
 
 /* EGRESS */
 typedef struct {

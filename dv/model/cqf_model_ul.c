@@ -12,6 +12,9 @@
 #define PACKET_HEADER 12 /* eCPRI common header, ecpriPcid, ecpriSeqid and the application header */
 #define MAX_SECTIONS 64
 #define LOST_AT_MAC_RESET 8 /* tagged frames a reset of the MAC side can take with it unseen */
+#define CONTEXTS 16
+#define CREDITS 4096
+#define BLOCK_BYTES 64
 
 typedef struct {
   uint16_t id;
@@ -48,6 +51,20 @@ typedef struct {
   int packets, sent;
 } job_t;
 
+/* Blocks and descriptors of one capture packet, returned from the head of the queue */
+typedef struct {
+  uint64_t due;
+  int blocks, descriptors;
+} credit_t;
+
+typedef struct {
+  int used;
+  uint64_t air;
+  int fragments;
+  int queued; /* its credit is queued and due is known */
+  uint64_t due;
+} context_t;
+
 /* One section header of a planned packet */
 typedef struct {
   int packet, fragment, start_prb, num_prb, wire_num_prb;
@@ -56,7 +73,8 @@ typedef struct {
 /* COVER POINTS */
 #define UL_COVER_LIST(X)                                                                                \
   X(UL_WHOLE_CARRIER) X(UL_SPLIT_255) X(UL_SPLIT_MTU) X(UL_TWO_FRAGMENTS) X(UL_PRACH_COMMAND)          \
-  X(UL_CAPTURE_TAIL) X(UL_CAPTURE_NO_SECTION) X(UL_VLAN_TAG) X(UL_PADDED) X(UL_SENT_LATE)
+  X(UL_CAPTURE_TAIL) X(UL_CAPTURE_NO_SECTION) X(UL_VLAN_TAG) X(UL_PADDED) X(UL_SENT_LATE)          \
+  X(UL_REFUSED_BLOCKS) X(UL_REFUSED_DESC) X(UL_REFUSED_ALL) X(UL_CREDIT_TIMEOUT)
 #define UL_COVER_ENUM(name) COVER_##name,
 #define UL_COVER_NAME(name) #name,
 enum { UL_COVER_LIST(UL_COVER_ENUM) UL_COVER_POINTS };
@@ -87,6 +105,20 @@ static struct {
   int orders;
   uint8_t seq[CQM_ENTRIES];
   int skips; /* packets a reset of the MAC side may have taken unseen */
+
+  /* Capture buffer */
+  credit_t credit[CREDITS];
+  int credit_head, credit_tail;
+  int blocks, descriptors, peak;
+  context_t context[CQM_STREAMS][CONTEXTS];
+  struct {
+    int open, stream, blocks, descriptors, peak_before;
+    uint32_t abs_symbol;
+    uint64_t air, started;
+  } packet; /* the capture packet being taken, or the last one */
+  int judged;
+  int open_outcomes;
+  char open_why[256];
 } ul;
 
 static unsigned be16(const uint8_t *p) { return (p[0] << 8) | p[1]; }
@@ -252,6 +284,91 @@ int cqm_ulcmd_next(cqm_ulcmd_t *command) {
   return 1;
 }
 
+/* CAPTURE BUFFER */
+static void credit_pop(void) {
+  const credit_t *credit = &ul.credit[ul.credit_head++ % CREDITS];
+  ul.blocks -= credit->blocks;
+  ul.descriptors -= credit->descriptors;
+}
+
+/* Every credit due at or before a leaves from the head. One that waited 65,536 cycles past its due time
+   has left by then too, and is therefore also due at a. */
+static void credit_return(uint64_t a) {
+  while (ul.credit_head != ul.credit_tail && (int64_t)(a - ul.credit[ul.credit_head % CREDITS].due) >= 0) {
+    if ((int64_t)(a - ul.credit[ul.credit_head % CREDITS].due) >= CQM_CREDIT_TIMEOUT) cover(COVER_UL_CREDIT_TIMEOUT);
+    credit_pop();
+  }
+}
+
+__attribute__((format(printf, 1, 2))) static void open_outcome(const char *format, ...) {
+  va_list args;
+  if (!ul.open_outcomes++) {
+    va_start(args, format);
+    vsnprintf(ul.open_why, sizeof(ul.open_why), format, args);
+    va_end(args);
+  }
+}
+
+/* Returns the counter of the first check that refuses the fragment, or -1 if it is admitted */
+static int admit(context_t *context, uint64_t air, int blocks, uint64_t a) {
+  if (context->used && context->air != air) {
+    if (context->queued && (int64_t)(a - context->due) >= 0)
+      memset(context, 0, sizeof(*context));
+    else {
+      open_outcome("capture of air %llu at %llu meets the context of air %llu before its credit is due",
+                   (unsigned long long)air, (unsigned long long)a, (unsigned long long)context->air);
+      return CQM_CTX_BUSY;
+    }
+  }
+  if (context->used && context->queued) {
+    open_outcome("capture of air %llu at %llu finds its own context already queued", (unsigned long long)air,
+                 (unsigned long long)a);
+    return CQM_CTX_SEALED;
+  }
+  if (context->fragments == CQM_CONTEXT_DESCRIPTORS) return CQM_DL_DESC;
+  if (ul.blocks + blocks > CQM_UL_BLOCKS || ul.descriptors == CQM_DESCRIPTORS) return CQM_DL_EXHAUST;
+  context->used = 1;
+  context->air = air;
+  context->fragments++;
+  ul.blocks += blocks;
+  ul.descriptors++;
+  ul.packet.blocks += blocks;
+  ul.packet.descriptors++;
+  if (ul.blocks > ul.peak) ul.peak = ul.blocks;
+  return -1;
+}
+
+/* Blocks reserved at t and the peak, as bounds. The last packet taken is open to both outcomes while it
+   is still arriving or began within slack cycles of t, and a head credit leaves by the timeout 65,536
+   cycles after it is due or after the credit before it left, whichever is later. */
+void cqm_ul_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak_low,
+                       uint32_t *peak_high) {
+  int recent = ul.judged && (ul.packet.open || (int64_t)(t - ul.packet.started) < (int64_t)slack);
+  int certain = ul.blocks, possible = ul.blocks;
+  uint64_t left = 0;
+  int first = 1;
+  for (int i = ul.credit_head; i != ul.credit_tail; i++) {
+    const credit_t *credit = &ul.credit[i % CREDITS];
+    uint64_t leaves = credit->due + CQM_CREDIT_TIMEOUT;
+    if (!first && (int64_t)(left - leaves) > 0) leaves = left;
+    first = 0;
+    left = leaves;
+    if ((int64_t)(t - leaves) < 0) break;
+    possible -= credit->blocks;
+    if ((int64_t)(t - slack - leaves) >= 0) certain -= credit->blocks;
+  }
+  *low = (uint32_t)(possible - (recent ? ul.packet.blocks : 0));
+  *high = (uint32_t)certain;
+  *peak_low = (uint32_t)(recent ? ul.packet.peak_before : ul.peak);
+  *peak_high = (uint32_t)ul.peak;
+}
+
+/* Captures whose outcome the specification leaves open, with the first of them */
+int cqm_ul_open_outcomes(char *why, size_t why_size) {
+  snprintf(why, why_size, "%s", ul.open_why);
+  return ul.open_outcomes;
+}
+
 /* CAPTURE */
 static job_t *job_new(void) {
   for (int i = 0; i < JOBS; i++)
@@ -283,7 +400,11 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
   if (row->slot_air != where.slot_air) row = &ul.retired[stream][where.abs_slot & 3];
   int live = row->live && (int64_t)(t - row->end) < 0 && row->slot_air == where.slot_air;
   int carrier = cqm_ul_stream_prbs(stream);
-  job_t scratch, *job = &scratch;
+  static job_t scratch;
+  static fragment_t candidate[CQM_MAX_PRB];
+  static uint8_t staged[CQM_MAX_PRB * CQF_BFP_MAX_BYTES];
+  job_t *job = &scratch;
+  int candidates = 0, staged_bytes = 0;
   memset(job, 0, sizeof(*job));
   int previous = -1, disorder = capture->tail_beats != 0;
   fragment_t *open = NULL;
@@ -308,32 +429,59 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
     }
     const ul_entry_t *e = &row->entry[section];
     if (!open || open_section != section || open->start_prb + open->num_prb != prb) {
-      if (job->fragments == JOB_FRAGMENTS) {
-        printf("ERROR model: more than %d fragments in one capture\n", JOB_FRAGMENTS);
-        continue;
-      }
-      open = &job->fragment[job->fragments++];
+      open = &candidate[candidates++];
       open->id = e->id;
       open->start_prb = prb;
       open->num_prb = 0;
       open->comp = e->comp;
       open->prb_bytes = cqf_bfp_prb_bytes(e->comp);
-      open->offset = job->bytes;
+      open->offset = staged_bytes;
       open_section = section;
     }
     uint8_t packed[CQF_BFP_MAX_BYTES];
     int bytes = cqf_bfp_compress_prb(capture->iq[i], e->comp, e->re_mask, packed);
-    memcpy(job->data + job->bytes, packed, (size_t)bytes);
-    job->bytes += bytes;
+    memcpy(staged + staged_bytes, packed, (size_t)bytes);
+    staged_bytes += bytes;
     open->num_prb++;
   }
   if (disorder) cqm_count(CQM_GLOBAL(CQM_UL_CAP_ORDER));
   if (capture->tail_beats) cover(COVER_UL_CAPTURE_TAIL);
-  if (job->fragments == 0) {
+  if (candidates == 0) {
     cover(COVER_UL_CAPTURE_NO_SECTION);
     return -1;
   }
-  if (job->fragments > 1) cover(COVER_UL_TWO_FRAGMENTS);
+  if (candidates > 1) cover(COVER_UL_TWO_FRAGMENTS);
+
+  /* Admission, fragment by fragment as of the first beat */
+  credit_return(t);
+  ul.judged = 1;
+  ul.packet.open = 1;
+  ul.packet.stream = stream;
+  ul.packet.abs_symbol = where.abs_symbol;
+  ul.packet.air = where.air;
+  ul.packet.started = t;
+  ul.packet.blocks = ul.packet.descriptors = 0;
+  ul.packet.peak_before = ul.peak;
+  context_t *context = &ul.context[stream][where.abs_symbol % CONTEXTS];
+  for (int f = 0; f < candidates; f++) {
+    const fragment_t *fragment = &candidate[f];
+    int bytes = fragment->num_prb * fragment->prb_bytes;
+    int refused = admit(context, where.air, (bytes + BLOCK_BYTES - 1) / BLOCK_BYTES, t);
+    if (refused >= 0) {
+      cqm_count(CQM_GLOBAL(CQM_UL_EXHAUST));
+      cover(refused == CQM_DL_DESC ? COVER_UL_REFUSED_DESC : COVER_UL_REFUSED_BLOCKS);
+      continue;
+    }
+    fragment_t *admitted = &job->fragment[job->fragments++];
+    *admitted = *fragment;
+    admitted->offset = job->bytes;
+    memcpy(job->data + job->bytes, staged + fragment->offset, (size_t)bytes);
+    job->bytes += bytes;
+  }
+  if (job->fragments == 0) {
+    cover(COVER_UL_REFUSED_ALL);
+    return -1;
+  }
 
   job_t *kept = job_new();
   if (!kept) {
@@ -353,8 +501,23 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
   return (int)(kept - ul.job);
 }
 
+/* The packet's credit is queued even when every fragment was refused, for the order of the queue */
 void cqm_ul_capture_end(int index, uint64_t t) {
   job_t *job;
+  if (ul.packet.open) {
+    context_t *context = &ul.context[ul.packet.stream][ul.packet.abs_symbol % CONTEXTS];
+    uint64_t due = ul.packet.air + cqm_window(t, CQM_W_TA3_MAX) + CQM_CREDIT_DELAY;
+    ul.packet.open = 0;
+    if (ul.credit_tail - ul.credit_head == CREDITS) {
+      open_outcome("credit queue of the model full");
+    } else {
+      ul.credit[ul.credit_tail++ % CREDITS] = (credit_t){due, ul.packet.blocks, ul.packet.descriptors};
+    }
+    if (context->used && context->air == ul.packet.air) {
+      context->queued = 1;
+      context->due = due;
+    }
+  }
   if (index < 0) return;
   job = &ul.job[index];
   job->landed = 1;

@@ -146,6 +146,140 @@ static void drain(const char *what, int packets, const int *sections, const int 
   EXPECT(label, k, packets);
 }
 
+/* CAPTURE BUFFER */
+#define BUFFER_STREAMS 5
+#define FILL_STREAMS 4
+#define WIDE_TA3_MAX 400000 /* ns, so no credit of slot 0 is due before symbol 11 */
+
+static uint8_t entry_seq_id[BUFFER_STREAMS];
+
+static void configure_buffer(void) {
+  configure(1, 9000);
+  for (int n = 0; n < BUFFER_STREAMS; n++) {
+    wr(CQM_REG_EAXC_UL + 4 * (uint32_t)n, (uint32_t)(EAXC + n) | 1u << 16 | 2u << 17 | 1u << 20 | 1u << 22);
+    wr(CQM_REG_STREAM_UL + 4 * (uint32_t)(n << 2 | 1), 273u | 1u << 31);
+    entry_seq_id[n] = 0;
+  }
+  wr(CQM_REG_TA3_MAX, WIDE_TA3_MAX);
+  wr(CQM_REG_WIN_CTRL, 1);
+}
+
+static void cplane_entry(int entry, int symbol) {
+  odu_header_t h = {0};
+  odu_cplane_t c;
+  odu_frame_t frame;
+  h.destination = DA;
+  h.ethertype = 0xAEFE;
+  h.revision = 1;
+  h.message_type = 2;
+  h.eaxc = (uint16_t)(EAXC + entry);
+  h.e_bit = 1;
+  h.seq_id = entry_seq_id[entry]++;
+  memset(&c, 0, sizeof(c));
+  c.frame = 1;
+  c.subframe = 1;
+  c.start_symbol = (uint8_t)symbol;
+  c.section_type = 1;
+  c.comp_hdr = 0x00;
+  c.num_sections = 1;
+  c.section[0].id = (uint16_t)(10 + symbol);
+  c.section[0].num_prb = 0;
+  c.section[0].re_mask = 0xFFF;
+  c.section[0].num_symbol = 1;
+  odu_begin(&frame, &h);
+  odu_add_cplane(&frame, &c);
+  odu_finish(&frame, &h);
+  cqm_frame(frame.bytes, frame.length, air_of(symbol) - 15000 + 100 * (uint64_t)entry, 1);
+}
+
+/* Runs of PRBs given as first and count pairs, taken at air + 1,000 plus the given offset */
+static int capture_runs(int entry, int symbol, uint64_t offset, const int *runs, int count) {
+  static cqm_capture_t c;
+  uint32_t state = 7u + (uint32_t)symbol;
+  memset(&c, 0, sizeof(c));
+  c.stream = entry << 2 | 1;
+  c.frame = 1;
+  c.subframe = 1;
+  c.symbol = symbol;
+  for (int r = 0; r < count; r++)
+    for (int prb = runs[2 * r]; prb < runs[2 * r] + runs[2 * r + 1]; prb++) {
+      c.prb[c.prbs] = (int16_t)prb;
+      for (int v = 0; v < 24; v++) c.iq[c.prbs][v] = (int16_t)odu_random(&state);
+      c.prbs++;
+    }
+  uint64_t a = air_of(symbol) + 1000 + offset;
+  int job = cqm_ul_capture_start(&c, a);
+  cqm_ul_capture_end(job, a + 900);
+  return job;
+}
+
+static void expect_blocks(const char *what, uint64_t t, uint32_t in_use, uint32_t peak) {
+  uint32_t low, high, peak_low, peak_high;
+  char label[128];
+  cqm_ul_buf_bounds(t, 64, &low, &high, &peak_low, &peak_high);
+  snprintf(label, sizeof(label), "%s blocks in use, low", what);
+  EXPECT(label, low, in_use);
+  snprintf(label, sizeof(label), "%s blocks in use, high", what);
+  EXPECT(label, high, in_use);
+  snprintf(label, sizeof(label), "%s peak", what);
+  EXPECT(label, peak_low, peak);
+  EXPECT(label, peak_high, peak);
+}
+
+static uint32_t exhaust(void) { return cqm_counter(CQM_GLOBAL(CQM_UL_EXHAUST)); }
+
+static void check_capture_buffer(void) {
+  static cqm_packet_t packet;
+  const int whole[2] = {0, 273};
+  const int blocks = (273 * 48 + 63) / 64; /* 205 per uncompressed symbol */
+  char why[256];
+
+  /* 24 whole symbols fit in 5,120 blocks, the 25th is refused whole */
+  configure_buffer();
+  for (int symbol = 0; symbol < 14; symbol++)
+    for (int n = 0; n < FILL_STREAMS; n++) cplane_entry(n, symbol);
+  cplane_entry(FILL_STREAMS, 6);
+  for (int symbol = 0; symbol < 6; symbol++)
+    for (int n = 0; n < FILL_STREAMS; n++) capture_runs(n, symbol, 1000 * (uint64_t)n, whole, 1);
+  expect_blocks("24 symbols", air_of(6), 24 * blocks, 24 * blocks);
+  EXPECT("24 symbols UL_EXHAUST", exhaust(), 0);
+  EXPECT("refused symbol makes no job", capture_runs(0, 6, 0, whole, 1), -1);
+  EXPECT("refused symbol UL_EXHAUST", exhaust(), 1);
+
+  /* Of two fragments, the small one fits and the large one is refused. The packet holds PRBs 0 to 2 alone. */
+  const int two[4] = {0, 3, 10, 263};
+  int job = capture_runs(FILL_STREAMS, 6, 1000, two, 2);
+  EXPECT("partly refused symbol makes a job", job >= 0, 1);
+  EXPECT("partly refused UL_EXHAUST", exhaust(), 2);
+  expect_blocks("partly refused", air_of(6) + 4000, 24 * blocks + 3, 24 * blocks + 3);
+  EXPECT("partly refused packet", cqm_ul_peek(FILL_STREAMS << 2 | 1, &packet), 1);
+  EXPECT("partly refused packet length", packet.length, 26 + 6 + 3 * 48);
+  EXPECT("partly refused startPrbu", ((packet.bytes[27] & 3) << 8) | packet.bytes[28], 0);
+  EXPECT("partly refused numPrbu", packet.bytes[29], 3);
+
+  /* Slot 0's credits are due from air + 204,800 cycles, so at symbol 12 those of symbol 0 leave */
+  capture_runs(2, 12, 0, two, 1);
+  expect_blocks("symbol 0 returned", air_of(12) + 2000, 20 * blocks + 6, 24 * blocks + 3);
+
+  /* With no capture, every credit has left 65,536 cycles after the last is due */
+  uint64_t quiet = air_of(12) + cqm_ns_to_cycles(WIDE_TA3_MAX) + 8192 + 65536 + 64;
+  expect_blocks("timed out", quiet, 0, 24 * blocks + 3);
+  EXPECT("open outcomes", cqm_ul_open_outcomes(why, sizeof(why)), 0);
+
+  /* 66 one-PRB runs of one symbol: the 65th and 66th fragments are refused by the context's 64 */
+  configure_buffer();
+  cplane_entry(0, 3);
+  int sparse[132];
+  for (int k = 0; k < 66; k++) {
+    sparse[2 * k] = 2 * k;
+    sparse[2 * k + 1] = 1;
+  }
+  job = capture_runs(0, 3, 0, sparse, 66);
+  EXPECT("65 fragments make a job", job >= 0, 1);
+  EXPECT("65th fragment UL_EXHAUST", exhaust(), 2);
+  expect_blocks("65th fragment", air_of(3) + 2000, 64, 64);
+}
+
 int main(int argc, char **argv) {
   const char *path = argc > 1 ? argv[1] : "cqf_model_ul_check.pcap";
   char name[600];
@@ -191,6 +325,7 @@ int main(int argc, char **argv) {
   EXPECT("UL_MTU 255", wr(CQM_REG_UL_MTU, 255), 1);
   EXPECT("UL_MTU 9001", wr(CQM_REG_UL_MTU, 9001), 1);
   EXPECT("UL_MTU kept", cqm_apb(CQM_REG_UL_MTU, 0, 0, 0, START, 1).value, 1500);
+  check_capture_buffer();
 
   fclose(pcap);
   fclose(belief);
