@@ -38,5 +38,6 @@ int run_dm_scenario(const char *name);
 int run_scenario_cov(const char *name);
 int run_scenario_load(const char *name);
 int run_scenario_csr(const char *name);
+int run_scenario_ulx(const char *name);
 
 #endif
