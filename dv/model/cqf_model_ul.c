@@ -15,6 +15,8 @@
 #define CONTEXTS 16
 #define CREDITS 4096
 #define BLOCK_BYTES 64
+#define RECENT 16
+#define STATUS_SETTLE 1024 /* cycles after a packet's end by which UL_BUF_STATUS is taken to show it */
 
 typedef struct {
   uint16_t id;
@@ -65,6 +67,11 @@ typedef struct {
   uint64_t due;
 } context_t;
 
+typedef struct {
+  int used, open, admitted, returned, peak_before;
+  uint64_t started, ended;
+} recent_t;
+
 /* One section header of a planned packet */
 typedef struct {
   int packet, fragment, start_prb, num_prb, wire_num_prb;
@@ -112,11 +119,12 @@ static struct {
   int blocks, descriptors, peak;
   context_t context[CQM_STREAMS][CONTEXTS];
   struct {
-    int open, stream, blocks, descriptors, peak_before;
+    int open, stream, blocks, descriptors;
     uint32_t abs_symbol;
-    uint64_t air, started;
+    uint64_t air;
   } packet; /* the capture packet being taken, or the last one */
-  int judged;
+  recent_t recent[RECENT]; /* packets whose admission UL_BUF_STATUS may not show yet */
+  int recent_next;
   int open_outcomes;
   char open_why[256];
 } ul;
@@ -285,19 +293,20 @@ int cqm_ulcmd_next(cqm_ulcmd_t *command) {
 }
 
 /* CAPTURE BUFFER */
-static void credit_pop(void) {
+static int credit_pop(void) {
   const credit_t *credit = &ul.credit[ul.credit_head++ % CREDITS];
   ul.blocks -= credit->blocks;
   ul.descriptors -= credit->descriptors;
+  return credit->blocks;
 }
 
 /* Every credit due at or before a leaves from the head. One that waited 65,536 cycles past its due time
    has left by then too, and is therefore also due at a. */
-static void credit_return(uint64_t a) {
-  while (ul.credit_head != ul.credit_tail && (int64_t)(a - ul.credit[ul.credit_head % CREDITS].due) >= 0) {
-    if ((int64_t)(a - ul.credit[ul.credit_head % CREDITS].due) >= CQM_CREDIT_TIMEOUT) cover(COVER_UL_CREDIT_TIMEOUT);
-    credit_pop();
-  }
+static int credit_return(uint64_t a) {
+  int blocks = 0;
+  while (ul.credit_head != ul.credit_tail && (int64_t)(a - ul.credit[ul.credit_head % CREDITS].due) >= 0)
+    blocks += credit_pop();
+  return blocks;
 }
 
 __attribute__((format(printf, 1, 2))) static void open_outcome(const char *format, ...) {
@@ -334,17 +343,26 @@ static int admit(context_t *context, uint64_t air, int blocks, uint64_t a) {
   ul.descriptors++;
   ul.packet.blocks += blocks;
   ul.packet.descriptors++;
+  ul.recent[(ul.recent_next + RECENT - 1) % RECENT].admitted += blocks;
   if (ul.blocks > ul.peak) ul.peak = ul.blocks;
   return -1;
 }
 
-/* Blocks reserved at t and the peak, as bounds. The last packet taken is open to both outcomes while it
-   is still arriving or began within slack cycles of t, and a head credit leaves by the timeout 65,536
-   cycles after it is due or after the credit before it left, whichever is later. */
+/* Blocks reserved at t and the peak, as bounds. The specification does not say when an admission or a
+   return at a judge shows in UL_BUF_STATUS, so a packet still arriving, or one that ended less than
+   STATUS_SETTLE cycles before t, counts either way. A head credit leaves by the timeout 65,536 cycles
+   after it is due or after the credit before it left, whichever is later. */
 void cqm_ul_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak_low,
                        uint32_t *peak_high) {
-  int recent = ul.judged && (ul.packet.open || (int64_t)(t - ul.packet.started) < (int64_t)slack);
-  int certain = ul.blocks, possible = ul.blocks;
+  int admitted = 0, returned = 0, peak_before = ul.peak;
+  for (int i = 0; i < RECENT; i++) {
+    const recent_t *packet = &ul.recent[i];
+    if (!packet->used || (!packet->open && (int64_t)(t - packet->ended) >= STATUS_SETTLE)) continue;
+    admitted += packet->admitted;
+    returned += packet->returned;
+    if (packet->peak_before < peak_before) peak_before = packet->peak_before;
+  }
+  int certain = ul.blocks + returned, possible = ul.blocks;
   uint64_t left = 0;
   int first = 1;
   for (int i = ul.credit_head; i != ul.credit_tail; i++) {
@@ -355,11 +373,14 @@ void cqm_ul_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high
     left = leaves;
     if ((int64_t)(t - leaves) < 0) break;
     possible -= credit->blocks;
-    if ((int64_t)(t - slack - leaves) >= 0) certain -= credit->blocks;
+    if ((int64_t)(t - slack - leaves) >= 0) {
+      certain -= credit->blocks;
+      cover(COVER_UL_CREDIT_TIMEOUT);
+    }
   }
-  *low = (uint32_t)(possible - (recent ? ul.packet.blocks : 0));
+  *low = (uint32_t)(possible - admitted);
   *high = (uint32_t)certain;
-  *peak_low = (uint32_t)(recent ? ul.packet.peak_before : ul.peak);
+  *peak_low = (uint32_t)peak_before;
   *peak_high = (uint32_t)ul.peak;
 }
 
@@ -453,15 +474,14 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
   if (candidates > 1) cover(COVER_UL_TWO_FRAGMENTS);
 
   /* Admission, fragment by fragment as of the first beat */
-  credit_return(t);
-  ul.judged = 1;
+  int returned = credit_return(t);
+  ul.recent[ul.recent_next % RECENT] = (recent_t){1, 1, 0, returned, ul.peak, t, 0};
+  ul.recent_next++;
   ul.packet.open = 1;
   ul.packet.stream = stream;
   ul.packet.abs_symbol = where.abs_symbol;
   ul.packet.air = where.air;
-  ul.packet.started = t;
   ul.packet.blocks = ul.packet.descriptors = 0;
-  ul.packet.peak_before = ul.peak;
   context_t *context = &ul.context[stream][where.abs_symbol % CONTEXTS];
   for (int f = 0; f < candidates; f++) {
     const fragment_t *fragment = &candidate[f];
@@ -508,6 +528,8 @@ void cqm_ul_capture_end(int index, uint64_t t) {
     context_t *context = &ul.context[ul.packet.stream][ul.packet.abs_symbol % CONTEXTS];
     uint64_t due = ul.packet.air + cqm_window(t, CQM_W_TA3_MAX) + CQM_CREDIT_DELAY;
     ul.packet.open = 0;
+    ul.recent[(ul.recent_next + RECENT - 1) % RECENT].open = 0;
+    ul.recent[(ul.recent_next + RECENT - 1) % RECENT].ended = t;
     if (ul.credit_tail - ul.credit_head == CREDITS) {
       open_outcome("credit queue of the model full");
     } else {

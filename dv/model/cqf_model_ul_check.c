@@ -259,7 +259,7 @@ static void check_capture_buffer(void) {
 
   /* Slot 0's credits are due from air + 204,800 cycles, so at symbol 12 those of symbol 0 leave */
   capture_runs(2, 12, 0, two, 1);
-  expect_blocks("symbol 0 returned", air_of(12) + 2000, 20 * blocks + 6, 24 * blocks + 3);
+  expect_blocks("symbol 0 returned", air_of(12) + 5000, 20 * blocks + 6, 24 * blocks + 3);
 
   /* With no capture, every credit has left 65,536 cycles after the last is due */
   uint64_t quiet = air_of(12) + cqm_ns_to_cycles(WIDE_TA3_MAX) + 8192 + 65536 + 64;
@@ -277,7 +277,7 @@ static void check_capture_buffer(void) {
   job = capture_runs(0, 3, 0, sparse, 66);
   EXPECT("65 fragments make a job", job >= 0, 1);
   EXPECT("65th fragment UL_EXHAUST", exhaust(), 2);
-  expect_blocks("65th fragment", air_of(3) + 2000, 64, 64);
+  expect_blocks("65th fragment", air_of(3) + 5000, 64, 64);
 }
 
 int main(int argc, char **argv) {

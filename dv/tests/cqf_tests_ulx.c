@@ -7,7 +7,8 @@
 #define EAXC_BASE 0x0300
 #define EGRESS_DA 0x02DDEEFF0022ull
 #define STREAMS 5
-#define SLOTS 2
+#define FIRST_SLOT 1 /* slot 0 of subframe 0 starts before the window set is in effect */
+#define SLOTS 1
 #define CAPTURE_DELAY 1000
 #define CPLANE_LEAD 15000
 #define QUIET_AFTER_AIR 14000 /* every capture of a symbol has ended, the next has not begun */
@@ -20,7 +21,7 @@ static cqm_capture_t capture;
 static int stream_of(int entry) { return entry << 2 | 1; }
 
 static uint64_t air_at(int slot, int symbol) {
-  return boundary + CQM_CYCLES_PER_SUBFRAME + symbol_offset(1, slot * 14 + symbol);
+  return boundary + symbol_offset(1, slot * 14 + symbol);
 }
 
 /* SET-UP */
@@ -80,7 +81,7 @@ static void cplane_slot(int entry, int slot, int split_prb) {
   h.seq_id = sequence[2][entry]++;
   memset(&c, 0, sizeof(c));
   c.frame = (uint8_t)frame_id;
-  c.subframe = 1;
+  c.subframe = 0;
   c.slot = (uint8_t)slot;
   c.section_type = 1;
   c.comp_hdr = 0x00;
@@ -101,7 +102,7 @@ static void capture_prbs(int entry, int slot, int symbol, int first, int count, 
   capture.port = entry & 1;
   capture.stream = stream_of(entry);
   capture.frame = frame_id;
-  capture.subframe = 1;
+  capture.subframe = 0;
   capture.slot = slot;
   capture.symbol = symbol;
   for (int prb = first; prb < first + count; prb += step) {
@@ -121,15 +122,15 @@ static void test_ul_exhaust(void) {
   setup();
 
   /* Even entries split their sections at PRB 100, odd ones at 173, so either fragment can be the one left */
-  for (int slot = 0; slot < SLOTS; slot++)
+  for (int slot = FIRST_SLOT; slot < FIRST_SLOT + SLOTS; slot++)
     for (int n = 0; n < STREAMS; n++) cplane_slot(n, slot, n & 1 ? 173 : 100);
   flush(1);
 
   /* Symbol 0 of entry 0 comes as 66 one-PRB runs, of which the context takes 64 */
-  for (int slot = 0; slot < SLOTS; slot++) {
+  for (int slot = FIRST_SLOT; slot < FIRST_SLOT + SLOTS; slot++) {
     for (int symbol = 0; symbol < 14; symbol++) {
       for (int n = 0; n < STREAMS; n++) {
-        if (slot == 0 && symbol == 0 && n == 0)
+        if (slot == FIRST_SLOT && symbol == 0 && n == 0)
           capture_prbs(n, slot, symbol, 0, 132, 2);
         else
           capture_prbs(n, slot, symbol, 0, 273, 1);
@@ -141,7 +142,7 @@ static void test_ul_exhaust(void) {
   }
 
   /* Every credit has left once the last is 65,536 cycles past due */
-  uint64_t last_due = air_at(SLOTS - 1, 13) + cqm_ns_to_cycles(NS_WIDE_TA3_MAX) + CQM_CREDIT_DELAY;
+  uint64_t last_due = air_at(FIRST_SLOT + SLOTS - 1, 13) + cqm_ns_to_cycles(NS_WIDE_TA3_MAX) + CQM_CREDIT_DELAY;
   uint64_t drained = tb_cycle_of(last_due + CQM_CREDIT_TIMEOUT + 2000);
   cmd_apb(drained, CQM_REG_UL_BUF_STATUS, 0, 0, 0, APB_IGNORE_DATA);
   cmd_read(drained + 10, exhaust);
