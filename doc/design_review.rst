@@ -233,8 +233,8 @@ sections of ``interface.rst`` and ``design.rst``.
        job's deadline, and the specification gives the order of the
        checks. The bound checker asserts that the free lists stay ahead of
        the reservations.
-     - uplink tests (assertion), buffer unit testbench with ``files_ul.f``;
-       a capture buffer filled to refusal is planned
+     - uplink tests (assertion), buffer unit testbench with ``files_ul.f``,
+       ``ul_exhaust``
 
 Delay measurement review
 ------------------------

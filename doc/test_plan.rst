@@ -309,7 +309,7 @@ test's reach.
    * - ``UL_CAP_ORDER``
      - ``ul_capture_errors``
    * - ``UL_EXHAUST``
-     - none: the model does not predict capture refusals
+     - ``ul_exhaust``
    * - ``TX_LOST``
      - ``dm_late_launch``, ``ul_backpressure``, ``ul_ts_stale``
    * - ``TX_TS_UNKNOWN``
@@ -341,9 +341,14 @@ second pcap. We also check on every frame:
 
 The MAC returns each timestamp in order within 1,000 radio cycles of the
 frame's last beat, so ``UL_SENT``, ``UL_LATE``, ``TX_LOST`` and
-``TX_TS_UNKNOWN`` are exact counter reads. ``UL_BUF_STATUS`` is printed and
-only checked for consistency, because the model does not yet keep the
-capture buffer's reservations.
+``TX_TS_UNKNOWN`` are exact counter reads. The model keeps the capture
+buffer's reservations and credit queue, so every ``UL_EXHAUST`` count is
+exact. The specification fixes when a fragment is judged but not when its
+blocks show in ``UL_BUF_STATUS``, and reads during full-load captures lag
+the model by up to two packets. We therefore let a packet still arriving,
+or one that ended less than 1,024 cycles before the read, count either
+way, together with the credits its judge returned. Outside those packets
+the blocks in use and the peak are compared exactly.
 
 .. list-table::
    :header-rows: 1
@@ -602,6 +607,15 @@ about was lost on the way.
      - the uplink full load over two slots with Ta3 from 130 to 160 us,
        so the last packet of a symbol leaves about 150 us after its
        capture, every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles
+   * - ``ul_exhaust``
+     - five uncompressed 273-PRB uplink streams over one slot at Ta3 from
+       30 to 190 us, so the credits of a symbol are held through the
+       captures of the next five and fragments are refused. Each symbol has
+       two sections, split at PRB 100 or 173, so a symbol can lose one
+       fragment and send the other. Symbol 0 of one stream comes as
+       66 one-PRB runs, of which the context takes 64. ``UL_EXHAUST`` and
+       ``UL_BUF_STATUS`` are read after every symbol's captures and once
+       every credit has timed out
    * - ``desc_pool``
      - 64 one-PRB fragments in each of 32 contexts, the 65th fragment of a
        context (``DL_DESC``), a fragment refused with the descriptor pool
@@ -638,6 +652,4 @@ Planned
 These cases are in the plan and not yet written, because the part they
 test is not built or the test is still to come:
 
-- the capture buffer filled to refusal (``UL_EXHAUST``), with every refusal
-  and ``UL_BUF_STATUS`` predicted by the model;
 - delay measurement with egress timestamps that the MAC never returns.
