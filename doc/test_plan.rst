@@ -608,14 +608,16 @@ about was lost on the way.
        so the last packet of a symbol leaves about 150 us after its
        capture, every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles
    * - ``ul_exhaust``
-     - five uncompressed 273-PRB uplink streams over one slot at Ta3 from
-       30 to 190 us, so the credits of a symbol are held through the
-       captures of the next five and fragments are refused. Each symbol has
-       two sections, split at PRB 100 or 173, so a symbol can lose one
-       fragment and send the other. Symbol 0 of one stream comes as
-       66 one-PRB runs, of which the context takes 64. ``UL_EXHAUST`` and
-       ``UL_BUF_STATUS`` are read after every symbol's captures and once
-       every credit has timed out
+     - five uncompressed uplink streams of 273 PRBs over one slot at Ta3
+       from 30 to 240 us, so the credits of a symbol are held through the
+       captures of the next seven and fragments are refused. Each symbol
+       has two sections. Even streams split them at PRB 100 and capture
+       every PRB, so the second fragment can be refused after the first is
+       kept. Odd streams split at PRB 173 and capture PRBs 0 to 174, so
+       the first fragment can be refused and the second kept. Symbol 0 of
+       one stream comes as 66 one-PRB runs, of which the context takes 64.
+       ``UL_EXHAUST`` and ``UL_BUF_STATUS`` are read after every symbol's
+       captures and once every credit has timed out
    * - ``desc_pool``
      - 64 one-PRB fragments in each of 32 contexts, the 65th fragment of a
        context (``DL_DESC``), a fragment refused with the descriptor pool

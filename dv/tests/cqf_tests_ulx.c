@@ -13,7 +13,7 @@
 #define CPLANE_LEAD 15000
 #define QUIET_AFTER_AIR 14000 /* every capture of a symbol has ended, the next has not begun */
 #define NS_WIDE_TA3_MIN 30000
-#define NS_WIDE_TA3_MAX 190000 /* credits of a symbol are held through the captures of the five after it */
+#define NS_WIDE_TA3_MAX 240000 /* credits of a symbol are held through the captures of the seven after it */
 
 static uint32_t state;
 static cqm_capture_t capture;
@@ -121,7 +121,8 @@ static void test_ul_exhaust(void) {
   state = 0x51A7u + (uint32_t)sc.seed * 2654435761u;
   setup();
 
-  /* Even entries split their sections at PRB 100, odd ones at 173, so either fragment can be the one left */
+  /* Even entries split their sections at PRB 100. Odd ones split at 173 and capture PRBs 0 to 174, so their
+     second fragment of 2 blocks can be admitted after the first of 130 is refused. */
   for (int slot = FIRST_SLOT; slot < FIRST_SLOT + SLOTS; slot++)
     for (int n = 0; n < STREAMS; n++) cplane_slot(n, slot, n & 1 ? 173 : 100);
   flush(1);
@@ -133,7 +134,7 @@ static void test_ul_exhaust(void) {
         if (slot == FIRST_SLOT && symbol == 0 && n == 0)
           capture_prbs(n, slot, symbol, 0, 132, 2);
         else
-          capture_prbs(n, slot, symbol, 0, 273, 1);
+          capture_prbs(n, slot, symbol, 0, n & 1 ? 175 : 273, 1);
       }
       uint64_t quiet = tb_cycle_of(air_at(slot, symbol) + QUIET_AFTER_AIR);
       cmd_apb(quiet, CQM_REG_UL_BUF_STATUS, 0, 0, 0, APB_IGNORE_DATA);
