@@ -894,7 +894,9 @@ was taken, by the rules of the downlink buffer with the differences below.
 ``UL_BUF_STATUS`` gives the blocks reserved in the capture buffer and their
 peak since reset, like ``BUF_STATUS``. A credit comes off them when it
 leaves the queue, which is when a fragment judged at or after its due time
-finds it at the head, or 65,536 cycles after it is due at the latest.
+finds it at the head, or 65,536 cycles after it is due at the latest. A
+read includes every fragment of a packet that ended at least 1,024 cycles
+before the read began; those of a later packet may or may not be included.
 
 This holds while the MAC accepts the last beat of every job within 7,680
 cycles after the job's deadline. Beyond that, the capture may wait for
