@@ -1185,6 +1185,12 @@ compares are registered, which is why the times are kept less one:
   of ``cqf_tx_dts``, so owd gets its report, and adds one to the
   ``TX_LOST`` count in ``cqf_tx_ts``. No answer starts in the cycle of a
   drop, because the tag queue takes one entry a cycle.
+- Neither lane starts while the MAC side keeps its quiet time after a
+  reset. ``cqf_tx_mac`` registers its quiet flag, and a synchronizer that
+  resets to quiet brings it over, together with the closed crossing on this
+  side. A launch frame whose quiet time runs past ``at + 64`` therefore
+  waits in the slot and is dropped there. Had it entered the crossing, it
+  would have left with a ``t1`` of a cycle long gone.
 
 A launch time belongs to the timeline on which it was computed, so a step
 of local time drops the launch frame. ``cqf_tx_dly`` sees a step in the
@@ -1214,13 +1220,16 @@ never starts, and that any other launch frame is never offered before its
 cycle or more than 64 cycles after it and is offered at that cycle when it
 is whole by then. It also proves that, while local time counts by one, the
 hold is on exactly from 2,048 cycles before a pending launch to 64 cycles
-after it, that the hold is off two cycles after a report, and that no
-answer starts in a hold or in the cycle of a drop. The proof assumes a
+after it, that the hold is off two cycles after a report, that no answer
+starts in a hold or in the cycle of a drop, and that nothing starts while
+the MAC side is quiet. The quiet flag is left free, and the on-time
+property is proved only while it is low. The proof assumes a
 launch time within 2^23 cycles of local time when announced, an
 announcement that holds its time until the launch frame's first beat or a
 report, and no new announcement in the 8 cycles after a report. Its cover
 task reaches a launch at its cycle, a launch passing a waiting answer, a
-hold before the frame has come, and the drop of a frame after a step.
+hold before the frame has come, the drop of a frame after a step, and the
+drop of a frame held by the quiet time.
 
 Resets
 ~~~~~~
@@ -1243,6 +1252,8 @@ and table live in the radio reset alone.
   reset, and their tags would otherwise be taken for new frames. The frames
   themselves went out before the crossing closed, so their timestamps are
   all back by then.
+  Delay frames wait for the quiet time in ``cqf_tx_dly``, as described
+  above, and stored uplink frames wait in the crossing.
 
 Checks
 ~~~~~~
@@ -1251,7 +1262,10 @@ Checks
 hold, no uplink frame inside a delay launch hold, the end of that hold two
 cycles after a step report, stability of ``tx_pkt_*``, ``tx_ev_*`` and ``mac_tx_*``, no idle cycle
 inside a frame toward the MAC, tags in order, one pop per job, the
-in-progress limit, and the room of every internal queue.
+in-progress limit, and the room of every internal queue. It also checks
+that a launch frame's first beat is presented to the MAC no later than 64
+cycles of local time after its launch cycle, unless ``mac_tx_tready`` was
+low at some point since its hold began.
 ``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
 of 4 jobs by k-induction of depth 12, with local time free to jump either
 way: an offer first raised after two cycles in which local time counted by

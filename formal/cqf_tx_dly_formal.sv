@@ -11,7 +11,8 @@ module cqf_tx_dly_formal (
     input logic [31:0] owd_eg_at,
     input logic        dly_ready,
     input logic        owd_hold_valid,
-    input logic [31:0] owd_hold_at
+    input logic [31:0] owd_hold_at,
+    input logic        mac_quiet
 );
 
   // DESIGN
@@ -43,7 +44,8 @@ module cqf_tx_dly_formal (
       .dly_hold      (dly_hold),
       .dly_discard   (dly_discard),
       .owd_hold_valid(owd_hold_valid),
-      .owd_hold_at   (owd_hold_at)
+      .owd_hold_at   (owd_hold_at),
+      .mac_quiet     (mac_quiet)
   );
 
   // RESET AT START
@@ -226,7 +228,10 @@ module cqf_tx_dly_formal (
       a_not_early : assert (!launch_start || !since_slot[31]);
       a_not_late : assert (!launch_start || (since_slot <= 32'd64));
       a_on_time : assert (!(waiting_prev_q && dut.slot_held_q && dut.slot_whole_q &&
-          since_slot == 32'd0 && !doomed_q && counting && !time_step) || dut.launch_send);
+          since_slot == 32'd0 && !doomed_q && counting && !time_step && !mac_quiet) ||
+          dut.launch_send);
+      // nothing starts while the MAC side is quiet
+      a_quiet_no_start : assert (!mac_quiet || !(answer_start || launch_start));
       // the hold covers the 2,048 cycles before the launch and the 64 after,
       // no more, and no answer starts inside it
       a_hold_covers : assert (!(counting && pending_prev_q && ($signed(since_prev) >= -32'sd2048) &&
@@ -258,6 +263,7 @@ module cqf_tx_dly_formal (
       c_answer_then_launch : cover (launch_start && dut.ans_whole_q == 3'd1);
       c_hold_announced : cover (dly_hold && !dut.slot_held_q);
       c_step_discard : cover (doomed_q && dly_discard);
+      c_quiet_discard : cover (!doomed_q && dly_discard && mac_quiet);
     end
   end
 

@@ -127,6 +127,7 @@ module cqf_tx (
   wire        dly_launch;
   wire        dly_hold;
   wire        dly_discard;
+  wire        dly_quiet;
 
   cqf_tx_dly u_dly (
       .clk           (clk_radio),
@@ -148,7 +149,8 @@ module cqf_tx (
       .dly_hold      (dly_hold),
       .dly_discard   (dly_discard),
       .owd_hold_valid(owd_hold_valid),
-      .owd_hold_at   (owd_hold_at)
+      .owd_hold_at   (owd_hold_at),
+      .mac_quiet     (dly_quiet)
   );
 
   // FRAME STORE
@@ -227,6 +229,7 @@ module cqf_tx (
   wire                   xt_wr_ready;
   wire [CQF_TX_XT_W-1:0] xt_wr_data;
   wire                   xt_wr_open;
+  wire                   mac_quiet;
 
   cqf_tx_mac u_mac (
       .clk_mac       (clk_mac),
@@ -249,8 +252,29 @@ module cqf_tx (
       .xt_valid      (xt_wr_valid),
       .xt_ready      (xt_wr_ready),
       .xt_data       (xt_wr_data),
-      .xt_open       (xt_wr_open)
+      .xt_open       (xt_wr_open),
+      .tx_quiet      (mac_quiet)
   );
+
+  // MAC QUIET TIME
+  // Delay frames wait on this side while the MAC side is quiet, so a launch
+  // frame held past its cycle is dropped here instead of leaving late from
+  // the crossing. The synchronizer resets to quiet and the open crossing is
+  // required as well, to avoid a stale low level just after a reopen.
+  wire mac_quiet_radio;
+
+  cqf_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b1)
+  ) u_quiet_sync (
+      .clk     (clk_radio),
+      .rst_n   (xrst_radio_n),
+      .sync_in (mac_quiet),
+      .sync_out(mac_quiet_radio)
+  );
+
+  assign dly_quiet = mac_quiet_radio || !xf_wr_open;
 
   // TIMESTAMP CROSSING
   wire                      xt_rd_valid;

@@ -22,7 +22,8 @@ module cqf_tx_dly (
     output wire        dly_discard,     // a launch frame missed its cycle
     // launch announced by owd before its frame
     input  wire        owd_hold_valid,
-    input  wire [31:0] owd_hold_at
+    input  wire [31:0] owd_hold_at,
+    input  wire        mac_quiet        // the MAC side takes no new frame
 );
 
   `include "cqf_defs.vh"
@@ -249,10 +250,12 @@ module cqf_tx_dly (
   // OUTPUT
   // Between frames the launch frame goes first once due. An answer goes
   // whenever one is whole and no hold is on, except in the cycle of a
-  // discard, which takes the tag queue's one write that cycle.
+  // discard, which takes the tag queue's one write that cycle. Neither
+  // starts while the MAC side is quiet, so a launch frame held over its
+  // cycle plus CQF_TX_DLY_SLACK is dropped like any late one.
   wire launch_send = slot_whole_q && go_q && !late_q && !discard_q && !slot_started_q &&
-      !stepped_q && !time_jump && !time_step;
-  wire answer_send = (ans_whole_q != 3'd0) && !dly_hold && !dly_discard;
+      !stepped_q && !time_jump && !time_step && !mac_quiet;
+  wire answer_send = (ans_whole_q != 3'd0) && !dly_hold && !dly_discard && !mac_quiet;
 
   assign sel_launch = out_frame_q ? out_launch_q : launch_send;
   assign dly_send   = launch_send || answer_send;

@@ -24,7 +24,8 @@ module cqf_tx_mac (
     output wire        xt_valid,
     input  wire        xt_ready,
     output wire [89:0] xt_data,
-    input  wire        xt_open
+    input  wire        xt_open,
+    output reg         tx_quiet         // no frame may start, registered for the radio side
 );
 
   `include "cqf_defs.vh"
@@ -185,6 +186,14 @@ module cqf_tx_mac (
       quiet_q <= Quiet;
     end else if (quiet) begin
       quiet_q <= quiet_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk_mac or negedge rst_mac_n) begin
+    if (!rst_mac_n) begin
+      tx_quiet <= 1'b1;
+    end else begin
+      tx_quiet <= quiet || !xt_open;
     end
   end
 
