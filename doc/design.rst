@@ -1263,9 +1263,9 @@ hold, no uplink frame inside a delay launch hold, the end of that hold two
 cycles after a step report, stability of ``tx_pkt_*``, ``tx_ev_*`` and ``mac_tx_*``, no idle cycle
 inside a frame toward the MAC, tags in order, one pop per job, the
 in-progress limit, and the room of every internal queue. It also checks
-that a launch frame's first beat is presented to the MAC no later than 64
-cycles of local time after its launch cycle, unless ``mac_tx_tready`` was
-low at some point since its hold began.
+that a launch frame's first beat is presented to the MAC within 64 cycles
+of local time after its launch cycle, unless the frame ahead of it ended at
+the MAC port at or after that cycle.
 ``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
 of 4 jobs by k-induction of depth 12, with local time free to jump either
 way: an offer first raised after two cycles in which local time counted by

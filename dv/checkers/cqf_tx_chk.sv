@@ -45,7 +45,10 @@ module cqf_tx_chk (
     input logic        due_room,
     input logic        dly_hold,
     input logic        frame_start,
-    input logic [ 5:0] frame_stream
+    input logic [ 5:0] frame_stream,
+    input logic        launch_start,
+    input logic [ 7:0] launch_tag,
+    input logic [31:0] launch_at
 );
 
   // RADIO SIDE
@@ -171,6 +174,55 @@ module cqf_tx_chk (
   a_due_room :
   assert property (@(posedge clk_mac) disable iff (!rst_mac_n) due_push |-> due_room);
 
+  // LAUNCH AT THE MAC PORT
+  // A launch frame's first beat is presented from its cycle to 64 cycles
+  // after, in local time. The MAC can only excuse it by holding up the
+  // frame ahead, which then ends at or after the launch cycle.
+  logic        launch_out_q;  // a launch frame is in the crossing
+  logic [ 7:0] launch_tag_q;
+  logic [31:0] launch_at_q;
+  logic        mac_held_q;  // a beat was presented and not taken
+  logic        mac_ended_q;
+  logic [31:0] mac_end_time_q;  // local time of the last frame end
+  logic        mac_first_beat;
+  logic [31:0] end_after_launch;
+
+  assign mac_first_beat   = mac_tx_tvalid && !mac_inside_q && out_live;
+  assign end_after_launch = mac_end_time_q - launch_at_q;
+
+  always_ff @(posedge clk_radio or negedge xrst_mac_n) begin
+    if (!xrst_mac_n) begin
+      launch_out_q <= 1'b0;
+    end else if (launch_start) begin
+      launch_out_q <= 1'b1;
+      launch_tag_q <= launch_tag;
+      launch_at_q  <= launch_at;
+    end else if (mac_tx_tvalid && mac_tx_tready && mac_tx_tlast && mac_tx_tag == launch_tag_q) begin
+      // cleared on the last beat, well after the first beat is judged on
+      // the slower MAC clock
+      launch_out_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_mac or negedge rst_mac_n) begin
+    if (!rst_mac_n) begin
+      mac_held_q  <= 1'b0;
+      mac_ended_q <= 1'b0;
+    end else begin
+      mac_held_q <= mac_tx_tvalid && !mac_tx_tready;
+      if (mac_tx_tvalid && mac_tx_tready && mac_tx_tlast) begin
+        mac_ended_q    <= 1'b1;
+        mac_end_time_q <= time_now[31:0];
+      end
+    end
+  end
+
+  a_launch_at_mac :
+  assert property (@(posedge clk_mac) disable iff (!rst_mac_n || !xrst_mac_n || !rst_radio_n)
+      launch_out_q && mac_first_beat && !mac_held_q && mac_tx_tag == launch_tag_q &&
+      !(mac_ended_q && !end_after_launch[31]) && !time_step_stb |->
+      (time_now[31:0] - launch_at_q) <= 32'd64);
+
   c_mac_abort :
   cover property (@(posedge clk_mac) mac_tx_tvalid && mac_tx_tready && mac_tx_tuser);
   c_mac_stall :
@@ -225,5 +277,8 @@ bind cqf_tx cqf_tx_chk u_tx_chk (
     .due_room       (u_mac.due_in_ready),
     .dly_hold       (dly_hold),
     .frame_start    (u_store.start_valid),
-    .frame_stream   (u_store.start_stream)
+    .frame_stream   (u_store.start_stream),
+    .launch_start   (u_store.start_valid && dly_launch),
+    .launch_tag     (ts_next_tag),
+    .launch_at      (u_dly.slot_at_q + 32'd1)
 );
