@@ -64,6 +64,14 @@ set ovf_gray_sync [get_cells -hierarchical *u_ovf.u_sync.sync_q?0?*]
 set_max_delay -ignore_clock_latency $radio_period -from $ovf_gray -to $ovf_gray_sync
 set_false_path -hold -from $ovf_gray -to $ovf_gray_sync
 
+# The egress quiet flag is a level that holds for the whole quiet time after a
+# MAC reset, so one radio period into the first synchronizer flop is enough.
+set quiet_flag [get_cells -hierarchical *u_mac.tx_quiet*]
+set quiet_sync [get_cells -hierarchical *u_quiet_sync.sync_q?0?*]
+
+set_max_delay -ignore_clock_latency $radio_period -from $quiet_flag -to $quiet_sync
+set_false_path -hold -from $quiet_flag -to $quiet_sync
+
 # A FIFO word is read on the other clock only after its write pointer has
 # passed the synchronizer, two read cycles or more after the write. One radio
 # period, the shorter of the two, from the storage flops is therefore enough.
