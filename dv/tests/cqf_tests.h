@@ -37,6 +37,7 @@ int run_ul_scenario(const char *name);
 int run_dm_scenario(const char *name);
 int run_scenario_cov(const char *name);
 int run_scenario_load(const char *name);
+void frame_set_sequence(odu_frame_t *frame, uint8_t value);
 int run_scenario_csr(const char *name);
 int run_scenario_ulx(const char *name);
 

@@ -192,19 +192,6 @@ static int by_arrival(const void *x, const void *y) {
   return a->order - b->order;
 }
 
-/* SEQ_ID goes into the frame and into the fields the dissector is held to */
-static void number_message(odu_frame_t *frame, uint8_t value) {
-  const char *key = "\"oran_fh_cus.sequence_id\": [";
-  char *at = strstr(frame->belief, key);
-  char rest[sizeof(frame->belief)];
-  frame->bytes[frame->ecpri_offset + 6] = value;
-  if (!at) return;
-  snprintf(rest, sizeof(rest), "%s", strchr(at + strlen(key), ']'));
-  snprintf(at + strlen(key), sizeof(frame->belief) - (size_t)(at + strlen(key) - frame->belief), "%u%s", value,
-           rest);
-  frame->belief_length = (int)strlen(frame->belief);
-}
-
 /* Sends the queue in arrival order. A frame that finds the MAC busy goes after it, and messages[] keeps
    where each one went until the next call. */
 static void send_messages(void) {
@@ -213,7 +200,7 @@ static void send_messages(void) {
     message_t *m = &messages[i];
     const uint8_t *e = m->frame->bytes + m->frame->ecpri_offset;
     int plane = e[1] == 0 ? 1 : (e[8] >> 7) ? 0 : 2;
-    number_message(m->frame, m->sequence >= 0 ? (uint8_t)m->sequence : next_sequence[plane][m->entry]++);
+    frame_set_sequence(m->frame, m->sequence >= 0 ? (uint8_t)m->sequence : next_sequence[plane][m->entry]++);
     m->sent = cmd_frame(m->arrival, m->frame, m->bad, 0);
     m->end = m->sent + mac_duration(m->frame->length);
     if (m->end > last_arrival) last_arrival = m->end;

@@ -209,7 +209,7 @@ static int by_arrival(const void *x, const void *y) {
 }
 
 /* Writes SEQ_ID into the frame and into the belief the dissector is checked against */
-static void set_sequence(odu_frame_t *frame, uint8_t value) {
+void frame_set_sequence(odu_frame_t *frame, uint8_t value) {
   const char *key = "\"oran_fh_cus.sequence_id\": [";
   char *at = strstr(frame->belief, key);
   char rest[sizeof(frame->belief)];
@@ -229,25 +229,25 @@ static void number(pending_t *p, int *owed) {
   uint8_t *next = &dl.sequence[plane][entry];
   int *debt = &owed[plane * CQM_ENTRIES + entry];
   if (*debt >= 0) {
-    set_sequence(p->frame, (uint8_t)*debt);
+    frame_set_sequence(p->frame, (uint8_t)*debt);
     *debt = -1;
     return;
   }
   if (dl.seq_faults && *next != 0) {
     int roll = below(100);
     if (roll < 2) {
-      set_sequence(p->frame, (uint8_t)(*next - 1));
+      frame_set_sequence(p->frame, (uint8_t)(*next - 1));
       return;
     }
     if (roll < 4) *next += (uint8_t)between(1, 3);
     if (roll >= 4 && roll < 6) {
-      set_sequence(p->frame, (uint8_t)(*next + 1));
+      frame_set_sequence(p->frame, (uint8_t)(*next + 1));
       *debt = *next;
       *next += 2;
       return;
     }
   }
-  set_sequence(p->frame, (*next)++);
+  frame_set_sequence(p->frame, (*next)++);
 }
 
 static void flush_frames(void) {
