@@ -159,7 +159,7 @@ typedef struct {
   uint8_t comp;
 } usec_t;
 
-static odu_header_t header_for(int message_type, int plane, int entry, uint16_t eaxc) {
+odu_header_t ecpri_header(int message_type, uint16_t eaxc) {
   odu_header_t h;
   memset(&h, 0, sizeof(h));
   h.destination = OWN_DA;
@@ -169,6 +169,11 @@ static odu_header_t header_for(int message_type, int plane, int entry, uint16_t 
   h.message_type = (uint8_t)message_type;
   h.eaxc = eaxc;
   h.e_bit = 1;
+  return h;
+}
+
+odu_header_t header_for(int message_type, int plane, int entry, uint16_t eaxc) {
+  odu_header_t h = ecpri_header(message_type, eaxc);
   h.seq_id = sequence[plane][entry]++;
   return h;
 }

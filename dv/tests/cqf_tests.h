@@ -38,6 +38,9 @@ int run_dm_scenario(const char *name);
 int run_scenario_cov(const char *name);
 int run_scenario_load(const char *name);
 void frame_set_sequence(odu_frame_t *frame, uint8_t value);
+/* Ethernet and eCPRI header of an IQ or control message, with SEQ_ID 0 or the next of its plane and entry */
+odu_header_t ecpri_header(int message_type, uint16_t eaxc);
+odu_header_t header_for(int message_type, int plane, int entry, uint16_t eaxc);
 int run_scenario_csr(const char *name);
 int run_scenario_ulx(const char *name);
 

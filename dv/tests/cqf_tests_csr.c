@@ -91,16 +91,7 @@ typedef struct {
 } section_t;
 
 static odu_header_t message_header(int message_type, int entry) {
-  odu_header_t h;
-  memset(&h, 0, sizeof(h));
-  h.destination = OWN_DA;
-  h.source = ODU_SA;
-  h.ethertype = 0xAEFE;
-  h.revision = 1;
-  h.message_type = (uint8_t)message_type;
-  h.eaxc = (uint16_t)((EAXC_FIRST + entry) | du_port << 14);
-  h.e_bit = 1;
-  return h;
+  return ecpri_header(message_type, (uint16_t)((EAXC_FIRST + entry) | du_port << 14));
 }
 
 /* Type 1 sections over numSymbol symbols from start_symbol */

@@ -3,11 +3,9 @@
 #include <string.h>
 
 #include "cqf_dpi.h"
+#include "cqf_tests.h"
 
-#define TOD_SECONDS 1000ull
 #define FIRST_FRAME 1000ull
-#define OWN_DA 0x020000AABBCCull
-#define ODU_SA 0x020011223344ull
 #define EAXC_BASE 0x0100
 #define MAX_PENDING 4096
 #define MAX_RELEASES 16384
@@ -41,10 +39,6 @@ static int chance(int percent) { return below(100) < percent; }
 static int between(int low, int high) { return low + below(high - low + 1); }
 
 static int enabled(int s) { return dl.stream[s].num_prb != 0; }
-
-static uint64_t symbol_offset(int mu, int n) {
-  return (uint64_t)n * (CQM_SYMBOL_BASE >> mu) + CQM_LONG_CP_EXTRA * ((n >= 1) + (n >= (7 << mu) + 1));
-}
 
 static uint64_t air_of(uint64_t frame_count, int mu, int subframe, int slot, int symbol) {
   return dl.epoch + frame_count * CQM_CYCLES_PER_FRAME + (uint64_t)subframe * CQM_CYCLES_PER_SUBFRAME +
@@ -89,22 +83,9 @@ typedef struct {
   uint8_t comp;
 } usec_t;
 
-static odu_header_t header_for(int message_type, uint16_t eaxc) {
-  odu_header_t h;
-  memset(&h, 0, sizeof(h));
-  h.destination = OWN_DA;
-  h.source = ODU_SA;
-  h.ethertype = 0xAEFE;
-  h.revision = 1;
-  h.message_type = (uint8_t)message_type;
-  h.eaxc = eaxc;
-  h.e_bit = 1;
-  return h;
-}
-
 static void build_cplane(odu_frame_t *frame, uint16_t eaxc, int direction, int type, int mu, uint64_t frame_count,
                          int subframe, int slot, int start_symbol, const csec_t *sections, int count) {
-  odu_header_t h = header_for(2, eaxc);
+  odu_header_t h = ecpri_header(2, eaxc);
   odu_cplane_t c;
   memset(&c, 0, sizeof(c));
   c.direction = (uint8_t)direction;
@@ -137,7 +118,7 @@ static void build_cplane(odu_frame_t *frame, uint16_t eaxc, int direction, int t
 static void build_uplane(odu_frame_t *frame, uint16_t eaxc, uint64_t frame_count, int subframe, int slot,
                          int symbol, const usec_t *sections, int count) {
   static uint8_t data[ODU_MAX_SECTIONS][CQM_MAX_PRB * 48];
-  odu_header_t h = header_for(0, eaxc);
+  odu_header_t h = ecpri_header(0, eaxc);
   odu_uplane_t u;
   memset(&u, 0, sizeof(u));
   u.direction = 1;

@@ -157,27 +157,13 @@ static void load_setup(void) {
 }
 
 /* FRAMES */
-static odu_header_t make_header(int message_type, int plane, int entry, uint16_t eaxc) {
-  odu_header_t h;
-  memset(&h, 0, sizeof(h));
-  h.destination = OWN_DA;
-  h.source = ODU_SA;
-  h.ethertype = 0xAEFE;
-  h.revision = 1;
-  h.message_type = (uint8_t)message_type;
-  h.eaxc = eaxc;
-  h.e_bit = 1;
-  h.seq_id = sequence[plane][entry]++;
-  return h;
-}
-
 /* One type 1 message with a section of every symbol from start_symbol on */
 static void cplane(int direction, int entry, where_t w, int start_symbol, const odu_csection_t *sections,
                    int count, uint8_t comp, uint64_t arrival) {
   odu_frame_t frame;
   odu_cplane_t c;
-  odu_header_t h = direction ? make_header(2, 0, entry, (uint16_t)(DL_EAXC + entry))
-                             : make_header(2, 2, entry, ul_eaxc(entry));
+  odu_header_t h = direction ? header_for(2, 0, entry, (uint16_t)(DL_EAXC + entry))
+                             : header_for(2, 2, entry, ul_eaxc(entry));
   memset(&c, 0, sizeof(c));
   c.direction = (uint8_t)direction;
   c.frame = (uint8_t)(frame_id + w.frames);
@@ -209,7 +195,7 @@ static odu_csection_t csection(int id, int start_prb, int num_prb, int num_symbo
 static void uplane(odu_frame_t *frame, int entry, where_t w, int symbol, const piece_t *pieces, int count) {
   static uint8_t data[ODU_MAX_SECTIONS][CQM_MAX_PRB * 49];
   odu_uplane_t u;
-  odu_header_t h = make_header(0, 1, entry, (uint16_t)(DL_EAXC + entry));
+  odu_header_t h = header_for(0, 1, entry, (uint16_t)(DL_EAXC + entry));
   memset(&u, 0, sizeof(u));
   u.direction = 1;
   u.frame = (uint8_t)(frame_id + w.frames);

@@ -98,18 +98,9 @@ static void ul_setup(const ul_stream_t *streams, int count, uint64_t start) {
 /* FRAMES AND CAPTURES */
 static void ul_cplane(int entry, int frames, int subframe, int slot, int start_symbol, uint8_t comp,
                       const ul_sec_t *sections, int count, uint64_t arrival) {
-  odu_header_t h;
+  odu_header_t h = header_for(2, 2, entry, ul_eaxc(entry));
   odu_cplane_t c;
   odu_frame_t frame;
-  memset(&h, 0, sizeof(h));
-  h.destination = OWN_DA;
-  h.source = ODU_SA;
-  h.ethertype = 0xAEFE;
-  h.revision = 1;
-  h.message_type = 2;
-  h.eaxc = ul_eaxc(entry);
-  h.e_bit = 1;
-  h.seq_id = sequence[2][entry]++;
   memset(&c, 0, sizeof(c));
   c.direction = 0;
   c.frame = (uint8_t)(frame_id + frames);

@@ -67,18 +67,9 @@ static void setup(void) {
 
 /* Two uncompressed sections over the slot, split at split_prb */
 static void cplane_slot(int entry, int slot, int split_prb) {
-  odu_header_t h;
+  odu_header_t h = header_for(2, 2, entry, (uint16_t)(EAXC_BASE + 0x11 * entry));
   odu_cplane_t c;
   odu_frame_t frame;
-  memset(&h, 0, sizeof(h));
-  h.destination = OWN_DA;
-  h.source = ODU_SA;
-  h.ethertype = 0xAEFE;
-  h.revision = 1;
-  h.message_type = 2;
-  h.eaxc = (uint16_t)(EAXC_BASE + 0x11 * entry);
-  h.e_bit = 1;
-  h.seq_id = sequence[2][entry]++;
   memset(&c, 0, sizeof(c));
   c.frame = (uint8_t)frame_id;
   c.subframe = 0;
