@@ -276,8 +276,8 @@ module cqf_ulp_cap_wr (
   end
 
   // JOB
-  // Eligible time and deadline use the window set in force when the end is loaded, and
-  // the end carries the same deadline for the packet's credit in the buffer.
+  // Eligible time and deadline use the window set of the cycle before the end is taken,
+  // and the end carries the same deadline for the packet's credit in the buffer.
   reg  [                  5:0] job_stream_q;
   reg  [         CQF_JB_W-1:0] job_data_q;
   /* verilator lint_off UNUSEDSIGNAL */
