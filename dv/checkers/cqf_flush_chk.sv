@@ -87,7 +87,7 @@ endmodule
 bind cqf_top cqf_flush_chk u_cqf_flush_chk (
     .clk             (clk_radio),
     .rst_n           (rst_radio_sync_n),
-    .time_now        (time_now),
+    .time_now        (u_time.now_q),
     .cfg_stream_dl_en(cfg_stream_dl_en),
     .csr_busy_q      (u_csr.flush_busy_q),
     .buf_flush_busy  (buf_flush_busy),

@@ -7,6 +7,7 @@ module cqf_time_chk (
     input logic        pps,
     input logic [63:0] tod_cyc_q,
     input logic [63:0] time_now,
+    input logic [63:0] time_next,
     input logic        time_valid,
     input logic        aligned_q,
     input logic        derive_start,
@@ -51,6 +52,9 @@ module cqf_time_chk (
   ) + 64'd1);
   a_time_loads :
   assert property (@(posedge clk) disable iff (!rst_n) pps |=> time_now == $past(tod_cyc_q));
+
+  // every unit registers the early copy, so it must be exactly the next cycle's time
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> time_now == $past(time_next));
   a_invalid_before_pps :
   assert property (@(posedge clk) disable iff (!rst_n) !aligned_q |-> !time_valid);
   a_valid_drops :
@@ -152,7 +156,8 @@ bind cqf_time cqf_time_chk u_time_chk (
     .tod_valid     (tod_valid),
     .pps           (pps),
     .tod_cyc_q     (tod_cyc_q),
-    .time_now      (time_now),
+    .time_now      (now_q),
+    .time_next     (time_next),
     .time_valid    (time_valid),
     .aligned_q     (aligned_q),
     .derive_start  (derive_start),

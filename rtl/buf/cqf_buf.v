@@ -13,7 +13,7 @@ module cqf_buf #(
     input  wire [ 52:0] wr_open_desc,
     input  wire [ 13:0] wr_open_bytes,
     input  wire [ 31:0] wr_open_sof,
-    input  wire [ 31:0] time_now_lo,
+    input  wire [ 31:0] time_next_lo,
     output wire         wr_rsp_valid,
     output wire [  2:0] wr_rsp_code,
     input  wire         wr_data_valid,
@@ -57,6 +57,19 @@ module cqf_buf #(
 
   `include "cqf_defs.vh"
   `include "cqf_buf.vh"
+
+  // LOCAL TIME
+  // The time base presents local time a cycle early, so this copy is local time.
+  reg  [31:0] time_now_lo_q;
+  wire [31:0] time_now_lo = time_now_lo_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_lo_q <= 32'd0;
+    end else begin
+      time_now_lo_q <= time_next_lo;
+    end
+  end
 
   localparam integer BLK_W = CQF_BLK_IDX_W;
   localparam integer DESC_W = CQF_DESC_IDX_W;

@@ -51,7 +51,7 @@ module cqf_csr (
     output reg  [   9:0] csr_dm_req_index,
     input  wire          owd_dm_rsp_valid,
     input  wire [  31:0] owd_dm_rsp_data,
-    input  wire [  63:0] time_now,
+    input  wire [  63:0] time_next,
     input  wire          time_valid,
     input  wire          time_frame_stb,
     input  wire [  63:0] time_frame_start,
@@ -112,6 +112,19 @@ module cqf_csr (
   `include "cqf_regs.vh"
   `include "cqf_csr.vh"
   `include "cqf_ul.vh"
+
+  // LOCAL TIME
+  // The time base presents local time a cycle early, so this copy is local time.
+  reg  [63:0] time_now_q;
+  wire [63:0] time_now = time_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_q <= 64'd0;
+    end else begin
+      time_now_q <= time_next;
+    end
+  end
 
   localparam integer WORD_W = 32;
 

@@ -2,7 +2,7 @@
 module cqf_owd (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [ 63:0] time_now,
+    input  wire [ 63:0] time_next,
     input  wire         time_step_stb,
     // delay messages from win
     input  wire         win_dl_valid,
@@ -60,6 +60,18 @@ module cqf_owd (
   `include "cqf_owd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // LOCAL TIME
+  // The time base presents local time a cycle early, so this copy is local time.
+  reg  [63:0] time_now_q;
+  wire [63:0] time_now = time_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_q <= 64'd0;
+    end else begin
+      time_now_q <= time_next;
+    end
+  end
 
   localparam [4:0] S_INIT = 5'd0;
   localparam [4:0] S_IDLE = 5'd1;

@@ -6,7 +6,7 @@ module cqf_rel (
     input wire [575:0] cfg_stream_dl_nprb,
     input wire [1279:0] cfg_latency_dl,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [63:0] time_now,  // release arithmetic is modulo 2^32
+    input wire [63:0] time_next,  // release arithmetic is modulo 2^32
     /* verilator lint_on UNUSEDSIGNAL */
     input wire time_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -74,7 +74,20 @@ module cqf_rel (
   `include "cqf_rel.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  wire [         31:0] now = time_now[31:0];
+  // LOCAL TIME
+  // The time base presents local time a cycle early, so this copy is local time.
+  reg  [31:0] time_now_q;
+  wire [31:0] time_now = time_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_q <= 32'd0;
+    end else begin
+      time_now_q <= time_next[31:0];
+    end
+  end
+
+  wire [         31:0] now = time_now;
 
   wire                 job_valid;
   wire                 job_ready;

@@ -8,7 +8,7 @@ module cqf_time (
     input  wire        pps,
     input  wire [63:0] cfg_epoch,
     input  wire        cfg_epoch_stb,
-    output wire [63:0] time_now,
+    output wire [63:0] time_next,
     output wire        time_valid,
     output wire        time_frame_stb,
     output wire [ 7:0] time_frame_id,
@@ -149,10 +149,12 @@ module cqf_time (
   reg  [CQF_TIME_W-1:0] now_q;
   reg                   aligned_q;
   wire [CQF_TIME_W-1:0] now_inc;
+  wire [CQF_TIME_W-1:0] now_next;  // local time of the next cycle
   wire                  step_hit;
   wire                  derive_start;
 
   assign now_inc = now_q + 1'b1;
+  assign now_next = pps ? tod_cyc_q : now_inc;
   assign step_hit = pps && aligned_q && (tod_expect_q != now_q);
   assign derive_start = (pps && (!aligned_q || step_hit)) || (cfg_epoch_stb && aligned_q);
 
@@ -161,7 +163,7 @@ module cqf_time (
       now_q     <= {CQF_TIME_W{1'b0}};
       aligned_q <= 1'b0;
     end else begin
-      now_q <= pps ? tod_cyc_q : now_inc;
+      now_q <= now_next;
       if (pps) begin
         aligned_q <= 1'b1;
       end
@@ -469,7 +471,7 @@ module cqf_time (
     end
   endgenerate
 
-  assign time_now         = now_q;
+  assign time_next        = now_next;
   assign time_valid       = valid_q;
   assign time_frame_stb   = frame_stb_q && valid_q;
   assign time_frame_id    = frame_cnt_q[7:0];

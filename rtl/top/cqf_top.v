@@ -145,7 +145,7 @@ module cqf_top (
   wire [CQF_MTU_W-1:0]    cfg_ul_mtu;
 
   // TIME BASE
-  wire [63:0]             time_now;
+  wire [63:0]             time_next;  // local time one cycle ahead
   wire                    time_valid;
   wire                    time_frame_stb;
   wire [7:0]              time_frame_id;
@@ -467,7 +467,7 @@ module cqf_top (
       .pps              (pps),
       .cfg_epoch        (cfg_epoch),
       .cfg_epoch_stb    (cfg_epoch_stb),
-      .time_now         (time_now),
+      .time_next        (time_next),
       .time_valid       (time_valid),
       .time_frame_stb   (time_frame_stb),
       .time_frame_id    (time_frame_id),
@@ -511,7 +511,7 @@ module cqf_top (
       .time_frame_id   (time_frame_id),
       .time_frame_cnt  (time_frame_cnt),
       .cfg_epoch_stb   (cfg_epoch_stb),
-      .time_now        (time_now[31:0]),
+      .time_next       (time_next[31:0]),
       .time_valid      (time_valid),
       .win_cp_valid    (win_cp_valid),
       .win_cp_ready    (win_cp_ready),
@@ -649,7 +649,7 @@ module cqf_top (
       .wr_open_desc    (upl_wr_open_desc),
       .wr_open_bytes   (upl_wr_open_bytes),
       .wr_open_sof     (upl_wr_open_sof),
-      .time_now_lo     (time_now[31:0]),
+      .time_next_lo    (time_next[31:0]),
       .wr_rsp_valid    (upl_wr_rsp_valid),
       .wr_rsp_code     (upl_wr_rsp_code),
       .wr_data_valid   (upl_wr_data_valid),
@@ -695,7 +695,7 @@ module cqf_top (
       .cfg_stream_dl_en  (cfg_stream_dl_en),
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
       .cfg_latency_dl    (cfg_latency_dl),
-      .time_now          (time_now),
+      .time_next         (time_next),
       .time_valid        (time_valid),
       .time_sym_stb      (time_sym_stb),
       .time_sym_abs      (time_sym_abs),
@@ -828,7 +828,7 @@ module cqf_top (
       .prach_slot       (prach_slot),
       .prach_symbol     (prach_symbol),
       .prach_prb        (prach_prb),
-      .time_now         (time_now),
+      .time_next        (time_next),
       .time_valid       (time_valid),
       .time_frame_start (time_frame_start),
       .time_frame_id    (time_frame_id),
@@ -887,7 +887,7 @@ module cqf_top (
       .wr_open_desc    (cap_wr_open_desc),
       .wr_open_bytes   (cap_wr_open_bytes),
       .wr_open_sof     (cap_wr_open_sof),
-      .time_now_lo     (time_now[31:0]),
+      .time_next_lo    (time_next[31:0]),
       .wr_rsp_valid    (cap_wr_rsp_valid),
       .wr_rsp_code     (cap_wr_rsp_code),
       .wr_data_valid   (cap_wr_data_valid),
@@ -1013,7 +1013,7 @@ module cqf_top (
       .mac_txts_valid (mac_txts_valid),
       .mac_txts_tag   (mac_txts_tag),
       .mac_txts_ts    (mac_txts_ts),
-      .time_now       (time_now),
+      .time_next      (time_next),
       .time_step_stb  (time_step_stb),
       .time_hold      (time_hold_egress),
       .tx_ev_valid    (tx_ev_valid),
@@ -1029,7 +1029,7 @@ module cqf_top (
   cqf_owd u_owd (
       .clk               (clk_radio),
       .rst_n             (rst_radio_sync_n),
-      .time_now          (time_now),
+      .time_next         (time_next),
       .time_step_stb     (time_step_stb),
       .win_dl_valid      (win_dl_valid),
       .win_dl_ready      (win_dl_ready),
@@ -1125,7 +1125,7 @@ module cqf_top (
       .csr_dm_req_index  (csr_dm_req_index),
       .owd_dm_rsp_valid  (owd_dm_rsp_valid),
       .owd_dm_rsp_data   (owd_dm_rsp_data),
-      .time_now          (time_now),
+      .time_next         (time_next),
       .time_valid        (time_valid),
       .time_frame_stb    (time_frame_stb),
       .time_frame_start  (time_frame_start),

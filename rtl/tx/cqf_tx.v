@@ -47,7 +47,7 @@ module cqf_tx (
     input  wire [ 7:0] mac_txts_tag,
     input  wire [79:0] mac_txts_ts,
     // local time and counter events
-    input  wire [63:0] time_now,
+    input  wire [63:0] time_next,
     input  wire        time_step_stb,
     input  wire        time_hold,       // a coming pps will step local time
     output wire        tx_ev_valid,
@@ -63,6 +63,19 @@ module cqf_tx (
   `include "cqf_defs.vh"
   `include "cqf_ul.vh"
   `include "cqf_tx.vh"
+
+  // LOCAL TIME
+  // The time base presents local time a cycle early, so this copy is local time.
+  reg  [63:0] time_now_q;
+  wire [63:0] time_now = time_now_q;
+
+  always @(posedge clk_radio or negedge rst_radio_n) begin
+    if (!rst_radio_n) begin
+      time_now_q <= 64'd0;
+    end else begin
+      time_now_q <= time_next;
+    end
+  end
 
   // CROSSING RESETS
   // Either raw pin clears both sides of both crossings at once, and each side

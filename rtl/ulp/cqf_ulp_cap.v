@@ -25,7 +25,7 @@ module cqf_ulp_cap (
     input  wire [   3:0] prach_symbol,
     input  wire [   8:0] prach_prb,
     // time base
-    input  wire [  63:0] time_now,
+    input  wire [  63:0] time_next,
     input  wire          time_valid,
     input  wire [  63:0] time_frame_start,
     input  wire [   7:0] time_frame_id,
@@ -76,6 +76,19 @@ module cqf_ulp_cap (
 );
 
   `include "cqf_ulp.vh"
+
+  // LOCAL TIME
+  // The time base presents local time a cycle early, so this copy is local time.
+  reg  [63:0] time_now_q;
+  wire [63:0] time_now = time_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_q <= 64'd0;
+    end else begin
+      time_now_q <= time_next;
+    end
+  end
 
   // Only the low words of the frame start and count enter the modular arithmetic.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -20,7 +20,7 @@ module cqf_win (
     input  wire [ 31:0] time_frame_cnt,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire         cfg_epoch_stb,
-    input  wire [ 31:0] time_now,
+    input  wire [ 31:0] time_next,
     input  wire         time_valid,
     output wire         win_cp_valid,
     input  wire         win_cp_ready,
@@ -50,6 +50,19 @@ module cqf_win (
 
   `include "cqf_defs.vh"
   `include "cqf_win.vh"
+
+  // LOCAL TIME
+  // The time base presents local time a cycle early, so this copy is local time.
+  reg  [31:0] time_now_q;
+  wire [31:0] time_now = time_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_q <= 32'd0;
+    end else begin
+      time_now_q <= time_next;
+    end
+  end
 
   localparam integer BeatW = 64 + 8 + 3;  // {data, keep, first, last, ok}
   localparam integer BeatOk = 0;

@@ -97,7 +97,7 @@ module tb_buf;
       .wr_open_desc    (wr_open_desc),
       .wr_open_bytes   (wr_open_bytes),
       .wr_open_sof     (wr_open_sof),
-      .time_now_lo     (time_now_lo),
+      .time_next_lo    (time_now_lo + 32'd1),
       .wr_rsp_valid    (wr_rsp_valid),
       .wr_rsp_code     (wr_rsp_code),
       .wr_data_valid   (wr_data_valid),

@@ -92,7 +92,7 @@ module tb_rel;
       .cfg_stream_dl_en  (cfg_stream_dl_en),
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
       .cfg_latency_dl    (cfg_latency_dl),
-      .time_now          (time_now),
+      .time_next         (time_now + 64'd1),
       .time_valid        (time_valid),
       .time_sym_stb      (time_sym_stb),
       .time_sym_abs      (time_sym_abs),
