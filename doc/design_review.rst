@@ -407,7 +407,7 @@ specification and the design notes.
        MTUs, and the figure names no ``UL_MTU``.
      - medium
      - The specification limits the figure to ``UL_MTU`` of 1,500 bytes
-       and above.
+       and above, and the register refuses a smaller value.
      - ``ul_full_load`` at ``UL_MTU`` 9,000, ``ul_load_window`` seed 2 at
        1,500 (a 30 us window); no one-step launch runs beside either at
        1,500

@@ -1222,10 +1222,10 @@ No packet starts inside the hold of a one-step delay Request (see
 Initiator). At full load (8 streams of 273 PRBs at 9-bit BFP and 30 kHz)
 every packet leaves inside Ta3 when ``Ta3_max - Ta3_min`` is at least 30 us
 and every capture packet has landed by ``air + Ta3_min``, also while
-one-step measurements run back to back. This figure holds for ``UL_MTU`` of
-1,500 bytes and above. Smaller values add a section header and a frame gap
-to every few PRBs, and at 256 bytes a symbol's packets need about 29.6 us
-with a hold.
+one-step measurements run back to back. The figure holds for every value
+of ``UL_MTU`` that the register takes (1,500 to 9,000 bytes). The
+register's lower limit comes from this figure, because a smaller packet
+adds a section header and a frame gap to every few PRBs.
 
 Resets and the egress
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1537,7 +1537,7 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``UL_MTU``
      - RW
      - [13:0] bytes of eCPRI header and payload per packet, 1,500 after
-       reset, 256 to 9,000
+       reset, 1,500 to 9,000
    * - 0x00C0
      - ``DM_START``
      - RW
@@ -1591,7 +1591,7 @@ completes with ``pslverr``. Reserved bits read as zero.
 
 Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
 not add up to 16 or whose DU_port width is above 2, a write to ``UL_MTU``
-whose whole 32-bit value is outside 256 to 9,000 (so a write with a
+whose whole 32-bit value is outside 1,500 to 9,000 (so a write with a
 reserved bit set is refused), or a write to a ``STREAM_DL``, ``STREAM_UL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` above 273, below 3 in
 ``STREAM_DL`` or 0 in ``STREAM_UL``, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
 ``DEF_MU`` not in ``MU_MASK``, whether or not the entry is enabled)

@@ -210,8 +210,9 @@ test planned with the model.
        of every read-write register with all ones, zero and two
        alternating patterns, legal and refused values of the indexed
        registers (reserved bits, stream codes with mu = 3, ``DEF_MU``
-       outside ``MU_MASK``, ``NUM_PRB`` 0 and 274, ``UL_MTU`` 255, 9,001
-       and 1,500 with reserved bits set), reads and writes of every read-only register and of unmapped
+       outside ``MU_MASK``, ``NUM_PRB`` 0 and 274, ``UL_MTU`` 255, 256,
+       1,499, 9,001 and 1,500 with reserved bits set refused, and 1,500 and
+       9,000 taken, each read back), reads and writes of every read-only register and of unmapped
        addresses between and after them, partial strobes on read-write,
        read-only, W1C and unmapped addresses, and every register again
    * - ``reset_access``
@@ -810,7 +811,9 @@ about was lost on the way.
    * - ``ul_load_window``
      - the uplink full load over two slots with Ta3 from 130 to 160 us,
        so the last packet of a symbol leaves about 150 us after its
-       capture, every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles
+       capture, every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles.
+       Seed 2 runs at ``UL_MTU`` 1,500, the smallest value the register
+       takes, and seed 1 at 9,000
    * - ``ul_exhaust``
      - five uncompressed uplink streams of 273 PRBs over one slot at Ta3
        from 30 to 240 us, so the credits of a symbol are held through the

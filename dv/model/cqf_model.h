@@ -40,7 +40,7 @@ extern "C" {
 #define CQM_COUNTERS 2048
 #define CQM_UL_BLOCKS 5120
 #define CQM_UL_MTU_RESET 1500
-#define CQM_UL_MTU_MIN 256
+#define CQM_UL_MTU_MIN 1500
 #define CQM_UL_MTU_MAX 9000
 #define CQM_TX_IN_PROGRESS 4
 #define CQM_EDF_MARGIN 4096

@@ -339,7 +339,11 @@ int main(int argc, char **argv) {
   /* UL_MTU range */
   EXPECT("UL_MTU 255", wr(CQM_REG_UL_MTU, 255), 1);
   EXPECT("UL_MTU 9001", wr(CQM_REG_UL_MTU, 9001), 1);
-  EXPECT("UL_MTU kept", cqm_apb(CQM_REG_UL_MTU, 0, 0, 0, START, 1).value, 1500);
+  EXPECT("UL_MTU 9000", wr(CQM_REG_UL_MTU, 9000), 0);
+  EXPECT("UL_MTU 1499", wr(CQM_REG_UL_MTU, 1499), 1);
+  EXPECT("UL_MTU kept", cqm_apb(CQM_REG_UL_MTU, 0, 0, 0, START, 1).value, 9000);
+  EXPECT("UL_MTU 1500", wr(CQM_REG_UL_MTU, 1500), 0);
+  EXPECT("UL_MTU taken", cqm_apb(CQM_REG_UL_MTU, 0, 0, 0, START, 1).value, 1500);
   check_capture_buffer();
 
   fclose(pcap);

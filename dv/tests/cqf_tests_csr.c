@@ -293,7 +293,7 @@ static void test_reg_map(void) {
       cmd_read(c + 5 * ACCESS_GAP, CQM_REG_LATENCY_DL + 4 * s);
     }
   }
-  static const uint32_t mtu[] = {255, 256, 9000, 9001, 0xFFFFC000u | 1500, 0x3FFF, 0};
+  static const uint32_t mtu[] = {255, 256, 9000, 1499, 1500, 9001, 9000, 0xFFFFC000u | 1500, 0x3FFF, 0};
   for (unsigned i = 0; i < COUNT_OF(mtu); i++, c += 2 * ACCESS_GAP) {
     cmd_write(c, CQM_REG_UL_MTU, mtu[i]);
     cmd_read(c + ACCESS_GAP, CQM_REG_UL_MTU);

@@ -376,7 +376,7 @@ static void test_ul_ts_faults(void) {
   enum { STREAMS = 2 };
   const ul_stream_t streams[STREAMS] = {{0, 1, 106}, {1, 1, 51}};
   fix.up_comp = 1;
-  fix.mtu = 1000;
+  fix.mtu = 1500;
   fix_setup(streams, STREAMS);
   ul_sc.ts_return_min = 300;
   ul_sc.ts_drop_every = 11;
