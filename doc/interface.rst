@@ -317,10 +317,16 @@ A local stream is an (entry, numerology) pair with index ``{n, mu}`` (6
 bits). The streams of entry ``n`` are the numerologies set in its
 ``MU_MASK``. A C-plane message of section type 0 or 3 selects the stream
 whose numerology equals the low four bits of frameStructure. If that stream
-does not exist, a downlink message is rejected as corrupt at the entry's
-default stream. An uplink type 3 with a PRACH value (12 to 15) uses the
-default stream. Type 1 uses the default stream ``DEF_MU``. A U-plane message
-is offered to every stream of its entry (see U-plane).
+does not exist, the message is rejected as corrupt at the entry's default
+stream, in either direction. An uplink type 3 with a PRACH value (12 to 15)
+uses the default stream. Type 1 uses the default stream ``DEF_MU``. A
+U-plane message is offered to every stream of its entry (see U-plane).
+
+A stream ``{n, mu}`` is enabled when three bits are set: the enable of
+its ``STREAM_DL`` or ``STREAM_UL`` register, the enable of entry ``n`` of
+the same direction and the entry's ``MU_MASK`` bit ``mu``. Clearing any
+one of them disables it. Every rule of this document that speaks of an
+enabled or disabled stream, of either direction, means this.
 
 SEQ_ID
 ~~~~~~
@@ -842,9 +848,9 @@ uses the entry's default stream. Type 3 selects the stream by the low four
 bits of frameStructure, except that a PRACH value (12 to 15) selects the
 default stream. A type 3 message reads frameStructure, cpLength and
 timeOffset from its common header and freqOffset from each section.
-An on-time uplink message for a stream that is not enabled in
-``STREAM_UL`` counts ``CORRUPT`` and stores nothing. Type 0 messages are
-checked and counted like downlink ones and store nothing.
+An on-time uplink message for a stream that is not enabled (see eAxC
+entries and local streams) counts ``CORRUPT`` and stores nothing. Type 0
+messages are checked and counted like downlink ones and store nothing.
 
 Each uplink stream has four rows, one per slot modulo 4, of 32 entries,
 checked with the cases of the downlink section table (``ROW_STALE``,
@@ -1007,7 +1013,7 @@ taken: ``d = (frameId - f_r)`` modulo 256 into [-128, 127] against the
 frameId ``f_r`` of the frame containing that cycle, at the numerology of
 its stream. This gives the symbol's absolute slot, absolute symbol and air
 time. The packet is discarded whole and counted ``UL_CAP_DROP`` if its
-stream is not enabled in ``STREAM_UL``, if its subframeId, slotId or
+stream is not enabled, if its subframeId, slotId or
 symbolId is out of range, if the timeline is invalid, or if its symbol's
 air time is not after that of the last symbol of the same stream that was
 captured (low 32 bits, as a signed difference), so each stream's symbols

@@ -606,6 +606,15 @@ the blocks in use and the peak are compared exactly.
        the 60 kHz stream inside the two-slot UL C-plane window counts
        ``ROW_STALE`` while row 0 is extended, and a second one is stored
        once the row has ended
+   * - ``ul_enable_bits``
+     - stream ``{0, 1}`` of an entry whose default stream is ``{0, 0}``
+       takes a type 3 message of numerology 1 and a capture packet on each
+       port, with its ``STREAM_UL`` enable, the entry's enable and the
+       entry's ``MU_MASK`` bit cleared in turn and all three set before and
+       after. The cleared stream enable counts ``CORRUPT`` on the stream,
+       the cleared entry ``UNKNOWN_EAXC`` and the cleared ``MU_MASK`` bit
+       ``CORRUPT`` on the default stream, and each of the six packets counts
+       ``UL_CAP_DROP``. No command or frame is made for them
 
 ``make test-model`` also runs a self-test of the packet model on worked
 split cases, decoded by tshark.

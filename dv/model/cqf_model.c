@@ -870,7 +870,7 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
   }
 
   /* A stream that is not enabled takes no sections */
-  if (direction ? !stream_enabled(stream) : !cqm_ul_stream_enabled(stream)) {
+  if (direction ? !stream_enabled(stream) : !cqm_ul_stream_running(stream)) {
     count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
     return;
   }

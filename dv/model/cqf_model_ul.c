@@ -481,7 +481,7 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
 
   /* Discarded whole */
   cqm_ul_time_seen(t);
-  if (!cqm_ul_stream_enabled(stream) || !where.ok || !cqm_timeline_valid(t) ||
+  if (!cqm_ul_stream_running(stream) || !where.ok || !cqm_timeline_valid(t) ||
       (ul.last_valid[stream] && (int32_t)(uint32_t)(where.air - ul.last_air[stream]) <= 0)) {
     cqm_count(CQM_GLOBAL(CQM_UL_CAP_DROP));
     return -1;

@@ -825,6 +825,62 @@ static void test_ul_prach_reach(void) {
   finish(slot4.air + 300000);
 }
 
+/* TEST: EACH OF THE THREE ENABLE BITS OF AN UPLINK STREAM
+   Entry 0 has streams at 15 and 30 kHz, its default the first. In every other slot stream {0, 1} takes a
+   type 3 message of numerology 1 and two capture packets, one on each port. Before the message one bit
+   is cleared in turn: the STREAM_UL enable, the entry's enable, then its MU_MASK bit 1. It is set again
+   after the captures. The first and last rounds clear nothing. */
+static void test_ul_enable_bits(void) {
+  enum { ROUNDS = 5, CLEAR_LEAD = 60000, RESTORE_AFTER = 60000 };
+  const ul_stream_t streams[2] = {{0, 0, 24}, {0, 1, 24}};
+  fix.up_comp = 1;
+  fix_setup(streams, 2);
+  const uint32_t entry = entry_value(&streams[0]) | 1u << 18;
+  const uint32_t stream_address = CQM_REG_STREAM_UL + 4 * (0 << 2 | 1);
+  const struct {
+    uint32_t address, cleared, restored;
+  } bits[ROUNDS] = {{0, 0, 0},
+                    {stream_address, 24u, 24u | 1u << 31},
+                    {CQM_REG_EAXC_UL, entry & ~(1u << 16), entry},
+                    {CQM_REG_EAXC_UL, entry & ~(1u << 18), entry},
+                    {0, 0, 0}};
+
+  fix_symbol_t first = {first_frame, 1, 0, 0, 0};
+  first.air = air_of(1, first.frame_count, 1, 0, 0);
+  for (int round = 0; round < ROUNDS; round++) {
+    fix_symbol_t slot = symbol_plus(1, first, 28 * round);
+    if (bits[round].address) cmd_write(tb_cycle_of(slot.air - CLEAR_LEAD), bits[round].address, bits[round].cleared);
+
+    message.type = 3;
+    message.frame_structure = 0xC1;
+    message.cp_length = 352;
+    message.filter_index = (uint8_t)(1 + round);
+    message.freq_offset = 0x3000u + 0x100u * (uint32_t)round;
+    const fix_section_t section = {40 + round, 0, 24, 2, 0};
+    fix_cplane(0, &slot, 0x91, &section, 1, slot.air - CPLANE_LEAD);
+    memset(&message, 0, sizeof(message));
+
+    for (int symbol = 0; symbol < 2; symbol++) {
+      fix_symbol_t at = symbol_plus(1, slot, symbol);
+      fix_capture(symbol, 0 << 2 | 1, &at, 0, 24, at.air + CAPTURE_DELAY);
+    }
+    if (bits[round].address)
+      cmd_write(tb_cycle_of(slot.air + RESTORE_AFTER), bits[round].address, bits[round].restored);
+  }
+  flush(1);
+
+  /* Cleared STREAM_UL: CORRUPT on the stream. Cleared entry: no eAxC match. Cleared MU_MASK bit: no such
+     stream, so CORRUPT on the default one. */
+  cmd_target(CQM_GLOBAL(CQM_UL_CAP_DROP), 6, 6);
+  cmd_target(CQM_GLOBAL(CQM_UL_SECTION), 2, 2);
+  cmd_target(CQM_COUNTER(CQM_PLANE_ULC, 0 << 2 | 1, CQM_CORRUPT), 1, 1);
+  cmd_target(CQM_GLOBAL(CQM_UNKNOWN_EAXC), 1, 1);
+  cmd_target(CQM_COUNTER(CQM_PLANE_ULC, 0 << 2 | 0, CQM_CORRUPT), 1, 1);
+  cmd_target(CQM_COUNTER(CQM_PLANE_ULC, 0 << 2 | 1, CQM_UL_SENT), 4, 4);
+  fix_symbol_t last = symbol_plus(1, first, 28 * ROUNDS);
+  finish(last.air);
+}
+
 /* TEST LIST */
 static const test_case_t fix_tests[] = {
     {"ul_step_egress", test_ul_step_egress},   {"ul_cmd_stall", test_ul_cmd_stall},
@@ -835,6 +891,7 @@ static const test_case_t fix_tests[] = {
     {"ul_filter_index", test_ul_filter_index}, {"ul_cmd_disable", test_ul_cmd_disable},
     {"ul_type3_reach", test_ul_type3_reach},
     {"ul_prach_reach", test_ul_prach_reach},
+    {"ul_enable_bits", test_ul_enable_bits},
 };
 
 int run_scenario_ulfix(const char *name) {
