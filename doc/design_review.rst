@@ -556,15 +556,17 @@ and a capture context reused 16 symbols later worked through.
      - low
      - None in the design. A type 3 section's timing fields describe its
        occasion whatever its numerology, and the short formats use
-       numerologies 0 to 2, so the specification now states that the rule
-       holds for every type 3 section.
-     - not tested (no test gives a type 3 section of numerology 0 to 2 a
-       timeOffset past its slot)
+       numerologies 0 to 2, so the uplink row rules state that any type 3
+       section extends its row, and the model does so.
+     - ``ul_type3_reach`` (numerologies 0, 1 and 2 past their slots, then
+       a type 3 and a type 1 message for slot ``n + 4`` refused as stale)
    * - "A row that holds no live entries starts again at 0" relied on a
        liveness of entries that the table does not define.
      - low
-     - A row opened for a new slot starts with extension 0.
-     - not tested
+     - A section stored in a row that is not live opens it for its slot,
+       emptied and with extension 0. An entry is live from its insert
+       until its row ends. The model follows this.
+     - ``ul_row_reopen``
 
 The PRACH job times were also found wrong by a test written from the
 specification, outside the review: counted from ``k`` slots after the

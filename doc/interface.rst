@@ -855,13 +855,17 @@ messages are checked and counted like downlink ones and store nothing.
 Each uplink stream has four rows, one per slot modulo 4, of 32 entries,
 checked with the cases of the downlink section table (``ROW_STALE``,
 ``ROW_FULL``, ``ROW_OVERLAP``) against the row as it stands with the
-message's earlier sections added. A row of slot ``n`` is live from its
-first insert until local time reaches the start of slot ``n + 2 + k``, at
-the stream's numerology, where ``k`` is the row's extension (see PRACH
-occasions below, 0 for a row without type 3 sections), and no row of a
-disabled stream is live. Disabling a
-stream ends all its rows, so none of them is live again when the stream is
-enabled. Every stored section counts ``UL_SECTION`` once and
+message's earlier sections added. A section stored in a row that is not
+live opens the row for the section's slot: the row is emptied and its
+extension set to 0 before the section goes in, whatever it held before.
+The row of slot ``n`` stays live until local time reaches the start of slot
+``n + 2 + k``, at the stream's numerology, where ``k`` is the row's
+extension. Any type 3 section can raise ``k`` through its timing fields,
+whatever the numerology in its frameStructure, while a row of type 1
+sections only has ``k`` = 0 (see PRACH occasions below). An entry is live
+from its insert until its row ends. No row of a disabled stream is live.
+Disabling a stream ends all its rows, so none of them is live again when
+the stream is enabled. Every stored section counts ``UL_SECTION`` once and
 is queued for the section command port once the message has ended good, in
 message order (see Section commands). A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
@@ -917,12 +921,11 @@ numerology of 12, 13, 14 or 15, and ``2,048 / 2^m`` for a numerology ``m``
 of 0 to 2. The section's extension is the number of whole slots
 (``30,720 / 2^mu`` samples each) that ``S`` passes: the count of ``j >= 1``
 with ``S > j * 30,720 / 2^mu``, at most 31. A row's extension is the
-largest of its stored sections, 0 for a type 1 section, and is set in the
-same write as the sections of the message that raised it. A row opened for
-a new slot starts with extension 0. The rule holds for every type 3
-section, also one whose frameStructure numerology is 0 to 2 (the short
-PRACH formats use these), so a type 3 section whose timing fields reach
-past its slot extends its row whatever it carries.
+largest of the sections stored since the row was opened, 0 for a type 1
+section, and is set in the same write as the sections of the message that
+raised it. Every type 3 section counts, because it describes an occasion
+whatever its numerology, and the short PRACH formats use numerologies 0
+to 2.
 
 The row then stays live until the start of slot ``n + 2 + k``. In that
 time the slots ``n + 4``, ``n + 8`` and so on of the same stream map to

@@ -596,8 +596,9 @@ the blocks in use and the peak are compared exactly.
      - type 3 sections of frameStructure numerology 0, 1 and 2 at 15, 30
        and 60 kHz whose timeOffset, cpLength and numSymbol pass the slot
        by 2, 2 and 5 slots. Two symbols of each are captured after an
-       unextended row would have ended, and a message for slot n + 4 that
-       arrives while the row is live counts ``ROW_STALE``
+       unextended row would have ended, and a type 3 and a type 1 message
+       for slot n + 4 that arrive while the row is live count
+       ``ROW_STALE``
    * - ``ul_prach_reach``
      - type 3 PRACH at 3.75 and 7.5 kHz and a short format at 60 kHz,
        each passing its slot so that its row is extended by one slot, and
@@ -606,6 +607,15 @@ the blocks in use and the peak are compared exactly.
        the 60 kHz stream inside the two-slot UL C-plane window counts
        ``ROW_STALE`` while row 0 is extended, and a second one is stored
        once the row has ended
+   * - ``ul_row_reopen``
+     - two 30 kHz rows extended by one slot, one by a type 3 section of
+       numerology 1 with a timeOffset and one by PRACH format 0. A type 1
+       message for slot n + 4 over the same PRBs and symbols counts
+       ``ROW_STALE`` 20,000 cycles before the extended row ends and is
+       stored 20,000 cycles after, with no ``ROW_OVERLAP``. Its captures
+       leave inside Ta3 counted from their air time, and a message for slot
+       n + 8 that arrives after slot n + 6 starts is stored, so the reopened
+       row has extension 0
    * - ``ul_enable_bits``
      - stream ``{0, 1}`` of an entry whose default stream is ``{0, 0}``
        takes a type 3 message of numerology 1 and a capture packet on each

@@ -17,6 +17,7 @@
 #define BLOCK_BYTES 64
 #define RECENT 16
 #define STATUS_SETTLE 1024 /* cycles after a packet's end by which UL_BUF_STATUS is taken to show it */
+#define RETIRED 4           /* rows that later slots took over, kept per row for captures still due */
 
 typedef struct {
   uint16_t id;
@@ -109,7 +110,8 @@ static struct {
   uint32_t mac_sa_lo, mac_sa_hi, ul_da_lo, ul_da_hi, ul_vlan, ul_mtu;
   uint32_t stream_ul[CQM_STREAMS];
   ul_row_t row[CQM_STREAMS][CQM_ROWS];
-  ul_row_t retired[CQM_STREAMS][CQM_ROWS]; /* the row a later slot took over, for captures still due */
+  ul_row_t retired[CQM_STREAMS][CQM_ROWS][RETIRED];
+  int retired_next[CQM_STREAMS][CQM_ROWS];
   cqm_ulcmd_t command[COMMANDS];
   int command_head, command_tail;
   uint64_t command_leaves[COMMANDS]; /* when each kept command is taken, as the port holds predict */
@@ -155,7 +157,10 @@ void cqm_ul_forget_disabled(void) {
   for (int s = 0; s < CQM_STREAMS; s++) {
     if (cqm_ul_stream_running(s)) continue;
     ul.last_valid[s] = 0;
-    for (int r = 0; r < CQM_ROWS; r++) ul.row[s][r].live = ul.retired[s][r].live = 0;
+    for (int r = 0; r < CQM_ROWS; r++) {
+      ul.row[s][r].live = 0;
+      for (int k = 0; k < RETIRED; k++) ul.retired[s][r][k].live = 0;
+    }
   }
 }
 
@@ -270,7 +275,8 @@ void cqm_ul_store(int stream, const cqm_resolved_t *where, const cqm_ul_message_
       continue;
     }
     if (!live) {
-      ul.retired[stream][where->abs_slot & 3] = *row;
+      int *next = &ul.retired_next[stream][where->abs_slot & 3];
+      ul.retired[stream][where->abs_slot & 3][(*next)++ % RETIRED] = *row;
       memset(row, 0, sizeof(*row));
       row->live = 1;
       row->slot_air = where->slot_air;
@@ -490,9 +496,10 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
   ul.last_air[stream] = where.air;
 
   /* Sections of the symbol. A frame reaches the model when the testbench takes its command, which can be
-     well ahead of a capture, so a later slot may already have taken over the row. */
+     well ahead of a capture, so later slots may already have taken over the row. */
   const ul_row_t *row = &ul.row[stream][where.abs_slot & 3];
-  if (row->slot_air != where.slot_air) row = &ul.retired[stream][where.abs_slot & 3];
+  for (int k = 0; k < RETIRED && row->slot_air != where.slot_air; k++)
+    row = &ul.retired[stream][where.abs_slot & 3][k];
   int live = row->live && (int64_t)(t - row->end) < 0 && row->slot_air == where.slot_air;
   int carrier = cqm_ul_stream_prbs(stream);
   static job_t scratch;

@@ -734,8 +734,9 @@ static void test_ul_cmd_disable(void) {
 /* TEST: TYPE 3 SECTIONS WHOSE TIMING REACHES PAST THEIR SLOT
    One entry a numerology takes a type 3 message of its own numerology for slot n, whose timeOffset,
    cpLength and 14 symbols pass the slot by 2, 2 and 5 slots at 15, 30 and 60 kHz. Two of its symbols are
-   captured a slot before the extended row ends, after an unextended one would have, and a message for slot
-   n + 4 that arrives while the row is live is refused. The UL C-plane window is widened to 450 us for it. */
+   captured a slot before the extended row ends, after an unextended one would have, and a type 3 and a
+   type 1 message for slot n + 4 that arrive while the row is live are refused. The UL C-plane window is
+   widened to 450 us for it. */
 typedef struct {
   int mu;
   uint16_t time_offset, cp_length;
@@ -773,6 +774,8 @@ static void test_ul_type3_reach(void) {
     const fix_section_t refused = {id++, 0, 12, 2, 0};
     fix_cplane(n, &stale, 0x91, &refused, 1, stale.air - stale_lead[n]);
     memset(&message, 0, sizeof(message));
+    const fix_section_t refused_type1 = {id++, 12, 12, 2, 0};
+    fix_cplane(n, &stale, 0x91, &refused_type1, 1, stale.air - stale_lead[n] + 5000);
 
     uint64_t deliver = symbol_plus(mu, slot, 14 * (1 + r->extension)).air + 2000;
     static const int symbols[2] = {0, 9};
@@ -785,7 +788,7 @@ static void test_ul_type3_reach(void) {
     if (stale.air > end) end = stale.air;
   }
   flush(0);
-  cmd_target(CQM_GLOBAL(CQM_ROW_STALE), STREAMS, STREAMS);
+  cmd_target(CQM_GLOBAL(CQM_ROW_STALE), 2 * STREAMS, 2 * STREAMS);
   cmd_target(CQM_GLOBAL(CQM_UL_SECTION), STREAMS, STREAMS);
   cmd_target(CQM_GLOBAL(CQM_UL_CAP_DROP), 0, 0);
   for (int n = 0; n < STREAMS; n++)
@@ -881,6 +884,56 @@ static void test_ul_enable_bits(void) {
   finish(last.air);
 }
 
+/* TEST: A ROW OPENED FOR A NEW SLOT AFTER AN OCCASION EXTENDED ITS SLOT
+   Two 30 kHz entries take a type 3 message for slot n whose occasion passes the slot by one, one of
+   numerology 1 with a timeOffset and one of PRACH format 0, so both rows stay live until slot n + 3 starts.
+   A type 1 message for slot n + 4 over the same PRBs and symbols is refused as stale just before that and
+   stored just after, with no overlap, because the reopened row holds no entries. Its captures count from
+   their air time, and a message for slot n + 8 that arrives after slot n + 6 starts is stored, because
+   the reopened row has extension 0. The UL C-plane window is 900 us, under the limit of two slots. */
+static void test_ul_row_reopen(void) {
+  enum { STREAMS = 2, MARGIN = 20000 };
+  const ul_stream_t streams[STREAMS] = {{0, 1, 24}, {1, 1, 24}};
+  static const fix_prach_t occasions[STREAMS] = {
+      {0, 0, 0, 14, 0xC1, 1, 352, 5000}, /* numerology 1, to 315,008 cycles */
+      {1, 0, 0, 1, 0xCC, 2, 3168, 0},    /* format 0, to 443,904 cycles */
+  };
+  fix.up_comp = 1;
+  fix.t2a_max_cp_ul = 900000;
+  fix_setup(streams, STREAMS);
+  ul_sc.inside_ta3 = 1;
+  send_occasions(occasions, STREAMS, streams, STREAMS);
+
+  fix_symbol_t first = {first_frame, 1, 0, 0, 0};
+  first.air = air_of(1, first.frame_count, 1, 0, 0);
+  uint64_t extended_end = symbol_plus(1, first, 14 * 3).air;
+  uint64_t reopened_end = symbol_plus(1, first, 14 * 6).air;
+  fix_symbol_t reused = symbol_plus(1, first, 14 * 4), next = symbol_plus(1, first, 14 * 8);
+  for (int n = 0; n < STREAMS; n++) {
+    uint64_t offset = 300 * (uint64_t)n;
+    slot_cplane(n, 24, reused, extended_end - MARGIN + offset);
+    slot_cplane(n, 24, reused, extended_end + MARGIN + offset);
+    slot_cplane(n, 24, next, reopened_end + 5 * MARGIN + offset);
+    for (int symbol = 0; symbol < 4; symbol++) {
+      fix_symbol_t at = symbol_plus(1, reused, symbol);
+      fix_capture(n, n << 2 | 1, &at, 0, 24, at.air + CAPTURE_DELAY);
+    }
+    for (int symbol = 0; symbol < 2; symbol++) {
+      fix_symbol_t at = symbol_plus(1, next, symbol);
+      fix_capture(n, n << 2 | 1, &at, 0, 24, at.air + CAPTURE_DELAY);
+    }
+  }
+
+  /* Both occasions' messages share a slot start, so one queues behind the other on the MAC */
+  flush(0);
+  cmd_target(CQM_GLOBAL(CQM_ROW_STALE), STREAMS, STREAMS);
+  cmd_target(CQM_GLOBAL(CQM_ROW_OVERLAP), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_UL_SECTION), 4 * STREAMS, 4 * STREAMS);
+  cmd_target(CQM_GLOBAL(CQM_UL_CAP_DROP), 0, 0);
+  for (int n = 0; n < STREAMS; n++) cmd_target(CQM_COUNTER(CQM_PLANE_ULC, n << 2 | 1, CQM_UL_SENT), 7, 7);
+  finish(symbol_plus(1, next, 14).air + 30000);
+}
+
 /* TEST LIST */
 static const test_case_t fix_tests[] = {
     {"ul_step_egress", test_ul_step_egress},   {"ul_cmd_stall", test_ul_cmd_stall},
@@ -892,6 +945,7 @@ static const test_case_t fix_tests[] = {
     {"ul_type3_reach", test_ul_type3_reach},
     {"ul_prach_reach", test_ul_prach_reach},
     {"ul_enable_bits", test_ul_enable_bits},
+    {"ul_row_reopen", test_ul_row_reopen},
 };
 
 int run_scenario_ulfix(const char *name) {
