@@ -317,10 +317,16 @@ A local stream is an (entry, numerology) pair with index ``{n, mu}`` (6
 bits). The streams of entry ``n`` are the numerologies set in its
 ``MU_MASK``. A C-plane message of section type 0 or 3 selects the stream
 whose numerology equals the low four bits of frameStructure. If that stream
-does not exist, a downlink message is rejected as corrupt at the entry's
-default stream. An uplink type 3 with a PRACH value (12 to 15) uses the
-default stream. Type 1 uses the default stream ``DEF_MU``. A U-plane message
-is offered to every stream of its entry (see U-plane).
+does not exist, the message is rejected as corrupt at the entry's default
+stream, in either direction. An uplink type 3 with a PRACH value (12 to 15)
+uses the default stream. Type 1 uses the default stream ``DEF_MU``. A
+U-plane message is offered to every stream of its entry (see U-plane).
+
+A stream ``{n, mu}`` is enabled when three bits are set: the enable of
+its ``STREAM_DL`` or ``STREAM_UL`` register, the enable of entry ``n`` of
+the same direction and the entry's ``MU_MASK`` bit ``mu``. Clearing any
+one of them disables it. Every rule of this document that speaks of an
+enabled or disabled stream, of either direction, means this.
 
 SEQ_ID
 ~~~~~~
@@ -842,20 +848,24 @@ uses the entry's default stream. Type 3 selects the stream by the low four
 bits of frameStructure, except that a PRACH value (12 to 15) selects the
 default stream. A type 3 message reads frameStructure, cpLength and
 timeOffset from its common header and freqOffset from each section.
-An on-time uplink message for a stream that is not enabled in
-``STREAM_UL`` counts ``CORRUPT`` and stores nothing. Type 0 messages are
-checked and counted like downlink ones and store nothing.
+An on-time uplink message for a stream that is not enabled (see eAxC
+entries and local streams) counts ``CORRUPT`` and stores nothing. Type 0
+messages are checked and counted like downlink ones and store nothing.
 
 Each uplink stream has four rows, one per slot modulo 4, of 32 entries,
 checked with the cases of the downlink section table (``ROW_STALE``,
 ``ROW_FULL``, ``ROW_OVERLAP``) against the row as it stands with the
-message's earlier sections added. A row of slot ``n`` is live from its
-first insert until local time reaches the start of slot ``n + 2 + k``, at
-the stream's numerology, where ``k`` is the row's extension (see PRACH
-occasions below, 0 for a row without type 3 sections), and no row of a
-disabled stream is live. Disabling a
-stream ends all its rows, so none of them is live again when the stream is
-enabled. Every stored section counts ``UL_SECTION`` once and
+message's earlier sections added. A section stored in a row that is not
+live opens the row for the section's slot: the row is emptied and its
+extension set to 0 before the section goes in, whatever it held before.
+The row of slot ``n`` stays live until local time reaches the start of slot
+``n + 2 + k``, at the stream's numerology, where ``k`` is the row's
+extension. Any type 3 section can raise ``k`` through its timing fields,
+whatever the numerology in its frameStructure, while a row of type 1
+sections only has ``k`` = 0 (see PRACH occasions below). An entry is live
+from its insert until its row ends. No row of a disabled stream is live.
+Disabling a stream ends all its rows, so none of them is live again when
+the stream is enabled. Every stored section counts ``UL_SECTION`` once and
 is queued for the section command port once the message has ended good, in
 message order (see Section commands). A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
@@ -911,12 +921,11 @@ numerology of 12, 13, 14 or 15, and ``2,048 / 2^m`` for a numerology ``m``
 of 0 to 2. The section's extension is the number of whole slots
 (``30,720 / 2^mu`` samples each) that ``S`` passes: the count of ``j >= 1``
 with ``S > j * 30,720 / 2^mu``, at most 31. A row's extension is the
-largest of its stored sections, 0 for a type 1 section, and is set in the
-same write as the sections of the message that raised it. A row opened for
-a new slot starts with extension 0. The rule holds for every type 3
-section, also one whose frameStructure numerology is 0 to 2 (the short
-PRACH formats use these), so a type 3 section whose timing fields reach
-past its slot extends its row whatever it carries.
+largest of the sections stored since the row was opened, 0 for a type 1
+section, and is set in the same write as the sections of the message that
+raised it. Every type 3 section counts, because it describes an occasion
+whatever its numerology, and the short PRACH formats use numerologies 0
+to 2.
 
 The row then stays live until the start of slot ``n + 2 + k``. In that
 time the slots ``n + 4``, ``n + 8`` and so on of the same stream map to
@@ -1007,7 +1016,7 @@ taken: ``d = (frameId - f_r)`` modulo 256 into [-128, 127] against the
 frameId ``f_r`` of the frame containing that cycle, at the numerology of
 its stream. This gives the symbol's absolute slot, absolute symbol and air
 time. The packet is discarded whole and counted ``UL_CAP_DROP`` if its
-stream is not enabled in ``STREAM_UL``, if its subframeId, slotId or
+stream is not enabled, if its subframeId, slotId or
 symbolId is out of range, if the timeline is invalid, or if its symbol's
 air time is not after that of the last symbol of the same stream that was
 captured (low 32 bits, as a signed difference), so each stream's symbols
@@ -1222,10 +1231,10 @@ No packet starts inside the hold of a one-step delay Request (see
 Initiator). At full load (8 streams of 273 PRBs at 9-bit BFP and 30 kHz)
 every packet leaves inside Ta3 when ``Ta3_max - Ta3_min`` is at least 30 us
 and every capture packet has landed by ``air + Ta3_min``, also while
-one-step measurements run back to back. This figure holds for ``UL_MTU`` of
-1,500 bytes and above. Smaller values add a section header and a frame gap
-to every few PRBs, and at 256 bytes a symbol's packets need about 29.6 us
-with a hold.
+one-step measurements run back to back. The figure holds for every value
+of ``UL_MTU`` that the register takes (1,500 to 9,000 bytes). The
+register's lower limit comes from this figure, because a smaller packet
+adds a section header and a frame gap to every few PRBs.
 
 Resets and the egress
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1537,7 +1546,7 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``UL_MTU``
      - RW
      - [13:0] bytes of eCPRI header and payload per packet, 1,500 after
-       reset, 256 to 9,000
+       reset, 1,500 to 9,000
    * - 0x00C0
      - ``DM_START``
      - RW
@@ -1591,7 +1600,7 @@ completes with ``pslverr``. Reserved bits read as zero.
 
 Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
 not add up to 16 or whose DU_port width is above 2, a write to ``UL_MTU``
-whose whole 32-bit value is outside 256 to 9,000 (so a write with a
+whose whole 32-bit value is outside 1,500 to 9,000 (so a write with a
 reserved bit set is refused), or a write to a ``STREAM_DL``, ``STREAM_UL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` above 273, below 3 in
 ``STREAM_DL`` or 0 in ``STREAM_UL``, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
 ``DEF_MU`` not in ``MU_MASK``, whether or not the entry is enabled)
