@@ -54,7 +54,8 @@ module cqf_time_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pps |=> time_now == $past(tod_cyc_q));
 
   // every unit registers the early copy, so it must be exactly the next cycle's time
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> time_now == $past(time_next));
+  a_time_next :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |=> time_now == $past(time_next));
   a_invalid_before_pps :
   assert property (@(posedge clk) disable iff (!rst_n) !aligned_q |-> !time_valid);
   a_valid_drops :

@@ -131,6 +131,33 @@ module cqf_ns2cyc (
                       + {{(LowW - ProdW - PieceW) {1'b0}}, frac01_s2, {PieceW{1'b0}}}
                       + {{(LowW - ProdW - PieceW) {1'b0}}, frac10_s2, {PieceW{1'b0}}};
 
+  // The three seconds terms meet in one carry-save level, ahead of a single
+  // carry-select add.
+  wire [SecW-1:0] sec_term0 = {{(SecW - SecProdW) {1'b0}}, sec0_s2};
+  wire [SecW-1:0] sec_term1 = {{(SecW - SecProdW - PieceW) {1'b0}}, sec1_s2, {PieceW{1'b0}}};
+  wire [SecW-1:0] sec_term2 = {sec2_s2, {(2 * PieceW) {1'b0}}};
+  wire [SecW-1:0] sec_save = sec_term0 ^ sec_term1 ^ sec_term2;
+  wire [SecW-1:0] sec_carry = {
+    (sec_term0[SecW-2:0] & sec_term1[SecW-2:0]) | (sec_term0[SecW-2:0] & sec_term2[SecW-2:0])
+        | (sec_term1[SecW-2:0] & sec_term2[SecW-2:0]),
+    1'b0
+  };
+  wire [SecW-1:0] sec_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sec_wrap;  // seconds wrap with local time
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_add_cs #(
+      .WIDTH(SecW),
+      .SLICE(PieceW)
+  ) u_sec_sum (
+      .add_a   (sec_save),
+      .add_b   (sec_carry),
+      .add_cin (1'b0),
+      .add_sum (sec_sum),
+      .add_cout(sec_wrap)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
@@ -145,9 +172,7 @@ module cqf_ns2cyc (
     frac_high_up_s3 <= {{(HighW - PieceW - 8) {1'b0}}, frac02_s2[23:PieceW]}
                      + {{(HighW - ProdW) {1'b0}}, frac11_s2[ProdW-1:PieceW]}
                      + frac12_s2;
-    sec_s3 <= {{(SecW - SecProdW) {1'b0}}, sec0_s2}
-            + {{(SecW - SecProdW - PieceW) {1'b0}}, sec1_s2, {PieceW{1'b0}}}
-            + {sec2_s2, {(2 * PieceW) {1'b0}}};
+    sec_s3 <= sec_sum;
   end
 
   // STAGE 4: QUOTIENT

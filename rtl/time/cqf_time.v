@@ -118,7 +118,6 @@ module cqf_time (
   wire                  conv_valid;
   wire [CQF_TIME_W-1:0] conv_cyc;
   reg  [CQF_TIME_W-1:0] tod_cyc_q;
-  reg  [CQF_TIME_W-1:0] tod_expect_q;  // value at the PPS edge that is not a step
   reg                   tod_new_q;
 
   cqf_ns2cyc u_ns2cyc (
@@ -133,37 +132,69 @@ module cqf_time (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tod_cyc_q    <= {CQF_TIME_W{1'b0}};
-      tod_expect_q <= {CQF_TIME_W{1'b1}};
-      tod_new_q    <= 1'b0;
+      tod_cyc_q <= {CQF_TIME_W{1'b0}};
+      tod_new_q <= 1'b0;
     end else begin
       tod_new_q <= conv_valid;
       if (conv_valid) begin
-        tod_cyc_q    <= conv_cyc;
-        tod_expect_q <= quarter_pick(conv_cyc, quarter_dec(conv_cyc), quarter_zero(conv_cyc));
+        tod_cyc_q <= conv_cyc;
       end
     end
   end
 
   // LOCAL TIME
+  // now_inc_q is always now_q + 1, so the next cycle's time is a choice of two
+  // registers. Both increments are formed in 16-bit carry-select slices.
   reg  [CQF_TIME_W-1:0] now_q;
+  reg  [CQF_TIME_W-1:0] now_inc_q;
   reg                   aligned_q;
   wire [CQF_TIME_W-1:0] now_inc;
+  wire [CQF_TIME_W-1:0] now_inc_next;
+  wire [CQF_TIME_W-1:0] tod_inc_next;
   wire [CQF_TIME_W-1:0] now_next;  // local time of the next cycle
   wire                  step_hit;
   wire                  derive_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  now_inc_wrap;  // local time is modulo 2^64
+  wire                  tod_inc_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign now_inc = now_q + 1'b1;
-  assign now_next = pps ? tod_cyc_q : now_inc;
-  assign step_hit = pps && aligned_q && (tod_expect_q != now_q);
+  cqf_add_cs #(
+      .WIDTH(CQF_TIME_W),
+      .SLICE(QuarterW)
+  ) u_now_inc (
+      .add_a   (now_inc_q),
+      .add_b   ({CQF_TIME_W{1'b0}}),
+      .add_cin (1'b1),
+      .add_sum (now_inc_next),
+      .add_cout(now_inc_wrap)
+  );
+
+  cqf_add_cs #(
+      .WIDTH(CQF_TIME_W),
+      .SLICE(QuarterW)
+  ) u_tod_inc (
+      .add_a   (tod_cyc_q),
+      .add_b   ({CQF_TIME_W{1'b0}}),
+      .add_cin (1'b1),
+      .add_sum (tod_inc_next),
+      .add_cout(tod_inc_wrap)
+  );
+
+  assign now_inc = now_inc_q;
+  assign now_next = pps ? tod_cyc_q : now_inc_q;
+  // A word equal to local time plus one is no step.
+  assign step_hit = pps && aligned_q && (tod_cyc_q != now_inc_q);
   assign derive_start = (pps && (!aligned_q || step_hit)) || (cfg_epoch_stb && aligned_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q     <= {CQF_TIME_W{1'b0}};
+      now_inc_q <= {{(CQF_TIME_W - 1) {1'b0}}, 1'b1};
       aligned_q <= 1'b0;
     end else begin
-      now_q <= now_next;
+      now_q     <= now_next;
+      now_inc_q <= pps ? tod_inc_next : now_inc_next;
       if (pps) begin
         aligned_q <= 1'b1;
       end
@@ -194,19 +225,48 @@ module cqf_time (
   localparam integer HalfW = 16;
   localparam integer UpperW = CQF_TIME_W - HalfW;
 
-  reg                  step_s1;
-  reg                  step_s2;
-  reg [     HalfW-1:0] step_lo_s1;
-  reg                  step_carry_s1;
-  reg [    UpperW-1:0] step_new_s1;
-  reg [    UpperW-1:0] step_now_s1;
-  reg [     HalfW-1:0] step_lo_s2;
-  reg [     HalfW-1:0] step_mid_s2;
-  reg                  step_carry_s2;
-  reg [     WordW-1:0] step_hi_s2;  // carry 0
-  reg [     WordW-1:0] step_hi_inc_s2;  // carry 1
-  reg                  step_stb_q;
-  reg [CQF_TIME_W-1:0] step_size_q;
+  reg                   step_s1;
+  reg                   step_s2;
+  reg  [     HalfW-1:0] step_lo_s1;
+  reg                   step_carry_s1;
+  reg  [    UpperW-1:0] step_new_s1;
+  reg  [    UpperW-1:0] step_now_s1;
+  reg  [     HalfW-1:0] step_lo_s2;
+  reg  [     HalfW-1:0] step_mid_s2;
+  reg                   step_carry_s2;
+  reg  [     WordW-1:0] step_hi_s2;  // carry 0
+  reg  [     WordW-1:0] step_hi_inc_s2;  // carry 1
+  reg                   step_stb_q;
+  reg  [CQF_TIME_W-1:0] step_size_q;
+  wire [     WordW-1:0] step_hi_sum;
+  wire [     WordW-1:0] step_hi_inc_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  step_hi_wrap;  // the step size is modulo 2^64
+  wire                  step_hi_inc_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The high words take 16-bit carry-select slices, one add in the stage.
+  cqf_add_cs #(
+      .WIDTH(WordW),
+      .SLICE(HalfW)
+  ) u_step_hi (
+      .add_a   (step_new_s1[UpperW-1:HalfW]),
+      .add_b   (~step_now_s1[UpperW-1:HalfW]),
+      .add_cin (1'b0),
+      .add_sum (step_hi_sum),
+      .add_cout(step_hi_wrap)
+  );
+
+  cqf_add_cs #(
+      .WIDTH(WordW),
+      .SLICE(HalfW)
+  ) u_step_hi_inc (
+      .add_a   (step_new_s1[UpperW-1:HalfW]),
+      .add_b   (~step_now_s1[UpperW-1:HalfW]),
+      .add_cin (1'b1),
+      .add_sum (step_hi_inc_sum),
+      .add_cout(step_hi_inc_wrap)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,8 +287,8 @@ module cqf_time (
     {step_carry_s2, step_mid_s2} <= {1'b0, step_new_s1[HalfW-1:0]}
         + {1'b0, ~step_now_s1[HalfW-1:0]} + {{HalfW{1'b0}}, step_carry_s1};
     step_lo_s2 <= step_lo_s1;
-    step_hi_s2 <= step_new_s1[UpperW-1:HalfW] + ~step_now_s1[UpperW-1:HalfW];
-    step_hi_inc_s2 <= step_new_s1[UpperW-1:HalfW] - step_now_s1[UpperW-1:HalfW];
+    step_hi_s2 <= step_hi_sum;
+    step_hi_inc_s2 <= step_hi_inc_sum;
     if (step_s2) begin
       step_size_q <= {step_carry_s2 ? step_hi_inc_s2 : step_hi_s2, step_mid_s2, step_lo_s2};
     end

@@ -86,6 +86,7 @@ module cqf_time_derive (
   reg hi_borrow_q;  // borrow out of the low half of the high word
   reg hi_borrow_one_q;  // the same with one taken in
   reg [CQF_TIME_W-1:0] target_q;  // local time at which the derived state is loaded
+  reg [WordW-1:0] target_hi_inc_q;  // high word of the snapshot plus one
   reg [CQF_TIME_W-1:0] epoch_q;  // taken at the snapshot
   reg [WordW-1:0] diff_hi_q;  // high word of target minus epoch, without a borrow
   reg [WordW-1:0] diff_hi_borrow_q;  // the same with the borrow taken
@@ -211,12 +212,19 @@ module cqf_time_derive (
 
   always @(posedge clk) begin
     case (state_q)
+      // The high word plus one is formed beside the low sum, in 16-bit halves, and
+      // the carry of the low word picks it in the next state.
       StSnap: begin
         {carry_q, target_q[WordW-1:0]} <= {1'b0, now[WordW-1:0]} + {1'b0, CQF_DERIVE_CYC};
-        target_q[CQF_TIME_W-1:WordW]   <= now[CQF_TIME_W-1:WordW];
+        target_q[CQF_TIME_W-1:WordW] <= now[CQF_TIME_W-1:WordW];
+        target_hi_inc_q[HalfW-1:0] <= now[WordW+HalfW-1:WordW] + 1'b1;
+        target_hi_inc_q[WordW-1:HalfW] <= now[CQF_TIME_W-1:WordW+HalfW]
+            + {{(HalfW - 1) {1'b0}}, &now[WordW+HalfW-1:WordW]};
       end
       StTargetHi: begin
-        target_q[CQF_TIME_W-1:WordW] <= target_q[CQF_TIME_W-1:WordW] + {{(WordW - 1) {1'b0}}, carry_q};
+        if (carry_q) begin
+          target_q[CQF_TIME_W-1:WordW] <= target_hi_inc_q;
+        end
         target_mid_borrow_q <= target_q[WordW-1:RemW] - {{(WordW - RemW - 1) {1'b0}}, 1'b1};
         {half_borrow_q, div_num_q[HalfW-1:0]} <= {1'b0, target_q[HalfW-1:0]} - {1'b0, epoch_q[HalfW-1:0]};
       end
