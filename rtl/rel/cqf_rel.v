@@ -21,9 +21,7 @@ module cqf_rel (
     input wire [11:0] time_sym_symbol,
     input wire [23:0] time_sym_frame,
     input wire time_step_stb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [63:0] time_step_size,  // only its sign and size class are used
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [63:0] time_step_size,
     output wire rd_seal_valid,
     input wire rd_seal_ready,
     output wire [9:0] rd_seal_ctx,
@@ -127,8 +125,7 @@ module cqf_rel (
       .time_sym_symbol  (time_sym_symbol),
       .time_sym_frame   (time_sym_frame),
       .time_step_stb    (time_step_stb),
-      .step_back        (time_step_size[63]),
-      .step_far         (!time_step_size[63] && (|time_step_size[62:REL_FAR_STEP_BIT])),
+      .step_size        (time_step_size),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_data         (job_data),
@@ -222,6 +219,9 @@ module cqf_rel (
 
   // EVENT ACCUMULATORS
   // Events are summed while the counter port is busy and sent as increments of up to 255.
+  // An increment is loaded only into an empty port register, so the ready of the counter
+  // port, which arrives late, never reaches the sums. The port is therefore loaded at
+  // most every other cycle.
   localparam [REL_EV_ACC_W-1:0] INC_MAX = 255;
 
   localparam [REL_MISS_ACC_W-1:0] MISS_MAX = {REL_MISS_ACC_W{1'b1}};
@@ -229,13 +229,18 @@ module cqf_rel (
   localparam integer AddW = 17;  // a leap's count plus three single events
 
   reg [REL_EV_ACC_W-1:0] late_acc_q;
+  reg late_add_q;  // late event of the cycle before
   reg [REL_MISS_ACC_W-1:0] missed_acc_q;
   reg [AddW-1:0] missed_add_q;  // events of the cycle before
-  wire ev_load = !rel_ev_valid || rel_ev_ready;
+  wire ev_load = !rel_ev_valid;
   wire send_missed = ev_load && (missed_acc_q != {REL_MISS_ACC_W{1'b0}});
   wire send_late = ev_load && !send_missed && (late_acc_q != {REL_EV_ACC_W{1'b0}});
   wire [7:0] missed_part = (missed_acc_q > MISS_INC_MAX) ? MISS_INC_MAX[7:0] : missed_acc_q[7:0];
-  wire [REL_EV_ACC_W-1:0] late_part = (late_acc_q > INC_MAX) ? INC_MAX : late_acc_q;
+  wire late_over = |late_acc_q[REL_EV_ACC_W-1:8];
+  wire [7:0] late_part = late_over ? INC_MAX[7:0] : late_acc_q[7:0];
+  wire [REL_EV_ACC_W-1:0] late_add = {{(REL_EV_ACC_W - 1) {1'b0}}, late_add_q};
+  wire [REL_EV_ACC_W-1:0] late_keep = late_acc_q + late_add;
+  wire [REL_EV_ACC_W-1:0] late_send = late_over ? late_acc_q - INC_MAX + late_add : late_add;
   // The events are summed a cycle ahead of the accumulator, so a 32-bit add is the
   // only one in each stage.
   wire [AddW-1:0] missed_add = (skip_valid ? {1'b0, skip_count} : {AddW{1'b0}})
@@ -243,8 +248,7 @@ module cqf_rel (
                              + {{(AddW - 1) {1'b0}}, walk_missed}
                              + {{(AddW - 1) {1'b0}}, out_missed};
 
-  // Both outcomes are summed ahead of the port handshake, which arrives late and
-  // only picks one of them.
+  // Both outcomes are summed from registers, and the load only picks one of them.
   localparam integer AccW = REL_MISS_ACC_W;
   localparam integer TopLo = AddW + 1;  // below here the events of one cycle can carry
 
@@ -276,6 +280,7 @@ module cqf_rel (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_acc_q     <= {REL_EV_ACC_W{1'b0}};
+      late_add_q     <= 1'b0;
       missed_acc_q   <= {REL_MISS_ACC_W{1'b0}};
       missed_add_q   <= {AddW{1'b0}};
       rel_ev_valid   <= 1'b0;
@@ -283,14 +288,16 @@ module cqf_rel (
       rel_ev_inc     <= 8'd0;
       rel_irq_missed <= 1'b0;
     end else begin
-      late_acc_q <= late_acc_q - (send_late ? late_part : {REL_EV_ACC_W{1'b0}})
-                  + {{(REL_EV_ACC_W - 1) {1'b0}}, out_late};
+      late_acc_q   <= send_late ? late_send : late_keep;
+      late_add_q   <= out_late;
       missed_acc_q <= send_missed ? missed_send : missed_keep;
       missed_add_q <= missed_add;
       if (ev_load) begin
         rel_ev_valid <= send_missed || send_late;
         rel_ev_id    <= {CQF_PLANE_GLOBAL, send_missed ? CQF_CG_REL_MISSED : CQF_CG_REL_LATE};
-        rel_ev_inc   <= send_missed ? missed_part[7:0] : late_part[7:0];
+        rel_ev_inc   <= send_missed ? missed_part[7:0] : late_part;
+      end else if (rel_ev_ready) begin
+        rel_ev_valid <= 1'b0;
       end
       rel_irq_missed <= skip_valid || load_missed || walk_missed || out_missed;
     end
