@@ -28,6 +28,9 @@ module cqf_rel_jobq (
   // Each stream holds at most one job, so the sweep never waits on a full queue.
   // A popped slot keeps a lower bound on the stream's next seal until the sweep
   // visits it again, so no job passes a symbol that is still being found.
+  // The visit and the pop are registered before they reach the slots, so each slot
+  // only compares a registered index. A slot is therefore written a cycle after the
+  // decision, and the pop hold below covers that cycle.
   reg [NS-1:0] slot_valid_q;
   reg [NS-1:0] slot_pend_q;
   reg [31:0] slot_key_q[0:NS-1];
@@ -39,28 +42,62 @@ module cqf_rel_jobq (
   wire emit_ok = emit && !slot_busy;
   wire visit_free = visit_valid && !slot_busy;
 
+  reg visit_free_q;
+  reg emit_ok_q;
+  reg [5:0] emit_stream_q;
+  reg [31:0] emit_seal_q;
+  reg [REL_JOB_W-1:0] emit_job_q;
+  reg pop_q;
+  reg [5:0] pop_idx_q;
+  reg [31:0] pop_bound_q;
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_free_q <= 1'b0;
+      emit_ok_q    <= 1'b0;
+      pop_q        <= 1'b0;
+    end else begin
+      visit_free_q <= visit_free;
+      emit_ok_q    <= emit_ok;
+      pop_q        <= pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    emit_stream_q <= visit_stream;
+    emit_seal_q   <= emit_seal;
+    emit_job_q    <= emit_job;
+    pop_idx_q     <= pop_idx;
+    pop_bound_q   <= pop_bound;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= {NS{1'b0}};
       slot_pend_q  <= {NS{1'b0}};
     end else begin
-      if (visit_free) begin
-        slot_valid_q[visit_stream] <= emit_ok;
-        slot_pend_q[visit_stream]  <= 1'b0;
-      end
-      if (pop) begin
-        slot_valid_q[pop_idx] <= 1'b0;
-        slot_pend_q[pop_idx]  <= 1'b1;
+      for (i = 0; i < NS; i = i + 1) begin
+        if (visit_free_q && (emit_stream_q == i[5:0])) begin
+          slot_valid_q[i] <= emit_ok_q;
+          slot_pend_q[i]  <= 1'b0;
+        end
+        if (pop_q && (pop_idx_q == i[5:0])) begin
+          slot_valid_q[i] <= 1'b0;
+          slot_pend_q[i]  <= 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (emit_ok) begin
-      slot_key_q[visit_stream] <= emit_seal;
-    end
-    if (pop) begin
-      slot_key_q[pop_idx] <= pop_bound;
+    for (i = 0; i < NS; i = i + 1) begin
+      if (emit_ok_q && (emit_stream_q == i[5:0])) begin
+        slot_key_q[i] <= emit_seal_q;
+      end
+      if (pop_q && (pop_idx_q == i[5:0])) begin
+        slot_key_q[i] <= pop_bound_q;
+      end
     end
   end
 
@@ -73,9 +110,9 @@ module cqf_rel_jobq (
       .ADDR_W(CQF_STREAM_W)
   ) u_jobs (
       .clk        (clk),
-      .ram_wr_en  (emit_ok),
-      .ram_wr_addr(visit_stream),
-      .ram_wr_data(emit_job),
+      .ram_wr_en  (emit_ok_q),
+      .ram_wr_addr(emit_stream_q),
+      .ram_wr_data(emit_job_q),
       .ram_rd_en  (pop),
       .ram_rd_addr(pop_idx),
       .ram_rd_data(job_rd)
@@ -160,8 +197,8 @@ module cqf_rel_jobq (
   wire win_job = node_q[1][NODE_W-2];
   wire [31:0] win_key = node_q[1][CQF_STREAM_W+:32];
   wire win_due = !rel_sum3_neg(queue_now, ~win_key, 32'd0, 1'b1, 1'b1);  // now + 1 - key
-  wire insert_due = emit_ok && rel_sum3_neg(
-      emit_seal, ~queue_now, ~(REL_TREE_LAT + 32'd1), 1'b1, 1'b0
+  wire insert_due = emit_ok_q && rel_sum3_neg(
+      emit_seal_q, ~queue_now, ~(REL_TREE_LAT + 32'd1), 1'b1, 1'b0
   );
   reg [2:0] pop_wait_q;
   reg out_valid_q;
@@ -198,14 +235,18 @@ module cqf_rel_jobq (
   // exactly the symbols sealed by then are released. Each slot counts down to its key.
   reg [6:0] slot_wait_q[0:NS-1];
   reg [NS-1:0] slot_drop_q;
-  wire [31:0] emit_ahead = rel_add_split(emit_seal, ~queue_now, 1'b0);  // seal - now - 1
+  wire [31:0] emit_ahead = rel_add_split(emit_seal_q, ~queue_now, 1'b0);  // seal - now - 1
   wire [6:0] emit_wait = emit_ahead[31] ? 7'd0 : ((|emit_ahead[30:7]) ? 7'h7F : emit_ahead[6:0]);
   reg [NS-1:0] slot_late;  // key still ahead at the fall
   integer f;
 
+  // A slot popped in the cycle before still shows valid, but its job is gone, and a
+  // job being written is not shown yet.
   always @(*) begin
     for (f = 0; f < NS; f = f + 1) begin
-      slot_late[f] = en_fall[f] && slot_valid_q[f] && (slot_wait_q[f] != 7'd0);
+      slot_late[f] = en_fall[f] && ((slot_valid_q[f] && (slot_wait_q[f] != 7'd0)
+          && !(pop_q && (pop_idx_q == f[5:0])))
+          || (emit_ok_q && (emit_stream_q == f[5:0]) && (emit_wait != 7'd0)));
     end
   end
 
@@ -219,17 +260,18 @@ module cqf_rel_jobq (
       end
     end else begin
       for (f = 0; f < NS; f = f + 1) begin
-        if (emit_ok && (visit_stream == f[5:0])) begin
+        if (emit_ok_q && (emit_stream_q == f[5:0])) begin
           slot_wait_q[f] <= emit_wait;
         end else if (slot_wait_q[f] != 7'd0) begin
           slot_wait_q[f] <= slot_wait_q[f] - 7'd1;
         end
       end
-      slot_drop_q <= (slot_drop_q | slot_late) & ~({{(NS - 1) {1'b0}}, pop} << pop_idx);
+      slot_drop_q <= (slot_drop_q | slot_late) & ~({{(NS - 1) {1'b0}}, pop_q} << pop_idx_q);
     end
   end
 
   assign queue_stream_busy = (slot_valid_q & ~slot_drop_q) |
+      ({{(NS - 1) {1'b0}}, emit_ok_q} << emit_stream_q) |
       ({{(NS - 1) {1'b0}}, out_valid_q} << job_rd[REL_JOB_STREAM_LO+:CQF_STREAM_W]);
 
 endmodule
