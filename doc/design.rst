@@ -185,6 +185,9 @@ Ports: ``clk``, ``rst_n``, ``tod_valid``, ``tod_sec[47:0]``,
   high it equals ``cqf_ns2cyc`` of the ToD word last captured with
   ``tod_valid``. A difference from ``time_now + 1`` is a step, except at
   the first alignment after reset.
+- ``time_next`` is a choice of two registers: the captured word, and a
+  copy of ``time_now + 1`` that is kept beside local time and incremented
+  in 16-bit carry-select slices. The step compare uses the same copy.
 - ``time_sym_*`` describe the symbol whose start is the latest start not
   after ``time_now``; ``time_sym_stb[mu]`` is high in the cycle when
   ``time_now`` equals that start. ``time_frame_*`` likewise for frames.
@@ -643,6 +646,10 @@ job slot, so we never hold more than 64 jobs:
   slot. Its root is 7 cycles behind the slots, so a pop, or a job that is
   due at once, holds the next pop for that long. The loader takes one
   job in about six cycles, so this costs nothing in normal operation.
+- The visit's emit and the pop are registered before they reach the 64
+  slots, so each slot compares a registered index and the slot keys are
+  written a cycle after the decision. The root shows a pop's effect just
+  as the hold ends.
 - A popped slot keeps ``seal + 8,192`` as a lower bound until the sweep
   visits it again, because the stream's next symbol is at least one
   symbol length (8,768 cycles or more) later. A bound at the root holds
@@ -654,23 +661,50 @@ the restart is emitted with a seal in the past, and it is sealed after
 any job with a later seal that left the tree before the visit that
 emitted it.
 
-After a forward step the stream keeps its place and seeks from its first
-symbol not yet emitted (the floor). The step's sign decides this, because
-the 16-bit absolute symbol wraps within 1.17 s at 60 kHz. Only the 16
-symbols from the floor on can hold data, because data arrives at most
-``14 * S`` before air time, so the seek emits them as skip jobs, which
-seal and free their contexts. It then leaps once to the published symbol
-and counts the symbols in between as one increment of their number modulo
-2^16, and emits skip jobs from there to the restart symbol. A leap needs
-the published symbol to start after the stream's place, which a 32-bit air
-compare gives for steps below 2^31 cycles, and a forward step of 2^30
-cycles or more always allows it. The seek thus takes at most about 40
-visits (2,560 cycles) at 60 kHz, inside the 4,096-cycle start gap, for any
-step. The missed-symbol accumulator is 32 bits wide so that leaps of every
-stream at once cannot saturate it, and its events are summed a cycle
-ahead of it, which keeps one 32-bit add in each stage. A backward step or an epoch write starts from
-the published symbol, and after a backward step the restart never comes
-before the old place.
+After a step, a stream that was running keeps its place and seeks from its
+first symbol not yet emitted (the floor), whichever the sign of the step.
+The step takes the published symbol of the restart visit as the seek's
+origin. Only the 16 symbols from the floor on can hold data, because data
+arrives at most ``14 * S`` before air time, so the seek emits them as skip
+jobs, which seal and free their contexts. It then leaps once to the origin,
+and emits skip jobs from there to the restart symbol, with whole subframes
+far from the target counted at once. A backward step leaves the floor at or
+after the target, so the seek ends at once, and a step back of 2^30 cycles
+or more ends it without the compare, which could wrap. An epoch write, an
+enable and the first valid timeline start from the published symbol.
+
+The count of a step is limited per stream, so the seek keeps its own count
+in the stream state:
+
+- the symbols counted one by one (skip jobs, whole subframes, and the
+  symbol emitted before the step that the decoder or loader drops, when its
+  release cycle falls after the step's local time);
+- the leap's count, held back until the seek ends and then sent limited to
+  65,535 less the count above.
+
+A leap's count is the difference of two 16-bit absolute symbols, which is
+exact below 2^16 symbols. The leap's 32-bit air difference decides the rest.
+2^16 symbols span at least ``2^16 * L`` cycles, and fewer than 2^16 symbols
+span less than 1.5 times that, because the long cyclic prefix adds 0.1 %.
+So a leap is 2^16 symbols or more if its span is at least 1.5 times
+``2^16 * L``, or at least ``2^16 * L`` with a difference below 2^15. A
+forward step of 3 * 2^30 cycles or more passes over more than 65,535
+symbols at every numerology, and one of 2^30 or more always allows the leap,
+whose 32-bit compare would wrap.
+
+A step that comes while a stream still passes over the symbols of an
+earlier step is kept in the stream state (its target and class) until that
+pass reaches its own target. The earlier step's count is then sent, and the
+later step's pass begins there, with the symbol published at that visit as
+its origin. A third step before then replaces the second, so the two share
+one limit.
+
+The missed-symbol accumulator is 32 bits wide so that the counts of every
+stream at once cannot saturate it, and its events are summed a cycle ahead
+of it, which keeps one 32-bit add in each stage. The late and missed
+accumulators load an increment only into an empty port register, so the
+counter port's ready, which arrives late, only clears that register and
+never reaches the sums.
 
 Skip jobs of streams of different numerologies interleave in the sweep,
 so a passed-over symbol can reach the loader after a seal with a later

@@ -730,18 +730,38 @@ Every enabled downlink stream releases every symbol of its numerology.
 The release cycle of a symbol is its air time minus the stream's
 ``LATENCY``. The stream's first released symbol after it is enabled, or
 after the timeline becomes valid, is the first whose release cycle is at
-least 4,096 cycles later. After a step, each running stream restarts by this
-rule but never before its first unreleased symbol, whatever the size of the
-step. Each symbol in between is discarded like a missed one, with one
-increment of ``REL_MISSED`` per symbol: any data it holds is dropped and its
-blocks freed. Its count and ``IRQ_REL_MISS`` come at the latest on its
-release cycle or 65,536 cycles after the timeline is valid again, whichever
-is later. The symbols passed over are known only once the timeline is valid
-again, and a symbol queued behind a late one is dropped when it reaches the
-port, so the count can trail a release cycle that falls soon after the
-step, and a forward step jumps over the release cycles of most of them. A
-step that passes over more than 65,535 symbols of one stream (about 1.17 s
-at 60 kHz) leaves that stream's increment undefined.
+least 4,096 cycles later.
+
+After a step, each running stream restarts by this rule, but never before
+its first unreleased symbol, whatever the size of the step. The symbols
+from its first unreleased symbol up to the restart symbol are passed over.
+They are discarded like missed ones: any data they hold is dropped and
+their blocks are freed. The step adds one to ``REL_MISSED`` per symbol it
+passes over, but at most 65,535 per stream, so a step that passes over more
+symbols of a stream adds exactly 65,535 for it. A stream is running if its
+first release cycle after it was enabled, or after the timeline last became
+valid, is not after local time at the step, or if a step has restarted it
+since. Symbols whose release cycles are not after local time at the step
+count as released. A backward step passes over only the symbols whose
+release cycles fall less than 4,096 cycles after the timeline is valid
+again, which only a step back of a few thousand cycles leaves. Otherwise the
+stream waits for its first unreleased symbol on the new timeline, however
+far ahead that is.
+
+The count of a step and ``IRQ_REL_MISS`` come at the latest on the release
+cycle of the last symbol counted or 65,536 cycles after the timeline is
+valid again, whichever is later. The symbols passed over are known only
+once the timeline is valid again, and a symbol queued behind a late one is
+dropped when it reaches the port, so the count can trail a release cycle
+that falls soon after the step.
+
+A second step that comes before the count of the first is complete does
+not cancel it. Every symbol passed over by either step is counted once,
+each step's count is limited to 65,535 per stream on its own, and the bound
+above runs from the last step, 65,536 cycles after the timeline is valid
+again after it. The symbols passed over by the first step do not count as
+unreleased at the second.
+
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
 count.

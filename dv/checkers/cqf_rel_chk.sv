@@ -285,30 +285,48 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .head_data       (u_dec.out_data)
 );
 
-// A leap of the restart seek only moves a stream forward.
+// A leap of the restart seek only moves a stream forward, and a step counts at most
+// 65,535 symbols of a stream.
 module cqf_rel_sched_chk (
     input logic        clk,
     input logic        rst_n,
     input logic [ 3:0] action,
-    input logic        v2_pub_ahead_q,
-    input logic        step_far_q
+    input logic        dest_ahead,
+    input logic        dest_early,
+    input logic        step_far,
+    input logic        pass,
+    input logic [15:0] count,
+    input logic [15:0] found_count
 );
 
+  localparam logic [3:0] ActFound = 4'd3;
   localparam logic [3:0] ActLeap = 4'd8;
 
   a_leap_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-      action == ActLeap |-> v2_pub_ahead_q || step_far_q);
+      action == ActLeap |-> (dest_ahead || step_far) && dest_early);
+
+  a_step_count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActFound && pass |-> {1'b0, count} + {1'b0, found_count} <= 17'd65535);
 
   c_leap :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActLeap);
 
+  c_step_count_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      action == ActFound && pass && {1'b0, count} + {1'b0, found_count} == 17'd65535);
+
 endmodule
 
 bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .action        (action),
-    .v2_pub_ahead_q(v2_pub_ahead_q),
-    .step_far_q    (step_far_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .action     (action),
+    .dest_ahead (v2_dest_ahead_q),
+    .dest_early (v2_dest_early_q),
+    .step_far   (st_far),
+    .pass       (st_pass),
+    .count      (st2_count),
+    .found_count(v2_found_count_q)
 );

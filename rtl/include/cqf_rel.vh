@@ -9,7 +9,8 @@ localparam [31:0]  REL_PEND_GAP_CYC = 32'd8192;    // below the shortest symbol
 localparam [5:0]   REL_MU_INVALID   = 6'd3;
 localparam [15:0]  REL_FLUSH_SYMS   = 16'd16;      // symbols past a restart floor that may hold data
 localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the restart, over a symbol
-localparam integer REL_FAR_STEP_BIT = 30;          // a forward step from 2^30 cycles on is far
+localparam integer REL_FAR_STEP_BIT = 30;          // a step of 2^30 cycles or more either way is far
+localparam [15:0]  REL_STEP_MISS_MAX = 16'd65535;  // symbols a step counts per stream at most
 
 // STREAM STATE, LSB first
 localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]
@@ -20,12 +21,26 @@ localparam integer REL_ST_POS_LO    = 20;          // [25:20]
 localparam integer REL_ST_AIR_LO    = 26;          // [57:26]
 localparam integer REL_ST_SLOTABS_LO = 58;         // [73:58]
 localparam integer REL_ST_ABS_LO    = 74;          // [89:74]
+localparam integer REL_ST_POSITION_W = 90;         // [89:0] the fields above
 localparam integer REL_ST_TARGET_LO = 90;          // [121:90] earliest air time while seeking
-localparam integer REL_ST_FLOOR_LO  = 122;         // [137:122] first symbol not yet released
-localparam integer REL_ST_FLOOR_EN  = 138;
+localparam integer REL_ST_FLOOR_LO  = 122;         // [137:122] first symbol of the step's pass, or leap end
+localparam integer REL_ST_PASS      = 138;         // the seek passes over the symbols of a step
 localparam integer REL_ST_SEEK      = 139;
-localparam integer REL_ST_LEAPT     = 140;         // the seek has leapt to the published symbol
-localparam integer REL_ST_W         = 141;
+localparam integer REL_ST_LEAPT     = 140;         // the seek has leapt to its origin
+localparam integer REL_ST_ORIGIN_LO = 141;         // [230:141] published symbol at the restart
+localparam integer REL_ST_ORIGIN_OK = 231;         // else the seek leaps to the published symbol
+localparam integer REL_ST_COUNT_LO  = 232;         // [247:232] symbols of the step counted one by one
+localparam integer REL_ST_LEAP_LO   = 248;         // [264:248] leap count, 2^16 for 65,536 or more
+localparam integer REL_ST_FAR       = 265;         // the step is forward by 2^30 cycles or more
+localparam integer REL_ST_HUGE      = 266;         // the step is forward by 3 * 2^30 cycles or more
+localparam integer REL_ST_BACK      = 267;         // the step is backward by 2^30 cycles or more
+localparam integer REL_ST_NEXT      = 268;         // a later step waits for this one's pass to end
+localparam integer REL_ST_NEXT_TARGET_LO = 269;    // [300:269]
+localparam integer REL_ST_NEXT_FLAGS_LO = 301;     // [303:301] FAR, HUGE and BACK of the later step
+localparam integer REL_ST_RUN       = 304;         // a symbol was released since the start
+localparam integer REL_ST_STEPPED   = 305;         // restarted by a step since the start
+localparam integer REL_ST_LAST_REL  = 306;         // the symbol before the position was released
+localparam integer REL_ST_W         = 307;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]

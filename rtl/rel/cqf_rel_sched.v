@@ -15,8 +15,9 @@ module cqf_rel_sched (
     input  wire [  11:0] time_sym_symbol,
     input  wire [  23:0] time_sym_frame,
     input  wire          time_step_stb,
-    input  wire          step_back,          // the step size is negative
-    input  wire          step_far,           // the step is forward by 2^30 cycles or more
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  63:0] step_size,          // only its sign and size class are used
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire          job_valid,
     input  wire          job_ready,
     output wire [  91:0] job_data,
@@ -38,30 +39,44 @@ module cqf_rel_sched (
   localparam integer TargetHighW = WordW - TargetLowW;
 
   // EDGES THAT RESTART A TIMELINE
-  reg     [         NS-1:0] en_q;
-  reg                       time_valid_q;
-  reg     [         NS-1:0] pend_q;
-  reg     [REL_STAMP_W-1:0] stamp_q                                               [0:NS-1];
-  reg     [         NS-1:0] active_q;
-  reg                       step_seen_q;  // a step while the timeline was invalid
-  reg                       after_step_q;  // the last restart follows a step
-  reg                       step_back_q;  // the last step was backward
-  reg                       step_far_q;  // the last step was far forward
+  reg [NS-1:0] en_q;
+  reg time_valid_q;
+  reg [NS-1:0] pend_q;
+  reg [REL_STAMP_W-1:0] stamp_q[0:NS-1];
+  reg [NS-1:0] active_q;
+  reg [NS-1:0] pend_fresh_q;  // the restart follows an enable
+  reg step_seen_q;  // a step while the timeline was invalid
+  reg after_step_q;  // the last restart follows a step
+  reg step_far_q;  // the last step was far forward
+  reg step_huge_q;  // the last step was very far forward
+  reg step_back_q;  // the last step was far backward
+  reg [31:0] valid_last_q;  // local time of the last valid cycle
+  reg [31:0] step_low_q;  // symbols up to here count as released at a step
 
-  reg     [            5:0] scan_q;
-  wire    [         NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
-  wire                      valid_rise = time_valid && !time_valid_q;
-  integer                   s;
+  // Step classes: forward by 2^30 cycles or more, forward by 3 * 2^30 or more, and
+  // backward by 2^30 or more.
+  wire step_fwd_far = !step_size[63] && (|step_size[62:REL_FAR_STEP_BIT]);
+  wire step_fwd_huge = !step_size[63] && ((|step_size[62:32]) || (&step_size[31:30]));
+  wire step_back_far = step_size[63] && !(&step_size[62:REL_FAR_STEP_BIT]);
+
+  reg [5:0] scan_q;
+  wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
+  wire valid_rise = time_valid && !time_valid_q;
+  integer s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       en_q         <= {NS{1'b0}};
       time_valid_q <= 1'b0;
       pend_q       <= {NS{1'b0}};
+      pend_fresh_q <= {NS{1'b0}};
       step_seen_q  <= 1'b0;
       after_step_q <= 1'b0;
-      step_back_q  <= 1'b0;
       step_far_q   <= 1'b0;
+      step_huge_q  <= 1'b0;
+      step_back_q  <= 1'b0;
+      valid_last_q <= 32'd0;
+      step_low_q   <= 32'd0;
       for (s = 0; s < NS; s = s + 1) begin
         stamp_q[s] <= {REL_STAMP_W{1'b0}};
       end
@@ -75,14 +90,25 @@ module cqf_rel_sched (
         step_seen_q <= 1'b1;
       end
       if (time_step_stb) begin
-        step_back_q <= step_back;
-        step_far_q  <= step_far && !step_back;
+        step_far_q  <= step_fwd_far;
+        step_huge_q <= step_fwd_huge;
+        step_back_q <= step_back_far;
+      end
+      if (time_valid) begin
+        valid_last_q <= sched_now;
+      end
+      if (time_valid_q && !time_valid) begin
+        step_low_q <= valid_last_q;
       end
       pend_q[scan_q] <= 1'b0;
+      pend_fresh_q[scan_q] <= 1'b0;
       for (s = 0; s < NS; s = s + 1) begin
         if (en_rise[s] || valid_rise) begin
           pend_q[s]  <= 1'b1;
           stamp_q[s] <= sched_now[REL_STAMP_W-1:0];
+        end
+        if (en_rise[s]) begin
+          pend_fresh_q[s] <= 1'b1;
         end
       end
     end
@@ -141,6 +167,7 @@ module cqf_rel_sched (
   reg [            5:0] v0_stream_q;
   reg                   v0_en_q;
   reg                   v0_pend_q;
+  reg                   v0_fresh_q;
   reg                   v0_active_q;
   reg                   v0_tvalid_q;
   reg [           31:0] v0_now_q;
@@ -163,6 +190,7 @@ module cqf_rel_sched (
       v0_stream_q <= 6'd0;
       v0_en_q     <= 1'b0;
       v0_pend_q   <= 1'b0;
+      v0_fresh_q  <= 1'b0;
       v0_active_q <= 1'b0;
       v0_tvalid_q <= 1'b0;
     end else begin
@@ -171,6 +199,7 @@ module cqf_rel_sched (
       v0_stream_q <= scan_q;
       v0_en_q     <= cfg_stream_dl_en[scan_q] && (scan_mu != REL_MU_INVALID[1:0]);
       v0_pend_q   <= pend_q[scan_q];
+      v0_fresh_q  <= pend_fresh_q[scan_q];
       v0_active_q <= active_q[scan_q];
       v0_tvalid_q <= time_valid;
     end
@@ -217,6 +246,7 @@ module cqf_rel_sched (
   reg [            5:0] v1_stream_q;
   reg                   v1_en_q;
   reg                   v1_pend_q;
+  reg                   v1_fresh_q;
   reg                   v1_active_q;
   reg                   v1_tvalid_q;
   reg [           31:0] v1_bias_q;  // now + LEAD + latency
@@ -243,6 +273,7 @@ module cqf_rel_sched (
       v1_stream_q <= 6'd0;
       v1_en_q     <= 1'b0;
       v1_pend_q   <= 1'b0;
+      v1_fresh_q  <= 1'b0;
       v1_active_q <= 1'b0;
       v1_tvalid_q <= 1'b0;
     end else begin
@@ -250,6 +281,7 @@ module cqf_rel_sched (
       v1_stream_q <= v0_stream_q;
       v1_en_q     <= v0_en_q;
       v1_pend_q   <= v0_pend_q;
+      v1_fresh_q  <= v0_fresh_q;
       v1_active_q <= v0_active_q;
       v1_tvalid_q <= v0_tvalid_q;
     end
@@ -276,46 +308,81 @@ module cqf_rel_sched (
   end
 
   // VISIT, STAGE 1 ARITHMETIC
-  wire [         1:0] v1_mu = v1_stream_q[1:0];
-  wire [        31:0] st_air = v1_st_q[REL_ST_AIR_LO+:32];
-  wire [        15:0] st_abs = v1_st_q[REL_ST_ABS_LO+:16];
-  wire [         5:0] st_pos = v1_st_q[REL_ST_POS_LO+:6];
-  wire [        31:0] st_target = v1_st_q[REL_ST_TARGET_LO+:32];
-  wire [        15:0] st_floor = v1_st_q[REL_ST_FLOOR_LO+:16];
-  wire [         5:0] half_pos = 6'd7 << v1_mu;
-  wire                st_long = (st_pos == 6'd0) || (st_pos == half_pos);
-  wire [        31:0] sym_len = rel_sym_len(v1_mu, st_long);
-  wire [        15:0] sym_per_subframe = 16'd14 << v1_mu;
+  wire [1:0] v1_mu = v1_stream_q[1:0];
+  wire [31:0] st_air = v1_st_q[REL_ST_AIR_LO+:32];
+  wire [15:0] st_abs = v1_st_q[REL_ST_ABS_LO+:16];
+  wire [5:0] st_pos = v1_st_q[REL_ST_POS_LO+:6];
+  wire [31:0] st_target = v1_st_q[REL_ST_TARGET_LO+:32];
+  wire [15:0] st_floor = v1_st_q[REL_ST_FLOOR_LO+:16];
+  wire [15:0] st_count = v1_st_q[REL_ST_COUNT_LO+:16];
+  wire [16:0] st_leap = v1_st_q[REL_ST_LEAP_LO+:17];
+  wire [5:0] half_pos = 6'd7 << v1_mu;
+  wire [5:0] v1_last_pos = (6'd14 << v1_mu) - 6'd1;
+  wire st_long = (st_pos == 6'd0) || (st_pos == half_pos);
+  wire [31:0] sym_len = rel_sym_len(v1_mu, st_long);
+  wire [5:0] prev_pos = (st_pos == 6'd0) ? v1_last_pos : st_pos - 6'd1;
+  wire prev_long = (prev_pos == 6'd0) || (prev_pos == half_pos);
+  wire [31:0] prev_len = rel_sym_len(v1_mu, prev_long);
 
-  reg                 v2_valid_q;
-  reg  [         5:0] v2_stream_q;
-  reg                 v2_en_q;
-  reg                 v2_pend_q;
-  reg                 v2_active_q;
-  reg                 v2_tvalid_q;
-  reg  [REL_ST_W-1:0] v2_st_q;
-  reg                 v2_long_q;
-  reg  [        31:0] v2_air_step_q;
-  reg  [        31:0] v2_air_jump_q;
-  reg  [        31:0] v2_release_q;
-  reg  [        31:0] v2_seal_q;
-  reg                 v2_seal_due_q;
-  reg                 v2_target_met_q;
-  reg                 v2_target_jump_ok_q;
-  reg  [        15:0] v2_floor_diff_q;
-  reg                 v2_pub_ahead_q;  // published symbol starts after the stream's position
-  reg                 v2_floor_jump_behind_q;
-  reg  [        31:0] v2_target_q;
-  reg  [        15:0] v2_c_abs_q;
-  reg  [        15:0] v2_c_slotabs_q;
-  reg  [        31:0] v2_c_air_q;
-  reg  [         5:0] v2_c_pos_q;
-  reg  [         3:0] v2_c_subframe_q;
-  reg  [         3:0] v2_c_slot_q;
-  reg  [         3:0] v2_c_symbol_q;
-  reg  [         7:0] v2_c_frame_q;
+  // The leap ends at the published symbol taken at the restart, or at the one
+  // published now when a later step is served.
+  wire [REL_ST_POSITION_W-1:0] pub_position = {
+    v1_c_abs_q,
+    v1_c_aslot_q,
+    v1_c_air_q,
+    v1_c_pos_q,
+    v1_c_frame_q,
+    v1_c_subframe_q,
+    v1_c_slot_q,
+    v1_c_symbol_q
+  };
+  wire [REL_ST_POSITION_W-1:0] dest = v1_st_q[REL_ST_ORIGIN_OK] ?
+      v1_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] : pub_position;
+  wire [31:0] dest_air = dest[REL_ST_AIR_LO+:32];
+  wire [15:0] dest_abs = dest[REL_ST_ABS_LO+:16];
 
-  wire [        31:0] seal_diff = rel_add_split(st_air, ~v1_bias_q, 1'b1);
+  // What a pass holds back for the end of the seek: the leap, limited so that the
+  // step counts at most 65,535 symbols of the stream with those counted one by one.
+  wire [15:0] count_room = ~st_count;
+  wire [15:0] found_count = (st_leap[16] || (st_leap[15:0] > count_room)) ? count_room : st_leap[15:0];
+
+  reg v2_valid_q;
+  reg [5:0] v2_stream_q;
+  reg v2_en_q;
+  reg v2_pend_q;
+  reg v2_fresh_q;
+  reg v2_active_q;
+  reg v2_tvalid_q;
+  reg [REL_ST_W-1:0] v2_st_q;
+  reg v2_long_q;
+  reg [31:0] v2_air_step_q;
+  reg [31:0] v2_air_jump_q;
+  reg [31:0] v2_release_q;
+  reg [31:0] v2_seal_q;
+  reg v2_seal_due_q;
+  reg v2_target_met_q;
+  reg v2_target_jump_ok_q;
+  reg [15:0] v2_floor_diff_q;
+  reg [31:0] v2_target_q;
+  reg [19:0] v2_latency_q;
+  reg [31:0] v2_prev_air_q;  // air time of the symbol before the position
+  reg v2_started_q;  // the stream's start gap ended before the step
+  reg [REL_ST_POSITION_W-1:0] v2_dest_q;
+  reg v2_dest_ahead_q;  // the leap end starts after the position
+  reg v2_dest_early_q;  // the leap end starts before the target
+  reg [15:0] v2_leap_syms_q;  // symbols leapt over, modulo 2^16
+  reg [31:0] v2_leap_cyc_q;  // cycles leapt over, modulo 2^32
+  reg [15:0] v2_found_count_q;
+  reg [15:0] v2_c_abs_q;
+  reg [15:0] v2_c_slotabs_q;
+  reg [31:0] v2_c_air_q;
+  reg [5:0] v2_c_pos_q;
+  reg [3:0] v2_c_subframe_q;
+  reg [3:0] v2_c_slot_q;
+  reg [3:0] v2_c_symbol_q;
+  reg [7:0] v2_c_frame_q;
+
+  wire [31:0] seal_diff = rel_add_split(st_air, ~v1_bias_q, 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,6 +396,7 @@ module cqf_rel_sched (
     v2_stream_q <= v1_stream_q;
     v2_en_q <= v1_en_q;
     v2_pend_q <= v1_pend_q;
+    v2_fresh_q <= v1_fresh_q;
     v2_active_q <= v1_active_q;
     v2_tvalid_q <= v1_tvalid_q;
     v2_st_q <= v1_st_q;
@@ -341,12 +409,20 @@ module cqf_rel_sched (
     v2_target_met_q <= !rel_diff_neg(st_air, st_target);
     v2_target_jump_ok_q <= rel_sum3_neg(st_air, CQF_SUBFRAME_CYC, ~st_target, 1'b0, 1'b1);
     v2_floor_diff_q <= st_abs - st_floor;
-    v2_pub_ahead_q <= !rel_diff_neg(v1_c_air_q, st_air) && (v1_c_air_q != st_air);
-    v2_floor_jump_behind_q <= $signed(st_abs + sym_per_subframe - st_floor) < 0;
     v2_target_q <= {
       v1_target_high_q + {{(TargetHighW - 2) {v1_target_carry_q[1]}}, v1_target_carry_q},
       v1_target_low_q
     };
+    v2_latency_q <= v1_latency_q;
+    v2_prev_air_q <= rel_add_split(st_air, ~prev_len, 1'b1);
+    // step_low - (target - latency) >= 0
+    v2_started_q <= !rel_sum3_neg(step_low_q, ~st_target, {12'd0, v1_latency_q}, 1'b1, 1'b0);
+    v2_dest_q <= dest;
+    v2_dest_ahead_q <= !rel_diff_neg(dest_air, st_air) && (dest_air != st_air);
+    v2_dest_early_q <= rel_diff_neg(dest_air, st_target);
+    v2_leap_syms_q <= dest_abs - st_abs;
+    v2_leap_cyc_q <= rel_add_split(dest_air, ~st_air, 1'b1);
+    v2_found_count_q <= found_count;
     v2_c_abs_q <= v1_c_abs_q;
     v2_c_slotabs_q <= v1_c_aslot_q;
     v2_c_air_q <= v1_c_air_q;
@@ -366,36 +442,57 @@ module cqf_rel_sched (
   wire [5:0] st2_pos = v2_st_q[REL_ST_POS_LO+:6];
   wire [15:0] st_slotabs = v2_st_q[REL_ST_SLOTABS_LO+:16];
   wire [15:0] st2_abs = v2_st_q[REL_ST_ABS_LO+:16];
-  wire st_floor_en = v2_st_q[REL_ST_FLOOR_EN];
+  wire [15:0] st2_count = v2_st_q[REL_ST_COUNT_LO+:16];
+  wire st_pass = v2_st_q[REL_ST_PASS];
   wire st_seek = v2_st_q[REL_ST_SEEK];
   wire st_leapt = v2_st_q[REL_ST_LEAPT];
+  wire st_far = v2_st_q[REL_ST_FAR];
+  wire st_huge = v2_st_q[REL_ST_HUGE];
+  wire st_back = v2_st_q[REL_ST_BACK];
+  wire st_next_step = v2_st_q[REL_ST_NEXT];
   wire [5:0] last_pos = (6'd14 << v2_mu) - 6'd1;
   wire pos_wrap = (st2_pos == last_pos);
   wire last_symbol = (st_symbol == 4'd13);
   wire last_subframe = (st_subframe == 4'd9);
   wire [3:0] next_subframe = last_subframe ? 4'd0 : st_subframe + 4'd1;
   wire [7:0] next_frame = last_subframe ? st_frame + 8'd1 : st_frame;
+  wire [15:0] subframe_syms = 16'd14 << v2_mu;
 
-  wire floor_ahead = st_floor_en && v2_floor_diff_q[15];
-  wire floor_jump_ahead = st_floor_en && v2_floor_jump_behind_q;
-  wire seek_done = v2_target_met_q && !floor_ahead;
-  wire seek_jump = v2_target_jump_ok_q || floor_jump_ahead;
+  // A restart after a step keeps the place of a stream that was running, which the
+  // start rule of an enable or of the first valid timeline does not. A stream still
+  // passing over the symbols of an earlier step takes the new step after that pass.
+  wire after_step = after_step_q && !v2_fresh_q;
+  wire stepping = st_seek && st_pass;
+  wire running = v2_active_q && !(st_seek && !st_pass)
+      && (v2_st_q[REL_ST_RUN] || v2_st_q[REL_ST_STEPPED] || v2_started_q);
+  wire keep_place = after_step && running;
 
-  // Past the floor of a running stream every symbol is passed over. The first ones and
-  // those near the target can hold data, so they are sealed and freed. The rest are
-  // counted a subframe at a time.
-  wire past_floor = st_floor_en && !v2_floor_diff_q[15];
+  // The symbol before the position was released and its release cycle falls after
+  // the step's local time, so it is dropped behind the scheduler and counted there,
+  // unless it still comes after the restart.
+  wire prev_after_low = !rel_sum3_neg(
+      v2_prev_air_q, ~{12'd0, v2_latency_q}, ~step_low_q, 1'b1, 1'b0
+  );
+  wire prev_before_cut = step_far_q || rel_diff_neg(v2_prev_air_q, v2_target_q);
+  wire prev_counted = v2_st_q[REL_ST_LAST_REL] && !step_back_q && prev_after_low && prev_before_cut;
+
+  // Past the first symbols of a pass, which can hold data and are sealed and freed
+  // one by one, the seek leaps once to its origin and holds the count of the leap
+  // until it ends. Whole subframes far from the target are counted at once.
   wire near_floor = (v2_floor_diff_q < REL_FLUSH_SYMS);
-  wire pass_skip = past_floor && (near_floor || !v2_target_jump_ok_q);
-  wire will_floor = v2_active_q && (!st_seek || st_floor_en);
-  // An epoch write renumbers the symbols, so only a forward step keeps the old place.
-  // The step's sign decides, because the absolute symbol wraps within a second or two.
-  wire keep_place = will_floor && after_step_q && !step_back_q;
-  // Past the symbols that can hold data, a forward step leaps once to the published
-  // symbol and counts everything in between at once, so any step restarts in time.
-  wire        leap = past_floor && !near_floor && !st_leapt && after_step_q
-                  && (v2_pub_ahead_q || step_far_q);
-  wire [15:0] leap_count = v2_c_abs_q - st2_abs;
+  wire seek_done = v2_target_met_q || (st_pass && st_back);
+  wire leap = st_pass && !near_floor && !st_leapt && (v2_dest_ahead_q || st_far) && v2_dest_early_q;
+  wire pass_skip = st_pass && (near_floor || !v2_target_jump_ok_q);
+
+  // The leap count is exact below 2^16 symbols. A leap of 2^16 symbols or more spans
+  // at least 2^16 symbol lengths, and one of fewer spans less than 1.5 times that,
+  // so the cycles leapt over tell which it is.
+  wire [31:0] leap_span = {CQF_SYM_CYC_MU0[15:0] >> v2_mu, 16'd0};
+  wire [31:0] leap_span_half = {1'b0, leap_span[31:1]};
+  wire leap_over_span = (v2_leap_cyc_q >= leap_span);
+  wire leap_over_wrap = ({1'b0, v2_leap_cyc_q} >= ({1'b0, leap_span} + {1'b0, leap_span_half}));
+  wire leap_full = st_huge || leap_over_wrap || (leap_over_span && !v2_leap_syms_q[15]);
+  wire [16:0] leap_count = leap_full ? 17'h10000 : {1'b0, v2_leap_syms_q};
 
   localparam [3:0] ACT_NONE = 4'd0;
   localparam [3:0] ACT_OFF = 4'd1;
@@ -426,7 +523,7 @@ module cqf_rel_sched (
           action = ACT_LEAP;
         end else if (pass_skip) begin
           action = ACT_SKIP;
-        end else if (seek_jump) begin
+        end else if (v2_target_jump_ok_q) begin
           action = ACT_JUMP;
         end else begin
           action = ACT_STEP;
@@ -443,55 +540,85 @@ module cqf_rel_sched (
     st_next = v2_st_q;
     case (action)
       ACT_START: begin
-        // A running stream that the published symbol has not fallen behind keeps its
-        // place, so the symbols it passes over can still be sealed.
-        if (!keep_place) begin
-          st_next[REL_ST_SYMBOL_LO+:4]   = v2_c_symbol_q;
-          st_next[REL_ST_SLOT_LO+:4]     = v2_c_slot_q;
-          st_next[REL_ST_SUBF_LO+:4]     = v2_c_subframe_q;
-          st_next[REL_ST_FRAME_LO+:8]    = v2_c_frame_q;
-          st_next[REL_ST_POS_LO+:6]      = v2_c_pos_q;
-          st_next[REL_ST_AIR_LO+:32]     = v2_c_air_q;
-          st_next[REL_ST_SLOTABS_LO+:16] = v2_c_slotabs_q;
-          st_next[REL_ST_ABS_LO+:16]     = v2_c_abs_q;
-        end
-        st_next[REL_ST_TARGET_LO+:32] = v2_target_q;
-        st_next[REL_ST_SEEK]          = 1'b1;
-        st_next[REL_ST_LEAPT]         = 1'b0;
-        // A stream that was running keeps its first unreleased symbol as a floor.
-        if (st_seek) begin
-          st_next[REL_ST_FLOOR_EN] = st_floor_en && v2_active_q;
-          if (past_floor) begin
-            st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
-          end
+        if (keep_place && stepping) begin
+          st_next[REL_ST_NEXT]               = 1'b1;
+          st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
+          st_next[REL_ST_NEXT_FLAGS_LO+:3]   = {step_back_q, step_huge_q, step_far_q};
         end else begin
+          if (!keep_place) begin
+            st_next[REL_ST_POSITION_W-1:0] = {
+              v2_c_abs_q,
+              v2_c_slotabs_q,
+              v2_c_air_q,
+              v2_c_pos_q,
+              v2_c_frame_q,
+              v2_c_subframe_q,
+              v2_c_slot_q,
+              v2_c_symbol_q
+            };
+            st_next[REL_ST_RUN] = 1'b0;
+          end
+          st_next[REL_ST_TARGET_LO+:32] = v2_target_q;
+          st_next[REL_ST_SEEK] = 1'b1;
+          st_next[REL_ST_PASS] = keep_place;
+          st_next[REL_ST_LEAPT] = 1'b0;
           st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
-          st_next[REL_ST_FLOOR_EN]     = v2_active_q;
+          st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = {
+            v2_c_abs_q,
+            v2_c_slotabs_q,
+            v2_c_air_q,
+            v2_c_pos_q,
+            v2_c_frame_q,
+            v2_c_subframe_q,
+            v2_c_slot_q,
+            v2_c_symbol_q
+          };
+          st_next[REL_ST_ORIGIN_OK] = 1'b1;
+          st_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted};
+          st_next[REL_ST_LEAP_LO+:17] = 17'd0;
+          st_next[REL_ST_FAR] = step_far_q;
+          st_next[REL_ST_HUGE] = step_huge_q;
+          st_next[REL_ST_BACK] = step_back_q;
+          st_next[REL_ST_NEXT] = 1'b0;
+          st_next[REL_ST_STEPPED] = keep_place;
+          // A released symbol still waiting behind the scheduler may be counted at a
+          // later step, unless this one counts it.
+          st_next[REL_ST_LAST_REL] = keep_place && prev_after_low && !prev_counted
+              && v2_st_q[REL_ST_LAST_REL];
         end
       end
+      // At the end of a pass a later step takes over from the same place, with no
+      // origin of its own.
       ACT_FOUND: begin
-        st_next[REL_ST_SEEK]     = 1'b0;
-        st_next[REL_ST_FLOOR_EN] = 1'b0;
+        st_next[REL_ST_LEAP_LO+:17] = 17'd0;
+        if (st_pass && st_next_step) begin
+          st_next[REL_ST_TARGET_LO+:32] = v2_st_q[REL_ST_NEXT_TARGET_LO+:32];
+          {st_next[REL_ST_BACK], st_next[REL_ST_HUGE], st_next[REL_ST_FAR]} =
+              v2_st_q[REL_ST_NEXT_FLAGS_LO+:3];
+          st_next[REL_ST_NEXT] = 1'b0;
+          st_next[REL_ST_LEAPT] = 1'b0;
+          st_next[REL_ST_ORIGIN_OK] = 1'b0;
+          st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
+          st_next[REL_ST_COUNT_LO+:16] = 16'd0;
+        end else begin
+          st_next[REL_ST_SEEK] = 1'b0;
+          st_next[REL_ST_PASS] = 1'b0;
+        end
       end
-      // The published symbol becomes the floor, so it and those after it are sealed.
+      // The leap end becomes the floor, so it and the symbols after it are sealed.
       ACT_LEAP: begin
-        st_next[REL_ST_SYMBOL_LO+:4]   = v2_c_symbol_q;
-        st_next[REL_ST_SLOT_LO+:4]     = v2_c_slot_q;
-        st_next[REL_ST_SUBF_LO+:4]     = v2_c_subframe_q;
-        st_next[REL_ST_FRAME_LO+:8]    = v2_c_frame_q;
-        st_next[REL_ST_POS_LO+:6]      = v2_c_pos_q;
-        st_next[REL_ST_AIR_LO+:32]     = v2_c_air_q;
-        st_next[REL_ST_SLOTABS_LO+:16] = v2_c_slotabs_q;
-        st_next[REL_ST_ABS_LO+:16]     = v2_c_abs_q;
-        st_next[REL_ST_FLOOR_LO+:16]   = v2_c_abs_q;
+        st_next[REL_ST_POSITION_W-1:0] = v2_dest_q;
+        st_next[REL_ST_FLOOR_LO+:16]   = v2_dest_q[REL_ST_ABS_LO+:16];
         st_next[REL_ST_LEAPT]          = 1'b1;
+        st_next[REL_ST_LEAP_LO+:17]    = leap_count;
       end
       ACT_JUMP: begin
         st_next[REL_ST_AIR_LO+:32]     = v2_air_jump_q;
-        st_next[REL_ST_ABS_LO+:16]     = st2_abs + (16'd14 << v2_mu);
+        st_next[REL_ST_ABS_LO+:16]     = st2_abs + subframe_syms;
         st_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + (16'd1 << v2_mu);
         st_next[REL_ST_SUBF_LO+:4]     = next_subframe;
         st_next[REL_ST_FRAME_LO+:8]    = next_frame;
+        st_next[REL_ST_COUNT_LO+:16]   = st2_count + (st_pass ? subframe_syms : 16'd0);
       end
       ACT_STEP, ACT_RELEASE, ACT_SKIP: begin
         st_next[REL_ST_AIR_LO+:32] = v2_air_step_q;
@@ -505,6 +632,11 @@ module cqf_rel_sched (
         if (pos_wrap) begin
           st_next[REL_ST_SUBF_LO+:4]  = next_subframe;
           st_next[REL_ST_FRAME_LO+:8] = next_frame;
+        end
+        st_next[REL_ST_RUN]      = v2_st_q[REL_ST_RUN] || (action == ACT_RELEASE);
+        st_next[REL_ST_LAST_REL] = (action == ACT_RELEASE);
+        if (action == ACT_SKIP) begin
+          st_next[REL_ST_COUNT_LO+:16] = st2_count + 16'd1;
         end
       end
       default: ;
@@ -545,13 +677,13 @@ module cqf_rel_sched (
       if (action == ACT_START) begin
         active_q[v2_stream_q] <= 1'b1;
       end
-      if (action == ACT_JUMP && past_floor) begin
+      if (action == ACT_JUMP && st_pass) begin
         skip_valid <= 1'b1;
-        skip_count <= 16'd14 << v2_mu;
+        skip_count <= subframe_syms;
       end
-      if (action == ACT_LEAP) begin
-        skip_valid <= (leap_count != 16'd0);
-        skip_count <= leap_count;
+      if (action == ACT_FOUND && st_pass) begin
+        skip_valid <= (v2_found_count_q != 16'd0);
+        skip_count <= v2_found_count_q;
       end
     end
   end
