@@ -4,6 +4,7 @@ module tb_rel;
   localparam longint unsigned SUBFRAME = 491520;
   localparam int LEAD = 512;
   localparam int START_GAP = 4096;
+  localparam longint STEP_LONG = 64'd737280000;  // 1.5 s
   localparam int SYM_MU0 = 35072;
   localparam int LONG_CP = 256;
   localparam int REL_LATE_ID = 11'h600 + 20;
@@ -324,6 +325,10 @@ module tb_rel;
     end
   end
 
+  function automatic longint unsigned next_release(int s);
+    return epoch + st_sfc[s] * SUBFRAME + sym_offset(s % 4, st_n[s]) - st_lat[s];
+  endfunction
+
   function automatic void list_next(int s);
     sym_t e;
     int mu = s % 4;
@@ -343,6 +348,7 @@ module tb_rel;
     e.frees = 0;
     e.resolved = 0;
     e.passed = (e.rel_cycle > pass_lo) && (e.rel_cycle < pass_hi);
+    if (e.passed) step_count[s]++;
     if (e.passed && test_name == "step_sealed") miss_due.push_back(count_due(e.rel_cycle));
     // after a forward step the list catches up with symbols that are all passed over
     if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle && !e.passed)
@@ -633,6 +639,22 @@ module tb_rel;
   int                      ev_missed = 0;
   int                      irq_missed = 0;
   int                      queued_passed = 0;  // sealed before a step passed them over
+  int                      step_count[64];  // symbols the last step passed over, per stream
+  int                      step_limited = 0;  // steps that passed over more than the limit
+  localparam int STEP_MISS_MAX = 65535;  // a step counts at most this many per stream
+
+  // A step counts each stream's symbols it passed over up to the limit, so the rest are
+  // taken off the expected totals when the next step comes or the test ends.
+  function automatic void close_step_counts();
+    for (int s = 0; s < 64; s++) begin
+      if (step_count[s] > STEP_MISS_MAX) begin
+        exp_missed -= step_count[s] - STEP_MISS_MAX;
+        exp_passed -= step_count[s] - STEP_MISS_MAX;
+        step_limited++;
+      end
+      step_count[s] = 0;
+    end
+  endfunction
   bit                      miss_reported = 0;
   localparam int MISS_SLACK = 8;  // cycles through the unit's event queue
 
@@ -797,7 +819,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[16] = '{
+  localparam string TESTS[19] = '{
       "single",
       "mixed",
       "b2b",
@@ -813,7 +835,10 @@ module tb_rel;
       "short_limit_late",
       "step_sizes",
       "step_queued",
-      "step_sealed"
+      "step_sealed",
+      "step_limit",
+      "step_back_far",
+      "step_twice"
   };
 
   task automatic setup_test();
@@ -858,6 +883,16 @@ module tb_rel;
       "step_sizes": begin
         // local time passes 1 s and 1 ms of steps, and runs 150,000 cycles more
         run_cycles = 64'd491520000 + 64'd491520 + 64'd150000;
+      end
+      "step_limit": begin
+        run_cycles = STEP_LONG + 64'd150000;
+      end
+      "step_back_far": begin
+        // back 1.5 s and forward to 20,000 cycles short of where local time was
+        run_cycles = 64'd200000 - 64'd20000;
+      end
+      "step_twice": begin
+        run_cycles = 64'd3 * STEP_LONG + 64'd491520 - 64'd20600 + 64'd250000;
       end
       "aslot": begin
         run_cycles = 260000;
@@ -910,6 +945,12 @@ module tb_rel;
 
   // Steps 100 cycles after a symbol of stream 2 reaches the port, while the symbols
   // of the streams released just after it are queued behind it.
+  // Steps again, the given number of cycles after the last step's pulse.
+  task automatic step_after(int cycles, longint signed delta);
+    repeat (cycles - 201) @(negedge clk);
+    do_step(delta);
+  endtask
+
   task automatic step_behind(longint signed delta);
     do @(posedge clk); while (!(bf_tvalid && bf_first && bf_stream == 6'd2));
     repeat (100) @(negedge clk);
@@ -919,6 +960,7 @@ module tb_rel;
   task automatic do_step(longint signed delta);
     longint unsigned step_at = time_now;
     $display("%0t: step of %0d cycles at local time %0d", $time, delta, step_at);
+    close_step_counts();
     pass_lo  = step_at;
     pass_hi  = step_at + 64'(delta) + 201 + START_GAP;
     pass_new = step_at + 64'(delta);
@@ -928,6 +970,7 @@ module tb_rel;
       if (!syms[k].resolved && syms[k].rel_cycle > pass_lo && syms[k].rel_cycle < pass_hi) begin
         if (test_name == "step_sealed" && !syms[k].passed)
           miss_due.push_back(count_due(syms[k].rel_cycle));
+        if (!syms[k].passed) step_count[syms[k].stream]++;
         syms[k].passed = 1;
         if (syms[k].seals != 0) queued_passed++;
       end
@@ -938,12 +981,14 @@ module tb_rel;
     for (int s = 0; s < 64; s++) begin
       if (st_on[s]) begin
         automatic int mu = s % 4;
-        if (delta > longint'(2 * SUBFRAME)) repeat (20) list_next(s);
+        if (delta > longint'(2 * SUBFRAME))
+          for (int k = 0; k < 20 && next_release(s) < pass_hi; k++) list_next(s);
         while (epoch + (st_sfc[s] + 2) * SUBFRAME + sym_offset(mu, st_n[s]) - st_lat[s] + 20000
                < pass_hi) begin
           st_sfc[s]++;
           exp_missed += 14 << mu;
           exp_passed += 14 << mu;
+          step_count[s] += 14 << mu;
         end
       end
     end
@@ -1044,6 +1089,38 @@ module tb_rel;
         step_time(4, 491520);
         step_time(4, 491520000);
       end
+      "step_limit": begin
+        // 1.5 s forward, past 84,000 symbols at 60 kHz, 42,000 at 30 kHz and 21,000 at 15 kHz
+        enable_stream(6'd2, 2000, 40);
+        enable_stream(6'd6, 2300, 30);
+        enable_stream(6'd9, 2600, 50);
+        enable_stream(6'd12, 3300, 40);
+        step_time(4, STEP_LONG);
+      end
+      "step_back_far": begin
+        // Back past 84,000 symbols at 60 kHz, so every stream waits for its first
+        // unreleased symbol, then forward to 20,000 cycles before it: nothing is
+        // passed over, and that symbol is released on its cycle.
+        enable_stream(6'd2, 2000, 40);
+        enable_stream(6'd6, 2300, 30);
+        enable_stream(6'd9, 2600, 50);
+        step_time(4, -STEP_LONG);
+        step_after(30000, STEP_LONG - 20000);
+      end
+      "step_twice": begin
+        // pairs of steps 1,000 cycles apart: forward twice past the limit, forward
+        // then back 600 cycles, and forward then back 1.5 s and forward again
+        enable_stream(6'd2, 2000, 40);
+        enable_stream(6'd9, 2600, 50);
+        enable_stream(6'd12, 3300, 40);
+        step_time(4, STEP_LONG);
+        step_after(1000, STEP_LONG);
+        step_time(4, STEP_LONG);
+        step_after(1000, -600);
+        step_time(4, 491520);
+        step_after(1000, -STEP_LONG);
+        step_after(30000, STEP_LONG - 20000);
+      end
       "aslot": begin
         // one 60 kHz stream runs across slot 32,768, the other starts after it
         enable_stream(6'd2, 2000, 40);
@@ -1125,6 +1202,8 @@ module tb_rel;
     exp_late      = 0;
     exp_missed    = 0;
     exp_passed    = 0;
+    step_limited  = 0;
+    foreach (step_count[s]) step_count[s] = 0;
     pass_lo       = 0;
     pass_hi       = 0;
     pass_new      = 0;
@@ -1222,6 +1301,7 @@ module tb_rel;
                ));
       end
     end
+    close_step_counts();
     if (ev_late != exp_late)
       fail($sformatf("REL_LATE counted %0d, expected %0d", ev_late, exp_late));
     if (ev_missed != exp_missed)
@@ -1234,6 +1314,10 @@ module tb_rel;
       fail("symbols missed without backpressure stalls");
     if (test_name == "step_far" && exp_passed == 0) fail("no symbol passed over");
     if (test_name == "step_sealed" && exp_passed == 0) fail("no symbol passed over");
+    if (test_name == "step_limit" && step_limited != 2)
+      fail($sformatf("%0d steps reached the limit of one stream, expected 2", step_limited));
+    if (test_name == "step_twice" && step_limited != 3)
+      fail($sformatf("%0d steps reached the limit of one stream, expected 3", step_limited));
     if (test_name == "step_queued" && queued_passed < 4)
       fail($sformatf("only %0d queued symbols passed over", queued_passed));
     if (test_name == "aslot" && (retires_below == 0 || retires_above == 0))
