@@ -398,7 +398,7 @@ under a lookup of an earlier U-plane message.
 
 The wait is bounded, because the U-plane messages ahead have all left win
 before the C-plane message can leave it. Their unparsed bytes fit the
-parser's 16-byte window, and the data behind their last lookups fits the
+parser's 32-byte window, and the data behind their last lookups fits the
 32-beat beat queue and the record, op and flight queues behind it, so the
 mover and the buffer drain them in well under the 512 cycles of the
 specification. ``a_wait_bound`` in ``cqf_cpl_chk.sv`` checks the bound in
@@ -406,8 +406,8 @@ every test.
 
 The wait costs the C-plane path little under load. By the time a
 C-plane message reaches the table, the U-plane messages ahead of it have
-left win, and upl walks their section headers as fast as they arrive
-while the sections keep to the rate rule of ``interface.rst``. C-plane
+left win, and upl walks their section headers at least as fast as they
+arrive. C-plane
 messages with no U-plane message between them share one wait, so
 back-to-back C-plane frames are still taken at line rate.
 
@@ -417,30 +417,140 @@ U-plane (``cqf_upl``)
 Ports: ``win_up_*`` in, the lookup port, ``cpl_resolved_ticket``,
 ``upl_looked_up``, configuration, the buffer writer port, ``upl_ev_*``.
 
+The unit is a parser (``cqf_upl_parse``), a resolver (``cqf_upl_resolve``)
+and a mover (``cqf_upl_move``) joined by queues. Every beat taken from win
+enters the parser's byte window and, in the same cycle, the 32-beat beat
+queue to the mover. The parser therefore only walks section headers, and the
+bytes stream on to the mover while the records of their sections go through
+the record queue (8 entries) and the resolver. We aim at one section every 4
+cycles and 8 bytes of PRB data per cycle with no idle cycle at a section
+boundary, which covers the shortest legal section (29 bytes, 4.56 cycles at
+25 Gb/s). The parser and the resolver are faster than that, so the mover's
+``ceil(D / 8)`` beats per fragment set the rate.
+
+Parser
+~~~~~~
+
+The parser's window (``cqf_upl_window``) holds 32 bytes in a ring and shows
+8 bytes from any offset of its head. It takes a beat while at most 24 bytes
+are left after the cycle's take. ``remain_q`` counts the bytes of the
+current section still ahead of the head.
+
+- While ``remain_q`` is at least the window count, the whole window is
+  skipped.
+- Once the section ends inside the window and the next header is whole in
+  it, one cycle takes the end of the section and the header, reading the
+  header at offset ``remain_q``.
+- The next cycle works out the section's byte count (``numPrb * size``, one
+  small multiply) and skips up to 24 bytes of its data, because a section
+  with a PRB holds at least 25.
+
+A section thus costs the parser two cycles at least, and the rest of its
+data goes as fast as the window fills. The header cycle registers the
+fields, so the multiply and the byte count start from flops. A section
+record is pushed while the walk goes on, and the next header waits only if
+that record has not left yet.
+
+Once the first section header is in the window, the parser waits in
+``S_TICKET`` until ``cpl_resolved_ticket`` has reached the message's
+ticket, then looks up the first section's sectionId on each candidate
+stream and binds the message. Neither beats nor records of the message go
+on meanwhile, so a ticket wait holds the whole path. The resolver and the
+mover drain what they hold during the wait, and after it the path runs at
+its full rate, which is faster than the wire, so it catches up.
+
 The parser counts a message into ``upl_looked_up`` when it pushes the
 message's end record and no lookup request is left waiting for the port.
 Every message passes that point once, whether it was on time or not, so
 the count follows the U-plane tickets that rx gave.
 
-The parser takes a section header in one cycle and then 8 bytes of PRB
-data per cycle. The first 8 data bytes are taken in the cycle that works
-out the section's byte count, because a section that is not empty holds
-at least 25 bytes. The mover skips the header in one cycle and writes 8
-bytes per cycle, and the resolver needs five cycles per section. A
-one-PRB uncompressed section (52 bytes) thus takes 7 cycles, where 25 Gb/s
-brings one every 8.2 cycles. The resolver marks the section's run starts,
-the PRBs whose stored state differs from the one below, once when its walk
-begins, and each walk step emits the run up to the lowest start left, so no
-step reads the occupancy map at a moving position. The buffer adds one cycle per fragment at the
-message's end, before it answers the next message's first open.
+Lookups
+~~~~~~~
 
-The resolver registers the mover's fragment answers and message ends before
-it applies them to the pending and stored PRB maps, because the answer
-queue's read mux and the PRB mask decode do not fit one cycle. Both are
-delayed by the same cycle, so every answer still lands before its message's
-end writes the occupancy map, and the next message starts one cycle later.
-The section's PRB mask is registered in the check cycle, so the pending
-test and the map updates of the mask cycle start from flops.
+Lookups are pipelined through cpl's table. The parser loads its lookup
+register with a section's request when it pushes the section's record, one
+per cycle at most, and cpl answers each granted request two cycles later,
+in order and without backpressure. Up to 8 lookups are in flight or
+answered and not yet used, the room of the answer queue, which the parser
+counts before it issues. The resolver pops a section record together with
+its answer, so records and answers pair by order alone. The first section
+uses the binding answer of its stream instead of a lookup of its own. The
+table reads a whole row of 32 entries and matches the sectionId in
+parallel, so no lookup searches.
+
+Resolver
+~~~~~~~~
+
+The resolver takes a section in three cycles:
+
+#. Take: the record and its answer are registered.
+#. Check: hit, range and emptiness are decided, and the section's 273-bit
+   PRB mask is decoded and registered.
+#. Mask: the section waits while any of its PRBs is pending (opened by an
+   earlier fragment of the message and not yet answered). A section whose
+   PRBs are all new leaves as one fragment op, and one whose PRBs are all
+   stored leaves as one skip op and counts ``UP_DUP_PRB``.
+
+A fragment op carries the section's header length as a lead, so the header
+costs the mover no cycle of its own. A dropped section (no match, out of
+range, empty, or a message that is not on time) leaves from the check as
+one skip op of header and data.
+
+A section with both new and stored PRBs counts ``UP_DUP_PRB`` and is
+walked. The mask cycle sends a skip op for the header, marks the section's
+run starts (the PRBs whose stored state differs from the one below) and
+each walk step emits the run up to the lowest start left, so no step reads
+the occupancy map at a moving position. Each run costs two cycles.
+
+The occupancy map of a message's context is read when its message record
+is taken and written at its end. Fragment answers and message ends from
+the mover are registered before they are applied to the pending and stored
+maps, because the answer queue's read mux and the PRB mask decode do not
+fit one cycle. Both are delayed by the same cycle, so every answer still
+lands before its message's end writes the map. The next message is taken
+only after the mover has ended the previous one, because its context may be
+the same.
+
+Mover
+~~~~~
+
+The mover has an open stage and a data stage. The open stage takes ops
+from the op queue, opens each fragment on the buffer writer port as soon
+as it reaches the head, and passes every op to the data stage through an
+8-entry queue. Up to 8 fragments may be opened and not yet moved, so opens
+run several fragments ahead of the data and the buffer's answer latency is
+hidden. The answers come back in open order into a queue beside it. The
+bytes of fragments still waiting for their answers stay in the beat queue,
+which holds 32 beats, far more than the buffer's latency of a few cycles
+needs at 8 bytes per cycle.
+
+The data stage has its own 32-byte window. It loads the next op in the
+cycle the current one finishes. A fragment's first beat is read at the
+op's lead, so that cycle takes the header and up to 8 bytes of data, and
+every later beat takes 8 bytes until the last. A fragment of ``D`` bytes
+therefore takes ``ceil(D / 8)`` cycles, and the beats of consecutive
+fragments follow each other on ``wr_data`` without a gap. A refused
+fragment is skipped at 8 bytes per cycle. The write beats go through a
+skid register, so the buffer's ready never reaches the window.
+
+A message begins in the data stage only after the previous one has left
+it, because their context and counts share registers. The end waits for
+the skid to drain and for the buffer to take ``wr_end``, and the
+message's counter events are then handed to ``cqf_upl_event``. The
+boundary costs the mover about 15 cycles, which the line-rate slack of a
+message of more than a few sections repays.
+
+Checks
+~~~~~~
+
+``cqf_upl_chk.sv`` checks the handshakes of the lookup, writer and event
+ports, the order of answers and data beats, that an end comes only with
+no open or beat outstanding, the room of the answer queue, that no PRB is
+both pending and stored, and the queue bounds inside the unit (records,
+answers, ops, fragments in flight). It also counts the cycles in which the
+unit holds ``win_up_ready`` low for a reason of its own, a full record or
+beat queue while the buffer was ready, and reports them at the end of the
+run.
 
 Buffer (``cqf_buf``)
 --------------------

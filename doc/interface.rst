@@ -292,8 +292,8 @@ only there, whatever checks it passed. Nothing it did stays. A frame cut by
 the FIFO filling is also counted under ``OVERFLOW`` and raises
 ``IRQ_OVERFLOW``. The ingress FIFO holds 64 beats; the MAC is never
 backpressured in operation, because the core drains it faster than
-25 Gb/s except while a downstream unit stalls or downlink U-plane sections
-are smaller than the rate rule allows (see Downlink U-plane). The ``ABORT`` and
+25 Gb/s except while a downstream unit stalls (see Downlink U-plane, Rate).
+The ``ABORT`` and
 ``OVERFLOW`` events of a frame cut or lost by the FIFO filling are made
 when the MAC side cuts it, and ``IRQ_OVERFLOW`` and ``IRQ_ABORT`` rise
 with them, so the counter read bound below holds for them while the FIFO
@@ -639,38 +639,20 @@ Rate
 ~~~~
 
 The core takes downlink U-plane frames back to back at 25 Gb/s without
-an ingress overflow while every section of every message carries either
-exactly one uncompressed PRB or at least 56 bytes of PRB data. Smaller
-sections may be taken more slowly than they arrive, and a long enough run
-of them then fills the ingress FIFO and is counted as above. With
-``UP_COMP`` clear (4-byte section headers):
+an ingress overflow, whatever the size of their sections. The U-plane path
+takes one section every 4 cycles of ``clk_radio`` and moves PRB data at 8
+bytes per cycle with no idle cycle between sections, so a section of ``D``
+bytes of PRB data costs ``max(4, ceil(D / 8))`` cycles against the
+``(h + D) * 8 / 25`` ns that it takes on the wire (``h`` is the 4- or
+6-byte section header). The shortest legal section, one PRB at 8-bit BFP
+behind a 4-byte header, is 29 bytes, or 4.56 cycles at 25 Gb/s.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Section
-     - PRB bytes
-     - At 25 Gb/s
-   * - 1 PRB uncompressed
-     - 48
-     - keeps up
-   * - 2 PRBs or more, BFP 9 to 16 bits
-     - 56 or more
-     - keeps up
-   * - 3 PRBs or more, BFP 8 bits
-     - 75 or more
-     - keeps up
-   * - 1 PRB, any BFP width
-     - 25 to 49
-     - falls behind
-   * - 2 PRBs, BFP 8 bits
-     - 50
-     - falls behind
-
-The rule follows from the cost of a section in the U-plane path, which is
-``2 + ceil(D / 8)`` cycles of ``clk_radio`` for ``D`` bytes of PRB data,
-against the ``(h + D) * 8 / 25`` ns that the section takes on the wire
-(``h`` is the 4- or 6-byte section header).
+A section whose PRBs are partly stored already is split into one run per
+change of stored state, each run costing ``ceil(R / 8)`` cycles for its
+``R`` bytes, plus one cycle for the header. Such sections repeat data
+already sent and are not covered by the rate above. A wait for a C-plane
+ticket (see Tickets) holds the path, which then drains its backlog faster
+than 25 Gb/s brings new sections.
 
 Buffer admission
 ~~~~~~~~~~~~~~~~
