@@ -1,14 +1,16 @@
 // Local widths and record layouts of the downlink U-plane unit
 
 // BYTE WINDOW
-localparam integer UPL_WIN_BYTES = 16;
+localparam integer UPL_WIN_BYTES = 32;
 localparam integer UPL_BEAT_BYTES = 8;
 localparam integer UPL_BEAT_W = 74;  // {data, keep, last, ok}
-localparam [4:0] UPL_BEAT_COUNT = 5'd8;  // a beat against the window count
+localparam [5:0] UPL_WIN_ROOM = 6'd24;  // bytes left after a take that still let a beat in
+localparam [5:0] UPL_BEAT_COUNT = 6'd8;  // a beat against the window count
 localparam [13:0] UPL_BEAT_REMAIN = 14'd8;  // a beat against a byte count
+localparam [5:0] UPL_SIZE_SKIP = 6'd24;  // data bytes skipped while the size is worked out
 
 // MESSAGE LAYOUT
-localparam [4:0] UPL_APP_HDR_BYTES = 5'd4;
+localparam [5:0] UPL_APP_HDR_BYTES = 6'd4;
 localparam [2:0] UPL_SEC_HDR_BYTES = 3'd4;
 localparam [2:0] UPL_SEC_COMP_HDR_BYTES = 3'd6;  // with udCompHdr and its reserved byte
 localparam integer UPL_PRB_BYTES_U16 = 48;
@@ -54,6 +56,7 @@ localparam integer UPL_RSP_ADDR_W = 3;
 localparam integer UPL_OP_W = 77;
 localparam integer UPL_OP_TYPE_LO = 75;
 localparam integer UPL_OP_BYTES_LO = 61;  // [74:61]
+localparam integer UPL_OP_LEAD_LO = 53;  // [55:53] header bytes ahead of a fragment
 localparam [1:0] UPL_OP_BEGIN = 2'd0;
 localparam [1:0] UPL_OP_SKIP = 2'd1;
 localparam [1:0] UPL_OP_FRAG = 2'd2;
@@ -91,7 +94,7 @@ localparam integer UPL_REC_DEPTH = 8;
 localparam integer UPL_REC_ADDR_W = 3;
 localparam integer UPL_OP_DEPTH = 8;
 localparam integer UPL_OP_ADDR_W = 3;
-localparam integer UPL_QUEUE_W = 16;  // {type, bytes}, open stage to data stage
+localparam integer UPL_QUEUE_W = 19;  // {type, lead, bytes}, open stage to data stage
 localparam integer UPL_QUEUE_DEPTH = 8;
 localparam integer UPL_QUEUE_ADDR_W = 3;
 localparam integer UPL_FLIGHT_DEPTH = 8;  // fragments opened and not yet moved

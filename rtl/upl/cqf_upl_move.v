@@ -105,8 +105,11 @@ module cqf_upl_move (
   wire [UPL_FLIGHT_ADDR_W:0] verdict_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The application header of a begin op is skipped like any other header.
+  // The application header of a begin op is skipped like any other header, and only a
+  // fragment carries a lead.
   wire [1:0] queue_type = op_begin ? UPL_OP_SKIP : op_type;
+  wire [UPL_HDR_LEN_W-1:0] queue_lead = op_frag ? op_data[UPL_OP_LEAD_LO+:UPL_HDR_LEN_W]
+      : {UPL_HDR_LEN_W{1'b0}};
 
   cqf_fifo #(
       .WIDTH (UPL_QUEUE_W),
@@ -117,7 +120,7 @@ module cqf_upl_move (
       .rst_n         (rst_n),
       .fifo_in_valid (op_valid && !op_hold && (!op_frag || open_take)),
       .fifo_in_ready (queue_in_ready),
-      .fifo_in_data  ({queue_type, op_bytes}),
+      .fifo_in_data  ({queue_type, queue_lead, op_bytes}),
       .fifo_out_valid(queue_out_valid),
       .fifo_out_ready(queue_out_ready),
       .fifo_out_data (queue_out_data),
@@ -168,12 +171,13 @@ module cqf_upl_move (
   assign frag_num = answer_out_data[CQF_PRB_W+:CQF_NUM_PRB_W];
 
   // BYTE WINDOW
-  reg  [ 3:0] take;
-  wire [63:0] head;
-  wire [ 4:0] count;
-  wire        ended;
-  wire        window_ok;
-  wire        exhausted = ended && (count == 5'd0);
+  reg  [                5:0] take;
+  wire [               63:0] head;
+  wire [                5:0] count;
+  wire                       ended;
+  wire                       window_ok;
+  wire                       exhausted = ended && (count == 6'd0);
+  reg  [UPL_HDR_LEN_W-1:0] lead_q;  // header bytes ahead of the fragment's first beat
 
   cqf_upl_window u_window (
       .clk            (clk),
@@ -186,6 +190,7 @@ module cqf_upl_move (
       .window_in_ok   (beat_data[0]),
       .window_take    (take),
       .window_done    (msg_done),
+      .window_offset  ({2'd0, lead_q}),
       .window_head    (head),
       .window_count   (count),
       .window_ended   (ended),
@@ -198,6 +203,7 @@ module cqf_upl_move (
   reg                    last_q;  // the rest fits in one beat
   wire                   commit = window_ok && !corrupt_q;
   wire [            1:0] next_type = queue_out_data[UPL_QUEUE_W-1-:2];
+  wire [UPL_HDR_LEN_W-1:0] next_lead = queue_out_data[UPL_BYTES_W+:UPL_HDR_LEN_W];
   wire [UPL_BYTES_W-1:0] next_bytes = queue_out_data[UPL_BYTES_W-1:0];
   wire                   next_frag = (next_type == UPL_OP_FRAG);
 
@@ -216,26 +222,32 @@ module cqf_upl_move (
   endgenerate
 
   // BYTES PER CYCLE
+  // A fragment's first beat is read past its lead, so the header goes in the same cycle.
   wire [ 3:0] need = need_q;
   wire [ 3:0] avail = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
   wire [ 3:0] skip_take = (avail < need) ? avail : need;
-  wire        data_ready_out = (count >= {1'b0, need}) || ended;
+  wire [ 5:0] lead_need = {3'd0, lead_q} + {2'd0, need};
+  wire        data_ready_out = (count >= lead_need) || ended;
+  wire [ 5:0] data_take = (count < lead_need) ? count : lead_need;
   reg         move_valid;
   wire        move_ready;
   reg  [63:0] move_data;
-  wire        data_take = move_valid && move_ready;
+  wire        move_take = move_valid && move_ready;
   reg  [63:0] byte_mask;
+
+  // A cut message pads the fragment with zeros.
+  wire [5:0] count_past_lead = (count > {3'd0, lead_q}) ? count - {3'd0, lead_q} : 6'd0;
 
   always @(*) begin
     for (k = 0; k < UPL_BEAT_BYTES; k = k + 1) begin
-      byte_mask[63-8*k-:8] = ((k < need) && (k < count)) ? 8'hff : 8'h00;
+      byte_mask[63-8*k-:8] = ((k < need) && (k < count_past_lead)) ? 8'hff : 8'h00;
     end
   end
 
   // The next op is loaded in the cycle the current one finishes, so fragments follow each other
   // without a gap. A fragment waits here for its answer.
   wire skip_done = exhausted || (last_q && (need_q == skip_take));
-  wire data_done = data_take && last_q;
+  wire data_done = move_take && last_q;
   wire op_free = (state_q == D_IDLE) || ((state_q == D_SKIP) && skip_done) ||
       ((state_q == D_DATA) && data_done);
   wire load = op_free && queue_out_valid && (!next_frag || verdict_out_valid);
@@ -244,18 +256,18 @@ module cqf_upl_move (
   assign verdict_out_ready = load && next_frag;
 
   always @(*) begin
-    take             = 4'd0;
+    take             = 6'd0;
     move_valid       = 1'b0;
     move_data        = head & byte_mask;
     upl_wr_end_valid = 1'b0;
     event_valid      = 1'b0;
     case (state_q)
-      D_SKIP:  take = skip_take;
+      D_SKIP:  take = {2'd0, skip_take};
       D_DATA: begin
         move_valid = data_ready_out;
-        take = (data_ready_out && move_ready) ? skip_take : 4'd0;
+        take = (data_ready_out && move_ready) ? data_take : 6'd0;
       end
-      D_DRAIN: take = avail;
+      D_DRAIN: take = count;
       D_END:   upl_wr_end_valid = !upl_wr_data_valid;
       D_EVENT: event_valid = window_ok;
       default: ;
@@ -283,10 +295,11 @@ module cqf_upl_move (
   always @(*) begin
     remain_next = remain_q;
     if (load) begin
-      remain_next = next_bytes;
+      // A refused fragment is skipped together with its lead.
+      remain_next = (next_frag && !verdict_admitted) ? next_bytes + {11'd0, next_lead} : next_bytes;
     end else if (state_q == D_SKIP) begin
       remain_next = exhausted ? {UPL_BYTES_W{1'b0}} : remain_q - {10'd0, skip_take};
-    end else if ((state_q == D_DATA) && data_take) begin
+    end else if ((state_q == D_DATA) && move_take) begin
       // A cut message still finishes the fragment, padded with zeros.
       remain_next = remain_q - {10'd0, need};
     end
@@ -297,7 +310,13 @@ module cqf_upl_move (
       remain_q <= {UPL_BYTES_W{1'b0}};
       need_q   <= 4'd0;
       last_q   <= 1'b1;
+      lead_q   <= {UPL_HDR_LEN_W{1'b0}};
     end else begin
+      if (load) begin
+        lead_q <= (next_frag && verdict_admitted) ? next_lead : {UPL_HDR_LEN_W{1'b0}};
+      end else if (move_take) begin
+        lead_q <= {UPL_HDR_LEN_W{1'b0}};
+      end
       remain_q <= remain_next;
       need_q   <= (remain_next < UPL_BEAT_REMAIN) ? remain_next[3:0] : UPL_BEAT_REMAIN[3:0];
       last_q   <= (remain_next <= UPL_BEAT_REMAIN);
@@ -310,7 +329,7 @@ module cqf_upl_move (
     end else begin
       case (state_q)
         D_DRAIN: begin
-          if (ended && (count == {1'b0, avail})) begin
+          if (ended) begin
             state_q <= opened_q ? D_END : D_EVENT;
           end
         end

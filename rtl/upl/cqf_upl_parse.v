@@ -56,18 +56,18 @@ module cqf_upl_parse (
   localparam [3:0] S_MSG = 4'd5;
   localparam [3:0] S_SEC = 4'd7;
   localparam [3:0] S_SIZE = 4'd9;
-  localparam [3:0] S_DATA = 4'd11;
   localparam [3:0] S_DRAIN = 4'd12;
   localparam [3:0] S_END = 4'd13;
 
   reg  [ 3:0] state_q;
 
   // BYTE WINDOW
-  reg  [ 3:0] take;
+  reg  [ 5:0] take;
   reg         window_done;
   wire        window_in_ready;
-  wire [ 4:0] count;
+  wire [ 5:0] count;
   wire        ended;
+  wire [ 4:0] offset;
   // rb, symInc and the bytes after the header are not used here, and the mover takes the end status.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] head;
@@ -85,6 +85,7 @@ module cqf_upl_parse (
       .window_in_ok   (win_up_ok),
       .window_take    (take),
       .window_done    (window_done),
+      .window_offset  (offset),
       .window_head    (head),
       .window_count   (count),
       .window_ended   (ended),
@@ -142,12 +143,18 @@ module cqf_upl_parse (
   wire [ 2:0] stream_en = cfg_stream_dl_en[4*entry_q+:3];
   wire [ 2:0] hdr_len = up_comp ? UPL_SEC_COMP_HDR_BYTES : UPL_SEC_HDR_BYTES;
 
+  // PENDING SECTION RECORD
+  // The record waits here for its push while the next header is read, and the next size
+  // cycle waits for the push.
+  reg sec_pending_q;
+  reg [UPL_REC_W-1:0] pend_rec_q;
+  reg [11:0] pend_id_q;
+
   // LOOKUP REQUEST
   reg         lk_valid_q;
   reg  [ 5:0] lk_stream_q;
   reg  [15:0] lk_slot_q;
   reg  [11:0] lk_section_q;
-  reg  [11:0] section_id_q;
   reg  [ 3:0] sec_outstanding_q;  // section lookups not yet answered
   wire        lk_free = !lk_valid_q || upl_lk_ready;
   wire        rsp_is_binding = cpl_lk_rsp_valid && (sec_outstanding_q == 4'd0);
@@ -173,7 +180,7 @@ module cqf_upl_parse (
       lk_valid_q   <= 1'b1;
       lk_stream_q  <= {entry_q, lk_load_mu};
       lk_slot_q    <= abs_slot_all[16*lk_load_mu+:16];
-      lk_section_q <= lk_load_sec ? section_id_q : head[63:52];
+      lk_section_q <= lk_load_sec ? pend_id_q : head[63:52];
     end else if (upl_lk_ready) begin
       lk_valid_q <= 1'b0;
     end
@@ -225,10 +232,9 @@ module cqf_upl_parse (
   reg [7:0] comp_q;
   reg [UPL_NPRB_W-1:0] num_prb_q;
   reg [UPL_SIZE_W-1:0] size_q;
-  reg [UPL_BYTES_W-1:0] bytes_q;
+  reg [11:0] section_id_q;
   reg [8:0] nprb_q;  // carrier of the bound stream
-  reg [UPL_BYTES_W-1:0] remain_q;
-  reg sec_pending_q;  // section record waiting for its push
+  reg [UPL_BYTES_W-1:0] remain_q;  // bytes of the section still ahead of the head
   wire [7:0] sec_comp = up_comp ? head[31:24] : static_comp;
   wire [UPL_NPRB_W-1:0] sec_start = {head[49:48], head[47:40]};
   wire [UPL_SEC_NUM_W-1:0] sec_num_field = head[39:32];
@@ -240,14 +246,7 @@ module cqf_upl_parse (
   wire [4:0] bfp_width = (comp_width == 4'd0) ? 5'd16 : {1'b0, comp_width};
   wire [ 5:0] prb_size = comp_bfp ? ({bfp_width, 1'b0} + {1'b0, bfp_width} + 6'd1)
       : UPL_PRB_BYTES_U16[5:0];
-  wire [UPL_BYTES_W-1:0] data_take8 = (remain_q < UPL_BEAT_REMAIN) ? remain_q : UPL_BEAT_REMAIN;
-  wire [3:0] data_take = ({9'd0, count} < data_take8) ? count[3:0] : data_take8[3:0];
   wire [UPL_BYTES_W-1:0] section_bytes = num_prb_q * size_q;  // at most 273 x 49
-  // A section that is not empty holds at least 25 bytes, so its first beat is taken while
-  // its size is worked out, and the count starts one beat lower.
-  wire size_take = (num_prb_q != {UPL_NPRB_W{1'b0}}) && (count >= UPL_BEAT_COUNT);
-  wire [UPL_BYTES_W-1:0] size_remain = size_take ? section_bytes - UPL_BEAT_REMAIN : section_bytes;
-  wire [3:0] drain_take = (count > UPL_BEAT_COUNT) ? UPL_BEAT_COUNT[3:0] : count[3:0];
 
   always @(*) begin
     if (sec_num_field != {UPL_SEC_NUM_W{1'b0}}) begin
@@ -258,6 +257,21 @@ module cqf_upl_parse (
       sec_num_prb = {UPL_NPRB_W{1'b0}};
     end
   end
+
+  // SECTION BOUNDARY
+  // The header is read at the section's end offset, so one cycle takes the end of one
+  // section and the whole header of the next. A section with a PRB holds at least 25
+  // bytes, so its size cycle skips up to 24 of them before the count is known.
+  wire remain_small = (remain_q[UPL_BYTES_W-1:5] == {(UPL_BYTES_W - 5) {1'b0}});
+  wire [5:0] remain_low = {1'b0, remain_q[4:0]};
+  wire end_in_window = remain_small && (remain_low < count);
+  wire [6:0] header_end = {1'b0, remain_low} + {4'd0, hdr_len};
+  wire header_whole = remain_small && (header_end <= {1'b0, count});
+  wire [UPL_BYTES_W-1:0] remain_left = remain_q - {8'd0, count};
+  wire size_nonempty = (num_prb_q != {UPL_NPRB_W{1'b0}});
+  wire [5:0] size_take = !size_nonempty ? 6'd0 : ((count < UPL_SIZE_SKIP) ? count : UPL_SIZE_SKIP);
+
+  assign offset = remain_q[4:0];
 
   // RECORD PUSH AND STATE
   reg rec_push;
@@ -281,7 +295,7 @@ module cqf_upl_parse (
   assign rsp_data  = bind_rsp_push ? {found_q, found_entry_q} : {cpl_lk_rsp_hit, cpl_lk_rsp_entry};
 
   always @(*) begin
-    take          = 4'd0;
+    take          = 6'd0;
     window_done   = 1'b0;
     lk_load       = 1'b0;
     lk_load_sec   = 1'b0;
@@ -292,7 +306,7 @@ module cqf_upl_parse (
     case (state_q)
       S_APP: begin
         if (count >= UPL_APP_HDR_BYTES) begin
-          take = UPL_APP_HDR_BYTES[3:0];
+          take = UPL_APP_HDR_BYTES;
         end
       end
       S_LOOKUP: begin
@@ -308,19 +322,20 @@ module cqf_upl_parse (
         rec_next[UPL_RM_ONTIME] = ontime;
       end
       S_SEC: begin
-        if (!sec_pending_q && (count >= {2'd0, hdr_len})) begin
-          take = {1'b0, hdr_len};
+        if (!end_in_window) begin
+          take = count;
+        end else if (!sec_pending_q && header_whole) begin
+          take = header_end[5:0];
+        end else if (!header_whole) begin
+          take = remain_low;
         end
       end
       S_SIZE: begin
-        take = size_take ? UPL_BEAT_COUNT[3:0] : 4'd0;
-      end
-      S_DATA: begin
-        take = data_take;
+        take = sec_pending_q ? 6'd0 : size_take;
       end
       S_DRAIN: begin
-        take = drain_take;
-        window_done = ended && (count == {1'b0, drain_take});
+        take = count;
+        window_done = ended;
       end
       S_END: begin
         rec_push = end_free;
@@ -330,7 +345,6 @@ module cqf_upl_parse (
       default: ;
     endcase
 
-    // The section record goes out while its data is skipped, so the walk does not wait for it.
     // The first section takes the binding answer instead of a lookup of its own.
     if (sec_pending_q) begin
       rec_push = rec_free && (!ontime || (first_sec_q ? (rsp_ready && !cpl_lk_rsp_valid)
@@ -339,15 +353,7 @@ module cqf_upl_parse (
       lk_load = rec_push && ontime && !first_sec_q;
       lk_load_sec = 1'b1;
       lk_load_mu = bound_mu_q;
-      rec_next = 64'd0;
-      rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_SEC;
-      rec_next[UPL_RS_START_LO+:UPL_NPRB_W] = start_q;
-      rec_next[UPL_RS_NUM_LO+:UPL_NPRB_W] = num_prb_q;
-      rec_next[UPL_RS_COMP_LO+:8] = comp_q;
-      rec_next[UPL_RS_SIZE_LO+:UPL_SIZE_W] = size_q;
-      rec_next[UPL_RS_HDR_LO+:UPL_HDR_LEN_W] = hdr_len;
-      rec_next[UPL_RS_BYTES_LO+:UPL_BYTES_W] = bytes_q;
-      rec_next[UPL_RS_LOOKUP] = ontime;
+      rec_next = pend_rec_q;
     end
   end
 
@@ -382,10 +388,11 @@ module cqf_upl_parse (
       comp_q        <= 8'd0;
       num_prb_q     <= {UPL_NPRB_W{1'b0}};
       size_q        <= {UPL_SIZE_W{1'b0}};
-      bytes_q       <= {UPL_BYTES_W{1'b0}};
       nprb_q        <= 9'd0;
       remain_q      <= {UPL_BYTES_W{1'b0}};
       sec_pending_q <= 1'b0;
+      pend_rec_q    <= {UPL_REC_W{1'b0}};
+      pend_id_q     <= 12'd0;
     end else begin
       if (sec_pending_q && rec_push) begin
         sec_pending_q <= 1'b0;
@@ -414,6 +421,7 @@ module cqf_upl_parse (
           issued_q    <= 2'd0;
           answered_q  <= 2'd0;
           has_first_q <= 1'b0;
+          remain_q    <= {UPL_BYTES_W{1'b0}};
           if (count >= UPL_APP_HDR_BYTES) begin
             state_q <= S_FIRST;
           end else if (ended) begin
@@ -423,11 +431,11 @@ module cqf_upl_parse (
         end
         S_FIRST: begin
           cand_q <= mu_mask_q & stream_en;
-          if (count >= {2'd0, hdr_len}) begin
+          if (count >= {3'd0, hdr_len}) begin
             has_first_q <= 1'b1;
             state_q     <= S_TICKET;
           end else if (ended) begin
-            corrupt_q <= (count != 5'd0);
+            corrupt_q <= (count != 6'd0);
             state_q   <= S_COLLECT;
           end
         end
@@ -455,7 +463,15 @@ module cqf_upl_parse (
           end
         end
         S_SEC: begin
-          if (!sec_pending_q && (count >= {2'd0, hdr_len})) begin
+          if (!end_in_window) begin
+            // A payload that ends inside a section is corrupt, one that ends with it is not.
+            remain_q <= remain_left;
+            if (ended) begin
+              corrupt_q <= (remain_left != {UPL_BYTES_W{1'b0}});
+              state_q   <= S_END;
+            end
+          end else if (!sec_pending_q && header_whole) begin
+            remain_q     <= {UPL_BYTES_W{1'b0}};
             section_id_q <= head[63:52];
             start_q      <= sec_start;
             num_prb_q    <= sec_num_prb;
@@ -467,24 +483,29 @@ module cqf_upl_parse (
               corrupt_q <= 1'b1;
               state_q   <= S_END;
             end
-          end else if (!sec_pending_q && ended) begin
-            corrupt_q <= (count != 5'd0);
-            state_q   <= S_END;
+          end else if (!header_whole) begin
+            remain_q <= {UPL_BYTES_W{1'b0}};
+            if (ended) begin
+              corrupt_q <= 1'b1;
+              state_q   <= S_END;
+            end
           end
         end
         S_SIZE: begin
-          bytes_q       <= section_bytes;
-          remain_q      <= size_remain;
-          sec_pending_q <= 1'b1;
-          state_q       <= S_DATA;
-        end
-        S_DATA: begin
-          remain_q <= remain_q - {10'd0, data_take};
-          if (remain_q == {10'd0, data_take}) begin
+          if (!sec_pending_q) begin
+            remain_q <= section_bytes - {8'd0, size_take};
+            sec_pending_q <= 1'b1;
+            pend_id_q <= section_id_q;
+            pend_rec_q <= {UPL_REC_W{1'b0}};
+            pend_rec_q[UPL_REC_TYPE_LO+:2] <= UPL_REC_SEC;
+            pend_rec_q[UPL_RS_START_LO+:UPL_NPRB_W] <= start_q;
+            pend_rec_q[UPL_RS_NUM_LO+:UPL_NPRB_W] <= num_prb_q;
+            pend_rec_q[UPL_RS_COMP_LO+:8] <= comp_q;
+            pend_rec_q[UPL_RS_SIZE_LO+:UPL_SIZE_W] <= size_q;
+            pend_rec_q[UPL_RS_HDR_LO+:UPL_HDR_LEN_W] <= hdr_len;
+            pend_rec_q[UPL_RS_BYTES_LO+:UPL_BYTES_W] <= section_bytes;
+            pend_rec_q[UPL_RS_LOOKUP] <= ontime;
             state_q <= S_SEC;
-          end else if (ended && (count == 5'd0)) begin
-            corrupt_q <= 1'b1;
-            state_q   <= S_END;
           end
         end
         S_END: begin

@@ -93,7 +93,15 @@ module cqf_upl_resolve (
     run_len_q,
     run_start_q
   };
+  wire [UPL_DESC_W-1:0] desc_whole = {
+    entry_q[CQF_EN_BEAM_LO+:CQF_BEAM_W],
+    entry_q[CQF_EN_REMASK_LO+:CQF_REMASK_W],
+    comp_q,
+    num_q[8:0],
+    start_q[8:0]
+  };
   wire [UPL_BYTES_W-1:0] run_bytes = run_len_q * size_q;  // at most 273 x 49
+  wire [UPL_BYTES_W-1:0] skip_bytes = bytes_q + {11'd0, hdr_len_q};
 
   // MOVER ANSWERS
   // Fragment answers and message ends are registered before they touch the PRB maps,
@@ -217,6 +225,9 @@ module cqf_upl_resolve (
     end
   end
 
+  wire sec_new = !(|(sec_mask & taken_q));
+  wire sec_stored = !(|(sec_mask & ~taken_q));
+
   // The section's PRB mask is registered in the check cycle, because the range
   // compares, the pending test and the map updates behind it do not fit one cycle.
   always @(posedge clk) begin
@@ -297,7 +308,7 @@ module cqf_upl_resolve (
       R_READ: begin
         op_valid = 1'b1;
         op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_BEGIN;
-        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = {9'd0, UPL_APP_HDR_BYTES};
+        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = {8'd0, UPL_APP_HDR_BYTES};
         op_data[UPL_OB_CTX_LO+:CQF_CTX_W] = ctx_q;
         op_data[UPL_OB_TAG_LO+:16] = tag_q;
         op_data[UPL_OB_SOF_LO+:32] = sof_q;
@@ -306,12 +317,24 @@ module cqf_upl_resolve (
       R_DROP: begin
         op_valid = 1'b1;
         op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_SKIP;
-        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = bytes_q + {11'd0, hdr_len_q};
+        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = skip_bytes;
       end
       R_MASK: begin
+        // A section whose PRBs are all new is one fragment that carries its header as a
+        // lead, and one whose PRBs are all stored is skipped whole. Only a mixed one is walked.
         op_valid = !(|(sec_mask & pending_q));
-        op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_SKIP;
-        op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = {11'd0, hdr_len_q};
+        if (sec_new) begin
+          op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_FRAG;
+          op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = bytes_q;
+          op_data[UPL_OP_LEAD_LO+:UPL_HDR_LEN_W] = hdr_len_q;
+          op_data[UPL_DESC_W-1:0] = desc_whole;
+        end else if (sec_stored) begin
+          op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_SKIP;
+          op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = skip_bytes;
+        end else begin
+          op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_SKIP;
+          op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = {11'd0, hdr_len_q};
+        end
       end
       R_EMIT: begin
         op_valid = 1'b1;
@@ -433,11 +456,11 @@ module cqf_upl_resolve (
         end
         R_MASK: begin
           if (op_valid && op_ready) begin
-            if (|(sec_mask & taken_q)) begin
+            if (!sec_new) begin
               dup_q <= dup_q + 1'b1;
             end
             pos_q   <= start_q[8:0];
-            state_q <= R_WALK;
+            state_q <= (sec_new || sec_stored) ? R_IDLE : R_WALK;
           end
         end
         R_WALK: begin

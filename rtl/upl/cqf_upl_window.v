@@ -1,4 +1,4 @@
-// Byte window that presents message bytes at its head from any byte offset.
+// Byte window that presents message bytes from any offset of its head.
 module cqf_upl_window (
     input  wire        clk,
     input  wire        rst_n,
@@ -8,10 +8,11 @@ module cqf_upl_window (
     input  wire [ 7:0] window_in_keep,
     input  wire        window_in_last,
     input  wire        window_in_ok,
-    input  wire [ 3:0] window_take,      // at most window_count
+    input  wire [ 5:0] window_take,      // at most window_count
     input  wire        window_done,      // only with the message used up
+    input  wire [ 4:0] window_offset,    // first byte shown, counted from the head
     output wire [63:0] window_head,
-    output wire [ 4:0] window_count,
+    output wire [ 5:0] window_count,
     output wire        window_ended,     // the last beat is in
     output wire        window_ok
 );
@@ -21,24 +22,24 @@ module cqf_upl_window (
   `include "cqf_upl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer POS_W = 4;  // byte position in the ring
+  localparam integer POS_W = 5;  // byte position in the ring
 
   // The bytes sit in a ring, so a take only moves the head position and the late take
   // never selects a byte.
-  reg     [      7:0] bytes_q                                   [0:UPL_WIN_BYTES-1];
+  reg     [      7:0] bytes_q                                     [0:UPL_WIN_BYTES-1];
   reg     [POS_W-1:0] head_q;
   reg     [POS_W-1:0] tail_q;  // head plus count
-  reg     [      4:0] count_q;
+  reg     [      5:0] count_q;
   reg                 ended_q;
   reg                 ok_q;
 
   reg     [      3:0] in_count;
   integer             i;
 
-  wire    [      4:0] remain = count_q - {1'b0, window_take};
+  wire    [      5:0] remain = count_q - window_take;
   wire                push = window_in_valid && window_in_ready;
 
-  assign window_in_ready = !ended_q && (remain <= UPL_BEAT_COUNT);
+  assign window_in_ready = !ended_q && (remain <= UPL_WIN_ROOM);
   assign window_count    = count_q;
   assign window_ended    = ended_q;
   assign window_ok       = ok_q;
@@ -52,18 +53,20 @@ module cqf_upl_window (
   end
 
   // HEAD
+  wire [POS_W-1:0] first = head_q + window_offset;
+
   genvar g;
   generate
     for (g = 0; g < UPL_BEAT_BYTES; g = g + 1) begin : g_head
       localparam [POS_W-1:0] OFFSET = g;
-      wire [POS_W-1:0] position = head_q + OFFSET;
+      wire [POS_W-1:0] position = first + OFFSET;
       assign window_head[63-8*g-:8] = bytes_q[position];
     end
   endgenerate
 
   // BEAT WRITE
   // A beat is written whole at the tail. Its bytes past the keep land in free room,
-  // because a beat is only taken with at most one beat left after the take.
+  // because a beat is only taken with at most 24 bytes left after the take.
   always @(posedge clk) begin
     if (push) begin
       for (i = 0; i < UPL_BEAT_BYTES; i = i + 1) begin
@@ -77,13 +80,13 @@ module cqf_upl_window (
     if (!rst_n) begin
       head_q  <= {POS_W{1'b0}};
       tail_q  <= {POS_W{1'b0}};
-      count_q <= 5'd0;
+      count_q <= 6'd0;
       ended_q <= 1'b0;
       ok_q    <= 1'b0;
     end else begin
-      head_q  <= head_q + window_take;
-      tail_q  <= tail_q + (push ? in_count : 4'd0);
-      count_q <= remain + (push ? {1'b0, in_count} : 5'd0);
+      head_q  <= head_q + window_take[POS_W-1:0];
+      tail_q  <= tail_q + (push ? {1'b0, in_count} : {POS_W{1'b0}});
+      count_q <= remain + (push ? {2'd0, in_count} : 6'd0);
       if (push && window_in_last) begin
         ended_q <= 1'b1;
         ok_q    <= window_in_ok;
