@@ -687,10 +687,9 @@ static void test_up_short_sections(void) {
     build_control(&frame, n, 1, 3, 1, y, &whole, 1);
     queue_frame(y.air - fx.window[W_MAX_UP] - fx.window[W_TCP_ADV] + 2000, &frame);
   }
-  for (int n = 0; n < WIDTHS; n++) {
-    frames += queue_packed(n, second, comps[n], burst);
-    frames += queue_packed(n, third, comps[n], burst);
-  }
+  /* Every entry's second symbol goes first, because the third's window opens one symbol later */
+  for (int n = 0; n < WIDTHS; n++) frames += queue_packed(n, second, comps[n], burst);
+  for (int n = 0; n < WIDTHS; n++) frames += queue_packed(n, third, comps[n], burst);
   send_queued();
   if (last_end > second.air - fx.window[W_MIN_UP])
     dpi_error("scenario: burst ends at %llu, past the late edge", (unsigned long long)last_end);
