@@ -447,8 +447,9 @@ current section still ahead of the head.
 
 A section thus costs the parser two cycles at least, and the rest of its
 data goes as fast as the window fills. The header cycle registers the
-fields, so the multiply and the byte count start from flops. A section
-record is pushed while the walk goes on, and the next header waits only if
+fields, so the multiply and the byte count start from flops. The size
+cycle builds the section record in a holding register, from which it is
+pushed while the next header is read. The next size cycle waits only if
 that record has not left yet.
 
 Once the first section header is in the window, the parser waits in
@@ -493,8 +494,8 @@ The resolver takes a section in three cycles:
 
 A fragment op carries the section's header length as a lead, so the header
 costs the mover no cycle of its own. A dropped section (no match, out of
-range, empty, or a message that is not on time) leaves from the check as
-one skip op of header and data.
+range, empty, or a message that is not on time) leaves as one skip op of
+header and data.
 
 A section with both new and stored PRBs counts ``UP_DUP_PRB`` and is
 walked. The mask cycle sends a skip op for the header, marks the section's
@@ -537,20 +538,27 @@ A message begins in the data stage only after the previous one has left
 it, because their context and counts share registers. The end waits for
 the skid to drain and for the buffer to take ``wr_end``, and the
 message's counter events are then handed to ``cqf_upl_event``. The
-boundary costs the mover about 15 cycles, which the line-rate slack of a
-message of more than a few sections repays.
+resolver takes the next message only then, and its first fragment waits
+for the buffer's answer, so the data stage idles for some cycles at each
+message boundary. The line-rate slack of a message of more than a few
+sections repays them.
 
 Checks
 ~~~~~~
 
 ``cqf_upl_chk.sv`` checks the handshakes of the lookup, writer and event
 ports, the order of answers and data beats, that an end comes only with
-no open or beat outstanding, the room of the answer queue, that no PRB is
-both pending and stored, and the queue bounds inside the unit (records,
-answers, ops, fragments in flight). It also counts the cycles in which the
-unit holds ``win_up_ready`` low for a reason of its own, a full record or
-beat queue while the buffer was ready, and reports them at the end of the
-run.
+no open or beat outstanding, the room of the answer queue, and that no PRB
+is both pending and stored. Inside the unit it checks that both windows
+are never taken past their count, that the parser window and the beat
+queue take the same beats, that the record and op queues and the pending
+record hold until taken, the limit of 8 fragments in flight, and that a
+lead is skipped only with a fragment's first beat.
+
+The checker also counts the cycles in which win offers a beat that the
+unit does not take, and prints them at the end of the run by cause: a
+ticket wait, the buffer holding a write, a fragment waiting for its
+answer, the mover's own rate or a message boundary, and the parser.
 
 Buffer (``cqf_buf``)
 --------------------

@@ -38,7 +38,31 @@ module cqf_upl_chk (
     input logic         resolve_ready,
     input logic         resolve_open,
     input logic [272:0] resolve_taken,
-    input logic [272:0] resolve_pending
+    input logic [272:0] resolve_pending,
+    // queues inside the unit
+    input logic         beat_in_valid,
+    input logic         beat_in_ready,
+    input logic         rec_in_valid,
+    input logic         rec_in_ready,
+    input logic [ 63:0] rec_in_data,
+    input logic         op_in_valid,
+    input logic         op_in_ready,
+    input logic [ 76:0] op_in_data,
+    // parser and mover windows
+    input logic [  3:0] parse_state,
+    input logic [  5:0] parse_take,
+    input logic [  5:0] parse_count,
+    input logic         parse_pending,
+    input logic [ 63:0] parse_pend_rec,
+    input logic [  5:0] move_take,
+    input logic [  5:0] move_count,
+    input logic [  2:0] move_state,
+    input logic [  2:0] move_lead,
+    input logic         move_beat,
+    input logic         move_load,
+    input logic [  3:0] move_flight,
+    input logic         move_head_frag,
+    input logic         move_head_answered
 );
 
   // OUTSTANDING REQUESTS
@@ -149,6 +173,101 @@ module cqf_upl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     resolve_open |-> (resolve_taken & resolve_pending) == '0);
 
+  // WINDOWS AND QUEUES INSIDE THE UNIT
+  localparam logic [3:0] ParseTicket = 4'd2;
+  localparam logic [2:0] MoveSkip = 3'd1;
+  localparam logic [2:0] MoveData = 3'd2;
+
+  a_parse_take :
+  assert property (@(posedge clk) disable iff (!rst_n) parse_take <= parse_count);
+  a_move_take :
+  assert property (@(posedge clk) disable iff (!rst_n) move_take <= move_count);
+  a_beat_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_in_valid && beat_in_ready) == (win_up_valid && win_up_ready));
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_in_valid && !rec_in_ready |=> rec_in_valid && $stable(
+      rec_in_data
+  ));
+  a_op_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_in_valid && !op_in_ready |=> op_in_valid && $stable(
+      op_in_data
+  ));
+  a_pend_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    parse_pending && !(rec_in_valid && rec_in_ready) |=> $stable(
+      parse_pend_rec
+  ));
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) move_flight <= 4'd8);
+  // A lead is skipped only with a fragment's first beat, and then cleared.
+  a_lead_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_lead != 3'd0 |-> move_state == MoveData);
+  a_lead_once :
+  assert property (@(posedge clk) disable iff (!rst_n) move_beat && !move_load |=> move_lead == 3'd0);
+
+  // STALL ACCOUNT
+  // Cycles in which win offers a beat that the unit does not take, by cause, reported at the
+  // end of the run.
+  localparam logic [3:0] ParseLookup = 4'd3;
+  localparam logic [3:0] ParseCollect = 4'd4;
+  longint offered;
+  longint stalled;
+  longint by_ticket;
+  longint by_buffer;
+  longint by_answer;
+  longint by_mover;
+  longint by_boundary;
+  longint by_resolver;
+  longint by_lookup;
+  longint by_parser;
+  logic   buffer_holds;
+  logic   lookup_holds;
+  always_comb
+    buffer_holds = (upl_wr_data_valid && !upl_wr_data_ready)
+      || (upl_wr_open_valid && !upl_wr_open_ready) || (upl_wr_end_valid && !upl_wr_end_ready);
+  always_comb
+    lookup_holds = (parse_state == ParseLookup) || (parse_state == ParseCollect)
+      || (upl_lk_valid && !upl_lk_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered     <= 0;
+      stalled     <= 0;
+      by_ticket   <= 0;
+      by_buffer   <= 0;
+      by_answer   <= 0;
+      by_mover    <= 0;
+      by_boundary <= 0;
+      by_resolver <= 0;
+      by_lookup   <= 0;
+      by_parser   <= 0;
+    end else if (win_up_valid) begin
+      offered <= offered + 1;
+      if (!win_up_ready) begin
+        stalled <= stalled + 1;
+        if (parse_state == ParseTicket) by_ticket <= by_ticket + 1;
+        else if (beat_in_ready && rec_in_valid && !rec_in_ready) by_resolver <= by_resolver + 1;
+        else if (beat_in_ready && lookup_holds) by_lookup <= by_lookup + 1;
+        else if (beat_in_ready) by_parser <= by_parser + 1;
+        else if (buffer_holds) by_buffer <= by_buffer + 1;
+        else if (move_head_frag && !move_head_answered) by_answer <= by_answer + 1;
+        else if (move_state == MoveSkip || move_state == MoveData) by_mover <= by_mover + 1;
+        else by_boundary <= by_boundary + 1;
+      end
+    end
+  end
+
+  final begin
+    $display(
+        "upl_chk: %0d cycles with a beat offered, %0d held: ticket %0d, buffer %0d, answer %0d, mover %0d, message boundary %0d, resolver %0d, lookup %0d, parser %0d",
+        offered, stalled, by_ticket, by_buffer, by_answer, by_mover, by_boundary, by_resolver,
+        by_lookup, by_parser);
+  end
+
   // COVERAGE
   c_refused :
   cover property (@(posedge clk) disable iff (!rst_n) upl_wr_rsp_valid && upl_wr_rsp_code != 3'd0);
@@ -162,8 +281,22 @@ module cqf_upl_chk (
 endmodule
 
 bind cqf_upl cqf_upl_chk u_upl_chk (
-    .resolve_open   (u_resolve.open_q),
-    .resolve_taken  (u_resolve.taken_q),
-    .resolve_pending(u_resolve.pending_q),
+    .resolve_open      (u_resolve.open_q),
+    .resolve_taken     (u_resolve.taken_q),
+    .resolve_pending   (u_resolve.pending_q),
+    .parse_state       (u_parse.state_q),
+    .parse_take        (u_parse.take),
+    .parse_count       (u_parse.count),
+    .parse_pending     (u_parse.sec_pending_q),
+    .parse_pend_rec    (u_parse.pend_rec_q),
+    .move_take         (u_move.take),
+    .move_count        (u_move.count),
+    .move_state        (u_move.state_q),
+    .move_lead         (u_move.lead_q),
+    .move_beat         (u_move.move_take),
+    .move_load         (u_move.load),
+    .move_flight       (u_move.flight_q),
+    .move_head_frag    (u_move.queue_out_valid && u_move.next_frag),
+    .move_head_answered(u_move.verdict_out_valid),
     .*
 );

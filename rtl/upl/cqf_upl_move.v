@@ -171,12 +171,12 @@ module cqf_upl_move (
   assign frag_num = answer_out_data[CQF_PRB_W+:CQF_NUM_PRB_W];
 
   // BYTE WINDOW
-  reg  [                5:0] take;
-  wire [               63:0] head;
-  wire [                5:0] count;
-  wire                       ended;
-  wire                       window_ok;
-  wire                       exhausted = ended && (count == 6'd0);
+  reg  [              5:0] take;
+  wire [             63:0] head;
+  wire [              5:0] count;
+  wire                     ended;
+  wire                     window_ok;
+  wire                     exhausted = ended && (count == 6'd0);
   reg  [UPL_HDR_LEN_W-1:0] lead_q;  // header bytes ahead of the fragment's first beat
 
   cqf_upl_window u_window (
@@ -198,14 +198,14 @@ module cqf_upl_move (
   );
 
   // DATA STAGE
-  reg  [UPL_BYTES_W-1:0] remain_q;
-  reg  [            3:0] need_q;  // remaining bytes, capped at one beat
-  reg                    last_q;  // the rest fits in one beat
-  wire                   commit = window_ok && !corrupt_q;
-  wire [            1:0] next_type = queue_out_data[UPL_QUEUE_W-1-:2];
+  reg  [  UPL_BYTES_W-1:0] remain_q;
+  reg  [              3:0] need_q;  // remaining bytes, capped at one beat
+  reg                      last_q;  // the rest fits in one beat
+  wire                     commit = window_ok && !corrupt_q;
+  wire [              1:0] next_type = queue_out_data[UPL_QUEUE_W-1-:2];
   wire [UPL_HDR_LEN_W-1:0] next_lead = queue_out_data[UPL_BYTES_W+:UPL_HDR_LEN_W];
-  wire [UPL_BYTES_W-1:0] next_bytes = queue_out_data[UPL_BYTES_W-1:0];
-  wire                   next_frag = (next_type == UPL_OP_FRAG);
+  wire [  UPL_BYTES_W-1:0] next_bytes = queue_out_data[UPL_BYTES_W-1:0];
+  wire                     next_frag = (next_type == UPL_OP_FRAG);
 
   assign upl_wr_end_commit = commit;
   assign msg_done = (state_q == D_EVENT) && (event_ready || !window_ok);
@@ -236,7 +236,7 @@ module cqf_upl_move (
   reg  [63:0] byte_mask;
 
   // A cut message pads the fragment with zeros.
-  wire [5:0] count_past_lead = (count > {3'd0, lead_q}) ? count - {3'd0, lead_q} : 6'd0;
+  wire [ 5:0] count_past_lead = (count > {3'd0, lead_q}) ? count - {3'd0, lead_q} : 6'd0;
 
   always @(*) begin
     for (k = 0; k < UPL_BEAT_BYTES; k = k + 1) begin

@@ -136,33 +136,33 @@ module cqf_upl_parse (
   end
 
   // ENTRY CONFIGURATION
-  wire [31:0] eaxc = cfg_eaxc_dl[32*entry_q+:32];
-  wire [ 1:0] def_mu = eaxc[CQF_EAXC_F_DEFMU_LO+:2];
-  wire        up_comp = eaxc[CQF_EAXC_F_UPCOMP];
-  wire [ 7:0] static_comp = eaxc[CQF_EAXC_F_STATIC_LO+:8];
-  wire [ 2:0] stream_en = cfg_stream_dl_en[4*entry_q+:3];
-  wire [ 2:0] hdr_len = up_comp ? UPL_SEC_COMP_HDR_BYTES : UPL_SEC_HDR_BYTES;
+  wire [         31:0] eaxc = cfg_eaxc_dl[32*entry_q+:32];
+  wire [          1:0] def_mu = eaxc[CQF_EAXC_F_DEFMU_LO+:2];
+  wire                 up_comp = eaxc[CQF_EAXC_F_UPCOMP];
+  wire [          7:0] static_comp = eaxc[CQF_EAXC_F_STATIC_LO+:8];
+  wire [          2:0] stream_en = cfg_stream_dl_en[4*entry_q+:3];
+  wire [          2:0] hdr_len = up_comp ? UPL_SEC_COMP_HDR_BYTES : UPL_SEC_HDR_BYTES;
 
   // PENDING SECTION RECORD
   // The record waits here for its push while the next header is read, and the next size
   // cycle waits for the push.
-  reg sec_pending_q;
-  reg [UPL_REC_W-1:0] pend_rec_q;
-  reg [11:0] pend_id_q;
+  reg                  sec_pending_q;
+  reg  [UPL_REC_W-1:0] pend_rec_q;
+  reg  [         11:0] pend_id_q;
 
   // LOOKUP REQUEST
-  reg         lk_valid_q;
-  reg  [ 5:0] lk_stream_q;
-  reg  [15:0] lk_slot_q;
-  reg  [11:0] lk_section_q;
-  reg  [ 3:0] sec_outstanding_q;  // section lookups not yet answered
-  wire        lk_free = !lk_valid_q || upl_lk_ready;
-  wire        rsp_is_binding = cpl_lk_rsp_valid && (sec_outstanding_q == 4'd0);
-  wire [ 4:0] rsp_committed = {1'b0, rsp_count} + {1'b0, sec_outstanding_q};
-  wire        sec_credit = rsp_committed < UPL_RSP_DEPTH[4:0];
-  reg         lk_load;
-  reg         lk_load_sec;
-  reg  [ 1:0] lk_load_mu;
+  reg                  lk_valid_q;
+  reg  [          5:0] lk_stream_q;
+  reg  [         15:0] lk_slot_q;
+  reg  [         11:0] lk_section_q;
+  reg  [          3:0] sec_outstanding_q;  // section lookups not yet answered
+  wire                 lk_free = !lk_valid_q || upl_lk_ready;
+  wire                 rsp_is_binding = cpl_lk_rsp_valid && (sec_outstanding_q == 4'd0);
+  wire [          4:0] rsp_committed = {1'b0, rsp_count} + {1'b0, sec_outstanding_q};
+  wire                 sec_credit = rsp_committed < UPL_RSP_DEPTH[4:0];
+  reg                  lk_load;
+  reg                  lk_load_sec;
+  reg  [          1:0] lk_load_mu;
 
   assign upl_lk_valid = lk_valid_q;
   assign upl_lk_stream = lk_stream_q;
@@ -324,9 +324,9 @@ module cqf_upl_parse (
       S_SEC: begin
         if (!end_in_window) begin
           take = count;
-        end else if (!sec_pending_q && header_whole) begin
+        end else if (header_whole) begin
           take = header_end[5:0];
-        end else if (!header_whole) begin
+        end else begin
           take = remain_low;
         end
       end
@@ -470,7 +470,7 @@ module cqf_upl_parse (
               corrupt_q <= (remain_left != {UPL_BYTES_W{1'b0}});
               state_q   <= S_END;
             end
-          end else if (!sec_pending_q && header_whole) begin
+          end else if (header_whole) begin
             remain_q     <= {UPL_BYTES_W{1'b0}};
             section_id_q <= head[63:52];
             start_q      <= sec_start;
@@ -483,7 +483,7 @@ module cqf_upl_parse (
               corrupt_q <= 1'b1;
               state_q   <= S_END;
             end
-          end else if (!header_whole) begin
+          end else begin
             remain_q <= {UPL_BYTES_W{1'b0}};
             if (ended) begin
               corrupt_q <= 1'b1;

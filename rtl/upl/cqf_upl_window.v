@@ -26,7 +26,7 @@ module cqf_upl_window (
 
   // The bytes sit in a ring, so a take only moves the head position and the late take
   // never selects a byte.
-  reg     [      7:0] bytes_q                                     [0:UPL_WIN_BYTES-1];
+  reg     [      7:0] bytes_q                                   [0:UPL_WIN_BYTES-1];
   reg     [POS_W-1:0] head_q;
   reg     [POS_W-1:0] tail_q;  // head plus count
   reg     [      5:0] count_q;
