@@ -557,8 +557,9 @@ lead is skipped only with a fragment's first beat.
 
 The checker also counts the cycles in which win offers a beat that the
 unit does not take, and prints them at the end of the run by cause: a
-ticket wait, the buffer holding a write, a fragment waiting for its
-answer, the mover's own rate or a message boundary, and the parser.
+ticket wait, a full record queue (the resolver), the binding lookups, the
+parser itself, the buffer holding a write, a fragment waiting for its
+answer, the mover's own rate, and a message boundary.
 
 Buffer (``cqf_buf``)
 --------------------
