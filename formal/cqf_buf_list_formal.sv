@@ -194,9 +194,9 @@ module cqf_buf_list_formal #(
   always_comb begin
     for (int item = 0; item < ITEMS; item++) link[item] = dut.u_link.g_flops.mem[item];
     live_head = dut.live_head;
-    pf_fill   = dut.u_prefetch.count_q;
+    pf_fill   = dut.pf_count_q;
     for (int slot = 0; slot < PfDepth; slot++) begin
-      pf_node[slot] = dut.u_prefetch.mem[dut.u_prefetch.rd_ptr_q+PfAw'(slot)];
+      pf_node[slot] = dut.pf_mem[dut.pf_rd_q+PfAw'(slot)];
     end
 
     linked_total   = '0;
@@ -238,7 +238,7 @@ module cqf_buf_list_formal #(
       a_prefetch_count : assert (prefetch_total == CNT_W'(pf_fill));
       a_prefetch_set : assert (prefetch_distinct && in_prefetch == is_prefetch);
       a_prefetch_ptrs :
-      assert (PfAw'(dut.u_prefetch.rd_ptr_q + pf_fill[PfAw-1:0]) == dut.u_prefetch.wr_ptr_q);
+      assert (PfAw'(dut.pf_rd_q + pf_fill[PfAw-1:0]) == dut.pf_wr_q);
       a_prefetch_fill : assert (pf_fill <= PfDepth);
       a_ranks : assert (ranks_distinct);
       a_virgin_range : assert (dut.virgin_q <= ITEMS);

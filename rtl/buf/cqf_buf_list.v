@@ -41,34 +41,56 @@ module cqf_buf_list #(
   wire [IDX_W-1:0] live_head = pop_wait_q ? ram_rd_data : head_q;
 
   // PREFETCH
-  wire pf_in_ready;
-  wire [PF_AW:0] pf_count;
+  // The next free item is written in place at the write pointer in every cycle that the
+  // queue has room, from flops only, so a late pop decision moves the pointer and count
+  // and never the stored index.
+  reg [IDX_W-1:0] pf_mem[0:PF_DEPTH-1];
+  reg [PF_AW-1:0] pf_wr_q;
+  reg [PF_AW-1:0] pf_rd_q;
+  reg [PF_AW:0] pf_count_q;
+
   wire have_linked = (linked_q != {CNT_W{1'b0}});
   wire have_virgin = (virgin_q != ITEMS_C);
-  wire pf_room = pf_in_ready;
+  wire pf_room = (pf_count_q != PF_DEPTH[PF_AW:0]);
+  wire [IDX_W-1:0] pf_next = have_linked ? head_q : virgin_q[IDX_W-1:0];
 
   // Returns and client reads take the cycle, so a pop waits behind them.
   wire pop_ready = have_linked && !pop_wait_q && !list_lk_rd_valid && pf_room;
   wire pop_linked = pop_ready && !list_ret_valid;
   wire pop_virgin = !have_linked && !pop_wait_q && have_virgin && !list_ret_valid && pf_room;
   wire pf_push = pop_linked || pop_virgin;
-  wire [IDX_W-1:0] pf_push_index = pop_linked ? head_q : virgin_q[IDX_W-1:0];
+  wire pf_pop = (pf_count_q != {(PF_AW + 1) {1'b0}}) && list_alloc_ready;
 
-  cqf_fifo #(
-      .WIDTH (IDX_W),
-      .DEPTH (PF_DEPTH),
-      .ADDR_W(PF_AW)
-  ) u_prefetch (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (pf_push),
-      .fifo_in_ready (pf_in_ready),
-      .fifo_in_data  (pf_push_index),
-      .fifo_out_valid(list_alloc_valid),
-      .fifo_out_ready(list_alloc_ready),
-      .fifo_out_data (list_alloc_index),
-      .fifo_count    (pf_count)
-  );
+  always @(posedge clk) begin
+    if (pf_room) begin
+      pf_mem[pf_wr_q] <= pf_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_wr_q    <= {PF_AW{1'b0}};
+      pf_rd_q    <= {PF_AW{1'b0}};
+      pf_count_q <= {(PF_AW + 1) {1'b0}};
+    end else begin
+      if (pf_push) begin
+        pf_wr_q <= pf_wr_q + 1'b1;
+      end
+      if (pf_pop) begin
+        pf_rd_q <= pf_rd_q + 1'b1;
+      end
+      case ({
+        pf_push, pf_pop
+      })
+        2'b10:   pf_count_q <= pf_count_q + 1'b1;
+        2'b01:   pf_count_q <= pf_count_q - 1'b1;
+        default: pf_count_q <= pf_count_q;
+      endcase
+    end
+  end
+
+  assign list_alloc_valid = (pf_count_q != {(PF_AW + 1) {1'b0}});
+  assign list_alloc_index = pf_mem[pf_rd_q];
 
   // LINK RAM
   wire             ram_wr_en = list_ret_valid || list_lk_wr_valid;
@@ -123,6 +145,6 @@ module cqf_buf_list #(
   end
 
   assign list_free_count     = linked_q + (ITEMS_C - virgin_q);
-  assign list_prefetch_count = pf_count;
+  assign list_prefetch_count = pf_count_q;
 
 endmodule
