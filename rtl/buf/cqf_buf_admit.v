@@ -76,7 +76,9 @@ module cqf_buf_admit #(
   wire seal_ready = credq_head_valid && !credit_age[31];
   wire flush_ready = flq_head_valid && !flush_age[31];
   assign adm_credit_ready = seal_ready || flush_ready;
-  assign adm_credit_known = (credq_empty || credq_head_valid) && (flq_empty || flq_head_valid);
+  reg credit_push_q;
+  assign adm_credit_known = !credit_push_q && (credq_empty || credq_head_valid) &&
+                            (flq_empty || flq_head_valid);
   assign adm_fl_ready = (flq_count != BUF_FLQ_DEPTH[BUF_FLQ_AW:0]);
 
   // A credit no open has taken is returned CQF_CREDIT_MARGIN after it fell due, so its
@@ -109,8 +111,16 @@ module cqf_buf_admit #(
   reg [BUF_TOT_W-1:0] res_descs_q;
   reg [BLK_W-1:0] peak_q;
 
-  assign adm_need = {1'b0, adm_cmd_bytes[BUF_BYTES_W-1:BUF_BLK_SHIFT]} +
-                    {{(BUF_NEED_W - 1) {1'b0}}, |adm_cmd_bytes[BUF_BLK_SHIFT-1:0]};
+  // The head command stays in place from stage 0 to stage 1, so its block count is
+  // formed in stage 0 and the check starts from a register.
+  reg [BUF_NEED_W-1:0] need_q;
+
+  always @(posedge clk) begin
+    need_q <= {1'b0, adm_cmd_bytes[BUF_BYTES_W-1:BUF_BLK_SHIFT]} +
+              {{(BUF_NEED_W - 1) {1'b0}}, |adm_cmd_bytes[BUF_BLK_SHIFT-1:0]};
+  end
+
+  assign adm_need = need_q;
   wire [BUF_TOT_W-1:0] blocks_after = res_blocks_q + {{(BUF_TOT_W - BUF_NEED_W) {1'b0}}, adm_need};
 
   // A disabled stream takes no fragment, and the refusal counts as a seal.
@@ -178,6 +188,24 @@ module cqf_buf_admit #(
     end
   endgenerate
 
+  // The push is registered, because the seal check and the record select that decide
+  // it do not fit in front of the queue's counts. Opens wait for it (adm_credit_known).
+  reg [BUF_CR_W-1:0] credit_new_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_push_q <= 1'b0;
+    end else begin
+      credit_push_q <= credit_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (credit_push) begin
+      credit_new_q <= credit_new;
+    end
+  end
+
   cqf_buf_credq #(
       .DEPTH (CQF_NUM_DESC),
       .ADDR_W(DESC_W),
@@ -185,8 +213,8 @@ module cqf_buf_admit #(
   ) u_credq (
       .clk             (clk),
       .rst_n           (rst_n),
-      .credq_push      (credit_push),
-      .credq_push_data (credit_new),
+      .credq_push      (credit_push_q),
+      .credq_push_data (credit_new_q),
       .credq_head_valid(credq_head_valid),
       .credq_head_data (credq_head),
       .credq_pop       (pop_seal),

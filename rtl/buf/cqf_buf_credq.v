@@ -15,16 +15,21 @@ module cqf_buf_credq #(
     output wire [ ADDR_W:0] credq_count
 );
 
-  reg  [ADDR_W-1:0] wr_ptr_q;
-  reg  [ADDR_W-1:0] rd_ptr_q;
-  reg  [  ADDR_W:0] stored_q;  // entries in the RAM not yet shown
-  reg               head_valid_q;
+  reg [ADDR_W-1:0] wr_ptr_q;
+  reg [ADDR_W-1:0] rd_ptr_q;
+  reg [ADDR_W:0] stored_q;  // entries in the RAM not yet read
+  reg fetch_q;  // a read is on its way to the head register
+  reg head_valid_q;
+  reg [WIDTH-1:0] head_q;
+  wire [WIDTH-1:0] ram_rd_data;
 
-  wire              fetch = (!head_valid_q || credq_pop) && (stored_q != {(ADDR_W + 1) {1'b0}});
+  // The head is a register loaded from the RAM a cycle after the read, so the bank
+  // select of a macro RAM never reaches the due compares behind the head.
+  wire fetch = (!head_valid_q || credq_pop) && !fetch_q && (stored_q != {(ADDR_W + 1) {1'b0}});
 
   // The pop is late, so both counts are formed ahead and the fetch only picks one.
-  wire [  ADDR_W:0] stored_kept = stored_q + {{ADDR_W{1'b0}}, credq_push};
-  wire [  ADDR_W:0] stored_taken = stored_q - {{ADDR_W{1'b0}}, !credq_push};
+  wire [ADDR_W:0] stored_kept = stored_q + {{ADDR_W{1'b0}}, credq_push};
+  wire [ADDR_W:0] stored_taken = stored_q - {{ADDR_W{1'b0}}, !credq_push};
 
   cqf_ram_1r1w #(
       .DEPTH (DEPTH),
@@ -37,7 +42,7 @@ module cqf_buf_credq #(
       .ram_wr_data(credq_push_data),
       .ram_rd_en  (fetch),
       .ram_rd_addr(rd_ptr_q),
-      .ram_rd_data(credq_head_data)
+      .ram_rd_data(ram_rd_data)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -45,6 +50,7 @@ module cqf_buf_credq #(
       wr_ptr_q     <= {ADDR_W{1'b0}};
       rd_ptr_q     <= {ADDR_W{1'b0}};
       stored_q     <= {(ADDR_W + 1) {1'b0}};
+      fetch_q      <= 1'b0;
       head_valid_q <= 1'b0;
     end else begin
       if (credq_push) begin
@@ -54,7 +60,8 @@ module cqf_buf_credq #(
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       stored_q <= fetch ? stored_taken : stored_kept;
-      if (fetch) begin
+      fetch_q  <= fetch;
+      if (fetch_q) begin
         head_valid_q <= 1'b1;
       end else if (credq_pop) begin
         head_valid_q <= 1'b0;
@@ -62,8 +69,15 @@ module cqf_buf_credq #(
     end
   end
 
+  always @(posedge clk) begin
+    if (fetch_q) begin
+      head_q <= ram_rd_data;
+    end
+  end
+
   assign credq_head_valid = head_valid_q;
-  assign credq_empty      = !head_valid_q && (stored_q == {(ADDR_W + 1) {1'b0}});
-  assign credq_count      = stored_q + {{ADDR_W{1'b0}}, head_valid_q};
+  assign credq_head_data  = head_q;
+  assign credq_empty      = !head_valid_q && !fetch_q && (stored_q == {(ADDR_W + 1) {1'b0}});
+  assign credq_count      = stored_q + {{ADDR_W{1'b0}}, head_valid_q || fetch_q};
 
 endmodule
