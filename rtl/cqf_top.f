@@ -46,6 +46,7 @@ rtl/buf/cqf_buf_credq.v
 rtl/buf/cqf_buf_flush.v
 rtl/buf/cqf_buf_list.v
 rtl/buf/cqf_buf_rd.v
+rtl/buf/cqf_buf_store.v
 rtl/buf/cqf_buf_wdata.v
 rtl/rel/cqf_rel.v
 rtl/rel/cqf_rel_dec.v

@@ -480,53 +480,77 @@ module cqf_buf #(
   assign wr_rsp_valid = rsp_valid_q;
   assign wr_rsp_code  = rsp_code_q;
 
-  // WRITER DATA PATH
-  wire              blk_alloc_valid;
-  wire              blk_alloc_take;
-  wire [ BLK_W-1:0] blk_alloc_index;
-  wire              desc_alloc_valid;
-  wire              desc_alloc_take;
-  wire [DESC_W-1:0] desc_alloc_index;
-  wire              wd_link_valid;
-  wire              wd_link_grant;
-  wire [ BLK_W-1:0] wd_link_addr;
-  wire [ BLK_W-1:0] wd_link_data;
-  wire              wd_ram_valid;
-  wire              wd_ram_grant;
-  wire [ BLK_W-1:0] wd_ram_addr;
-  wire [     511:0] wd_ram_data;
+  // STORAGE
+  // A return comes from a free, a flush or an end, never two, so its fields are picked
+  // by the command alone and only the valid waits for the record's state.
+  wire free_sel = c1_free || c1_flush;
+  wire blk_lk_eng = e_link && cx_has_desc;
+  wire blk_ret_valid = e_return || free_lists;
+  wire [BLK_W-1:0] blk_ret_head = free_sel ? cx_bhead : e_first;
+  wire [BLK_W-1:0] blk_ret_tail = free_sel ? cx_btail : e_last;
+  wire [BLK_W:0] blk_ret_count = free_sel ? {1'b0, raw_chain} : {1'b0, e_need_b};
+  wire desc_ret_valid = e_return || free_lists;
+  wire [DESC_W-1:0] desc_ret_head = free_sel ? cx_dhead : e_didx;
+  wire [DESC_W-1:0] desc_ret_tail = free_sel ? cx_dtail : e_didx;
+  wire [DESC_W:0] desc_ret_count = free_sel ? {{(DESC_W + 1 - BUF_CCNT_W) {1'b0}}, raw_dcnt} :
+      {{DESC_W{1'b0}}, 1'b1};
 
-  cqf_buf_wdata #(
+  wire [BUF_RDESC_W-1:0] info_wr_data = {e_bytes_q, e_first, e_desc_q};
+  wire walk_empty = !seal_ok || !cx_has_desc;
+
+  cqf_buf_store #(
+      .BLOCKS(BLOCKS),
       .BLK_W (BLK_W),
       .DESC_W(DESC_W)
-  ) u_wdata (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wr_data_valid(wr_data_valid),
-      .wr_data_ready(wr_data_ready),
-      .wr_data      (wr_data),
-      .wr_data_last (wr_data_last),
-      .wd_frag_avail(data_due),
-      .wd_blk_valid (blk_alloc_valid),
-      .wd_blk_take  (blk_alloc_take),
-      .wd_blk_index (blk_alloc_index),
-      .wd_desc_valid(desc_alloc_valid),
-      .wd_desc_take (desc_alloc_take),
-      .wd_desc_index(desc_alloc_index),
-      .wd_link_valid(wd_link_valid),
-      .wd_link_grant(wd_link_grant),
-      .wd_link_addr (wd_link_addr),
-      .wd_link_data (wd_link_data),
-      .wd_ram_valid (wd_ram_valid),
-      .wd_ram_grant (wd_ram_grant),
-      .wd_ram_addr  (wd_ram_addr),
-      .wd_ram_data  (wd_ram_data),
-      .wd_frag_start(wd_frag_start),
-      .wd_frag_first(wd_frag_first),
-      .wd_frag_desc (wd_frag_desc),
-      .wd_frag_done (wd_frag_done),
-      .wd_frag_last (wd_frag_last),
-      .wd_idle      (wd_idle)
+  ) u_store (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .st_open           (!init_q),
+      .wr_data_valid     (wr_data_valid),
+      .wr_data_ready     (wr_data_ready),
+      .wr_data           (wr_data),
+      .wr_data_last      (wr_data_last),
+      .st_frag_avail     (data_due),
+      .st_frag_start     (wd_frag_start),
+      .st_frag_first     (wd_frag_first),
+      .st_frag_desc      (wd_frag_desc),
+      .st_frag_done      (wd_frag_done),
+      .st_frag_last      (wd_frag_last),
+      .st_wd_idle        (wd_idle),
+      .st_blk_link_valid (blk_lk_eng),
+      .st_blk_link_addr  (cx_btail),
+      .st_blk_link_data  (e_first),
+      .st_blk_ret_valid  (blk_ret_valid),
+      .st_blk_ret_head   (blk_ret_head),
+      .st_blk_ret_tail   (blk_ret_tail),
+      .st_blk_ret_count  (blk_ret_count),
+      .st_desc_link_valid(blk_lk_eng),
+      .st_desc_link_addr (cx_dtail),
+      .st_desc_link_data (e_didx),
+      .st_desc_ret_valid (desc_ret_valid),
+      .st_desc_ret_head  (desc_ret_head),
+      .st_desc_ret_tail  (desc_ret_tail),
+      .st_desc_ret_count (desc_ret_count),
+      .st_info_wr_en     (e_link),
+      .st_info_wr_addr   (e_didx),
+      .st_info_wr_data   (info_wr_data),
+      .st_walk_start     (c1_seal),
+      .st_walk_empty     (walk_empty),
+      .st_walk_head      (cx_dhead),
+      .st_walk_count     (cx_dcnt),
+      .st_walk_busy      (walk_busy),
+      .rd_desc_valid     (rd_desc_valid),
+      .rd_desc_ready     (rd_desc_ready),
+      .rd_desc_data      (rd_desc_data),
+      .rd_desc_last      (rd_desc_last),
+      .rd_desc_empty     (rd_desc_empty),
+      .rd_blk_req_valid  (rd_blk_req_valid),
+      .rd_blk_req_ready  (rd_blk_req_ready),
+      .rd_blk_req_addr   (rd_blk_req_addr),
+      .rd_blk_valid      (rd_blk_valid),
+      .rd_blk_ready      (rd_blk_ready),
+      .rd_blk_data       (rd_blk_data),
+      .rd_blk_next       (rd_blk_next)
   );
 
   // OPEN COUNTS
@@ -540,180 +564,5 @@ module cqf_buf #(
       undecided_q <= undecided_q + {{BUF_PEND_W{1'b0}}, take_open} - {{BUF_PEND_W{1'b0}}, c1_open};
     end
   end
-
-  // BLOCK AND DESCRIPTOR LISTS
-  // A return comes from a free, a flush or an end, never two, so its fields are picked
-  // by the command alone and only the valid waits for the record's state.
-  wire                 blk_ret_valid = e_return || free_lists;
-  wire [    BLK_W-1:0] blk_ret_head = (c1_free || c1_flush) ? cx_bhead : e_first;
-  wire [    BLK_W-1:0] blk_ret_tail = (c1_free || c1_flush) ? cx_btail : e_last;
-  wire [BUF_TOT_W-1:0] blk_ret_count = (c1_free || c1_flush) ? {1'b0, raw_chain} : {1'b0, e_need_b};
-  wire                 blk_lk_eng = e_link && cx_has_desc;
-  wire [    BLK_W-1:0] blk_lk_rd_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [BUF_TOT_W-1:0] blk_free_count;
-  wire [          2:0] blk_pf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                 blk_rd_en;
-  wire [    BLK_W-1:0] blk_rd_addr;
-
-  assign wd_link_grant = wd_link_valid && !blk_lk_eng && !blk_ret_valid;
-
-  cqf_buf_list #(
-      .ITEMS   (BLOCKS),
-      .IDX_W   (BLK_W),
-      .CNT_W   (BUF_TOT_W),
-      .PF_DEPTH(4),
-      .PF_AW   (2)
-  ) u_blk_list (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .list_lk_wr_valid   (blk_lk_eng || wd_link_grant),
-      .list_lk_wr_addr    (blk_lk_eng ? cx_btail : wd_link_addr),
-      .list_lk_wr_data    (blk_lk_eng ? e_first : wd_link_data),
-      .list_lk_rd_valid   (blk_rd_en),
-      .list_lk_rd_addr    (blk_rd_addr),
-      .list_lk_rd_data    (blk_lk_rd_data),
-      .list_ret_valid     (blk_ret_valid),
-      .list_ret_head      (blk_ret_head),
-      .list_ret_tail      (blk_ret_tail),
-      .list_ret_count     (blk_ret_count),
-      .list_alloc_valid   (blk_alloc_valid),
-      .list_alloc_ready   (blk_alloc_take),
-      .list_alloc_index   (blk_alloc_index),
-      .list_free_count    (blk_free_count),
-      .list_prefetch_count(blk_pf_count)
-  );
-
-  wire desc_ret_valid = e_return || free_lists;
-  wire [DESC_W-1:0] desc_ret_head = (c1_free || c1_flush) ? cx_dhead : e_didx;
-  wire [DESC_W-1:0] desc_ret_tail = (c1_free || c1_flush) ? cx_dtail : e_didx;
-  wire [DESC_W+1:0] desc_ret_count = (c1_free || c1_flush) ? {{(DESC_W + 2 - BUF_CCNT_W) {1'b0}}, raw_dcnt}
-                                                : {{(DESC_W + 1) {1'b0}}, 1'b1};
-  wire desc_lk_eng = e_link && cx_has_desc;
-  wire [DESC_W-1:0] desc_lk_rd_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [DESC_W+1:0] desc_free_count;
-  wire [2:0] desc_pf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire desc_rd_en;
-  wire [DESC_W-1:0] desc_rd_addr;
-
-  cqf_buf_list #(
-      .ITEMS   (CQF_NUM_DESC),
-      .IDX_W   (DESC_W),
-      .CNT_W   (DESC_W + 2),
-      .PF_DEPTH(4),
-      .PF_AW   (2)
-  ) u_desc_list (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .list_lk_wr_valid   (desc_lk_eng),
-      .list_lk_wr_addr    (cx_dtail),
-      .list_lk_wr_data    (e_didx),
-      .list_lk_rd_valid   (desc_rd_en),
-      .list_lk_rd_addr    (desc_rd_addr),
-      .list_lk_rd_data    (desc_lk_rd_data),
-      .list_ret_valid     (desc_ret_valid),
-      .list_ret_head      (desc_ret_head),
-      .list_ret_tail      (desc_ret_tail),
-      .list_ret_count     (desc_ret_count),
-      .list_alloc_valid   (desc_alloc_valid),
-      .list_alloc_ready   (desc_alloc_take),
-      .list_alloc_index   (desc_alloc_index),
-      .list_free_count    (desc_free_count),
-      .list_prefetch_count(desc_pf_count)
-  );
-
-  // DESCRIPTOR RECORDS
-  wire              info_rd_en;
-  wire [DESC_W-1:0] info_rd_addr;
-  wire [      79:0] info_rd_data;
-
-  cqf_ram_1r1w #(
-      .DEPTH (CQF_NUM_DESC),
-      .WIDTH (BUF_RDESC_W),
-      .ADDR_W(DESC_W)
-  ) u_info (
-      .clk        (clk),
-      .ram_wr_en  (e_link),
-      .ram_wr_addr(e_didx),
-      .ram_wr_data({e_bytes_q, e_first, e_desc_q}),
-      .ram_rd_en  (info_rd_en),
-      .ram_rd_addr(info_rd_addr),
-      .ram_rd_data(info_rd_data)
-  );
-
-  // READER
-  wire             rd_ram_valid;
-  wire             rd_ram_grant;
-  wire [BLK_W-1:0] rd_ram_addr;
-  wire [    511:0] data_rd;
-
-  cqf_buf_rd #(
-      .BLK_W (BLK_W),
-      .DESC_W(DESC_W)
-  ) u_rd (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rd_open         (!init_q),
-      .rd_walk_start   (c1_seal),
-      .rd_walk_empty   (!seal_ok || !cx_has_desc),
-      .rd_walk_head    (cx_dhead),
-      .rd_walk_count   (cx_dcnt),
-      .rd_walk_busy    (walk_busy),
-      .rd_desc_valid   (rd_desc_valid),
-      .rd_desc_ready   (rd_desc_ready),
-      .rd_desc_data    (rd_desc_data),
-      .rd_desc_last    (rd_desc_last),
-      .rd_desc_empty   (rd_desc_empty),
-      .rd_info_en      (info_rd_en),
-      .rd_info_addr    (info_rd_addr),
-      .rd_info_data    (info_rd_data),
-      .rd_dlink_en     (desc_rd_en),
-      .rd_dlink_addr   (desc_rd_addr),
-      .rd_dlink_data   (desc_lk_rd_data),
-      .rd_blk_req_valid(rd_blk_req_valid),
-      .rd_blk_req_ready(rd_blk_req_ready),
-      .rd_blk_req_addr (rd_blk_req_addr),
-      .rd_blk_valid    (rd_blk_valid),
-      .rd_blk_ready    (rd_blk_ready),
-      .rd_blk_data     (rd_blk_data),
-      .rd_blk_next     (rd_blk_next),
-      .rd_ram_valid    (rd_ram_valid),
-      .rd_ram_grant    (rd_ram_grant),
-      .rd_ram_addr     (rd_ram_addr),
-      .rd_ram_data     (data_rd),
-      .rd_blink_en     (blk_rd_en),
-      .rd_blink_addr   (blk_rd_addr),
-      .rd_blink_data   (blk_lk_rd_data)
-  );
-
-  // DATA RAM
-  // Writer and reader alternate when both ask, so neither waits more than a cycle.
-  reg reader_turn_q;
-  assign wd_ram_grant = wd_ram_valid && (!rd_ram_valid || !reader_turn_q);
-  assign rd_ram_grant = rd_ram_valid && (!wd_ram_valid || reader_turn_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reader_turn_q <= 1'b0;
-    end else if (wd_ram_valid && rd_ram_valid) begin
-      reader_turn_q <= !reader_turn_q;
-    end
-  end
-
-  cqf_ram_sp #(
-      .DEPTH (BLOCKS),
-      .WIDTH (CQF_BLOCK_W),
-      .ADDR_W(BLK_W)
-  ) u_data (
-      .clk      (clk),
-      .ram_en   (wd_ram_grant || rd_ram_grant),
-      .ram_we   (wd_ram_grant),
-      .ram_addr (wd_ram_grant ? wd_ram_addr : rd_ram_addr),
-      .ram_wdata(wd_ram_data),
-      .ram_rdata(data_rd)
-  );
 
 endmodule

@@ -7,6 +7,7 @@ rtl/buf/cqf_buf_list.v
 rtl/buf/cqf_buf_credq.v
 rtl/buf/cqf_buf_wdata.v
 rtl/buf/cqf_buf_rd.v
+rtl/buf/cqf_buf_store.v
 rtl/buf/cqf_buf_flush.v
 rtl/buf/cqf_buf_admit.v
 rtl/buf/cqf_buf_cmd.v

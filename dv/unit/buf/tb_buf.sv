@@ -710,15 +710,15 @@ module tb_buf;
   int beats_held = 0;  // offered and refused although a block was at hand
 
   always @(posedge clk) begin
-    if (rst_n && wr_data_valid && !wr_data_ready && !dut.blk_alloc_valid) block_waits++;
+    if (rst_n && wr_data_valid && !wr_data_ready && !dut.u_store.blk_alloc_valid) block_waits++;
     if (rst_n && wr_data_valid && wr_data_ready) beats_taken++;
-    if (rst_n && wr_data_valid && !wr_data_ready && dut.blk_alloc_valid) beats_held++;
+    if (rst_n && wr_data_valid && !wr_data_ready && dut.u_store.blk_alloc_valid) beats_held++;
     if ($test$plusargs("trace") && now % 500 == 0)
       $display(
           "%0d used %0d free %0d credits %0d",
           now,
           buf_used_blocks,
-          dut.blk_free_count,
+          dut.u_store.blk_free_count,
           dut.u_admit.credq_count
       );
   end
