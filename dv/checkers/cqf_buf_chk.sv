@@ -61,13 +61,24 @@ module cqf_buf_chk #(
     input logic [ 12:0] cx_chain,
     input logic [  6:0] cx_dcnt,
     input logic [  9:0] c1_ctx_q,
-    input logic [  6:0] adm_ptr_q,
-    input logic [  6:0] end_ptr_q,
-    input logic [  6:0] inflight_q,
+    input logic [ 10:0] adm_ptr_q,
+    input logic [ 10:0] end_ptr_q,
+    input logic [ 10:0] done_ptr_q,
+    input logic [ 10:0] inflight_q,
+    input logic         admit,
+    input logic [ 13:0] c1_bytes_q,
+    input logic [  8:0] open_need,
+    input logic         fast_link,
+    input logic         fast_link_ok,
+    input logic [  3:0] marks_held,
+    input logic         slow_hold_q,
+    input logic         open_issue,
+    input logic         link_issue,
+    input logic         end_push,
+    input logic [ 31:0] end_due,
+    input logic         end_last,
     input logic         wd_frag_start,
     input logic         wd_frag_done,
-    input logic [ 13:0] pend_bytes_dat,
-    input logic [  8:0] pend_need_dat,
     input logic [ 13:0] res_blocks_q,
     input logic [ 13:0] res_descs_q,
     input logic [ 11:0] credq_count,
@@ -81,9 +92,9 @@ module cqf_buf_chk #(
     input logic [ 31:0] cmd_time,
     input logic         ctx_wr_en,
     input logic [  9:0] ctx_wr_addr,
-    input logic [105:0] ctx_wr_data,
+    input logic [113:0] ctx_wr_data,
     input logic         chained_q,
-    input logic [105:0] chain_rec_q
+    input logic [113:0] chain_rec_q
 );
 
   default clocking cb @(posedge clk);
@@ -154,7 +165,7 @@ module cqf_buf_chk #(
 
   // END CHAIN
   // A chained end step reads the held record, which must be the word the context RAM holds.
-  logic [105:0] ctx_shadow[1024];
+  logic [113:0] ctx_shadow[1024];
 
   always_ff @(posedge clk) begin
     if (ctx_wr_en) begin
@@ -173,7 +184,18 @@ module cqf_buf_chk #(
   a_bytes_nonzero :
   assert property (wr_open_valid |-> wr_open_bytes != 14'd0);
   a_ring_order :
-  assert property ((adm_ptr_q - end_ptr_q) <= 7'd64);
+  assert property ((adm_ptr_q - end_ptr_q) <= 11'd512);
+  a_ring_held :
+  assert property ((adm_ptr_q - done_ptr_q) <= 11'd1024 && (end_ptr_q - done_ptr_q) <= 11'd1024);
+  a_marks_held :
+  assert property (marks_held <= 4'd8);
+  // A fragment linked in the background finds its context open, with no seal or flush
+  // since its admission, because such an end is held in front of the commands.
+  a_fast_link :
+  assert property (fast_link |-> fast_link_ok);
+  // Nothing is taken from the command queue while an end holds it for its own links.
+  a_slow_hold :
+  assert property (slow_hold_q |-> !open_issue);
   a_irq_code :
   assert property (buf_irq_exhaust == (wr_rsp_valid && (wr_rsp_code == 3'd1 || wr_rsp_code == 3'd2)));
   a_rsp_code :
@@ -244,30 +266,39 @@ module cqf_buf_chk #(
   assert property (rd_seal_valid && seen_release |-> !(rd_seal_release - last_release >= 32'h8000_0000));
 
   // Beats of a fragment match its byte count and its blocks its reservation.
+  int adm_bytes[$];
+  int adm_need [$];
   int beats;
   int allocs;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats  <= 0;
       allocs <= 0;
-    end else if (wr_data_valid && wr_data_ready) begin
-      if (wr_data_last) begin
-        a_beats :
-        assert (beats + 1 == (int'(pend_bytes_dat) + 7) / 8)
-        else $error("fragment of %0d bytes ended after %0d beats", pend_bytes_dat, beats + 1);
-        a_allocs :
-        assert (allocs + (blk_alloc_take ? 1 : 0) == int'(pend_need_dat))
-        else
-          $error(
-              "fragment took %0d blocks, reserved %0d",
-              allocs + (blk_alloc_take ? 1 : 0),
-              pend_need_dat
-          );
-        beats  <= 0;
-        allocs <= 0;
-      end else begin
-        beats  <= beats + 1;
-        allocs <= allocs + (blk_alloc_take ? 1 : 0);
+      adm_bytes.delete();
+      adm_need.delete();
+    end else begin
+      if (admit) begin
+        adm_bytes.push_back(int'(c1_bytes_q));
+        adm_need.push_back(int'(open_need));
+      end
+      if (wr_data_valid && wr_data_ready) begin
+        if (wr_data_last) begin
+          a_beats :
+          assert (adm_bytes.size() != 0 && beats + 1 == (adm_bytes[0] + 7) / 8)
+          else $error("fragment ended after %0d beats", beats + 1);
+          a_allocs :
+          assert (adm_need.size() != 0 && allocs + (blk_alloc_take ? 1 : 0) == adm_need[0])
+          else $error("fragment took %0d blocks", allocs + (blk_alloc_take ? 1 : 0));
+          if (adm_bytes.size() != 0) begin
+            void'(adm_bytes.pop_front());
+            void'(adm_need.pop_front());
+          end
+          beats  <= 0;
+          allocs <= 0;
+        end else begin
+          beats  <= beats + 1;
+          allocs <= allocs + (blk_alloc_take ? 1 : 0);
+        end
       end
     end
   end
@@ -351,6 +382,7 @@ module cqf_buf_chk #(
     logic [31:0] held_due   [1024];  // earliest credit due time over the context's fragments
     bit          late       [1024];
     int          late_count;
+    logic [31:0] end_dues   [   $];
     int          watch_ctx  [   $];
     logic [31:0] watch_due  [   $];
 
@@ -363,13 +395,17 @@ module cqf_buf_chk #(
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         late_count = 0;
+        end_dues.delete();
         watch_ctx.delete();
         watch_due.delete();
         for (int c = 0; c < 1024; c++) late[c] = 1'b0;
       end else begin
         logic [31:0] due;
         int          at;
-        due = cmd_time + 32'd8192;
+        // each end's credit time, for the fragments it links later
+        if (end_push) end_dues.push_back(end_due + 32'd8192);
+        due = (end_dues.size() != 0) ? end_dues[0] : 32'd0;
+        if (end_step && end_last && end_dues.size() != 0) void'(end_dues.pop_front());
 
         // each linked fragment
         if (e_link && (ctx_descs[c1_ctx_q] == 0 || reached(held_due[c1_ctx_q], due))) begin
@@ -429,7 +465,11 @@ module cqf_buf_chk #(
   c_wait_blocks :
   cover property (wr_data_valid && !wr_data_ready && !blk_alloc_valid);
   c_ring_full :
-  cover property ((adm_ptr_q - end_ptr_q) == 7'd64);
+  cover property ((adm_ptr_q - end_ptr_q) == 11'd512);
+  c_link_behind_open :
+  cover property (link_issue ##1 open_issue ##1 link_issue);
+  c_slow_end :
+  cover property ($rose(slow_hold_q));
   c_credit_overdue :
   cover property (apply_cred && !at_open);
   c_exhaust :
@@ -443,7 +483,7 @@ module cqf_buf_chk #(
   c_sealed :
   cover property (wr_rsp_valid && wr_rsp_code == 3'd5);
   c_orphan :
-  cover property (end_step && e_return && e_link == 1'b0 && inflight_q != 7'd0);
+  cover property (end_step && e_return && e_link == 1'b0 && inflight_q != 11'd0);
 
 endmodule
 
@@ -509,12 +549,23 @@ bind cqf_buf cqf_buf_chk #(
     .cx_dcnt         (cx_dcnt),
     .c1_ctx_q        (c1_ctx_q),
     .adm_ptr_q       (u_pend.adm_ptr_q),
-    .end_ptr_q       (u_pend.end_ptr_q),
+    .end_ptr_q       (u_pend.ended_ptr_q),
+    .done_ptr_q      (u_pend.done_ptr_q),
     .inflight_q      (inflight_q),
+    .admit           (admit),
+    .c1_bytes_q      (c1_bytes_q),
+    .open_need       (open_need),
+    .fast_link       (c1_end && !e_slow),
+    .fast_link_ok    ((cx_state == 2'd1) && (cx_gen == e_gen)),
+    .marks_held      (u_pend.wr_mark_q - u_pend.done_mark_q),
+    .slow_hold_q     (slow_hold_q),
+    .open_issue      (go_open),
+    .link_issue      (go_link),
+    .end_push        (c1_endop && pend_group),
+    .end_due         (c1_time_q),
+    .end_last        (end_last),
     .wd_frag_start   (wd_frag_start),
     .wd_frag_done    (wd_frag_done),
-    .pend_bytes_dat  (u_pend.pend_bytes[u_pend.dat_slot]),
-    .pend_need_dat   (u_pend.pend_need[u_pend.dat_slot]),
     .res_blocks_q    (u_admit.res_blocks_q),
     .res_descs_q     (u_admit.res_descs_q),
     .credq_count     (u_admit.credq_count),

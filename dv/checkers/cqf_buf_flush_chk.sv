@@ -23,7 +23,7 @@ module cqf_buf_flush_chk #(
     input logic [13:0] res_blocks_q,
     input logic [13:0] res_descs_q,
     input logic        credit_push,
-    input logic [51:0] credit_new,
+    input logic [ 54:0] credit_new,
     input logic        end_step,
     input logic        end_last,
     input logic        pop_seal,
@@ -126,9 +126,12 @@ module cqf_buf_flush_chk #(
         in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - (e_unres ? 1 : 0) -
             ((seal_ok || flush_ok) ? int'(cx_cnt) : 0);
       end else begin
+        // An end that links in the background queues its admitted total at once.
         in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
-            ((e_unres || end_keep) ? int'(e_need_b) : 0);
-        in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - ((e_unres || end_keep) ? 1 : 0);
+            ((e_unres || end_keep) ? int'(e_need_b) : 0) -
+            ((credit_push && !end_last) ? int'(credit_new[44:32]) : 0);
+        in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - ((e_unres || end_keep) ? 1 : 0) -
+            ((credit_push && !end_last) ? int'(credit_new[54:45]) : 0);
         if (end_step) begin
           group_blocks <= end_last ? 0 : group_blocks + (end_keep ? int'(e_need_b) : 0);
           group_descs  <= end_last ? 0 : group_descs + (end_keep ? 1 : 0);
@@ -137,7 +140,7 @@ module cqf_buf_flush_chk #(
       credit_blocks <= credit_blocks + (credit_push ? int'(credit_new[44:32]) : 0) +
           (flq_push ? int'(flq_push_data[44:32]) : 0) -
           ((pop_seal || pop_flush) ? int'(cred_blocks) : 0);
-      credit_descs <= credit_descs + (credit_push ? int'(credit_new[51:45]) : 0) +
+      credit_descs <= credit_descs + (credit_push ? int'(credit_new[54:45]) : 0) +
           (flq_push ? int'(flq_push_data[56:45]) : 0) -
           ((pop_seal || pop_flush) ? int'(cred_descs) : 0);
     end
@@ -272,8 +275,8 @@ bind cqf_buf cqf_buf_flush_chk #(
     .res_descs_q    (u_admit.res_descs_q),
     .credit_push    (u_admit.credit_push),
     .credit_new     (u_admit.credit_new),
-    .end_step       (end_step),
-    .end_last       (end_last),
+    .end_step       (end_step && e_slow),
+    .end_last       (end_last && e_slow),
     .pop_seal       (u_admit.pop_seal),
     .pop_flush      (u_admit.pop_flush),
     .cred_blocks    (u_admit.cred_blocks),

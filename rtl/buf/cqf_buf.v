@@ -106,10 +106,9 @@ module cqf_buf #(
   wire                   take_open;
 
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  reg  [   BUF_PEND_W:0] inflight_q;  // opens accepted and not yet refused or ended
+  reg  [   BUF_RING_W:0] inflight_q;  // opens accepted and not yet refused or linked
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [   BUF_PEND_W:0] undecided_q;  // opens accepted and not yet answered
-  wire                   wd_idle;
+  reg  [   BUF_RING_W:0] undecided_q;  // opens accepted and not yet answered
   wire                   data_due;
 
   wire                   fl_req_valid;
@@ -120,7 +119,7 @@ module cqf_buf #(
       .clk            (clk),
       .rst_n          (rst_n),
       .cmd_accept     (!init_q),
-      .cmd_end_allowed((undecided_q == {(BUF_PEND_W + 1) {1'b0}}) && !data_due && wd_idle),
+      .cmd_end_allowed((undecided_q == {(BUF_RING_W + 1) {1'b0}}) && !data_due),
       .rd_seal_valid  (rd_seal_valid),
       .rd_seal_ready  (rd_seal_ready),
       .rd_seal_ctx    (rd_seal_ctx),
@@ -165,9 +164,22 @@ module cqf_buf #(
   wire [BUF_NEED_W-1:0] open_need;
 
   // CONTEXT ENGINE, STAGE 0
-  // One operation every two cycles: the record is read in stage 0 and written
-  // back in stage 1, so the next read always sees the last write.
+  // The record is read in stage 0 and written back in stage 1. An operation can follow
+  // the one in stage 1 at once, because a read of the context being written takes the
+  // written record from chain_rec_q. Opens go first, and the linking of ended fragments
+  // takes every cycle they leave. Seals, frees, flush passes and ends do not follow one
+  // another directly, and an open does not follow a seal or an end, whose credit it may
+  // need.
   reg c1_q;
+  reg [2:0] c1_op_q;
+  reg [CTX_W-1:0] c1_ctx_q;
+
+  localparam [2:0] OP_OPEN = 3'd0;
+  localparam [2:0] OP_SEAL = 3'd1;
+  localparam [2:0] OP_FREE = 3'd2;
+  localparam [2:0] OP_FLUSH = 3'd3;
+  localparam [2:0] OP_END = 3'd4;
+  localparam [2:0] OP_LINK = 3'd5;
 
   wire at_open = cmd_valid && (cmd_kind == BUF_CMD_OPEN);
   wire at_end = cmd_valid && (cmd_kind == BUF_CMD_END);
@@ -175,19 +187,50 @@ module cqf_buf #(
   wire at_free = cmd_valid && (cmd_kind == BUF_CMD_FREE) && !cmd_commit;
   wire at_flush = cmd_valid && (cmd_kind == BUF_CMD_FREE) && cmd_commit;
   wire walk_busy;
+  wire wd_link_busy;
 
-  wire s0_free = !c1_q && !init_q;
-  wire credit_judged = s0_free && at_open && credit_ready;
-  wire credit_late = s0_free && credit_stale_q;
+  wire pend_room;
+  wire pend_group;
+  wire mark_room;
+  wire mark_hit;
+  wire bg_valid;
+  wire [BUF_BG_W-1:0] bg_rec;
+  reg slow_hold_q;  // an end that cannot link in the background holds the commands
+  reg dirty_q;  // the fragments waiting for an end may have become orphans
+
+  wire c1_idle = !c1_q;
+  wire c1_credits = c1_q && ((c1_op_q == OP_SEAL) || (c1_op_q == OP_END));
+  wire c1_serial = c1_q && (c1_op_q != OP_OPEN) && (c1_op_q != OP_LINK);
+  wire s0_ok = !init_q && !credit_stale_q;
+  wire cmd_ok = s0_ok && cmd_valid && !slow_hold_q;
+
+  // Credits change the totals in stage 0, so they take a cycle with stage 1 empty.
+  // Links hold back while an open waits for its credits, so that stage 1 empties.
+  wire credit_judged_wait = !slow_hold_q && at_open && credit_ready;
+  wire credit_judged = !init_q && c1_idle && credit_judged_wait;
+  wire credit_late = !init_q && c1_idle && credit_stale_q;
   wire apply_cred = credit_judged || credit_late;
-  wire group_done;
-  wire end_empty = s0_free && at_end && group_done;
-  wire issue = s0_free && !apply_cred && !end_empty &&
-               ((at_open && credit_known) ||
-                (at_end) || (at_seal && !walk_busy) || at_free || at_flush);
 
-  wire [CTX_W-1:0] end_ctx;
-  wire [CTX_W-1:0] ctx_rd_addr = at_end ? end_ctx : cmd_ctx;
+  wire go_open = cmd_ok && at_open && credit_known && !credit_ready && !c1_credits && pend_room;
+  wire go_end = cmd_ok && at_end && !c1_serial && mark_room;
+  wire go_seal = cmd_ok && at_seal && !c1_serial && !walk_busy && !mark_hit;
+  wire go_free = cmd_ok && at_free && !c1_serial && !wd_link_busy;
+  wire go_flush = cmd_ok && at_flush && !c1_serial && !mark_hit && !wd_link_busy;
+  wire go_cmd = go_open || go_end || go_seal || go_free || go_flush;
+  wire go_link = s0_ok && bg_valid && !go_cmd && !credit_judged_wait && !wd_link_busy;
+  wire issue = go_cmd || go_link;
+
+  // An end of a group that only commits and that no seal, flush or disable has touched
+  // is linked in the background. Any other end keeps the commands behind it waiting
+  // until its fragments are done, with the orphan checks of each.
+  wire end_fast = cmd_commit && !dirty_q;
+  wire end_slow = go_end && pend_group && !end_fast;
+
+  wire [CTX_W-1:0] bg_ctx = bg_rec[BUF_BG_W-1-:CTX_W];
+  wire [CTX_W-1:0] ctx_rd_addr = go_link ? bg_ctx : cmd_ctx;
+  wire chain_hit = c1_q && (c1_op_q != OP_END) && (ctx_rd_addr == c1_ctx_q);
+
+  assign cmd_pop = go_cmd;
 
   // CONTEXT RAM
   wire ctx_wr_en;
@@ -210,10 +253,16 @@ module cqf_buf #(
   );
 
   // CONTEXT ENGINE, STAGE 1
-  reg [CTX_W-1:0] c1_ctx_q;
+  // The command's fields travel with it, because the queue head moves on at the issue.
+  reg [BUF_TAG_W-1:0] c1_tag_q;
+  reg [31:0] c1_time_q;
+  reg [BUF_BYTES_W-1:0] c1_bytes_q;
+  reg [BUF_FDESC_W-1:0] c1_desc_q;
+  reg c1_commit_q;
+  reg c1_slow_q;
 
-  // A chained end step takes the record its predecessor wrote in the cycle before, which the
-  // RAM read would miss, so that record is held here and read in its place.
+  // A read of the context that stage 1 writes in the same cycle returns the old word, so
+  // the record written is held here and read in its place.
   reg chained_q;
   reg [BUF_CX_W-1:0] chain_rec_q;
   wire [BUF_CX_W-1:0] cx_rec = chained_q ? chain_rec_q : ctx_rd_data;
@@ -221,15 +270,16 @@ module cqf_buf #(
   wire [1:0] cx_state = cx_rec[BUF_CX_STATE_LO+:2];
   wire cx_live = (cx_state != BUF_CTX_FREE);
   wire [BUF_TAG_W-1:0] cx_tag = cx_rec[BUF_CX_TAG_LO+:BUF_TAG_W];
-  wire [BUF_CCNT_W-1:0] cx_cnt   = cx_live ? cx_rec[BUF_CX_CNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
+  wire [BUF_CCNT_W-1:0] cx_cnt = cx_live ? cx_rec[BUF_CX_CNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
   wire [BLK_W-1:0] cx_res = cx_live ? cx_rec[BUF_CX_RES_LO+:BLK_W] : {BLK_W{1'b0}};
-  wire [BUF_CCNT_W-1:0] cx_dcnt  = cx_live ? cx_rec[BUF_CX_DCNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
+  wire [BUF_CCNT_W-1:0] cx_dcnt = cx_live ? cx_rec[BUF_CX_DCNT_LO+:BUF_CCNT_W] : {BUF_CCNT_W{1'b0}};
   wire [DESC_W-1:0] cx_dhead = cx_rec[BUF_CX_DHEAD_LO+:DESC_W];
   wire [DESC_W-1:0] cx_dtail = cx_rec[BUF_CX_DTAIL_LO+:DESC_W];
   wire [BLK_W-1:0] cx_bhead = cx_rec[BUF_CX_BHEAD_LO+:BLK_W];
   wire [BLK_W-1:0] cx_btail = cx_rec[BUF_CX_BTAIL_LO+:BLK_W];
   wire [BLK_W-1:0] cx_chain = cx_live ? cx_rec[BUF_CX_CHAIN_LO+:BLK_W] : {BLK_W{1'b0}};
-  wire cx_tag_match = (cx_tag == cmd_tag);
+  wire [BUF_GEN_W-1:0] cx_gen = cx_rec[BUF_CX_GEN_LO+:BUF_GEN_W];
+  wire cx_tag_match = (cx_tag == c1_tag_q);
   wire cx_has_desc = (cx_dcnt != {BUF_CCNT_W{1'b0}});
 
   // Record sums are formed on the raw fields and a free record's zeros are chosen
@@ -242,48 +292,41 @@ module cqf_buf #(
 
   wire [2:0] open_code;
 
-  wire c1_open = c1_q && at_open;
-  wire c1_end = c1_q && at_end;
-  wire c1_seal = c1_q && at_seal;
-  wire c1_free = c1_q && at_free;
-  wire c1_flush = c1_q && at_flush;
+  wire c1_open = c1_q && (c1_op_q == OP_OPEN);
+  wire c1_end = c1_q && (c1_op_q == OP_LINK);
+  wire c1_seal = c1_q && (c1_op_q == OP_SEAL);
+  wire c1_free = c1_q && (c1_op_q == OP_FREE);
+  wire c1_flush = c1_q && (c1_op_q == OP_FLUSH);
+  wire c1_endop = c1_q && (c1_op_q == OP_END);
   wire admit = c1_open && (open_code == BUF_RSP_OK);
 
-  // PENDING FRAGMENTS
-  wire ring_full;
-  wire end_last;
-  wire end_chain;
-  wire e_orphan_q;
-  wire [BUF_NEED_W-1:0] e_need_q;
-  wire [BLK_W-1:0] e_first_q;
-  wire [BLK_W-1:0] e_last_q;
-  wire [DESC_W-1:0] e_didx_q;
-  wire [BUF_BYTES_W-1:0] e_bytes_q;
-  wire [BUF_FDESC_W-1:0] e_desc_q;
-  wire wd_frag_start;
-  wire [BLK_W-1:0] wd_frag_first;
-  wire [DESC_W-1:0] wd_frag_desc;
-  wire wd_frag_done;
-  wire [BLK_W-1:0] wd_frag_last;
+  // FRAGMENT BEING LINKED
+  reg [BUF_BG_W-1:0] e_rec_q;
+  wire e_slow = e_rec_q[BUF_BG_SLOW];
+  wire e_commit = e_rec_q[BUF_BG_COMMIT];
+  wire e_last_rec = e_rec_q[BUF_BG_LAST];
+  wire [DESC_W-1:0] e_didx = e_rec_q[3+BUF_RD_DIDX_LO+:DESC_W];
+  wire [BLK_W-1:0] e_last = e_rec_q[3+BUF_RD_LAST_LO+:BLK_W];
+  wire [BLK_W-1:0] e_first = e_rec_q[3+BUF_RD_FIRST_LO+:BLK_W];
+  wire [BUF_FDESC_W-1:0] e_desc_q = e_rec_q[3+BUF_RD_W+BUF_RO_DESC_LO+:BUF_FDESC_W];
+  wire [BUF_BYTES_W-1:0] e_bytes_q = e_rec_q[3+BUF_RD_W+BUF_RO_BYTES_LO+:BUF_BYTES_W];
+  wire [BUF_NEED_W-1:0] e_need = e_rec_q[3+BUF_RD_W+BUF_RO_NEED_LO+:BUF_NEED_W];
+  wire [BUF_GEN_W-1:0] e_gen = e_rec_q[3+BUF_RD_W+BUF_RO_GEN_LO+:BUF_GEN_W];
 
-  // This is issue && at_end written out, because an end never waits on the credit
-  // compare and its capture must not either.
-  wire end_issue = s0_free && at_end && !credit_stale_q && !group_done;
   wire end_step = c1_end;
+  wire end_last = c1_end && e_last_rec;
 
-  // The stream of an end is checked in stage 1, because behind the ring's two read
-  // muxes the enable mux does not fit stage 0. Stage 1 holds the stream one-hot, so
-  // the check is an AND-OR of the enables and not a mux on the context register.
+  // An end that links in the background has no orphans. An end held in front of the
+  // commands checks each fragment: its context was sealed or flushed since admission
+  // (state or count of seals and flushes changed), or its stream is disabled.
+  // The stream is held one-hot, so the check is an AND-OR of the enables and not a
+  // mux on the context register.
   reg [CQF_NUM_STREAM-1:0] c1_stream_hot_q;
   wire c1_stream_off = !(|(c1_stream_hot_q & flush_stream_en));
-  wire e_orphan = e_orphan_q || c1_stream_off;
-  wire [BUF_NEED_W-1:0] e_need = e_need_q;
-  wire [BLK_W-1:0] e_first = e_first_q;
-  wire [BLK_W-1:0] e_last = e_last_q;
-  wire [DESC_W-1:0] e_didx = e_didx_q;
-  wire e_link = c1_end && !e_orphan && cmd_commit;
-  wire e_return = c1_end && (e_orphan || !cmd_commit);
-  wire e_unres = c1_end && !e_orphan && !cmd_commit;
+  wire e_orphan = e_slow && ((cx_state != BUF_CTX_OPEN) || (cx_gen != e_gen) || c1_stream_off);
+  wire e_link = c1_end && !e_orphan && e_commit;
+  wire e_return = c1_end && (e_orphan || !e_commit);
+  wire e_unres = c1_end && !e_orphan && !e_commit;
   wire [BLK_W-1:0] e_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, e_need};
 
   // seal and free
@@ -296,41 +339,49 @@ module cqf_buf #(
   wire free_lists = (free_ok || flush_ok) && (raw_dcnt != {BUF_CCNT_W{1'b0}});
 
   // PENDING RING
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire marks_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire wd_frag_start;
+  wire [BLK_W-1:0] wd_frag_first;
+  wire [DESC_W-1:0] wd_frag_desc;
+  wire wd_frag_done;
+  wire [BLK_W-1:0] wd_frag_last;
+  wire ring_full;
+
   cqf_buf_pend #(
-      .END_CREDIT(END_CREDIT),
-      .BLK_W     (BLK_W),
-      .DESC_W    (DESC_W)
+      .BLK_W (BLK_W),
+      .DESC_W(DESC_W)
   ) u_pend (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pend_open    (c1_open),
-      .pend_admit   (admit),
-      .pend_ctx_in  (c1_ctx_q),
-      .pend_need_in (open_need),
-      .pend_bytes_in(cmd_bytes),
-      .pend_desc_in (cmd_desc),
-      .pend_seal    (seal_ok || flush_ok),
-      .pend_full    (ring_full),
-      .wd_frag_start(wd_frag_start),
-      .wd_frag_first(wd_frag_first),
-      .wd_frag_desc (wd_frag_desc),
-      .wd_frag_done (wd_frag_done),
-      .wd_frag_last (wd_frag_last),
-      .pend_data_due(data_due),
-      .end_issue    (end_issue),
-      .end_step     (end_step),
-      .end_stale    (credit_stale_q),
-      .end_done     (group_done),
-      .end_ctx      (end_ctx),
-      .end_last     (end_last),
-      .end_chain    (end_chain),
-      .e_orphan_q   (e_orphan_q),
-      .e_need_q     (e_need_q),
-      .e_first_q    (e_first_q),
-      .e_last_q     (e_last_q),
-      .e_didx_q     (e_didx_q),
-      .e_bytes_q    (e_bytes_q),
-      .e_desc_q     (e_desc_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pend_admit    (admit),
+      .pend_ctx_in   (c1_ctx_q),
+      .pend_gen_in   (cx_gen),
+      .pend_need_in  (open_need),
+      .pend_bytes_in (c1_bytes_q),
+      .pend_desc_in  (c1_desc_q),
+      .pend_full     (ring_full),
+      .pend_room     (pend_room),
+      .pend_group    (pend_group),
+      .wd_frag_start (wd_frag_start),
+      .wd_frag_first (wd_frag_first),
+      .wd_frag_desc  (wd_frag_desc),
+      .wd_frag_done  (wd_frag_done),
+      .wd_frag_last  (wd_frag_last),
+      .pend_data_due (data_due),
+      .mark_push     (c1_endop && pend_group),
+      .mark_slow     (c1_slow_q),
+      .mark_commit   (c1_commit_q),
+      .mark_room     (mark_room),
+      .mark_check_ctx(cmd_ctx),
+      .mark_hit      (mark_hit),
+      .marks_idle    (marks_idle),
+      .bg_valid      (bg_valid),
+      .bg_take       (go_link),
+      .bg_rec        (bg_rec),
+      .bg_done       (end_step),
+      .bg_done_last  (end_last)
   );
 
   // record update
@@ -339,7 +390,7 @@ module cqf_buf #(
     cx_next = cx_rec;
     if (c1_open) begin
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_OPEN;
-      cx_next[BUF_CX_TAG_LO+:BUF_TAG_W] = cmd_tag;
+      cx_next[BUF_CX_TAG_LO+:BUF_TAG_W] = c1_tag_q;
       cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_live ? raw_cnt + 1'b1 : {{(BUF_CCNT_W - 1) {1'b0}}, 1'b1};
       cx_next[BUF_CX_RES_LO+:BLK_W] = cx_live ? raw_res + open_need_b : open_need_b;
       cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_dcnt;
@@ -362,9 +413,11 @@ module cqf_buf #(
     end
     if (seal_ok) begin
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_SEALED;
+      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = cx_gen + 1'b1;
     end
     if (free_ok || flush_ok) begin
       cx_next = {BUF_CX_W{1'b0}};
+      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = flush_ok ? cx_gen + 1'b1 : cx_gen;
     end
   end
 
@@ -372,28 +425,79 @@ module cqf_buf #(
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
 
-  // COMMAND PROGRESS
-  assign cmd_pop = c1_open || c1_seal || c1_free || c1_flush || end_last || end_empty;
+  // STAGE REGISTERS
+  reg [CQF_NUM_STREAM-1:0] en_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_seen_q <= {CQF_NUM_STREAM{1'b0}};
+    end else begin
+      en_seen_q <= flush_stream_en;
+    end
+  end
+
+  reg [2:0] op_next;
+  always @(*) begin
+    if (go_link) begin
+      op_next = OP_LINK;
+    end else if (at_end) begin
+      op_next = OP_END;
+    end else if (at_seal) begin
+      op_next = OP_SEAL;
+    end else if (at_free) begin
+      op_next = OP_FREE;
+    end else if (at_flush) begin
+      op_next = OP_FLUSH;
+    end else begin
+      op_next = OP_OPEN;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c1_q            <= 1'b0;
+      c1_op_q         <= OP_OPEN;
       c1_ctx_q        <= {CTX_W{1'b0}};
       c1_stream_hot_q <= {CQF_NUM_STREAM{1'b0}};
       chained_q       <= 1'b0;
+      slow_hold_q     <= 1'b0;
+      dirty_q         <= 1'b0;
     end else begin
-      c1_q      <= issue || end_chain;
-      chained_q <= end_chain;
+      c1_q      <= issue;
+      chained_q <= issue && chain_hit;
       if (issue) begin
+        c1_op_q         <= op_next;
         c1_ctx_q        <= ctx_rd_addr;
         c1_stream_hot_q <= {{(CQF_NUM_STREAM - 1) {1'b0}}, 1'b1} << ctx_rd_addr[CTX_W-1:4];
+      end
+      if (end_slow) begin
+        slow_hold_q <= 1'b1;
+      end else if (end_last && e_slow) begin
+        slow_hold_q <= 1'b0;
+      end
+      // A disable, or a seal or flush of a context with fragments admitted since its
+      // last linked end, can make orphans of the fragments waiting for an end.
+      if (go_end) begin
+        dirty_q <= 1'b0;
+      end else if ((|(en_seen_q & ~flush_stream_en)) ||
+                   ((seal_ok || flush_ok) && (raw_cnt != raw_dcnt))) begin
+        dirty_q <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (end_chain) begin
-      chain_rec_q <= cx_next;
+    chain_rec_q <= ctx_wr_en ? cx_next : cx_rec;
+    if (go_cmd) begin
+      c1_tag_q    <= cmd_tag;
+      c1_time_q   <= cmd_time;
+      c1_bytes_q  <= cmd_bytes;
+      c1_desc_q   <= cmd_desc;
+      c1_commit_q <= cmd_commit;
+      c1_slow_q   <= !end_fast;
+    end
+    if (go_link) begin
+      e_rec_q <= bg_rec;
     end
   end
 
@@ -406,6 +510,7 @@ module cqf_buf #(
       .rst_n               (rst_n),
       .adm_cmd_time        (cmd_time),
       .adm_cmd_bytes       (cmd_bytes),
+      .adm_c1_time         (c1_time_q),
       .adm_time_now_lo     (time_now_lo),
       .adm_cx_live         (cx_live),
       .adm_cx_tag_match    (cx_tag_match),
@@ -415,8 +520,9 @@ module cqf_buf #(
       .adm_ring_full       (ring_full),
       .adm_open            (c1_open),
       .adm_seal            (seal_ok),
-      .adm_end_step        (end_step),
-      .adm_end_last        (end_last),
+      .adm_end_fast        (c1_endop && !c1_slow_q),
+      .adm_end_step        (end_step && e_slow),
+      .adm_end_last        (end_last && e_slow),
       .adm_end_blocks      (e_need_b),
       .adm_unreserve       (e_unres),
       .adm_unreserve_blocks(e_need_b),
@@ -516,7 +622,7 @@ module cqf_buf #(
       .st_frag_desc      (wd_frag_desc),
       .st_frag_done      (wd_frag_done),
       .st_frag_last      (wd_frag_last),
-      .st_wd_idle        (wd_idle),
+      .st_link_busy      (wd_link_busy),
       .st_blk_link_valid (blk_lk_eng),
       .st_blk_link_addr  (cx_btail),
       .st_blk_link_data  (e_first),
@@ -556,12 +662,12 @@ module cqf_buf #(
   // OPEN COUNTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_q  <= {(BUF_PEND_W + 1) {1'b0}};
-      undecided_q <= {(BUF_PEND_W + 1) {1'b0}};
+      inflight_q  <= {(BUF_RING_W + 1) {1'b0}};
+      undecided_q <= {(BUF_RING_W + 1) {1'b0}};
     end else begin
-      inflight_q <= inflight_q + {{BUF_PEND_W{1'b0}}, take_open}
-                    - {{BUF_PEND_W{1'b0}}, (c1_open && !admit) || end_step};
-      undecided_q <= undecided_q + {{BUF_PEND_W{1'b0}}, take_open} - {{BUF_PEND_W{1'b0}}, c1_open};
+      inflight_q <= inflight_q + {{BUF_RING_W{1'b0}}, take_open}
+                    - {{BUF_RING_W{1'b0}}, (c1_open && !admit) || end_step};
+      undecided_q <= undecided_q + {{BUF_RING_W{1'b0}}, take_open} - {{BUF_RING_W{1'b0}}, c1_open};
     end
   end
 

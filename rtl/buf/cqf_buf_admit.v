@@ -6,6 +6,7 @@ module cqf_buf_admit #(
     input  wire        clk,
     input  wire        rst_n,
     input  wire [31:0] adm_cmd_time,
+    input  wire [31:0] adm_c1_time,           // the time field of the command in stage 1
     input  wire [13:0] adm_cmd_bytes,
     input  wire [31:0] adm_time_now_lo,
     input  wire        adm_cx_live,
@@ -16,6 +17,7 @@ module cqf_buf_admit #(
     input  wire        adm_ring_full,
     input  wire        adm_open,
     input  wire        adm_seal,
+    input  wire        adm_end_fast,          // an end that links in the background
     input  wire        adm_end_step,
     input  wire        adm_end_last,
     input  wire [12:0] adm_end_blocks,
@@ -76,8 +78,10 @@ module cqf_buf_admit #(
   wire seal_ready = credq_head_valid && !credit_age[31];
   wire flush_ready = flq_head_valid && !flush_age[31];
   assign adm_credit_ready = seal_ready || flush_ready;
+  // A credit on its way into the queue matters only when the queue is empty, because
+  // credits return from the head alone.
   reg credit_push_q;
-  assign adm_credit_known = !credit_push_q && (credq_empty || credq_head_valid) &&
+  assign adm_credit_known = (credq_head_valid || (credq_empty && !credit_push_q)) &&
                             (flq_empty || flq_head_valid);
   assign adm_fl_ready = (flq_count != BUF_FLQ_DEPTH[BUF_FLQ_AW:0]);
 
@@ -149,41 +153,62 @@ module cqf_buf_admit #(
   // descriptor, so the queue cannot overflow.
   wire                credit_push;
   wire [BUF_CR_W-1:0] credit_new;
-  wire [        31:0] credit_new_due = adm_cmd_time + CQF_CREDIT_CYC;
+  wire [        31:0] credit_new_due = adm_c1_time + CQF_CREDIT_CYC;
 
   generate
     if (END_CREDIT != 0) begin : g_end_credit
       // End group total
-      // The fragments of one end are credited together when its last one is done, due
-      // after the time that the end carries. A fragment returned unreserved is left out.
-      reg  [BUF_CCNT_W-1:0] grp_descs_q;
-      reg  [     BLK_W-1:0] grp_blocks_q;
-      wire                  grp_keep = adm_end_step && !adm_unreserve;
-      wire [BUF_CCNT_W-1:0] grp_descs = grp_descs_q + {{(BUF_CCNT_W - 1) {1'b0}}, grp_keep};
-      wire [     BLK_W-1:0] grp_blocks = grp_blocks_q + (grp_keep ? adm_end_blocks : {BLK_W{1'b0}});
+      // The fragments of one end are credited together, due after the time that the end
+      // carries. An end that links in the background keeps every fragment it admitted,
+      // so its total is summed at admission and queued at the end. An end held in front
+      // of the commands sums the fragments that keep their reservation as it goes and
+      // queues the total after its last one.
+      reg [BUF_CR_DESC_W-1:0] adm_descs_q;
+      reg [BLK_W-1:0] adm_blocks_q;
+      reg [BUF_CR_DESC_W-1:0] grp_descs_q;
+      reg [BLK_W-1:0] grp_blocks_q;
+      wire grp_keep = adm_end_step && !adm_unreserve;
+      wire [BUF_CR_DESC_W-1:0] grp_descs = grp_descs_q + {{(BUF_CR_DESC_W - 1) {1'b0}}, grp_keep};
+      wire [BLK_W-1:0] grp_blocks = grp_blocks_q + (grp_keep ? adm_end_blocks : {BLK_W{1'b0}});
+      wire step_push = adm_end_last && (grp_descs != {BUF_CR_DESC_W{1'b0}});
+      wire fast_push = adm_end_fast && (adm_descs_q != {BUF_CR_DESC_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          grp_descs_q  <= {BUF_CCNT_W{1'b0}};
+          adm_descs_q  <= {BUF_CR_DESC_W{1'b0}};
+          adm_blocks_q <= {BLK_W{1'b0}};
+          grp_descs_q  <= {BUF_CR_DESC_W{1'b0}};
           grp_blocks_q <= {BLK_W{1'b0}};
-        end else if (adm_end_step) begin
-          grp_descs_q  <= adm_end_last ? {BUF_CCNT_W{1'b0}} : grp_descs;
-          grp_blocks_q <= adm_end_last ? {BLK_W{1'b0}} : grp_blocks;
+        end else begin
+          if (admit) begin
+            adm_descs_q  <= adm_descs_q + 1'b1;
+            adm_blocks_q <= adm_blocks_q + {{(BLK_W - BUF_NEED_W) {1'b0}}, adm_need};
+          end else if (adm_end_fast || adm_end_last) begin
+            adm_descs_q  <= {BUF_CR_DESC_W{1'b0}};
+            adm_blocks_q <= {BLK_W{1'b0}};
+          end
+          if (adm_end_step) begin
+            grp_descs_q  <= adm_end_last ? {BUF_CR_DESC_W{1'b0}} : grp_descs;
+            grp_blocks_q <= adm_end_last ? {BLK_W{1'b0}} : grp_blocks;
+          end
         end
       end
 
-      assign credit_push = adm_end_last && (grp_descs != {BUF_CCNT_W{1'b0}});
-      assign credit_new  = {grp_descs, grp_blocks, credit_new_due};
+      assign credit_push = step_push || fast_push;
+      assign credit_new  = fast_push ? {adm_descs_q, adm_blocks_q, credit_new_due} :
+          {grp_descs, grp_blocks, credit_new_due};
 
       /* verilator lint_off UNUSEDSIGNAL */  // a seal credits nothing here
       wire [13:0] seal_unused = {adm_seal, adm_cx_res};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_seal_credit
       assign credit_push = adm_seal && (adm_cx_cnt != {BUF_CCNT_W{1'b0}});
-      assign credit_new  = {adm_cx_cnt, adm_cx_res, credit_new_due};
+      assign credit_new = {
+        {(BUF_CR_DESC_W - BUF_CCNT_W) {1'b0}}, adm_cx_cnt, adm_cx_res, credit_new_due
+      };
 
       /* verilator lint_off UNUSEDSIGNAL */  // ends credit nothing here
-      wire [14:0] end_unused = {adm_end_step, adm_end_last, adm_end_blocks};
+      wire [15:0] end_unused = {adm_end_fast, adm_end_step, adm_end_last, adm_end_blocks};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -243,7 +268,7 @@ module cqf_buf_admit #(
                                                : {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
   wire [BUF_TOT_W-1:0] cred_descs = pop_flush ?
       {{(BUF_TOT_W - DESC_W - 1) {1'b0}}, flq_head[BUF_FC_DESC_LO+:DESC_W+1]} :
-      {{(BUF_TOT_W - BUF_CCNT_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CCNT_W]};
+      {{(BUF_TOT_W - BUF_CR_DESC_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CR_DESC_W]};
   reg exhaust_q;
 
   always @(posedge clk or negedge rst_n) begin

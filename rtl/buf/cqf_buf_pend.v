@@ -1,220 +1,262 @@
-// Pending fragment ring of the buffer: fragments admitted and waiting for their end.
+// Pending fragment ring of the buffer: fragments waiting for their end, then for their links.
 module cqf_buf_pend #(
-    parameter integer END_CREDIT = 0,
-    parameter integer BLK_W      = 13,
-    parameter integer DESC_W     = 11
+    parameter integer BLK_W  = 13,
+    parameter integer DESC_W = 11
 ) (
     input  wire              clk,
     input  wire              rst_n,
-    // opens from the context engine
-    input  wire              pend_open,
+    // admissions from the context engine
     input  wire              pend_admit,
-    input  wire [       9:0] pend_ctx_in,    // context of the operation in stage 1
+    input  wire [       9:0] pend_ctx_in,
+    input  wire [       7:0] pend_gen_in,
     input  wire [       8:0] pend_need_in,
     input  wire [      13:0] pend_bytes_in,
     input  wire [      52:0] pend_desc_in,
-    input  wire              pend_seal,      // a seal or flush of pend_ctx_in
-    output wire              pend_full,
+    output wire              pend_full,       // the limit of fragments waiting for an end
+    output wire              pend_room,       // a ring slot for every open that can be in flight
+    output wire              pend_group,      // fragments wait for an end
     // fragment data from the writer
     input  wire              wd_frag_start,
     input  wire [ BLK_W-1:0] wd_frag_first,
     input  wire [DESC_W-1:0] wd_frag_desc,
     input  wire              wd_frag_done,
     input  wire [ BLK_W-1:0] wd_frag_last,
-    output wire              pend_data_due,  // an admitted fragment still has data to come
+    output wire              pend_data_due,   // an admitted fragment still has data to come
     // ends
-    input  wire              end_issue,
-    input  wire              end_step,
-    input  wire              end_stale,      // an overdue credit wants stage 0
-    output wire              end_done,       // no fragment left to end
-    output wire [       9:0] end_ctx,
-    output wire              end_last,
-    output wire              end_chain,
-    output reg               e_orphan_q,
-    output reg  [       8:0] e_need_q,
-    output reg  [ BLK_W-1:0] e_first_q,
-    output reg  [ BLK_W-1:0] e_last_q,
-    output reg  [DESC_W-1:0] e_didx_q,
-    output reg  [      13:0] e_bytes_q,
-    output reg  [      52:0] e_desc_q
+    input  wire              mark_push,
+    input  wire              mark_slow,
+    input  wire              mark_commit,
+    output wire              mark_room,
+    input  wire [       9:0] mark_check_ctx,
+    output wire              mark_hit,        // an end still linking may hold that context
+    output wire              marks_idle,
+    // records for linking
+    output wire              bg_valid,
+    input  wire              bg_take,
+    output wire [     133:0] bg_rec,
+    input  wire              bg_done,
+    input  wire              bg_done_last
 );
 
-  // Shared constant files hold more than this module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "cqf_defs.vh"
   `include "cqf_buf.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CTX_W = CQF_CTX_W;
-  localparam [BUF_PEND_W:0] PEND_C = BUF_PEND[BUF_PEND_W:0];
-
-  // RING
-  reg [CTX_W-1:0] pend_ctx[0:BUF_PEND-1];
-  reg pend_orphan[0:BUF_PEND-1];  // its context was sealed after admission
-  reg [BUF_NEED_W-1:0] pend_need[0:BUF_PEND-1];
-  reg [BUF_BYTES_W-1:0] pend_bytes[0:BUF_PEND-1];
-  reg [BUF_FDESC_W-1:0] pend_desc[0:BUF_PEND-1];
-  reg [BLK_W-1:0] pend_first[0:BUF_PEND-1];
-  reg [BLK_W-1:0] pend_last[0:BUF_PEND-1];
-  reg [DESC_W-1:0] pend_didx[0:BUF_PEND-1];
-
-  reg [BUF_PEND_W:0] adm_ptr_q;
-  reg [BUF_PEND_W:0] dat_ptr_q;
-  reg [BUF_PEND_W:0] end_ptr_q;
-  reg [BUF_PEND_W:0] end_next_q;  // end_ptr_q + 1
-  reg [BUF_PEND-1:0] same_next_q;  // the fragment in the next slot has this one's context
-
-  wire [BUF_PEND_W-1:0] adm_slot = adm_ptr_q[BUF_PEND_W-1:0];
-  wire [BUF_PEND_W-1:0] dat_slot = dat_ptr_q[BUF_PEND_W-1:0];
-  wire [BUF_PEND_W-1:0] end_slot = end_ptr_q[BUF_PEND_W-1:0];
-
-  // Opens are never held back, so a message with more fragments than a context
-  // takes cannot stall its own end. The ring holds one context's limit, and a
-  // writer that mixes contexts before an end is refused once it is full.
-  assign pend_full = ((adm_ptr_q - end_ptr_q) == PEND_C);
-  assign pend_data_due = (dat_ptr_q != adm_ptr_q);
-  assign end_done = (end_ptr_q == adm_ptr_q);
-  assign end_ctx = pend_ctx[end_slot];
-
-  // END CHAIN
-  // The next fragment of an end on the same context issues in the write cycle of the one
-  // before, so an end group costs one cycle per fragment. An overdue credit breaks the
-  // chain, because it needs a stage 0 slot of its own. The capture buffer ends a few
-  // fragments per packet and keeps the two-cycle step. The chain reads the flag that
-  // each slot gets at the next admission, and not the ring's context mux and a compare.
-  localparam CHAIN_ENDS = (END_CREDIT == 0);
-  wire [BUF_PEND_W-1:0] chain_slot = end_next_q[BUF_PEND_W-1:0];
-  wire end_take = end_issue || end_chain;
-
-  // The flag of the slot at the end pointer is read a cycle ahead into same_here_q,
-  // so the chain decision, which selects the whole end record, starts from a flop.
-  // No admission changes the flags while an end is in stage 1, because the end is
-  // only taken once every open before it has been answered.
-  reg same_here_q;
-  wire [BUF_PEND_W-1:0] end_slot_next = end_step ? chain_slot : end_slot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      same_here_q <= 1'b0;
-    end else begin
-      same_here_q <= same_next_q[end_slot_next];
-    end
-  end
-
-  assign end_last  = end_step && (end_next_q == adm_ptr_q);
-  assign end_chain = CHAIN_ENDS && end_step && !end_last && !end_stale && same_here_q;
-
-  // END RECORD
-  // The fragment is taken from the ring in stage 0, because the ring's read
-  // mux and the record update do not fit one cycle. Nothing writes its slot
-  // between the two stages, as its data is complete before the end is taken.
-  // Both slots an end can take are read on the end pointer alone, and the
-  // chain decision only picks between the two.
-  localparam integer END_REC_W = 1 + BUF_NEED_W + 2 * BLK_W + DESC_W + BUF_BYTES_W + BUF_FDESC_W;
-  wire [END_REC_W-1:0] end_rec = {
-    pend_orphan[end_slot],
-    pend_need[end_slot],
-    pend_first[end_slot],
-    pend_last[end_slot],
-    pend_didx[end_slot],
-    pend_bytes[end_slot],
-    pend_desc[end_slot]
-  };
-  wire [END_REC_W-1:0] chain_rec = {
-    pend_orphan[chain_slot],
-    pend_need[chain_slot],
-    pend_first[chain_slot],
-    pend_last[chain_slot],
-    pend_didx[chain_slot],
-    pend_bytes[chain_slot],
-    pend_desc[chain_slot]
-  };
-  wire [END_REC_W-1:0] take_rec = end_chain ? chain_rec : end_rec;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e_orphan_q <= 1'b0;
-    end else if (end_take) begin
-      e_orphan_q <= take_rec[END_REC_W-1];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (end_take) begin
-      {e_need_q, e_first_q, e_last_q, e_didx_q, e_bytes_q, e_desc_q} <= take_rec[END_REC_W-2:0];
-    end
-  end
-
-  // RING WRITES
-  // Every open fills the free slot at the admission pointer, which only moves on an
-  // admit, so the late admission verdict does not gate the ring writes.
-  wire    pend_fill = pend_open && !pend_full;
-  integer j;
-  always @(posedge clk) begin
-    if (pend_fill) begin
-      pend_ctx[adm_slot]   <= pend_ctx_in;
-      pend_need[adm_slot]  <= pend_need_in;
-      pend_bytes[adm_slot] <= pend_bytes_in;
-      pend_desc[adm_slot]  <= pend_desc_in;
-    end
-    if (wd_frag_start) begin
-      pend_first[dat_slot] <= wd_frag_first;
-      pend_didx[dat_slot]  <= wd_frag_desc;
-    end
-    if (wd_frag_done) begin
-      pend_last[dat_slot] <= wd_frag_last;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (j = 0; j < BUF_PEND; j = j + 1) begin
-        pend_orphan[j] <= 1'b0;
-      end
-    end else begin
-      for (j = 0; j < BUF_PEND; j = j + 1) begin
-        if (pend_fill && adm_slot == j[BUF_PEND_W-1:0]) begin
-          pend_orphan[j] <= 1'b0;
-        end else if (pend_seal && pend_ctx[j] == pend_ctx_in) begin
-          pend_orphan[j] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // SAME-CONTEXT FLAGS
-  // The flag of the slot before the admission pointer is set from the context of
-  // the last admitted fragment, which is the one held in that slot.
-  reg [CTX_W-1:0] adm_ctx_q;
-  wire [BUF_PEND_W-1:0] adm_prev_slot = adm_slot - 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adm_ctx_q   <= {CTX_W{1'b0}};
-      same_next_q <= {BUF_PEND{1'b0}};
-    end else if (pend_admit) begin
-      adm_ctx_q                  <= pend_ctx_in;
-      same_next_q[adm_prev_slot] <= (adm_ctx_q == pend_ctx_in);
-    end
-  end
+  localparam integer RW = BUF_RING_W;
+  localparam integer MW = BUF_MARKS_W;
 
   // POINTERS
+  // Fragments are admitted at adm_ptr_q, get their data at dat_ptr_q, are ended up to
+  // ended_ptr_q, read for linking at fetch_ptr_q and done at done_ptr_q.
+  reg  [        RW:0] adm_ptr_q;
+  reg  [        RW:0] dat_ptr_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  reg  [        RW:0] ended_ptr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [        RW:0] fetch_ptr_q;
+  reg  [        RW:0] done_ptr_q;
+  reg  [BUF_PEND_W:0] waiting_q;  // admitted since the last end
+
+  wire [        RW:0] held = adm_ptr_q - done_ptr_q;
+  localparam [RW:0] ROOM_C = BUF_RING[RW:0] - {{(RW - 1) {1'b0}}, 2'd2};
+
+  assign pend_full     = waiting_q[BUF_PEND_W];
+  assign pend_room     = (held < ROOM_C);
+  assign pend_group    = (waiting_q != {(BUF_PEND_W + 1) {1'b0}});
+  assign pend_data_due = (dat_ptr_q != adm_ptr_q);
+
+  // GROUP CONTEXTS
+  // An end remembers the context of its fragments, or that they span several, so that a
+  // seal or flush waits only for the ends that may still link into its context.
+  reg [CTX_W-1:0] grp_ctx_q;
+  reg             grp_multi_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_ptr_q  <= {(BUF_PEND_W + 1) {1'b0}};
-      dat_ptr_q  <= {(BUF_PEND_W + 1) {1'b0}};
-      end_ptr_q  <= {(BUF_PEND_W + 1) {1'b0}};
-      end_next_q <= {{BUF_PEND_W{1'b0}}, 1'b1};
+      grp_ctx_q   <= {CTX_W{1'b0}};
+      grp_multi_q <= 1'b0;
+    end else if (pend_admit) begin
+      grp_ctx_q   <= pend_ctx_in;
+      grp_multi_q <= pend_group && (grp_multi_q || (grp_ctx_q != pend_ctx_in));
+    end
+  end
+
+  // RING RAMS
+  // The admission fields and the data fields of a slot are written at different times,
+  // so each has a RAM of its own, and both are read together for linking.
+  reg  [ BLK_W-1:0] first_q;
+  reg  [DESC_W-1:0] didx_q;
+  wire [ BLK_W-1:0] frag_first = wd_frag_start ? wd_frag_first : first_q;
+  wire [DESC_W-1:0] frag_didx = wd_frag_start ? wd_frag_desc : didx_q;
+
+  always @(posedge clk) begin
+    if (wd_frag_start) begin
+      first_q <= wd_frag_first;
+      didx_q  <= wd_frag_desc;
+    end
+  end
+
+  wire fetch;
+  wire [BUF_RO_W-1:0] ro_rd_data;
+  wire [BUF_RD_W-1:0] rd_rd_data;
+
+  cqf_ram_1r1w #(
+      .DEPTH (BUF_RING),
+      .WIDTH (BUF_RO_W),
+      .ADDR_W(RW)
+  ) u_ring_open (
+      .clk        (clk),
+      .ram_wr_en  (pend_admit),
+      .ram_wr_addr(adm_ptr_q[RW-1:0]),
+      .ram_wr_data({pend_ctx_in, pend_gen_in, pend_need_in, pend_bytes_in, pend_desc_in}),
+      .ram_rd_en  (fetch),
+      .ram_rd_addr(fetch_ptr_q[RW-1:0]),
+      .ram_rd_data(ro_rd_data)
+  );
+
+  cqf_ram_1r1w #(
+      .DEPTH (BUF_RING),
+      .WIDTH (BUF_RD_W),
+      .ADDR_W(RW)
+  ) u_ring_data (
+      .clk        (clk),
+      .ram_wr_en  (wd_frag_done),
+      .ram_wr_addr(dat_ptr_q[RW-1:0]),
+      .ram_wr_data({frag_first, wd_frag_last, frag_didx}),
+      .ram_rd_en  (fetch),
+      .ram_rd_addr(fetch_ptr_q[RW-1:0]),
+      .ram_rd_data(rd_rd_data)
+  );
+
+  // END MARKS
+  // Each end that ended fragments leaves a mark with the ring position after its last
+  // one. A mark is fetched from at fetch_mark_q and stays pending until its last record
+  // has been linked.
+  reg  [         RW:0] mark_end                          [0:BUF_MARKS-1];
+  reg  [    CTX_W-1:0] mark_ctx                          [0:BUF_MARKS-1];
+  reg                  mark_multi                        [0:BUF_MARKS-1];
+  reg                  mark_slow_q                       [0:BUF_MARKS-1];
+  reg                  mark_commit_q                     [0:BUF_MARKS-1];
+  reg  [BUF_MARKS-1:0] mark_live_q;
+  reg  [         MW:0] wr_mark_q;
+  reg  [         MW:0] fetch_mark_q;
+  reg  [         MW:0] done_mark_q;
+
+  wire [       MW-1:0] wr_slot = wr_mark_q[MW-1:0];
+  wire [       MW-1:0] fetch_slot = fetch_mark_q[MW-1:0];
+  wire [       MW-1:0] done_slot = done_mark_q[MW-1:0];
+
+  assign mark_room  = ((wr_mark_q - done_mark_q) != BUF_MARKS[MW:0]);
+  assign marks_idle = (mark_live_q == {BUF_MARKS{1'b0}});
+
+  always @(posedge clk) begin
+    if (mark_push) begin
+      mark_end[wr_slot]      <= adm_ptr_q;
+      mark_ctx[wr_slot]      <= grp_ctx_q;
+      mark_multi[wr_slot]    <= grp_multi_q;
+      mark_slow_q[wr_slot]   <= mark_slow;
+      mark_commit_q[wr_slot] <= mark_commit;
+    end
+  end
+
+  reg [BUF_MARKS-1:0] hits;
+  integer m;
+  always @(*) begin
+    for (m = 0; m < BUF_MARKS; m = m + 1) begin
+      hits[m] = mark_live_q[m] && (mark_multi[m] || (mark_ctx[m] == mark_check_ctx));
+    end
+  end
+
+  assign mark_hit = |hits;
+
+  // FETCH
+  // Records are read ahead into a queue of four, counting the read in flight.
+  reg        f1_q;
+  reg  [2:0] f1_flags_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fetch keeps a place for every read
+  wire       candq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the count bound below keeps the queue from filling
+  wire [2:0] candq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire       fetch_last = ((fetch_ptr_q + 1'b1) == mark_end[fetch_slot]);
+  assign fetch = (fetch_mark_q != wr_mark_q) && (({1'b0, candq_count} + {3'b000, f1_q}) < 4'd4);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_q       <= 1'b0;
+      f1_flags_q <= 3'd0;
+    end else begin
+      f1_q <= fetch;
+      if (fetch) begin
+        f1_flags_q[BUF_BG_SLOW]   <= mark_slow_q[fetch_slot];
+        f1_flags_q[BUF_BG_COMMIT] <= mark_commit_q[fetch_slot];
+        f1_flags_q[BUF_BG_LAST]   <= fetch_last;
+      end
+    end
+  end
+
+  cqf_fifo #(
+      .WIDTH (BUF_BG_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_candq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (f1_q),
+      .fifo_in_ready (candq_in_ready),
+      .fifo_in_data  ({ro_rd_data, rd_rd_data, f1_flags_q}),
+      .fifo_out_valid(bg_valid),
+      .fifo_out_ready(bg_take),
+      .fifo_out_data (bg_rec),
+      .fifo_count    (candq_count)
+  );
+
+  // POINTER UPDATES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_ptr_q    <= {(RW + 1) {1'b0}};
+      dat_ptr_q    <= {(RW + 1) {1'b0}};
+      ended_ptr_q  <= {(RW + 1) {1'b0}};
+      fetch_ptr_q  <= {(RW + 1) {1'b0}};
+      done_ptr_q   <= {(RW + 1) {1'b0}};
+      waiting_q    <= {(BUF_PEND_W + 1) {1'b0}};
+      wr_mark_q    <= {(MW + 1) {1'b0}};
+      fetch_mark_q <= {(MW + 1) {1'b0}};
+      done_mark_q  <= {(MW + 1) {1'b0}};
+      mark_live_q  <= {BUF_MARKS{1'b0}};
     end else begin
       if (pend_admit) begin
         adm_ptr_q <= adm_ptr_q + 1'b1;
+        waiting_q <= waiting_q + 1'b1;
+      end
+      if (mark_push) begin
+        ended_ptr_q <= adm_ptr_q;
+        waiting_q   <= {(BUF_PEND_W + 1) {1'b0}};
+        wr_mark_q   <= wr_mark_q + 1'b1;
       end
       if (wd_frag_done) begin
         dat_ptr_q <= dat_ptr_q + 1'b1;
       end
-      if (end_step) begin
-        end_ptr_q  <= end_next_q;
-        end_next_q <= end_next_q + 1'b1;
+      if (fetch) begin
+        fetch_ptr_q <= fetch_ptr_q + 1'b1;
+        if (fetch_last) begin
+          fetch_mark_q <= fetch_mark_q + 1'b1;
+        end
+      end
+      if (bg_done) begin
+        done_ptr_q <= done_ptr_q + 1'b1;
+        if (bg_done_last) begin
+          done_mark_q <= done_mark_q + 1'b1;
+        end
+      end
+      for (m = 0; m < BUF_MARKS; m = m + 1) begin
+        if (mark_push && (wr_slot == m[MW-1:0])) begin
+          mark_live_q[m] <= 1'b1;
+        end else if (bg_done && bg_done_last && (done_slot == m[MW-1:0])) begin
+          mark_live_q[m] <= 1'b0;
+        end
       end
     end
   end

@@ -18,7 +18,7 @@ module cqf_buf_store #(
     output wire [DESC_W-1:0] st_frag_desc,
     output wire              st_frag_done,
     output wire [ BLK_W-1:0] st_frag_last,
-    output wire              st_wd_idle,
+    output wire              st_link_busy,        // a writer link waits for the link port
     // list work of the context engine
     input  wire              st_blk_link_valid,
     input  wire [ BLK_W-1:0] st_blk_link_addr,
@@ -76,6 +76,9 @@ module cqf_buf_store #(
   wire              wd_ram_grant;
   wire [ BLK_W-1:0] wd_ram_addr;
   wire [     511:0] wd_ram_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // ends no longer wait for the last block's writes
+  wire              wd_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_buf_wdata #(
       .BLK_W (BLK_W),
@@ -107,7 +110,7 @@ module cqf_buf_store #(
       .wd_frag_desc (st_frag_desc),
       .wd_frag_done (st_frag_done),
       .wd_frag_last (st_frag_last),
-      .wd_idle      (st_wd_idle)
+      .wd_idle      (wd_idle)
   );
 
   // ENGINE LIST WORK
@@ -167,6 +170,7 @@ module cqf_buf_store #(
   wire [    BLK_W-1:0] blk_rd_addr;
 
   assign wd_link_grant = wd_link_valid && !blk_lk_q && !blk_ret_q;
+  assign st_link_busy  = wd_link_valid;
 
   cqf_buf_list #(
       .ITEMS   (BLOCKS),

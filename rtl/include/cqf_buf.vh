@@ -35,10 +35,30 @@ localparam integer BUF_BEAT_IDX_W = 3;
 localparam integer BUF_BLK_SHIFT = 6;  // log2 of the block size in bytes
 
 // WRITER
-localparam integer BUF_PEND = 64;  // fragments open between two ends, one context's limit
-localparam integer BUF_PEND_W = 6;
+localparam integer BUF_PEND = 512;  // admitted fragments that may wait for an end
+localparam integer BUF_PEND_W = 9;
+localparam integer BUF_RING = 1024;  // ring slots, waiting fragments and ended ones not yet linked
+localparam integer BUF_RING_W = 10;
+localparam integer BUF_MARKS = 8;  // ends whose fragments are still being linked
+localparam integer BUF_MARKS_W = 3;
 localparam integer BUF_CMDQ_DEPTH = 4;
 localparam integer BUF_CMDQ_AW = 2;
+
+// RING RECORDS, LSB first
+localparam integer BUF_RO_DESC_LO = 0;  // [52:0]
+localparam integer BUF_RO_BYTES_LO = 53;  // [66:53]
+localparam integer BUF_RO_NEED_LO = 67;  // [75:67]
+localparam integer BUF_RO_GEN_LO = 76;  // [83:76]
+localparam integer BUF_RO_CTX_LO = 84;  // [93:84]
+localparam integer BUF_RO_W = 94;  // written at admission
+localparam integer BUF_RD_DIDX_LO = 0;  // [10:0]
+localparam integer BUF_RD_LAST_LO = 11;  // [23:11]
+localparam integer BUF_RD_FIRST_LO = 24;  // [36:24]
+localparam integer BUF_RD_W = 37;  // written with the last beat
+localparam integer BUF_BG_SLOW = 0;  // fragment flags of a record taken for linking
+localparam integer BUF_BG_COMMIT = 1;
+localparam integer BUF_BG_LAST = 2;
+localparam integer BUF_BG_W = BUF_RO_W + BUF_RD_W + 3;
 
 // CREDITS
 localparam [31:0] CQF_CREDIT_MARGIN = 32'd65536;  // returned without an open this long after due
@@ -79,12 +99,15 @@ localparam integer BUF_CX_DTAIL_LO = 56;  // [66:56]
 localparam integer BUF_CX_BHEAD_LO = 67;  // [79:67]
 localparam integer BUF_CX_BTAIL_LO = 80;  // [92:80]
 localparam integer BUF_CX_CHAIN_LO = 93;  // [105:93] committed blocks
-localparam integer BUF_CX_W = 106;
+localparam integer BUF_CX_GEN_LO = 106;  // [113:106] counts seals and flushes of the context
+localparam integer BUF_CX_W = 114;
+localparam integer BUF_GEN_W = 8;
 
 // CREDIT, LSB first
 localparam integer BUF_CR_DUE_LO = 0;  // [31:0]
 localparam integer BUF_CR_BLK_LO = 32;  // [44:32]
-localparam integer BUF_CR_DESC_LO = 45;  // [51:45]
-localparam integer BUF_CR_W = 52;
+localparam integer BUF_CR_DESC_LO = 45;  // [54:45], one end may hold every waiting fragment
+localparam integer BUF_CR_DESC_W = 10;
+localparam integer BUF_CR_W = 55;
 
 /* verilator lint_on UNUSEDPARAM */
