@@ -16,7 +16,7 @@ module tb_buf;
   localparam int CREDIT_MARGIN = 65536;
   localparam int FLUSH_CREDIT_CYC = 16384;
   localparam int NUM_STREAM = 64;
-  localparam int RING = 64;
+  localparam int RING = 512;
   localparam int WATCHDOG_CYC = 600000;
   localparam int STALL_CYC = 40000;
 
@@ -1039,16 +1039,18 @@ module tb_buf;
     drain_all();
   endtask
 
-  // Opens are never held back: 64 fragments over four contexts wait for one end, and the
-  // next open is refused until that end is taken.
+  // Opens are never held back: 512 one-block fragments over eight contexts wait for one
+  // end, and an open of a ninth context is refused until that end is taken.
   task automatic run_pending_limit();
     bit ok;
     frag_c frags[$];
     frag_c extra;
     int code;
-    pool(4, 1);
+    apply_reset(2);
+    wait_open();
+    pool(9, 1);
     for (int i = 0; i < RING; i++) begin
-      frags.push_back(make_frag(ctx_pool[i%4], ctx_symbol[ctx_pool[i%4]], range(1, 100)));
+      frags.push_back(make_frag(ctx_pool[i%8], ctx_symbol[ctx_pool[i%8]], range(1, 64)));
       send_open(frags[i], now, ok);
     end
     foreach (frags[i]) begin
@@ -1060,7 +1062,7 @@ module tb_buf;
       if (code == RSP_OK) send_data(frags[i], 0, ok);
     end
 
-    extra = make_frag(ctx_pool[0], ctx_symbol[ctx_pool[0]], 64);
+    extra = make_frag(ctx_pool[8], ctx_symbol[ctx_pool[8]], 64);
     send_open(extra, now, ok);
     wait_code(code, ok);
     if (code != RSP_DESC_LIMIT) begin
@@ -1069,15 +1071,75 @@ module tb_buf;
     end
     send_end(1, ok);
 
-    extra = make_frag(ctx_pool[1], ctx_symbol[ctx_pool[1]], 64);
+    extra = make_frag(ctx_pool[8], ctx_symbol[ctx_pool[8]], 64);
     send_open(extra, now, ok);
     wait_code(code, ok);
-    if (code != RSP_OK) begin
+    // With 512 blocks the waiting fragments hold every block, so the open may find them
+    // exhausted, but never the limit of fragments waiting for an end.
+    if (code == RSP_DESC_LIMIT) begin
       $error("open after the end: code %0d", code);
       errors++;
     end
     if (code == RSP_OK) send_data(extra, 0, ok);
     send_end(0, ok);
+    drain_all();
+  endtask
+
+  // A message of 300 one-block fragments over eight contexts is committed, and the next
+  // message's opens follow at once, to the same contexts. They are answered within the
+  // open latency while the first message's fragments are still being linked.
+  localparam int OPEN_LATENCY = 5;  // cycles from the take of an open to its answer
+  // The first open after an end of the capture buffer also waits for the end's credit to
+  // reach an empty credit queue, and opens sent back to back behind it keep that delay.
+  localparam int END_WAIT = (END_CREDIT != 0) ? 3 : 0;
+
+  task automatic run_line_rate();
+    bit ok;
+    int code;
+    frag_c first[$];
+    frag_c second[$];
+    apply_reset(2);
+    wait_open();
+    pool(8, 1);
+    for (int i = 0; i < 300; i++) begin
+      first.push_back(make_frag(ctx_pool[i%8], ctx_symbol[ctx_pool[i%8]], range(1, 64)));
+    end
+    for (int i = 0; i < 40; i++) begin
+      second.push_back(make_frag(ctx_pool[(i*3)%8], ctx_symbol[ctx_pool[(i*3)%8]], range(1, 64)));
+    end
+    foreach (first[i]) begin
+      send_open(first[i], now, ok);
+    end
+    foreach (first[i]) begin
+      wait_code(code, ok);
+      if (code == RSP_OK) send_data(first[i], 0, ok);
+    end
+    send_end(1, ok);
+    if (ok) commits++;
+    linking_answers    = 0;
+    linking_wait_max   = 0;
+    linking_first_wait = 0;
+    foreach (second[i]) begin
+      send_open(second[i], now, ok);
+    end
+    foreach (second[i]) begin
+      wait_code(code, ok);
+      if (code == RSP_OK) send_data(second[i], 0, ok);
+    end
+    send_end(1, ok);
+    if (ok) commits++;
+    if (linking_answers == 0) begin
+      $error("no open was answered while the 300 fragments were linked");
+      errors++;
+    end
+    if (linking_wait_max > OPEN_LATENCY + END_WAIT || linking_first_wait > OPEN_LATENCY + END_WAIT) begin
+      $error("opens answered after %0d cycles (the first after %0d) while fragments were linked",
+             linking_wait_max, linking_first_wait);
+      errors++;
+    end
+    $display("%0d opens answered during the links, the first within %0d cycles, the rest within %0d",
+             linking_answers, linking_first_wait, linking_wait_max);
+    pool(8, 37);
     drain_all();
   endtask
 
@@ -1365,6 +1427,9 @@ module tb_buf;
   // Open latency, from the cycle an open is taken to its answer.
   int open_taken[$];
   int open_wait_max;
+  int linking_answers;  // answers given while ended fragments were still being linked
+  int linking_wait_max;
+  int linking_first_wait;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1374,6 +1439,11 @@ module tb_buf;
       if (wr_rsp_valid && open_taken.size() != 0) begin
         int taken = open_taken.pop_front();
         if (now - taken > open_wait_max) open_wait_max = now - taken;
+        if (!dut.u_pend.marks_idle) begin
+          if (linking_answers == 0) linking_first_wait = now - taken;
+          else if (now - taken > linking_wait_max) linking_wait_max = now - taken;
+          linking_answers++;
+        end
       end
     end
   end
@@ -1526,6 +1596,9 @@ module tb_buf;
     end
     if (test == "all" || test == "pending") begin
       run_pending_limit();
+    end
+    if (test == "all" || test == "line_rate") begin
+      run_line_rate();
     end
     if ((test == "all" && BLOCKS >= 2048) || test == "pool") begin
       run_desc_pool();
