@@ -469,7 +469,7 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
      - low word of local time, for returning overdue credits
    * - ``wr_rsp_valid``, ``wr_rsp_code[2:0]``
      - one per open, in order: 0 admitted, 1 blocks exhausted, 2
-       descriptor pool empty, 3 context descriptor limit or 64 fragments
+       descriptor pool empty, 3 context descriptor limit or 512 fragments
        waiting for an end, 4 context held by another symbol, 5 context
        sealed or stream disabled
    * - ``wr_data_valid``, ``wr_data_ready``, ``wr_data[63:0]``, ``wr_data_last``
@@ -505,39 +505,134 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
 
 Requests are taken at most one per cycle, in the order seal, free, end,
 open, and take effect in that order. A flush pass operation is taken only
-in a cycle in which none of them is (see Downlink flush). An end is taken only once every open
-before it has been answered and every admitted fragment has had its last
-beat. A fragment carries 1 to 16,383 bytes, sent only if admitted, as
-``ceil(bytes / 8)`` beats. At most 64 admitted fragments may wait for an
-end, and an open beyond that is refused with code 3. A seal
+in a cycle in which none of them is (see Downlink flush). An end is taken
+once every open before it has been answered and every admitted fragment
+has had its last beat. A fragment carries 1 to 16,383 bytes, sent only if
+admitted, as ``ceil(bytes / 8)`` beats, and the writer takes one beat per
+cycle with no gap between fragments. At most 512 admitted fragments may
+wait for an end, and an open beyond that is refused with code 3. A seal
 succeeds only on an open context with the same tag, and seals come in
 release order. A free acts only on a sealed context and follows its last
-descriptor beat and block read. ``wr_rsp_valid`` comes at least 3 cycles
-after the open is taken. The context engine does one operation every two
-cycles, except that in the downlink buffer the fragments of one end on
-one context are ended one per cycle. The descriptor stream and block reads each give at most one
-result every two cycles.
+descriptor beat and block read. The descriptor stream and block reads each
+give at most one result every two cycles.
 
-An end on a context reads its record for the first fragment only. Each
-further fragment of that context issues in the write cycle of the one
-before and takes the record just written from a holding register, because
-the RAM read in that cycle would return the old word. Whether the next
-fragment is on the same context is noted in a flag per ring slot when that
-fragment is admitted, so the chain decision reads one flag at the end pointer
-instead of the ring's context mux and a compare. That flag is itself read
-a cycle ahead of the end step, so the chain decision, which selects the whole
-end record, starts from a flop. An end of 64
-fragments therefore holds the opens queued behind it for about 70 cycles.
-An overdue credit stops the chain for one stage 0 slot, so it still leaves
-within two cycles.
+Opens are pipelined. The command queue holds six requests (a queue of
+four and the two-entry skid in front of the engine), and the engine can
+start an open in every cycle. ``wr_rsp_valid`` comes 5 cycles after the
+cycle in which the open is taken, in order, unless one of these is ahead
+of it:
+
+- a seal, free or flush pass operation, or an end, which each cost one
+  or two cycles;
+- a credit that falls due for the open, or an overdue one, which costs
+  two cycles each;
+- with ``END_CREDIT``, the credit of the end before it, which costs up to
+  three cycles when the credit queue was empty.
+
+Opens that are sent back to back keep any such delay, because the queue
+then stays full. The writer must not rely on more than the order and a
+latency of at least 3 cycles.
+
+Context engine
+~~~~~~~~~~~~~~
+
+The context engine (in ``cqf_buf``) has two stages. Stage 0 picks one
+operation and reads its context record, and stage 1 updates the record
+and writes it back. An operation may follow the one in stage 1 directly.
+When both use one context, the RAM would return the old word, so stage 1
+takes the record just written from a holding register instead. The
+choice is made in stage 0 by one 10-bit compare, and stage 1 sees a
+registered select. Stage 0 takes, in order of priority:
+
+#. an overdue credit, or a credit due for the open at the head, in a
+   cycle with stage 1 empty, because credits change the totals in stage 0;
+#. the command at the head. An open does not follow a seal or an end in
+   stage 1, whose credit it may need. A seal, free, flush pass operation
+   or end does not follow another of these;
+#. the next fragment to be linked.
+
+Ends do not hold up the next message. The end itself is one engine
+operation that records which fragments it ends, and their linking is
+done in the background, one record per cycle in the cycles that opens
+leave free. At line rate with one-PRB sections an open comes every 4 to 5
+cycles, so linking keeps three of four cycles, and a message of 310
+sections is linked in about 400 cycles, well before the next one ends.
+
+An end is linked in the background when it commits and nothing has
+touched its fragments since they were admitted. The reservation totals
+are then already final at the end, because a committed fragment keeps its
+reservation, and an open after the end is judged as if every fragment
+were linked. With ``END_CREDIT`` the end's credit is summed at admission
+and queued by the end operation. Any other end is held in front of the
+commands: it is handled like a background end, but no command is taken
+until its last fragment is done, and each fragment is checked for being
+an orphan and returned or linked as before. This covers:
+
+- an end that aborts, whose fragments give back their reservation one at
+  a time, in the context record and in the totals;
+- an end after a stream enable fell during its message, or after a seal
+  or flush pass met a context that held fragments of the message.
+
+These ends are rare, and an aborted message of 300 fragments holds the
+commands for about 300 cycles.
+
+A seal or flush pass operation reads the committed lists of its context,
+so it waits while an end that is still linking may link into that
+context. Each end notes the context of its fragments, or that they span
+several contexts. A message of the downlink path is for one symbol of one
+stream, so this wait only follows data that arrives just before its
+seal.
+
+Pending ring
+~~~~~~~~~~~~
+
+``cqf_buf_pend`` holds the fragments from admission until they are
+linked, in a ring of 1,024 slots: up to 512 waiting for their end and the
+rest ended and not yet linked. An open is not started while fewer than
+three slots are free, so the ring never overflows. How far the linking
+has got can delay an answer but never change it. Each slot has two RAMs behind
+``cqf_ram_1r1w``: the admission fields (context, seal count of the
+context, blocks, bytes and descriptor) are written by the engine, and the
+data fields (first and last block and descriptor index) with the
+fragment's last beat.
+
+Each end that ended fragments leaves a mark with the ring position after
+its last one, its kind and the context of its fragments. There are eight
+marks, and an end waits for a free one. The fetch reads both RAMs a
+cycle ahead into a queue of four records, and the engine takes the head.
+A mark stays live until its last record has been linked, and seals and
+flushes compare their context with the live marks.
+
+An orphan is a fragment whose context was sealed or flushed after its
+admission, or whose stream is disabled at its end. The context record
+counts the seals and flushes of the context in 8 bits, which the ring
+keeps with each fragment, so an end held in front of the commands finds
+an orphan by a changed state or count, without searching the ring.
+
+Storage
+~~~~~~~
+
+``cqf_buf_store`` holds the data RAM, the block and descriptor lists,
+the descriptor records, the writer data path and the reader. The engine's
+links and returns are registered at its boundary, because they come from
+the context record behind the bank select of the context RAM. The engine
+sends either a link or a return in one cycle, so the registered pair never
+meets. The writer's own block links take the link port in every cycle
+the engine leaves free. The engine starts no linking, free or flush while
+a writer link waits, so a writer link waits at most two cycles and the
+writer never stops at a block boundary.
+
+The prefetch queue of each list writes the next free item in place at
+its write pointer in every cycle it has room, from registers, so the pop
+decision only moves the pointer and the count. The credit queues of
+``cqf_buf_admit`` show their head from a register loaded a cycle after the
+RAM read, and a seal credit is registered before it enters its queue.
 
 Admission is kept apart from the context table in ``cqf_buf_admit``. It
 holds the block and descriptor reservation totals, the peak, and the
 credit queue of sealed contexts, and answers the open code from the
 context record that the engine read in stage 0. The request intake and
-command queue are in ``cqf_buf_cmd``, and the ring of fragments waiting for
-their end, with its pointers and the end chain, is in ``cqf_buf_pend``. The
-context table, the lists and the data RAM stay in ``cqf_buf``.
+command queue are in ``cqf_buf_cmd``.
 
 Capture credits
 ~~~~~~~~~~~~~~~
@@ -551,11 +646,15 @@ of at the seal:
   same register that goes into the job (``air + Ta3_max`` with the window
   set in force when the end is loaded), so the credit and the job never
   disagree.
-- As the engine ends the group's fragments one by one, ``cqf_buf_admit``
-  adds up the blocks and the count of those that keep their reservation
-  (committed or orphaned). After the last one it queues a single credit,
-  due 8,192 cycles after ``wr_end_due``. A group that kept nothing queues
-  nothing, and a seal queues nothing in this mode.
+- ``cqf_buf_admit`` adds up the blocks and the count of the group's
+  fragments that keep their reservation (committed or orphaned) and queues
+  a single credit, due 8,192 cycles after ``wr_end_due``. For an end that
+  links in the background this is every fragment admitted since the last
+  end, summed at admission and queued by the end. An end held in front of
+  the commands sums its fragments as they are done and queues the credit
+  after the last one. A group that kept nothing queues nothing, and a seal
+  queues nothing in this mode. The credit field holds up to 1,023
+  descriptors, because one end may hold every waiting fragment.
 - The opens of the next packet sit behind the end in the command queue, so
   every later fragment is judged with the credit already queued.
 
@@ -842,8 +941,8 @@ other operation of the pass is in the queue or the engine, and the queue
 takes it only in a cycle in which it takes no seal, free, end or open. It
 goes behind every seal already taken, so the pass never frees a context
 whose seal is still to come. A pass therefore delays an open or an end by
-one engine operation (two cycles) at most, and only while the queue was
-idle when the operation was taken. The engine is idle most of the time at
+a cycle or two at most, and only while the queue was idle when the
+operation was taken. The engine is idle most of the time at
 full load, so the three passes of an entry end within a few hundred cycles.
 
 Each operation acts on its context as follows:
