@@ -67,6 +67,9 @@ module cqf_buf_flush_chk #(
   always_comb for (int n = 0; n < 16; n++) fall_entries[n] = |fall[4*n+:4];
   a_fall_one_entry :
   assert property ($onehot0(fall_entries));
+  // The due time of a fall is picked a cycle later from a registered compare.
+  a_falls_apart :
+  assert property (|fall |=> !(|fall));
 
   // RESERVATIONS
   // Every reserved block and descriptor belongs to one open or sealed context not yet

@@ -55,17 +55,24 @@ module cqf_buf_flush (
   // DUE TIMES
   // A credit is never due before the one queued ahead of it, because the admission
   // only looks at the head. The previous due time is dropped once it is far in the
-  // past, where the modular compare would turn.
+  // past, where the modular compare would turn. A fall is held for a cycle while the
+  // compare with the previous due time is registered, so the due time of the event is
+  // picked from registers. Falls come at least three cycles apart, one APB write each.
   reg  [31:0] due_base_q;  // write cycle plus the credit delay
   reg  [31:0] last_due_q;
   reg         last_valid_q;
   reg         last_past_q;
+  reg         fall_q;
+  reg  [ 3:0] fall_entry_q;
+  reg  [ 2:0] fall_mask_q;
+  reg  [31:0] fall_base_q;
+  reg         keep_last_q;
   wire [31:0] due_ahead = last_due_q - due_base_q;
   /* verilator lint_off UNUSEDSIGNAL */  // only the sign and the high bits are used
   wire [31:0] due_lag = fl_time_lo - last_due_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        keep_last = last_valid_q && !due_ahead[31] && (due_ahead != 32'd0);
-  wire [31:0] fall_due = keep_last ? last_due_q : due_base_q;
+  wire [31:0] fall_due = keep_last_q ? last_due_q : fall_base_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,15 +80,27 @@ module cqf_buf_flush (
       last_due_q   <= 32'd0;
       last_valid_q <= 1'b0;
       last_past_q  <= 1'b0;
+      fall_q       <= 1'b0;
+      keep_last_q  <= 1'b0;
     end else begin
       due_base_q  <= fl_time_lo + BUF_FLUSH_CREDIT_CYC;
-      last_past_q <= !(|fall) && !due_lag[31] && (due_lag[30:16] != 15'd0);
-      if (|fall) begin
+      last_past_q <= !(|fall) && !fall_q && !due_lag[31] && (due_lag[30:16] != 15'd0);
+      fall_q      <= |fall;
+      keep_last_q <= keep_last;
+      if (fall_q) begin
         last_due_q   <= fall_due;
         last_valid_q <= 1'b1;
       end else if (last_past_q) begin
         last_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|fall) begin
+      fall_entry_q <= fall_entry;
+      fall_mask_q  <= fall_mask;
+      fall_base_q  <= due_base_q;
     end
   end
 
@@ -111,13 +130,13 @@ module cqf_buf_flush (
     if (!rst_n) begin
       ev_push_q <= 1'b0;
     end else begin
-      ev_push_q <= |fall;
+      ev_push_q <= fall_q;
     end
   end
 
   always @(posedge clk) begin
-    if (|fall) begin
-      ev_in_q <= {fall_due, fall_entry, fall_mask};
+    if (fall_q) begin
+      ev_in_q <= {fall_due, fall_entry_q, fall_mask_q};
     end
   end
 
@@ -230,7 +249,7 @@ module cqf_buf_flush (
       ((freed_stream == todo_stream) && (fl_freed_ctx[3:0] < sym_q));
   wire held_freed = fl_freed && freed_visited;
   wire held_found = fl_op_valid && fl_op_held;
-  wire idle = !evq_valid && !ev_push_q && !op_wait_q && (held_q == 10'd0);
+  wire idle = !evq_valid && !fall_q && !ev_push_q && !op_wait_q && (held_q == 10'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
