@@ -87,6 +87,8 @@ static struct {
   uint64_t first_valid; /* the timeline's first valid cycle after reset */
   int first_valid_passed; /* a step came after it, so local time no longer tells */
   int step_missed_open;
+  uint64_t step_counted_last;        /* latest release cycle among the symbols of the open count */
+  int restart_pending[CQM_STREAMS]; /* running when a step came, so it restarts after it */
   uint64_t step_missed_until; /* REL_MISSED of a step's passed-over symbols may still come until then */
   int64_t time_step;
   row_t row[CQM_STREAMS][CQM_ROWS];
@@ -121,7 +123,7 @@ static struct {
   X(UMSG_DEFAULT_BIND) X(EDGE_EARLY_EXACT) X(EDGE_LATE_EXACT) X(EDGE_EARLY_MINUS_1) X(EDGE_LATE_PLUS_1) \
   X(INVALID_TIMELINE) X(PREVIOUS_SET) X(CREDIT_RETURNED) X(FRAGMENT_SPLIT) X(IRQ_TIME_STEP)             \
   X(IRQ_EXHAUST) X(IRQ_OVERFLOW) X(IRQ_REL_MISS) X(IRQ_WIN_REFUSED) X(IRQ_WIN_SWITCH) X(IRQ_ABORT)      \
-  X(IRQ_FLUSH_DONE) X(FLUSH) X(FLUSH_SHARED) X(PSLVERR_GUARD) X(PSLVERR_VALUE) X(PSLVERR_ADDRESS) X(PSLVERR_STROBE) X(LENGTH_DELAY)
+  X(IRQ_FLUSH_DONE) X(FLUSH) X(FLUSH_SHARED) X(STEP_COUNT_LIMIT) X(STEP_COUNT_OPEN) X(PSLVERR_GUARD) X(PSLVERR_VALUE) X(PSLVERR_ADDRESS) X(PSLVERR_STROBE) X(LENGTH_DELAY)
 #define COVER_ENUM(name) COVER_##name,
 #define COVER_NAME(name) #name,
 enum { COVER_LIST(COVER_ENUM) COVER_POINTS };
@@ -392,6 +394,7 @@ static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
     any |= stopped[s];
     if (!was[s] && now) {
       m.enabled_at[s] = t;
+      m.restart_pending[s] = 0;
       m.flushed[s] = 0;
     }
   }
@@ -1438,25 +1441,46 @@ static void flush_start(const int *stopped, uint64_t t) {
 }
 
 /* After a step each running stream restarts by the first-release rule but never before its first
-   unreleased symbol, and every symbol in between is discarded as a missed one. Symbols up to the
-   pulse's local time on the old timeline count as released. */
+   unreleased symbol, and every symbol in between is discarded as a missed one, counted up to 65,535 per
+   step and stream. Symbols up to the pulse's local time on the old timeline count as released. A stream
+   still waiting for its restart after an earlier step is running too. The counts are complete by the
+   latest release cycle among the symbols passed over, or 65,536 cycles after the timeline is valid again
+   after the last step, whichever is later. */
 void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
+  uint64_t valid = local_after + CQM_DERIVE_CYCLES, until = valid + CQM_STEP_COUNT_DELAY;
+  int open = m.step_missed_open && (int64_t)(old_local - m.step_missed_until) <= 0, counted = open;
+
+  /* A count still open at the step is not cancelled, and its bound runs from this step */
+  if (open) {
+    cover(COVER_STEP_COUNT_OPEN);
+    if ((int64_t)(m.step_counted_last - until) > 0) until = m.step_counted_last;
+  }
   for (int s = 0; s < CQM_STREAMS; s++) {
     cqm_symbol_t next, restart;
+    uint32_t passed = 0;
     if (!stream_enabled(s) || (s & 3) == 3 || !m.aligned) continue;
-    if ((int64_t)(first_release(s, m.valid_hi) - old_local) > 0) continue;
-    stream_next(s, old_local + 1, &next);
-    stream_next(s, first_release(s, local_after + CQM_DERIVE_CYCLES), &restart);
+    if (!m.restart_pending[s] && (int64_t)(first_release(s, m.valid_hi) - old_local) > 0) continue;
+    uint64_t from = old_local + 1;
+    if (m.done_air[s] && (int64_t)(m.done_air[s] + 1 - m.latency_dl[s] - from) > 0)
+      from = m.done_air[s] + 1 - m.latency_dl[s];
+    stream_next(s, from, &next);
+    stream_next(s, first_release(s, valid), &restart);
+    m.restart_pending[s] = 1;
     while ((int64_t)(next.release - restart.release) < 0) {
-      uint64_t latest = local_after + CQM_DERIVE_CYCLES + CQM_STEP_COUNT_DELAY;
-      if ((int64_t)(next.release - latest) > 0) latest = next.release;
-      if (!m.step_missed_open || (int64_t)(latest - m.step_missed_until) > 0) m.step_missed_until = latest;
-      m.step_missed_open = 1;
-      count(CQM_GLOBAL(CQM_REL_MISSED));
+      if (!counted || (int64_t)(next.release - m.step_counted_last) > 0) m.step_counted_last = next.release;
+      if ((int64_t)(next.release - until) > 0) until = next.release;
+      counted = 1;
+      if (passed < CQM_STEP_MISSED_MAX) count(CQM_GLOBAL(CQM_REL_MISSED));
+      passed++;
       raise_irq(CQM_IRQ_REL_MISS);
       m.done_air[s] = next.air;
       stream_next(s, next.release + 1, &next);
     }
+    if (passed > CQM_STEP_MISSED_MAX) cover(COVER_STEP_COUNT_LIMIT);
+  }
+  if (counted) {
+    m.step_missed_open = 1;
+    m.step_missed_until = until;
   }
 }
 

@@ -17,6 +17,7 @@ extern "C" {
 #define CQM_DERIVE_CYCLES 200u
 #define CQM_FIRST_RELEASE_GAP 4096u
 #define CQM_STEP_COUNT_DELAY 65536u /* a step's passed-over symbols are counted by then after the timeline is valid */
+#define CQM_STEP_MISSED_MAX 65535u  /* REL_MISSED a step adds per stream at most */
 #define CQM_TOD_LEAD 128u          /* cycles from the capture of a ToD word to its 1PPS */
 #define CQM_LEAD 512u
 #define CQM_CREDIT_DELAY 8192u
