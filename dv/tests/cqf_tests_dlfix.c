@@ -21,6 +21,7 @@ static struct {
   uint64_t t0, epoch, boundary, pps_cycle;
   uint32_t window_ns[7];
   uint64_t window[7];
+  uint32_t data_slot[CQM_STREAMS]; /* absolute slot plus one whose C-plane message is queued */
 } fx;
 
 static uint32_t rnd(void) { return odu_random(&sc.random); }
@@ -131,6 +132,14 @@ static void start(uint64_t c, const char *prefs) {
   for (int i = 0; i < 7; i++) cmd_write(c + i, CQM_REG_T2A_MIN_UP + 4 * i, fx.window_ns[i]);
   cmd_write(c + 7, CQM_REG_WIN_CTRL, 1);
   cmd_read(c + 130, CQM_REG_WIN_CTRL);
+}
+
+/* The default window set, with latencies moved clear of the first release */
+static void start_default_windows(void) {
+  use_windows((const uint32_t[7]){NS_T2A_MIN_UP, NS_T2A_MAX_UP, NS_TCP_ADV_DL, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL,
+                                  NS_TA3_MIN, NS_TA3_MAX});
+  clear_first_releases();
+  start(10, uncompressed_prefs);
 }
 
 /* FRAMES */
@@ -450,6 +459,202 @@ static void test_rel_step_sizes(void) {
   read_counters_at(local_of(pulse) + 20000);
 }
 
+/* C-plane for the rest of the slot at the first symbol given in it, then U-plane for the symbol */
+static void queue_symbol_data(int s, symbol_t y, int beam) {
+  odu_frame_t frame;
+  int mu = s & 3;
+  uint32_t slot = abs_slot(mu, y) + 1;
+  if (fx.data_slot[s] != slot) {
+    csec_t whole = {7, 0, fx.prbs[s], y.n % 14, 14 - y.n % 14, beam};
+    build_control(&frame, s >> 2, 1, 3, mu, y, &whole, 1);
+    queue_frame(y.air - 30000, &frame);
+    fx.data_slot[s] = slot;
+  }
+  usec_t data = {7, 0, fx.prbs[s], 0x91};
+  build_data(&frame, s >> 2, y, &data, 1);
+  queue_frame(y.air - 15000, &frame);
+}
+
+/* TEST: A BEAMFORMER STALL ENDING FROM 16 CYCLES BEFORE TO 16 AFTER THE NEXT SYMBOL'S RELEASE CYCLE */
+#define SWEEP_REACH 16
+#define SWEEP_GAP 24 /* idle cycles after the stalled symbol, more than the reach so every stall has a length */
+
+static void test_rel_stall_sweep(void) {
+  int mu = (sc.seed - 1) % 3, prbs = (sc.seed - 1) / 3 % 2 ? CQM_MIN_DL_PRB : CQM_MAX_PRB;
+  int missed = sc.seed > 6, carrier = mu, next = 4 | mu, third = 8 | mu, points = 0;
+  plan_reset();
+
+  /* The stalled carrier, and unless symbols are to be missed two more streams right behind it */
+  fx.eaxc[0] = entry_word(0, 1 << mu, mu, 1, 0);
+  fx.prbs[carrier] = prbs;
+  fx.latency[carrier] = 3000;
+  if (!missed) {
+    fx.eaxc[1] = entry_word(1, 1 << mu, mu, 1, 0);
+    fx.eaxc[2] = entry_word(2, 1 << mu, mu, 1, 0);
+    fx.prbs[next] = 24;
+    fx.prbs[third] = CQM_MIN_DL_PRB;
+    fx.latency[next] = fx.latency[carrier] - 3 * (uint32_t)prbs - SWEEP_GAP;
+    fx.latency[third] = fx.latency[next] - 3 * 24 - 4;
+  }
+  use_windows((const uint32_t[7]){16000, NS_T2A_MAX_UP, NS_TCP_ADV_DL, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL,
+                                  NS_TA3_MIN, NS_TA3_MAX});
+  clear_first_releases();
+  start(10, uncompressed_prefs);
+
+  /* Symbols held past 7,680 cycles may let the ingress overflow, which the model then allows for */
+  sc.overflow_possible = missed;
+  const uint32_t length = cqm_symbol_length(mu);
+  const int beats = 3 * prbs;
+  symbol_t y = symbol_from(mu, fx.boundary + 60000);
+  for (int offset = -SWEEP_REACH; offset <= SWEEP_REACH; offset++) {
+    for (int variant = 0; variant < (missed ? 1 : 2); variant++) {
+      int left = missed ? 2 : 1 + 3 * variant; /* beats of the stalled symbol still to go */
+      uint64_t release = tb_cycle_of(y.air - fx.latency[carrier]), resume;
+      if (missed) {
+        /* The stall covers the next symbol's window, whose end is the release of the one after */
+        symbol_t k[3];
+        for (;; y = k[1]) {
+          k[0] = y;
+          k[1] = symbol_after(mu, k[0]);
+          k[2] = symbol_after(mu, k[1]);
+          if (k[2].air - k[1].air == length) break;
+        }
+        release = tb_cycle_of(k[0].air - fx.latency[carrier]);
+        resume = tb_cycle_of(k[2].air - fx.latency[carrier]) + (uint64_t)(int64_t)offset;
+        for (int i = 0; i < 3; i++) queue_symbol_data(carrier, k[i], 100 + points % 100);
+        y = k[2];
+      } else {
+        resume = tb_cycle_of(y.air - fx.latency[next]) + (uint64_t)(int64_t)offset;
+        queue_symbol_data(carrier, y, 100 + points % 100);
+        queue_symbol_data(next, y, 200 + points % 100);
+        queue_symbol_data(third, y, 300 + points % 100);
+      }
+      cmd_bf_ready(release + (uint64_t)(beats - left), 0);
+      cmd_bf_ready(resume, 100);
+      y = symbol_after(mu, y);
+      points++;
+    }
+  }
+  send_queued();
+  if (missed) {
+    cmd_target(CQM_GLOBAL(CQM_REL_MISSED), SWEEP_REACH / 2, (uint32_t)points);
+    cmd_target(CQM_GLOBAL(CQM_REL_LATE), SWEEP_REACH, 2 * (uint32_t)points);
+  } else {
+    cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
+    cmd_target(CQM_GLOBAL(CQM_REL_LATE), SWEEP_REACH, 2 * (uint32_t)points);
+  }
+  read_counters_at(y.air + 40000);
+  fprintf(stdout, "scenario: %d stalls at %d kHz behind %d PRBs%s\n", points, 15 << mu, prbs,
+          missed ? ", each over a whole symbol" : "");
+}
+
+/* TEST: REL_MISSED OF TOD STEPS OF ANY SIZE AND OF TWO STEPS 1,000 CYCLES APART */
+#define STEP_CLEAR 1500
+#define RESTART_CLEAR 300
+
+/* Releases of stream s in [low, high) on the current grid, and the last of them */
+static uint64_t releases_between(int s, uint64_t low, uint64_t high, uint64_t *last) {
+  uint64_t count = 0;
+  for (uint64_t r = release_from(s, low); r < high; r = release_from(s, r + 1)) {
+    *last = r;
+    count++;
+  }
+  return count;
+}
+
+/* Two 60 kHz streams, and one each at 30 and 15 kHz */
+static void step_streams(void) {
+  plan_reset();
+  fx.eaxc[0] = entry_word(0, 7, 0, 1, 0);
+  fx.eaxc[1] = entry_word(1, 4, 2, 1, 0);
+  for (int s = 0; s < 3; s++) fx.prbs[s] = 24;
+  fx.prbs[6] = 12;
+  fx.latency[0] = 1400;
+  fx.latency[1] = 1600;
+  fx.latency[2] = 1800;
+  fx.latency[6] = 2000;
+  start_default_windows();
+  cmd_write(fx.pps_cycle + 600, CQM_REG_IRQ_ENABLE, 1u << CQM_IRQ_REL_MISS);
+}
+
+/* Steps of the given sizes, each pulse 1,000 cycles after the one before, placed where no release or
+   restart edge falls near a pulse. Each stream's passed-over symbols are counted by the rule, and the
+   count is read once it must be complete. */
+static void step_and_count(const int64_t *steps, int count) {
+  uint64_t pulse = tb_cycle_of(fx.boundary + 80000), local[2], old[2], expected = 0, complete = 0;
+  uint64_t unreleased[CQM_STREAMS] = {0};
+  for (;; pulse += 500) {
+    int clear = 1;
+    local[0] = local_of(pulse);
+    for (int k = 0; k < count && clear; k++) {
+      old[k] = k ? local[k - 1] + 999 : local[0];
+      local[k] = old[k] + 1 + (uint64_t)steps[k];
+      uint64_t restart = local[k] + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP;
+      clear = !any_release_between(old[k] - STEP_CLEAR, old[k] + STEP_CLEAR) &&
+              !any_release_between(local[k] - STEP_CLEAR, local[k] + 100) &&
+              !any_release_between(restart - RESTART_CLEAR, restart + RESTART_CLEAR);
+    }
+    if (clear) break;
+  }
+
+  /* Each stream's first unreleased symbol moves past what a step passes over, whichever way it goes */
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!on(s)) continue;
+    uint64_t last = 0, counted = 0;
+    for (int k = 0; k < count; k++) {
+      uint64_t from = release_from(s, old[k] + 1);
+      uint64_t restart = release_from(s, local[k] + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP);
+      if (unreleased[s] > from) from = unreleased[s];
+      uint64_t passed = restart > from ? releases_between(s, from, restart, &last) : 0;
+      counted += passed < CQM_STEP_MISSED_MAX ? passed : CQM_STEP_MISSED_MAX;
+      if (passed && last > complete) complete = last;
+      unreleased[s] = restart > from ? restart : from;
+    }
+    expected += counted;
+    fprintf(stdout, "scenario: stream %d passes over %llu symbols\n", s, (unsigned long long)counted);
+  }
+
+  cmd_write(pulse - 3000, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_REL_MISS | 1u << CQM_IRQ_TIME_STEP);
+  cmd_irq(pulse - 2900, 0);
+  for (int k = 0; k < count; k++) {
+    step_local_time(pulse + 1000 * (uint64_t)k, steps[k]);
+    cmd_read(pulse + 1000 * (uint64_t)k + 300, CQM_REG_TIME_STEP_LO);
+    cmd_read(pulse + 1000 * (uint64_t)k + 303, CQM_REG_TIME_STEP_HI);
+  }
+  uint64_t last_local = local[count - 1];
+  uint64_t bound = last_local + CQM_DERIVE_CYCLES + CQM_STEP_COUNT_DELAY;
+  if (complete < bound) complete = bound;
+  cmd_apb(tb_cycle_of(complete) + 2, CQM_REG_IRQ_STATUS, 0, 0, 1u << CQM_IRQ_REL_MISS, APB_BITS_SET);
+  cmd_irq(tb_cycle_of(complete) + 4, 1);
+  cmd_read(tb_cycle_of(complete) + 1030, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_REL_MISSED));
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), (uint32_t)expected, (uint32_t)expected);
+
+  /* Data for three symbols of each stream from its restart on the last timeline */
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!on(s)) continue;
+    uint64_t first = release_from(s, last_local + 60000);
+    if (unreleased[s] > first) first = unreleased[s];
+    symbol_t y = symbol_from(s & 3, first + fx.latency[s]);
+    for (int i = 0; i < 3; i++, y = symbol_after(s & 3, y)) queue_symbol_data(s, y, 40 + s);
+  }
+  send_queued();
+  read_counters_at(complete + 80000);
+}
+
+static void test_rel_step_far(void) {
+  const int64_t steps[1] = {2 * (int64_t)CQM_CYCLES_PER_SECOND};
+  step_streams();
+  step_and_count(steps, 1);
+}
+
+/* Forward then forward, forward then back by less than the first and by more, and a small step followed
+   by one of 1.5 s, which passes over more than 65,535 symbols at 60 kHz */
+static void test_rel_step_twice(void) {
+  static const int64_t pairs[4][2] = {{491520, 491520}, {491520, -245760}, {491, 737280000}, {491520, -737280}};
+  step_streams();
+  step_and_count(pairs[(sc.seed - 1) % 4], 2);
+}
+
 /* TEST: A U-PLANE MESSAGE HELD BY AN EARLIER C-PLANE TICKET, WITH A LATER C-PLANE MESSAGE BEHIND IT */
 #define ORDER_PRBS 100
 #define ORDER_COMP 0x81 /* STATIC_COMP of entry 0, so a 2-section U-plane message is 8 beats */
@@ -624,77 +829,100 @@ static void test_cu_order(void) {
 #define WIDTHS 10
 #define MTU 9000
 
-/* One symbol's PRBs in 1-PRB sections, frames filled to the MTU, the last one topped up with repeats */
-static int queue_packed(int entry, symbol_t y, uint8_t comp, uint64_t arrival) {
+/* One symbol's PRBs in sections of a few PRBs each, frames filled to the MTU, the last one topped up with
+   repeats. With UP_COMP set each section header carries udCompHdr and a reserved byte. */
+typedef struct {
+  int entry, up_comp, section_prbs;
+  uint8_t comp;
+  symbol_t y;
+  int id;
+} packed_t;
+
+static int packed_section_bytes(const packed_t *p) {
+  return (p->up_comp ? 6 : 4) + p->section_prbs * odu_prb_bytes(p->comp);
+}
+
+static int packed_per_frame(const packed_t *p) { return (MTU - 12) / packed_section_bytes(p); }
+
+static int packed_frames(const packed_t *p) {
+  int sections = (CQM_MAX_PRB + p->section_prbs - 1) / p->section_prbs;
+  return (sections + packed_per_frame(p) - 1) / packed_per_frame(p);
+}
+
+static void build_packed(odu_frame_t *frame, const packed_t *p, int f) {
   static uint8_t payload[CQM_MAX_PRB * 48];
-  int prb_bytes = odu_prb_bytes(comp);
-  int per_frame = (MTU - 12) / (4 + prb_bytes);
-  int frames = (CQM_MAX_PRB + per_frame - 1) / per_frame;
+  int prb_bytes = odu_prb_bytes(p->comp), per_frame = packed_per_frame(p);
+  int sections = (CQM_MAX_PRB + p->section_prbs - 1) / p->section_prbs;
+  odu_header_t h = ecpri_header(0, eaxc_of(p->entry));
+  odu_uplane_t u;
+  memset(&u, 0, sizeof(u));
+  u.direction = 1;
+  u.frame = (uint8_t)p->y.frame_count;
+  u.subframe = (uint8_t)p->y.subframe;
+  u.slot = (uint8_t)(p->y.n / 14);
+  u.symbol = (uint8_t)(p->y.n % 14);
+  odu_begin(frame, &h);
+  odu_add_uplane(frame, &u);
+  for (int i = 0; i < per_frame; i++) {
+    int prb = p->section_prbs * ((f * per_frame + i) % sections);
+    if (prb > CQM_MAX_PRB - p->section_prbs) prb = CQM_MAX_PRB - p->section_prbs;
+    uint8_t head[6] = {(uint8_t)(p->id >> 4), (uint8_t)((p->id & 0xF) << 4 | prb >> 8), (uint8_t)prb,
+                       (uint8_t)p->section_prbs, p->comp, 0};
+    odu_fill_prbs(payload, p->section_prbs, p->comp, &sc.random);
+    odu_add_raw(frame, head, p->up_comp ? 6 : 4);
+    odu_add_raw(frame, payload, p->section_prbs * prb_bytes);
+  }
+  odu_finish(frame, &h);
+  drop_belief_fields(frame, section_keys, 3);
+  if (frame->length - frame->ecpri_offset > MTU ||
+      frame->length - frame->ecpri_offset + packed_section_bytes(p) <= MTU)
+    dpi_error("scenario: packed frame of %d eCPRI bytes", frame->length - frame->ecpri_offset);
+}
+
+static int queue_packed(int entry, symbol_t y, uint8_t comp, uint64_t arrival) {
+  packed_t p = {entry, 0, 1, comp, y, 1};
+  odu_frame_t frame;
+  int frames = packed_frames(&p);
   for (int f = 0; f < frames; f++) {
-    odu_header_t h = ecpri_header(0, eaxc_of(entry));
-    odu_uplane_t u;
-    odu_frame_t frame;
-    memset(&u, 0, sizeof(u));
-    u.direction = 1;
-    u.frame = (uint8_t)y.frame_count;
-    u.subframe = (uint8_t)y.subframe;
-    u.slot = (uint8_t)(y.n / 14);
-    u.symbol = (uint8_t)(y.n % 14);
-    odu_begin(&frame, &h);
-    odu_add_uplane(&frame, &u);
-    for (int i = 0; i < per_frame; i++) {
-      int prb = (f * per_frame + i) % CQM_MAX_PRB;
-      uint8_t head[4] = {0x00, (uint8_t)(0x10 | prb >> 8), (uint8_t)prb, 1};
-      odu_fill_prbs(payload, 1, comp, &sc.random);
-      odu_add_raw(&frame, head, 4);
-      odu_add_raw(&frame, payload, prb_bytes);
-    }
-    odu_finish(&frame, &h);
-    drop_belief_fields(&frame, section_keys, 3);
-    if (frame.length - frame.ecpri_offset > MTU || frame.length - frame.ecpri_offset + 53 <= MTU)
-      dpi_error("scenario: packed frame of %d eCPRI bytes", frame.length - frame.ecpri_offset);
+    build_packed(&frame, &p, f);
     queue_frame(arrival, &frame);
   }
   return frames;
 }
 
-static void test_up_short_sections(void) {
+static const uint8_t packed_comps[WIDTHS] = {0x81, 0x91, 0xA1, 0xB1, 0xC1, 0xD1, 0xE1, 0xF1, 0x01, 0x00};
+
+/* One 30 kHz stream of 273 PRBs per entry, releases 835 cycles apart. Returns symbol 0 of the slot whose
+   symbols 2 and 3 take the burst. */
+static symbol_t packed_setup(const uint8_t *comps, int up_comp) {
   static const uint32_t windows[7] = {26000, 200000, 25000, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN,
                                       NS_TA3_MAX};
-  static const uint8_t comps[WIDTHS] = {0x81, 0x91, 0xA1, 0xB1, 0xC1, 0xD1, 0xE1, 0xF1, 0x01, 0x00};
-  odu_frame_t frame;
   plan_reset();
   for (int n = 0; n < WIDTHS; n++) {
-    fx.eaxc[n] = entry_word(n, 2, 1, 0, comps[n]);
+    fx.eaxc[n] = entry_word(n, 2, 1, up_comp, comps[n]);
     fx.prbs[n << 2 | 1] = CQM_MAX_PRB;
     fx.latency[n << 2 | 1] = 2000 + 835 * (uint32_t)(WIDTHS - 1 - n);
   }
   use_windows(windows);
   clear_first_releases();
-  start(10, "oran_fh_cus.oran.ud_comp_hdr_down:FALSE\n"
-            "oran_fh_cus.oran.ud_comp_down:Block Floating Point Compression\n"
-            "oran_fh_cus.oran.iq_bitwidth_down:9\noran_fh_cus.oran.ud_comp_hdr_up:FALSE\n"
-            "oran_fh_cus.oran.ud_comp_up:Block Floating Point Compression\noran_fh_cus.oran.iq_bitwidth_up:9\n");
-
-  /* Symbols 2 and 3 of one slot on every entry, the whole burst inside their U-plane windows */
+  start(10, up_comp ? uncompressed_prefs
+                    : "oran_fh_cus.oran.ud_comp_hdr_down:FALSE\n"
+                      "oran_fh_cus.oran.ud_comp_down:Block Floating Point Compression\n"
+                      "oran_fh_cus.oran.iq_bitwidth_down:9\noran_fh_cus.oran.ud_comp_hdr_up:FALSE\n"
+                      "oran_fh_cus.oran.ud_comp_up:Block Floating Point Compression\n"
+                      "oran_fh_cus.oran.iq_bitwidth_up:9\n");
   symbol_t y = symbol_from(1, fx.boundary + 200000);
   while (y.n % 14 != 0) y = symbol_after(1, y);
-  symbol_t second = symbol_after(1, symbol_after(1, y)), third = symbol_after(1, second);
-  uint64_t burst = second.air - fx.window[W_MAX_UP] + 3000;
-  int frames = 0;
-  for (int n = 0; n < WIDTHS; n++) {
-    csec_t whole = {1, 0, CQM_MAX_PRB, 0, 14, 60 + n};
-    build_control(&frame, n, 1, 3, 1, y, &whole, 1);
-    queue_frame(y.air - fx.window[W_MAX_UP] - fx.window[W_TCP_ADV] + 2000, &frame);
-  }
-  for (int n = 0; n < WIDTHS; n++) {
-    frames += queue_packed(n, second, comps[n], burst);
-    frames += queue_packed(n, third, comps[n], burst);
-  }
+  return y;
+}
+
+/* The burst starts 3,000 cycles after the early edge of symbol 3, so every frame is on time */
+static uint64_t packed_burst(symbol_t third) { return third.air - fx.window[W_MAX_UP] + 3000; }
+
+static void packed_finish(symbol_t second, symbol_t third, uint64_t burst, int frames) {
   send_queued();
   if (last_end > second.air - fx.window[W_MIN_UP])
     dpi_error("scenario: burst ends at %llu, past the late edge", (unsigned long long)last_end);
-
   for (int n = 0; n < WIDTHS; n++)
     cmd_target(CQM_COUNTER(CQM_PLANE_DLU, n << 2 | 1, CQM_ONTIME), 2, 2 * (CQM_MAX_PRB + 1));
   cmd_target(CQM_GLOBAL(CQM_OVERFLOW), 0, 0);
@@ -705,6 +933,77 @@ static void test_up_short_sections(void) {
   fprintf(stdout, "scenario: %d frames from %llu to %llu\n", frames, (unsigned long long)burst,
           (unsigned long long)last_end);
 }
+
+static void test_up_short_sections(void) {
+  odu_frame_t frame;
+  symbol_t y = packed_setup(packed_comps, 0);
+  symbol_t second = symbol_after(1, symbol_after(1, y)), third = symbol_after(1, second);
+  uint64_t burst = packed_burst(third);
+  int frames = 0;
+  for (int n = 0; n < WIDTHS; n++) {
+    csec_t whole = {1, 0, CQM_MAX_PRB, 0, 14, 60 + n};
+    build_control(&frame, n, 1, 3, 1, y, &whole, 1);
+    queue_frame(y.air - fx.window[W_MAX_UP] - fx.window[W_TCP_ADV] + 2000, &frame);
+  }
+  for (int n = 0; n < WIDTHS; n++) {
+    frames += queue_packed(n, second, packed_comps[n], burst);
+    frames += queue_packed(n, third, packed_comps[n], burst);
+  }
+  packed_finish(second, third, burst, frames);
+}
+
+/* The burst of up_short_sections with frames taken in turn from every entry and both symbols. With
+   control_ahead, each entry and symbol has its own C-plane message right ahead of its first frame, and the
+   U-plane sections name the sectionId only that message stores. */
+static void run_packed_mixed(const uint8_t *comps, int up_comp, int section_prbs, int control_ahead) {
+  odu_frame_t frame;
+  symbol_t y = packed_setup(comps, up_comp);
+  symbol_t pair[2] = {symbol_after(1, symbol_after(1, y)), symbol_after(1, symbol_after(1, symbol_after(1, y)))};
+  uint64_t burst = packed_burst(pair[1]);
+  int frames = 0, rounds = 0;
+  if (!control_ahead) {
+    for (int n = 0; n < WIDTHS; n++) {
+      csec_t whole = {1, 0, CQM_MAX_PRB, 0, 14, 60 + n};
+      build_control(&frame, n, 1, 3, 1, y, &whole, 1);
+      queue_frame(y.air - fx.window[W_MAX_UP] - fx.window[W_TCP_ADV] + 2000, &frame);
+    }
+  }
+  for (int round = 0; round == 0 || round < rounds; round++) {
+    for (int n = 0; n < WIDTHS; n++) {
+      for (int k = 0; k < 2; k++) {
+        packed_t p = {n, up_comp, section_prbs, comps[n], pair[k], control_ahead ? 2 + k : 1};
+        if (packed_frames(&p) > rounds) rounds = packed_frames(&p);
+        if (round >= packed_frames(&p)) continue;
+        if (control_ahead && round == 0) {
+          csec_t own = {2 + k, 0, CQM_MAX_PRB, pair[k].n % 14, 1, 70 + 2 * n + k};
+          build_control(&frame, n, 1, 3, 1, pair[k], &own, 1);
+          queue_frame(burst, &frame);
+        }
+        build_packed(&frame, &p, round);
+        queue_frame(burst, &frame);
+        frames++;
+      }
+    }
+  }
+  if (control_ahead) {
+    for (int n = 0; n < WIDTHS; n++) cmd_target(CQM_COUNTER(CQM_PLANE_DLC, n << 2 | 1, CQM_ONTIME), 2, 2);
+    cmd_target(CQM_GLOBAL(CQM_UP_NOMATCH), 0, 0);
+  }
+  packed_finish(pair[0], pair[1], burst, frames);
+}
+
+/* TEST: AS UP_SHORT_SECTIONS WITH 6-BYTE SECTION HEADERS */
+static void test_up_short_comp(void) { run_packed_mixed(packed_comps, 1, 1, 0); }
+
+/* TEST: 2-PRB SECTIONS AT 8-BIT BFP, 4-BYTE HEADERS ON ODD SEEDS AND 6-BYTE ON EVEN ONES */
+static void test_up_short_pairs(void) {
+  uint8_t comps[WIDTHS];
+  memset(comps, 0x81, sizeof(comps));
+  run_packed_mixed(comps, sc.seed % 2 == 0, 2, 0);
+}
+
+/* TEST: EACH U-PLANE MESSAGE OF THE BURST WAITS ON THE C-PLANE MESSAGE RIGHT AHEAD OF IT */
+static void test_up_short_cu_wait(void) { run_packed_mixed(packed_comps, sc.seed % 2 == 0, 1, 1); }
 
 /* TEST: ONE WRITE FLUSHES ALL THREE NUMEROLOGIES OF AN ENTRY */
 static void test_flush_all_mu(void) {
@@ -1015,8 +1314,14 @@ static const test_case_t dlfix_tests[] = {
     {"rel_short_symbols", test_rel_short_symbols},
     {"rel_missed_stall", test_rel_missed_stall},
     {"rel_step_sizes", test_rel_step_sizes},
+    {"rel_stall_sweep", test_rel_stall_sweep},
+    {"rel_step_far", test_rel_step_far},
+    {"rel_step_twice", test_rel_step_twice},
     {"cu_order", test_cu_order},
     {"up_short_sections", test_up_short_sections},
+    {"up_short_comp", test_up_short_comp},
+    {"up_short_pairs", test_up_short_pairs},
+    {"up_short_cu_wait", test_up_short_cu_wait},
     {"flush_all_mu", test_flush_all_mu},
     {"flush_busy_step", test_flush_busy_step},
     {"commit_enable", test_commit_enable},
