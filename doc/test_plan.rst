@@ -167,6 +167,45 @@ and checks every released beat with the model, as above.
      - MTU 9,000 frames of 1-PRB sections (4-byte headers, static
        udCompHdr) at BFP 8 to 16 and uncompressed, two symbols of every
        width back to back at line rate, with no ``OVERFLOW`` or ``ABORT``
+   * - ``up_short_comp``
+     - as ``up_short_sections`` with ``UP_COMP`` set, so every section
+       header is 6 bytes and carries its udCompHdr, and with the frames
+       taken in turn from every entry and both symbols
+   * - ``up_short_pairs``
+     - as ``up_short_comp`` with sections of 2 PRBs at 8-bit BFP, 4-byte
+       headers on odd seeds and 6-byte headers on even ones
+   * - ``up_short_cu_wait``
+     - the burst of ``up_short_comp``, where each entry's symbol is stored
+       by a C-plane message of its own sent right ahead of the symbol's
+       first U-plane frame, so that frame's first lookup waits on the
+       ticket just before it while other entries' frames run before and
+       after. The U-plane sections name only the sectionId of that message
+       (6-byte headers on even seeds)
+   * - ``rel_stall_sweep``
+     - a beamformer stall that ends at every cycle from 16 before to 16
+       after the next symbol's release cycle, at 15, 30 and 60 kHz behind a
+       273-PRB or 3-PRB carrier. Seeds 1 to 6 hold the carrier's last beat,
+       or its last four, with a 24-PRB and a 3-PRB stream released right
+       behind it, so these go on time or late. Seeds 7 to 12 hold the
+       carrier's symbol through the whole window of the next one, which is
+       then late or missed, and end the stall around the release of the
+       symbol after it. Every first beat is checked against the release
+       rule and ``REL_LATE`` and ``REL_MISSED`` against the model
+   * - ``rel_step_far``
+     - a 2 s forward ToD step with two 60 kHz streams and one each at 30
+       and 15 kHz running. Each 60 kHz stream passes over more than 65,535
+       symbols and adds exactly 65,535, and the others add 56,000 and
+       28,000. ``REL_MISSED`` and ``IRQ_REL_MISS`` are read at the bound,
+       and data follows on the new timeline
+   * - ``rel_step_twice``
+     - two ToD steps 1,000 cycles apart with the streams of
+       ``rel_step_far``: 1 ms forward twice (seed 1), 1 ms forward then
+       0.5 ms back (seed 2), 1 us forward then 1.5 s forward (seed 3), and
+       1 ms forward then 1.5 ms back (seed 4). The test counts what each
+       step passes over by the rule, and the model must reach the same
+       total. The read waits for the later of the last release cycle
+       counted and 65,536 cycles after the timeline is valid again after
+       the second step
    * - ``flush_all_mu``
      - one ``EAXC_DL`` write that flushes the three numerologies of an
        entry, with data kept and dropped, ``DL_FLUSH.BUSY``, the flush
@@ -888,6 +927,11 @@ or of the ports, is hit by no run, or when a run of ``dv/tests/tests.list``
 left no report. CI runs ``make coverage-lines`` in the group of long
 checks, where it takes the place of ``make formal`` when the proofs end,
 and ``make cover-points`` after the top-level tests.
+
+Two cover points of the model mark the step rules of ``REL_MISSED``:
+``STEP_COUNT_LIMIT``, a step that passes over more than 65,535 symbols of
+a stream, and ``STEP_COUNT_OPEN``, a step taken while the count of an
+earlier one may still be coming.
 
 Planned
 -------
