@@ -189,8 +189,10 @@ and checks every released beat with the model, as above.
        behind it, so these go on time or late. Seeds 7 to 12 hold the
        carrier's symbol through the whole window of the next one, which is
        then late or missed, and end the stall around the release of the
-       symbol after it. Every first beat is checked against the release
-       rule and ``REL_LATE`` and ``REL_MISSED`` against the model
+       symbol after it. At 15 kHz that sweep is split between seeds 7 and
+       10, which end the stall up to the release cycle, and seeds 13 and
+       14, which end it after. Every first beat is checked against the
+       release rule and ``REL_LATE`` and ``REL_MISSED`` against the model
    * - ``rel_step_far``
      - a 2 s forward ToD step with two 60 kHz streams and one each at 30
        and 15 kHz running. Each 60 kHz stream passes over more than 65,535

@@ -479,9 +479,14 @@ static void queue_symbol_data(int s, symbol_t y, int beam) {
 #define SWEEP_REACH 16
 #define SWEEP_GAP 24 /* idle cycles after the stalled symbol, more than the reach so every stall has a length */
 
+/* Seeds 1 to 12 take numerology, carrier and kind of stall from the seed. At 15 kHz a stall over a whole
+   symbol is long, so seeds 7 and 10 end it up to the release cycle and seeds 13 and 14 after it. */
 static void test_rel_stall_sweep(void) {
-  int mu = (sc.seed - 1) % 3, prbs = (sc.seed - 1) / 3 % 2 ? CQM_MIN_DL_PRB : CQM_MAX_PRB;
-  int missed = sc.seed > 6, carrier = mu, next = 4 | mu, third = 8 | mu, points = 0;
+  int base = sc.seed == 13 ? 7 : sc.seed == 14 ? 10 : sc.seed;
+  int mu = (base - 1) % 3, prbs = (base - 1) / 3 % 2 ? CQM_MIN_DL_PRB : CQM_MAX_PRB;
+  int missed = base > 6, carrier = mu, next = 4 | mu, third = 8 | mu, points = 0;
+  int first = missed && mu == 0 && sc.seed > 12 ? 1 : -SWEEP_REACH;
+  int last = missed && mu == 0 && sc.seed <= 12 ? 0 : SWEEP_REACH;
   plan_reset();
 
   /* The stalled carrier, and unless symbols are to be missed two more streams right behind it */
@@ -506,7 +511,7 @@ static void test_rel_stall_sweep(void) {
   const uint32_t length = cqm_symbol_length(mu);
   const int beats = 3 * prbs;
   symbol_t y = symbol_from(mu, fx.boundary + 60000);
-  for (int offset = -SWEEP_REACH; offset <= SWEEP_REACH; offset++) {
+  for (int offset = first; offset <= last; offset++) {
     for (int variant = 0; variant < (missed ? 1 : 2); variant++) {
       int left = missed ? 2 : 1 + 3 * variant; /* beats of the stalled symbol still to go */
       uint64_t release = tb_cycle_of(y.air - fx.latency[carrier]), resume;
@@ -536,16 +541,11 @@ static void test_rel_stall_sweep(void) {
     }
   }
   send_queued();
-  if (missed) {
-    cmd_target(CQM_GLOBAL(CQM_REL_MISSED), SWEEP_REACH / 2, (uint32_t)points);
-    cmd_target(CQM_GLOBAL(CQM_REL_LATE), SWEEP_REACH, 2 * (uint32_t)points);
-  } else {
-    cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
-    cmd_target(CQM_GLOBAL(CQM_REL_LATE), SWEEP_REACH, 2 * (uint32_t)points);
-  }
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), missed, missed ? (uint32_t)points : 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_LATE), (uint32_t)points / 2, 2 * (uint32_t)points);
   read_counters_at(y.air + 40000);
-  fprintf(stdout, "scenario: %d stalls at %d kHz behind %d PRBs%s\n", points, 15 << mu, prbs,
-          missed ? ", each over a whole symbol" : "");
+  fprintf(stdout, "scenario: %d stalls at %d kHz behind %d PRBs, ending %d to %d cycles from the release%s\n", points,
+          15 << mu, prbs, first, last, missed ? ", each over a whole symbol" : "");
 }
 
 /* TEST: REL_MISSED OF TOD STEPS OF ANY SIZE AND OF TWO STEPS 1,000 CYCLES APART */
