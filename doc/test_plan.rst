@@ -188,6 +188,38 @@ and checks every released beat with the model, as above.
        frame grid back 10,000 cycles. Seeds 1 to 18 shift the arrivals by
        one cycle each, so together they cover every arrival from 63
        cycles before to 62 after the edge
+   * - ``up_single_frames``
+     - U-plane frames of one section each, back to back at line rate, two
+       bursts of 768 frames over two symbols of 8 streams of 273 PRBs at
+       30 kHz, taken in turn from every stream and then stream by stream.
+       Odd seeds send 1-PRB sections at 8-bit BFP (60-byte frames), even
+       seeds 3-PRB sections at 9-bit BFP, with static udCompHdr. No
+       ``OVERFLOW``, ``ABORT`` or ``DL_DESC``, every PRB as the model says.
+       Sections that carry no PRB get no rate test, because the Rate rule
+       does not cover them
+   * - ``cp_full_rows``
+     - eight C-plane messages of 32 type 1 sections each, one full row per
+       entry, back to back at line rate, with the U-plane for two symbols
+       of every entry right behind them, in two rounds with the sections
+       in ascending and descending PRB order. Every section stored, no
+       ``OVERFLOW`` and every PRB as the model says
+   * - ``rel_missed_between``
+     - a 273-PRB 60 kHz symbol A released at ``R`` behind a 15 kHz symbol
+       X that the beamformer stops with 3 or 8 beats to go, until the port
+       frees from 4 cycles before to 4 after ``R`` + 8,768. A 3-PRB 30 kHz
+       symbol is released at ``R`` + 8,759 and the next 60 kHz symbol at
+       ``R`` + 8,768, so A is sent late or skipped and both follow late.
+       Each seed moves the stalls on by one 15 kHz symbol. Every first
+       beat, ``REL_LATE`` and ``REL_MISSED`` against the model
+   * - ``rel_stall_mixed``
+     - a stall of about 20 us on a 273-PRB 15 kHz symbol, released 1,062
+       cycles before a 273-PRB 60 kHz symbol Q and 912 before a 24-PRB
+       30 kHz symbol, whose window closes after Q's and the next 60 kHz
+       symbol's. The port frees around the last cycle at which Q can still
+       follow the 30 kHz symbol, around the end of Q's window and 300
+       cycles after it. Seeds move the stalls as in ``rel_missed_between``,
+       and every first beat, ``REL_LATE`` and ``REL_MISSED`` are checked
+       against the model
 
 Registers, interrupts and the flush
 -----------------------------------
