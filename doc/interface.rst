@@ -292,8 +292,8 @@ only there, whatever checks it passed. Nothing it did stays. A frame cut by
 the FIFO filling is also counted under ``OVERFLOW`` and raises
 ``IRQ_OVERFLOW``. The ingress FIFO holds 64 beats; the MAC is never
 backpressured in operation, because the core drains it faster than
-25 Gb/s except while a downstream unit stalls or downlink U-plane sections
-are smaller than the rate rule allows (see Downlink U-plane). The ``ABORT`` and
+25 Gb/s except while a downstream unit stalls (see Downlink U-plane, Rate).
+The ``ABORT`` and
 ``OVERFLOW`` events of a frame cut or lost by the FIFO filling are made
 when the MAC side cuts it, and ``IRQ_OVERFLOW`` and ``IRQ_ABORT`` rise
 with them, so the counter read bound below holds for them while the FIFO
@@ -317,10 +317,16 @@ A local stream is an (entry, numerology) pair with index ``{n, mu}`` (6
 bits). The streams of entry ``n`` are the numerologies set in its
 ``MU_MASK``. A C-plane message of section type 0 or 3 selects the stream
 whose numerology equals the low four bits of frameStructure. If that stream
-does not exist, a downlink message is rejected as corrupt at the entry's
-default stream. An uplink type 3 with a PRACH value (12 to 15) uses the
-default stream. Type 1 uses the default stream ``DEF_MU``. A U-plane message
-is offered to every stream of its entry (see U-plane).
+does not exist, the message is rejected as corrupt at the entry's default
+stream, in either direction. An uplink type 3 with a PRACH value (12 to 15)
+uses the default stream. Type 1 uses the default stream ``DEF_MU``. A
+U-plane message is offered to every stream of its entry (see U-plane).
+
+A stream ``{n, mu}`` is enabled when three bits are set: the enable of
+its ``STREAM_DL`` or ``STREAM_UL`` register, the enable of entry ``n`` of
+the same direction and the entry's ``MU_MASK`` bit ``mu``. Clearing any
+one of them disables it. Every rule of this document that speaks of an
+enabled or disabled stream, of either direction, means this.
 
 SEQ_ID
 ~~~~~~
@@ -639,38 +645,20 @@ Rate
 ~~~~
 
 The core takes downlink U-plane frames back to back at 25 Gb/s without
-an ingress overflow while every section of every message carries either
-exactly one uncompressed PRB or at least 56 bytes of PRB data. Smaller
-sections may be taken more slowly than they arrive, and a long enough run
-of them then fills the ingress FIFO and is counted as above. With
-``UP_COMP`` clear (4-byte section headers):
+an ingress overflow, whatever the size of their sections. The U-plane path
+takes one section every 4 cycles of ``clk_radio`` and moves PRB data at 8
+bytes per cycle with no idle cycle between sections, so a section of ``D``
+bytes of PRB data costs ``max(4, ceil(D / 8))`` cycles against the
+``(h + D) * 8 / 25`` ns that it takes on the wire (``h`` is the 4- or
+6-byte section header). The shortest legal section, one PRB at 8-bit BFP
+behind a 4-byte header, is 29 bytes, or 4.56 cycles at 25 Gb/s.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Section
-     - PRB bytes
-     - At 25 Gb/s
-   * - 1 PRB uncompressed
-     - 48
-     - keeps up
-   * - 2 PRBs or more, BFP 9 to 16 bits
-     - 56 or more
-     - keeps up
-   * - 3 PRBs or more, BFP 8 bits
-     - 75 or more
-     - keeps up
-   * - 1 PRB, any BFP width
-     - 25 to 49
-     - falls behind
-   * - 2 PRBs, BFP 8 bits
-     - 50
-     - falls behind
-
-The rule follows from the cost of a section in the U-plane path, which is
-``2 + ceil(D / 8)`` cycles of ``clk_radio`` for ``D`` bytes of PRB data,
-against the ``(h + D) * 8 / 25`` ns that the section takes on the wire
-(``h`` is the 4- or 6-byte section header).
+A section whose PRBs are partly stored already is split into one run per
+change of stored state, each run costing ``ceil(R / 8)`` cycles for its
+``R`` bytes, plus one cycle for the header. Such sections repeat data
+already sent and are not covered by the rate above. A wait for a C-plane
+ticket (see Tickets) holds the path, which then drains its backlog faster
+than 25 Gb/s brings new sections.
 
 Buffer admission
 ~~~~~~~~~~~~~~~~
@@ -730,18 +718,38 @@ Every enabled downlink stream releases every symbol of its numerology.
 The release cycle of a symbol is its air time minus the stream's
 ``LATENCY``. The stream's first released symbol after it is enabled, or
 after the timeline becomes valid, is the first whose release cycle is at
-least 4,096 cycles later. After a step, each running stream restarts by this
-rule but never before its first unreleased symbol, whatever the size of the
-step. Each symbol in between is discarded like a missed one, with one
-increment of ``REL_MISSED`` per symbol: any data it holds is dropped and its
-blocks freed. Its count and ``IRQ_REL_MISS`` come at the latest on its
-release cycle or 65,536 cycles after the timeline is valid again, whichever
-is later. The symbols passed over are known only once the timeline is valid
-again, and a symbol queued behind a late one is dropped when it reaches the
-port, so the count can trail a release cycle that falls soon after the
-step, and a forward step jumps over the release cycles of most of them. A
-step that passes over more than 65,535 symbols of one stream (about 1.17 s
-at 60 kHz) leaves that stream's increment undefined.
+least 4,096 cycles later.
+
+After a step, each running stream restarts by this rule, but never before
+its first unreleased symbol, whatever the size of the step. The symbols
+from its first unreleased symbol up to the restart symbol are passed over.
+They are discarded like missed ones: any data they hold is dropped and
+their blocks are freed. The step adds one to ``REL_MISSED`` per symbol it
+passes over, but at most 65,535 per stream, so a step that passes over more
+symbols of a stream adds exactly 65,535 for it. A stream is running if its
+first release cycle after it was enabled, or after the timeline last became
+valid, is not after local time at the step, or if a step has restarted it
+since. Symbols whose release cycles are not after local time at the step
+count as released. A backward step passes over only the symbols whose
+release cycles fall less than 4,096 cycles after the timeline is valid
+again, which only a step back of a few thousand cycles leaves. Otherwise the
+stream waits for its first unreleased symbol on the new timeline, however
+far ahead that is.
+
+The count of a step and ``IRQ_REL_MISS`` come at the latest on the release
+cycle of the last symbol counted or 65,536 cycles after the timeline is
+valid again, whichever is later. The symbols passed over are known only
+once the timeline is valid again, and a symbol queued behind a late one is
+dropped when it reaches the port, so the count can trail a release cycle
+that falls soon after the step.
+
+A second step that comes before the count of the first is complete does
+not cancel it. Every symbol passed over by either step is counted once,
+each step's count is limited to 65,535 per stream on its own, and the bound
+above runs from the last step, 65,536 cycles after the timeline is valid
+again after it. The symbols passed over by the first step do not count as
+unreleased at the second.
+
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
 count.
@@ -842,20 +850,24 @@ uses the entry's default stream. Type 3 selects the stream by the low four
 bits of frameStructure, except that a PRACH value (12 to 15) selects the
 default stream. A type 3 message reads frameStructure, cpLength and
 timeOffset from its common header and freqOffset from each section.
-An on-time uplink message for a stream that is not enabled in
-``STREAM_UL`` counts ``CORRUPT`` and stores nothing. Type 0 messages are
-checked and counted like downlink ones and store nothing.
+An on-time uplink message for a stream that is not enabled (see eAxC
+entries and local streams) counts ``CORRUPT`` and stores nothing. Type 0
+messages are checked and counted like downlink ones and store nothing.
 
 Each uplink stream has four rows, one per slot modulo 4, of 32 entries,
 checked with the cases of the downlink section table (``ROW_STALE``,
 ``ROW_FULL``, ``ROW_OVERLAP``) against the row as it stands with the
-message's earlier sections added. A row of slot ``n`` is live from its
-first insert until local time reaches the start of slot ``n + 2 + k``, at
-the stream's numerology, where ``k`` is the row's extension (see PRACH
-occasions below, 0 for a row without type 3 sections), and no row of a
-disabled stream is live. Disabling a
-stream ends all its rows, so none of them is live again when the stream is
-enabled. Every stored section counts ``UL_SECTION`` once and
+message's earlier sections added. A section stored in a row that is not
+live opens the row for the section's slot: the row is emptied and its
+extension set to 0 before the section goes in, whatever it held before.
+The row of slot ``n`` stays live until local time reaches the start of slot
+``n + 2 + k``, at the stream's numerology, where ``k`` is the row's
+extension. Any type 3 section can raise ``k`` through its timing fields,
+whatever the numerology in its frameStructure, while a row of type 1
+sections only has ``k`` = 0 (see PRACH occasions below). An entry is live
+from its insert until its row ends. No row of a disabled stream is live.
+Disabling a stream ends all its rows, so none of them is live again when
+the stream is enabled. Every stored section counts ``UL_SECTION`` once and
 is queued for the section command port once the message has ended good, in
 message order (see Section commands). A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
@@ -911,12 +923,11 @@ numerology of 12, 13, 14 or 15, and ``2,048 / 2^m`` for a numerology ``m``
 of 0 to 2. The section's extension is the number of whole slots
 (``30,720 / 2^mu`` samples each) that ``S`` passes: the count of ``j >= 1``
 with ``S > j * 30,720 / 2^mu``, at most 31. A row's extension is the
-largest of its stored sections, 0 for a type 1 section, and is set in the
-same write as the sections of the message that raised it. A row opened for
-a new slot starts with extension 0. The rule holds for every type 3
-section, also one whose frameStructure numerology is 0 to 2 (the short
-PRACH formats use these), so a type 3 section whose timing fields reach
-past its slot extends its row whatever it carries.
+largest of the sections stored since the row was opened, 0 for a type 1
+section, and is set in the same write as the sections of the message that
+raised it. Every type 3 section counts, because it describes an occasion
+whatever its numerology, and the short PRACH formats use numerologies 0
+to 2.
 
 The row then stays live until the start of slot ``n + 2 + k``. In that
 time the slots ``n + 4``, ``n + 8`` and so on of the same stream map to
@@ -1007,7 +1018,7 @@ taken: ``d = (frameId - f_r)`` modulo 256 into [-128, 127] against the
 frameId ``f_r`` of the frame containing that cycle, at the numerology of
 its stream. This gives the symbol's absolute slot, absolute symbol and air
 time. The packet is discarded whole and counted ``UL_CAP_DROP`` if its
-stream is not enabled in ``STREAM_UL``, if its subframeId, slotId or
+stream is not enabled, if its subframeId, slotId or
 symbolId is out of range, if the timeline is invalid, or if its symbol's
 air time is not after that of the last symbol of the same stream that was
 captured (low 32 bits, as a signed difference), so each stream's symbols
@@ -1222,10 +1233,10 @@ No packet starts inside the hold of a one-step delay Request (see
 Initiator). At full load (8 streams of 273 PRBs at 9-bit BFP and 30 kHz)
 every packet leaves inside Ta3 when ``Ta3_max - Ta3_min`` is at least 30 us
 and every capture packet has landed by ``air + Ta3_min``, also while
-one-step measurements run back to back. This figure holds for ``UL_MTU`` of
-1,500 bytes and above. Smaller values add a section header and a frame gap
-to every few PRBs, and at 256 bytes a symbol's packets need about 29.6 us
-with a hold.
+one-step measurements run back to back. The figure holds for every value
+of ``UL_MTU`` that the register takes (1,500 to 9,000 bytes). The
+register's lower limit comes from this figure, because a smaller packet
+adds a section header and a frame gap to every few PRBs.
 
 Resets and the egress
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1537,7 +1548,7 @@ completes with ``pslverr``. Reserved bits read as zero.
      - ``UL_MTU``
      - RW
      - [13:0] bytes of eCPRI header and payload per packet, 1,500 after
-       reset, 256 to 9,000
+       reset, 1,500 to 9,000
    * - 0x00C0
      - ``DM_START``
      - RW
@@ -1591,7 +1602,7 @@ completes with ``pslverr``. Reserved bits read as zero.
 
 Window registers hold 32 bits. A write to ``EAXC_FIELDS`` whose widths do
 not add up to 16 or whose DU_port width is above 2, a write to ``UL_MTU``
-whose whole 32-bit value is outside 256 to 9,000 (so a write with a
+whose whole 32-bit value is outside 1,500 to 9,000 (so a write with a
 reserved bit set is refused), or a write to a ``STREAM_DL``, ``STREAM_UL`` or ``EAXC_*`` register with a value out of range (``NUM_PRB`` above 273, below 3 in
 ``STREAM_DL`` or 0 in ``STREAM_UL``, mu 3 in ``MU_MASK`` or ``DEF_MU``, a
 ``DEF_MU`` not in ``MU_MASK``, whether or not the entry is enabled)

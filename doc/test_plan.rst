@@ -242,8 +242,9 @@ test planned with the model.
        of every read-write register with all ones, zero and two
        alternating patterns, legal and refused values of the indexed
        registers (reserved bits, stream codes with mu = 3, ``DEF_MU``
-       outside ``MU_MASK``, ``NUM_PRB`` 0 and 274, ``UL_MTU`` 255, 9,001
-       and 1,500 with reserved bits set), reads and writes of every read-only register and of unmapped
+       outside ``MU_MASK``, ``NUM_PRB`` 0 and 274, ``UL_MTU`` 255, 256,
+       1,499, 9,001 and 1,500 with reserved bits set refused, and 1,500 and
+       9,000 taken, each read back), reads and writes of every read-only register and of unmapped
        addresses between and after them, partial strobes on read-write,
        read-only, W1C and unmapped addresses, and every register again
    * - ``reset_access``
@@ -627,8 +628,9 @@ the blocks in use and the peak are compared exactly.
      - type 3 sections of frameStructure numerology 0, 1 and 2 at 15, 30
        and 60 kHz whose timeOffset, cpLength and numSymbol pass the slot
        by 2, 2 and 5 slots. Two symbols of each are captured after an
-       unextended row would have ended, and a message for slot n + 4 that
-       arrives while the row is live counts ``ROW_STALE``
+       unextended row would have ended, and a type 3 and a type 1 message
+       for slot n + 4 that arrive while the row is live count
+       ``ROW_STALE``
    * - ``ul_prach_reach``
      - type 3 PRACH at 3.75 and 7.5 kHz and a short format at 60 kHz,
        each passing its slot so that its row is extended by one slot, and
@@ -637,6 +639,24 @@ the blocks in use and the peak are compared exactly.
        the 60 kHz stream inside the two-slot UL C-plane window counts
        ``ROW_STALE`` while row 0 is extended, and a second one is stored
        once the row has ended
+   * - ``ul_row_reopen``
+     - two 30 kHz rows extended by one slot, one by a type 3 section of
+       numerology 1 with a timeOffset and one by PRACH format 0. A type 1
+       message for slot n + 4 over the same PRBs and symbols counts
+       ``ROW_STALE`` 20,000 cycles before the extended row ends and is
+       stored 20,000 cycles after, with no ``ROW_OVERLAP``. Its captures
+       leave inside Ta3 counted from their air time, and a message for slot
+       n + 8 that arrives after slot n + 6 starts is stored, so the reopened
+       row has extension 0
+   * - ``ul_enable_bits``
+     - stream ``{0, 1}`` of an entry whose default stream is ``{0, 0}``
+       takes a type 3 message of numerology 1 and a capture packet on each
+       port, with its ``STREAM_UL`` enable, the entry's enable and the
+       entry's ``MU_MASK`` bit cleared in turn and all three set before and
+       after. The cleared stream enable counts ``CORRUPT`` on the stream,
+       the cleared entry ``UNKNOWN_EAXC`` and the cleared ``MU_MASK`` bit
+       ``CORRUPT`` on the default stream, and each of the six packets counts
+       ``UL_CAP_DROP``. No command or frame is made for them
 
 ``make test-model`` also runs a self-test of the packet model on worked
 split cases, decoded by tshark.
@@ -842,7 +862,9 @@ about was lost on the way.
    * - ``ul_load_window``
      - the uplink full load over two slots with Ta3 from 130 to 160 us,
        so the last packet of a symbol leaves about 150 us after its
-       capture, every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles
+       capture, every packet inside Ta3, ``UL_BUF_STATUS`` read every 4,384 cycles.
+       Seed 2 runs at ``UL_MTU`` 1,500, the smallest value the register
+       takes, and seed 1 at 9,000
    * - ``ul_exhaust``
      - five uncompressed uplink streams of 273 PRBs over one slot at Ta3
        from 30 to 240 us, so the credits of a symbol are held through the
