@@ -196,7 +196,7 @@ and checks every released beat with the model, as above.
        seeds 3-PRB sections at 9-bit BFP, with static udCompHdr. No
        ``OVERFLOW``, ``ABORT`` or ``DL_DESC``, every PRB as the model says.
        Sections that carry no PRB get no rate test, because the Rate rule
-       does not cover them
+       counts from the shortest section that carries one
    * - ``cp_full_rows``
      - eight C-plane messages of 32 type 1 sections each, one full row per
        entry, back to back at line rate, with the U-plane for two symbols
