@@ -770,10 +770,14 @@ The first beat's ``bf_tvalid`` rises exactly on the release cycle, and
 there are no idle cycles within a symbol while ``bf_tready`` is high. The
 symbol's context is sealed ``LEAD`` = 512 cycles before the release
 cycle; U-plane data for it that arrives later is refused. A symbol that
-cannot be presented on its release cycle because the previous one is still
-being sent is presented as soon as that ends and counted ``REL_LATE``. One
-that cannot start within one symbol length of its release cycle is skipped,
-its data discarded and counted ``REL_MISSED``, raising ``IRQ_REL_MISS``.
+cannot be presented on its release cycle because an earlier symbol is still
+being sent is presented in the cycle after that symbol's last beat is
+accepted, and counted ``REL_LATE``. A symbol with release cycle ``r`` at
+numerology ``mu`` is presented at the latest at ``r + 35,072 / 2^mu``, the
+nominal symbol length, which also applies to the first symbol of each half
+subframe. If the port is not free by then, the symbol is skipped, its data
+discarded and counted ``REL_MISSED``, raising ``IRQ_REL_MISS``, and the next
+symbol is judged by the same rule.
 When the release of symbol 13 of a slot is sealed, the stream's row for
 that slot stops being live.
 
