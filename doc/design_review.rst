@@ -616,3 +616,179 @@ the specification did not bound.
        edge and the seal, and the specification says that an on-time
        message is never dropped by a seal while it waits.
      - ``a_wait_bound``; no directed test at the late edge yet
+
+Line-rate and release lane review
+---------------------------------
+
+The U-plane path that takes one section every 4 cycles, the buffer's
+pipelined opens with the link work of an end queued behind it, the two
+output lanes of the release unit and the egress hold ahead of a ToD step
+were reviewed from the requirements, ``interface.rst`` and ``design.rst``
+alone. We worked MTU 9,000 frames of 1-PRB sections at 8-bit BFP, with and
+without ``UP_COMP``, for several streams and symbols, frames of a single
+section, a U-plane message held by a C-plane ticket between such frames,
+exhaustion and the 64 descriptors of a context, an abort and a stream flush
+in such traffic while the link work of the previous end was still queued,
+beamformer stalls ending from 16 cycles before to 16 after the next release
+with the symbol ahead missed, late or finishing, runs of 3-PRB symbols
+behind 273-PRB ones, and ToD steps of both signs whose 1PPS lands around a
+frame's start into the crossing, with the MAC holding its ready low and a
+one-step launch pending.
+
+Several parts hold. An MTU 9,000 frame carries 309 sections of 29 bytes
+(289 of 31 bytes with ``UP_COMP``), which the path takes in about 1,250
+cycles (1,170) against 1,418 on the wire. A ticket wait behind a C-plane
+message of 14 sections leaves a backlog of about 45 cycles, which drains
+within about 80 sections. The limit of 512 waiting fragments cannot be
+reached, because a message fills one context of at most 64 descriptors.
+Without a stall, a 3-PRB symbol behind a 273-PRB one finds its lane filled
+in time. We found no fault in the egress hold. A frame that starts toward
+the MAC at ``c + 7`` presents its first beat by ``c + 71``, well before the
+step at ``c + 129``, the first uplink start after the step comes a cycle
+later on the new timeline, a launch cycle inside the hold is dropped by the
+step or by ``L + 40``, and a MAC that holds its ready low is outside the
+stated condition. The fixes below are proposals, and none is in the design
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U-plane frames of one section each arrive back to back. A 1-PRB
+       section at 8-bit BFP makes a 60-byte frame, 13.2 cycles on the wire
+       with preamble and gap, and a 3-PRB section at 9-bit BFP a 118-byte
+       tagged frame of 22.3 cycles. The mover spends about 15 cycles at every
+       message boundary and the resolver takes the next message only after
+       it, so the frames cost at least 19 and 26 cycles. The ingress FIFO
+       overflows after about 30 frames, although the Rate rule takes frames
+       back to back whatever the size of their sections.
+     - medium
+     - Overlap the boundary in upl: queue the end, and let the resolver take
+       the next message while the mover ends the previous one when their
+       contexts differ. Otherwise give the cost of a message in the Rate
+       rule and the shortest message that keeps up.
+     - to be written (single-section frames of 1 and 3 PRBs back to back)
+   * - A section with ``numPrbu`` 0 and ``startPrbu`` at or past the end of
+       the carrier is legal, counts ``UP_RANGE`` and is only its 4-byte
+       header, 0.63 cycles on the wire. The parser spends two cycles on
+       every header and the path 4 cycles on every section, so a 9,000-byte
+       frame of 2,247 such sections takes about 9,000 cycles against 1,422,
+       and the ingress FIFO overflows. The Rate rule calls the 29-byte
+       section the shortest legal one.
+     - low
+     - Name sections that carry no PRB as an exception in the Rate rule, as
+       it does for partly stored ones.
+     - to be written
+   * - C-plane messages of 32 type 1 sections (294-byte frames, 49 cycles on
+       the wire) arrive back to back, one full row for each of 8 eAxCs. The
+       table takes one section every two cycles, 65 cycles a message, so
+       about 16 cycles are lost per frame. The ingress FIFO and the win
+       queue hold about 90 cycles of line rate and overflow at the sixth or
+       seventh frame, and U-plane frames behind them wait as well. The
+       ingress rule now names only a downstream stall as a reason for the
+       FIFO to fill.
+     - medium
+     - Let the compare of the next section take the row from a bypass of
+       the reduce, so that the table takes one section per cycle, or state
+       in the ingress and Rate rules that messages of more than about 10
+       type 1 sections fall behind the wire.
+     - to be written (32-section C-plane frames for 8 eAxCs back to back)
+   * - The Rate rule gives a section ``max(4, ceil(D / 8))`` cycles, but its
+       header also passes the 8-byte beat path. A 1-PRB uncompressed
+       section with ``UP_COMP`` is 54 bytes and takes 6.75 cycles, not 6.
+       The path is still faster than the wire, so nothing overflows, but
+       the formula is not a cost that a test can expect.
+     - low
+     - Give the cost as ``max(4, (h + D) / 8)`` cycles on average.
+     - ``up_short_sections`` (throughput only)
+   * - An end of 60 one-PRB fragments on context X is taken and its 60 link
+       records are queued. The notes make a later open exact only through
+       the reservation totals, while the context record that an open, a
+       seal and a flush pass read is written by the link work, with no
+       forward or ordering given. A second message for the same symbol
+       opens within a few cycles and finds a descriptor count without the
+       60, so it admits more than the 64 of ``DL_DESC``. A write that
+       disables the stream two cycles after the end lets the pass free X
+       before the link work reaches it. The 60 fragments are then linked
+       into a free context, their blocks never return to the free list and
+       their reservation misses the flush credit, where the specification
+       says such a fragment is admitted and then flushed. An aborted
+       message behind the link work returns its reservation at once, and at
+       exact exhaustion the next message's admitted fragment finds no block
+       on the free list until the queue reaches the return.
+     - high
+     - Keep the descriptor count of a context in admission from the open,
+       or forward queued link records to the stage 0 read. Take a pass
+       operation, seal or free of a context only when no link record of it
+       is queued, and let a link record whose context has been freed end
+       its fragment as an orphan. Return an aborted message's blocks ahead
+       of the link work.
+     - to be written (buffer unit bench: a second message, a disabling
+       write and an abort within 64 cycles of an end of 60 fragments, at
+       exhaustion)
+   * - The buffer's port table still gives code 3 as 64 fragments waiting
+       for an end where the text gives 512, and the text bases 512 on the
+       310 sections of a 9,000-byte message, although a message fills one
+       context of at most 64 descriptors. Capture credits still say that
+       the engine ends a group's fragments one by one and that the next
+       packet's opens find the credit queued, which the background link
+       work no longer ensures.
+     - low
+     - Make the table and the text agree, give the reason as one context
+       per message, and say when the capture credit is queued relative to
+       the next packet's opens.
+     - none needed (notes only)
+   * - Three streams: 273 PRBs at 60 kHz (A released at ``R``, A' at
+       ``R + 8,768``), 3 PRBs at 30 kHz (S at ``R + 8,759``), and a third
+       whose symbol X is on the port with 2 beats left when the beamformer
+       stops, from before ``R`` to ``R + 8,762``. X is in lane 0, A in lane
+       1, S is walked into lane 0 behind X, and A' is due in lane 1. A is
+       dropped at the port, X ends at ``R + 8,763`` and S, late, runs to
+       ``R + 8,772``, so A' must start at ``R + 8,773``. Lane 1 takes A'
+       only once A's walk has ended, which still has about 250 segments to
+       skip while A's bank stays held, so A' starts about 250 cycles late.
+       A walk cut at the drop would still leave 11 cycles against the 13 of
+       a lane fetch.
+     - medium
+     - End the walk of a symbol dropped at the port at once, free its bank
+       and lane, and drop its words in flight by walk tag. Then either allow
+       the symbol after a skipped one to start late by the lane fetch time
+       when the symbol between them is shorter, and say so in the
+       specification, or add a third lane.
+     - to be written (``rel_missed_stall`` with a 3-PRB symbol between the
+       missed 273-PRB symbol and the next one of its stream)
+   * - Windows close out of release order under mixed numerology. X is on
+       the port in lane 0 and stalled, A at 15 kHz waits in lane 1, and B
+       at 60 kHz, released right after A, is walked into lane 0 behind X.
+       B's window closes 8,764 cycles after its release, long before A's,
+       while X is still stalled (about 20 us). B must then be dropped while
+       X is ahead of it in its lane, which the notes rule out because the
+       symbol ahead is taken to be in the other lane. Moving lane 0's read
+       pointer to B's end or to the write place would discard X's last
+       beats, and no other way is given. After a drop at the port (row
+       above), consecutive symbols at the port also share a lane, contrary
+       to the notes.
+     - medium
+     - Mark a symbol whose window closes while it is not the oldest of its
+       lane, and skip its beats when it reaches the head of the lane, with
+       the symbol after it starting in the next cycle. Correct the
+       statement about consecutive symbols.
+     - to be written (a stall of about 20 us on a 15 kHz symbol with a
+       60 kHz symbol behind it)
+   * - The Release rule skips a symbol that cannot start within one symbol
+       length of its release cycle and presents late one held by the
+       previous symbol. It does not say whether symbols 0 and ``7 * 2^mu``
+       count their extra 256 cycles, nor whether a start exactly one length
+       after the release is kept, while the design drops from the release
+       cycle plus the length minus 4. In the two cases above the symbol held
+       up is two or more behind the one being sent, and the previous one
+       was skipped.
+     - low
+     - Give the first local time at which a symbol is skipped as a formula
+       of its release cycle and its own length, and say "an earlier symbol"
+       in the late rule.
+     - ``rel_missed_stall``, once the rule is exact
