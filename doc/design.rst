@@ -609,7 +609,8 @@ the time base, the reader side of ``cqf_buf``, the retire port, the
 beamformer port of ``interface.rst``, ``rel_ev_*`` and
 ``rel_irq_missed``.
 
-The unit has three stages, each with one child module:
+The unit has three stages, each with one child module, and the last two
+stages are built as two lanes:
 
 .. list-table::
    :header-rows: 1
@@ -622,13 +623,16 @@ The unit has three stages, each with one child module:
      - the job slots, the job RAM, the earliest-slot tree and the flush
        countdowns
    * - ``cqf_rel_fetch``
-     - the loader, the match banks and the walker
+     - the loader, the match banks and the walker, with a segment queue and
+       a block request queue per lane
    * - ``cqf_rel_blocks``
-     - the block request chain, the requests in flight and the frees
+     - the block request chain of each lane, the requests in flight and the
+       frees
    * - ``cqf_rel_dec``
-     - the output queue, the step window, the symbol entries and the port
+     - the step window, the symbol entries and the port
    * - ``cqf_rel_unpack``
-     - the block window, the segment walk and the three decode stages
+     - one lane: the block window, the segment walk, the three decode stages
+       and the output queue (instanced twice)
 
 The scheduler (``cqf_rel_sched``) sweeps the 64 stream timelines round
 robin, one per cycle, and never stalls. A visit emits the stream's next
@@ -708,25 +712,64 @@ window is closed 65,536 cycles after its high end, by when anything still
 in it is missed anyway. A second step replaces the window. Steps come only
 on a 1PPS edge, so this cannot meet a symbol of the first window.
 
-Between the scheduler and the port, a symbol needs one of two match
-banks, then a place among 19 symbol records (two in the decoder, and a
-head register with a FIFO of 16 ahead of them). The walker takes a record when it starts a
-symbol, and the bank is free again as soon as the walk ends. The segment
-and block request queues hold eight entries each, so the walker can go on
-while the output queue is full of a long symbol. The symbols behind a long
-symbol are therefore walked and the banks loaded again well before the
-long symbol ends.
+Output lanes
+~~~~~~~~~~~~
+
+Symbols are fetched and decoded in two lanes, used in turn: each walk
+starts on the lane that the walk before it did not take. Each lane has its own
+segment queue and block request queue of eight entries, its own block
+request chain, block window and decode stages, and an output queue of 32
+beats. The port sends the head symbol from its lane while the next symbol
+is walked and decoded into the other lane. The symbol after that goes into
+the first lane behind the tail of the head symbol, once the last beat of
+the head symbol has been decoded.
+
+The lanes are needed for a symbol dropped as missed behind one that is
+still being sent. Whether it is missed is known only once the beats left of
+the symbol on the port can no longer end inside its window, which can be
+two cycles before the port frees. With one lane the symbol after it would be
+fetched and decoded only after the drop, about 13 cycles. With two lanes
+its first beats already wait in the lane of the symbol on the port, so it
+starts in the cycle after the last beat ahead of it, or on its release
+cycle if that is later, whatever happened to the symbol before it. A
+32-beat queue covers the fetch and decode latency of a lane with room to
+spare.
+
+What the lanes share:
+
+- The walker has one walk stage. Each lane keeps its own walk state, and
+  the lanes take turns at the stage when both have room. A symbol needs
+  about one segment every three cycles, so each lane still walks faster
+  than its decoder takes segments.
+- Records leave the loader in order and each names its bank, which the
+  walk of its lane then matches against. A walk starts once its lane has
+  ended the walk before, so walks start in release order. A record dropped
+  by the walker because its window has passed takes no lane, so consecutive
+  symbols at the port are always in different lanes.
+- Walk tags carry the lane in bit 0 and count per lane in the upper bits,
+  so the drop masks of the two lanes never meet.
+- The buffer's block read port takes one request per cycle. The two
+  request chains take turns, and a lane issues a read only while a place in
+  its block window is reserved for it. Reads in flight sit in one queue of
+  eight in request order, each with its lane, so a returned word goes to its
+  lane's window and its link to its lane's chain. A context free goes into
+  the same queue behind the last read of its context.
+
+The symbol records (two entries in the decoder, and a head register with a
+FIFO of 16 ahead of them) stay in release order and carry the walk tag, so
+the port knows the lane of its head symbol. The symbols behind a long
+symbol are walked and the banks loaded again well before the long symbol
+ends.
 
 This depth keeps short symbols on time. The scheduler pops a job every
 eight cycles and the loader needs about six, so a carrier of 3 PRBs (nine
 beats) is the smallest that a run of any length can follow, and
 ``STREAM_DL`` refuses fewer. The decoder waits a cycle at each symbol's
-first segment, which the 64-beat output queue absorbs. The unit bench runs
-the longest run the streams allow (``short_limit`` and
-``short_limit_late``): 47 symbols of 3 PRBs behind a 273-PRB symbol, each
-released as the one before it ends, on time and late. With 2 PRBs the same
-runs start symbols a few cycles late. Walk tags are kept at twice the
-records, 64 in all.
+first segment, which the lane queue absorbs. The unit bench runs the
+longest run the streams allow (``short_limit`` and ``short_limit_late``):
+47 symbols of 3 PRBs behind a 273-PRB symbol, each released as the one
+before it ends, on time and late. With 2 PRBs the same runs start symbols a
+few cycles late. Walk tags are kept at 32 per lane.
 
 The loader forms the local time from which a symbol is dropped (release
 cycle plus symbol length minus 4) and passes it with the symbol's record.
@@ -740,21 +783,36 @@ register keeps the FIFO's read multiplexer out of the flag compares, and
 costs a symbol one cycle on its way to the decoder, long before its first
 beat.
 
-The output queue holds 64 beats in a ``cqf_ram_1r1w``. The RAM is read in
-every cycle at the place that will be the head in the next cycle, so its
-output register holds the head beat, and ``bf_tdata`` and the beat
-sideband come from registers. A beat written to that place in the same
-cycle reads back old from the RAM, so the head is then taken from a copy
-of the write. Dropping a symbol moves the read pointer past its beats, or
-the write pointer back over them while they are the newest, and reads
-nothing.
+Each lane's output queue holds 32 beats in a ``cqf_ram_1r1w``. The RAM is
+read in every cycle at the place that will be the head in the next cycle,
+so its output register holds the head beat. A beat written to that place in
+the same cycle reads back old from the RAM, so the head is then taken from
+a copy of the write. ``bf_tdata`` and the beat sideband come from the head
+of the lane named by the head record, a two-way select on a registered
+lane bit.
 
-A symbol's end place is written to its table a cycle after its last beat
-so that the write pointer does not drive the table's 64 entries, and a
-read of the table takes the pending end meanwhile. Only the newest symbol
-is ever rewound, so its first place is kept in one register. Whether a
-beat is written to the place read next is found by comparing both write
-places with all four read places before the late selects pick one.
+A symbol is dropped at the port only while it is the oldest symbol of its
+lane, because the symbol ahead of it in release order is in the other lane
+and every earlier one has gone. The lane therefore drops it by moving its
+read pointer: to the symbol's end place if its last beat has been written,
+otherwise to the write place of that cycle. The decoder writes no beat of
+the symbol from the next cycle on, skips its segments and drops its block
+words, and the block chain stops reading it. The end place is written to a
+table a cycle after the last beat so that the write pointer does not drive
+the table's entries, and a read of the table takes the pending end
+meanwhile.
+
+An entry whose drop is decided leaves the decoder's entries in that cycle.
+If the head symbol sends its last beat in the same cycle as the entry behind
+it is dropped, the record after that entry goes straight to the head place,
+with the release flags registered for the incoming record. The next symbol
+can thus start in the cycle after the last beat.
+
+The block window of a lane holds four 512-bit words. A word is written in
+place at the write pointer and never moves, and the decoder reads the head
+word and the next one at the read pointer. The word count and valid state
+are kept in registers apart from the words, so the pop of the decode stage
+reaches only the pointers and the count.
 
 The release compares of the unit are each a single split subtract: the
 low 16 bits pick between the two sums of the high half. Where a symbol
