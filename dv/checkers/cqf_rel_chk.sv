@@ -37,22 +37,13 @@ module cqf_rel_chk (
     input logic         rel_ev_ready,
     input logic [ 10:0] rel_ev_id,
     input logic [  7:0] rel_ev_inc,
-    input logic [  2:0] blkq_count,
-    input logic         out_push,
-    input logic         out_push_ready,
-    input logic [  2:0] reserved,
+    input logic [  2:0] reserved0,
+    input logic [  2:0] reserved1,
     input logic         head_is_current,
-    input logic [  6:0] out_count,
     input logic         head_dropped,
-    input logic         rewind,
-    input logic         rewind_is_tail,
-    input logic         push_has_beats,
-    input logic         push_is_tail,
     input logic         out_valid,
-    input logic [  6:0] rd_ptr,
-    input logic [  6:0] push_ptr,
-    input logic [159:0] push_data,
-    input logic [159:0] head_data
+    input logic         lane_jump0,
+    input logic         lane_jump1
 );
 
   default clocking @(posedge clk);
@@ -193,38 +184,21 @@ module cqf_rel_chk (
   assert property (rd_seal_valid |-> rd_seal_ctx[3:0] == rd_seal_tag[3:0]);
 
   // QUEUES
-  a_blkq_bound :
-  assert property (blkq_count <= 3'd4 && reserved <= 3'd4);
-  a_out_room :
-  assert property (out_push |-> out_push_ready);
+  a_reserved_bound :
+  assert property (reserved0 <= 3'd4 && reserved1 <= 3'd4);
   a_desc_after_seal :
   assert property (rd_desc_ready |-> !rd_seal_valid);
   a_head_symbol :
   assert property (bf_tvalid |-> head_is_current);
-  a_out_bound :
-  assert property (out_count <= 7'd64);
   a_no_dropped_beat :
   assert property (bf_tvalid |-> !head_dropped);
-  a_rewind_tail :
-  assert property (rewind |-> rewind_is_tail);
-  // Only the newest symbol keeps its start, so a symbol with beats is never
-  // written again once another has followed it.
-  a_push_newest :
-  assert property (out_push && push_has_beats |-> push_is_tail);
-
-  // OUTPUT QUEUE RAM
-  // A copy of every beat written is kept here, and the registered head must
-  // always show the beat at the read pointer.
-  logic [159:0] shadow_q[64];
-  always_ff @(posedge clk) begin
-    if (out_push) shadow_q[push_ptr[5:0]] <= push_data;
-  end
-  a_push_place :
-  assert property (out_push |-> 7'(push_ptr - rd_ptr) < 7'd64);
-  a_head_data :
-  assert property (out_valid |-> head_data == shadow_q[rd_ptr[5:0]]);
   a_valid_with_data :
-  assert property (bf_tvalid |-> out_valid && out_count != 7'd0);
+  assert property (bf_tvalid |-> out_valid);
+  // The two entries are in different lanes, so a lane drops one symbol a cycle.
+  a_one_jump_per_lane :
+  assert property (!(u_dec.drop0 && u_dec.drop1 && (u_dec.ent0_seq[0] == u_dec.ent1_seq[0])));
+  c_jump_both :
+  cover property (lane_jump0 && lane_jump1);
 
 endmodule
 
@@ -267,22 +241,73 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .rel_ev_ready    (rel_ev_ready),
     .rel_ev_id       (rel_ev_id),
     .rel_ev_inc      (rel_ev_inc),
-    .blkq_count      (u_dec.u_unpack.blkq_count_q),
-    .out_push        (u_dec.out_push),
-    .out_push_ready  (u_dec.out_in_ready),
-    .reserved        (u_fetch.u_blocks.reserved_q),
+    .reserved0       (u_fetch.u_blocks.reserved_q[0]),
+    .reserved1       (u_fetch.u_blocks.reserved_q[1]),
     .head_is_current (u_dec.out_data[159:154] == u_dec.ent0_seq && u_dec.ent_valid_q[0]),
-    .out_count       (u_dec.out_count),
     .head_dropped    (u_dec.dropped_q[u_dec.out_data[159:154]]),
-    .rewind          (u_dec.rewind),
-    .rewind_is_tail  (u_dec.has_beats_q[u_dec.ent1_seq] && u_dec.u_unpack.drop_mask_q[u_dec.ent1_seq]),
-    .push_has_beats  (u_dec.has_beats_q[u_dec.out_push_seq]),
-    .push_is_tail    (u_dec.out_push_seq == u_dec.tail_seq_q),
     .out_valid       (u_dec.out_valid),
-    .rd_ptr          (u_dec.rd_ptr_q),
-    .push_ptr        (u_dec.push_ptr),
-    .push_data       (u_dec.out_in),
-    .head_data       (u_dec.out_data)
+    .lane_jump0      (u_dec.lane_jump[0]),
+    .lane_jump1      (u_dec.lane_jump[1])
+);
+
+// One lane: its block window, its output queue and the symbol it drops.
+module cqf_rel_lane_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  2:0] blkq_count,
+    input logic         out_push,
+    input logic [  6:0] out_count,
+    input logic         head_valid,
+    input logic [  6:0] rd_ptr,
+    input logic [  6:0] wr_ptr,
+    input logic [159:0] push_data,
+    input logic [159:0] head_data,
+    input logic         jump,
+    input logic [  5:0] jump_seq
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_blkq_bound :
+  assert property (blkq_count <= 3'd4);
+  a_out_bound :
+  assert property (out_count <= 7'd64);
+  a_push_place :
+  assert property (out_push |-> 7'(wr_ptr - rd_ptr) < 7'd64);
+
+  // A copy of every beat written is kept here, and the registered head must
+  // always show the beat at the read pointer.
+  logic [159:0] shadow_q[64];
+  always_ff @(posedge clk) begin
+    if (out_push) shadow_q[wr_ptr[5:0]] <= push_data;
+  end
+  a_head_data :
+  assert property (head_valid |-> head_data == shadow_q[rd_ptr[5:0]]);
+
+  // A symbol dropped at the port is the oldest of its lane.
+  a_jump_oldest :
+  assert property (jump && head_valid |-> head_data[159:154] == jump_seq);
+  // Its beats are all skipped, so the next head is of another symbol.
+  a_jump_clean :
+  assert property (jump |=> !head_valid || head_data[159:154] != $past(jump_seq));
+
+endmodule
+
+bind cqf_rel_unpack cqf_rel_lane_chk u_rel_lane_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .blkq_count(blkq_count_q),
+    .out_push  (out_push),
+    .out_count (out_count),
+    .head_valid(head_valid),
+    .rd_ptr    (rd_ptr_q),
+    .wr_ptr    (wr_ptr_q),
+    .push_data (out_in),
+    .head_data (head_beat),
+    .jump      (jump),
+    .jump_seq  (lane_jump_seq)
 );
 
 // A leap of the restart seek only moves a stream forward.

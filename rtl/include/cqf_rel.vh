@@ -39,8 +39,9 @@ localparam integer REL_JOB_SYMBOL_LO = 86;         // [89:86]
 localparam integer REL_JOB_LONG     = 90;          // first symbol of a half subframe
 localparam integer REL_JOB_SKIP     = 91;          // passed over after a restart, sealed and freed only
 localparam integer REL_JOB_W        = 92;
-localparam integer REL_SEQ_W        = 6;           // walk tag, twice the symbols in flight
+localparam integer REL_SEQ_W        = 6;           // walk tag, lane in bit 0
 localparam integer REL_NUM_SEQ      = 64;
+localparam integer REL_LANES        = 2;
 localparam integer REL_SYM_SEQ_LO   = REL_JOB_W;
 localparam integer REL_SYM_NPRB_LO  = REL_JOB_W + REL_SEQ_W;
 localparam integer REL_SYM_W        = REL_JOB_W + REL_SEQ_W + CQF_NUM_PRB_W; // {numPrb, seq, job}
@@ -94,13 +95,13 @@ localparam integer REL_BLK_COUNT_W  = 9;
 localparam integer REL_FL_LINK      = 0;           // the chain waits for this block's link
 localparam integer REL_FL_FREE      = 1;           // no request, free the context
 localparam integer REL_FL_CTX_LO    = 2;           // [11:2]
-localparam integer REL_FL_SEQ_LO    = 12;          // [17:12]
+localparam integer REL_FL_SEQ_LO    = 12;          // [17:12], lane in bit 12
 localparam integer REL_FL_W         = 18;
 
 // DECODER AND OUTPUT
 localparam integer REL_BLKQ_DEPTH   = 4;           // block words held or requested
 localparam integer REL_BEAT_BYTES_MAX = 17;        // exponent plus 16 mantissa bytes
-localparam integer REL_OUT_DEPTH    = 64;
+localparam integer REL_OUT_DEPTH    = 64;          // beats per lane
 localparam integer REL_OUT_ADDR_W   = 6;
 localparam integer REL_BEAT_DATA_W  = 128;
 localparam integer REL_BEAT_PRB_LO  = 128;         // [136:128]

@@ -94,13 +94,9 @@ module cqf_rel (
   wire [REL_JOB_W-1:0] job_data;
   wire                 skip_valid;
   wire [         15:0] skip_count;
-  wire                 seg_valid;
-  wire                 seg_ready;
-  wire [REL_SEG_W-1:0] seg_data;
   wire                 sym_valid;
   wire                 sym_ready;
   wire [REL_SYM_W-1:0] sym_data;
-  wire [          1:0] blk_release;
   wire                 load_missed;
   wire                 walk_missed;
   wire [REL_SEQ_W-1:0] blk_seq;
@@ -136,6 +132,12 @@ module cqf_rel (
       .skip_count       (skip_count),
       .sched_stream_busy(rel_stream_busy)
   );
+
+  // LANES
+  wire [REL_LANES-1:0] seg_valid;
+  wire [REL_LANES-1:0] seg_ready;
+  wire [REL_LANES*REL_SEG_W-1:0] seg_data;
+  wire [2*REL_LANES-1:0] blk_release;
 
   cqf_rel_fetch u_fetch (
       .clk               (clk),

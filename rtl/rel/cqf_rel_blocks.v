@@ -1,15 +1,15 @@
-// Block reads of the walked fragments in request order, and the frees of each context.
+// Block reads of the walked fragments of both lanes in request order, and the frees of each context.
 module cqf_rel_blocks (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire        req_valid,
-    output wire        req_pop,
-    input  wire [39:0] req_data,
+    input  wire [ 1:0] req_valid,
+    output wire [ 1:0] req_pop,
+    input  wire [79:0] req_data,
     input  wire        walk_tag_valid,
     input  wire [ 5:0] walk_tag,
     input  wire        dec_drop_valid,
     input  wire [ 5:0] dec_drop_seq,
-    input  wire [ 1:0] blk_release,       // block words the decoder dropped this cycle
+    input  wire [ 3:0] blk_release,       // block words each lane dropped this cycle
     output wire        rd_blk_req_valid,
     input  wire        rd_blk_req_ready,
     output wire [12:0] rd_blk_req_addr,
@@ -37,43 +37,77 @@ module cqf_rel_blocks (
   localparam [1:0] GEN_FREE = 2'd2;
   localparam integer FLIGHT_DEPTH = 8;
 
-  reg [1:0] gen_state_q;
-  reg [12:0] gen_addr_q;
-  reg gen_have_addr_q;
-  reg [REL_BLK_COUNT_W-1:0] gen_left_q;
-  reg [2:0] reserved_q;  // block words requested and not yet dropped
+  reg [1:0] gen_state_q[0:REL_LANES-1];
+  reg [12:0] gen_addr_q[0:REL_LANES-1];
+  reg [REL_LANES-1:0] gen_have_addr_q;
+  reg [REL_BLK_COUNT_W-1:0] gen_left_q[0:REL_LANES-1];
+  reg [2:0] reserved_q[0:REL_LANES-1];  // block words requested and not yet dropped
   wire [3:0] flight_count;
   wire flight_valid;
   wire [REL_FL_W-1:0] flight_data;
   wire flight_pop;
-  wire link_take;
-
-  wire req_frag = req_data[REL_REQ_FRAG];
-  wire req_end = req_data[REL_REQ_END];
-  wire [9:0] req_ctx = req_data[REL_REQ_CTX_LO+:10];
-  wire [REL_SEQ_W-1:0] req_seq = req_data[REL_REQ_SEQ_LO+:REL_SEQ_W];
+  wire blk_take;
   wire flight_room = (flight_count < FLIGHT_DEPTH[3:0]);
 
   // The rest of a dropped symbol is not read. A chain waiting for a link is left only
   // once the link is back, so no late link can land on the next chain.
-  // A request already presented is held until taken.
+  // A request already presented is held until taken, and the lane that presented
+  // it keeps the port.
   reg [REL_NUM_SEQ-1:0] drop_mask_q;
   reg req_held_q;
-  wire gen_drop = drop_mask_q[req_seq] && !req_held_q;
-  wire abandon = (gen_state_q == GEN_ISSUE) && gen_have_addr_q && gen_drop;
-  wire issue_ok = (gen_state_q == GEN_ISSUE) && gen_have_addr_q && !gen_drop
-               && (reserved_q < REL_BLKQ_DEPTH[2:0]) && flight_room;
+  reg held_lane_q;
+  reg turn_q;  // lane that goes first when both can act
+  wire [REL_LANES-1:0] gen_drop;
+  wire [REL_LANES-1:0] abandon;
+  wire [REL_LANES-1:0] want_issue;
+  wire [REL_LANES-1:0] want_free;
+  wire [REL_LANES-1:0] link_take;
+  wire [REL_LANES-1:0] req_end;
+  wire [REL_LANES-1:0] req_frag;
+  wire [9:0] req_ctx[0:REL_LANES-1];
+  wire [REL_SEQ_W-1:0] req_seq[0:REL_LANES-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < REL_LANES; g = g + 1) begin : g_req
+      assign req_frag[g] = req_data[g*REL_REQ_W+REL_REQ_FRAG];
+      assign req_end[g] = req_data[g*REL_REQ_W+REL_REQ_END];
+      assign req_ctx[g] = req_data[g*REL_REQ_W+REL_REQ_CTX_LO+:10];
+      assign req_seq[g] = req_data[g*REL_REQ_W+REL_REQ_SEQ_LO+:REL_SEQ_W];
+      assign gen_drop[g] = drop_mask_q[req_seq[g]] && !(req_held_q && (held_lane_q == g));
+      assign abandon[g] = (gen_state_q[g] == GEN_ISSUE) && gen_have_addr_q[g] && gen_drop[g];
+      assign want_issue[g] = (gen_state_q[g] == GEN_ISSUE) && gen_have_addr_q[g] && !gen_drop[g]
+                          && (reserved_q[g] < REL_BLKQ_DEPTH[2:0]) && flight_room;
+      assign want_free[g] = (gen_state_q[g] == GEN_FREE) && flight_room;
+    end
+  endgenerate
+
+  // One lane acts per cycle, because the requests in flight take one entry a cycle.
+  wire [REL_LANES-1:0] want = want_issue | want_free;
+  wire lane = req_held_q ? held_lane_q : (want[turn_q] ? turn_q : !turn_q);
+  wire issue_ok = want_issue[lane];
   wire issue = issue_ok && rd_blk_req_ready;
-  wire issue_final = issue && (gen_left_q == {{(REL_BLK_COUNT_W - 1) {1'b0}}, 1'b1});
-  wire free_push = (gen_state_q == GEN_FREE) && flight_room;
-  assign req_pop = ((issue_final || abandon) && !req_end) || free_push;
+  wire issue_final = issue && (gen_left_q[lane] == {{(REL_BLK_COUNT_W - 1) {1'b0}}, 1'b1});
+  wire free_push = want_free[lane];
+  wire lane_moves = issue || free_push;
+
+  assign req_pop[0] = (abandon[0] && !req_end[0])
+                    || (!lane && ((issue_final && !req_end[0]) || free_push));
+  assign req_pop[1] = (abandon[1] && !req_end[1])
+                    || (lane && ((issue_final && !req_end[1]) || free_push));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_mask_q <= {REL_NUM_SEQ{1'b0}};
       req_held_q  <= 1'b0;
+      held_lane_q <= 1'b0;
+      turn_q      <= 1'b0;
     end else begin
-      req_held_q <= rd_blk_req_valid && !rd_blk_req_ready;
+      req_held_q  <= rd_blk_req_valid && !rd_blk_req_ready;
+      held_lane_q <= lane;
+      if (lane_moves) begin
+        turn_q <= !lane;
+      end
       if (walk_tag_valid) begin
         drop_mask_q[walk_tag] <= 1'b0;
       end
@@ -83,54 +117,59 @@ module cqf_rel_blocks (
     end
   end
   assign rd_blk_req_valid = issue_ok;
-  assign rd_blk_req_addr  = gen_addr_q;
+  assign rd_blk_req_addr  = gen_addr_q[lane];
 
+  integer l;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_state_q     <= GEN_IDLE;
-      gen_have_addr_q <= 1'b0;
-      gen_left_q      <= {REL_BLK_COUNT_W{1'b0}};
-      gen_addr_q      <= 13'd0;
-      reserved_q      <= 3'd0;
+      gen_have_addr_q <= {REL_LANES{1'b0}};
+      for (l = 0; l < REL_LANES; l = l + 1) begin
+        gen_state_q[l] <= GEN_IDLE;
+        gen_left_q[l]  <= {REL_BLK_COUNT_W{1'b0}};
+        gen_addr_q[l]  <= 13'd0;
+        reserved_q[l]  <= 3'd0;
+      end
     end else begin
-      reserved_q <= reserved_q + {2'd0, issue} - {1'b0, blk_release};
-      case (gen_state_q)
-        GEN_IDLE: begin
-          if (req_valid) begin
-            gen_addr_q      <= req_data[REL_REQ_BLOCK_LO+:13];
-            gen_left_q      <= req_data[REL_REQ_COUNT_LO+:REL_BLK_COUNT_W];
-            gen_have_addr_q <= req_frag;
-            gen_state_q     <= req_frag ? GEN_ISSUE : GEN_FREE;
-          end
-        end
-        GEN_ISSUE: begin
-          if (abandon) begin
-            gen_have_addr_q <= 1'b0;
-            gen_state_q     <= req_end ? GEN_FREE : GEN_IDLE;
-          end else if (issue) begin
-            gen_left_q      <= gen_left_q - 1'b1;
-            gen_have_addr_q <= 1'b0;
-            if (issue_final) begin
-              gen_state_q <= req_end ? GEN_FREE : GEN_IDLE;
+      for (l = 0; l < REL_LANES; l = l + 1) begin
+        reserved_q[l] <= reserved_q[l] + {2'd0, issue && (lane == l[0])} - {1'b0, blk_release[2*l+:2]};
+        case (gen_state_q[l])
+          GEN_IDLE: begin
+            if (req_valid[l]) begin
+              gen_addr_q[l]      <= req_data[l*REL_REQ_W+REL_REQ_BLOCK_LO+:13];
+              gen_left_q[l]      <= req_data[l*REL_REQ_W+REL_REQ_COUNT_LO+:REL_BLK_COUNT_W];
+              gen_have_addr_q[l] <= req_frag[l];
+              gen_state_q[l]     <= req_frag[l] ? GEN_ISSUE : GEN_FREE;
             end
           end
-          if (link_take) begin
-            gen_addr_q      <= rd_blk_next;
-            gen_have_addr_q <= 1'b1;
+          GEN_ISSUE: begin
+            if (abandon[l]) begin
+              gen_have_addr_q[l] <= 1'b0;
+              gen_state_q[l]     <= req_end[l] ? GEN_FREE : GEN_IDLE;
+            end else if (issue && (lane == l[0])) begin
+              gen_left_q[l]      <= gen_left_q[l] - 1'b1;
+              gen_have_addr_q[l] <= 1'b0;
+              if (issue_final) begin
+                gen_state_q[l] <= req_end[l] ? GEN_FREE : GEN_IDLE;
+              end
+            end
+            if (link_take[l]) begin
+              gen_addr_q[l]      <= rd_blk_next;
+              gen_have_addr_q[l] <= 1'b1;
+            end
           end
-        end
-        default: begin
-          if (free_push) begin
-            gen_state_q <= GEN_IDLE;
+          default: begin
+            if (free_push && (lane == l[0])) begin
+              gen_state_q[l] <= GEN_IDLE;
+            end
           end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
   // IN FLIGHT
-  wire                flight_push = issue || free_push;
-  wire [REL_FL_W-1:0] flight_in = {req_seq, req_ctx, free_push, !issue_final};
+  wire                flight_push = lane_moves;
+  wire [REL_FL_W-1:0] flight_in = {req_seq[lane], req_ctx[lane], free_push, !issue_final};
   wire                flight_is_free = flight_data[REL_FL_FREE];
   wire                free_ready;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,11 +192,13 @@ module cqf_rel_blocks (
       .fifo_count    (flight_count)
   );
 
+  // The lane of a returned word is bit 0 of its walk tag.
   assign rd_blk_ready = flight_valid && !flight_is_free;
-  wire blk_take = rd_blk_valid && rd_blk_ready;
-  assign link_take  = blk_take && flight_data[REL_FL_LINK];
-  assign flight_pop = blk_take || (flight_valid && flight_is_free && free_ready);
-  assign blk_seq    = flight_data[REL_FL_SEQ_LO+:REL_SEQ_W];
+  assign blk_take     = rd_blk_valid && rd_blk_ready;
+  assign blk_seq      = flight_data[REL_FL_SEQ_LO+:REL_SEQ_W];
+  assign link_take[0] = blk_take && flight_data[REL_FL_LINK] && !blk_seq[0];
+  assign link_take[1] = blk_take && flight_data[REL_FL_LINK] && blk_seq[0];
+  assign flight_pop   = blk_take || (flight_valid && flight_is_free && free_ready);
 
   // FREES
   // Frees come from the end of a fetched symbol or from the loader for a skipped one.

@@ -1,4 +1,4 @@
-// Unpacks fragment bytes into four REs per beat and presents each symbol on its release cycle.
+// Decodes symbols in two lanes used in turn and presents each symbol on its release cycle.
 module cqf_rel_dec (
     input  wire         clk,
     input  wire         rst_n,
@@ -8,10 +8,10 @@ module cqf_rel_dec (
     input  wire         blk_push,
     input  wire [511:0] blk_data,
     input  wire [  5:0] blk_seq,
-    output wire [  1:0] blk_release,
-    input  wire         seg_valid,
-    output wire         seg_ready,
-    input  wire [ 92:0] seg_data,
+    output wire [  3:0] blk_release,
+    input  wire [  1:0] seg_valid,
+    output wire [  1:0] seg_ready,
+    input  wire [185:0] seg_data,
     input  wire         sym_valid,
     output wire         sym_ready,
     input  wire [106:0] sym_data,
@@ -42,58 +42,19 @@ module cqf_rel_dec (
   `include "cqf_rel.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // UNPACKING
-  wire                    out_push;
-  wire [   REL_SEQ_W-1:0] out_push_seq;
-  wire [  REL_BEAT_W-1:0] out_in;
-  wire                    port_drop;
-  wire [   REL_SEQ_W-1:0] port_drop_seq;
-  wire [REL_OUT_ADDR_W:0] out_count;
-  wire                    drop_start;
-  wire [   REL_SEQ_W-1:0] seg_seq;
-
-  cqf_rel_unpack u_unpack (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .dec_now       (dec_now),
-      .blk_push      (blk_push),
-      .blk_data      (blk_data),
-      .blk_seq       (blk_seq),
-      .blk_release   (blk_release),
-      .seg_valid     (seg_valid),
-      .seg_ready     (seg_ready),
-      .seg_data      (seg_data),
-      .walk_tag_valid(walk_tag_valid),
-      .walk_tag      (walk_tag),
-      .port_drop     (port_drop),
-      .port_drop_seq (port_drop_seq),
-      .out_count     (out_count),
-      .seg_drop_start(drop_start),
-      .seg_drop_seq  (seg_seq),
-      .dec_drop_valid(dec_drop_valid),
-      .dec_drop_seq  (dec_drop_seq),
-      .beat_valid    (out_push),
-      .beat_seq      (out_push_seq),
-      .beat          (out_in)
-  );
-
-  // OUTPUT QUEUE
-  // A dropped symbol leaves the queue in one step. While its beats are the newest,
-  // the write pointer moves back over them, so the next symbol is decoded behind the
-  // one on the port. Otherwise the read pointer jumps past them when it gets there.
-  localparam integer PTR_W = REL_OUT_ADDR_W + 1;
-
-  reg [PTR_W-1:0] wr_ptr_q;
-  reg [PTR_W-1:0] rd_ptr_q;
-  reg [PTR_W-1:0] sym_end_q[0:REL_NUM_SEQ-1];
-  reg end_pend_q;  // a symbol end not yet in the table
-  reg [REL_SEQ_W-1:0] end_pend_seq_q;
-  reg [PTR_W-1:0] end_pend_ptr_q;
-  reg [PTR_W-1:0] tail_start_q;  // first place of the newest symbol
-  reg [REL_NUM_SEQ-1:0] has_beats_q;  // by walk tag
-  reg [REL_SEQ_W-1:0] tail_seq_q;  // tag of the newest beat
-  reg [PTR_W-1:0] rd_next;
-  wire rewind;
+  // LANES
+  // Consecutive symbols are in different lanes, so a symbol dropped at the port is
+  // always the oldest of its own lane.
+  wire [REL_LANES-1:0] lane_head_valid;
+  wire [REL_BEAT_W-1:0] lane_head[0:REL_LANES-1];
+  wire [REL_LANES-1:0] lane_pop;
+  wire [REL_LANES-1:0] lane_jump;
+  wire [REL_SEQ_W-1:0] lane_jump_seq[0:REL_LANES-1];
+  wire [REL_LANES-1:0] lane_drop_start;
+  wire [REL_SEQ_W-1:0] lane_drop_seq[0:REL_LANES-1];
+  wire [REL_LANES-1:0] lane_drop_busy;
+  wire port_drop;
+  wire [REL_SEQ_W-1:0] port_drop_seq;
   wire out_valid;
   wire out_pop;
   wire [REL_BEAT_W-1:0] out_data;
@@ -102,126 +63,54 @@ module cqf_rel_dec (
   wire remove0;
   wire remove1;
   wire ent0_dropped;
+  wire drop0;  // the head entry leaves without its beats
+  wire drop1;
 
-  // Only the newest symbol is ever rewound, so its start is kept apart.
-  wire [PTR_W-1:0] push_ptr = rewind ? tail_start_q : wr_ptr_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire out_in_ready;  // out_room reserves a place for every beat in flight
-  /* verilator lint_on UNUSEDSIGNAL */
+  // One drop a cycle reaches the masks, the port's first, then lane 0's.
+  assign lane_drop_busy[0] = port_drop;
+  assign lane_drop_busy[1] = port_drop || lane_drop_start[0];
+  wire drop_start = lane_drop_start[0] || lane_drop_start[1];
+  wire [REL_SEQ_W-1:0] seg_seq = lane_drop_start[0] ? lane_drop_seq[0] : lane_drop_seq[1];
+  assign dec_drop_valid = drop_start || port_drop;
+  assign dec_drop_seq   = port_drop ? port_drop_seq : seg_seq;
 
-  assign out_in_ready = (out_count != REL_OUT_DEPTH[PTR_W-1:0]);
-  assign out_count = wr_ptr_q - rd_ptr_q;
-  assign out_valid = (wr_ptr_q != rd_ptr_q);
+  genvar g;
+  generate
+    for (g = 0; g < REL_LANES; g = g + 1) begin : g_lane
+      assign lane_pop[g] = out_pop && (ent0_seq[0] == g);
+      assign lane_jump[g] = (drop0 && (ent0_seq[0] == g)) || (drop1 && (ent1_seq[0] == g));
+      assign lane_jump_seq[g] = (drop0 && (ent0_seq[0] == g)) ? ent0_seq : ent1_seq;
 
-  // The RAM is read every cycle at the next head place, so its output register
-  // holds the head beat. A beat written to that place in the same cycle is read
-  // back old, and is taken from the write instead.
-  wire [REL_BEAT_W-1:0] ram_head;
-  reg head_from_write_q;
-  reg [REL_BEAT_W-1:0] head_write_q;
-
-  cqf_ram_1r1w #(
-      .DEPTH (REL_OUT_DEPTH),
-      .WIDTH (REL_BEAT_W),
-      .ADDR_W(REL_OUT_ADDR_W)
-  ) u_out_ram (
-      .clk        (clk),
-      .ram_wr_en  (out_push),
-      .ram_wr_addr(push_ptr[REL_OUT_ADDR_W-1:0]),
-      .ram_wr_data(out_in),
-      .ram_rd_en  (1'b1),
-      .ram_rd_addr(rd_next[REL_OUT_ADDR_W-1:0]),
-      .ram_rd_data(ram_head)
-  );
-
-  always @(posedge clk) begin
-    if (out_push) begin
-      head_write_q <= out_in;
+      cqf_rel_unpack u_unpack (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dec_now       (dec_now),
+          .blk_push      (blk_push && (blk_seq[0] == g)),
+          .blk_data      (blk_data),
+          .blk_seq       (blk_seq),
+          .blk_release   (blk_release[2*g+:2]),
+          .seg_valid     (seg_valid[g]),
+          .seg_ready     (seg_ready[g]),
+          .seg_data      (seg_data[g*REL_SEG_W+:REL_SEG_W]),
+          .walk_tag_valid(walk_tag_valid),
+          .walk_tag      (walk_tag),
+          .drop_valid    (dec_drop_valid),
+          .drop_seq      (dec_drop_seq),
+          .drop_busy     (lane_drop_busy[g]),
+          .seg_drop_start(lane_drop_start[g]),
+          .seg_drop_seq  (lane_drop_seq[g]),
+          .lane_pop      (lane_pop[g]),
+          .lane_jump     (lane_jump[g]),
+          .lane_jump_seq (lane_jump_seq[g]),
+          .head_valid    (lane_head_valid[g]),
+          .head_beat     (lane_head[g])
+      );
     end
-  end
+  endgenerate
 
-  assign out_data = head_from_write_q ? head_write_q : ram_head;
-
-  // SYMBOL ENDS
-  // An end is written to the table a cycle after its beat, to keep the write
-  // pointer off the table's fan-out, and is read past the table meanwhile.
-  wire end0_pending = end_pend_q && (end_pend_seq_q == ent0_seq);
-  wire end1_pending = end_pend_q && (end_pend_seq_q == ent1_seq);
-  wire [PTR_W-1:0] end0 = end0_pending ? end_pend_ptr_q : sym_end_q[ent0_seq];
-  wire [PTR_W-1:0] end1 = end1_pending ? end_pend_ptr_q : sym_end_q[ent1_seq];
-
-  wire [PTR_W-1:0] rd_step = rd_ptr_q + 1'b1;
-  wire jump0 = remove0 && ent0_dropped && has_beats_q[ent0_seq];
-  wire jump1 = remove1 && has_beats_q[ent1_seq] && !rewind;
-
-  always @(*) begin
-    rd_next = out_pop ? rd_step : rd_ptr_q;
-    if (jump0) begin
-      rd_next = end0;
-    end
-    if (jump1) begin
-      rd_next = end1;
-    end
-  end
-
-  // The write and read places are compared for every choice of each before the
-  // late selects, which then pick one result.
-  wire [3:0] wr_hits = {
-    wr_ptr_q == end1, wr_ptr_q == end0, wr_ptr_q == rd_step, wr_ptr_q == rd_ptr_q
-  };
-  wire [3:0] tail_hits = {
-    tail_start_q == end1, tail_start_q == end0, tail_start_q == rd_step, tail_start_q == rd_ptr_q
-  };
-  wire [3:0] place_hits = rewind ? tail_hits : wr_hits;
-  wire same_place = jump1 ? place_hits[3] : jump0 ? place_hits[2] : out_pop ? place_hits[1]
-                  : place_hits[0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_from_write_q <= 1'b0;
-    end else begin
-      head_from_write_q <= out_push && same_place;
-    end
-  end
-
-  integer t;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr_q    <= {PTR_W{1'b0}};
-      rd_ptr_q    <= {PTR_W{1'b0}};
-      has_beats_q <= {REL_NUM_SEQ{1'b0}};
-      tail_seq_q  <= {REL_SEQ_W{1'b0}};
-      tail_start_q <= {PTR_W{1'b0}};
-      end_pend_q <= 1'b0;
-      end_pend_seq_q <= {REL_SEQ_W{1'b0}};
-      end_pend_ptr_q <= {PTR_W{1'b0}};
-      for (t = 0; t < REL_NUM_SEQ; t = t + 1) begin
-        sym_end_q[t] <= {PTR_W{1'b0}};
-      end
-    end else begin
-      wr_ptr_q <= push_ptr + {{(PTR_W - 1) {1'b0}}, out_push};
-      rd_ptr_q <= rd_next;
-      if (walk_tag_valid) begin
-        has_beats_q[walk_tag] <= 1'b0;
-      end
-      if (rewind) begin
-        has_beats_q[ent1_seq] <= 1'b0;
-      end
-      if (out_push) begin
-        has_beats_q[out_push_seq] <= 1'b1;
-        tail_seq_q                <= out_push_seq;
-        if (!has_beats_q[out_push_seq]) begin
-          tail_start_q <= push_ptr;
-        end
-      end
-      end_pend_q     <= out_push;
-      end_pend_seq_q <= out_push_seq;
-      end_pend_ptr_q <= push_ptr + 1'b1;
-      if (end_pend_q) begin
-        sym_end_q[end_pend_seq_q] <= end_pend_ptr_q;
-      end
-    end
-  end
+  // The head record names the lane, and its bit is registered with the record.
+  assign out_valid = lane_head_valid[ent0_seq[0]];
+  assign out_data  = lane_head[ent0_seq[0]];
 
   // STEP WINDOW
   // After a step, every symbol still waiting whose release cycle lies after the last
@@ -364,16 +253,14 @@ module cqf_rel_dec (
   wire cur_done = out_pop && head_last;
   assign port_drop = missed_now || missed_next;
   assign port_drop_seq = missed_now ? ent0_seq : ent1_seq;
-  // The table bits are looked up by the tail tag, which settles early, and
-  // matched against the second entry beside them.
-  wire tail_dropped = dropped_q[tail_seq_q];
-  wire tail_has_beats = has_beats_q[tail_seq_q];
-  assign rewind  = ent_valid_q[1] && (tail_seq_q == ent1_seq) && tail_dropped && tail_has_beats;
 
-  // Dropped symbols leave without a beat, two at most in one cycle. A dropped second
-  // entry with no beats left in the queue leaves at once.
-  assign remove0 = cur_done || ent0_dropped;
-  assign remove1 = ent1_dropped && (remove0 || !has_beats_q[ent1_seq] || rewind);
+  // A dropped entry leaves in the cycle its drop is known, and its lane skips its
+  // beats at once. When the head ends as the entry behind it is dropped, the
+  // incoming record becomes the head, so it can start in the next cycle.
+  assign drop0 = ent0_dropped || missed_now;
+  assign drop1 = ent1_dropped || missed_next;
+  assign remove0 = cur_done || drop0;
+  assign remove1 = drop1;
   wire keep0 = ent_valid_q[0] && !remove0;
   wire keep1 = ent_valid_q[1] && !remove1;
   wire [1:0] ent_left = keep0 ? {keep1, 1'b1} : {1'b0, keep1};
@@ -442,7 +329,7 @@ module cqf_rel_dec (
   localparam [1:0] PickSecond = 2'd1;
   localparam [1:0] PickIncoming = 2'd2;
 
-  wire [1:0] flags_pick = keep0 ? PickFirst : (sym_take && !ent_left[0]) ? PickIncoming : PickSecond;
+  wire [1:0] flags_pick = keep0 ? PickFirst : keep1 ? PickSecond : PickIncoming;
   wire [2:0] head_state = (flags_pick_q == PickFirst) ? flags_first_q
                         : (flags_pick_q == PickIncoming) ? flags_incoming_q : flags_second_q;
 
@@ -487,24 +374,21 @@ module cqf_rel_dec (
       out_missed  <= 1'b0;
     end else begin
       ent_valid_q <= ent_valid_next;
-      if (remove0 && ent0_dropped) begin
+      if (ent0_dropped) begin
         dropped_q[ent0_seq] <= 1'b0;
       end
-      if (remove1) begin
+      if (ent1_dropped) begin
         dropped_q[ent1_seq] <= 1'b0;
       end
       if (drop_start) begin
         dropped_q[seg_seq] <= 1'b1;
-      end
-      if (port_drop) begin
-        dropped_q[port_drop_seq] <= 1'b1;
       end
       flags_first_q    <= flags_first;
       flags_second_q   <= flags_second;
       flags_incoming_q <= flags_incoming;
       flags_pick_q     <= flags_pick;
 
-      late1_q <= ent_valid_q[1] && !remove0 && !remove1 && second_missed;
+      late1_q          <= ent_valid_q[1] && !remove0 && !remove1 && second_missed;
       if (cur_done) begin
         started_q <= 1'b0;
       end else if (first_ok) begin

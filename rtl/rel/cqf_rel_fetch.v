@@ -29,13 +29,13 @@ module cqf_rel_fetch (
     output reg          rel_retire_valid,
     output reg  [  5:0] rel_retire_stream,
     output reg  [ 15:0] rel_retire_slot,
-    output wire         seg_valid,
-    input  wire         seg_ready,
-    output wire [ 92:0] seg_data,
+    output wire [  1:0] seg_valid,
+    input  wire [  1:0] seg_ready,
+    output wire [185:0] seg_data,
     output wire         sym_valid,
     input  wire         sym_ready,
     output wire [106:0] sym_data,
-    input  wire [  1:0] blk_release,         // block words the decoder dropped this cycle
+    input  wire [  3:0] blk_release,         // block words each lane dropped this cycle
     output wire [  5:0] blk_seq,
     input  wire         dec_drop_valid,
     input  wire [  5:0] dec_drop_seq,
@@ -54,6 +54,8 @@ module cqf_rel_fetch (
   localparam integer SLOTS = REL_BANKS * REL_MATCH_N;
   localparam integer SLOT_W = REL_MATCH_IDX_W + 1;
   localparam integer REC_W = 32 + 1 + REL_JOB_W;  // {drop time, bank, job}
+
+  genvar g;
 
   // LOADER
   localparam [2:0] LD_IDLE = 3'd0;
@@ -294,120 +296,168 @@ module cqf_rel_fetch (
   );
 
   // WALKER
+  // Each lane keeps its own walk, and the lanes take turns at the one walk stage.
   localparam integer SEG_DEPTH = 8;
   localparam integer REQ_DEPTH = 8;
+  localparam integer COUNT_W = REL_SEQ_W - 1;
 
-  wire [3:0] seg_count;
-  wire [3:0] req_count;
+  wire [3:0] seg_count[0:REL_LANES-1];
+  wire [3:0] req_count[0:REL_LANES-1];
   wire sym_in_ready;
-  reg walking_q;
-  reg walk_bank_q;
-  reg [8:0] walk_p_q;
-  reg [8:0] walk_nprb_q;
-  reg [9:0] walk_ctx_q;
-  reg [REL_SEQ_W-1:0] walk_seq_q;
-  reg [31:0] walk_late_at_q;  // local time from which the decoder drops the symbol
+  reg [REL_LANES-1:0] walking_q;
+  reg [REL_LANES-1:0] walk_bank_q;
+  reg [8:0] walk_p_q[0:REL_LANES-1];
+  reg [8:0] walk_nprb_q[0:REL_LANES-1];
+  reg [9:0] walk_ctx_q[0:REL_LANES-1];
+  reg [COUNT_W-1:0] walk_count_q[0:REL_LANES-1];
+  reg [31:0] walk_late_at_q[0:REL_LANES-1];  // local time from which the decoder drops the symbol
+  reg [REL_LANES-1:0] walk_abort_q;
+  reg start_lane_q;  // lane of the next walk
+  reg fire_turn_q;  // lane that fires first when both can
   reg w1_valid_q;
+  reg w1_lane_q;
   reg w1_hit_q;
   reg w1_last_q;
   reg [8:0] w1_p_q;
   reg [9:0] w1_ctx_q;
+  reg [REL_SEQ_W-1:0] w1_seq_q;
+  reg [31:0] w1_late_at_q;
 
   wire rec_bank = rec_data[REL_JOB_W];
   wire [31:0] rec_late_at = rec_data[REL_JOB_W+1+:32];
   wire [5:0] rec_stream = rec_data[REL_JOB_STREAM_LO+:6];
   wire [3:0] rec_ctx_sym = rec_data[REL_JOB_ABS_LO+:4];
   wire [8:0] rec_nprb = cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
-  wire       room = ({1'b0, seg_count} + {4'd0, w1_valid_q} < SEG_DEPTH[4:0])
-                 && ({1'b0, req_count} + {4'd0, w1_valid_q} < REQ_DEPTH[4:0]);
+  wire [REL_LANES-1:0] room;
+  generate
+    for (g = 0; g < REL_LANES; g = g + 1) begin : g_room
+      assign room[g] = ({1'b0, seg_count[g]} + {4'd0, w1_valid_q && (w1_lane_q == g)} < SEG_DEPTH[4:0])
+                    && ({1'b0, req_count[g]} + {4'd0, w1_valid_q && (w1_lane_q == g)} < REQ_DEPTH[4:0]);
+    end
+  endgenerate
+
   // A symbol still waiting for the walker when its window has passed is dropped here,
-  // before any of its beats can hold up the port.
+  // before any of its beats can hold up the port. It takes no lane, and its free
+  // goes behind the reads of the lane the next walk takes.
   reg rec_seen_q;
   reg rec_late_q;
   wire [31:0] rec_release = rec_data[REL_JOB_REL_LO+:32];
   wire [31:0] rec_len_less = rel_sym_len(rec_stream[1:0], rec_data[REL_JOB_LONG]) - 32'd1;
   wire skip_pending = rec_valid && rec_seen_q && rec_late_q;
-  wire skip_start = skip_pending && !w1_valid_q && room;
-  wire walk_start = !walking_q && rec_valid && rec_seen_q && !rec_late_q && sym_in_ready;
+  wire skip_start = skip_pending && !w1_valid_q && room[start_lane_q];
+  wire walk_start = !walking_q[start_lane_q] && rec_valid && rec_seen_q && !rec_late_q
+                 && sym_in_ready;
+  wire [REL_SEQ_W-1:0] start_seq = {walk_count_q[start_lane_q] + 1'b1, start_lane_q};
   assign walk_missed = skip_start;
   assign walk_tag_valid = walk_start;
-  assign walk_tag = walk_seq_q + 1'b1;
+  assign walk_tag = start_seq;
   assign rec_pop = skip_start || walk_start;
-  assign walk_fire = walking_q && room && !skip_pending;
 
-  reg                           hit_any;
-  reg     [      REL_END_W-1:0] hit_end;
-  reg     [REL_MATCH_IDX_W-1:0] hit_idx;
-  integer                       j;
+  wire [REL_LANES-1:0] can_fire = walking_q & room & {REL_LANES{!skip_pending}};
+  wire fire_lane = can_fire[fire_turn_q] ? fire_turn_q : !fire_turn_q;
+  assign walk_fire = can_fire[fire_lane];
 
+  // MATCH
   // Fragments are disjoint, so at most one entry hits and an OR tree selects it.
+  // Each lane matches its own bank, and the stage picks the lane's result.
+  reg     [      REL_LANES-1:0] hit_any;
+  reg     [      REL_END_W-1:0] hit_end [0:REL_LANES-1];
+  reg     [REL_MATCH_IDX_W-1:0] hit_idx [0:REL_LANES-1];
+  integer                       j;
+  integer                       n;
+
   always @(*) begin
-    hit_any = 1'b0;
-    hit_end = {REL_END_W{1'b0}};
-    hit_idx = {REL_MATCH_IDX_W{1'b0}};
-    for (j = 0; j < REL_MATCH_N; j = j + 1) begin
-      if (cam_valid_q[{walk_bank_q, j[REL_MATCH_IDX_W-1:0]}]
-          && (cam_start_q[{walk_bank_q, j[REL_MATCH_IDX_W-1:0]}] == walk_p_q)) begin
-        hit_any = 1'b1;
-        hit_end = hit_end | cam_end_q[{walk_bank_q, j[REL_MATCH_IDX_W-1:0]}];
-        hit_idx = hit_idx | j[REL_MATCH_IDX_W-1:0];
+    for (n = 0; n < REL_LANES; n = n + 1) begin
+      hit_any[n] = 1'b0;
+      hit_end[n] = {REL_END_W{1'b0}};
+      hit_idx[n] = {REL_MATCH_IDX_W{1'b0}};
+      for (j = 0; j < REL_MATCH_N; j = j + 1) begin
+        if (cam_valid_q[{walk_bank_q[n], j[REL_MATCH_IDX_W-1:0]}]
+            && (cam_start_q[{walk_bank_q[n], j[REL_MATCH_IDX_W-1:0]}] == walk_p_q[n])) begin
+          hit_any[n] = 1'b1;
+          hit_end[n] = hit_end[n] | cam_end_q[{walk_bank_q[n], j[REL_MATCH_IDX_W-1:0]}];
+          hit_idx[n] = hit_idx[n] | j[REL_MATCH_IDX_W-1:0];
+        end
       end
     end
-    walk_slot = {walk_bank_q, hit_idx};
+    walk_slot = {walk_bank_q[fire_lane], hit_idx[fire_lane]};
   end
 
   // A walk whose symbol the decoder has dropped ends at once, to free its bank.
-  reg                  walk_abort_q;
-  wire                 walk_hit = hit_any && !walk_abort_q;
-  wire [REL_END_W-1:0] walk_next = walk_hit ? hit_end : {1'b0, walk_p_q} + 1'b1;
-  wire                 walk_last = (walk_next >= {1'b0, walk_nprb_q}) || walk_abort_q;
+  wire [REL_LANES-1:0] walk_hit = hit_any & ~walk_abort_q;
+  wire [REL_END_W-1:0] walk_next[0:REL_LANES-1];
+  wire [REL_LANES-1:0] walk_last;
+  generate
+    for (g = 0; g < REL_LANES; g = g + 1) begin : g_next
+      assign walk_next[g] = walk_hit[g] ? hit_end[g] : {1'b0, walk_p_q[g]} + 1'b1;
+      assign walk_last[g] = (walk_next[g] >= {1'b0, walk_nprb_q[g]}) || walk_abort_q[g];
+    end
+  endgenerate
 
-  assign bank_done    = walk_fire && walk_last;
-  assign bank_done_id = walk_bank_q;
+  assign bank_done    = walk_fire && walk_last[fire_lane];
+  assign bank_done_id = walk_bank_q[fire_lane];
   assign bank_skip    = skip_start;
   assign bank_skip_id = rec_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walking_q <= 1'b0;
-      w1_valid_q <= 1'b0;
-      walk_seq_q <= {REL_SEQ_W{1'b0}};
-      rec_seen_q <= 1'b0;
-      rec_late_q <= 1'b0;
-      walk_abort_q <= 1'b0;
+      walking_q    <= {REL_LANES{1'b0}};
+      walk_abort_q <= {REL_LANES{1'b0}};
+      w1_valid_q   <= 1'b0;
+      start_lane_q <= 1'b0;
+      fire_turn_q  <= 1'b0;
+      rec_seen_q   <= 1'b0;
+      rec_late_q   <= 1'b0;
+      for (n = 0; n < REL_LANES; n = n + 1) begin
+        walk_count_q[n] <= {COUNT_W{1'b0}};
+      end
     end else begin
-      if (walk_start || (walk_fire && walk_last)) begin
-        walk_abort_q <= 1'b0;
-      end else if (walking_q && dec_drop_valid && (dec_drop_seq == walk_seq_q)) begin
-        walk_abort_q <= 1'b1;
+      for (n = 0; n < REL_LANES; n = n + 1) begin
+        if ((walk_start && (start_lane_q == n[0])) || (bank_done && (fire_lane == n[0]))) begin
+          walk_abort_q[n] <= 1'b0;
+        end else if (walking_q[n] && dec_drop_valid
+                     && (dec_drop_seq == {walk_count_q[n], n[0]})) begin
+          walk_abort_q[n] <= 1'b1;
+        end
+        if (walk_start && (start_lane_q == n[0])) begin
+          walking_q[n]    <= 1'b1;
+          walk_count_q[n] <= walk_count_q[n] + 1'b1;
+        end else if (bank_done && (fire_lane == n[0])) begin
+          walking_q[n] <= 1'b0;
+        end
+      end
+      if (walk_start) begin
+        start_lane_q <= !start_lane_q;
+      end
+      if (walk_fire) begin
+        fire_turn_q <= !fire_lane;
       end
       rec_seen_q <= rec_valid && !rec_pop;
       rec_late_q <= !rel_sum3_neg(fetch_now, ~rec_release, ~rec_len_less, 1'b1, 1'b1);
       w1_valid_q <= walk_fire;
-      if (walk_start) begin
-        walking_q  <= 1'b1;
-        walk_seq_q <= walk_seq_q + 1'b1;
-      end else if (walk_fire && walk_last) begin
-        walking_q <= 1'b0;
-      end
     end
   end
 
   always @(posedge clk) begin
-    if (walk_start) begin
-      walk_bank_q <= rec_bank;
-      walk_p_q    <= 9'd0;
-      walk_nprb_q <= rec_nprb;
-      walk_ctx_q  <= {rec_stream, rec_ctx_sym};
-      walk_late_at_q <= rec_late_at;
-    end else if (walk_fire) begin
-      walk_p_q <= walk_next[8:0];
+    for (n = 0; n < REL_LANES; n = n + 1) begin
+      if (walk_start && (start_lane_q == n[0])) begin
+        walk_bank_q[n]    <= rec_bank;
+        walk_p_q[n]       <= 9'd0;
+        walk_nprb_q[n]    <= rec_nprb;
+        walk_ctx_q[n]     <= {rec_stream, rec_ctx_sym};
+        walk_late_at_q[n] <= rec_late_at;
+      end else if (walk_fire && (fire_lane == n[0])) begin
+        walk_p_q[n] <= walk_next[n][8:0];
+      end
     end
     if (walk_fire) begin
-      w1_hit_q  <= walk_hit;
-      w1_last_q <= walk_last;
-      w1_p_q    <= walk_p_q;
-      w1_ctx_q  <= walk_ctx_q;
+      w1_lane_q    <= fire_lane;
+      w1_hit_q     <= walk_hit[fire_lane];
+      w1_last_q    <= walk_last[fire_lane];
+      w1_p_q       <= walk_p_q[fire_lane];
+      w1_ctx_q     <= walk_ctx_q[fire_lane];
+      w1_seq_q     <= {walk_count_q[fire_lane], fire_lane};
+      w1_late_at_q <= walk_late_at_q[fire_lane];
     end
   end
 
@@ -415,8 +465,8 @@ module cqf_rel_fetch (
   wire [13:0] pay_bytes = pay_rd_data[REL_PAY_BYTES_LO+:14];
   wire [REL_BLK_COUNT_W-1:0] pay_blocks = {1'b0, pay_bytes[13:6]} + {8'd0, |pay_bytes[5:0]};
   wire [REL_SEG_W-1:0] seg_in = {
-    walk_late_at_q,
-    walk_seq_q,
+    w1_late_at_q,
+    w1_seq_q,
     w1_last_q,
     pay_rd_data[REL_PAY_BEAM_LO+:15],
     pay_rd_data[REL_PAY_REMASK_LO+:12],
@@ -425,49 +475,55 @@ module cqf_rel_fetch (
     w1_p_q,
     !w1_hit_q
   };
-  wire req_push = (w1_valid_q && (w1_hit_q || w1_last_q)) || skip_start;
-  wire [ REL_REQ_W-1:0] req_in = skip_start
+  wire w1_req = w1_valid_q && (w1_hit_q || w1_last_q);
+  wire [REL_REQ_W-1:0] req_in = skip_start
       ? {{REL_SEQ_W{1'b0}}, rec_stream, rec_ctx_sym, 1'b1, {REL_BLK_COUNT_W{1'b0}}, 13'd0, 1'b0}
-      : {walk_seq_q, w1_ctx_q, w1_last_q, pay_blocks, pay_rd_data[REL_PAY_BLOCK_LO+:13], w1_hit_q};
-  wire req_valid;
-  wire req_pop;
-  wire [REL_REQ_W-1:0] req_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire seg_in_ready;  // room is checked before the walker fires
-  wire req_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+      : {w1_seq_q, w1_ctx_q, w1_last_q, pay_blocks, pay_rd_data[REL_PAY_BLOCK_LO+:13], w1_hit_q};
+  wire req_lane = skip_start ? start_lane_q : w1_lane_q;
+  wire [REL_LANES-1:0] req_valid;
+  wire [REL_LANES-1:0] req_pop;
+  wire [REL_LANES*REL_REQ_W-1:0] req_data;
 
-  cqf_fifo #(
-      .WIDTH (REL_SEG_W),
-      .DEPTH (SEG_DEPTH),
-      .ADDR_W(3)
-  ) u_segments (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (w1_valid_q),
-      .fifo_in_ready (seg_in_ready),
-      .fifo_in_data  (seg_in),
-      .fifo_out_valid(seg_valid),
-      .fifo_out_ready(seg_ready),
-      .fifo_out_data (seg_data),
-      .fifo_count    (seg_count)
-  );
+  generate
+    for (g = 0; g < REL_LANES; g = g + 1) begin : g_lane
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire seg_in_ready;  // room is checked before the walker fires
+      wire req_in_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-  cqf_fifo #(
-      .WIDTH (REL_REQ_W),
-      .DEPTH (REQ_DEPTH),
-      .ADDR_W(3)
-  ) u_requests (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (req_push),
-      .fifo_in_ready (req_in_ready),
-      .fifo_in_data  (req_in),
-      .fifo_out_valid(req_valid),
-      .fifo_out_ready(req_pop),
-      .fifo_out_data (req_data),
-      .fifo_count    (req_count)
-  );
+      cqf_fifo #(
+          .WIDTH (REL_SEG_W),
+          .DEPTH (SEG_DEPTH),
+          .ADDR_W(3)
+      ) u_segments (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .fifo_in_valid (w1_valid_q && (w1_lane_q == g)),
+          .fifo_in_ready (seg_in_ready),
+          .fifo_in_data  (seg_in),
+          .fifo_out_valid(seg_valid[g]),
+          .fifo_out_ready(seg_ready[g]),
+          .fifo_out_data (seg_data[g*REL_SEG_W+:REL_SEG_W]),
+          .fifo_count    (seg_count[g])
+      );
+
+      cqf_fifo #(
+          .WIDTH (REL_REQ_W),
+          .DEPTH (REQ_DEPTH),
+          .ADDR_W(3)
+      ) u_requests (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .fifo_in_valid ((w1_req || skip_start) && (req_lane == g)),
+          .fifo_in_ready (req_in_ready),
+          .fifo_in_data  (req_in),
+          .fifo_out_valid(req_valid[g]),
+          .fifo_out_ready(req_pop[g]),
+          .fifo_out_data (req_data[g*REL_REQ_W+:REL_REQ_W]),
+          .fifo_count    (req_count[g])
+      );
+    end
+  endgenerate
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [4:0] sym_count;  // walk_start waits for room
@@ -487,7 +543,7 @@ module cqf_rel_fetch (
       .rst_n         (rst_n),
       .fifo_in_valid (walk_start),
       .fifo_in_ready (sym_in_ready),
-      .fifo_in_data  ({rec_nprb, walk_seq_q + 1'b1, rec_data[REL_JOB_W-1:0]}),
+      .fifo_in_data  ({rec_nprb, start_seq, rec_data[REL_JOB_W-1:0]}),
       .fifo_out_valid(queued_sym_valid),
       .fifo_out_ready(head_load),
       .fifo_out_data (queued_sym),

@@ -1,4 +1,4 @@
-// Unpacks fragment bytes from the block window into four REs per beat, in segment order.
+// One release lane: unpacks fragment bytes into four REs per beat and queues the beats for the port.
 module cqf_rel_unpack (
     input  wire         clk,
     input  wire         rst_n,
@@ -12,16 +12,16 @@ module cqf_rel_unpack (
     input  wire [ 92:0] seg_data,
     input  wire         walk_tag_valid,
     input  wire [  5:0] walk_tag,
-    input  wire         port_drop,       // a symbol dropped at the port
-    input  wire [  5:0] port_drop_seq,
-    input  wire [  6:0] out_count,       // beats in the output queue
+    input  wire         drop_valid,      // every drop of the unit
+    input  wire [  5:0] drop_seq,
+    input  wire         drop_busy,       // another drop takes the bus this cycle
     output wire         seg_drop_start,  // a symbol dropped before its first beat
     output wire [  5:0] seg_drop_seq,
-    output wire         dec_drop_valid,
-    output wire [  5:0] dec_drop_seq,
-    output wire         beat_valid,
-    output wire [  5:0] beat_seq,
-    output wire [159:0] beat
+    input  wire         lane_pop,        // the port took the head beat
+    input  wire         lane_jump,       // drop the oldest symbol of the lane
+    input  wire [  5:0] lane_jump_seq,
+    output wire         head_valid,
+    output wire [159:0] head_beat
 );
 
   // Shared constant files hold more than this module uses.
@@ -34,34 +34,36 @@ module cqf_rel_unpack (
   localparam integer MANT_N = 2 * CQF_RE_PER_BEAT;
 
   // BLOCK WINDOW
-  reg     [CQF_BLOCK_W-1:0] blkq_q       [0:REL_BLKQ_DEPTH-1];
-  reg     [  REL_SEQ_W-1:0] blkq_seq_q   [0:REL_BLKQ_DEPTH-1];
-  reg     [            2:0] blkq_count_q;
-  reg     [            1:0] blk_pop;
-  integer                   i;
+  // Words are written in place and read at the read pointer, so a pop moves
+  // only the pointers and the count.
+  localparam integer BLK_PTR_W = 2;
+
+  reg [CQF_BLOCK_W-1:0] blk_word_q                                  [0:REL_BLKQ_DEPTH-1];
+  reg [  REL_SEQ_W-1:0] blk_word_seq_q                              [0:REL_BLKQ_DEPTH-1];
+  reg [  BLK_PTR_W-1:0] blk_wr_q;
+  reg [  BLK_PTR_W-1:0] blk_rd_q;
+  reg [  BLK_PTR_W-1:0] blk_rd_next_q;  // the read pointer plus one
+  reg [            2:0] blkq_count_q;
+  reg [            1:0] blk_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blkq_count_q <= 3'd0;
+      blkq_count_q  <= 3'd0;
+      blk_wr_q      <= {BLK_PTR_W{1'b0}};
+      blk_rd_q      <= {BLK_PTR_W{1'b0}};
+      blk_rd_next_q <= {{(BLK_PTR_W - 1) {1'b0}}, 1'b1};
     end else begin
-      blkq_count_q <= blkq_count_q - {1'b0, blk_pop} + {2'd0, blk_push};
+      blkq_count_q  <= blkq_count_q - {1'b0, blk_pop} + {2'd0, blk_push};
+      blk_wr_q      <= blk_wr_q + {{(BLK_PTR_W - 1) {1'b0}}, blk_push};
+      blk_rd_q      <= blk_rd_q + blk_pop;
+      blk_rd_next_q <= blk_rd_next_q + blk_pop;
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < REL_BLKQ_DEPTH; i = i + 1) begin
-      if ((i[2:0] + {1'b0, blk_pop}) < blkq_count_q) begin
-        if (i + 2 < REL_BLKQ_DEPTH && blk_pop == 2'd2) begin
-          blkq_q[i]     <= blkq_q[i+2];
-          blkq_seq_q[i] <= blkq_seq_q[i+2];
-        end else if (i + 1 < REL_BLKQ_DEPTH && blk_pop == 2'd1) begin
-          blkq_q[i]     <= blkq_q[i+1];
-          blkq_seq_q[i] <= blkq_seq_q[i+1];
-        end
-      end else if (blk_push && ((i[2:0] + {1'b0, blk_pop}) == blkq_count_q)) begin
-        blkq_q[i]     <= blk_data;
-        blkq_seq_q[i] <= blk_seq;
-      end
+    if (blk_push) begin
+      blk_word_q[blk_wr_q]     <= blk_data;
+      blk_word_seq_q[blk_wr_q] <= blk_seq;
     end
   end
 
@@ -95,11 +97,9 @@ module cqf_rel_unpack (
   wire seg_sym_start = (seg_prb == 9'd0) && (prb_idx_q == 9'd0) && (beat_q == 2'd0);
   wire seg_settled = seg_seen_q;
   wire drop_start = seg_valid && seg_settled && seg_sym_start && seg_late_q && !drop_mask_q[seg_seq]
-                  && !port_drop;
+                  && !drop_busy;
   wire seg_dropped = drop_mask_q[seg_seq];
-  wire head_blk_dropped = (blkq_count_q != 3'd0) && drop_mask_q[blkq_seq_q[0]];
-  assign dec_drop_valid = drop_start || port_drop;
-  assign dec_drop_seq   = port_drop ? port_drop_seq : seg_seq;
+  wire head_blk_dropped = (blkq_count_q != 3'd0) && drop_mask_q[blk_word_seq_q[blk_rd_q]];
   assign seg_drop_start = drop_start;
   assign seg_drop_seq   = seg_seq;
 
@@ -110,8 +110,9 @@ module cqf_rel_unpack (
   wire        bytes_ready = seg_zero
                          || ((blkq_count_q != 3'd0) && (need <= WORD_BYTES[6:0]))
                          || (blkq_count_q >= 3'd2);
-  wire        out_room = ({1'b0, out_count} + {6'd0, s1_valid_q} + {6'd0, s2_valid_q})
-                      < REL_OUT_DEPTH[7:0];
+  wire [REL_OUT_ADDR_W:0] out_count;
+  wire out_room = ({1'b0, out_count} + {{REL_OUT_ADDR_W{1'b0}}, s1_valid_q}
+                + {{REL_OUT_ADDR_W{1'b0}}, s2_valid_q}) < REL_OUT_DEPTH[REL_OUT_ADDR_W+1:0];
   wire seg_go = seg_valid && (seg_settled || !seg_sym_start) && !drop_start && !seg_dropped;
   wire fire = seg_go && !head_blk_dropped && bytes_ready && out_room;
   wire seg_end = (prb_idx_q == seg_count - 9'd1) && (beat_q == 2'd2);
@@ -119,7 +120,7 @@ module cqf_rel_unpack (
   assign seg_ready = (fire && seg_end) || seg_skip;
 
   // The window holds the head word and the next, byte 0 of the head at the top.
-  wire [2*CQF_BLOCK_W-1:0] window = {blkq_q[0], blkq_q[1]};
+  wire [2*CQF_BLOCK_W-1:0] window = {blk_word_q[blk_rd_q], blk_word_q[blk_rd_next_q]};
   wire [8*REL_BEAT_BYTES_MAX-1:0] window_bytes =
       window[(2*CQF_BLOCK_W-1)-{23'd0, off_q, 3'd0}-:8*REL_BEAT_BYTES_MAX];
 
@@ -148,15 +149,12 @@ module cqf_rel_unpack (
     end else begin
       seg_seen_q <= seg_valid && !seg_ready;
       seg_late_q <= !rel_diff_neg(dec_now, seg_late_at);
-      if (drop_start) begin
-        drop_mask_q[seg_seq] <= 1'b1;
-      end
       // A tag is reused only after its old blocks have gone, so a new walk clears it.
       if (walk_tag_valid) begin
         drop_mask_q[walk_tag] <= 1'b0;
       end
-      if (port_drop) begin
-        drop_mask_q[port_drop_seq] <= 1'b1;
+      if (drop_valid) begin
+        drop_mask_q[drop_seq] <= 1'b1;
       end
       if (seg_skip) begin
         prb_idx_q <= 9'd0;
@@ -289,9 +287,111 @@ module cqf_rel_unpack (
     end
   end
 
-  // Beats of a symbol dropped at the port are not written from the next cycle on.
-  assign beat_valid = s2_valid_q && !drop_mask_q[s2_seq_q];
-  assign beat_seq   = s2_seq_q;
-  assign beat       = {s2_seq_q, s2_last_q, s2_first_q, s2_beam_q, s2_prb_q, beat_data};
+  // Beats of a dropped symbol are not written from the next cycle on.
+  wire                  out_push = s2_valid_q && !drop_mask_q[s2_seq_q];
+  wire [REL_BEAT_W-1:0] out_in = {s2_seq_q, s2_last_q, s2_first_q, s2_beam_q, s2_prb_q, beat_data};
+
+  // OUTPUT QUEUE
+  // The oldest symbol of the lane is the only one ever dropped, so a drop moves
+  // the read pointer past its beats: to the write place while it is the newest
+  // symbol, otherwise to its end place.
+  localparam integer PTR_W = REL_OUT_ADDR_W + 1;
+  localparam integer END_N = REL_NUM_SEQ / REL_LANES;
+
+  reg [PTR_W-1:0] wr_ptr_q;
+  reg [PTR_W-1:0] rd_ptr_q;
+  reg [PTR_W-1:0] sym_end_q[0:END_N-1];
+  reg end_pend_q;  // a symbol end not yet in the table
+  reg [REL_SEQ_W-2:0] end_pend_seq_q;  // tag without its lane bit
+  reg [PTR_W-1:0] end_pend_ptr_q;
+  reg [REL_NUM_SEQ-1:0] has_beats_q;  // by walk tag
+  reg [REL_SEQ_W-1:0] tail_seq_q;  // tag of the newest beat
+  reg [PTR_W-1:0] rd_next;
+
+  wire [PTR_W-1:0] wr_step = wr_ptr_q + 1'b1;
+  wire [PTR_W-1:0] rd_step = rd_ptr_q + 1'b1;
+  wire push_jumped = out_push && (s2_seq_q == lane_jump_seq);
+  wire tail_jumped = has_beats_q[lane_jump_seq] && (tail_seq_q == lane_jump_seq);
+  wire jump = lane_jump && (push_jumped || has_beats_q[lane_jump_seq]);
+  wire [PTR_W-1:0] jump_end = sym_end_q[lane_jump_seq[REL_SEQ_W-1:1]];
+
+  assign out_count  = wr_ptr_q - rd_ptr_q;
+  assign head_valid = (wr_ptr_q != rd_ptr_q);
+
+  always @(*) begin
+    rd_next = lane_pop ? rd_step : rd_ptr_q;
+    if (jump) begin
+      rd_next = push_jumped ? wr_step : tail_jumped ? wr_ptr_q : jump_end;
+    end
+  end
+
+  // The RAM is read every cycle at the next head place, so its output register
+  // holds the head beat. A beat written to that place in the same cycle is read
+  // back old, and is taken from the write instead. A jump lands on the write
+  // place only when the dropped symbol was the newest before this cycle.
+  wire [REL_BEAT_W-1:0] ram_head;
+  reg head_from_write_q;
+  reg [REL_BEAT_W-1:0] head_write_q;
+  wire same_place = jump ? (!push_jumped && tail_jumped)
+                  : lane_pop ? (wr_ptr_q == rd_step) : (wr_ptr_q == rd_ptr_q);
+
+  cqf_ram_1r1w #(
+      .DEPTH (REL_OUT_DEPTH),
+      .WIDTH (REL_BEAT_W),
+      .ADDR_W(REL_OUT_ADDR_W)
+  ) u_out_ram (
+      .clk        (clk),
+      .ram_wr_en  (out_push),
+      .ram_wr_addr(wr_ptr_q[REL_OUT_ADDR_W-1:0]),
+      .ram_wr_data(out_in),
+      .ram_rd_en  (1'b1),
+      .ram_rd_addr(rd_next[REL_OUT_ADDR_W-1:0]),
+      .ram_rd_data(ram_head)
+  );
+
+  always @(posedge clk) begin
+    if (out_push) begin
+      head_write_q <= out_in;
+    end
+  end
+
+  assign head_beat = head_from_write_q ? head_write_q : ram_head;
+
+  // An end is written to the table a cycle after its beat, to keep the write
+  // pointer off the table's fan-out. A drop reads the table only once a later
+  // symbol has a beat, by when the end is in place.
+  integer t;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q          <= {PTR_W{1'b0}};
+      rd_ptr_q          <= {PTR_W{1'b0}};
+      has_beats_q       <= {REL_NUM_SEQ{1'b0}};
+      tail_seq_q        <= {REL_SEQ_W{1'b0}};
+      end_pend_q        <= 1'b0;
+      end_pend_seq_q    <= {(REL_SEQ_W - 1) {1'b0}};
+      end_pend_ptr_q    <= {PTR_W{1'b0}};
+      head_from_write_q <= 1'b0;
+      for (t = 0; t < END_N; t = t + 1) begin
+        sym_end_q[t] <= {PTR_W{1'b0}};
+      end
+    end else begin
+      wr_ptr_q          <= out_push ? wr_step : wr_ptr_q;
+      rd_ptr_q          <= rd_next;
+      head_from_write_q <= out_push && same_place;
+      if (walk_tag_valid) begin
+        has_beats_q[walk_tag] <= 1'b0;
+      end
+      if (out_push) begin
+        has_beats_q[s2_seq_q] <= 1'b1;
+        tail_seq_q            <= s2_seq_q;
+      end
+      end_pend_q     <= out_push && s2_last_q;
+      end_pend_seq_q <= s2_seq_q[REL_SEQ_W-1:1];
+      end_pend_ptr_q <= wr_step;
+      if (end_pend_q) begin
+        sym_end_q[end_pend_seq_q] <= end_pend_ptr_q;
+      end
+    end
+  end
 
 endmodule
