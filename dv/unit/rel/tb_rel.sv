@@ -584,12 +584,12 @@ module tb_rel;
       if (rd_blk_valid && rd_blk_ready) begin
         void'(rets.pop_front());
       end
+      // The word just taken has left the queue, so the next one is at its head.
       if (!rd_blk_valid || rd_blk_ready) begin
-        automatic int idx = (rd_blk_valid && rd_blk_ready) ? 1 : 0;
-        if (rets.size() > idx && rets[idx].due <= bench_cycle + 1) begin
+        if (rets.size() > 0 && rets[0].due <= bench_cycle + 1) begin
           rd_blk_valid <= 1'b1;
-          rd_blk_data  <= blk_mem[rets[idx].addr];
-          rd_blk_next  <= blk_link[rets[idx].addr];
+          rd_blk_data  <= blk_mem[rets[0].addr];
+          rd_blk_next  <= blk_link[rets[0].addr];
         end else begin
           rd_blk_valid <= 1'b0;
         end
