@@ -19,6 +19,9 @@ module tb_rel;
   int              stall_len;
   bit              uncompressed_only;
   int              short_nprb;  // carrier of short_limit, the smallest one accepted
+  int              sweep_mu;  // stall_sweep numerology, carrier and beats left at the stall's end
+  int              sweep_nprb;
+  int              sweep_left;
   longint unsigned epoch;
   longint unsigned start_time;
 
@@ -526,11 +529,12 @@ module tb_rel;
           if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed)
             fail("seal earlier than release - LEAD");
           // The seal is presented LEAD cycles ahead unless a stall has put the unit behind.
-          // In short_run the late symbols wait for a match bank, so their seals lag too.
+          // In short_run the late symbols wait for a match bank, so their seals lag too,
+          // as do those behind the stalls of stall_sweep.
           if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
           if (stall_len == 0 && test_name != "short_run" && test_name.substr(0, 10) != "short_limit"
-              && test_name != "step_queued"
+              && test_name != "step_queued" && test_name != "stall_sweep"
               && !syms[si].passed
               && time_now - seal_wait != syms[si].rel_cycle - LEAD)
             fail($sformatf(
@@ -633,8 +637,20 @@ module tb_rel;
   int                      ev_missed = 0;
   int                      irq_missed = 0;
   int                      queued_passed = 0;  // sealed before a step passed them over
+  int                      sweep_missed = 0;  // symbols the sweep's stalls must make missed
   bit                      miss_reported = 0;
   localparam int MISS_SLACK = 8;  // cycles through the unit's event queue
+
+  // stall_sweep drives bf_tready from a script: low from a symbol's first beat, high
+  // until a set number of its beats is left, then low until the stall ends.
+  localparam int SCRIPT_OFF = 0;
+  localparam int SCRIPT_HOLD = 1;
+  localparam int SCRIPT_DRAIN = 2;
+  localparam int SCRIPT_STALL = 3;
+  int                      script = SCRIPT_OFF;
+  longint unsigned         script_drain_at;
+  longint unsigned         script_end_at;
+  int                      script_left;
 
   // A symbol never seen on the port must have been unable to start within its length.
   function automatic void resolve_missed(int si);
@@ -753,7 +769,15 @@ module tb_rel;
         stall_left  = stall_len;
         since_stall = 0;
       end
-      if (stall_left > 0) begin
+      if (script == SCRIPT_HOLD && time_now + 1 >= script_drain_at) script = SCRIPT_DRAIN;
+      if (script == SCRIPT_DRAIN && in_symbol && 3 * syms[cur].nprb - beat <= script_left)
+        script = SCRIPT_STALL;
+      if (script == SCRIPT_STALL && time_now + 1 >= script_end_at) script = SCRIPT_OFF;
+      if (script == SCRIPT_HOLD || script == SCRIPT_STALL) begin
+        bf_tready <= 1'b0;
+      end else if (script == SCRIPT_DRAIN) begin
+        bf_tready <= 1'b1;
+      end else if (stall_left > 0) begin
         stall_left--;
         bf_tready <= 1'b0;
       end else begin
@@ -797,7 +821,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[16] = '{
+  localparam string TESTS[17] = '{
       "single",
       "mixed",
       "b2b",
@@ -813,7 +837,8 @@ module tb_rel;
       "short_limit_late",
       "step_sizes",
       "step_queued",
-      "step_sealed"
+      "step_sealed",
+      "stall_sweep"
   };
 
   task automatic setup_test();
@@ -879,6 +904,10 @@ module tb_rel;
         stall_every = 4;
         stall_len   = 20000;
         run_cycles  = 300000;
+      end
+      "stall_sweep": begin
+        // 33 variants of three symbols each
+        run_cycles = 64'd33 * 64'd3 * 64'((SYM_MU0 >> sweep_mu) + LONG_CP) + 64'd40000;
       end
       "late_edge": begin
         // stalls that end near the window end of a symbol already queued behind
@@ -971,6 +1000,34 @@ module tb_rel;
     if (syms[queued].seals == 0) fail("test setup: the symbol is not sealed at the step");
     do_step(delta);
     if (!syms[queued].passed) fail("test setup: the sealed symbol is not passed over");
+  endtask
+
+  // A symbol of the stream is held from its first beat. The beats of the stall's
+  // second part end so that sweep_left beats are left when the stall ends, at
+  // offset cycles from the release cycle of the symbol two after the held one. The
+  // symbol between them is missed when its window has passed by then, and the one
+  // after it must start as soon as the held one ends.
+  task automatic sweep_variant(int stream, int offset);
+    int mu = stream % 4;
+    int held = -1;
+    int n;
+    longint unsigned next_release;
+    while (held < 0) begin
+      @(negedge clk);
+      if (presented && syms[cur].stream == stream) held = cur;
+    end
+    script = SCRIPT_HOLD;
+    n = syms[held].n;
+    next_release = syms[held].rel_cycle + 64'(sym_len(mu, n))
+                 + 64'(sym_len(mu, (n + 1) % (14 << mu)));
+    script_end_at = next_release + 64'(offset);
+    script_left = sweep_left;
+    script_drain_at = script_end_at - 64'd16 - 64'(3 * sweep_nprb - sweep_left);
+    // The symbol between them can start at held's end plus one, which must come
+    // before its release plus its length, and that sum is the next release.
+    if (sweep_left + offset >= 0) sweep_missed++;
+    while (time_now < next_release + 64'd3000) @(posedge clk);
+    if (script != SCRIPT_OFF) fail("test setup: the sweep stall did not run");
   endtask
 
   task automatic enable_streams();
@@ -1072,6 +1129,10 @@ module tb_rel;
           end
         end
       end
+      "stall_sweep": begin
+        enable_stream(sweep_mu, 2000, sweep_nprb);
+        for (int e = -16; e <= 16; e++) sweep_variant(sweep_mu, e);
+      end
       "late", "late_edge": begin
         enable_stream(6'd2, 2000, 60);
         enable_stream(6'd6, 2000 - 180, 60);
@@ -1143,6 +1204,8 @@ module tb_rel;
     ev_missed     = 0;
     irq_missed    = 0;
     queued_passed = 0;
+    sweep_missed  = 0;
+    script        = SCRIPT_OFF;
     test_cycles   = 0;
   endtask
 
@@ -1230,7 +1293,9 @@ module tb_rel;
     if (pass_hi == 0 ? irq_missed != exp_missed
                      : (irq_missed > exp_missed || (exp_missed != 0 && irq_missed == 0)))
       fail($sformatf("rel_irq_missed pulsed %0d times, expected %0d", irq_missed, exp_missed));
-    if (stall_len == 0 && exp_missed != exp_passed)
+    if (test_name == "stall_sweep" && exp_missed != sweep_missed)
+      fail($sformatf("%0d symbols missed, the sweep's stalls allow %0d", exp_missed, sweep_missed));
+    if (stall_len == 0 && test_name != "stall_sweep" && exp_missed != exp_passed)
       fail("symbols missed without backpressure stalls");
     if (test_name == "step_far" && exp_passed == 0) fail("no symbol passed over");
     if (test_name == "step_sealed" && exp_passed == 0) fail("no symbol passed over");
@@ -1258,6 +1323,9 @@ module tb_rel;
     string only;
     // the simulator seed picks the bench seed unless +seed= gives it
     if (!$value$plusargs("short_nprb=%d", short_nprb)) short_nprb = 3;
+    if (!$value$plusargs("sweep_mu=%d", sweep_mu)) sweep_mu = 2;
+    if (!$value$plusargs("sweep_nprb=%d", sweep_nprb)) sweep_nprb = 273;
+    if (!$value$plusargs("sweep_left=%d", sweep_left)) sweep_left = 2;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom % 100000) + 1;
     rng_buf = 32'h9E37_79B9 ^ seed;
     rng_bf  = 32'h7F4A_7C15 ^ (seed * 3);
