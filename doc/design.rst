@@ -718,7 +718,7 @@ Output lanes
 Symbols are fetched and decoded in two lanes, used in turn: each walk
 starts on the lane that the walk before it did not take. Each lane has its own
 segment queue and block request queue of eight entries, its own block
-request chain, block window and decode stages, and an output queue of 32
+request chain, block window and decode stages, and an output queue of 64
 beats. The port sends the head symbol from its lane while the next symbol
 is walked and decoded into the other lane. The symbol after that goes into
 the first lane behind the tail of the head symbol, once the last beat of
@@ -731,9 +731,14 @@ two cycles before the port frees. With one lane the symbol after it would be
 fetched and decoded only after the drop, about 13 cycles. With two lanes
 its first beats already wait in the lane of the symbol on the port, so it
 starts in the cycle after the last beat ahead of it, or on its release
-cycle if that is later, whatever happened to the symbol before it. A
-32-beat queue covers the fetch and decode latency of a lane with room to
-spare.
+cycle if that is later, whatever happened to the symbol before it.
+
+A lane queue of 32 beats would cover the fetch and decode latency. It holds
+64 so that a long symbol finishes its walk as early as it did with one
+queue: the lane's segment queue holds that symbol's segments until its last
+beats are decoded, and the symbol after it in the same lane cannot start its
+walk, nor free its bank for the loader, before then. With 32 beats, runs of
+1-PRB symbols behind a 273-PRB symbol start a few cycles late.
 
 What the lanes share:
 
@@ -783,7 +788,7 @@ register keeps the FIFO's read multiplexer out of the flag compares, and
 costs a symbol one cycle on its way to the decoder, long before its first
 beat.
 
-Each lane's output queue holds 32 beats in a ``cqf_ram_1r1w``. The RAM is
+Each lane's output queue holds 64 beats in a ``cqf_ram_1r1w``. The RAM is
 read in every cycle at the place that will be the head in the next cycle,
 so its output register holds the head beat. A beat written to that place in
 the same cycle reads back old from the RAM, so the head is then taken from
