@@ -194,11 +194,8 @@ module cqf_rel_chk (
   assert property (bf_tvalid |-> !head_dropped);
   a_valid_with_data :
   assert property (bf_tvalid |-> out_valid);
-  // The two entries are in different lanes, so a lane drops one symbol a cycle.
-  a_one_jump_per_lane :
-  assert property (!(u_dec.drop0 && u_dec.drop1 && (u_dec.ent0_seq[0] == u_dec.ent1_seq[0])));
-  c_jump_both :
-  cover property (lane_jump0 && lane_jump1);
+  a_one_drop :
+  assert property (!(lane_jump0 && lane_jump1));
 
 endmodule
 
@@ -263,7 +260,10 @@ module cqf_rel_lane_chk (
     input logic [159:0] push_data,
     input logic [159:0] head_data,
     input logic         jump,
-    input logic [  5:0] jump_seq
+    input logic [  5:0] jump_seq,
+    input logic         head_masked,
+    input logic         drop_newest,
+    input logic         drop_middle
 );
 
   default clocking @(posedge clk);
@@ -286,12 +286,16 @@ module cqf_rel_lane_chk (
   a_head_data :
   assert property (head_valid |-> head_data == shadow_q[rd_ptr[5:0]]);
 
-  // A symbol dropped at the port is the oldest of its lane.
-  a_jump_oldest :
-  assert property (jump && head_valid |-> head_data[159:154] == jump_seq);
-  // Its beats are all skipped, so the next head is of another symbol.
+  // No beat of a dropped symbol reaches the head, whether the read pointer moved
+  // past it, the write pointer moved back over it, or it waits to be skipped.
+  a_head_kept :
+  assert property (head_valid |-> !head_masked);
   a_jump_clean :
   assert property (jump |=> !head_valid || head_data[159:154] != $past(jump_seq));
+  c_drop_newest :
+  cover property (drop_newest);
+  c_drop_middle :
+  cover property (drop_middle);
 
 endmodule
 
@@ -306,8 +310,11 @@ bind cqf_rel_unpack cqf_rel_lane_chk u_rel_lane_chk (
     .wr_ptr    (wr_ptr_q),
     .push_data (out_in),
     .head_data (head_beat),
-    .jump      (jump),
-    .jump_seq  (lane_jump_seq)
+    .jump       (lane_jump),
+    .jump_seq   (lane_jump_seq),
+    .head_masked(drop_mask_q[head_seq]),
+    .drop_newest(drop_newest),
+    .drop_middle(drop_middle)
 );
 
 // A leap of the restart seek only moves a stream forward.

@@ -43,8 +43,9 @@ module cqf_rel_dec (
   /* verilator lint_on UNUSEDPARAM */
 
   // LANES
-  // Consecutive symbols are in different lanes, so a symbol dropped at the port is
-  // always the oldest of its own lane.
+  // Consecutive symbols are in different lanes. A symbol dropped at the port has
+  // beats in its lane, so its lane removes them. One dropped before its first beat
+  // has none.
   wire [REL_LANES-1:0] lane_head_valid;
   wire [REL_BEAT_W-1:0] lane_head[0:REL_LANES-1];
   wire [REL_LANES-1:0] lane_pop;
@@ -78,8 +79,8 @@ module cqf_rel_dec (
   generate
     for (g = 0; g < REL_LANES; g = g + 1) begin : g_lane
       assign lane_pop[g] = out_pop && (ent0_seq[0] == g);
-      assign lane_jump[g] = (drop0 && (ent0_seq[0] == g)) || (drop1 && (ent1_seq[0] == g));
-      assign lane_jump_seq[g] = (drop0 && (ent0_seq[0] == g)) ? ent0_seq : ent1_seq;
+      assign lane_jump[g] = port_drop && (port_drop_seq[0] == g);
+      assign lane_jump_seq[g] = port_drop_seq;
 
       cqf_rel_unpack u_unpack (
           .clk           (clk),

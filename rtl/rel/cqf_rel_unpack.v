@@ -292,9 +292,12 @@ module cqf_rel_unpack (
   wire [REL_BEAT_W-1:0] out_in = {s2_seq_q, s2_last_q, s2_first_q, s2_beam_q, s2_prb_q, beat_data};
 
   // OUTPUT QUEUE
-  // The oldest symbol of the lane is the only one ever dropped, so a drop moves
-  // the read pointer past its beats: to the write place while it is the newest
-  // symbol, otherwise to its end place.
+  // A symbol is dropped at the port only as the oldest symbol of the lane or as
+  // the one right behind the oldest, counting dropped ones as gone.
+  // - The oldest moves the read pointer past its beats.
+  // - A newest one moves the write pointer back to its first place.
+  // - Any other is skipped when the oldest leaves. The symbols skipped that way
+  //   are consecutive, so one place to skip to is enough.
   localparam integer PTR_W = REL_OUT_ADDR_W + 1;
   localparam integer END_N = REL_NUM_SEQ / REL_LANES;
 
@@ -306,34 +309,60 @@ module cqf_rel_unpack (
   reg [PTR_W-1:0] end_pend_ptr_q;
   reg [REL_NUM_SEQ-1:0] has_beats_q;  // by walk tag
   reg [REL_SEQ_W-1:0] tail_seq_q;  // tag of the newest beat
+  reg [PTR_W-1:0] tail_start_q;  // first place of the newest symbol
+  reg skip_valid_q;  // dropped symbols wait behind the oldest
+  reg [PTR_W-1:0] skip_to_q;
   reg [PTR_W-1:0] rd_next;
 
   wire [PTR_W-1:0] wr_step = wr_ptr_q + 1'b1;
   wire [PTR_W-1:0] rd_step = rd_ptr_q + 1'b1;
-  wire push_jumped = out_push && (s2_seq_q == lane_jump_seq);
-  wire tail_jumped = has_beats_q[lane_jump_seq] && (tail_seq_q == lane_jump_seq);
-  wire jump = lane_jump && (push_jumped || has_beats_q[lane_jump_seq]);
-  wire [PTR_W-1:0] jump_end = sym_end_q[lane_jump_seq[REL_SEQ_W-1:1]];
+  wire [REL_SEQ_W-1:0] head_seq = head_beat[REL_BEAT_SEQ_LO+:REL_SEQ_W];
+  wire head_last = head_beat[REL_BEAT_LAST];
+  wire push_dropped = out_push && (s2_seq_q == lane_jump_seq);
+  wire push_other = out_push && (s2_seq_q != lane_jump_seq);
+  wire tail_dropped = has_beats_q[lane_jump_seq] && (tail_seq_q == lane_jump_seq);
+  wire head_dropped = head_valid && (head_seq == lane_jump_seq);
+  wire [PTR_W-1:0] dropped_end = sym_end_q[lane_jump_seq[REL_SEQ_W-1:1]];
+
+  // the end of the dropped symbol when beats of a later one are in place or arriving
+  wire [PTR_W-1:0] later_end = tail_dropped ? wr_ptr_q : dropped_end;
+  wire drop_oldest = lane_jump && head_dropped;
+  wire drop_newest = lane_jump && !head_dropped && (push_dropped || (tail_dropped && !push_other));
+  wire drop_middle = lane_jump && !head_dropped && !push_dropped && has_beats_q[lane_jump_seq]
+                   && !(tail_dropped && !push_other);
+  wire skip_now = skip_valid_q || drop_middle;
+  wire [PTR_W-1:0] skip_to = drop_middle ? later_end : skip_to_q;
+  wire oldest_leaves = (lane_pop && head_last) || drop_oldest;
+  wire [PTR_W-1:0] oldest_end = push_dropped ? wr_step : later_end;
+  wire [PTR_W-1:0] wr_next = !drop_newest ? (out_push ? wr_step : wr_ptr_q)
+                           : tail_dropped ? tail_start_q : wr_ptr_q;
 
   assign out_count  = wr_ptr_q - rd_ptr_q;
   assign head_valid = (wr_ptr_q != rd_ptr_q);
 
   always @(*) begin
     rd_next = lane_pop ? rd_step : rd_ptr_q;
-    if (jump) begin
-      rd_next = push_jumped ? wr_step : tail_jumped ? wr_ptr_q : jump_end;
+    if (drop_oldest) begin
+      rd_next = oldest_end;
+    end
+    if (oldest_leaves && skip_now) begin
+      rd_next = skip_to;
     end
   end
 
   // The RAM is read every cycle at the next head place, so its output register
   // holds the head beat. A beat written to that place in the same cycle is read
-  // back old, and is taken from the write instead. A jump lands on the write
-  // place only when the dropped symbol was the newest before this cycle.
+  // back old, and is taken from the write instead. The write place is compared
+  // with every choice of the next read place before the late selects pick one.
+  wire skip_to_hit = drop_middle ? (tail_dropped || (wr_ptr_q == dropped_end))
+                                             : (wr_ptr_q == skip_to_q);
+  wire oldest_end_hit = !push_dropped && (tail_dropped || (wr_ptr_q == dropped_end));
+  wire same_place = (oldest_leaves && skip_now) ? skip_to_hit
+                  : drop_oldest ? oldest_end_hit
+                  : lane_pop ? (wr_ptr_q == rd_step) : (wr_ptr_q == rd_ptr_q);
   wire [REL_BEAT_W-1:0] ram_head;
   reg head_from_write_q;
   reg [REL_BEAT_W-1:0] head_write_q;
-  wire same_place = jump ? (!push_jumped && tail_jumped)
-                  : lane_pop ? (wr_ptr_q == rd_step) : (wr_ptr_q == rd_ptr_q);
 
   cqf_ram_1r1w #(
       .DEPTH (REL_OUT_DEPTH),
@@ -367,6 +396,9 @@ module cqf_rel_unpack (
       rd_ptr_q          <= {PTR_W{1'b0}};
       has_beats_q       <= {REL_NUM_SEQ{1'b0}};
       tail_seq_q        <= {REL_SEQ_W{1'b0}};
+      tail_start_q      <= {PTR_W{1'b0}};
+      skip_valid_q      <= 1'b0;
+      skip_to_q         <= {PTR_W{1'b0}};
       end_pend_q        <= 1'b0;
       end_pend_seq_q    <= {(REL_SEQ_W - 1) {1'b0}};
       end_pend_ptr_q    <= {PTR_W{1'b0}};
@@ -375,17 +407,26 @@ module cqf_rel_unpack (
         sym_end_q[t] <= {PTR_W{1'b0}};
       end
     end else begin
-      wr_ptr_q          <= out_push ? wr_step : wr_ptr_q;
+      wr_ptr_q          <= wr_next;
       rd_ptr_q          <= rd_next;
-      head_from_write_q <= out_push && same_place;
+      head_from_write_q <= out_push && same_place && !drop_newest;
+      if (oldest_leaves) begin
+        skip_valid_q <= 1'b0;
+      end else if (drop_middle) begin
+        skip_valid_q <= 1'b1;
+        skip_to_q    <= later_end;
+      end
       if (walk_tag_valid) begin
         has_beats_q[walk_tag] <= 1'b0;
       end
-      if (out_push) begin
+      if (out_push && !drop_newest) begin
         has_beats_q[s2_seq_q] <= 1'b1;
         tail_seq_q            <= s2_seq_q;
+        if (!has_beats_q[s2_seq_q]) begin
+          tail_start_q <= wr_ptr_q;
+        end
       end
-      end_pend_q     <= out_push && s2_last_q;
+      end_pend_q     <= out_push && s2_last_q && !drop_newest;
       end_pend_seq_q <= s2_seq_q[REL_SEQ_W-1:1];
       end_pend_ptr_q <= wr_step;
       if (end_pend_q) begin
