@@ -796,16 +796,25 @@ a copy of the write. ``bf_tdata`` and the beat sideband come from the head
 of the lane named by the head record, a two-way select on a registered
 lane bit.
 
-A symbol is dropped at the port only while it is the oldest symbol of its
-lane, because the symbol ahead of it in release order is in the other lane
-and every earlier one has gone. The lane therefore drops it by moving its
-read pointer: to the symbol's end place if its last beat has been written,
-otherwise to the write place of that cycle. The decoder writes no beat of
-the symbol from the next cycle on, skips its segments and drops its block
-words, and the block chain stops reading it. The end place is written to a
-table a cycle after the last beat so that the write pointer does not drive
-the table's entries, and a read of the table takes the pending end
-meanwhile.
+A symbol dropped at the port has its beats removed from its lane at once.
+The symbol ahead of it in release order is in the other lane, unless that
+one was dropped too, so in its own lane it is either the oldest symbol or
+it follows the oldest with only dropped symbols between them. The lane
+removes it in one of three ways:
+
+- The oldest moves the read pointer past its beats, to its end place if a
+  later symbol has beats, otherwise to the write place of that cycle.
+- A newest symbol behind the oldest moves the write pointer back to its
+  first place, and the next symbol is decoded over it.
+- Any other is skipped when the oldest leaves. The symbols skipped so are
+  consecutive, so the lane keeps one place to skip to.
+
+The decoder writes no beat of a dropped symbol from the next cycle on, skips
+its segments and drops its block words, and the block chain stops reading
+it. The end place of a symbol is written to a table a cycle after its last
+beat so that the write pointer does not drive the table's entries. A drop
+reads the table only once a later symbol has a beat in place, by when the
+end has been written.
 
 An entry whose drop is decided leaves the decoder's entries in that cycle.
 If the head symbol sends its last beat in the same cycle as the entry behind

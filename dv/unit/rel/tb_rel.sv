@@ -22,6 +22,8 @@ module tb_rel;
   int              sweep_mu;  // stall_sweep numerology, carrier and beats left at the stall's end
   int              sweep_nprb;
   int              sweep_left;
+  int              sweep_span;  // symbols from the held one to the one whose release the stall ends at
+  int              sweep_arg[4];  // the four above as given on the command line
   longint unsigned epoch;
   longint unsigned start_time;
 
@@ -530,11 +532,11 @@ module tb_rel;
             fail("seal earlier than release - LEAD");
           // The seal is presented LEAD cycles ahead unless a stall has put the unit behind.
           // In short_run the late symbols wait for a match bank, so their seals lag too,
-          // as do those behind the stalls of stall_sweep.
+          // as do those behind the stalls of stall_sweep and stall_span.
           if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
           if (stall_len == 0 && test_name != "short_run" && test_name.substr(0, 10) != "short_limit"
-              && test_name != "step_queued" && test_name != "stall_sweep"
+              && test_name != "step_queued" && test_name.substr(0, 4) != "stall"
               && !syms[si].passed
               && time_now - seal_wait != syms[si].rel_cycle - LEAD)
             fail($sformatf(
@@ -641,8 +643,8 @@ module tb_rel;
   bit                      miss_reported = 0;
   localparam int MISS_SLACK = 8;  // cycles through the unit's event queue
 
-  // stall_sweep drives bf_tready from a script: low from a symbol's first beat, high
-  // until a set number of its beats is left, then low until the stall ends.
+  // stall_sweep and stall_span drive bf_tready from a script: low from a symbol's first
+  // beat, high until a set number of its beats is left, then low until the stall ends.
   localparam int SCRIPT_OFF = 0;
   localparam int SCRIPT_HOLD = 1;
   localparam int SCRIPT_DRAIN = 2;
@@ -821,7 +823,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[17] = '{
+  localparam string TESTS[18] = '{
       "single",
       "mixed",
       "b2b",
@@ -838,7 +840,8 @@ module tb_rel;
       "step_sizes",
       "step_queued",
       "step_sealed",
-      "stall_sweep"
+      "stall_sweep",
+      "stall_span"
   };
 
   task automatic setup_test();
@@ -905,9 +908,15 @@ module tb_rel;
         stall_len   = 20000;
         run_cycles  = 300000;
       end
-      "stall_sweep": begin
-        // 33 variants of three symbols each
-        run_cycles = 64'd33 * 64'd3 * 64'((SYM_MU0 >> sweep_mu) + LONG_CP) + 64'd40000;
+      "stall_sweep", "stall_span": begin
+        // 33 variants of sweep_span + 1 symbols each. stall_span holds a 3-PRB symbol
+        // past the windows of the next three, so dropped symbols sit behind the held
+        // one in its own lane.
+        sweep_mu   = sweep_arg[0];
+        sweep_nprb = (test_name == "stall_span") ? 3 : sweep_arg[1];
+        sweep_left = sweep_arg[2];
+        sweep_span = (test_name == "stall_span") ? 4 : sweep_arg[3];
+        run_cycles = 64'd33 * 64'(sweep_span + 1) * 64'((SYM_MU0 >> sweep_mu) + LONG_CP) + 64'd40000;
       end
       "late_edge": begin
         // stalls that end near the window end of a symbol already queued behind
@@ -1018,13 +1027,15 @@ module tb_rel;
     end
     script = SCRIPT_HOLD;
     n = syms[held].n;
-    next_release = syms[held].rel_cycle + 64'(sym_len(mu, n))
-                 + 64'(sym_len(mu, (n + 1) % (14 << mu)));
+    next_release = syms[held].rel_cycle;
+    for (int k = 0; k < sweep_span; k++) next_release += 64'(sym_len(mu, (n + k) % (14 << mu)));
     script_end_at = next_release + 64'(offset);
     script_left = sweep_left;
     script_drain_at = script_end_at - 64'd16 - 64'(3 * sweep_nprb - sweep_left);
-    // The symbol between them can start at held's end plus one, which must come
-    // before its release plus its length, and that sum is the next release.
+    // The last symbol between them can start at held's end plus one, which must come
+    // before its release plus its length, and that sum is the next release. Those
+    // before it are missed.
+    sweep_missed += sweep_span - 2;
     if (sweep_left + offset >= 0) sweep_missed++;
     while (time_now < next_release + 64'd3000) @(posedge clk);
     if (script != SCRIPT_OFF) fail("test setup: the sweep stall did not run");
@@ -1129,7 +1140,7 @@ module tb_rel;
           end
         end
       end
-      "stall_sweep": begin
+      "stall_sweep", "stall_span": begin
         enable_stream(sweep_mu, 2000, sweep_nprb);
         for (int e = -16; e <= 16; e++) sweep_variant(sweep_mu, e);
       end
@@ -1293,9 +1304,9 @@ module tb_rel;
     if (pass_hi == 0 ? irq_missed != exp_missed
                      : (irq_missed > exp_missed || (exp_missed != 0 && irq_missed == 0)))
       fail($sformatf("rel_irq_missed pulsed %0d times, expected %0d", irq_missed, exp_missed));
-    if (test_name == "stall_sweep" && exp_missed != sweep_missed)
+    if (test_name.substr(0, 4) == "stall" && exp_missed != sweep_missed)
       fail($sformatf("%0d symbols missed, the sweep's stalls allow %0d", exp_missed, sweep_missed));
-    if (stall_len == 0 && test_name != "stall_sweep" && exp_missed != exp_passed)
+    if (stall_len == 0 && test_name.substr(0, 4) != "stall" && exp_missed != exp_passed)
       fail("symbols missed without backpressure stalls");
     if (test_name == "step_far" && exp_passed == 0) fail("no symbol passed over");
     if (test_name == "step_sealed" && exp_passed == 0) fail("no symbol passed over");
@@ -1323,9 +1334,10 @@ module tb_rel;
     string only;
     // the simulator seed picks the bench seed unless +seed= gives it
     if (!$value$plusargs("short_nprb=%d", short_nprb)) short_nprb = 3;
-    if (!$value$plusargs("sweep_mu=%d", sweep_mu)) sweep_mu = 2;
-    if (!$value$plusargs("sweep_nprb=%d", sweep_nprb)) sweep_nprb = 273;
-    if (!$value$plusargs("sweep_left=%d", sweep_left)) sweep_left = 2;
+    if (!$value$plusargs("sweep_mu=%d", sweep_arg[0])) sweep_arg[0] = 2;
+    if (!$value$plusargs("sweep_nprb=%d", sweep_arg[1])) sweep_arg[1] = 273;
+    if (!$value$plusargs("sweep_left=%d", sweep_arg[2])) sweep_arg[2] = 2;
+    if (!$value$plusargs("sweep_span=%d", sweep_arg[3])) sweep_arg[3] = 2;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom % 100000) + 1;
     rng_buf = 32'h9E37_79B9 ^ seed;
     rng_bf  = 32'h7F4A_7C15 ^ (seed * 3);
