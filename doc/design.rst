@@ -796,11 +796,10 @@ a copy of the write. ``bf_tdata`` and the beat sideband come from the head
 of the lane named by the head record, a two-way select on a registered
 lane bit.
 
-A symbol dropped at the port has its beats removed from its lane at once.
-The symbol ahead of it in release order is in the other lane, unless that
-one was dropped too, so in its own lane it is either the oldest symbol or
-it follows the oldest with only dropped symbols between them. The lane
-removes it in one of three ways:
+The symbol ahead of a symbol in release order is in the other lane, unless
+that one was dropped too. A symbol dropped at the port is therefore either
+the oldest symbol of its lane or follows the oldest with only dropped
+symbols between them, and the lane removes its beats in one of three ways:
 
 - The oldest moves the read pointer past its beats, to its end place if a
   later symbol has beats, otherwise to the write place of that cycle.
