@@ -100,6 +100,7 @@ module cqf_rel_fetch (
   reg [31:0] seal_last_q;  // release of the last seal taken
   reg seal_seen_q;
   reg [31:0] ld_seal_release_q;
+  reg ld_behind_q;  // the seal carries the release of the seal before it
   wire job_behind = seal_seen_q && rel_diff_neg(job_release, seal_last_q);
 
   always @(posedge clk or negedge rst_n) begin
@@ -108,13 +109,16 @@ module cqf_rel_fetch (
       seal_last_q <= 32'd0;
     end else if (rd_seal_valid && rd_seal_ready) begin
       seal_seen_q <= 1'b1;
-      seal_last_q <= ld_seal_release_q;
+      seal_last_q <= rd_seal_release;
     end
   end
 
+  // The job registers load in every idle cycle, so their enables wait for no
+  // compare. The last seal cannot change before this job's own seal is taken.
   always @(posedge clk) begin
-    if (job_valid && job_ready) begin
-      ld_seal_release_q <= (job_hopeless && job_behind) ? seal_last_q : job_release;
+    if (ld_state_q == LD_IDLE) begin
+      ld_seal_release_q <= job_release;
+      ld_behind_q       <= job_hopeless && job_behind;
     end
   end
 
@@ -122,7 +126,7 @@ module cqf_rel_fetch (
   assign rd_seal_valid   = (ld_state_q == LD_SEAL);
   assign rd_seal_ctx     = {ld_stream, ld_abs[3:0]};
   assign rd_seal_tag     = ld_abs;
-  assign rd_seal_release = ld_seal_release_q;
+  assign rd_seal_release = ld_behind_q ? seal_last_q : ld_seal_release_q;
   assign rd_desc_ready   = (ld_state_q == LD_DESC);
 
   wire desc_take = rd_desc_valid && rd_desc_ready;
@@ -158,13 +162,13 @@ module cqf_rel_fetch (
       end
       case (ld_state_q)
         LD_IDLE: begin
+          ld_count_q <= {(REL_MATCH_IDX_W + 1) {1'b0}};
           if (job_valid && job_ready) begin
             if (!job_hopeless) begin
               bank_busy_q[ld_bank_q] <= 1'b1;
             end
             ld_banked_q <= !job_hopeless;
             ld_skip_q   <= job_hopeless;
-            ld_count_q  <= {(REL_MATCH_IDX_W + 1) {1'b0}};
             ld_state_q  <= LD_SEAL;
           end
         end
@@ -206,7 +210,7 @@ module cqf_rel_fetch (
   end
 
   always @(posedge clk) begin
-    if (job_valid && job_ready) begin
+    if (ld_state_q == LD_IDLE) begin
       ld_job_q <= job_data;
     end
   end
@@ -272,28 +276,50 @@ module cqf_rel_fetch (
   );
 
   // SYMBOL RECORDS, loader to walker
-  wire             rec_valid;
-  wire             rec_pop;
-  wire [REC_W-1:0] rec_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      1:0] rec_count;  // two banks bound the records in flight
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Two records, one per bank, stay where they are written. Each has its own late
+  // compare, so no read multiplexer sits ahead of the compare.
+  reg  [    REC_W-1:0] rec_mem_q                              [0:REL_BANKS-1];
+  reg  [REL_BANKS-1:0] rec_late_each_q;
+  reg                  rec_wr_q;
+  reg                  rec_rd_q;
+  reg  [          1:0] rec_count_q;
+  wire                 rec_pop;
+  wire                 rec_valid = (rec_count_q != 2'd0);
+  wire [    REC_W-1:0] rec_data = rec_mem_q[rec_rd_q];
+  wire                 rec_late_q = rec_late_each_q[rec_rd_q];
+  wire                 rec_take = rec_push && rec_ready;
+  assign rec_ready = (rec_count_q != 2'd2);
+  integer r;
 
-  cqf_fifo #(
-      .WIDTH (REC_W),
-      .DEPTH (REL_BANKS),
-      .ADDR_W(1)
-  ) u_records (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (rec_push),
-      .fifo_in_ready (rec_ready),
-      .fifo_in_data  ({ld_late_at, ld_bank_q, ld_job_q}),
-      .fifo_out_valid(rec_valid),
-      .fifo_out_ready(rec_pop),
-      .fifo_out_data (rec_data),
-      .fifo_count    (rec_count)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_wr_q        <= 1'b0;
+      rec_rd_q        <= 1'b0;
+      rec_count_q     <= 2'd0;
+      rec_late_each_q <= {REL_BANKS{1'b0}};
+    end else begin
+      rec_wr_q    <= rec_wr_q ^ rec_take;
+      rec_rd_q    <= rec_rd_q ^ rec_pop;
+      rec_count_q <= rec_count_q + {1'b0, rec_take} - {1'b0, rec_pop};
+      for (r = 0; r < REL_BANKS; r = r + 1) begin
+        rec_late_each_q[r] <= !rel_sum3_neg(
+            fetch_now,
+            ~rec_mem_q[r][REL_JOB_REL_LO+:32],
+            ~(rel_sym_len(
+                rec_mem_q[r][REL_JOB_STREAM_LO+:2], rec_mem_q[r][REL_JOB_LONG]
+            ) - 32'd1),
+            1'b1,
+            1'b1
+        );
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_take) begin
+      rec_mem_q[rec_wr_q] <= {ld_late_at, ld_bank_q, ld_job_q};
+    end
+  end
 
   // WALKER
   // Each lane keeps its own walk, and the lanes take turns at the one walk stage.
@@ -340,9 +366,6 @@ module cqf_rel_fetch (
   // before any of its beats can hold up the port. It takes no lane, and its free
   // goes behind the reads of the lane the next walk takes.
   reg rec_seen_q;
-  reg rec_late_q;
-  wire [31:0] rec_release = rec_data[REL_JOB_REL_LO+:32];
-  wire [31:0] rec_len_less = rel_sym_len(rec_stream[1:0], rec_data[REL_JOB_LONG]) - 32'd1;
   wire skip_pending = rec_valid && rec_seen_q && rec_late_q;
   wire skip_start = skip_pending && !w1_valid_q && room[start_lane_q];
   wire walk_start = !walking_q[start_lane_q] && rec_valid && rec_seen_q && !rec_late_q
@@ -407,7 +430,6 @@ module cqf_rel_fetch (
       start_lane_q <= 1'b0;
       fire_turn_q  <= 1'b0;
       rec_seen_q   <= 1'b0;
-      rec_late_q   <= 1'b0;
       for (n = 0; n < REL_LANES; n = n + 1) begin
         walk_count_q[n] <= {COUNT_W{1'b0}};
       end
@@ -433,7 +455,6 @@ module cqf_rel_fetch (
         fire_turn_q <= !fire_lane;
       end
       rec_seen_q <= rec_valid && !rec_pop;
-      rec_late_q <= !rel_sum3_neg(fetch_now, ~rec_release, ~rec_len_less, 1'b1, 1'b1);
       w1_valid_q <= walk_fire;
     end
   end

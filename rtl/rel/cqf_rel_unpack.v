@@ -388,7 +388,9 @@ module cqf_rel_unpack (
 
   // An end is written to the table a cycle after its beat, to keep the write
   // pointer off the table's fan-out. A drop reads the table only once a later
-  // symbol has a beat, by when the end is in place.
+  // symbol has a beat, by when the end is in place. A beat that a rewind throws
+  // away still marks its symbol, which is never dropped again, so only the write
+  // pointer waits for the drop.
   integer t;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,7 +411,7 @@ module cqf_rel_unpack (
     end else begin
       wr_ptr_q          <= wr_next;
       rd_ptr_q          <= rd_next;
-      head_from_write_q <= out_push && same_place && !drop_newest;
+      head_from_write_q <= out_push && same_place;
       if (oldest_leaves) begin
         skip_valid_q <= 1'b0;
       end else if (drop_middle) begin
@@ -419,14 +421,14 @@ module cqf_rel_unpack (
       if (walk_tag_valid) begin
         has_beats_q[walk_tag] <= 1'b0;
       end
-      if (out_push && !drop_newest) begin
+      if (out_push) begin
         has_beats_q[s2_seq_q] <= 1'b1;
         tail_seq_q            <= s2_seq_q;
         if (!has_beats_q[s2_seq_q]) begin
           tail_start_q <= wr_ptr_q;
         end
       end
-      end_pend_q     <= out_push && s2_last_q && !drop_newest;
+      end_pend_q     <= out_push && s2_last_q;
       end_pend_seq_q <= s2_seq_q[REL_SEQ_W-1:1];
       end_pend_ptr_q <= wr_step;
       if (end_pend_q) begin
