@@ -165,8 +165,9 @@ module cqf_cpl_table (
 
   // ITEM REGISTER
   // Every item is registered ahead of the table, and a section then takes a
-  // compare cycle and a reduce cycle. The next item waits for the reduce, so
-  // that its compare sees the row with the previous section in it.
+  // compare cycle and a reduce cycle. The compare of the next section runs
+  // beside the reduce and takes the reduced section from a bypass, because
+  // the working row only holds it from the following cycle.
   reg item1_valid_q;
   reg item1_start_q;
   reg item1_sec_q;
@@ -188,7 +189,7 @@ module cqf_cpl_table (
 
   reg ins2_valid_q;
 
-  wire item1_run = item1_valid_q && (state_q == CPL_TS_RUN) && !ins2_valid_q;
+  wire item1_run = item1_valid_q && (state_q == CPL_TS_RUN);
   wire sec_move = item1_run && item1_sec_q;
   wire item1_pop = item1_valid_q && ((state_q == CPL_TS_IDLE)
       || (item1_run && !(item1_sec_q && item1_end_q)));
@@ -218,8 +219,8 @@ module cqf_cpl_table (
       end else if (item1_pop) begin
         item1_valid_q <= 1'b0;
       end else if (sec_move) begin
-        // The end of a message that closes with a section stays for the
-        // cycle after the section's reduce.
+        // The end of a message that closes with a section pops with the
+        // section's reduce.
         item1_sec_q <= 1'b0;
       end
     end
@@ -261,10 +262,26 @@ module cqf_cpl_table (
   end
 
   reg [N-1:0] ins2_clash_q;
+  reg ins2_prev_clash_q;
   reg [N-1:0] ins2_free_q;
   reg [EW-1:0] ins2_entry_q;
   reg [CQF_PRB_W-1:0] ins2_prb_last_q;
   reg [CQF_SYM_W-1:0] ins2_sym_last_q;
+
+  // REDUCE BYPASS
+  // The section in the reduce lands in the working row at the end of this
+  // cycle. The compare takes its clash and its slot from the reduce instead.
+  wire sec_store;
+  wire [N-1:0] free_onehot;
+  wire [CQF_SECTION_ID_W-1:0] prev_id = ins2_entry_q[CQF_EN_SECID_LO+:CQF_SECTION_ID_W];
+  wire [CQF_PRB_W-1:0] prev_start = ins2_entry_q[CQF_EN_START_LO+:CQF_PRB_W];
+  wire [CQF_SYM_W-1:0] prev_ssym = ins2_entry_q[CQF_EN_SSYM_LO+:CQF_SYM_W];
+  wire prev_clash = sec_store
+      && (prev_ssym <= item1_sym_last_q)
+      && (new_ssym <= ins2_sym_last_q)
+      && ((prev_id == new_id)
+          || ((prev_start <= item1_prb_last_q) && (new_start <= ins2_prb_last_q)));
+  wire [N-1:0] free_after = ~work_valid & ~({N{sec_store}} & free_onehot);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,16 +293,17 @@ module cqf_cpl_table (
 
   always @(posedge clk) begin
     if (sec_move) begin
-      ins2_clash_q    <= clash;
-      ins2_free_q     <= ~work_valid;
-      ins2_entry_q    <= item1_entry_q;
-      ins2_prb_last_q <= item1_prb_last_q;
-      ins2_sym_last_q <= item1_sym_last_q;
+      ins2_clash_q      <= clash;
+      ins2_prev_clash_q <= prev_clash;
+      ins2_free_q       <= free_after;
+      ins2_entry_q      <= item1_entry_q;
+      ins2_prb_last_q   <= item1_prb_last_q;
+      ins2_sym_last_q   <= item1_sym_last_q;
     end
   end
 
   // INSERT REDUCE
-  wire [N-1:0] free_onehot = ins2_free_q & (~ins2_free_q + {{(N - 1) {1'b0}}, 1'b1});
+  assign free_onehot = ins2_free_q & (~ins2_free_q + {{(N - 1) {1'b0}}, 1'b1});
   wire row_full = ~|ins2_free_q;
 
   reg [1:0] row_check;
@@ -294,7 +312,7 @@ module cqf_cpl_table (
       row_check = CPL_RC_STALE;
     end else if (row_full) begin
       row_check = CPL_RC_FULL;
-    end else if (|ins2_clash_q) begin
+    end else if ((|ins2_clash_q) || ins2_prev_clash_q) begin
       row_check = CPL_RC_OVERLAP;
     end else begin
       row_check = CPL_RC_STORE;
@@ -304,7 +322,7 @@ module cqf_cpl_table (
   // CONTROL
   wire pop_start = item1_pop && (state_q == CPL_TS_IDLE) && item1_start_q;
   wire pop_run = item1_pop && (state_q == CPL_TS_RUN);
-  wire sec_store = ins2_valid_q && (row_check == CPL_RC_STORE);
+  assign sec_store = ins2_valid_q && (row_check == CPL_RC_STORE);
   wire bypass = held_valid_q && (held_row_q == start_row);
   // A disabled stream's rows are flushed, so a pending insert to one is dropped as for a seal.
   wire retire_hit = (rel_retire_valid && (state_q != CPL_TS_IDLE)
@@ -403,7 +421,7 @@ module cqf_cpl_table (
             msg_kind_q   <= item1_kind_q;
             msg_ext_q    <= item1_ext_q;
             msg_ul_sec_q <= item1_ul_sec_q;
-            if (item1_commit_q && msg_stored_q) begin
+            if (item1_commit_q && (msg_stored_q || sec_store)) begin
               state_q <= CPL_TS_WRITE;
             end else begin
               state_q <= CPL_TS_FIN;
