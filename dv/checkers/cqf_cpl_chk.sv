@@ -1,39 +1,50 @@
 module cqf_cpl_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        win_cp_valid,
-    input logic        win_cp_ready,
-    input logic [63:0] win_cp_data,
-    input logic [ 7:0] win_cp_keep,
-    input logic        win_cp_first,
-    input logic        win_cp_last,
-    input logic        win_cp_ok,
-    input logic        upl_lk_valid,
-    input logic        upl_lk_ready,
-    input logic [ 5:0] upl_lk_stream,
-    input logic [15:0] upl_lk_slot,
-    input logic [11:0] upl_lk_section_id,
-    input logic [ 3:0] upl_lk_symbol,
-    input logic        cpl_lk_rsp_valid,
-    input logic        cpl_lk_rsp_hit,
-    input logic [89:0] cpl_lk_rsp_entry,
-    input logic [15:0] cpl_resolved_ticket,
-    input logic [15:0] upl_looked_up,
-    input logic [15:0] msg_uticket,
-    input logic        cpl_ev_valid,
-    input logic        cpl_ev_ready,
-    input logic [10:0] cpl_ev_id,
-    input logic [ 7:0] cpl_ev_inc,
-    input logic [ 2:0] table_state,
-    input logic        ram_en,
-    input logic        ram_we,
-    input logic        item_valid,
-    input logic        item_ready,
-    input logic        item_start,
-    input logic        item_end,
-    input logic        held_valid,
-    input logic [ 7:0] held_row,
-    input logic [ 7:0] msg_row
+    input logic          clk,
+    input logic          rst_n,
+    input logic          win_cp_valid,
+    input logic          win_cp_ready,
+    input logic [  63:0] win_cp_data,
+    input logic [   7:0] win_cp_keep,
+    input logic          win_cp_first,
+    input logic          win_cp_last,
+    input logic          win_cp_ok,
+    input logic          upl_lk_valid,
+    input logic          upl_lk_ready,
+    input logic [   5:0] upl_lk_stream,
+    input logic [  15:0] upl_lk_slot,
+    input logic [  11:0] upl_lk_section_id,
+    input logic [   3:0] upl_lk_symbol,
+    input logic          cpl_lk_rsp_valid,
+    input logic          cpl_lk_rsp_hit,
+    input logic [  89:0] cpl_lk_rsp_entry,
+    input logic [  15:0] cpl_resolved_ticket,
+    input logic [  15:0] upl_looked_up,
+    input logic [  15:0] msg_uticket,
+    input logic          cpl_ev_valid,
+    input logic          cpl_ev_ready,
+    input logic [  10:0] cpl_ev_id,
+    input logic [   7:0] cpl_ev_inc,
+    input logic [   2:0] table_state,
+    input logic          ram_en,
+    input logic          ram_we,
+    input logic          item_valid,
+    input logic          item_ready,
+    input logic          item_start,
+    input logic          item_end,
+    input logic          held_valid,
+    input logic [   7:0] held_row,
+    input logic [   7:0] msg_row,
+    input logic          sec_move,
+    input logic          ins2_valid,
+    input logic          ins2_prev_clash,
+    input logic [   1:0] row_check,
+    input logic          msg_stale,
+    input logic [  89:0] ins2_entry,
+    input logic [   8:0] ins2_prb_last,
+    input logic [   3:0] ins2_sym_last,
+    input logic [  31:0] ins2_free,
+    input logic [  31:0] free_onehot,
+    input logic [2879:0] work_row
 );
 
   `include "cqf_defs.vh"
@@ -141,6 +152,63 @@ module cqf_cpl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     table_state == CPL_TS_WRITE && !ram_we |-> !held_valid || held_row != msg_row);
 
+  // REDUCE BYPASS
+  // The reduce of a section must decide as if its compare had waited for the
+  // previous reduce. The reference is taken from the working row, which holds
+  // every earlier section of the message by the reduce cycle.
+  localparam int N = CQF_ROW_SECTIONS;
+  localparam int EW = CQF_ENTRY_W;
+  logic [N-1:0] row_valid;
+  logic [N-1:0] row_clash;
+  logic [N-1:0] lowest_free;
+  logic [  1:0] expected_check;
+  always_comb begin
+    logic [EW-1:0] entry;
+    logic [8:0] prb_last;
+    logic [3:0] sym_last;
+    lowest_free = '0;
+    for (int i = 0; i < N; i++) begin
+      entry = work_row[i*EW+:EW];
+      prb_last = entry[CQF_EN_START_LO+:9] + entry[CQF_EN_NUM_LO+:9] - 9'd1;
+      sym_last = entry[CQF_EN_SSYM_LO+:4] + entry[CQF_EN_NSYM_LO+:4] - 4'd1;
+      row_valid[i] = entry[CQF_EN_VALID];
+      row_clash[i] = entry[CQF_EN_VALID]
+          && (entry[CQF_EN_SSYM_LO+:4] <= ins2_sym_last)
+          && (ins2_entry[CQF_EN_SSYM_LO+:4] <= sym_last)
+          && ((entry[CQF_EN_SECID_LO+:12] == ins2_entry[CQF_EN_SECID_LO+:12])
+              || ((entry[CQF_EN_START_LO+:9] <= ins2_prb_last)
+                  && (ins2_entry[CQF_EN_START_LO+:9] <= prb_last)));
+    end
+    for (int i = N - 1; i >= 0; i--) begin
+      if (!row_valid[i]) lowest_free = N'(1) << i;
+    end
+    if (msg_stale) expected_check = CPL_RC_STALE;
+    else if (&row_valid) expected_check = CPL_RC_FULL;
+    else if (|row_clash) expected_check = CPL_RC_OVERLAP;
+    else expected_check = CPL_RC_STORE;
+  end
+
+  a_reduce_as_serial :
+  assert property (@(posedge clk) disable iff (!rst_n) ins2_valid |-> row_check == expected_check);
+  a_reduce_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ins2_valid && row_check == CPL_RC_STORE |-> free_onehot == lowest_free);
+  // The section compared beside a storing reduce never sees that slot free.
+  logic [N-1:0] stored_slot_q;
+  logic stored_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_slot_q <= '0;
+      stored_q <= 1'b0;
+    end else begin
+      stored_q <= ins2_valid && row_check == CPL_RC_STORE;
+      stored_slot_q <= free_onehot;
+    end
+  end
+  a_bypass_slot_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ins2_valid && stored_q |-> (ins2_free & stored_slot_q) == '0);
+
   // RESET
   // Checked from the second edge in reset, because the state is arbitrary until the first edge has applied it
   a_reset_closed :
@@ -157,6 +225,13 @@ module cqf_cpl_chk (
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
     table_state == CPL_TS_IDLE && held_valid ##1 table_state == CPL_TS_RUN);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) sec_move && ins2_valid);
+  c_bypass_clash :
+  cover property (@(posedge clk) disable iff (!rst_n) ins2_valid && ins2_prev_clash);
+  c_bypass_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ins2_valid && stored_q && row_check == CPL_RC_FULL);
   c_end_item :
   cover property (@(posedge clk) disable iff (!rst_n) item_valid && item_ready && item_end);
 
@@ -197,5 +272,16 @@ bind cqf_cpl cqf_cpl_chk u_cpl_chk (
     .item_end           (u_table.item1_end_q),
     .held_valid         (u_table.held_valid_q),
     .held_row           (u_table.held_row_q),
-    .msg_row            (u_table.msg_row)
+    .msg_row            (u_table.msg_row),
+    .sec_move           (u_table.sec_move),
+    .ins2_valid         (u_table.ins2_valid_q),
+    .ins2_prev_clash    (u_table.ins2_prev_clash_q),
+    .row_check          (u_table.row_check),
+    .msg_stale          (u_table.msg_stale_q),
+    .ins2_entry         (u_table.ins2_entry_q),
+    .ins2_prb_last      (u_table.ins2_prb_last_q),
+    .ins2_sym_last      (u_table.ins2_sym_last_q),
+    .ins2_free          (u_table.ins2_free_q),
+    .free_onehot        (u_table.free_onehot),
+    .work_row           (u_table.ram_wdata)
 );
