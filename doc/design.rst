@@ -368,16 +368,37 @@ Retire port (rel to cpl): ``rel_retire_valid``, ``rel_retire_stream[5:0]``,
 cleared if its tag equals the slot.
 
 The table registers every parser item before it acts on it. A section
-then takes two cycles: a compare cycle builds the clash vector against the
+then passes two stages: a compare cycle builds the clash vector against the
 32 entries of the working row and takes the free vector from their valid
 bits, and a reduce cycle picks the lowest free slot and writes the entry.
-The next item waits for the reduce, so its compare sees the row with the
-previous section in it. A message whose last beat also ends a section
-keeps its end item for the cycle after that section's reduce. The table
-therefore takes at most one section every two cycles, while a type 1
-section of two words can arrive every cycle, so a frame packed with
-minimum sections is slowed to that rate by backpressure into the item
-queue.
+The stages overlap, so the table takes one section per cycle. The section
+in the reduce reaches the working row only at the end of that cycle, so the
+compare beside it takes it from a bypass:
+
+- the reduce's own store decision gates the bypass, so a rejected section
+  has no effect on the next one;
+- a compare of the new section against the stored one (sectionId repeat,
+  or shared PRB and symbol) is registered as one more clash bit;
+- the stored slot is cleared from the free vector, so the next section
+  sees the row one entry fuller, and finds it full after the 32nd entry.
+
+The reduce therefore decides exactly as if each section had waited for the
+one before it. ``a_reduce_as_serial`` in ``cqf_cpl_chk.sv`` recomputes every
+decision and slot from the working row of the reduce cycle. The end item of
+a message pops in the cycle of its last section's reduce, and the write
+decision takes that section's store into account.
+
+A downlink message costs one cycle per section plus six while the RAM port
+is free: the start item, the row read and load, the end item, the write
+and the summary. When the working row already holds the message's row,
+the read and load are skipped, and a write that waits for U-plane lookups
+(below) adds its wait. A message starts only once the previous one has
+finished, its write included, so its first compare finds no reduce in
+flight and its row read never meets a pending write. A type 1 message of ``n`` sections takes at least
+``74 + 8n`` bytes of line time with preamble and gap, which is
+11.6 + 1.26 n cycles at 25 Gb/s, so the table keeps up with the wire for
+every section count. A message of 32 sections takes 38 cycles against
+about 52 on the wire.
 
 ``cpl_resolved_ticket`` is the number of C-plane messages whose fate is
 final: row written, rejected, discarded as early or late, or aborted. A

@@ -293,11 +293,12 @@ the FIFO filling is also counted under ``OVERFLOW`` and raises
 ``IRQ_OVERFLOW``. The ingress FIFO holds 64 beats; the MAC is never
 backpressured in operation, because the core drains it faster than
 25 Gb/s except while a downstream unit stalls or downlink U-plane sections
-are smaller than the rate rule allows (see Downlink U-plane). The ``ABORT`` and
-``OVERFLOW`` events of a frame cut or lost by the FIFO filling are made
-when the MAC side cuts it, and ``IRQ_OVERFLOW`` and ``IRQ_ABORT`` rise
-with them, so the counter read bound below holds for them while the FIFO
-stays full behind a stall.
+are smaller than the rate rule allows (see Downlink U-plane). Downlink
+C-plane messages are taken back to back at 25 Gb/s whatever their number
+of sections. The ``ABORT`` and ``OVERFLOW`` events of a frame cut or lost
+by the FIFO filling are made when the MAC side cuts it, and
+``IRQ_OVERFLOW`` and ``IRQ_ABORT`` rise with them, so the counter read
+bound below holds for them while the FIFO stays full behind a stall.
 
 Every counter event of a frame other than ``ABORT`` and ``OVERFLOW`` is
 made only if the frame ends good.
