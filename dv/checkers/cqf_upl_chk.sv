@@ -36,9 +36,11 @@ module cqf_upl_chk (
     input logic         rsp_in_valid,
     input logic         rsp_in_ready,
     input logic         resolve_ready,
-    input logic         resolve_open,
     input logic [272:0] resolve_taken,
     input logic [272:0] resolve_pending,
+    input logic [272:0] resolve_held,
+    input logic [272:0] resolve_section,
+    input logic         resolve_mask_take,
     // queues inside the unit
     input logic         beat_in_valid,
     input logic         beat_in_ready,
@@ -62,7 +64,9 @@ module cqf_upl_chk (
     input logic         move_load,
     input logic [  3:0] move_flight,
     input logic         move_head_frag,
-    input logic         move_head_answered
+    input logic         move_head_answered,
+    input logic         move_end_op,
+    input logic         move_open_opened
 );
 
   // OUTSTANDING REQUESTS
@@ -171,12 +175,33 @@ module cqf_upl_chk (
   // A PRB IS EITHER STORED OR IN FLIGHT
   a_pending_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n)
-    resolve_open |-> (resolve_taken & resolve_pending) == '0);
+    (resolve_taken & resolve_pending) == '0);
+
+  // MESSAGE BOUNDARIES
+  // An end closes every fragment opened since the end before, so once the open stage has
+  // passed the end op of a message that opened a fragment, no open may go out until that
+  // end has been taken. A section leaves only with none of its PRBs held for the open
+  // message.
+  logic end_owed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) end_owed <= 1'b0;
+    else if (move_end_op && move_open_opened) end_owed <= 1'b1;
+    else if (upl_wr_end_valid && upl_wr_end_ready) end_owed <= 1'b0;
+  end
+  a_open_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) upl_wr_open_valid |-> !end_owed);
+  a_end_owed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_end_op && move_open_opened |-> !end_owed);
+  a_held_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolve_mask_take |-> (resolve_section & resolve_held) == '0);
 
   // WINDOWS AND QUEUES INSIDE THE UNIT
   localparam logic [3:0] ParseTicket = 4'd2;
   localparam logic [2:0] MoveSkip = 3'd1;
   localparam logic [2:0] MoveData = 3'd2;
+  localparam logic [2:0] MoveWait = 3'd3;
 
   a_parse_take :
   assert property (@(posedge clk) disable iff (!rst_n) parse_take <= parse_count);
@@ -205,7 +230,7 @@ module cqf_upl_chk (
   // A lead is skipped only with a fragment's first beat, and then cleared.
   a_lead_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    move_lead != 3'd0 |-> move_state == MoveData);
+    move_lead != 3'd0 |-> move_state == MoveData || move_state == MoveWait);
   a_lead_once :
   assert property (@(posedge clk) disable iff (!rst_n) move_beat && !move_load |=> move_lead == 3'd0);
 
@@ -281,8 +306,12 @@ module cqf_upl_chk (
 endmodule
 
 bind cqf_upl cqf_upl_chk u_upl_chk (
-    .resolve_open      (u_resolve.open_q),
     .resolve_taken     (u_resolve.taken_q),
+    .resolve_held      (u_resolve.held_q),
+    .resolve_section   (u_resolve.sec_mask),
+    .resolve_mask_take (u_resolve.mask_take),
+    .move_end_op       (u_move.op_take && u_move.op_end),
+    .move_open_opened  (u_move.open_opened_q),
     .resolve_pending   (u_resolve.pending_q),
     .parse_state       (u_parse.state_q),
     .parse_take        (u_parse.take),
@@ -296,7 +325,7 @@ bind cqf_upl cqf_upl_chk u_upl_chk (
     .move_beat         (u_move.move_take),
     .move_load         (u_move.load),
     .move_flight       (u_move.flight_q),
-    .move_head_frag    (u_move.queue_out_valid && u_move.next_frag),
-    .move_head_answered(u_move.verdict_out_valid),
+    .move_head_frag    (u_move.state_q == 3'd3),
+    .move_head_answered(u_move.verdict_take),
     .*
 );

@@ -99,6 +99,8 @@ localparam integer UPL_QUEUE_DEPTH = 8;
 localparam integer UPL_QUEUE_ADDR_W = 3;
 localparam integer UPL_FLIGHT_DEPTH = 8;  // fragments opened and not yet moved
 localparam integer UPL_FLIGHT_ADDR_W = 3;
+localparam integer UPL_MSG_DEPTH = 4;  // ended messages, open stage to data stage
+localparam integer UPL_MSG_ADDR_W = 2;
 
 // buffer response codes
 localparam [2:0] UPL_WR_ADMIT = 3'd0;

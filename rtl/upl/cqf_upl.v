@@ -89,6 +89,7 @@ module cqf_upl (
   wire                                frag_admitted;
   wire [                         8:0] frag_start;
   wire [                         8:0] frag_num;
+  wire                                frag_par;
   wire                                msg_done;
   wire                                msg_commit;
 
@@ -226,6 +227,7 @@ module cqf_upl (
       .frag_admitted(frag_admitted),
       .frag_start   (frag_start),
       .frag_num     (frag_num),
+      .frag_par     (frag_par),
       .msg_done     (msg_done),
       .msg_commit   (msg_commit),
       .stream_en    (cfg_stream_dl_en),
@@ -261,6 +263,7 @@ module cqf_upl (
       .frag_admitted    (frag_admitted),
       .frag_start       (frag_start),
       .frag_num         (frag_num),
+      .frag_par         (frag_par),
       .msg_done         (msg_done),
       .msg_commit       (msg_commit),
       .event_valid      (event_valid),

@@ -212,6 +212,15 @@ module cqf_upl_parse (
   wire [ 1:0] answer_mu = issued_mu_all[2*answered_q+:2];
   wire [ 1:0] bound_verdict = verdict_all[2*bound_mu_q+:2];
   wire        ontime = (bound_verdict == CQF_VERDICT_ONTIME);
+
+  // The message is bound in the cycle of its last binding answer.
+  wire        last_answer = rsp_is_binding && (answered_q + 2'd1 == issued_q);
+  wire        collect_done = (!cpl_lk_rsp_valid && (answered_q == issued_q)) || last_answer;
+  wire        found_now = found_q || (rsp_is_binding && cpl_lk_rsp_hit);
+  wire [ 1:0] found_mu_now = found_q ? found_mu_q : answer_mu;
+  wire [ 1:0] bind_mu = found_now ? found_mu_now : def_mu;
+  wire [ 1:0] rec_mu = (state_q == S_COLLECT) ? bind_mu : bound_mu_q;
+  wire [ 1:0] rec_verdict = verdict_all[2*rec_mu+:2];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] ticket_lead = cpl_resolved_ticket - ticket_q;  // only the sign is used
   /* verilator lint_on UNUSEDSIGNAL */
@@ -219,7 +228,7 @@ module cqf_upl_parse (
   reg  [ 2:0] kind;
 
   always @(*) begin
-    case (bound_verdict)
+    case (rec_verdict)
       CQF_VERDICT_ONTIME: kind = CQF_CK_ONTIME;
       CQF_VERDICT_EARLY:  kind = CQF_CK_EARLY;
       CQF_VERDICT_LATE:   kind = CQF_CK_LATE;
@@ -282,6 +291,13 @@ module cqf_upl_parse (
   // ahead of the table's reads.
   wire end_free = rec_free && !sec_pending_q && lk_free;
 
+  // BINDING LOOKUPS
+  // Candidates are looked up one per cycle from the cycle the ticket allows it, and the
+  // state moves on with the last one.
+  wire header_first = (count >= {3'd0, hdr_len});
+  wire cand_last = ((cand_q & (cand_q - 3'd1)) == 3'd0);
+  wire lookups_done = (cand_q == 3'd0) || (lk_load && cand_last);
+
   // LOOKUPS DONE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,17 +325,23 @@ module cqf_upl_parse (
           take = UPL_APP_HDR_BYTES;
         end
       end
+      S_FIRST: begin
+        lk_load = header_first && ticket_ok && lk_free && (cand_q != 3'd0);
+      end
+      S_TICKET: begin
+        lk_load = ticket_ok && lk_free && (cand_q != 3'd0);
+      end
       S_LOOKUP: begin
         lk_load = lk_free && (cand_q != 3'd0);
       end
-      S_MSG: begin
-        rec_push = rec_free;
+      S_COLLECT, S_MSG: begin
+        rec_push = rec_free && ((state_q == S_MSG) || collect_done);
         rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_MSG;
-        rec_next[UPL_RM_CTX_LO+:CQF_CTX_W] = {entry_q, bound_mu_q, abs_sym_all[16*bound_mu_q+:4]};
-        rec_next[UPL_RM_TAG_LO+:16] = abs_sym_all[16*bound_mu_q+:16];
+        rec_next[UPL_RM_CTX_LO+:CQF_CTX_W] = {entry_q, rec_mu, abs_sym_all[16*rec_mu+:4]};
+        rec_next[UPL_RM_TAG_LO+:16] = abs_sym_all[16*rec_mu+:16];
         rec_next[UPL_RM_SOF_LO+:32] = sof_q;
         rec_next[UPL_RM_KIND_LO+:3] = kind;
-        rec_next[UPL_RM_ONTIME] = ontime;
+        rec_next[UPL_RM_ONTIME] = (rec_verdict == CQF_VERDICT_ONTIME);
       end
       S_SEC: begin
         if (!end_in_window) begin
@@ -338,6 +360,7 @@ module cqf_upl_parse (
         window_done = ended;
       end
       S_END: begin
+        take = count;
         rec_push = end_free;
         rec_next[UPL_REC_TYPE_LO+:2] = UPL_REC_END;
         rec_next[UPL_RE_CORRUPT] = corrupt_q;
@@ -422,6 +445,7 @@ module cqf_upl_parse (
           answered_q  <= 2'd0;
           has_first_q <= 1'b0;
           remain_q    <= {UPL_BYTES_W{1'b0}};
+          cand_q      <= mu_mask_q & stream_en;
           if (count >= UPL_APP_HDR_BYTES) begin
             state_q <= S_FIRST;
           end else if (ended) begin
@@ -430,10 +454,9 @@ module cqf_upl_parse (
           end
         end
         S_FIRST: begin
-          cand_q <= mu_mask_q & stream_en;
-          if (count >= {3'd0, hdr_len}) begin
+          if (header_first) begin
             has_first_q <= 1'b1;
-            state_q     <= S_TICKET;
+            state_q     <= !ticket_ok ? S_TICKET : (lookups_done ? S_COLLECT : S_LOOKUP);
           end else if (ended) begin
             corrupt_q <= (count != 6'd0);
             state_q   <= S_COLLECT;
@@ -441,19 +464,24 @@ module cqf_upl_parse (
         end
         S_TICKET: begin
           if (ticket_ok) begin
-            state_q <= S_LOOKUP;
+            state_q <= lookups_done ? S_COLLECT : S_LOOKUP;
           end
         end
         S_LOOKUP: begin
-          if (cand_q == 3'd0) begin
+          if (lookups_done) begin
             state_q <= S_COLLECT;
           end
         end
         S_COLLECT: begin
-          if (!cpl_lk_rsp_valid && (answered_q == issued_q)) begin
-            bound_mu_q <= found_q ? found_mu_q : def_mu;
-            nprb_q     <= cfg_stream_dl_nprb[9*{entry_q, (found_q?found_mu_q : def_mu)}+:9];
-            state_q    <= S_MSG;
+          if (collect_done) begin
+            bound_mu_q <= bind_mu;
+            nprb_q     <= cfg_stream_dl_nprb[9*{entry_q, bind_mu}+:9];
+            if (rec_free) begin
+              first_sec_q <= has_first_q;
+              state_q     <= has_first_q ? S_SEC : S_END;
+            end else begin
+              state_q <= S_MSG;
+            end
           end
         end
         S_MSG: begin

@@ -19,6 +19,7 @@ module cqf_upl_resolve (
     input  wire        frag_admitted,
     input  wire [ 8:0] frag_start,
     input  wire [ 8:0] frag_num,
+    input  wire        frag_par,
     input  wire        msg_done,
     input  wire        msg_commit,
     // flush of disabled streams
@@ -48,7 +49,6 @@ module cqf_upl_resolve (
   reg [CQF_CTX_W-1:0] sweep_q;
 
   // MESSAGE STATE
-  reg open_q;  // a message is with the mover
   reg [CQF_CTX_W-1:0] ctx_q;
   reg [15:0] tag_q;
   reg [31:0] sof_q;
@@ -57,6 +57,8 @@ module cqf_upl_resolve (
   reg corrupt_q;
   reg [UPL_MAP_W-1:0] taken_q;
   reg [UPL_MAP_W-1:0] pending_q;
+  reg [UPL_MAP_W-1:0] opened_q;  // PRBs the message opened
+  reg par_q;  // toggles with every message, as the mover's answers do
   wire [511:0] taken_all = {{(512 - UPL_MAP_W) {1'b0}}, taken_q};
   reg [UPL_EVCNT_W-1:0] nomatch_q;
   reg [UPL_EVCNT_W-1:0] range_q;
@@ -111,6 +113,7 @@ module cqf_upl_resolve (
   reg frag_admitted_q;
   reg [8:0] frag_start_q;
   reg [9:0] frag_end_q;
+  reg frag_par_q;
   reg done_q;
   reg commit_q;
 
@@ -130,30 +133,55 @@ module cqf_upl_resolve (
 
   always @(posedge clk) begin
     if (frag_valid) begin
+      frag_par_q   <= frag_par;
       frag_start_q <= frag_start;
       frag_end_q   <= {1'b0, frag_start} + {1'b0, frag_num};
     end
   end
 
+  // OPEN MESSAGE
+  // A message leaves the resolver with its end op and stays open until the mover has ended
+  // it, while the next message is resolved. A next message of the same context and symbol
+  // goes on from the live maps, and its sections wait for the PRBs the open message opened
+  // until that message ends, because an aborted message takes its PRBs back. One of
+  // another context reads its own map. One of the same context and another symbol waits.
+  reg prev_open_q;
+  reg prev_par_q;
+  reg [CQF_CTX_W-1:0] prev_ctx_q;
+  reg [15:0] prev_tag_q;
+  reg prev_ontime_q;
+  reg prev_fell_q;
+  reg [UPL_MAP_W-1:0] prev_map_q;
+  reg share_q;  // the live maps follow the open message's answers
+  reg [UPL_MAP_W-1:0] held_q;  // PRBs opened by the open message, when the maps are shared
+  reg forward_q;  // the message taken goes on from the live maps
+  reg forward_clear_q;  // with its stored PRBs cleared by a fall of its stream
+  wire end_take = (state_q == R_END) && op_ready && op_valid;
+
   // FLUSH CLEAR
   // The map entries of a disabled stream are marked stale when its enable falls and
   // read as empty until the next message end writes them, so no message waits for a
-  // clear. A message whose stream falls while it is with the mover writes nothing.
+  // clear. A message whose stream falls before the mover has ended it writes nothing.
   reg [CQF_NUM_STREAM-1:0] dl_en_q;
   reg [CQF_NUM_CTX-1:0] stale_q;
   reg msg_fell_q;
   wire [CQF_NUM_STREAM-1:0] fall = dl_en_q & ~stream_en;
-  wire msg_take = (state_q == R_IDLE) && rec_valid && rec_ready && (rec_type == UPL_REC_MSG);
-  wire [CQF_STREAM_W-1:0] rec_stream = rec_data[UPL_RM_CTX_LO+CQF_SYM_W+:CQF_STREAM_W];
+  wire [CQF_CTX_W-1:0] rec_ctx = rec_data[UPL_RM_CTX_LO+:CQF_CTX_W];
+  wire [CQF_STREAM_W-1:0] rec_stream = rec_ctx[CQF_CTX_W-1:CQF_SYM_W];
   wire [CQF_STREAM_W-1:0] msg_stream = ctx_q[CQF_CTX_W-1:CQF_SYM_W];
-  wire map_write = done_q && commit_q && ontime_q && !msg_fell_q && stream_en[msg_stream];
+  wire [CQF_STREAM_W-1:0] prev_stream = prev_ctx_q[CQF_CTX_W-1:CQF_SYM_W];
+  wire rec_same_ctx = prev_open_q && (rec_ctx == prev_ctx_q);
+  wire rec_forward = rec_same_ctx && (rec_data[UPL_RM_TAG_LO+:16] == prev_tag_q);
+  wire msg_take = (state_q == R_IDLE) && rec_valid && rec_ready && (rec_type == UPL_REC_MSG);
+  wire map_write = done_q && commit_q && prev_ontime_q && !prev_fell_q && stream_en[prev_stream];
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dl_en_q    <= {CQF_NUM_STREAM{1'b0}};
-      stale_q    <= {CQF_NUM_CTX{1'b0}};
-      msg_fell_q <= 1'b0;
+      dl_en_q     <= {CQF_NUM_STREAM{1'b0}};
+      stale_q     <= {CQF_NUM_CTX{1'b0}};
+      msg_fell_q  <= 1'b0;
+      prev_fell_q <= 1'b0;
     end else begin
       dl_en_q <= stream_en;
       if (msg_take) begin
@@ -161,10 +189,15 @@ module cqf_upl_resolve (
       end else if (fall[msg_stream]) begin
         msg_fell_q <= 1'b1;
       end
+      if (end_take) begin
+        prev_fell_q <= msg_fell_q || fall[msg_stream];
+      end else if (fall[prev_stream]) begin
+        prev_fell_q <= 1'b1;
+      end
       for (c = 0; c < CQF_NUM_CTX; c = c + 1) begin
         if (fall[c/16]) begin
           stale_q[c] <= 1'b1;
-        end else if (map_write && (ctx_q == c[CQF_CTX_W-1:0])) begin
+        end else if (map_write && (prev_ctx_q == c[CQF_CTX_W-1:0])) begin
           stale_q[c] <= 1'b0;
         end
       end
@@ -177,12 +210,11 @@ module cqf_upl_resolve (
   reg ram_wr_en;
   reg [CQF_CTX_W-1:0] ram_wr_addr;
   reg [UPL_OCC_W-1:0] ram_wr_data;
-  wire ram_rd_en = (state_q == R_IDLE) && rec_valid && (rec_type == UPL_REC_MSG) && !open_q &&
-      !sweeping_q;
+  wire ram_rd_en = msg_take && !rec_forward;
   wire [UPL_OCC_W-1:0] ram_rd_data;
 
-  // Reads come only between messages and writes only at a message end or during the
-  // sweep after reset, so one port serves both.
+  // Reads come only at a message take, which waits while a write is due, and writes only
+  // at a message end or during the sweep after reset, so one port serves both.
   cqf_ram_sp #(
       .DEPTH (CQF_NUM_CTX),
       .WIDTH (UPL_OCC_W),
@@ -191,15 +223,15 @@ module cqf_upl_resolve (
       .clk      (clk),
       .ram_en   (ram_wr_en || ram_rd_en),
       .ram_we   (ram_wr_en),
-      .ram_addr (ram_wr_en ? ram_wr_addr : rec_data[UPL_RM_CTX_LO+:CQF_CTX_W]),
+      .ram_addr (ram_wr_en ? ram_wr_addr : rec_ctx),
       .ram_wdata(ram_wr_data),
       .ram_rdata(ram_rd_data)
   );
 
   always @(*) begin
     ram_wr_en   = 1'b0;
-    ram_wr_addr = ctx_q;
-    ram_wr_data = {tag_q, taken_q};
+    ram_wr_addr = prev_ctx_q;
+    ram_wr_data = {prev_tag_q, prev_map_q};
     if (sweeping_q) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_q;
@@ -296,7 +328,9 @@ module cqf_upl_resolve (
       R_IDLE: begin
         if (rec_valid) begin
           case (rec_type)
-            UPL_REC_MSG: rec_ready = !open_q && !(sweeping_q && rec_data[UPL_RM_ONTIME]);
+            UPL_REC_MSG:
+            rec_ready = !(rec_same_ctx && !rec_forward) && !done_q &&
+                !(sweeping_q && rec_data[UPL_RM_ONTIME]);
             UPL_REC_SEC: begin
               rec_ready = !ontime_q || rsp_valid;
               rsp_ready = ontime_q && rec_data[UPL_RS_LOOKUP];
@@ -322,7 +356,7 @@ module cqf_upl_resolve (
       R_MASK: begin
         // A section whose PRBs are all new is one fragment that carries its header as a
         // lead, and one whose PRBs are all stored is skipped whole. Only a mixed one is walked.
-        op_valid = !(|(sec_mask & pending_q));
+        op_valid = !(|(sec_mask & (pending_q | held_q)));
         if (sec_new) begin
           op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_FRAG;
           op_data[UPL_OP_BYTES_LO+:UPL_BYTES_W] = bytes_q;
@@ -343,7 +377,8 @@ module cqf_upl_resolve (
         op_data[UPL_DESC_W-1:0] = desc;
       end
       R_END: begin
-        op_valid = 1'b1;
+        // The open message must have ended, because its map waits in the open registers.
+        op_valid = !prev_open_q || done_q;
         op_data[UPL_OP_TYPE_LO+:2] = UPL_OP_END;
         op_data[UPL_OE_CORRUPT] = corrupt_q;
         op_data[UPL_OE_NOMATCH_LO+:UPL_EVCNT_W] = nomatch_q;
@@ -360,7 +395,6 @@ module cqf_upl_resolve (
       state_q     <= R_IDLE;
       sweeping_q  <= 1'b1;
       sweep_q     <= {CQF_CTX_W{1'b0}};
-      open_q      <= 1'b0;
       ctx_q       <= {CQF_CTX_W{1'b0}};
       tag_q       <= 16'd0;
       sof_q       <= 32'd0;
@@ -383,9 +417,6 @@ module cqf_upl_resolve (
       run_len_q   <= 9'd0;
       run_taken_q <= 1'b0;
     end else begin
-      if (done_q) begin
-        open_q <= 1'b0;
-      end
       // Messages that are not on time pass while the map is cleared, so the
       // ingress keeps draining in the first cycles after a reset.
       if (sweeping_q) begin
@@ -430,7 +461,6 @@ module cqf_upl_resolve (
         end
         R_READ: begin
           if (op_ready) begin
-            open_q  <= 1'b1;
             state_q <= R_IDLE;
           end
         end
@@ -476,7 +506,7 @@ module cqf_upl_resolve (
           end
         end
         R_END: begin
-          if (op_ready) begin
+          if (end_take) begin
             state_q <= R_IDLE;
           end
         end
@@ -499,21 +529,109 @@ module cqf_upl_resolve (
     end
   end
 
-  // PENDING AND STORED PRBS
+  // OPEN MESSAGE STATE
+  wire mask_take = (state_q == R_MASK) && op_valid && op_ready;
+  wire [UPL_MAP_W-1:0] sec_opened = sec_mask & ~taken_q;
+  wire cur_answer = frag_valid_q && ((frag_par_q == par_q) || share_q);
+  wire prev_answer = frag_valid_q && prev_open_q && (frag_par_q == prev_par_q);
+  reg [UPL_MAP_W-1:0] taken_next;
+  reg [UPL_MAP_W-1:0] pending_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_q           <= 1'b0;
+      prev_open_q     <= 1'b0;
+      prev_par_q      <= 1'b0;
+      prev_ctx_q      <= {CQF_CTX_W{1'b0}};
+      prev_tag_q      <= 16'd0;
+      prev_ontime_q   <= 1'b0;
+      share_q         <= 1'b0;
+      forward_q       <= 1'b0;
+      forward_clear_q <= 1'b0;
+    end else begin
+      if (msg_take) begin
+        par_q           <= !par_q;
+        forward_q       <= rec_forward;
+        forward_clear_q <= prev_fell_q || fall[rec_stream];
+      end
+      if (end_take) begin
+        prev_open_q   <= 1'b1;
+        prev_par_q    <= par_q;
+        prev_ctx_q    <= ctx_q;
+        prev_tag_q    <= tag_q;
+        prev_ontime_q <= ontime_q;
+        share_q       <= 1'b1;
+      end else if (done_q) begin
+        prev_open_q <= 1'b0;
+        share_q     <= 1'b0;
+      end else if (msg_take) begin
+        share_q <= rec_forward;
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (state_q == R_READ) begin
-      taken_q   <= ((ram_rd_data[UPL_MAP_W+:16] == tag_q) && !stale_q[ctx_q]) ?
+    if (end_take) begin
+      prev_map_q <= taken_next;
+    end else if (prev_answer && frag_admitted_q) begin
+      prev_map_q <= prev_map_q | frag_mask;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q   <= {UPL_MAP_W{1'b0}};
+      opened_q <= {UPL_MAP_W{1'b0}};
+    end else if (msg_take) begin
+      held_q   <= rec_forward ? opened_q : {UPL_MAP_W{1'b0}};
+      opened_q <= {UPL_MAP_W{1'b0}};
+    end else begin
+      if (done_q) begin
+        held_q <= {UPL_MAP_W{1'b0}};
+      end
+      if (mask_take) begin
+        opened_q <= opened_q | sec_opened;
+      end
+    end
+  end
+
+  // PENDING AND STORED PRBS
+  always @(*) begin
+    taken_next   = taken_q;
+    pending_next = pending_q;
+    if ((state_q == R_READ) && !forward_q) begin
+      taken_next = ((ram_rd_data[UPL_MAP_W+:16] == tag_q) && !stale_q[ctx_q]) ?
           ram_rd_data[UPL_MAP_W-1:0] : {UPL_MAP_W{1'b0}};
+      pending_next = {UPL_MAP_W{1'b0}};
+    end else begin
+      if ((state_q == R_READ) && forward_clear_q) begin
+        taken_next = {UPL_MAP_W{1'b0}};
+      end
+      if (mask_take) begin
+        pending_next = pending_next | sec_opened;
+      end
+      if (cur_answer) begin
+        pending_next = pending_next & ~frag_mask;
+        if (frag_admitted_q) begin
+          taken_next = taken_next | frag_mask;
+        end
+      end
+      // An open message that stored nothing takes back the PRBs it opened.
+      if (done_q && !map_write) begin
+        taken_next = taken_next & ~held_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    taken_q <= taken_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q <= {UPL_MAP_W{1'b0}};
     end else begin
-      if (state_q == R_MASK && op_valid && op_ready) begin
-        pending_q <= (pending_q | (sec_mask & ~taken_q)) & ~({UPL_MAP_W{frag_valid_q}} & frag_mask);
-      end else if (frag_valid_q) begin
-        pending_q <= pending_q & ~frag_mask;
-      end
-      if (frag_admitted_q) begin
-        taken_q <= taken_q | frag_mask;
-      end
+      pending_q <= pending_next;
     end
   end
 

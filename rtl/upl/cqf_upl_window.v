@@ -39,7 +39,8 @@ module cqf_upl_window (
   wire    [      5:0] remain = count_q - window_take;
   wire                push = window_in_valid && window_in_ready;
 
-  assign window_in_ready = !ended_q && (remain <= UPL_WIN_ROOM);
+  // The next message's first beat may come in the cycle the last one is done with.
+  assign window_in_ready = (!ended_q || window_done) && (remain <= UPL_WIN_ROOM);
   assign window_count    = count_q;
   assign window_ended    = ended_q;
   assign window_ok       = ok_q;
