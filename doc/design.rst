@@ -429,7 +429,9 @@ the record queue (8 entries) and the resolver. We aim at one section every 4
 cycles and 8 bytes of PRB data per cycle with no idle cycle at a section
 boundary, which covers the shortest legal section (29 bytes, 4.56 cycles at
 25 Gb/s). The parser and the resolver are faster than that, so the mover's
-``ceil(D / 8)`` beats per fragment set the rate.
+``ceil(D / 8)`` beats per fragment set the rate, together with the 8
+cycles it idles at the boundary between two messages that store data.
+The costs are stated under Rate in ``interface.rst``.
 
 Parser
 ~~~~~~
@@ -455,13 +457,21 @@ cycle builds the section record in a holding register, from which it is
 pushed while the next header is read. The next size cycle waits only if
 that record has not left yet.
 
-Once the first section header is in the window, the parser waits in
-``S_TICKET`` until ``cpl_resolved_ticket`` has reached the message's
-ticket, then looks up the first section's sectionId on each candidate
-stream and binds the message. Neither beats nor records of the message go
-on meanwhile, so a ticket wait holds the whole path. The resolver and the
+Once the first section header is in the window and
+``cpl_resolved_ticket`` has reached the message's ticket, the parser
+looks up the first section's sectionId on each candidate stream, one per
+cycle, and binds the message in the cycle of the last answer, pushing the
+message record in that same cycle. If the ticket has not been reached,
+it waits in ``S_TICKET``. Neither beats nor records of the message go on
+meanwhile, so a ticket wait holds the whole path. The resolver and the
 mover drain what they hold during the wait, and after it the path runs at
 its full rate, which is faster than the wire, so it catches up.
+
+After the end record, the drain cycle releases the window, and the next
+message's first beat enters the window in that cycle. A message of one
+section thus costs the parser 9 cycles plus one per candidate stream,
+from the cycle its first beat is in the window to the cycle the next
+one's is.
 
 The parser counts a message into ``upl_looked_up`` when it pushes the
 message's end record and no lookup request is left waiting for the port.
@@ -507,13 +517,35 @@ each walk step emits the run up to the lowest start left, so no step reads
 the occupancy map at a moving position. Each run costs two cycles.
 
 The occupancy map of a message's context is read when its message record
-is taken and written at its end. Fragment answers and message ends from
-the mover are registered before they are applied to the pending and stored
-maps, because the answer queue's read mux and the PRB mask decode do not
-fit one cycle. Both are delayed by the same cycle, so every answer still
-lands before its message's end writes the map. The next message is taken
-only after the mover has ended the previous one, because its context may be
-the same.
+is taken and written when the mover has ended the message. Fragment
+answers and message ends from the mover are registered before they are
+applied to the pending and stored maps, because the answer queue's read
+mux and the PRB mask decode do not fit one cycle. Both are delayed by the
+same cycle, so every answer still lands before its message's end writes
+the map.
+
+A message leaves the resolver with its end op but stays open until the
+mover has ended it, and the resolver takes the next message meanwhile. The
+open message's context, symbol and map move to a second set of registers
+at its end op, where its remaining answers still land and from which its
+end writes the RAM. At most one message is open in this way, so the end op
+of the next message waits until the open one has ended. The next message
+is taken as follows:
+
+- Another context: its map is read from the RAM as usual. The open
+  message writes a different row.
+- The same context and symbol: the RAM does not hold the open message's
+  PRBs yet, so the next message goes on from the live maps, which keep
+  following the open message's answers. The PRBs that the open message
+  opened are held, and a section that covers one waits until that message
+  has ended. If it ends without storing (aborted, or its stream fell),
+  the held PRBs are taken out of the stored map, as a read of the RAM
+  after its end would have given.
+- The same context and another symbol: the message waits for the open
+  one to end, because the RAM row is about to change symbol.
+
+A message whose stream fell before the take starts from an empty map, as
+a read of the stale row would give.
 
 Mover
 ~~~~~
@@ -537,14 +569,30 @@ fragments follow each other on ``wr_data`` without a gap. A refused
 fragment is skipped at 8 bytes per cycle. The write beats go through a
 skid register, so the buffer's ready never reaches the window.
 
-A message begins in the data stage only after the previous one has left
-it, because their context and counts share registers. The end waits for
-the skid to drain and for the buffer to take ``wr_end``, and the
-message's counter events are then handed to ``cqf_upl_event``. The
-resolver takes the next message only then, and its first fragment waits
-for the buffer's answer, so the data stage idles for some cycles at each
-message boundary. The line-rate slack of a message of more than a few
-sections repays them.
+The open stage has its own context registers, loaded from the begin op,
+so it takes the next message's ops while the data stage still moves the
+previous one. Its first open waits until the previous message's
+``wr_end`` has been taken, because an end closes every fragment opened
+since the end before. The end op's counts and the stream and kind of the
+message go to the data stage through a 4-entry message queue, and
+refusals are counted where the data stage takes the verdict, so no count
+mixes two messages.
+
+The data stage loads a fragment op whether or not its answer has come.
+If the answer is there, the fragment goes straight to data or skip, and
+if not, it waits in ``D_WAIT``, where an answer that arrives is taken
+directly from the port and the first beat goes to the skid in that cycle.
+The end waits for the skid to drain and is taken by the buffer once the
+last beat is in. The message's counter events then go to
+``cqf_upl_event``, and the window takes the next message's first beat in
+the cycle it is released.
+
+The write port therefore idles at each boundary between messages that
+store data for the end, the next open and its answer. With the buffer's
+stated open latency of 5 cycles and an end ahead of the open, that is 8
+cycles, so a message that stores ``D`` bytes in its fragments costs the
+mover ``8 + ceil(D / 8)`` cycles. A message that stores nothing needs no
+end and costs only its skips.
 
 Checks
 ~~~~~~
@@ -555,8 +603,10 @@ no open or beat outstanding, the room of the answer queue, and that no PRB
 is both pending and stored. Inside the unit it checks that both windows
 are never taken past their count, that the parser window and the beat
 queue take the same beats, that the record and op queues and the pending
-record hold until taken, the limit of 8 fragments in flight, and that a
-lead is skipped only with a fragment's first beat.
+record hold until taken, the limit of 8 fragments in flight, that a lead
+is skipped only with a fragment's first beat, that no open of a message
+is sent while the end of the one before is owed, and that a section never
+leaves while it covers a PRB held for the open message.
 
 The checker also counts the cycles in which win offers a beat that the
 unit does not take, and prints them at the end of the run by cause: a

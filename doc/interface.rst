@@ -645,20 +645,51 @@ Rate
 ~~~~
 
 The core takes downlink U-plane frames back to back at 25 Gb/s without
-an ingress overflow, whatever the size of their sections. The U-plane path
-takes one section every 4 cycles of ``clk_radio`` and moves PRB data at 8
-bytes per cycle with no idle cycle between sections, so a section of ``D``
-bytes of PRB data costs ``max(4, ceil(D / 8))`` cycles against the
-``(h + D) * 8 / 25`` ns that it takes on the wire (``h`` is the 4- or
-6-byte section header). The shortest legal section, one PRB at 8-bit BFP
-behind a 4-byte header, is 29 bytes, or 4.56 cycles at 25 Gb/s.
+an ingress overflow, whatever the size of their sections, except in the
+cases listed at the end of this section. A frame of ``B`` bytes, preamble
+and inter-frame gap included, takes ``B * 8 / 25`` ns on the wire, so the
+shortest frame of 84 bytes takes 13.2 cycles of ``clk_radio``.
 
-A section whose PRBs are partly stored already is split into one run per
-change of stored state, each run costing ``ceil(R / 8)`` cycles for its
-``R`` bytes, plus one cycle for the header. Such sections repeat data
-already sent and are not covered by the rate above. A wait for a C-plane
-ticket (see Tickets) holds the path, which then drains its backlog faster
-than 25 Gb/s brings new sections.
+The U-plane path works on a message in three stages that overlap, and a
+message occupies it for the largest of their costs below. A message has
+``n`` sections, its entry has ``k`` enabled streams in ``MU_MASK`` (``k``
+is taken as 1 when it has none), and a section has ``D`` bytes of PRB
+data behind an ``h``-byte header (4, or 6 with ``UP_COMP``). Costs are in
+cycles of ``clk_radio``, and ``(h + D) / 8`` is not rounded, because the
+path takes 8 bytes of the message per cycle whatever the section bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cost of a message
+   * - header walk
+     - ``9 + k`` for the application header and the first section, plus
+       ``max(2, (h + D) / 8)`` for each further section
+   * - matching
+     - ``4 + 3 * n``
+   * - data
+     - the sum of ``max(ceil(D / 8), (h + D) / 8)`` over the sections,
+       plus 8 when the message stores at least one fragment
+
+The 8 cycles of the data stage cover the end of the previous message and
+the buffer's answer to the first open of this one. Every legal message
+whose sections carry at least one PRB costs less than its frame takes on
+the wire. The closest case is a 64-byte frame with one section of one
+PRB at 11-bit BFP (``D`` = 34), which costs 13 cycles against 13.2.
+
+These are not covered by the rate above:
+
+- A section that covers no PRB (``numPrbu`` 0 with ``startPrbu`` at or
+  past the carrier's end) is only its header on the wire, and it costs 3
+  cycles of matching. Such sections are error traffic and count
+  ``UP_RANGE``.
+- A section whose PRBs are partly stored already is split into runs of
+  new and stored PRBs. It costs matching 2 more cycles per run and the
+  data stage one more cycle for its header, and it repeats data already
+  sent.
+- A wait for a C-plane ticket (see Tickets) holds the path, which then
+  drains its backlog faster than 25 Gb/s brings new sections.
 
 Buffer admission
 ~~~~~~~~~~~~~~~~
