@@ -136,12 +136,20 @@ module cqf_upl_parse (
   end
 
   // ENTRY CONFIGURATION
-  wire [         31:0] eaxc = cfg_eaxc_dl[32*entry_q+:32];
-  wire [          1:0] def_mu = eaxc[CQF_EAXC_F_DEFMU_LO+:2];
-  wire                 up_comp = eaxc[CQF_EAXC_F_UPCOMP];
-  wire [          7:0] static_comp = eaxc[CQF_EAXC_F_STATIC_LO+:8];
-  wire [          2:0] stream_en = cfg_stream_dl_en[4*entry_q+:3];
-  wire [          2:0] hdr_len = up_comp ? UPL_SEC_COMP_HDR_BYTES : UPL_SEC_HDR_BYTES;
+  wire [31:0] eaxc = cfg_eaxc_dl[32*entry_q+:32];
+  wire [ 1:0] def_mu = eaxc[CQF_EAXC_F_DEFMU_LO+:2];
+  wire        up_comp = eaxc[CQF_EAXC_F_UPCOMP];
+  wire [ 7:0] static_comp = eaxc[CQF_EAXC_F_STATIC_LO+:8];
+  wire [ 2:0] stream_en = cfg_stream_dl_en[4*entry_q+:3];
+  reg  [ 2:0] hdr_len;  // follows the entry a cycle later, before the first header
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_len <= UPL_SEC_HDR_BYTES;
+    end else begin
+      hdr_len <= up_comp ? UPL_SEC_COMP_HDR_BYTES : UPL_SEC_HDR_BYTES;
+    end
+  end
 
   // PENDING SECTION RECORD
   // The record waits here for its push while the next header is read, and the next size

@@ -156,7 +156,7 @@ module cqf_upl_resolve (
   reg [UPL_MAP_W-1:0] held_q;  // PRBs opened by the open message, when the maps are shared
   reg forward_q;  // the message taken goes on from the live maps
   reg forward_clear_q;  // with its stored PRBs cleared by a fall of its stream
-  wire end_take = (state_q == R_END) && op_ready && op_valid;
+  wire end_take = (state_q == R_END) && op_ready && (!prev_open_q || done_q);
 
   // FLUSH CLEAR
   // The map entries of a disabled stream are marked stale when its enable falls and
@@ -431,15 +431,12 @@ module cqf_upl_resolve (
           if (rec_valid && rec_ready) begin
             case (rec_type)
               UPL_REC_MSG: begin
-                ctx_q     <= rec_data[UPL_RM_CTX_LO+:CQF_CTX_W];
-                tag_q     <= rec_data[UPL_RM_TAG_LO+:16];
-                sof_q     <= rec_data[UPL_RM_SOF_LO+:32];
-                kind_q    <= rec_data[UPL_RM_KIND_LO+:3];
-                ontime_q  <= rec_data[UPL_RM_ONTIME];
-                nomatch_q <= {UPL_EVCNT_W{1'b0}};
-                range_q   <= {UPL_EVCNT_W{1'b0}};
-                dup_q     <= {UPL_EVCNT_W{1'b0}};
-                state_q   <= R_READ;
+                ctx_q    <= rec_data[UPL_RM_CTX_LO+:CQF_CTX_W];
+                tag_q    <= rec_data[UPL_RM_TAG_LO+:16];
+                sof_q    <= rec_data[UPL_RM_SOF_LO+:32];
+                kind_q   <= rec_data[UPL_RM_KIND_LO+:3];
+                ontime_q <= rec_data[UPL_RM_ONTIME];
+                state_q  <= R_READ;
               end
               UPL_REC_SEC: begin
                 start_q   <= rec_data[UPL_RS_START_LO+:UPL_NPRB_W];
@@ -460,6 +457,10 @@ module cqf_upl_resolve (
           end
         end
         R_READ: begin
+          // The counts are cleared here rather than at the take, whose ready is late.
+          nomatch_q <= {UPL_EVCNT_W{1'b0}};
+          range_q   <= {UPL_EVCNT_W{1'b0}};
+          dup_q     <= {UPL_EVCNT_W{1'b0}};
           if (op_ready) begin
             state_q <= R_IDLE;
           end
@@ -582,8 +583,8 @@ module cqf_upl_resolve (
     if (!rst_n) begin
       held_q   <= {UPL_MAP_W{1'b0}};
       opened_q <= {UPL_MAP_W{1'b0}};
-    end else if (msg_take) begin
-      held_q   <= rec_forward ? opened_q : {UPL_MAP_W{1'b0}};
+    end else if (state_q == R_READ) begin
+      held_q   <= (forward_q && !done_q) ? opened_q : {UPL_MAP_W{1'b0}};
       opened_q <= {UPL_MAP_W{1'b0}};
     end else begin
       if (done_q) begin
@@ -616,9 +617,10 @@ module cqf_upl_resolve (
           taken_next = taken_next | frag_mask;
         end
       end
-      // An open message that stored nothing takes back the PRBs it opened.
+      // An open message that stored nothing takes back the PRBs it opened. Until the
+      // read cycle has passed, they are still the opened set.
       if (done_q && !map_write) begin
-        taken_next = taken_next & ~held_q;
+        taken_next = taken_next & ~(((state_q == R_READ) && forward_q) ? opened_q : held_q);
       end
     end
   end
