@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/cqf_afifo.v
 rtl/common/cqf_fifo.v
+rtl/common/cqf_fifo_wide.v
 rtl/common/cqf_ram_1r1w.v
 rtl/common/cqf_ram_sp.v
 rtl/common/cqf_rst_sync.v

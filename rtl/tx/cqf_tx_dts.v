@@ -62,7 +62,7 @@ module cqf_tx_dts (
       .fifo_count    (tag_count)
   );
 
-  cqf_fifo #(
+  cqf_fifo_wide #(
       .WIDTH (88),
       .DEPTH (CQF_TX_DLY_OUTST),
       .ADDR_W(CQF_TX_DLY_OUTST_W)

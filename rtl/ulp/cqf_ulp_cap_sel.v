@@ -301,7 +301,7 @@ module cqf_ulp_cap_sel (
   wire [3:0] sec_filter = sec_data[32*CQF_US_W+32+:4];
   wire [23:0] sec_offset = sec_data[32*CQF_US_W+36+:24];
 
-  cqf_fifo #(
+  cqf_fifo_wide #(
       .WIDTH (ULP_CTX_W),
       .DEPTH (ULP_PKT_DEPTH),
       .ADDR_W(ULP_PKT_AW)
