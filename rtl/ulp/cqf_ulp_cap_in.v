@@ -276,12 +276,18 @@ module cqf_ulp_cap_in (
   wire [1:0] res_verdict_unused = res_s1[CQF_WR_VERDICT_LO+:2];  // no window here
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The distance to each candidate last symbol is formed on its own, and the
+  // forward picks among the results, so no write decision stands in front of
+  // the subtraction.
   wire forward_s2 = write_s2 && match_s2_s1;
   wire forward_wrote = wrote_q && match_wrote_s1;
-  wire [31:0] last_air = forward_s2 ? air_s2 : forward_wrote ? wrote_air_q : read_air_s1;
-  wire last_valid = forward_s2 || forward_wrote || read_valid_s1;
-  wire [31:0] since_last = res_air - last_air;
-  wire not_after = last_valid && (since_last[31] || (since_last == 32'd0));
+  wire [31:0] since_s2 = res_air - air_s2;
+  wire [31:0] since_wrote = res_air - wrote_air_q;
+  wire [31:0] since_read = res_air - read_air_s1;
+  wire not_after_s2 = since_s2[31] || (since_s2 == 32'd0);
+  wire not_after_wrote = since_wrote[31] || (since_wrote == 32'd0);
+  wire not_after_read = read_valid_s1 && (since_read[31] || (since_read == 32'd0));
+  wire not_after = forward_s2 ? not_after_s2 : forward_wrote ? not_after_wrote : not_after_read;
   wire drop = aux_bad || !aux_time_valid || !aux_en || not_after;
   wire write = valid_s1 && !drop;
   integer s;

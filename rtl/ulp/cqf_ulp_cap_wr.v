@@ -138,7 +138,6 @@ module cqf_ulp_cap_wr (
   reg order_ev_q;
   reg job_valid_q;
   reg read_wait_q;  // a read returns this cycle
-  reg [31:0] air_q;
   // A PRACH occasion counts its job times from later. Its offset is added to
   // the air time from registered copies, because the context queue's read
   // and the add do not fit one cycle.
@@ -201,7 +200,7 @@ module cqf_ulp_cap_wr (
   assign cap_wr_data_last  = beat_last;
   assign wbuf_pop          = beat_take && (half_q || beat_last);
 
-  // The job times are summed in a register behind air_q, which follows the
+  // The job times are summed in registers behind the air time, which follows the
   // registered copies, so an end is offered from the third cycle of D_END.
   reg end_wait_air_q;
   reg end_armed_q;
@@ -305,8 +304,11 @@ module cqf_ulp_cap_wr (
     end
   end
 
-  // Each sum is kept as two 16-bit halves, and the carry enters the high half as the
-  // job is loaded.
+  // Every sum is kept as two 16-bit halves. The carry of the air time's low half
+  // enters the next add of the high half, and the carry of each job time enters its
+  // high half as the job is loaded.
+  reg  [16:0] air_lo_q;
+  reg  [15:0] air_hi_q;
   reg  [16:0] eligible_lo_q;
   reg  [15:0] eligible_hi_q;
   reg  [16:0] deadline_lo_q;
@@ -315,11 +317,12 @@ module cqf_ulp_cap_wr (
   wire [31:0] deadline = {deadline_hi_q + {15'd0, deadline_lo_q[16]}, deadline_lo_q[15:0]};
 
   always @(posedge clk) begin
-    air_q <= air_raw_q + {8'd0, air_offset_q};
-    eligible_lo_q <= {1'b0, air_q[15:0]} + {1'b0, ta3_min[15:0]};
-    eligible_hi_q <= air_q[31:16] + ta3_min[31:16];
-    deadline_lo_q <= {1'b0, air_q[15:0]} + {1'b0, ta3_max[15:0]};
-    deadline_hi_q <= air_q[31:16] + ta3_max[31:16];
+    air_lo_q <= {1'b0, air_raw_q[15:0]} + {1'b0, air_offset_q[15:0]};
+    air_hi_q <= air_raw_q[31:16] + {8'd0, air_offset_q[23:16]};
+    eligible_lo_q <= {1'b0, air_lo_q[15:0]} + {1'b0, ta3_min[15:0]};
+    eligible_hi_q <= air_hi_q + ta3_min[31:16] + {15'd0, air_lo_q[16]};
+    deadline_lo_q <= {1'b0, air_lo_q[15:0]} + {1'b0, ta3_max[15:0]};
+    deadline_hi_q <= air_hi_q + ta3_max[31:16] + {15'd0, air_lo_q[16]};
     if (end_take) begin
       job_stream_q <= ctx_stream;
       job_data_q <= {
