@@ -21,6 +21,7 @@ module cqf_owd_chk (
     input logic        response_start,
     input logic        frame_start,
     input logic        frame_launch,
+    input logic        frame_busy,
     input logic        ts_push,
     input logic        ts_room,
     input logic        launch_start,
@@ -195,6 +196,9 @@ module cqf_owd_chk (
   assert property (launch_dropped |-> stepped_q);
   a_no_answer_while_preparing :
   assert property (frame_start && !frame_launch |-> !preparing_q);
+  // the builder reloads its frame register only between frames
+  a_start_between_frames :
+  assert property (frame_start |-> !frame_busy);
 
   // START QUEUE
   // A waiting Remote Request holds one place, so no more than five starts
@@ -384,6 +388,7 @@ bind cqf_owd cqf_owd_chk u_owd_chk (
     .response_start  (frame_start && (frame_action == 8'h02)),
     .frame_start     (frame_start),
     .frame_launch    (frame_launch),
+    .frame_busy      (frame_busy),
     .ts_push         (tx_owd_ts_valid),
     .ts_room         (u_queues.ts_in_ready),
     .launch_start        (launch_start),

@@ -46,7 +46,10 @@ module cqf_owd_calc (
   reg [32:0] order_ns_q;
   reg [47:0] stamp_sec_q;  // timeStamp of the Response less t1
   reg [32:0] stamp_ns_q;
-  reg [47:0] sec_q;
+  reg [23:0] sec_lo_q;
+  reg [23:0] sec_hi_q;
+  reg        sec_up_q;  // carry into the high half of the seconds
+  reg        sec_down_q;  // borrow from the high half
   reg [33:0] nsum_q;  // signed
   reg [31:0] mul_a_q;
   reg [31:0] mul_b_q;
@@ -192,7 +195,7 @@ module cqf_owd_calc (
   assign calc_nsum_neg    = nsum_neg_q;
   assign calc_nsum_big    = nsum_big_q;
   assign calc_mul_done    = (mul_b_q == 32'd0);
-  assign calc_t2          = {sec_q, nsum_q[31:0]};
+  assign calc_t2          = {sec_hi_q, sec_lo_q, nsum_q[31:0]};
   assign calc_delay       = {acc_hi_q, acc_lo_q};  // bits [47:16] of the delay
 
   // DATAPATH
@@ -217,17 +220,32 @@ module cqf_owd_calc (
       order_ns_q[32:16]    <= order_ns_hi;
       stamp_ns_q[32:16]    <= stamp_ns_hi;
     end
+    // A fix moves the low half of the seconds at once and the high half in the
+    // compare step after it, which always comes before the next fix or the answer.
     if (calc_t2_add) begin
-      sec_q  <= job_sof[79:32];
-      nsum_q <= t2_sum;
-    end
-    if (calc_t2_fix) begin
-      if (nsum_neg_q) begin
-        nsum_q <= nsum_up;
-        sec_q  <= sec_q - 48'd1;
-      end else if (nsum_big_q) begin
-        nsum_q <= nsum_down;
-        sec_q  <= sec_q + 48'd1;
+      sec_lo_q   <= job_sof[32+:24];
+      sec_hi_q   <= job_sof[56+:24];
+      sec_up_q   <= 1'b0;
+      sec_down_q <= 1'b0;
+      nsum_q     <= t2_sum;
+    end else begin
+      if (sec_up_q) begin
+        sec_hi_q <= sec_hi_q + 24'd1;
+      end else if (sec_down_q) begin
+        sec_hi_q <= sec_hi_q - 24'd1;
+      end
+      sec_up_q   <= 1'b0;
+      sec_down_q <= 1'b0;
+      if (calc_t2_fix) begin
+        if (nsum_neg_q) begin
+          nsum_q     <= nsum_up;
+          sec_lo_q   <= sec_lo_q - 24'd1;
+          sec_down_q <= (sec_lo_q == 24'd0);
+        end else if (nsum_big_q) begin
+          nsum_q   <= nsum_down;
+          sec_lo_q <= sec_lo_q + 24'd1;
+          sec_up_q <= (sec_lo_q == 24'hFFFFFF);
+        end
       end
     end
 

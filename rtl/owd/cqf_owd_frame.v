@@ -35,6 +35,7 @@ module cqf_owd_frame (
 
   reg [FrameW-1:0] frame_q;
   reg [3:0] left_q;  // beats still to send
+  reg [2:0] beat_q;  // beat being sent, from the top of the frame
   reg launch_q;
   reg [31:0] at_q;
 
@@ -62,26 +63,31 @@ module cqf_owd_frame (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_q <= 4'd0;
+      beat_q <= 3'd0;
     end else if (frame_start) begin
       left_q <= CQF_DM_BEATS[3:0];
+      beat_q <= 3'd0;
     end else if (beat_take) begin
       left_q <= left_q - 4'd1;
+      beat_q <= beat_q + 3'd1;
     end
   end
 
+  // The frame register takes the content in every cycle that no frame is
+  // out, and is read a beat at a time by index, so neither the start nor
+  // the egress handshake reaches the enables of its flops. A start comes
+  // only while no frame is out.
   always @(posedge clk) begin
-    if (frame_start) begin
+    if (!frame_busy) begin
       frame_q  <= cfg_ul_vlan_en ? frame_vlan : frame_plain;
       launch_q <= frame_launch;
       at_q     <= frame_at;
-    end else if (beat_take) begin
-      frame_q <= {frame_q[FrameW-65:0], 64'd0};
     end
   end
 
   // BEATS
   assign owd_eg_valid  = frame_busy;
-  assign owd_eg_data   = frame_q[FrameW-1-:64];
+  assign owd_eg_data   = frame_q[(FrameW-64)-64*beat_q+:64];
   assign owd_eg_last   = (left_q == 4'd1);
   assign owd_eg_keep   = owd_eg_last ? 8'hF0 : 8'hFF;
   assign owd_eg_launch = launch_q && (left_q == CQF_DM_BEATS[3:0]);

@@ -42,7 +42,7 @@ module cqf_owd_launch (
   localparam [3:0] L_LEAD_HI = 4'd13;
 
   reg  [ 3:0] state_q;
-  reg  [63:0] begin_q;  // start time
+  reg  [63:0] begin_q;  // start time, then the base of the launch
   reg  [63:0] take_q;  // local time when the start was taken
   reg  [31:0] age_lo_q;  // take less start, low word first
   reg         age_borrow_q;
@@ -52,7 +52,10 @@ module cqf_owd_launch (
   reg  [63:0] grid_min_q;  // earliest grid step of the next launch
   reg         grid_min_carry_q;
   reg         spaced_q;  // a launch was scheduled since reset and the last step
-  reg         early_q;  // the grid step is before the earliest allowed
+  reg         early_spaced_q;  // the grid step is before the earliest allowed, in parts
+  reg         early_high_q;
+  reg         early_equal_q;
+  reg         early_low_q;
   reg         over_q;  // local time has passed the last launch plus its slack
   reg         dead_q;  // local time stepped while this launch was prepared
   reg  [47:0] sec_q;
@@ -90,17 +93,16 @@ module cqf_owd_launch (
   wire        start_future = age_hi_q[31];
   wire        start_old = !start_future && ((age_hi_q != 32'd0) || age_lo_big_q);
 
-  // The base and the lead are picked in one cycle and added in two more, a
-  // word a cycle, so the divider starts from a register. The leads are below
-  // 2^32, so the high word only takes the carry.
-  reg         pick_take_q;  // scheduled from the take
-  reg         pick_late_q;  // with the late lead
+  // The base and the lead are picked into registers in one cycle and added in
+  // two more, a word a cycle, so the divider starts from a register. The
+  // picked base replaces the start time. The leads are below 2^32, so the
+  // high word only takes the carry.
+  reg  [31:0] lead_q;
   reg  [63:0] dividend_q;
   reg         dividend_carry_q;
-  wire [63:0] lead_base = pick_take_q ? take_q : begin_q;
-  wire [31:0] lead = pick_late_q ? CQF_DM_LEAD_LATE[31:0] : CQF_DM_LEAD[31:0];
-  wire [32:0] lead_lo = {1'b0, lead_base[31:0]} + {1'b0, lead};
-  wire [31:0] lead_hi = lead_base[63:32] + {31'd0, dividend_carry_q};
+  wire        pick_take = start_future || start_old;  // scheduled from the take
+  wire [32:0] lead_lo = {1'b0, begin_q[31:0]} + {1'b0, lead_q};
+  wire [31:0] lead_hi = begin_q[63:32] + {31'd0, dividend_carry_q};
   always @(*) begin
     div_start    = 1'b0;
     div_dividend = dividend_q;
@@ -128,7 +130,7 @@ module cqf_owd_launch (
   // The next launch may not come before 11 grid steps (16,896 cycles) after
   // this one, so at most one egress hold falls in any 16,384 cycles. A step
   // of local time drops the launch being prepared and forgets the last one.
-  wire        grid_early = spaced_q && (grid_q < grid_min_q);
+  wire        grid_early = early_spaced_q && (early_high_q || (early_equal_q && early_low_q));
   wire [31:0] since_launch = time_now[31:0] - launch_at;
 
   always @(posedge clk or negedge rst_n) begin
@@ -263,8 +265,10 @@ module cqf_owd_launch (
         age_lo_big_q <= (age_lo_q > CQF_DM_AGE_MAX);
       end
       L_PICK: begin
-        pick_take_q <= start_future || start_old;
-        pick_late_q <= start_old;
+        if (pick_take) begin
+          begin_q <= take_q;
+        end
+        lead_q <= start_old ? CQF_DM_LEAD_LATE[31:0] : CQF_DM_LEAD[31:0];
       end
       L_LEAD_LO: {dividend_carry_q, dividend_q[31:0]} <= lead_lo;
       L_LEAD_HI: dividend_q[63:32] <= lead_hi;
@@ -273,10 +277,16 @@ module cqf_owd_launch (
           grid_q <= div_quotient;
         end
       end
-      // The 64-bit compare has a cycle of its own before the select.
-      L_EARLY:   early_q <= grid_early;
+      // The 64-bit compare is formed a word at a time in a cycle of its own,
+      // and the words are joined in the select.
+      L_EARLY: begin
+        early_spaced_q <= spaced_q;
+        early_high_q   <= (grid_q[63:32] < grid_min_q[63:32]);
+        early_equal_q  <= (grid_q[63:32] == grid_min_q[63:32]);
+        early_low_q    <= (grid_q[31:0] < grid_min_q[31:0]);
+      end
       L_SPACE: begin
-        if (early_q) begin
+        if (grid_early) begin
           grid_q <= grid_min_q;
         end
       end
