@@ -33,24 +33,6 @@ module cqf_win_resolve (
   localparam [15:0] SubframesPerFrame = 16'd10;
   localparam integer HalfW = W / 2;
 
-  // SPLIT ADDER
-  // The upper half is formed for both carries and picked by the lower half,
-  // because a 32-bit ripple sum does not fit a stage at the slow corner.
-  function [W-1:0] add_split;
-    input [W-1:0] a;
-    input [W-1:0] b;
-    input carry_in;
-    reg [HalfW:0] low;
-    reg [W-HalfW-1:0] high_plain;
-    reg [W-HalfW-1:0] high_carry;
-    begin
-      low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + {{HalfW{1'b0}}, carry_in};
-      high_plain = a[W-1:HalfW] + b[W-1:HalfW];
-      high_carry = a[W-1:HalfW] + b[W-1:HalfW] + 1'b1;
-      add_split = {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
-    end
-  endfunction
-
   // WINDOW OF THE PLANE
   // The downlink C-plane advance is added two stages later, so the first stage
   // only selects fields of the configuration bus.
@@ -282,9 +264,16 @@ module cqf_win_resolve (
   end
 
   // STAGE 5: MARGINS TO THE WINDOW EDGES, ABSOLUTE SLOT
+  // Each margin is kept as its low half with the carry, and its high half
+  // for both carries. The carry picks the high half in the verdict, so the
+  // select and its fan-out stay out of the subtraction's stage.
   reg                 valid_s5;
-  reg [        W-1:0] early_margin_s5;  // negative when before the early edge
-  reg [        W-1:0] late_margin_s5;  // positive when after the late edge
+  reg [      HalfW:0] early_low_s5;  // early margin, negative when before the early edge
+  reg [  W-HalfW-1:0] early_high_s5;
+  reg [  W-HalfW-1:0] early_high_carry_s5;
+  reg [      HalfW:0] late_low_s5;  // late margin, positive when after the late edge
+  reg [  W-HalfW-1:0] late_high_s5;
+  reg [  W-HalfW-1:0] late_high_carry_s5;
   reg [        W-1:0] air_s5;
   reg [CQF_ABS_W-1:0] abs_slot_s5;
   reg [          3:0] symbol_s5;
@@ -301,8 +290,12 @@ module cqf_win_resolve (
   end
 
   always @(posedge clk) begin
-    early_margin_s5 <= add_split(early_reach_s4, ~air_s4, 1'b1);
-    late_margin_s5 <= add_split(late_reach_s4, ~air_s4, 1'b1);
+    early_low_s5 <= {1'b0, early_reach_s4[HalfW-1:0]} + {1'b0, ~air_s4[HalfW-1:0]} + 1'b1;
+    early_high_s5 <= early_reach_s4[W-1:HalfW] + ~air_s4[W-1:HalfW];
+    early_high_carry_s5 <= early_reach_s4[W-1:HalfW] + ~air_s4[W-1:HalfW] + 1'b1;
+    late_low_s5 <= {1'b0, late_reach_s4[HalfW-1:0]} + {1'b0, ~air_s4[HalfW-1:0]} + 1'b1;
+    late_high_s5 <= late_reach_s4[W-1:HalfW] + ~air_s4[W-1:HalfW];
+    late_high_carry_s5 <= late_reach_s4[W-1:HalfW] + ~air_s4[W-1:HalfW] + 1'b1;
     air_s5 <= air_s4;
     abs_slot_s5 <= (subframe_cnt_s4 << mu_s4) + {14'd0, slot_s4};
     symbol_s5 <= symbol_s4;
@@ -312,21 +305,25 @@ module cqf_win_resolve (
   end
 
   // STAGE 6: VERDICT
-  reg                 valid_s6;
-  reg [          1:0] verdict_s6;
-  reg [CQF_ABS_W-1:0] abs_symbol_s6;
-  reg [CQF_ABS_W-1:0] abs_slot_s6;
-  reg [        W-1:0] air_s6;
-  reg [          1:0] verdict;
+  reg                  valid_s6;
+  reg  [          1:0] verdict_s6;
+  reg  [CQF_ABS_W-1:0] abs_symbol_s6;
+  reg  [CQF_ABS_W-1:0] abs_slot_s6;
+  reg  [        W-1:0] air_s6;
+  reg  [          1:0] verdict;
+  wire [  W-HalfW-1:0] early_high = early_low_s5[HalfW] ? early_high_carry_s5 : early_high_s5;
+  wire [  W-HalfW-1:0] late_high = late_low_s5[HalfW] ? late_high_carry_s5 : late_high_s5;
+  wire [        W-1:0] early_margin = {early_high, early_low_s5[HalfW-1:0]};
+  wire [        W-1:0] late_margin = {late_high, late_low_s5[HalfW-1:0]};
 
   always @(*) begin
     if (none_s5 || bad_s5) begin
       verdict = CQF_VERDICT_NONE;
     end else if (!time_valid_s5) begin
       verdict = CQF_VERDICT_LATE;
-    end else if (early_margin_s5[W-1]) begin
+    end else if (early_margin[W-1]) begin
       verdict = CQF_VERDICT_EARLY;
-    end else if (!late_margin_s5[W-1] && (late_margin_s5 != {W{1'b0}})) begin
+    end else if (!late_margin[W-1] && (late_margin != {W{1'b0}})) begin
       verdict = CQF_VERDICT_LATE;
     end else begin
       verdict = CQF_VERDICT_ONTIME;
