@@ -169,7 +169,7 @@ module cqf_tx_dly_formal (
     end
   end
 
-  always_ff @(posedge clk) pending_at_prev_q <= dut.pending_at;
+  always_ff @(posedge clk) pending_at_prev_q <= dut.slot_held_q ? dut.slot_at_q : dut.announced_at_q;
 
   // A launch frame in the slot or offered when local time jumps or a step
   // is reported is doomed, and a launch frame that is not leaves within

@@ -429,7 +429,7 @@ bind cqf_tx cqf_tx_dly_chk u_tx_dly_chk (
     .start_launch    (u_dly.dly_launch),
     .slot_at_less1   (u_dly.slot_at_q),
     .pending         (u_dly.pending),
-    .pending_at_less1(u_dly.pending_at),
+    .pending_at_less1(u_dly.slot_held_q ? u_dly.slot_at_q : u_dly.announced_at_q),
     .dly_hold        (dly_hold),
     .go              (u_dly.go_q),
     .launch_send     (u_dly.launch_send),

@@ -209,13 +209,23 @@ module cqf_tx_dly (
   // All compares are registered. The hold covers the cycles from the launch
   // less CQF_TX_DLY_HOLD to the launch plus CQF_TX_DLY_SLACK while the launch
   // frame has not started, and go_q and late_q judge the frame in the slot.
-  wire        slot_waiting = slot_held_q && !slot_started_q;
-  wire        pending = (slot_waiting && !stepped_q) || (announced_q && !stale_q);
-  wire [31:0] pending_at = slot_held_q ? slot_at_q : announced_at_q;
-  wire [31:0] to_launch = pending_at - time_now_lo;
-  wire [31:0] past_launch = time_now_lo - pending_at;  // cycles since the launch, plus one
-  reg         go_q;
-  reg         late_q;
+  // The slot's launch and the announced one are compared each on its own,
+  // and the slot flag picks among the results, so that it stays out of the
+  // subtractions.
+  wire slot_waiting = slot_held_q && !slot_started_q;
+  wire pending = (slot_waiting && !stepped_q) || (announced_q && !stale_q);
+  wire [31:0] slot_to = slot_at_q - time_now_lo;
+  wire [31:0] slot_past = time_now_lo - slot_at_q;  // cycles since the launch, plus one
+  wire [31:0] announced_to = announced_at_q - time_now_lo;
+  wire [31:0] announced_past = time_now_lo - announced_at_q;
+  wire slot_due = slot_to[31] || (slot_to == 32'd0);
+  wire slot_late = slot_to[31] && (slot_past > CQF_TX_DLY_SLACK);
+  wire        slot_hold = (!slot_to[31] && (slot_to <= CQF_TX_DLY_HOLD)) ||
+      (slot_to[31] && (slot_past <= CQF_TX_DLY_SLACK));
+  wire        announced_hold = (!announced_to[31] && (announced_to <= CQF_TX_DLY_HOLD)) ||
+      (announced_to[31] && (announced_past <= CQF_TX_DLY_SLACK));
+  reg go_q;
+  reg late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,11 +233,9 @@ module cqf_tx_dly (
       late_q   <= 1'b0;
       dly_hold <= 1'b0;
     end else begin
-      go_q <= slot_waiting && (to_launch[31] || (to_launch == 32'd0));
-      late_q <= slot_waiting && to_launch[31] && (past_launch > CQF_TX_DLY_SLACK);
-      dly_hold <= pending &&
-          ((!to_launch[31] && (to_launch <= CQF_TX_DLY_HOLD)) ||
-           (to_launch[31] && (past_launch <= CQF_TX_DLY_SLACK)));
+      go_q     <= slot_waiting && slot_due;
+      late_q   <= slot_waiting && slot_late;
+      dly_hold <= pending && (slot_held_q ? slot_hold : announced_hold);
     end
   end
 

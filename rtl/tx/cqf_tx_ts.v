@@ -168,17 +168,23 @@ module cqf_tx_ts (
 
   // LATENESS
   // The difference is registered before its sign and zero test, which
-  // together with the subtraction miss the clock.
-  reg                    valid_s6;
-  reg  [           31:0] ahead_s6;  // egress time minus deadline
-  reg  [CQF_TX_BN_W-1:0] fields_s6;
-  reg  [CQF_TX_BN_W-1:0] bundle_s7;
-  wire [      PipeW-1:0] rec_s5 = rec_p[Stages];
-  wire                   sent_s6 = fields_s6[CQF_TX_BN_SENT];
-  wire                   late_s6 = sent_s6 && !ahead_s6[31] && (ahead_s6 != 32'd0);
-  wire                   delay_s5 = (rec_s5[32+:CQF_STREAM_W] == CQF_TX_DELAY_STREAM);
-  wire                   sent_s5 = rec_s5[PipeW-1] && !delay_s5;
-  reg                    empty_s7;  // a delay frame's own timestamp, which goes to owd only
+  // together with the subtraction miss the clock. It is kept as its low half
+  // with the borrow, and its high half for both borrows, which the borrow
+  // picks in the test.
+  reg valid_s6;
+  reg [16:0] ahead_low_s6;  // egress time minus deadline
+  reg [15:0] ahead_high_s6;
+  reg [15:0] ahead_high_borrow_s6;
+  reg [CQF_TX_BN_W-1:0] fields_s6;
+  reg [CQF_TX_BN_W-1:0] bundle_s7;
+  wire [PipeW-1:0] rec_s5 = rec_p[Stages];
+  wire sent_s6 = fields_s6[CQF_TX_BN_SENT];
+  wire [15:0] ahead_high = ahead_low_s6[16] ? ahead_high_borrow_s6 : ahead_high_s6;
+  wire                   late_s6 = sent_s6 && !ahead_high[15] &&
+      ((ahead_high != 16'd0) || (ahead_low_s6[15:0] != 16'd0));
+  wire delay_s5 = (rec_s5[32+:CQF_STREAM_W] == CQF_TX_DELAY_STREAM);
+  wire sent_s5 = rec_s5[PipeW-1] && !delay_s5;
+  reg empty_s7;  // a delay frame's own timestamp, which goes to owd only
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,7 +197,9 @@ module cqf_tx_ts (
   end
 
   always @(posedge clk) begin
-    ahead_s6 <= conv_out_cyc[31:0] - rec_s5[31:0];
+    ahead_low_s6 <= {1'b0, conv_out_cyc[15:0]} - {1'b0, rec_s5[15:0]};
+    ahead_high_s6 <= conv_out_cyc[31:16] - rec_s5[31:16];
+    ahead_high_borrow_s6 <= conv_out_cyc[31:16] - rec_s5[31:16] - 16'd1;
     fields_s6 <= {rec_s5[32+:CQF_STREAM_W], 1'b0, sent_s5, rec_s5[PipeW-2], rec_s5[38+:8]};
     bundle_s7 <= fields_s6 | {{(CQF_TX_BN_W - CQF_TX_BN_LATE - 1) {1'b0}}, late_s6, {CQF_TX_BN_LATE{1'b0}}};
     empty_s7 <= !sent_s6 && !fields_s6[CQF_TX_BN_UNKNOWN] && (fields_s6[CQF_TX_BN_LOST_LO+:8] == 8'd0);
