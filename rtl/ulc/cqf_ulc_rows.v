@@ -75,7 +75,9 @@ module cqf_ulc_rows (
     end
   endfunction
 
-  // Whether a row of this stream with these flags is live now.
+  // Whether a row of this stream with these flags is live now. The age is
+  // judged against the current slot of every numerology, and the stream's
+  // numerology picks the result, so the pick stays behind the subtractions.
   function row_live;
     input [CQF_STREAM_W-1:0] stream;
     input valid;
@@ -84,9 +86,14 @@ module cqf_ulc_rows (
     input [CQF_NUM_STREAM-1:0] stream_en;
     input tvalid;
     input [3*CQF_ABS_W-1:0] aslot;
+    reg [2:0] over;
     begin
+      over[0] = slot_over(tag, span, slot_now(2'd0, aslot));
+      over[1] = slot_over(tag, span, slot_now(2'd1, aslot));
+      over[2] = slot_over(tag, span, slot_now(2'd2, aslot));
       row_live = valid && stream_en[stream] &&
-          !(tvalid && slot_over(tag, span, slot_now(stream[CQF_MU_W-1:0], aslot)));
+          !(tvalid && ((stream[CQF_MU_W-1:0] == 2'd1) ? over[1]
+                     : (stream[CQF_MU_W-1:0] == 2'd2) ? over[2] : over[0]));
     end
   endfunction
 
