@@ -1692,13 +1692,19 @@ of any job.
    * - ``cqf_owd_div``
      - restoring divider, 64 by 32 bits, one bit per cycle
    * - ``cqf_owd_frame``
-     - the 60-byte frame, sent from a shift register
+     - the 60-byte frame, loaded between frames and sent a beat at a time
+       by index
    * - ``cqf_owd_res``
      - results RAM, its update and the register side port
    * - ``cqf_owd_calc``
      - order of a Response and its Request, ``t2`` and the delay
+   * - ``cqf_owd_pick``
+     - choice of the next job in an idle cycle, the message and start
+       order, the count of messages lost while busy
+   * - ``cqf_owd_seq``
+     - job state machine and job registers, with ``cqf_owd_calc``
    * - ``cqf_owd``
-     - job state machine, per-id state, kept Responses
+     - per-id state and kept Responses, and the wiring of the above
 
 Starts
 ~~~~~~
@@ -1793,7 +1799,8 @@ Per-id state and matching
 - ``t2`` is the SOF time plus ``DM_RX_DELAY``, corrected by one second
   every second cycle until the nanoseconds are in range (at most three
   steps). The range is registered in the cycle between, because the
-  Response frame is loaded as soon as it holds.
+  Response frame is loaded as soon as it holds. The seconds are kept in
+  24-bit halves, and a correction reaches the high half in that cycle.
 - The delay is the seconds difference times 10^9, plus the nanoseconds
   difference, shifted up 16 bits, minus ``tCV2`` and ``DM_REQ_COMP``, of
   which the result keeps bits [47:16]. Minimum and maximum compare them as

@@ -75,6 +75,8 @@ rtl/owd/cqf_owd_queues.v
 rtl/owd/cqf_owd_frame.v
 rtl/owd/cqf_owd_res.v
 rtl/owd/cqf_owd_calc.v
+rtl/owd/cqf_owd_pick.v
+rtl/owd/cqf_owd_seq.v
 rtl/owd/cqf_owd.v
 rtl/ulp/cqf_ulp_comp.v
 rtl/ulp/cqf_ulp_cap_in.v
