@@ -129,7 +129,7 @@
 /* UL_MTU: bytes of eCPRI header and payload per packet */
 #define CQF_UL_MTU_MASK       0x00003FFFu
 #define CQF_UL_MTU_RESET      1500u
-#define CQF_UL_MTU_MIN        256u
+#define CQF_UL_MTU_MIN        1500u
 #define CQF_UL_MTU_MAX        9000u
 
 /* DM_START: a write starts a measurement, reads return 0 */

@@ -63,7 +63,7 @@ localparam integer CQF_STREAM_F_EN      = 31;
 localparam integer CQF_LATENCY_W        = 20;
 localparam integer CQF_UL_VLAN_F_EN     = 16;
 localparam [13:0]  CQF_UL_MTU_RESET     = 14'd1500;
-localparam [13:0]  CQF_UL_MTU_MIN       = 14'd256;
+localparam [13:0]  CQF_UL_MTU_MIN       = 14'd1500;
 localparam [13:0]  CQF_UL_MTU_MAX       = 14'd9000;
 
 /* verilator lint_on UNUSEDPARAM */
