@@ -198,56 +198,40 @@ module cqf_csr_cnt (
     s3_data_q <= ram_rd_data;
   end
 
-  // STAGE 3: ADD AND FORWARD
-  // The increment is added to every candidate base at once, and the forward
-  // picks among the sums, so the select of a counter updated in the cycle
-  // before stays behind the adders. The adders use 8-bit carry-select
-  // slices, since the increment is one slice wide.
-  localparam integer BASES = 4;  // stages 4, 5 and 6, and the RAM word
-
-  wire [CSR_CNT_W-1:0] s3_inc_wide = {{(CSR_CNT_W - CSR_EV_INC_W) {1'b0}}, s3_inc_q};
-  wire [BASES*CSR_CNT_W-1:0] s3_bases = {s3_data_q, s6_sum_q, s5_sum_q, s4_sum_q};
-  wire [BASES*CSR_CNT_W-1:0] s3_sums;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BASES-1:0] s3_carry;  // counters wrap
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  generate
-    for (g = 0; g < BASES; g = g + 1) begin : g_add
-      cqf_add_cs #(
-          .WIDTH(CSR_CNT_W),
-          .SLICE(CSR_EV_INC_W)
-      ) u_add (
-          .add_a   (s3_bases[g*CSR_CNT_W+:CSR_CNT_W]),
-          .add_b   (s3_inc_wide),
-          .add_cin (1'b0),
-          .add_sum (s3_sums[g*CSR_CNT_W+:CSR_CNT_W]),
-          .add_cout(s3_carry[g])
-      );
-    end
-  endgenerate
-
+  // STAGE 3: FORWARD AND ADD
   reg [CSR_CNT_W-1:0] s3_base;
-  reg [CSR_CNT_W-1:0] s3_sum;
 
   always @(*) begin
     if (s3_fwd4_q) begin
       s3_base = s4_sum_q;
-      s3_sum  = s3_sums[0+:CSR_CNT_W];
     end else if (s3_fwd5_q) begin
       s3_base = s5_sum_q;
-      s3_sum  = s3_sums[CSR_CNT_W+:CSR_CNT_W];
     end else if (s3_fwd6_q) begin
       s3_base = s6_sum_q;
-      s3_sum  = s3_sums[2*CSR_CNT_W+:CSR_CNT_W];
     end else if (s3_live_q) begin
       s3_base = s3_data_q;
-      s3_sum  = s3_sums[3*CSR_CNT_W+:CSR_CNT_W];
     end else begin
       s3_base = {CSR_CNT_W{1'b0}};
-      s3_sum  = s3_inc_wide;
     end
   end
+
+  // One adder follows the forward, split into carry-select slices, because a
+  // 32-bit ripple chain after the select does not fit the cycle.
+  wire [CSR_CNT_W-1:0] s3_inc_wide = {{(CSR_CNT_W - CSR_EV_INC_W) {1'b0}}, s3_inc_q};
+  wire [CSR_CNT_W-1:0] s3_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire s3_carry;  // counters wrap
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_add_cs #(
+      .WIDTH(CSR_CNT_W)
+  ) u_add (
+      .add_a   (s3_base),
+      .add_b   (s3_inc_wide),
+      .add_cin (1'b0),
+      .add_sum (s3_sum),
+      .add_cout(s3_carry)
+  );
 
   // STAGE 4: WRITE BACK
   always @(posedge clk or negedge rst_n) begin
