@@ -1492,7 +1492,9 @@ owd announces each launch on ``owd_hold_valid`` and ``owd_hold_at`` about
 announcement the cycle after the Request's first beat is taken. The
 announcement is registered, so it overlaps the slot by a cycle. A launch is
 pending while it is announced or its frame waits in the slot. All launch
-compares are registered, which is why the times are kept less one:
+compares are registered, which is why the times are kept less one. Each
+time is also kept plus 40, so every compare is the sign, zero or low bits
+of one carry-select subtraction from local time:
 
 - ``dly_hold`` is asserted from ``at - 2,048`` to ``at + 40`` while a
   launch is pending. It stops stored frames and answers alike, so the

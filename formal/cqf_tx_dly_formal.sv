@@ -210,6 +210,10 @@ module cqf_tx_dly_formal (
       a_discard_held : assert (!dut.discard_q || dut.slot_held_q);
       a_whole_held : assert (!dut.slot_whole_q || dut.slot_held_q);
       a_slot_empty : assert (dut.slot_held_q || dut.u_slot.count_q == 4'd0);
+      // the copies shifted by the slack follow their launch times
+      a_slot_late_copy :
+      assert (!dut.slot_held_q || (dut.slot_at_late_q == dut.slot_at_q + 32'd40));
+      a_announced_late_copy : assert (dut.announced_at_late_q == dut.announced_at_q + 32'd40);
       a_slot_filling :
       assert (!(dut.slot_held_q && !dut.slot_whole_q) ||
           (dut.in_frame_q && dut.in_launch_q && dut.u_slot.count_q == {1'b0, in_beat_q}));

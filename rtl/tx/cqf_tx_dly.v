@@ -29,6 +29,8 @@ module cqf_tx_dly (
   `include "cqf_defs.vh"
   `include "cqf_tx.vh"
 
+  localparam [31:0] SlackLess1 = CQF_TX_DLY_SLACK - 32'd1;
+
   // INPUT
   // A frame flagged launch on its first beat goes to the launch slot, which
   // takes a first beat only when empty. Every other frame is an answer.
@@ -117,6 +119,7 @@ module cqf_tx_dly (
   reg        slot_whole_q;
   reg        slot_started_q;  // the launch frame's first beat has left
   reg [31:0] slot_at_q;  // launch time less one, so the registered compares meet it
+  reg [31:0] slot_at_late_q;  // the same plus CQF_TX_DLY_SLACK
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,7 +147,8 @@ module cqf_tx_dly (
 
   always @(posedge clk) begin
     if (slot_beat_in && !in_frame_q) begin
-      slot_at_q <= owd_eg_at - 32'd1;
+      slot_at_q      <= owd_eg_at - 32'd1;
+      slot_at_late_q <= owd_eg_at + SlackLess1;
     end
   end
 
@@ -154,6 +158,7 @@ module cqf_tx_dly (
   // the announcement overlap by a cycle and the hold never lapses.
   reg        announced_q;
   reg [31:0] announced_at_q;
+  reg [31:0] announced_at_late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +169,8 @@ module cqf_tx_dly (
   end
 
   always @(posedge clk) begin
-    announced_at_q <= owd_hold_at - 32'd1;
+    announced_at_q      <= owd_hold_at - 32'd1;
+    announced_at_late_q <= owd_hold_at + SlackLess1;
   end
 
   // TIME STEPS
@@ -209,23 +215,76 @@ module cqf_tx_dly (
   // All compares are registered. The hold covers the cycles from the launch
   // less CQF_TX_DLY_HOLD to the launch plus CQF_TX_DLY_SLACK while the launch
   // frame has not started, and go_q and late_q judge the frame in the slot.
-  // The slot's launch and the announced one are compared each on its own,
-  // and the slot flag picks among the results, so that it stays out of the
-  // subtractions.
-  wire slot_waiting = slot_held_q && !slot_started_q;
-  wire pending = (slot_waiting && !stepped_q) || (announced_q && !stale_q);
-  wire [31:0] slot_to = slot_at_q - time_now_lo;
-  wire [31:0] slot_past = time_now_lo - slot_at_q;  // cycles since the launch, plus one
-  wire [31:0] announced_to = announced_at_q - time_now_lo;
-  wire [31:0] announced_past = time_now_lo - announced_at_q;
+  // Each launch gives two distances, to its cycle and to its cycle plus
+  // CQF_TX_DLY_SLACK, from copies registered as it is loaded. Every test
+  // below is then a sign, a zero or a 12-bit compare after one carry-select
+  // subtraction, and the slot flag picks among the results.
+  wire        slot_waiting = slot_held_q && !slot_started_q;
+  wire        pending = (slot_waiting && !stepped_q) || (announced_q && !stale_q);
+  wire [31:0] slot_to;  // to the launch, less one
+  wire [31:0] announced_to;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] slot_to_late;  // to the end of the slack, less one, of which only the sign is read
+  wire [31:0] announced_to_late;
+  wire [ 3:0] to_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_add_cs #(
+      .WIDTH(32)
+  ) u_slot_to (
+      .add_a   (slot_at_q),
+      .add_b   (~time_now_lo),
+      .add_cin (1'b1),
+      .add_sum (slot_to),
+      .add_cout(to_carry[0])
+  );
+
+  cqf_add_cs #(
+      .WIDTH(32)
+  ) u_slot_to_late (
+      .add_a   (slot_at_late_q),
+      .add_b   (~time_now_lo),
+      .add_cin (1'b1),
+      .add_sum (slot_to_late),
+      .add_cout(to_carry[1])
+  );
+
+  cqf_add_cs #(
+      .WIDTH(32)
+  ) u_announced_to (
+      .add_a   (announced_at_q),
+      .add_b   (~time_now_lo),
+      .add_cin (1'b1),
+      .add_sum (announced_to),
+      .add_cout(to_carry[2])
+  );
+
+  cqf_add_cs #(
+      .WIDTH(32)
+  ) u_announced_to_late (
+      .add_a   (announced_at_late_q),
+      .add_b   (~time_now_lo),
+      .add_cin (1'b1),
+      .add_sum (announced_to_late),
+      .add_cout(to_carry[3])
+  );
+
+  // A launch at most CQF_TX_DLY_HOLD ahead, which fits 12 bits.
+  function near_hold;
+    input [31:0] to;
+    begin
+      near_hold = (to[31:12] == 20'd0) && (to[11:0] <= CQF_TX_DLY_HOLD[11:0]);
+    end
+  endfunction
+
+  // At or past the launch its distance is negative or zero. Past the slack
+  // the later distance is negative too, and it cannot wrap there.
   wire slot_due = slot_to[31] || (slot_to == 32'd0);
-  wire slot_late = slot_to[31] && (slot_past > CQF_TX_DLY_SLACK);
-  wire        slot_hold = (!slot_to[31] && (slot_to <= CQF_TX_DLY_HOLD)) ||
-      (slot_to[31] && (slot_past <= CQF_TX_DLY_SLACK));
-  wire        announced_hold = (!announced_to[31] && (announced_to <= CQF_TX_DLY_HOLD)) ||
-      (announced_to[31] && (announced_past <= CQF_TX_DLY_SLACK));
-  reg go_q;
-  reg late_q;
+  wire slot_late = slot_to[31] && slot_to_late[31];
+  wire slot_hold = (slot_to[31] && !slot_to_late[31]) || near_hold(slot_to);
+  wire announced_hold = (announced_to[31] && !announced_to_late[31]) || near_hold(announced_to);
+  reg  go_q;
+  reg  late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
