@@ -87,12 +87,15 @@ module cqf_owd_pick (
   // Drops are summed here and leave as one event in an idle cycle, ahead of
   // any job, because the parser cannot wait for room in the event queue.
   reg [15:0] lost_q;
-  wire lost_drain = pick_idle && ev_room && (lost_q != 16'd0);
+  wire lost_ready = ev_room && (lost_q != 16'd0);
+  wire lost_drain = pick_idle && lost_ready;
   wire [7:0] lost_inc = (lost_q[15:8] != 8'd0) ? 8'hFF : lost_q[7:0];
   wire [15:0] lost_left = lost_q - (lost_drain ? {8'd0, lost_inc} : 16'd0);
 
   // PRIORITY
-  wire free_drop = pick_idle && !lost_drain;
+  // The idle state enters each pick last, so its decode stays off the
+  // priority chain.
+  wire free_drop = !lost_ready;
   wire free_launch = free_drop && !launch_drop;
   wire free_start = free_launch && !launch_take;
   wire free_ts = free_start && !start_take;
@@ -100,11 +103,11 @@ module cqf_owd_pick (
 
   assign pick_lost        = lost_drain;
   assign pick_lost_inc    = lost_inc;
-  assign pick_launch_drop = free_drop && launch_drop;
-  assign pick_launch      = free_launch && launch_take;
-  assign pick_start       = free_start && start_take;
-  assign pick_ts          = free_ts && ts_take;
-  assign pick_rec         = free_rec && rec_take;
+  assign pick_launch_drop = pick_idle && free_drop && launch_drop;
+  assign pick_launch      = pick_idle && free_launch && launch_take;
+  assign pick_start       = pick_idle && free_start && start_take;
+  assign pick_ts          = pick_idle && free_ts && ts_take;
+  assign pick_rec         = pick_idle && free_rec && rec_take;
   assign pick_rec_request = rec_request;
   assign pick_rec_remote  = rec_remote;
   assign pick_remote_room = remote_room;

@@ -63,8 +63,25 @@ module cqf_owd_queues (
   localparam [CQF_DM_START_ADDR_W:0] StartsLast = StartsFull - 1'b1;
 
   wire start_push = csr_dm_start_valid || remote_push;
+  // The write cycle is formed in carry-select slices, since a 64-bit
+  // decrement ripples past the cycle.
+  wire [63:0] time_before;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire before_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cqf_add_cs #(
+      .WIDTH(64)
+  ) u_before (
+      .add_a   (time_now),
+      .add_b   ({64{1'b1}}),
+      .add_cin (1'b0),
+      .add_sum (time_before),
+      .add_cout(before_carry)
+  );
+
   wire [CQF_DM_START_W-1:0] start_in = csr_dm_start_valid ?
-      {csr_dm_start, time_now - 64'd1} : remote_start;
+      {csr_dm_start, time_before} : remote_start;
   assign starts_full = (start_count >= StartsFull) || ((start_count == StartsLast) && csr_dm_start_valid);
 
   // A waiting Remote Request holds its place until it is pushed.
