@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/cqf_afifo.v
 rtl/common/cqf_fifo.v
+rtl/common/cqf_fifo_wide.v
 rtl/common/cqf_ram_1r1w.v
 rtl/common/cqf_ram_sp.v
 rtl/common/cqf_rst_sync.v
@@ -75,6 +76,8 @@ rtl/owd/cqf_owd_queues.v
 rtl/owd/cqf_owd_frame.v
 rtl/owd/cqf_owd_res.v
 rtl/owd/cqf_owd_calc.v
+rtl/owd/cqf_owd_pick.v
+rtl/owd/cqf_owd_seq.v
 rtl/owd/cqf_owd.v
 rtl/ulp/cqf_ulp_comp.v
 rtl/ulp/cqf_ulp_cap_in.v

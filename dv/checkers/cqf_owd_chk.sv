@@ -21,6 +21,7 @@ module cqf_owd_chk (
     input logic        response_start,
     input logic        frame_start,
     input logic        frame_launch,
+    input logic        frame_busy,
     input logic        ts_push,
     input logic        ts_room,
     input logic        launch_start,
@@ -195,6 +196,9 @@ module cqf_owd_chk (
   assert property (launch_dropped |-> stepped_q);
   a_no_answer_while_preparing :
   assert property (frame_start && !frame_launch |-> !preparing_q);
+  // the builder reloads its frame register only between frames
+  a_start_between_frames :
+  assert property (frame_start |-> !frame_busy);
 
   // START QUEUE
   // A waiting Remote Request holds one place, so no more than five starts
@@ -384,26 +388,27 @@ bind cqf_owd cqf_owd_chk u_owd_chk (
     .response_start  (frame_start && (frame_action == 8'h02)),
     .frame_start     (frame_start),
     .frame_launch    (frame_launch),
+    .frame_busy      (frame_busy),
     .ts_push         (tx_owd_ts_valid),
     .ts_room         (u_queues.ts_in_ready),
     .launch_start        (launch_start),
-    .launch_begin        (begin_q),
+    .launch_begin        (u_seq.begin_q),
     .launch_scheduled    (u_launch.state_q == 4'd6),
     .launch_dead         (u_launch.dead_q),
-    .launch_dropped      (launch_drop && !lost_drain && (state_q == 5'd1)),
+    .launch_dropped      (pick_launch_drop),
     .launch_grid         (u_launch.grid_q),
     .hold_valid          (owd_hold_valid),
     .hold_at             (owd_hold_at),
     .state_write         (st_en && st_we),
     .state_addr          (st_addr),
     .state_data          (st_wdata),
-    .delay_begin         (state_q == 5'd10),
-    .t1_write            (st_en && st_we && st_wdata[80] && (state_q == 5'd4)),
-    .job_id              (id_q),
-    .job_gen             (gen_q),
-    .job_t1              (u_calc.t1_q),
-    .job_t2              (u_calc.t2_q),
-    .job_ingress         (sof_q),
+    .delay_begin         (u_seq.state_q == 5'd10),
+    .t1_write            (st_en && st_we && st_wdata[80] && (u_seq.state_q == 5'd4)),
+    .job_id              (u_seq.id_q),
+    .job_gen             (u_seq.gen_q),
+    .job_t1              (u_seq.u_calc.t1_q),
+    .job_t2              (u_seq.u_calc.t2_q),
+    .job_ingress         (u_seq.sof_q),
     .start_count         (start_count),
     .start_pop           (start_pop),
     .message_valid       (rec_valid),
@@ -411,7 +416,7 @@ bind cqf_owd cqf_owd_chk u_owd_chk (
     .message_needs_room  (rec_request),
     .message_remote      (!rec_drop && (rec_action == 8'h03)),
     .ts_pop              (ts_pop),
-    .build_room          (build_room)
+    .build_room          (u_pick.build_room)
 );
 
 bind cqf_tx cqf_tx_dly_chk u_tx_dly_chk (
@@ -424,7 +429,7 @@ bind cqf_tx cqf_tx_dly_chk u_tx_dly_chk (
     .start_launch    (u_dly.dly_launch),
     .slot_at_less1   (u_dly.slot_at_q),
     .pending         (u_dly.pending),
-    .pending_at_less1(u_dly.pending_at),
+    .pending_at_less1(u_dly.slot_held_q ? u_dly.slot_at_q : u_dly.announced_at_q),
     .dly_hold        (dly_hold),
     .go              (u_dly.go_q),
     .launch_send     (u_dly.launch_send),
