@@ -1030,8 +1030,17 @@ longest run the streams allow (``short_limit`` and ``short_limit_late``):
 before it ends, on time and late. With 2 PRBs the same runs start symbols a
 few cycles late. Walk tags are kept at 32 per lane.
 
+Every drop decision of the unit uses the symbol's window, which ends at
+the release cycle plus the nominal symbol length (``35,072 / 2^mu``) with
+no long cyclic prefix. A symbol is dropped only when it cannot start by
+the window's end. The head, the entry behind it and the walker's records
+each compare against it, and the loader and the walker drop a symbol early
+only when its first beat cannot reach the port in time.
+
 The loader forms the local time from which a symbol is dropped (release
-cycle plus symbol length minus 4) and passes it with the symbol's record.
+cycle plus window minus 3) and passes it with the symbol's record. A
+segment decoded two cycles after that time puts its first beat on the port
+three cycles later at best, past the window.
 The walker puts it in every segment, so the decoder only compares it with
 local time. This compare is registered, and the decoder
 starts a symbol no earlier than one cycle after its first segment reaches
@@ -1086,7 +1095,7 @@ low 16 bits pick between the two sums of the high half. Where a symbol
 length or a beat count is a third operand, a carry-save level adds it
 first. The head flags and the late flag of the second entry are therefore
 formed as the sign of, for example, local time less the release cycle
-less the symbol length. They differ from a compare of the signed
+less the window. They differ from a compare of the signed
 difference only for release cycles about 2^31 cycles (4.4 s) from local
 time, which no queued symbol reaches. The missed-symbol accumulator can
 pass its top only while its upper 14 bits are all ones, so its saturation

@@ -136,6 +136,11 @@ function [31:0] rel_sym_len(input [1:0] mu, input long_cp);
   rel_sym_len = (CQF_SYM_CYC_MU0 >> mu) + (long_cp ? CQF_LONG_CP_CYC : 32'd0);
 endfunction
 
+// A symbol starts no later than its release plus the nominal length, whatever its CP.
+function [31:0] rel_window(input [1:0] mu);
+  rel_window = CQF_SYM_CYC_MU0 >> mu;
+endfunction
+
 // SPLIT COMPARES
 // A 32-bit ripple sum does not fit a stage at the slow corner, so the upper half
 // is formed for both carries of the lower half and picked by it. The sum with

@@ -293,14 +293,14 @@ module cqf_rel_dec (
     input [31:0] now;
     input [REL_SYM_W-1:0] entry;
     reg [31:0] release_cycle;
-    reg [31:0] length_less;
+    reg [31:0] window;
     begin
       release_cycle = entry[REL_JOB_REL_LO+:32];
-      length_less = rel_sym_len(entry[REL_JOB_STREAM_LO+:2], entry[REL_JOB_LONG]) - 32'd1;
+      window = rel_window(entry[REL_JOB_STREAM_LO+:2]);
       head_flags = {
         !rel_sum3_neg(now, ~release_cycle, 32'd1, 1'b0, 1'b1),
         is_next(now, release_cycle),
-        !rel_sum3_neg(now, ~release_cycle, ~length_less, 1'b1, 1'b1)
+        !rel_sum3_neg(now, ~release_cycle, ~window, 1'b1, 1'b1)
       };
     end
   endfunction
@@ -343,8 +343,8 @@ module cqf_rel_dec (
   // while both entries stay in place.
   wire [REL_SYM_W-1:0] second = ent_q[1];
   wire [10:0] beats_ahead = (started_q && (left_q > 11'd2)) ? left_q : 11'd2;
-  // now - release + beats_ahead - length, summed by two carry-save levels and one split add
-  wire [31:0] second_len = rel_sym_len(second[REL_JOB_STREAM_LO+:2], second[REL_JOB_LONG]);
+  // now - release + beats_ahead - window - 1, summed by two carry-save levels and one split add
+  wire [31:0] second_len = rel_window(second[REL_JOB_STREAM_LO+:2]);
   wire [31:0] second_release_inv = ~second[REL_JOB_REL_LO+:32];
   wire [31:0] second_len_inv = ~second_len;
   wire [31:0] second_part_sum = dec_now ^ second_release_inv ^ second_len_inv;
@@ -354,7 +354,7 @@ module cqf_rel_dec (
     1'b1
   };
   wire second_late = !rel_sum3_neg(
-      second_part_sum, second_part_carry, {21'd0, beats_ahead}, 1'b0, 1'b1
+      second_part_sum, second_part_carry, {21'd0, beats_ahead}, 1'b0, 1'b0
   );
   wire second_missed = second_late || step_second;
 

@@ -80,15 +80,16 @@ module cqf_rel_fetch (
   wire [31:0] ld_release = ld_job_q[REL_JOB_REL_LO+:32];
 
   // The decoder drops a symbol from this time on. It is formed here from registers,
-  // because the walker takes it straight off the record queue.
-  wire [31:0] ld_len = rel_sym_len(ld_stream[1:0], ld_job_q[REL_JOB_LONG]);
-  wire [31:0] ld_late_at = rel_add_split(ld_release, ld_len - 32'd4, 1'b0);
+  // because the walker takes it straight off the record queue. A segment decoded two
+  // cycles after this time puts its first beat on the port past the window at best.
+  wire [31:0] ld_len = rel_window(ld_stream[1:0]);
+  wire [31:0] ld_late_at = rel_add_split(ld_release, ld_len - 32'd3, 1'b0);
 
   // A job whose window has already passed, or that a restart passed over, needs no
   // bank, so a backlog after a long beamformer stall is cleared while the banks are
   // still held.
   wire [31:0] job_release = job_data[REL_JOB_REL_LO+:32];
-  wire [31:0] job_len = rel_sym_len(job_data[REL_JOB_STREAM_LO+:2], job_data[REL_JOB_LONG]);
+  wire [31:0] job_len = rel_window(job_data[REL_JOB_STREAM_LO+:2]);
   wire job_overdue = !rel_sum3_neg(fetch_now, ~job_release, ~job_len, 1'b1, 1'b1);
   wire job_hopeless = job_overdue || job_data[REL_JOB_SKIP];
   wire skip_free_ready;
@@ -305,9 +306,7 @@ module cqf_rel_fetch (
         rec_late_each_q[r] <= !rel_sum3_neg(
             fetch_now,
             ~rec_mem_q[r][REL_JOB_REL_LO+:32],
-            ~(rel_sym_len(
-                rec_mem_q[r][REL_JOB_STREAM_LO+:2], rec_mem_q[r][REL_JOB_LONG]
-            ) - 32'd1),
+            ~(rel_window(rec_mem_q[r][REL_JOB_STREAM_LO+:2]) - 32'd1),
             1'b1,
             1'b1
         );
