@@ -246,7 +246,7 @@ module tb_rel;
     int              n;
     longint unsigned air;
     longint unsigned rel_cycle;
-    int              len;
+    int              window;  // latest start after the release, the nominal length
     bit [15:0]       abs_sym;
     bit [15:0]       abs_slot;
     int              nprb;
@@ -345,7 +345,7 @@ module tb_rel;
     e.n = st_n[s];
     e.air = air;
     e.rel_cycle = air - st_lat[s];
-    e.len = sym_len(mu, st_n[s]);
+    e.window = SYM_MU0 >> mu;
     e.abs_slot = 16'(aslot);
     e.abs_sym = 16'(aslot * 14 + st_n[s] % 14);
     e.nprb = st_nprb[s];
@@ -676,11 +676,11 @@ module tb_rel;
   longint unsigned         script_end_at;
   int                      script_left;
 
-  // A symbol never seen on the port must have been unable to start within its length.
+  // A symbol never seen on the port must have been unable to start within its window.
   function automatic void resolve_missed(int si);
     longint unsigned earliest = (prev_end + 1 > syms[si].rel_cycle) ? prev_end + 1 : syms[si].rel_cycle;
     if (syms[si].passed) exp_passed++;
-    else if (earliest - syms[si].rel_cycle < syms[si].len)
+    else if (earliest - syms[si].rel_cycle <= syms[si].window)
       fail($sformatf(
            "stream %0d symbol %0d missing from the port (release %0d)",
            syms[si].stream,
@@ -734,8 +734,8 @@ module tb_rel;
                  expect_at,
                  syms[found].rel_cycle
                  ));
-          if (expect_at - syms[found].rel_cycle >= syms[found].len)
-            fail("symbol presented that could not start within its length");
+          if (expect_at - syms[found].rel_cycle > syms[found].window)
+            fail("symbol presented that could not start within its window");
           if (syms[found].passed) fail("symbol presented that a time step passed over");
           if (time_now > syms[found].rel_cycle) exp_late++;
         end
@@ -782,8 +782,8 @@ module tb_rel;
 
       // at least the release of each expected symbol must have been seen or its window passed
       while (sb_idx < syms.size() && !presented && !syms[sb_idx].resolved
-             && time_now >= syms[sb_idx].rel_cycle + syms[sb_idx].len + 64
-             && time_now >= prev_end + 1 + syms[sb_idx].len + 64) begin
+             && time_now >= syms[sb_idx].rel_cycle + syms[sb_idx].window + 64
+             && time_now >= prev_end + 1 + syms[sb_idx].window + 64) begin
         resolve_missed(sb_idx);
         while (sb_idx < syms.size() && syms[sb_idx].resolved) sb_idx++;
       end
@@ -1065,6 +1065,7 @@ module tb_rel;
     int mu = stream % 4;
     int held = -1;
     int n;
+    int last_len;
     longint unsigned next_release;
     while (held < 0) begin
       @(negedge clk);
@@ -1077,11 +1078,13 @@ module tb_rel;
     script_end_at = next_release + 64'(offset);
     script_left = sweep_left;
     script_drain_at = script_end_at - 64'd16 - 64'(3 * sweep_nprb - sweep_left);
-    // The last symbol between them can start at held's end plus one, which must come
-    // before its release plus its length, and that sum is the next release. Those
-    // before it are missed.
+    // The last symbol between them can start at held's end plus one, the next release
+    // plus offset plus sweep_left, and must start no later than its release plus the
+    // nominal length. Its own length ends at the next release. Those before it are
+    // missed.
+    last_len = sym_len(mu, (n + sweep_span - 1) % (14 << mu));
     sweep_missed += sweep_span - 2;
-    if (sweep_left + offset >= 0) sweep_missed++;
+    if (sweep_left + offset + last_len - (SYM_MU0 >> mu) > 0) sweep_missed++;
     while (time_now < next_release + 64'd3000) @(posedge clk);
     if (script != SCRIPT_OFF) fail("test setup: the sweep stall did not run");
   endtask
@@ -1354,7 +1357,7 @@ module tb_rel;
     ready_pct   = 100;
     repeat (40000) @(posedge clk);
     foreach (syms[k]) begin
-      if (syms[k].rel_cycle + syms[k].len + 1000 < time_now) begin
+      if (syms[k].rel_cycle + syms[k].window + 1000 < time_now) begin
         if (!syms[k].resolved)
           fail($sformatf("symbol %0d of stream %0d never resolved", syms[k].abs_sym, syms[k].stream
                ));
