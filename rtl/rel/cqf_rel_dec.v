@@ -291,12 +291,11 @@ module cqf_rel_dec (
   // and must not sit ahead of the time compare.
   function [2:0] head_flags;  // {open, exact, too late}
     input [31:0] now;
-    input [REL_SYM_W-1:0] entry;
-    reg [31:0] release_cycle;
+    input [31:0] release_cycle;
+    input [1:0] mu;
     reg [31:0] window;
     begin
-      release_cycle = entry[REL_JOB_REL_LO+:32];
-      window = rel_window(entry[REL_JOB_STREAM_LO+:2]);
+      window = rel_window(mu);
       head_flags = {
         !rel_sum3_neg(now, ~release_cycle, 32'd1, 1'b0, 1'b1),
         is_next(now, release_cycle),
@@ -314,9 +313,9 @@ module cqf_rel_dec (
   wire held_first = step_held(step_holding, step_low_q, first_release);
   wire held_second = step_held(step_holding, step_low_q, second_release);
   wire held_incoming = step_held(step_holding, step_low_q, incoming_release);
-  wire [2:0] time_first = head_flags(dec_now, ent_q[0]);
-  wire [2:0] time_second = head_flags(dec_now, ent_q[1]);
-  wire [2:0] time_incoming = head_flags(dec_now, sym_data);
+  wire [2:0] time_first = head_flags(dec_now, first_release, ent_q[0][REL_JOB_STREAM_LO+:2]);
+  wire [2:0] time_second = head_flags(dec_now, second_release, ent_q[1][REL_JOB_STREAM_LO+:2]);
+  wire [2:0] time_incoming = head_flags(dec_now, incoming_release, sym_data[REL_JOB_STREAM_LO+:2]);
   wire [2:0] flags_first = {
     time_first[2] && !held_first, time_first[1], time_first[0] || step_first
   };
@@ -341,11 +340,10 @@ module cqf_rel_dec (
   // The second entry cannot start before the beats left of the first have gone, nor
   // within the next two cycles. The flag is used a cycle later, so it is kept only
   // while both entries stay in place.
-  wire [REL_SYM_W-1:0] second = ent_q[1];
   wire [10:0] beats_ahead = (started_q && (left_q > 11'd2)) ? left_q : 11'd2;
   // now - release + beats_ahead - window - 1, summed by two carry-save levels and one split add
-  wire [31:0] second_len = rel_window(second[REL_JOB_STREAM_LO+:2]);
-  wire [31:0] second_release_inv = ~second[REL_JOB_REL_LO+:32];
+  wire [31:0] second_len = rel_window(ent_q[1][REL_JOB_STREAM_LO+:2]);
+  wire [31:0] second_release_inv = ~second_release;
   wire [31:0] second_len_inv = ~second_len;
   wire [31:0] second_part_sum = dec_now ^ second_release_inv ^ second_len_inv;
   wire [31:0] second_part_carry = {

@@ -306,7 +306,9 @@ module cqf_rel_fetch (
         rec_late_each_q[r] <= !rel_sum3_neg(
             fetch_now,
             ~rec_mem_q[r][REL_JOB_REL_LO+:32],
-            ~(rel_window(rec_mem_q[r][REL_JOB_STREAM_LO+:2]) - 32'd1),
+            ~(rel_window(
+                rec_mem_q[r][REL_JOB_STREAM_LO+:2]
+            ) - 32'd1),
             1'b1,
             1'b1
         );
