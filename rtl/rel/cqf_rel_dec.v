@@ -291,16 +291,15 @@ module cqf_rel_dec (
   // and must not sit ahead of the time compare.
   function [2:0] head_flags;  // {open, exact, too late}
     input [31:0] now;
-    input [REL_SYM_W-1:0] entry;
-    reg [31:0] release_cycle;
-    reg [31:0] length_less;
+    input [31:0] release_cycle;
+    input [1:0] mu;
+    reg [31:0] window;
     begin
-      release_cycle = entry[REL_JOB_REL_LO+:32];
-      length_less = rel_sym_len(entry[REL_JOB_STREAM_LO+:2], entry[REL_JOB_LONG]) - 32'd1;
+      window = rel_window(mu);
       head_flags = {
         !rel_sum3_neg(now, ~release_cycle, 32'd1, 1'b0, 1'b1),
         is_next(now, release_cycle),
-        !rel_sum3_neg(now, ~release_cycle, ~length_less, 1'b1, 1'b1)
+        !rel_sum3_neg(now, ~release_cycle, ~window, 1'b1, 1'b1)
       };
     end
   endfunction
@@ -314,9 +313,9 @@ module cqf_rel_dec (
   wire held_first = step_held(step_holding, step_low_q, first_release);
   wire held_second = step_held(step_holding, step_low_q, second_release);
   wire held_incoming = step_held(step_holding, step_low_q, incoming_release);
-  wire [2:0] time_first = head_flags(dec_now, ent_q[0]);
-  wire [2:0] time_second = head_flags(dec_now, ent_q[1]);
-  wire [2:0] time_incoming = head_flags(dec_now, sym_data);
+  wire [2:0] time_first = head_flags(dec_now, first_release, ent_q[0][REL_JOB_STREAM_LO+:2]);
+  wire [2:0] time_second = head_flags(dec_now, second_release, ent_q[1][REL_JOB_STREAM_LO+:2]);
+  wire [2:0] time_incoming = head_flags(dec_now, incoming_release, sym_data[REL_JOB_STREAM_LO+:2]);
   wire [2:0] flags_first = {
     time_first[2] && !held_first, time_first[1], time_first[0] || step_first
   };
@@ -341,11 +340,10 @@ module cqf_rel_dec (
   // The second entry cannot start before the beats left of the first have gone, nor
   // within the next two cycles. The flag is used a cycle later, so it is kept only
   // while both entries stay in place.
-  wire [REL_SYM_W-1:0] second = ent_q[1];
   wire [10:0] beats_ahead = (started_q && (left_q > 11'd2)) ? left_q : 11'd2;
-  // now - release + beats_ahead - length, summed by two carry-save levels and one split add
-  wire [31:0] second_len = rel_sym_len(second[REL_JOB_STREAM_LO+:2], second[REL_JOB_LONG]);
-  wire [31:0] second_release_inv = ~second[REL_JOB_REL_LO+:32];
+  // now - release + beats_ahead - window - 1, summed by two carry-save levels and one split add
+  wire [31:0] second_len = rel_window(ent_q[1][REL_JOB_STREAM_LO+:2]);
+  wire [31:0] second_release_inv = ~second_release;
   wire [31:0] second_len_inv = ~second_len;
   wire [31:0] second_part_sum = dec_now ^ second_release_inv ^ second_len_inv;
   wire [31:0] second_part_carry = {
@@ -354,7 +352,7 @@ module cqf_rel_dec (
     1'b1
   };
   wire second_late = !rel_sum3_neg(
-      second_part_sum, second_part_carry, {21'd0, beats_ahead}, 1'b0, 1'b1
+      second_part_sum, second_part_carry, {21'd0, beats_ahead}, 1'b0, 1'b0
   );
   wire second_missed = second_late || step_second;
 
