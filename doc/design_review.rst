@@ -647,8 +647,8 @@ the MAC at ``c + 7`` presents its first beat by ``c + 71``, well before the
 step at ``c + 129``, the first uplink start after the step comes a cycle
 later on the new timeline, a launch cycle inside the hold is dropped by the
 step or by ``L + 40``, and a MAC that holds its ready low is outside the
-stated condition. The fixes below are proposals, and none is in the design
-yet.
+stated condition. The fixes below are those the design took after the
+review, and each row names the test that now covers it.
 
 .. list-table::
    :header-rows: 1
@@ -667,11 +667,11 @@ yet.
        overflows after about 30 frames, although the Rate rule takes frames
        back to back whatever the size of their sections.
      - medium
-     - Overlap the boundary in upl: queue the end, and let the resolver take
-       the next message while the mover ends the previous one when their
-       contexts differ. Otherwise give the cost of a message in the Rate
-       rule and the shortest message that keeps up.
-     - to be written (single-section frames of 1 and 3 PRBs back to back)
+     - The resolver takes the next message while the mover ends the open
+       one, and carries on from the live PRB maps when both are on the same
+       context and symbol. The Rate rule gives the cost of a message per
+       stage.
+     - ``up_single_frames`` (seeds 1 and 2), which failed before the fix
    * - A section with ``numPrbu`` 0 and ``startPrbu`` at or past the end of
        the carrier is legal, counts ``UP_RANGE`` and is only its 4-byte
        header, 0.63 cycles on the wire. The parser spends two cycles on
@@ -680,9 +680,9 @@ yet.
        and the ingress FIFO overflows. The Rate rule calls the 29-byte
        section the shortest legal one.
      - low
-     - Name sections that carry no PRB as an exception in the Rate rule, as
-       it does for partly stored ones.
-     - to be written
+     - Sections that carry no PRB are named as an exception in the Rate
+       rule. They are counted ``UP_RANGE`` and store nothing.
+     - none (the specification promises no rate for them)
    * - C-plane messages of 32 type 1 sections (294-byte frames, 49 cycles on
        the wire) arrive back to back, one full row for each of 8 eAxCs. The
        table takes one section every two cycles, 65 cycles a message, so
@@ -692,19 +692,20 @@ yet.
        ingress rule now names only a downstream stall as a reason for the
        FIFO to fill.
      - medium
-     - Let the compare of the next section take the row from a bypass of
-       the reduce, so that the table takes one section per cycle, or state
-       in the ingress and Rate rules that messages of more than about 10
-       type 1 sections fall behind the wire.
-     - to be written (32-section C-plane frames for 8 eAxCs back to back)
+     - The compare of the next section takes the row from a bypass of the
+       reduce, so the table takes one section per cycle, with six fixed
+       cycles between messages (38 cycles for a 32-section message). This
+       change itself has had no review.
+     - ``cp_full_rows`` (seeds 1 and 2), which failed before the fix
    * - The Rate rule gives a section ``max(4, ceil(D / 8))`` cycles, but its
        header also passes the 8-byte beat path. A 1-PRB uncompressed
        section with ``UP_COMP`` is 54 bytes and takes 6.75 cycles, not 6.
        The path is still faster than the wire, so nothing overflows, but
        the formula is not a cost that a test can expect.
      - low
-     - Give the cost as ``max(4, (h + D) / 8)`` cycles on average.
-     - ``up_short_sections`` (throughput only)
+     - The Rate rule gives the cost per stage, with the header bytes in the
+       8-byte path.
+     - ``up_short_sections``, ``up_short_comp`` (throughput only)
    * - An end of 60 one-PRB fragments on context X is taken and its 60 link
        records are queued. The notes make a later open exact only through
        the reservation totals, while the context record that an open, a
@@ -759,8 +760,12 @@ yet.
        the symbol after a skipped one to start late by the lane fetch time
        when the symbol between them is shorter, and say so in the
        specification, or add a third lane.
-     - to be written (``rel_missed_stall`` with a 3-PRB symbol between the
-       missed 273-PRB symbol and the next one of its stream)
+     - A lane removes the beats of a dropped symbol by moving its read or
+       write pointer, or skips them when the oldest symbol leaves, so the
+       next symbol is not held behind the drop. Every drop is judged on the
+       nominal window of the specification.
+     - ``rel_missed_between`` (seeds 1 and 2), which failed before the fix,
+       and ``stall_span`` in the release-unit bench
    * - Windows close out of release order under mixed numerology. X is on
        the port in lane 0 and stalled, A at 15 kHz waits in lane 1, and B
        at 60 kHz, released right after A, is walked into lane 0 behind X.
@@ -773,12 +778,10 @@ yet.
        above), consecutive symbols at the port also share a lane, contrary
        to the notes.
      - medium
-     - Mark a symbol whose window closes while it is not the oldest of its
-       lane, and skip its beats when it reaches the head of the lane, with
-       the symbol after it starting in the next cycle. Correct the
-       statement about consecutive symbols.
-     - to be written (a stall of about 20 us on a 15 kHz symbol with a
-       60 kHz symbol behind it)
+     - A symbol whose window closes behind the oldest of its lane is
+       skipped when the oldest leaves. The design notes no longer say that
+       consecutive symbols are in different lanes.
+     - ``rel_stall_mixed`` (seeds 1 and 2), which failed before the fix
    * - The Release rule skips a symbol that cannot start within one symbol
        length of its release cycle and presents late one held by the
        previous symbol. It does not say whether symbols 0 and ``7 * 2^mu``
@@ -788,7 +791,8 @@ yet.
        up is two or more behind the one being sent, and the previous one
        was skipped.
      - low
-     - Give the first local time at which a symbol is skipped as a formula
-       of its release cycle and its own length, and say "an earlier symbol"
-       in the late rule.
-     - ``rel_missed_stall``, once the rule is exact
+     - The Release rule now gives the last cycle at which a symbol is
+       presented as ``r + 35,072 / 2^mu`` for every symbol, the longer ones
+       included, and says "an earlier symbol".
+     - ``rel_stall_sweep`` (seeds 7 to 13), ``rel_missed_between`` and
+       ``rel_stall_mixed``, which failed before the design followed it
