@@ -1072,8 +1072,8 @@ What the lanes share:
 - Records leave the loader in order and each names its bank, which the
   walk of its lane then matches against. A walk starts once its lane has
   ended the walk before, so walks start in release order. A record dropped
-  by the walker because its window has passed takes no lane, so consecutive
-  symbols at the port are always in different lanes. The two records stay
+  by the walker because its window has passed takes no lane, so the
+  symbols that reach the lanes take them in turn. The two records stay
   where the loader writes them, and each has its own compare against its
   window, so no read multiplexer sits ahead of the compare.
 - Walk tags carry the lane in bit 0 and count per lane in the upper bits,

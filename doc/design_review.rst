@@ -779,8 +779,8 @@ review, and each row names the test that now covers it.
        to the notes.
      - medium
      - A symbol whose window closes behind the oldest of its lane is
-       skipped when the oldest leaves. The design notes no longer say that
-       consecutive symbols are in different lanes.
+       skipped when the oldest leaves. The design notes say how a lane
+       removes a dropped symbol that is not its oldest.
      - ``rel_stall_mixed`` (seeds 1 and 2), which failed before the fix
    * - The Release rule skips a symbol that cannot start within one symbol
        length of its release cycle and presents late one held by the
