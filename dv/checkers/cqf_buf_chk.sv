@@ -54,6 +54,10 @@ module cqf_buf_chk #(
     input logic         desc_alloc_valid,
     input logic         desc_alloc_take,
     input logic         end_step,
+    input logic         frag_step,
+    input logic         settle,
+    input logic [  9:0] settle_descs,
+    input logic [ 12:0] settle_blocks,
     input logic         e_link,
     input logic         e_return,
     input logic [  8:0] e_need,
@@ -92,9 +96,9 @@ module cqf_buf_chk #(
     input logic [ 31:0] cmd_time,
     input logic         ctx_wr_en,
     input logic [  9:0] ctx_wr_addr,
-    input logic [113:0] ctx_wr_data,
+    input logic [116:0] ctx_wr_data,
     input logic         chained_q,
-    input logic [113:0] chain_rec_q
+    input logic [116:0] chain_rec_q
 );
 
   default clocking cb @(posedge clk);
@@ -165,7 +169,7 @@ module cqf_buf_chk #(
 
   // END CHAIN
   // A chained end step reads the held record, which must be the word the context RAM holds.
-  logic [113:0] ctx_shadow[1024];
+  logic [116:0] ctx_shadow[1024];
 
   always_ff @(posedge clk) begin
     if (ctx_wr_en) begin
@@ -190,7 +194,9 @@ module cqf_buf_chk #(
   a_marks_held :
   assert property (marks_held <= 4'd8);
   // A fragment linked in the background finds its context open, with no seal or flush
-  // since its admission, because such an end is held in front of the commands.
+  // since its admission: an orphan group in one context is settled at its end, any other
+  // group that may hold one is held in front of the commands, and seals and flushes of
+  // the context wait for the links.
   a_fast_link :
   assert property (fast_link |-> fast_link_ok);
   // Nothing is taken from the command queue while an end holds it for its own links.
@@ -210,7 +216,7 @@ module cqf_buf_chk #(
   a_credq_bound :
   assert property (int'(credq_count) <= int'(res_descs_q));
   a_end_once :
-  assert property (end_step |-> e_link != e_return);
+  assert property (frag_step |-> e_link != e_return);
 
   // CREDIT RETURN
   // A credit leaves the queue for an open that arrived at or after its due cycle, or
@@ -325,9 +331,9 @@ module cqf_buf_chk #(
     end else begin
       // Every ended fragment leaves the writer, whether it is linked, returned or lost.
       blk_private <= blk_private + ((blk_alloc_valid && blk_alloc_take) ? 1 : 0)
-                     - (end_step ? int'(e_need) : 0);
+                     - (frag_step ? int'(e_need) : 0) - (settle ? int'(settle_blocks) : 0);
       desc_private <= desc_private + ((desc_alloc_valid && desc_alloc_take) ? 1 : 0)
-                      - (end_step ? 1 : 0);
+                      - (frag_step ? 1 : 0) - (settle ? int'(settle_descs) : 0);
       if (e_link) begin
         ctx_blocks[c1_ctx_q] <= ctx_blocks[c1_ctx_q] + int'(e_need);
         ctx_descs[c1_ctx_q]  <= ctx_descs[c1_ctx_q] + 1;
@@ -483,7 +489,9 @@ module cqf_buf_chk #(
   c_sealed :
   cover property (wr_rsp_valid && wr_rsp_code == 3'd5);
   c_orphan :
-  cover property (end_step && e_return && e_link == 1'b0 && inflight_q != 11'd0);
+  cover property (frag_step && e_return && e_link == 1'b0 && inflight_q != 11'd0);
+  c_settle_abort :
+  cover property (settle && settle_descs > 10'd1);
 
 endmodule
 
@@ -541,6 +549,10 @@ bind cqf_buf cqf_buf_chk #(
     .desc_alloc_valid(u_store.desc_alloc_valid),
     .desc_alloc_take (u_store.desc_alloc_take),
     .end_step        (end_step),
+    .frag_step       (end_step && !e_void),
+    .settle          (end_settle),
+    .settle_descs    (grp_count),
+    .settle_blocks   (grp_blocks),
     .e_link          (e_link),
     .e_return        (e_return),
     .e_need          (e_need),
@@ -555,7 +567,7 @@ bind cqf_buf cqf_buf_chk #(
     .admit           (admit),
     .c1_bytes_q      (c1_bytes_q),
     .open_need       (open_need),
-    .fast_link       (c1_end && !e_slow),
+    .fast_link       (c1_end && !e_slow && !e_void),
     .fast_link_ok    ((cx_state == 2'd1) && (cx_gen == e_gen)),
     .marks_held      (u_pend.wr_mark_q - u_pend.done_mark_q),
     .slow_hold_q     (slow_hold_q),

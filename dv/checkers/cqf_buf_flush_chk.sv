@@ -15,6 +15,9 @@ module cqf_buf_flush_chk #(
     input logic [ 8:0] open_need,
     input logic        e_unres,
     input logic [12:0] e_need_b,
+    input logic        end_unres,
+    input logic [ 9:0] grp_count,
+    input logic [12:0] grp_blocks,
     input logic        seal_ok,
     input logic        flush_ok,
     input logic [ 6:0] cx_cnt,
@@ -108,6 +111,10 @@ module cqf_buf_flush_chk #(
         ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] - int'(e_need_b);
         ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] - 1;
       end
+      if (end_unres) begin
+        ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] - int'(grp_blocks);
+        ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] - int'(grp_count);
+      end
       if ((END_CREDIT == 0) && (seal_ok || flush_ok)) begin
         a_ctx_res :
         assert (int'(cx_res) == ctx_res[c1_ctx_q] && int'(cx_cnt) == ctx_cnt[c1_ctx_q])
@@ -125,15 +132,18 @@ module cqf_buf_flush_chk #(
       end
       if (END_CREDIT == 0) begin
         in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
-            (e_unres ? int'(e_need_b) : 0) - ((seal_ok || flush_ok) ? int'(cx_res) : 0);
+            (e_unres ? int'(e_need_b) : 0) - (end_unres ? int'(grp_blocks) : 0) -
+            ((seal_ok || flush_ok) ? int'(cx_res) : 0);
         in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - (e_unres ? 1 : 0) -
-            ((seal_ok || flush_ok) ? int'(cx_cnt) : 0);
+            (end_unres ? int'(grp_count) : 0) - ((seal_ok || flush_ok) ? int'(cx_cnt) : 0);
       end else begin
-        // An end that links in the background queues its admitted total at once.
+        // An end settled at once or linked in the background queues its admitted total
+        // at once, or gives it back.
         in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
-            ((e_unres || end_keep) ? int'(e_need_b) : 0) -
+            ((e_unres || end_keep) ? int'(e_need_b) : 0) - (end_unres ? int'(grp_blocks) : 0) -
             ((credit_push && !end_last) ? int'(credit_new[44:32]) : 0);
         in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - ((e_unres || end_keep) ? 1 : 0) -
+            (end_unres ? int'(grp_count) : 0) -
             ((credit_push && !end_last) ? int'(credit_new[54:45]) : 0);
         if (end_step) begin
           group_blocks <= end_last ? 0 : group_blocks + (end_keep ? int'(e_need_b) : 0);
@@ -270,6 +280,9 @@ bind cqf_buf cqf_buf_flush_chk #(
     .open_need      (open_need),
     .e_unres        (e_unres),
     .e_need_b       (e_need_b),
+    .end_unres      (end_unres),
+    .grp_count      (grp_count),
+    .grp_blocks     (grp_blocks),
     .seal_ok        (seal_ok),
     .flush_ok       (flush_ok),
     .cx_cnt         (cx_cnt),

@@ -114,6 +114,7 @@ module cqf_buf #(
   wire                   fl_req_valid;
   wire                   fl_req_ready;
   wire [      CTX_W-1:0] fl_req_ctx;
+  wire [      CTX_W-1:0] grp_ctx;
 
   cqf_buf_cmd u_cmd (
       .clk            (clk),
@@ -132,6 +133,7 @@ module cqf_buf #(
       .wr_end_ready   (wr_end_ready),
       .wr_end_commit  (wr_end_commit),
       .wr_end_due     (wr_end_due),
+      .wr_end_ctx     (grp_ctx),
       .wr_open_valid  (wr_open_valid),
       .wr_open_ready  (wr_open_ready),
       .wr_open_ctx    (wr_open_ctx),
@@ -191,11 +193,12 @@ module cqf_buf #(
 
   wire pend_room;
   wire pend_group;
+  wire grp_single;
   wire mark_room;
   wire mark_hit;
   wire bg_valid;
   wire [BUF_BG_W-1:0] bg_rec;
-  reg slow_hold_q;  // an end that cannot link in the background holds the commands
+  reg slow_hold_q;  // an end that cannot be settled or linked in the background holds the commands
   reg dirty_q;  // the fragments waiting for an end may have become orphans
 
   wire c1_idle = !c1_q;
@@ -212,7 +215,7 @@ module cqf_buf #(
   wire apply_cred = credit_judged || credit_late;
 
   wire go_open = cmd_ok && at_open && credit_known && !credit_ready && !c1_credits && pend_room;
-  wire go_end = cmd_ok && at_end && !c1_serial && mark_room;
+  wire go_end = cmd_ok && at_end && !c1_serial && mark_room && !wd_link_busy;
   wire go_seal = cmd_ok && at_seal && !c1_serial && !walk_busy && !mark_hit;
   wire go_free = cmd_ok && at_free && !c1_serial && !wd_link_busy;
   wire go_flush = cmd_ok && at_flush && !c1_serial && !mark_hit && !wd_link_busy;
@@ -220,15 +223,18 @@ module cqf_buf #(
   wire go_link = s0_ok && bg_valid && !go_cmd && !credit_judged_wait && !wd_link_busy;
   wire issue = go_cmd || go_link;
 
-  // An end of a group that only commits and that no seal, flush or disable has touched
-  // is linked in the background. Any other end keeps the commands behind it waiting
-  // until its fragments are done, with the orphan checks of each.
-  wire end_fast = cmd_commit && !dirty_q;
+  // An end of a group in one context is settled by the end operation itself: the group
+  // is an orphan or not as a whole, so an abort or an orphan returns every block and
+  // descriptor at once, and a commit is linked in the background. A group over several
+  // contexts that only commits and that no seal, flush or disable has touched is also
+  // linked in the background. Any other end keeps the commands behind it waiting until
+  // its fragments are done, with the orphan checks of each.
+  wire end_fast = grp_single || (cmd_commit && !dirty_q);
   wire end_slow = go_end && pend_group && !end_fast;
 
   wire [CTX_W-1:0] bg_ctx = bg_rec[BUF_BG_W-1-:CTX_W];
   wire [CTX_W-1:0] ctx_rd_addr = go_link ? bg_ctx : cmd_ctx;
-  wire chain_hit = c1_q && (c1_op_q != OP_END) && (ctx_rd_addr == c1_ctx_q);
+  wire chain_hit = c1_q && (ctx_rd_addr == c1_ctx_q);
 
   assign cmd_pop = go_cmd;
 
@@ -260,6 +266,7 @@ module cqf_buf #(
   reg [BUF_FDESC_W-1:0] c1_desc_q;
   reg c1_commit_q;
   reg c1_slow_q;
+  reg c1_single_q;
 
   // A read of the context that stage 1 writes in the same cycle returns the old word, so
   // the record written is held here and read in its place.
@@ -302,16 +309,18 @@ module cqf_buf #(
 
   // FRAGMENT BEING LINKED
   reg [BUF_BG_W-1:0] e_rec_q;
+  localparam integer EF = BUF_BG_FLAGS;
   wire e_slow = e_rec_q[BUF_BG_SLOW];
   wire e_commit = e_rec_q[BUF_BG_COMMIT];
   wire e_last_rec = e_rec_q[BUF_BG_LAST];
-  wire [DESC_W-1:0] e_didx = e_rec_q[3+BUF_RD_DIDX_LO+:DESC_W];
-  wire [BLK_W-1:0] e_last = e_rec_q[3+BUF_RD_LAST_LO+:BLK_W];
-  wire [BLK_W-1:0] e_first = e_rec_q[3+BUF_RD_FIRST_LO+:BLK_W];
-  wire [BUF_FDESC_W-1:0] e_desc_q = e_rec_q[3+BUF_RD_W+BUF_RO_DESC_LO+:BUF_FDESC_W];
-  wire [BUF_BYTES_W-1:0] e_bytes_q = e_rec_q[3+BUF_RD_W+BUF_RO_BYTES_LO+:BUF_BYTES_W];
-  wire [BUF_NEED_W-1:0] e_need = e_rec_q[3+BUF_RD_W+BUF_RO_NEED_LO+:BUF_NEED_W];
-  wire [BUF_GEN_W-1:0] e_gen = e_rec_q[3+BUF_RD_W+BUF_RO_GEN_LO+:BUF_GEN_W];
+  wire e_void = e_rec_q[BUF_BG_VOID];
+  wire [DESC_W-1:0] e_didx = e_rec_q[EF+BUF_RD_DIDX_LO+:DESC_W];
+  wire [BLK_W-1:0] e_last = e_rec_q[EF+BUF_RD_LAST_LO+:BLK_W];
+  wire [BLK_W-1:0] e_first = e_rec_q[EF+BUF_RD_FIRST_LO+:BLK_W];
+  wire [BUF_FDESC_W-1:0] e_desc_q = e_rec_q[EF+BUF_RD_W+BUF_RO_DESC_LO+:BUF_FDESC_W];
+  wire [BUF_BYTES_W-1:0] e_bytes_q = e_rec_q[EF+BUF_RD_W+BUF_RO_BYTES_LO+:BUF_BYTES_W];
+  wire [BUF_NEED_W-1:0] e_need = e_rec_q[EF+BUF_RD_W+BUF_RO_NEED_LO+:BUF_NEED_W];
+  wire [BUF_GEN_W-1:0] e_gen = e_rec_q[EF+BUF_RD_W+BUF_RO_GEN_LO+:BUF_GEN_W];
 
   wire end_step = c1_end;
   wire end_last = c1_end && e_last_rec;
@@ -324,10 +333,29 @@ module cqf_buf #(
   reg [CQF_NUM_STREAM-1:0] c1_stream_hot_q;
   wire c1_stream_off = !(|(c1_stream_hot_q & flush_stream_en));
   wire e_orphan = e_slow && ((cx_state != BUF_CTX_OPEN) || (cx_gen != e_gen) || c1_stream_off);
-  wire e_link = c1_end && !e_orphan && e_commit;
-  wire e_return = c1_end && (e_orphan || !e_commit);
-  wire e_unres = c1_end && !e_orphan && !e_commit;
+  wire e_link = c1_end && !e_void && !e_orphan && e_commit;
+  wire e_return = c1_end && !e_void && (e_orphan || !e_commit);
+  wire e_unres = c1_end && !e_void && !e_orphan && !e_commit;
   wire [BLK_W-1:0] e_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, e_need};
+
+  // SETTLED END
+  // A group in one context is an orphan as a whole if its context was sealed or flushed
+  // since the admissions, or its stream is disabled at the end. An abort or an orphan is
+  // settled here: its blocks and descriptors go back as one chain each, and an abort
+  // that is no orphan gives back its reservation in the record and the totals. Seals,
+  // flushes and frees of the context cannot come between, because they follow the end.
+  wire [BUF_GEN_W-1:0] grp_gen;
+  wire [9:0] grp_count;
+  wire [BLK_W-1:0] grp_blocks;
+  wire [BLK_W-1:0] grp_first_blk;
+  wire [BLK_W-1:0] grp_last_blk;
+  wire [DESC_W-1:0] grp_first_desc;
+  wire [DESC_W-1:0] grp_last_desc;
+  wire grp_orphan = (cx_state != BUF_CTX_OPEN) || (cx_gen != grp_gen) || c1_stream_off;
+  wire end_settle = c1_endop && c1_single_q && (!c1_commit_q || grp_orphan);
+  wire end_unres = end_settle && !grp_orphan;
+  wire end_keep = c1_commit_q || (c1_single_q && grp_orphan);
+  wire [BUF_CCNT_W-1:0] grp_count_c = grp_count[BUF_CCNT_W-1:0];
 
   // seal and free
   wire seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
@@ -349,9 +377,13 @@ module cqf_buf #(
   wire [BLK_W-1:0] wd_frag_last;
   wire ring_full;
 
+  wire wd_frag_chain;
+
   cqf_buf_pend #(
       .BLK_W (BLK_W),
-      .DESC_W(DESC_W)
+      .DESC_W(DESC_W),
+      .GEN_W (BUF_GEN_W),
+      .BG_W  (BUF_BG_W)
   ) u_pend (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -364,15 +396,26 @@ module cqf_buf #(
       .pend_full     (ring_full),
       .pend_room     (pend_room),
       .pend_group    (pend_group),
+      .grp_ctx       (grp_ctx),
+      .grp_single    (grp_single),
+      .grp_gen       (grp_gen),
+      .grp_count     (grp_count),
+      .grp_blocks    (grp_blocks),
+      .grp_first_blk (grp_first_blk),
+      .grp_last_blk  (grp_last_blk),
+      .grp_first_desc(grp_first_desc),
+      .grp_last_desc (grp_last_desc),
       .wd_frag_start (wd_frag_start),
       .wd_frag_first (wd_frag_first),
       .wd_frag_desc  (wd_frag_desc),
       .wd_frag_done  (wd_frag_done),
       .wd_frag_last  (wd_frag_last),
       .pend_data_due (data_due),
+      .wd_frag_chain (wd_frag_chain),
       .mark_push     (c1_endop && pend_group),
       .mark_slow     (c1_slow_q),
       .mark_commit   (c1_commit_q),
+      .mark_void     (end_settle),
       .mark_room     (mark_room),
       .mark_check_ctx(cmd_ctx),
       .mark_hit      (mark_hit),
@@ -400,6 +443,10 @@ module cqf_buf #(
       cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_live ? raw_cnt - 1'b1 : {BUF_CCNT_W{1'b1}};
       cx_next[BUF_CX_RES_LO+:BLK_W] = cx_live ? raw_res - e_need_b : {BLK_W{1'b0}} - e_need_b;
     end
+    if (end_unres) begin
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = raw_cnt - grp_count_c;
+      cx_next[BUF_CX_RES_LO+:BLK_W] = raw_res - grp_blocks;
+    end
     if (e_link) begin
       cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_live ? raw_dcnt + 1'b1 :
           {{(BUF_CCNT_W - 1) {1'b0}}, 1'b1};
@@ -421,7 +468,8 @@ module cqf_buf #(
     end
   end
 
-  assign ctx_wr_en   = init_q || admit || e_unres || e_link || seal_ok || free_ok || flush_ok;
+  assign ctx_wr_en   = init_q || admit || e_unres || end_unres || e_link || seal_ok || free_ok ||
+      flush_ok;
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
 
@@ -495,6 +543,7 @@ module cqf_buf #(
       c1_desc_q   <= cmd_desc;
       c1_commit_q <= cmd_commit;
       c1_slow_q   <= !end_fast;
+      c1_single_q <= grp_single && pend_group;
     end
     if (go_link) begin
       e_rec_q <= bg_rec;
@@ -521,11 +570,15 @@ module cqf_buf #(
       .adm_open            (c1_open),
       .adm_seal            (seal_ok),
       .adm_end_fast        (c1_endop && !c1_slow_q),
+      .adm_end_keep        (end_keep),
+      .adm_grp_descs       (grp_count),
+      .adm_grp_blocks      (grp_blocks),
       .adm_end_step        (end_step && e_slow),
       .adm_end_last        (end_last && e_slow),
       .adm_end_blocks      (e_need_b),
-      .adm_unreserve       (e_unres),
-      .adm_unreserve_blocks(e_need_b),
+      .adm_unreserve       (e_unres || end_unres),
+      .adm_unreserve_blocks(end_unres ? grp_blocks : e_need_b),
+      .adm_unreserve_descs (end_unres ? grp_count : 10'd1),
       .adm_apply_credit    (apply_cred),
       .adm_code            (open_code),
       .adm_need            (open_need),
@@ -587,19 +640,19 @@ module cqf_buf #(
   assign wr_rsp_code  = rsp_code_q;
 
   // STORAGE
-  // A return comes from a free, a flush or an end, never two, so its fields are picked
-  // by the command alone and only the valid waits for the record's state.
+  // A return comes from a free, a flush, a settled end or a fragment, never two, so its
+  // fields are picked by the operation alone and only the valid waits for the record.
   wire free_sel = c1_free || c1_flush;
   wire blk_lk_eng = e_link && cx_has_desc;
-  wire blk_ret_valid = e_return || free_lists;
-  wire [BLK_W-1:0] blk_ret_head = free_sel ? cx_bhead : e_first;
-  wire [BLK_W-1:0] blk_ret_tail = free_sel ? cx_btail : e_last;
-  wire [BLK_W:0] blk_ret_count = free_sel ? {1'b0, raw_chain} : {1'b0, e_need_b};
-  wire desc_ret_valid = e_return || free_lists;
-  wire [DESC_W-1:0] desc_ret_head = free_sel ? cx_dhead : e_didx;
-  wire [DESC_W-1:0] desc_ret_tail = free_sel ? cx_dtail : e_didx;
+  wire blk_ret_valid = e_return || free_lists || end_settle;
+  wire [BLK_W-1:0] blk_ret_head = free_sel ? cx_bhead : (c1_endop ? grp_first_blk : e_first);
+  wire [BLK_W-1:0] blk_ret_tail = free_sel ? cx_btail : (c1_endop ? grp_last_blk : e_last);
+  wire [BLK_W:0] blk_ret_count = free_sel ? {1'b0, raw_chain} :
+      (c1_endop ? {1'b0, grp_blocks} : {1'b0, e_need_b});
+  wire [DESC_W-1:0] desc_ret_head = free_sel ? cx_dhead : (c1_endop ? grp_first_desc : e_didx);
+  wire [DESC_W-1:0] desc_ret_tail = free_sel ? cx_dtail : (c1_endop ? grp_last_desc : e_didx);
   wire [DESC_W:0] desc_ret_count = free_sel ? {{(DESC_W + 1 - BUF_CCNT_W) {1'b0}}, raw_dcnt} :
-      {{DESC_W{1'b0}}, 1'b1};
+      (c1_endop ? {{(DESC_W - 9) {1'b0}}, grp_count} : {{DESC_W{1'b0}}, 1'b1});
 
   wire [BUF_RDESC_W-1:0] info_wr_data = {e_bytes_q, e_first, e_desc_q};
   wire walk_empty = !seal_ok || !cx_has_desc;
@@ -617,6 +670,7 @@ module cqf_buf #(
       .wr_data           (wr_data),
       .wr_data_last      (wr_data_last),
       .st_frag_avail     (data_due),
+      .st_frag_chain     (wd_frag_chain),
       .st_frag_start     (wd_frag_start),
       .st_frag_first     (wd_frag_first),
       .st_frag_desc      (wd_frag_desc),
@@ -633,7 +687,7 @@ module cqf_buf #(
       .st_desc_link_valid(blk_lk_eng),
       .st_desc_link_addr (cx_dtail),
       .st_desc_link_data (e_didx),
-      .st_desc_ret_valid (desc_ret_valid),
+      .st_desc_ret_valid (blk_ret_valid),
       .st_desc_ret_head  (desc_ret_head),
       .st_desc_ret_tail  (desc_ret_tail),
       .st_desc_ret_count (desc_ret_count),
@@ -666,7 +720,8 @@ module cqf_buf #(
       undecided_q <= {(BUF_RING_W + 1) {1'b0}};
     end else begin
       inflight_q <= inflight_q + {{BUF_RING_W{1'b0}}, take_open}
-                    - {{BUF_RING_W{1'b0}}, (c1_open && !admit) || end_step};
+                    - {{BUF_RING_W{1'b0}}, (c1_open && !admit) || (end_step && !e_void)}
+                    - (end_settle ? {1'b0, grp_count} : {(BUF_RING_W + 1) {1'b0}});
       undecided_q <= undecided_q + {{BUF_RING_W{1'b0}}, take_open} - {{BUF_RING_W{1'b0}}, c1_open};
     end
   end

@@ -17,12 +17,16 @@ module cqf_buf_admit #(
     input  wire        adm_ring_full,
     input  wire        adm_open,
     input  wire        adm_seal,
-    input  wire        adm_end_fast,          // an end that links in the background
+    input  wire        adm_end_fast,          // an end settled at once or linked in the background
+    input  wire        adm_end_keep,          // its fragments keep their reservation
+    input  wire [ 9:0] adm_grp_descs,         // fragments admitted since the last end
+    input  wire [12:0] adm_grp_blocks,
     input  wire        adm_end_step,
     input  wire        adm_end_last,
     input  wire [12:0] adm_end_blocks,
     input  wire        adm_unreserve,
     input  wire [12:0] adm_unreserve_blocks,
+    input  wire [ 9:0] adm_unreserve_descs,
     input  wire        adm_apply_credit,
     output reg  [ 2:0] adm_code,
     output wire [ 8:0] adm_need,
@@ -159,34 +163,23 @@ module cqf_buf_admit #(
     if (END_CREDIT != 0) begin : g_end_credit
       // End group total
       // The fragments of one end are credited together, due after the time that the end
-      // carries. An end that links in the background keeps every fragment it admitted,
-      // so its total is summed at admission and queued at the end. An end held in front
-      // of the commands sums the fragments that keep their reservation as it goes and
-      // queues the total after its last one.
-      reg [BUF_CR_DESC_W-1:0] adm_descs_q;
-      reg [BLK_W-1:0] adm_blocks_q;
+      // carries. An end that is settled at once or linked in the background keeps every
+      // fragment it admitted or none, so its total is the sum since the last end. An end
+      // held in front of the commands sums the fragments that keep their reservation as
+      // it goes and queues the total after its last one.
       reg [BUF_CR_DESC_W-1:0] grp_descs_q;
       reg [BLK_W-1:0] grp_blocks_q;
       wire grp_keep = adm_end_step && !adm_unreserve;
       wire [BUF_CR_DESC_W-1:0] grp_descs = grp_descs_q + {{(BUF_CR_DESC_W - 1) {1'b0}}, grp_keep};
       wire [BLK_W-1:0] grp_blocks = grp_blocks_q + (grp_keep ? adm_end_blocks : {BLK_W{1'b0}});
       wire step_push = adm_end_last && (grp_descs != {BUF_CR_DESC_W{1'b0}});
-      wire fast_push = adm_end_fast && (adm_descs_q != {BUF_CR_DESC_W{1'b0}});
+      wire fast_push = adm_end_fast && adm_end_keep && (adm_grp_descs != {BUF_CR_DESC_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          adm_descs_q  <= {BUF_CR_DESC_W{1'b0}};
-          adm_blocks_q <= {BLK_W{1'b0}};
           grp_descs_q  <= {BUF_CR_DESC_W{1'b0}};
           grp_blocks_q <= {BLK_W{1'b0}};
         end else begin
-          if (admit) begin
-            adm_descs_q  <= adm_descs_q + 1'b1;
-            adm_blocks_q <= adm_blocks_q + {{(BLK_W - BUF_NEED_W) {1'b0}}, adm_need};
-          end else if (adm_end_fast || adm_end_last) begin
-            adm_descs_q  <= {BUF_CR_DESC_W{1'b0}};
-            adm_blocks_q <= {BLK_W{1'b0}};
-          end
           if (adm_end_step) begin
             grp_descs_q  <= adm_end_last ? {BUF_CR_DESC_W{1'b0}} : grp_descs;
             grp_blocks_q <= adm_end_last ? {BLK_W{1'b0}} : grp_blocks;
@@ -195,7 +188,7 @@ module cqf_buf_admit #(
       end
 
       assign credit_push = step_push || fast_push;
-      assign credit_new  = fast_push ? {adm_descs_q, adm_blocks_q, credit_new_due} :
+      assign credit_new  = fast_push ? {adm_grp_descs, adm_grp_blocks, credit_new_due} :
           {grp_descs, grp_blocks, credit_new_due};
 
       /* verilator lint_off UNUSEDSIGNAL */  // a seal credits nothing here
@@ -208,7 +201,15 @@ module cqf_buf_admit #(
       };
 
       /* verilator lint_off UNUSEDSIGNAL */  // ends credit nothing here
-      wire [15:0] end_unused = {adm_end_fast, adm_end_step, adm_end_last, adm_end_blocks};
+      wire [39:0] end_unused = {
+        adm_end_fast,
+        adm_end_keep,
+        adm_grp_descs,
+        adm_grp_blocks,
+        adm_end_step,
+        adm_end_last,
+        adm_end_blocks
+      };
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -290,7 +291,7 @@ module cqf_buf_admit #(
         end
       end else if (adm_unreserve) begin
         res_blocks_q <= res_blocks_q - {1'b0, adm_unreserve_blocks};
-        res_descs_q  <= res_descs_q - 1'b1;
+        res_descs_q  <= res_descs_q - {{(BUF_TOT_W - 10) {1'b0}}, adm_unreserve_descs};
       end
     end
   end

@@ -16,6 +16,7 @@ module cqf_buf_cmd (
     output wire        wr_end_ready,
     input  wire        wr_end_commit,
     input  wire [31:0] wr_end_due,
+    input  wire [ 9:0] wr_end_ctx,       // context of the waiting fragments
     input  wire        wr_open_valid,
     output wire        wr_open_ready,
     input  wire [ 9:0] wr_open_ctx,
@@ -91,6 +92,7 @@ module cqf_buf_cmd (
     end else if (take_end) begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_END;
       cmd_in[BUF_CM_COMMIT] = wr_end_commit;
+      cmd_in[BUF_CM_CTX_LO+:CTX_W] = wr_end_ctx;
       cmd_in[BUF_CM_TIME_LO+:32] = wr_end_due;
     end else begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_OPEN;

@@ -1,41 +1,55 @@
 // Pending fragment ring of the buffer: fragments waiting for their end, then for their links.
 module cqf_buf_pend #(
     parameter integer BLK_W  = 13,
-    parameter integer DESC_W = 11
+    parameter integer DESC_W = 11,
+    parameter integer GEN_W  = 11,
+    parameter integer BG_W   = 138
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
+    input wire clk,
+    input wire rst_n,
     // admissions from the context engine
-    input  wire              pend_admit,
-    input  wire [       9:0] pend_ctx_in,
-    input  wire [       7:0] pend_gen_in,
-    input  wire [       8:0] pend_need_in,
-    input  wire [      13:0] pend_bytes_in,
-    input  wire [      52:0] pend_desc_in,
-    output wire              pend_full,       // the limit of fragments waiting for an end
-    output wire              pend_room,       // a ring slot for every open that can be in flight
-    output wire              pend_group,      // fragments wait for an end
+    input wire pend_admit,
+    input wire [9:0] pend_ctx_in,
+    input wire [GEN_W-1:0] pend_gen_in,
+    input wire [8:0] pend_need_in,
+    input wire [13:0] pend_bytes_in,
+    input wire [52:0] pend_desc_in,
+    output wire pend_full,  // the limit of fragments waiting for an end
+    output wire pend_room,  // a ring slot for every open that can be in flight
+    output wire pend_group,  // fragments wait for an end
+    // the waiting group as a whole
+    output wire [9:0] grp_ctx,
+    output wire grp_single,  // one context, no seal or flush between its admissions
+    output wire [GEN_W-1:0] grp_gen,
+    output wire [9:0] grp_count,
+    output wire [BLK_W-1:0] grp_blocks,
+    output wire [BLK_W-1:0] grp_first_blk,
+    output wire [BLK_W-1:0] grp_last_blk,
+    output wire [DESC_W-1:0] grp_first_desc,
+    output wire [DESC_W-1:0] grp_last_desc,
     // fragment data from the writer
-    input  wire              wd_frag_start,
-    input  wire [ BLK_W-1:0] wd_frag_first,
-    input  wire [DESC_W-1:0] wd_frag_desc,
-    input  wire              wd_frag_done,
-    input  wire [ BLK_W-1:0] wd_frag_last,
-    output wire              pend_data_due,   // an admitted fragment still has data to come
+    input wire wd_frag_start,
+    input wire [BLK_W-1:0] wd_frag_first,
+    input wire [DESC_W-1:0] wd_frag_desc,
+    input wire wd_frag_done,
+    input wire [BLK_W-1:0] wd_frag_last,
+    output wire pend_data_due,  // an admitted fragment still has data to come
+    output wire wd_frag_chain,  // the next fragment to start joins the waiting group
     // ends
-    input  wire              mark_push,
-    input  wire              mark_slow,
-    input  wire              mark_commit,
-    output wire              mark_room,
-    input  wire [       9:0] mark_check_ctx,
-    output wire              mark_hit,        // an end still linking may hold that context
-    output wire              marks_idle,
+    input wire mark_push,
+    input wire mark_slow,
+    input wire mark_commit,
+    input wire mark_void,  // the end was settled whole
+    output wire mark_room,
+    input wire [9:0] mark_check_ctx,
+    output wire mark_hit,  // an end still linking may hold that context
+    output wire marks_idle,
     // records for linking
-    output wire              bg_valid,
-    input  wire              bg_take,
-    output wire [     133:0] bg_rec,
-    input  wire              bg_done,
-    input  wire              bg_done_last
+    output wire bg_valid,
+    input wire bg_take,
+    output wire [BG_W-1:0] bg_rec,
+    input wire bg_done,
+    input wire bg_done_last
 );
 
   `include "cqf_defs.vh"
@@ -65,21 +79,61 @@ module cqf_buf_pend #(
   assign pend_group    = (waiting_q != {(BUF_PEND_W + 1) {1'b0}});
   assign pend_data_due = (dat_ptr_q != adm_ptr_q);
 
-  // GROUP CONTEXTS
+  // GROUP
   // An end remembers the context of its fragments, or that they span several, so that a
-  // seal or flush waits only for the ends that may still link into its context.
+  // seal or flush waits only for the ends that may still link into its context. A group
+  // in one context whose fragments share one count of seals and flushes can be settled by
+  // its end at once, from the sums and the chain ends kept here.
   reg [CTX_W-1:0] grp_ctx_q;
   reg             grp_multi_q;
+  reg [GEN_W-1:0] grp_gen_q;
+  reg             grp_mixed_q;
+  reg [BLK_W-1:0] grp_blocks_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grp_ctx_q   <= {CTX_W{1'b0}};
-      grp_multi_q <= 1'b0;
+      grp_ctx_q    <= {CTX_W{1'b0}};
+      grp_multi_q  <= 1'b0;
+      grp_gen_q    <= {GEN_W{1'b0}};
+      grp_mixed_q  <= 1'b0;
+      grp_blocks_q <= {BLK_W{1'b0}};
     end else if (pend_admit) begin
-      grp_ctx_q   <= pend_ctx_in;
+      grp_ctx_q <= pend_ctx_in;
       grp_multi_q <= pend_group && (grp_multi_q || (grp_ctx_q != pend_ctx_in));
+      grp_gen_q <= pend_gen_in;
+      grp_mixed_q <= pend_group && (grp_mixed_q || (grp_gen_q != pend_gen_in));
+      grp_blocks_q <= (pend_group ? grp_blocks_q : {BLK_W{1'b0}}) +
+          {{(BLK_W - 9) {1'b0}}, pend_need_in};
+    end else if (mark_push) begin
+      grp_blocks_q <= {BLK_W{1'b0}};
     end
   end
+
+  assign grp_ctx    = grp_ctx_q;
+  assign grp_single = !grp_multi_q && !grp_mixed_q;
+  assign grp_gen    = grp_gen_q;
+  assign grp_count  = waiting_q;
+  assign grp_blocks = grp_blocks_q;
+
+  // The writer chains each fragment of the group to the one before it, so an end that
+  // settles the group returns all of its blocks and descriptors as one chain each.
+  reg              chain_q;
+  reg [ BLK_W-1:0] grp_first_blk_q;
+  reg [ BLK_W-1:0] grp_last_blk_q;
+  reg [DESC_W-1:0] grp_first_desc_q;
+  reg [DESC_W-1:0] grp_last_desc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_q <= 1'b0;
+    end else if (wd_frag_done) begin
+      chain_q <= 1'b1;
+    end else if (mark_push) begin
+      chain_q <= 1'b0;
+    end
+  end
+
+  assign wd_frag_chain = chain_q;
 
   // RING RAMS
   // The admission fields and the data fields of a slot are written at different times,
@@ -94,7 +148,20 @@ module cqf_buf_pend #(
       first_q <= wd_frag_first;
       didx_q  <= wd_frag_desc;
     end
+    if (wd_frag_start && !chain_q) begin
+      grp_first_blk_q  <= wd_frag_first;
+      grp_first_desc_q <= wd_frag_desc;
+    end
+    if (wd_frag_done) begin
+      grp_last_blk_q  <= wd_frag_last;
+      grp_last_desc_q <= frag_didx;
+    end
   end
+
+  assign grp_first_blk  = grp_first_blk_q;
+  assign grp_last_blk   = grp_last_blk_q;
+  assign grp_first_desc = grp_first_desc_q;
+  assign grp_last_desc  = grp_last_desc_q;
 
   wire fetch;
   wire [BUF_RO_W-1:0] ro_rd_data;
@@ -131,12 +198,14 @@ module cqf_buf_pend #(
   // END MARKS
   // Each end that ended fragments leaves a mark with the ring position after its last
   // one. A mark is fetched from at fetch_mark_q and stays pending until its last record
-  // has been linked.
+  // has been linked. A settled end has nothing to link, so its mark is fetched as a
+  // single record that moves both pointers past the group.
   reg  [         RW:0] mark_end                          [0:BUF_MARKS-1];
   reg  [    CTX_W-1:0] mark_ctx                          [0:BUF_MARKS-1];
   reg                  mark_multi                        [0:BUF_MARKS-1];
   reg                  mark_slow_q                       [0:BUF_MARKS-1];
   reg                  mark_commit_q                     [0:BUF_MARKS-1];
+  reg                  mark_void_q                       [0:BUF_MARKS-1];
   reg  [BUF_MARKS-1:0] mark_live_q;
   reg  [         MW:0] wr_mark_q;
   reg  [         MW:0] fetch_mark_q;
@@ -156,6 +225,7 @@ module cqf_buf_pend #(
       mark_multi[wr_slot]    <= grp_multi_q;
       mark_slow_q[wr_slot]   <= mark_slow;
       mark_commit_q[wr_slot] <= mark_commit;
+      mark_void_q[wr_slot]   <= mark_void;
     end
   end
 
@@ -163,7 +233,7 @@ module cqf_buf_pend #(
   integer m;
   always @(*) begin
     for (m = 0; m < BUF_MARKS; m = m + 1) begin
-      hits[m] = mark_live_q[m] && (mark_multi[m] || (mark_ctx[m] == mark_check_ctx));
+      hits[m] = mark_live_q[m] && !mark_void_q[m] && (mark_multi[m] || (mark_ctx[m] == mark_check_ctx));
     end
   end
 
@@ -171,28 +241,30 @@ module cqf_buf_pend #(
 
   // FETCH
   // Records are read ahead into a queue of four, counting the read in flight.
-  reg        f1_q;
-  reg  [2:0] f1_flags_q;
+  reg                     f1_q;
+  reg  [BUF_BG_FLAGS-1:0] f1_flags_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the fetch keeps a place for every read
-  wire       candq_in_ready;
+  wire                    candq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the count bound below keeps the queue from filling
-  wire [2:0] candq_count;
+  wire [             2:0] candq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire       fetch_last = ((fetch_ptr_q + 1'b1) == mark_end[fetch_slot]);
+  wire                    fetch_void = mark_void_q[fetch_slot];
+  wire                    fetch_last = fetch_void || ((fetch_ptr_q + 1'b1) == mark_end[fetch_slot]);
   assign fetch = (fetch_mark_q != wr_mark_q) && (({1'b0, candq_count} + {3'b000, f1_q}) < 4'd4);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f1_q       <= 1'b0;
-      f1_flags_q <= 3'd0;
+      f1_flags_q <= {BUF_BG_FLAGS{1'b0}};
     end else begin
       f1_q <= fetch;
       if (fetch) begin
         f1_flags_q[BUF_BG_SLOW]   <= mark_slow_q[fetch_slot];
         f1_flags_q[BUF_BG_COMMIT] <= mark_commit_q[fetch_slot];
         f1_flags_q[BUF_BG_LAST]   <= fetch_last;
+        f1_flags_q[BUF_BG_VOID]   <= fetch_void;
       end
     end
   end
@@ -240,13 +312,13 @@ module cqf_buf_pend #(
         dat_ptr_q <= dat_ptr_q + 1'b1;
       end
       if (fetch) begin
-        fetch_ptr_q <= fetch_ptr_q + 1'b1;
+        fetch_ptr_q <= fetch_void ? mark_end[fetch_slot] : fetch_ptr_q + 1'b1;
         if (fetch_last) begin
           fetch_mark_q <= fetch_mark_q + 1'b1;
         end
       end
       if (bg_done) begin
-        done_ptr_q <= done_ptr_q + 1'b1;
+        done_ptr_q <= bg_done_last ? mark_end[done_slot] : done_ptr_q + 1'b1;
         if (bg_done_last) begin
           done_mark_q <= done_mark_q + 1'b1;
         end

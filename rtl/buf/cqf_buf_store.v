@@ -13,6 +13,7 @@ module cqf_buf_store #(
     input  wire [      63:0] wr_data,
     input  wire              wr_data_last,
     input  wire              st_frag_avail,
+    input  wire              st_frag_chain,
     output wire              st_frag_start,
     output wire [ BLK_W-1:0] st_frag_first,
     output wire [DESC_W-1:0] st_frag_desc,
@@ -72,6 +73,9 @@ module cqf_buf_store #(
   wire              wd_link_grant;
   wire [ BLK_W-1:0] wd_link_addr;
   wire [ BLK_W-1:0] wd_link_data;
+  wire              wd_dlink_valid;
+  wire [DESC_W-1:0] wd_dlink_addr;
+  wire [DESC_W-1:0] wd_dlink_data;
   wire              wd_ram_valid;
   wire              wd_ram_grant;
   wire [ BLK_W-1:0] wd_ram_addr;
@@ -84,33 +88,37 @@ module cqf_buf_store #(
       .BLK_W (BLK_W),
       .DESC_W(DESC_W)
   ) u_wdata (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wr_data_valid(wr_data_valid),
-      .wr_data_ready(wr_data_ready),
-      .wr_data      (wr_data),
-      .wr_data_last (wr_data_last),
-      .wd_frag_avail(st_frag_avail),
-      .wd_blk_valid (blk_alloc_valid),
-      .wd_blk_take  (blk_alloc_take),
-      .wd_blk_index (blk_alloc_index),
-      .wd_desc_valid(desc_alloc_valid),
-      .wd_desc_take (desc_alloc_take),
-      .wd_desc_index(desc_alloc_index),
-      .wd_link_valid(wd_link_valid),
-      .wd_link_grant(wd_link_grant),
-      .wd_link_addr (wd_link_addr),
-      .wd_link_data (wd_link_data),
-      .wd_ram_valid (wd_ram_valid),
-      .wd_ram_grant (wd_ram_grant),
-      .wd_ram_addr  (wd_ram_addr),
-      .wd_ram_data  (wd_ram_data),
-      .wd_frag_start(st_frag_start),
-      .wd_frag_first(st_frag_first),
-      .wd_frag_desc (st_frag_desc),
-      .wd_frag_done (st_frag_done),
-      .wd_frag_last (st_frag_last),
-      .wd_idle      (wd_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_data_valid (wr_data_valid),
+      .wr_data_ready (wr_data_ready),
+      .wr_data       (wr_data),
+      .wr_data_last  (wr_data_last),
+      .wd_frag_avail (st_frag_avail),
+      .wd_frag_chain (st_frag_chain),
+      .wd_blk_valid  (blk_alloc_valid),
+      .wd_blk_take   (blk_alloc_take),
+      .wd_blk_index  (blk_alloc_index),
+      .wd_desc_valid (desc_alloc_valid),
+      .wd_desc_take  (desc_alloc_take),
+      .wd_desc_index (desc_alloc_index),
+      .wd_link_valid (wd_link_valid),
+      .wd_link_grant (wd_link_grant),
+      .wd_link_addr  (wd_link_addr),
+      .wd_link_data  (wd_link_data),
+      .wd_dlink_valid(wd_dlink_valid),
+      .wd_dlink_addr (wd_dlink_addr),
+      .wd_dlink_data (wd_dlink_data),
+      .wd_ram_valid  (wd_ram_valid),
+      .wd_ram_grant  (wd_ram_grant),
+      .wd_ram_addr   (wd_ram_addr),
+      .wd_ram_data   (wd_ram_data),
+      .wd_frag_start (st_frag_start),
+      .wd_frag_first (st_frag_first),
+      .wd_frag_desc  (st_frag_desc),
+      .wd_frag_done  (st_frag_done),
+      .wd_frag_last  (st_frag_last),
+      .wd_idle       (wd_idle)
   );
 
   // ENGINE LIST WORK
@@ -160,7 +168,8 @@ module cqf_buf_store #(
   end
 
   // BLOCK LIST
-  // The writer's links take the link port in every cycle the engine leaves free.
+  // The writer's links take the link port in every cycle the engine leaves free. The
+  // engine sends its block and descriptor list work together, so one grant serves both.
   wire [    BLK_W-1:0] blk_lk_rd_data;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [BUF_TOT_W-1:0] blk_free_count;
@@ -216,9 +225,9 @@ module cqf_buf_store #(
   ) u_desc_list (
       .clk                (clk),
       .rst_n              (rst_n),
-      .list_lk_wr_valid   (desc_lk_q),
-      .list_lk_wr_addr    (desc_lk_addr_q),
-      .list_lk_wr_data    (desc_lk_data_q),
+      .list_lk_wr_valid   (desc_lk_q || (wd_link_grant && wd_dlink_valid)),
+      .list_lk_wr_addr    (desc_lk_q ? desc_lk_addr_q : wd_dlink_addr),
+      .list_lk_wr_data    (desc_lk_q ? desc_lk_data_q : wd_dlink_data),
       .list_lk_rd_valid   (desc_rd_en),
       .list_lk_rd_addr    (desc_rd_addr),
       .list_lk_rd_data    (desc_lk_rd_data),

@@ -48,9 +48,9 @@ localparam integer BUF_CMDQ_AW = 2;
 localparam integer BUF_RO_DESC_LO = 0;  // [52:0]
 localparam integer BUF_RO_BYTES_LO = 53;  // [66:53]
 localparam integer BUF_RO_NEED_LO = 67;  // [75:67]
-localparam integer BUF_RO_GEN_LO = 76;  // [83:76]
-localparam integer BUF_RO_CTX_LO = 84;  // [93:84]
-localparam integer BUF_RO_W = 94;  // written at admission
+localparam integer BUF_RO_GEN_LO = 76;  // [86:76]
+localparam integer BUF_RO_CTX_LO = 87;  // [96:87]
+localparam integer BUF_RO_W = 97;  // written at admission
 localparam integer BUF_RD_DIDX_LO = 0;  // [10:0]
 localparam integer BUF_RD_LAST_LO = 11;  // [23:11]
 localparam integer BUF_RD_FIRST_LO = 24;  // [36:24]
@@ -58,7 +58,9 @@ localparam integer BUF_RD_W = 37;  // written with the last beat
 localparam integer BUF_BG_SLOW = 0;  // fragment flags of a record taken for linking
 localparam integer BUF_BG_COMMIT = 1;
 localparam integer BUF_BG_LAST = 2;
-localparam integer BUF_BG_W = BUF_RO_W + BUF_RD_W + 3;
+localparam integer BUF_BG_VOID = 3;  // an end that was settled whole, nothing left to link
+localparam integer BUF_BG_FLAGS = 4;
+localparam integer BUF_BG_W = BUF_RO_W + BUF_RD_W + BUF_BG_FLAGS;
 
 // CREDITS
 localparam [31:0] CQF_CREDIT_MARGIN = 32'd65536;  // returned without an open this long after due
@@ -99,9 +101,12 @@ localparam integer BUF_CX_DTAIL_LO = 56;  // [66:56]
 localparam integer BUF_CX_BHEAD_LO = 67;  // [79:67]
 localparam integer BUF_CX_BTAIL_LO = 80;  // [92:80]
 localparam integer BUF_CX_CHAIN_LO = 93;  // [105:93] committed blocks
-localparam integer BUF_CX_GEN_LO = 106;  // [113:106] counts seals and flushes of the context
-localparam integer BUF_CX_W = 114;
-localparam integer BUF_GEN_W = 8;
+localparam integer BUF_CX_GEN_LO = 106;  // [116:106] counts seals and flushes of the context
+localparam integer BUF_CX_W = 117;
+// The count must not come back to a fragment's value while the fragment is in the pending
+// ring. Each seal or flush after the first needs another admission to the context, and
+// the ring holds at most 1,024 fragments, so 11 bits never wrap within one lifetime.
+localparam integer BUF_GEN_W = 11;
 
 // CREDIT, LSB first
 localparam integer BUF_CR_DUE_LO = 0;  // [31:0]
