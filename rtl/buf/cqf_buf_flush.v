@@ -107,6 +107,9 @@ module cqf_buf_flush (
   wire                evq_valid;
   wire [BUF_EV_W-1:0] evq_data;
   wire                evq_pop;
+  wire                evq_out_valid;
+  wire                evq_out_ready;
+  wire [BUF_EV_W-1:0] evq_out_data;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                evq_in_ready;
   wire [BUF_EVQ_AW:0] evq_count;
@@ -150,10 +153,25 @@ module cqf_buf_flush (
       .fifo_in_valid (ev_push_q),
       .fifo_in_ready (evq_in_ready),
       .fifo_in_data  (ev_in_q),
-      .fifo_out_valid(evq_valid),
-      .fifo_out_ready(evq_pop),
-      .fifo_out_data (evq_data),
+      .fifo_out_valid(evq_out_valid),
+      .fifo_out_ready(evq_out_ready),
+      .fifo_out_data (evq_out_data),
       .fifo_count    (evq_count)
+  );
+
+  // The head event is held in a skid register, so the pass and its requests to the
+  // command queue start from flops and not from the queue's read mux.
+  cqf_skid #(
+      .WIDTH(BUF_EV_W)
+  ) u_ev_head (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (evq_out_valid),
+      .skid_in_ready (evq_out_ready),
+      .skid_in_data  (evq_out_data),
+      .skid_out_valid(evq_valid),
+      .skid_out_ready(evq_pop),
+      .skid_out_data (evq_data)
   );
 
   // PASSES
@@ -161,7 +179,8 @@ module cqf_buf_flush (
   // so the pass never frees a context that is still to be sealed. Each context is one
   // request that the command queue takes in a cycle with no other request, and only
   // one is out at a time, so a pass never holds up an open or end for more than one
-  // engine operation.
+  // engine operation. The request is offered from registers, because it is written
+  // into the command queue in the cycle it is taken.
   reg [2:0] done_mask_q;  // numerologies of the head event already passed
   reg op_wait_q;  // a pass operation is in the command queue or the engine
   reg [3:0] sym_q;  // next context of the stream
@@ -179,12 +198,16 @@ module cqf_buf_flush (
 
   reg clear_q;  // the release unit has nothing left to seal for the stream
 
-  assign fl_req_valid = evq_valid && !op_wait_q && !credit_wait_q && (todo != 3'd0) && clear_q;
-  assign fl_req_ctx   = {todo_stream, sym_q};
+  reg req_q;
+  reg [9:0] req_ctx_q;
+  wire offer = evq_valid && !req_q && !op_wait_q && !credit_wait_q && (todo != 3'd0) && clear_q;
+
+  assign fl_req_valid = req_q;
+  assign fl_req_ctx   = req_ctx_q;
 
   wire req_take = fl_req_valid && fl_req_ready;
   wire pass_end = fl_op_valid && (sym_q == 4'hF);
-  wire ev_passed = evq_valid && !op_wait_q && !credit_wait_q && (todo == 3'd0);
+  wire ev_passed = evq_valid && !req_q && !op_wait_q && !credit_wait_q && (todo == 3'd0);
   wire credit_some = (acc_descs_q != 12'd0);
   wire credit_push = credit_wait_q && fl_credit_ready;
 
@@ -201,6 +224,22 @@ module cqf_buf_flush (
       clear_q <= 1'b0;
     end else begin
       clear_q <= evq_valid && (todo != 3'd0) && !rel_hold;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+    end else if (req_take) begin
+      req_q <= 1'b0;
+    end else if (offer) begin
+      req_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (offer) begin
+      req_ctx_q <= {todo_stream, sym_q};
     end
   end
 
@@ -249,7 +288,8 @@ module cqf_buf_flush (
       ((freed_stream == todo_stream) && (fl_freed_ctx[3:0] < sym_q));
   wire held_freed = fl_freed && freed_visited;
   wire held_found = fl_op_valid && fl_op_held;
-  wire idle = !evq_valid && !fall_q && !ev_push_q && !op_wait_q && (held_q == 10'd0);
+  wire idle = !evq_valid && !evq_out_valid && !fall_q && !ev_push_q && !op_wait_q &&
+      (held_q == 10'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
