@@ -1143,6 +1143,241 @@ module tb_buf;
     drain_all();
   endtask
 
+  // ENDS AND THE LINK WORK BEHIND THEM
+  // Opens, data and end of a list of fragments, the opens back to back from the first cycle.
+  task automatic send_group(frag_c frags[$], int sof, bit commit, output bit ok);
+    int code;
+    foreach (frags[i]) begin
+      send_open(frags[i], sof, ok);
+      if (!ok) return;
+    end
+    foreach (frags[i]) begin
+      wait_code(code, ok);
+      if (!ok) return;
+      if (code == RSP_OK) send_data(frags[i], 0, ok);
+      if (!ok) return;
+    end
+    send_end(commit, ok);
+    if (ok && commit) commits++;
+    else if (ok) aborts++;
+  endtask
+
+  function automatic int count_codes(int code);
+    return code_seen[code];
+  endfunction
+
+  // Links, settled fragments and pass operations of one watched context.
+  int watch_ctx = -1;
+  int watch_links;
+  int watch_settled;
+  int watch_expect;
+  int watch_passes;
+  int settled_ends;
+  int held_ends;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.end_settle) settled_ends++;
+    if (rst_n && dut.end_slow) held_ends++;
+    if (rst_n && watch_ctx >= 0 && int'(dut.c1_ctx_q) == watch_ctx) begin
+      if (dut.e_link) watch_links++;
+      if (dut.end_settle) watch_settled += int'(dut.grp_count);
+      if (dut.c1_flush) begin
+        watch_passes++;
+        if (watch_links + watch_settled != watch_expect) begin
+          $error("context %0d passed with %0d of its %0d fragments linked or settled", watch_ctx,
+                 watch_links + watch_settled, watch_expect);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // An end of 60 one-block fragments on one context, and a second message for the same
+  // symbol opened at once. Its opens count the 60 still being linked, so the context's
+  // limit of 64 refuses all but four of them.
+  task automatic run_end_then_open();
+    bit ok;
+    int ctx = 77;
+    int limit_before;
+    frag_c first[$];
+    frag_c second[$];
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    ctx_pool.push_back(ctx);
+    for (int i = 0; i < 60; i++) first.push_back(make_frag(ctx, ctx_symbol[ctx], range(1, 64)));
+    for (int i = 0; i < 8; i++) second.push_back(make_frag(ctx, ctx_symbol[ctx], range(1, 64)));
+    send_group(first, now, 1, ok);
+    limit_before = count_codes(RSP_DESC_LIMIT);
+    send_group(second, now, 1, ok);
+    if (count_codes(RSP_DESC_LIMIT) - limit_before != 4) begin
+      $error("%0d opens after the end refused for the context limit, expected 4",
+             count_codes(RSP_DESC_LIMIT) - limit_before);
+      errors++;
+    end
+    drain_all();
+  endtask
+
+  // A disable a few cycles after an end of 60 one-block fragments on one context of the
+  // stream. The pass of that context comes only after every fragment was linked, or the
+  // end settled them as orphans, and the flush credit gives back exactly what the model
+  // reserved.
+  task automatic run_disable_after_end(int delay);
+    bit ok;
+    int s = 30;
+    int ctx = s * 16 + 5;
+    int due;
+    frag_c frags[$];
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    ctx_pool.push_back(ctx);
+    for (int i = 0; i < 60; i++) frags.push_back(make_frag(ctx, ctx_symbol[ctx], range(1, 64)));
+    watch_ctx     = ctx;
+    watch_links   = 0;
+    watch_settled = 0;
+    watch_expect  = 60;
+    watch_passes  = 0;
+    send_group(frags, now, 1, ok);
+    repeat (delay) @(negedge clk);
+    flush_stream_en[s] = 1'b0;
+    do @(negedge clk); while (buf_flush_busy || flush_passes == 0);
+    if (watch_passes != 1) begin
+      $error("disable %0d cycles after the end: %0d passes of the context", delay, watch_passes);
+      errors++;
+    end
+    if (m_state[ctx] != ST_FREE || fq_due.size() != 1) begin
+      $error("disable %0d cycles after the end: context state %0d, %0d flush credits", delay,
+             m_state[ctx], fq_due.size());
+      errors++;
+    end
+    $display("disable %0d cycles after the end: %0d fragments linked and %0d settled", delay,
+             watch_links, watch_settled);
+    watch_ctx = -1;
+    due = fq_due.size() ? fq_due[0] : 0;
+    flush_stream_en[s] = 1'b1;
+    repeat (4) @(negedge clk);
+    // the flush credit is taken by an open at its due cycle
+    ctx_pool.delete();
+    ctx_pool.push_back(ctx + 16);
+    send_message(1, 64, 64, due, 100, 0, 0, ok);
+    expect_used(1, "after the flush credit");
+    flush_passes = 0;
+    flush_ops    = 0;
+    drain_all();
+  endtask
+
+  // The buffer is filled exactly: after a fill, 300 one-block fragments over eight
+  // contexts are committed and still being linked when a message of 40 short fragments on
+  // one context takes every block left and aborts. Its reservation comes back at its end,
+  // so the next message is admitted in full while the links still run, is answered within
+  // the open latency, and finds every block it needs at once. No credit falls due during
+  // the case.
+  task automatic run_abort_exhaust();
+    bit ok;
+    int left;
+    int waits;
+    int answers;
+    int saved = credit_lead;
+    int sof;
+    frag_c fill[$];
+    frag_c first[$];
+    frag_c last[$];
+    frag_c next[$];
+    apply_reset(2);
+    wait_open();
+    credit_lead = -100000;
+    sof = now;
+    pool(8, 1);
+    for (int b = BLOCKS - 340, c = 0; b > 0; c++) begin
+      int k = (b < 255) ? b : 255;
+      fill.push_back(make_frag(120 + c / 60, ctx_symbol[120+c/60], 64 * k - range(0, 63)));
+      b -= k;
+    end
+    send_group(fill, sof, 1, ok);
+    for (int i = 0; i < 300; i++) begin
+      first.push_back(make_frag(ctx_pool[i%8], ctx_symbol[ctx_pool[i%8]], range(1, 8)));
+    end
+    send_group(first, sof, 1, ok);
+
+    left = BLOCKS - m_res_blocks;
+    for (int i = 0; i < left; i++) begin
+      last.push_back(make_frag(100, ctx_symbol[100], range(1, 8)));
+      next.push_back(make_frag(200, ctx_symbol[200], range(1, 8)));
+    end
+    send_group(last, sof, 0, ok);
+    if (dut.u_pend.marks_idle) begin
+      $error("the abort came after the links were done");
+      errors++;
+    end
+    if (left != 40 || m_res_blocks != BLOCKS - left) begin
+      $error("model holds %0d blocks after the abort, expected %0d", m_res_blocks, BLOCKS - left);
+      errors++;
+    end
+
+    waits   = block_waits;
+    answers = linking_answers;
+    linking_wait_max = 0;
+    send_group(next, sof, 1, ok);
+    credit_lead = saved;
+    if (block_waits != waits) begin
+      $error("the message after the abort waited %0d cycles for a block", block_waits - waits);
+      errors++;
+    end
+    if (linking_answers == answers || linking_wait_max > OPEN_LATENCY + END_WAIT) begin
+      $error("%0d opens answered during the links after the abort, within %0d cycles",
+             linking_answers - answers, linking_wait_max);
+      errors++;
+    end
+    if (m_res_blocks != BLOCKS) begin
+      $error("model holds %0d blocks after the message, expected all %0d", m_res_blocks, BLOCKS);
+      errors++;
+    end
+    ctx_pool.push_back(100);
+    ctx_pool.push_back(200);
+    for (int c = 0; c <= (BLOCKS - 340) / (255 * 60); c++) ctx_pool.push_back(120 + c);
+    drain_all();
+  endtask
+
+  // A message holds 300 fragments of one context, each of a later symbol, and the context
+  // is sealed, read and freed after each. The last fragment finds the context open again
+  // at the end and is linked, every other one is an orphan. An 8-bit count of seals would
+  // have come back to the value of the 45th fragment.
+  task automatic run_many_seals();
+    bit ok;
+    int ctx = 333;
+    int code;
+    frag_c f;
+    frag_c held[$];
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    ctx_pool.push_back(ctx);
+    for (int n = 0; n < 300; n++) begin
+      f = make_frag(ctx, ctx_symbol[ctx], range(1, 64));
+      send_open(f, now, ok);
+      wait_code(code, ok);
+      if (code == RSP_OK) begin
+        send_data(f, 0, ok);
+        held.push_back(f);
+      end
+      read_context(ctx, ctx_symbol[ctx], 0, ok);
+      ctx_symbol[ctx] += 16;
+    end
+    f = make_frag(ctx, ctx_symbol[ctx], range(1, 64));
+    send_open(f, now, ok);
+    wait_code(code, ok);
+    if (code == RSP_OK) send_data(f, 0, ok);
+    send_end(1, ok);
+    commits++;
+    if (held.size() != 300 || code != RSP_OK || m_list[ctx].size() != 1) begin
+      $error("%0d fragments held before the last, last code %0d, %0d to be read", held.size(),
+             code, m_list[ctx].size());
+      errors++;
+    end
+    drain_all();
+  endtask
+
   // Credits by time: fill the reservation, seal, and try again just before and at the due cycle.
   task automatic run_credit_edge();
     bit ok;
@@ -1600,6 +1835,21 @@ module tb_buf;
     if (test == "all" || test == "line_rate") begin
       run_line_rate();
     end
+    if (test == "all" || test == "end_open") begin
+      run_end_then_open();
+    end
+    if (END_CREDIT == 0 && (test == "all" || test == "disable_end")) begin
+      flush_passes = 0;
+      run_disable_after_end(2);
+      run_disable_after_end(12);
+      run_disable_after_end(40);
+    end
+    if (test == "all" || test == "abort_exhaust") begin
+      run_abort_exhaust();
+    end
+    if (test == "all" || test == "many_seals") begin
+      run_many_seals();
+    end
     if ((test == "all" && BLOCKS >= 2048) || test == "pool") begin
       run_desc_pool();
     end
@@ -1648,6 +1898,8 @@ module tb_buf;
     $display("beats taken %0d, held with a block at hand %0d", beats_taken, beats_held);
     $display("flush passes %0d, opens refused by a flush %0d, flushes done %0d", flush_passes,
              flush_refused, flush_freed);
+    $display("ends settled at once %0d, ends held in front of the commands %0d", settled_ends,
+             held_ends);
     if (opens_done == 0 || blocks_checked == 0) begin
       $error("bench checked nothing");
       errors++;
