@@ -674,36 +674,60 @@ registered select. Stage 0 takes, in order of priority:
 #. the next fragment to be linked.
 
 Ends do not hold up the next message. The end itself is one engine
-operation that records which fragments it ends, and their linking is
-done in the background, one record per cycle in the cycles that opens
-leave free. At line rate with one-PRB sections an open comes every 4 to 5
-cycles, so linking keeps three of four cycles, and a message of 310
-sections is linked in about 400 cycles, well before the next one ends.
+operation, and the committed fragments are linked into their contexts in
+the background, one record per cycle in the cycles that opens leave free.
+At line rate with one-PRB sections an open comes every 4 to 5 cycles, so
+linking keeps three of four cycles. A message for one context has at most
+64 admitted fragments, which are linked within about 90 cycles, well
+before the next message ends.
 
-An end is linked in the background when it commits and nothing has
-touched its fragments since they were admitted. The reservation totals
-are then already final at the end, because a committed fragment keeps its
-reservation, and an open after the end is judged as if every fragment
-were linked. With ``END_CREDIT`` the end's credit is summed at admission
-and queued by the end operation. Any other end is held in front of the
-commands: it is handled like a background end, but no command is taken
-until its last fragment is done, and each fragment is checked for being
-an orphan and returned or linked as before. This covers:
+The fragments admitted since the last end form the end's group. The end
+operation reads the record of the group's context, and when the group
+lies in one context and its fragments were admitted under one count of
+seals and flushes, the end settles the group at once:
 
-- an end that aborts, whose fragments give back their reservation one at
-  a time, in the context record and in the totals;
-- an end after a stream enable fell during its message, or after a seal
-  or flush pass met a context that held fragments of the message.
+- The group is an orphan as a whole if its context was sealed or flushed
+  since the admissions, or if its stream is disabled at the end. Its
+  blocks and descriptors go back to the free lists, and its reservation
+  stays with the seal or flush that met it.
+- An abort that is not an orphan gives back its blocks and descriptors in
+  the same way, and takes its block and descriptor counts off the context
+  record and the totals in the same operation.
+- A commit that is not an orphan is linked in the background.
 
-These ends are rare, and an aborted message of 300 fragments holds the
-commands for about 300 cycles.
+The downlink and capture writers send every message to one context, so
+their ends are settled this way, unless the context is sealed and freed
+during a message and then admits more of it. The writer chains the fragments of
+a group as their data arrives: each fragment's first block and descriptor
+are linked behind the last block and descriptor of the fragment before it,
+through the link port that it uses inside a fragment. A settled group
+therefore goes back as one chain of blocks and one of descriptors, from
+the group's first fragment to its last. Linking fragments into contexts
+overwrites these links later. The return reaches the free lists in the
+cycle after the end operation's stage 1, before an open behind the end can
+be admitted, so the free lists stay ahead of the reservations and a fragment
+admitted after an abort finds its blocks at once.
+
+A group over several contexts is linked in the background when it commits
+and no seal, flush or disable has come since its first admission. Any
+other end over several contexts is held in front of the commands: no
+command is taken until its last fragment is done, and each fragment is
+checked for being an orphan and returned or linked as before, an abort
+giving back its reservation one fragment at a time. Such an end first
+waits for the link work ahead of it, so it holds the commands for at most
+one cycle per fragment in the ring, about 1,030 cycles with the ring full.
+Only the unit testbench sends these groups.
+
+In every case an open after the end is judged as if the end's work were
+already done. The reservation totals are final when the end operation is
+done, or for a held end before the next command is taken.
 
 A seal or flush pass operation reads the committed lists of its context,
 so it waits while an end that is still linking may link into that
 context. Each end notes the context of its fragments, or that they span
-several contexts. A message of the downlink path is for one symbol of one
-stream, so this wait only follows data that arrives just before its
-seal.
+several contexts. A free needs no such wait, because its seal had one. A
+message of the downlink path is for one symbol of one stream, so this
+wait only follows data that arrives just before its seal.
 
 Pending ring
 ~~~~~~~~~~~~
@@ -711,8 +735,12 @@ Pending ring
 ``cqf_buf_pend`` holds the fragments from admission until they are
 linked, in a ring of 1,024 slots: up to 512 waiting for their end and the
 rest ended and not yet linked. An open is not started while fewer than
-three slots are free, so the ring never overflows. How far the linking
-has got can delay an answer but never change it. Each slot has two RAMs behind
+three slots are free, so the ring never overflows. The downlink and
+capture writers never come near the limit of 512. Their messages are for
+one context, and the context limit of 64 descriptors refuses every
+fragment of a message after its first 64 admitted ones. The limit serves
+writers whose messages span contexts. How far the linking has got can
+delay an answer but never change it. Each slot has two RAMs behind
 ``cqf_ram_1r1w``: the admission fields (context, seal count of the
 context, blocks, bytes and descriptor) are written by the engine, and the
 data fields (first and last block and descriptor index) with the
@@ -723,13 +751,21 @@ its last one, its kind and the context of its fragments. There are eight
 marks, and an end waits for a free one. The fetch reads both RAMs a
 cycle ahead into a queue of four records, and the engine takes the head.
 A mark stays live until its last record has been linked, and seals and
-flushes compare their context with the live marks.
+flushes compare their context with the live marks. The mark of a settled
+end has nothing to link and is fetched as one record, which moves the
+ring past the whole group. The ring also keeps the group's context, its
+count of seals and flushes, its block total and the two ends of its
+chains.
 
 An orphan is a fragment whose context was sealed or flushed after its
 admission, or whose stream is disabled at its end. The context record
-counts the seals and flushes of the context in 8 bits, which the ring
-keeps with each fragment, so an end held in front of the commands finds
-an orphan by a changed state or count, without searching the ring.
+counts the seals and flushes of the context in 11 bits, which the ring
+keeps with each fragment, so an end finds an orphan by a changed state or
+count, without searching the ring. The count cannot come back to a
+fragment's value while the fragment is in the ring. A seal or flush
+leaves the context sealed or free, so every count after the first needs
+another admission to the context, and the ring holds at most 1,024
+fragments.
 
 Storage
 ~~~~~~~
@@ -739,10 +775,11 @@ the descriptor records, the writer data path and the reader. The engine's
 links and returns are registered at its boundary, because they come from
 the context record behind the bank select of the context RAM. The engine
 sends either a link or a return in one cycle, so the registered pair never
-meets. The writer's own block links take the link port in every cycle
-the engine leaves free. The engine starts no linking, free or flush while
-a writer link waits, so a writer link waits at most two cycles and the
-writer never stops at a block boundary.
+meets. The writer's own links, of blocks inside a fragment and of blocks
+and descriptors from one fragment of a group to the next, take the link
+ports in every cycle the engine leaves free. The engine starts no linking,
+end, free or flush while a writer link waits, so a writer link waits at
+most two cycles and the writer never stops at a block boundary.
 
 The prefetch queue of each list writes the next free item in place at
 its write pointer in every cycle it has room, from registers, so the pop
@@ -770,15 +807,20 @@ of at the seal:
   disagree.
 - ``cqf_buf_admit`` adds up the blocks and the count of the group's
   fragments that keep their reservation (committed or orphaned) and queues
-  a single credit, due 8,192 cycles after ``wr_end_due``. For an end that
-  links in the background this is every fragment admitted since the last
-  end, summed at admission and queued by the end. An end held in front of
-  the commands sums its fragments as they are done and queues the credit
-  after the last one. A group that kept nothing queues nothing, and a seal
-  queues nothing in this mode. The credit field holds up to 1,023
-  descriptors, because one end may hold every waiting fragment.
-- The opens of the next packet sit behind the end in the command queue, so
-  every later fragment is judged with the credit already queued.
+  a single credit, due 8,192 cycles after ``wr_end_due``. An end that is
+  settled or linked in the background keeps all of its group or none, so
+  the credit is the ring's sum over the group and is queued by the end
+  operation. An end held in front of the commands sums its fragments as
+  they are done and queues the credit after the last one. A group that
+  kept nothing queues nothing, and a seal queues nothing in this mode. The
+  credit field holds up to 1,023 descriptors, because one end may hold
+  every waiting fragment.
+- The credit is queued before any fragment of the next packet is judged.
+  The end operation's credit enters the queue one cycle after its stage 1,
+  and the next packet's first open sits behind the end in the command
+  queue. It does not follow the end in stage 1, and then waits until the
+  queue shows its head, so it is judged with the credit in the queue. The
+  link work behind the end does not touch the credit.
 
 Credits enter the queue in capture order, which is not deadline order
 across streams: a PRACH packet may land after FFT packets of later
@@ -1089,7 +1131,9 @@ backward step, and the head alone decides when a flush credit is due.
 
 For each stream of the head event the unit waits until the release unit
 has nothing left to seal for it, then puts 16 pass operations into the
-command queue, one per context. An operation is offered only when no
+command queue, one per context. The head event is held in a skid register
+and each operation is offered from registers, because the command queue
+writes it in the cycle it is taken. An operation is offered only when no
 other operation of the pass is in the queue or the engine, and the queue
 takes it only in a cycle in which it takes no seal, free, end or open. It
 goes behind every seal already taken, so the pass never frees a context

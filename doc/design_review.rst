@@ -616,3 +616,72 @@ the specification did not bound.
        edge and the seal, and the specification says that an on-time
        message is never dropped by a seal while it waits.
      - ``a_wait_bound``; no directed test at the late edge yet
+
+Buffer end review
+-----------------
+
+The pipelined opens and the background linking of ended fragments were
+reviewed from the design notes before their RTL was written, and each case
+was then checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An end of 60 one-block fragments on a context is taken and its links
+       are queued. A second message for the same symbol opens a few cycles
+       later and must be refused by ``DL_DESC`` after four fragments.
+     - high
+     - The context record counts a fragment from its admission, so an open
+       reads the 60 whether or not they are linked yet.
+     - buffer bench case ``end_open``
+   * - A write disables the stream two cycles after that end, and the pass
+       frees the context before the links reach it.
+     - high
+     - A seal or pass waits while an end that may link into its context is
+       still linking, and a free follows its seal. An end that finds the
+       stream already disabled settles its fragments as orphans.
+     - buffer bench case ``disable_end`` (disables 2, 12 and 40 cycles
+       after the end), ``a_fast_link`` in ``cqf_buf_chk.sv``
+   * - An aborted message behind the link work gives back its reservation
+       at the end, but its blocks only when the link work reaches them. At
+       exact exhaustion the next message's admitted fragment finds no
+       block.
+     - high
+     - The writer chains the fragments of each group, and the end of a group
+       in one context returns all of its blocks and descriptors as one chain
+       before an open behind it can be admitted.
+     - buffer bench case ``abort_exhaust`` (no cycle of the next message
+       waits for a block)
+   * - An aborted message of 300 fragments holds the commands for about 300
+       cycles, and line-rate traffic behind it overflows the 64-beat ingress
+       FIFO. Ends touched by a disable, seal or flush hold them the same way.
+     - medium
+     - Every end of a group in one context under one count of seals and
+       flushes is settled at once or linked in the background, which covers
+       upl and the capture writer unless a context is sealed and freed
+       during a message. Any other group that aborts or was touched still
+       holds the commands, for at most one cycle per fragment in the ring.
+     - buffer bench case ``abort_exhaust`` (opens after the abort answered
+       within the open latency while the links run), the bench's count of
+       settled and held ends
+   * - The count of seals and flushes per context is 8 bits and comes back
+       to a fragment's value after 256 of them during its life.
+     - low
+     - The count is 11 bits. Every count after the first needs another
+       admission to the context while the fragment is in the 1,024-slot
+       ring, so it cannot wrap.
+     - buffer bench case ``many_seals`` (300 seals while one message waits,
+       which fails with 8 bits)
+   * - The notes give 64 or 512 fragments waiting for an end, the reason
+       for 512 is wrong, and the capture credit text predates the
+       background links.
+     - low
+     - A message of upl or the capture writer admits at most 64 fragments,
+       the limit of its context. The notes say so, and when a packet's
+       credit is queued.
+     - design notes only
