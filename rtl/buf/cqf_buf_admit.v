@@ -17,9 +17,9 @@ module cqf_buf_admit #(
     input  wire        adm_ring_full,
     input  wire        adm_open,
     input  wire        adm_seal,
-    input  wire        adm_end_fast,          // an end settled at once or linked in the background
-    input  wire        adm_end_keep,          // its fragments keep their reservation
-    input  wire [ 9:0] adm_grp_descs,         // fragments admitted since the last end
+    input  wire        adm_end_fast,          // settled or linked in the background
+    input  wire        adm_end_keep,          // the group keeps its reservation
+    input  wire [ 9:0] adm_grp_descs,         // admitted since the last end
     input  wire [12:0] adm_grp_blocks,
     input  wire        adm_end_step,
     input  wire        adm_end_last,

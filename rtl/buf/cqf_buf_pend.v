@@ -5,51 +5,51 @@ module cqf_buf_pend #(
     parameter integer GEN_W  = 11,
     parameter integer BG_W   = 138
 ) (
-    input wire clk,
-    input wire rst_n,
+    input  wire              clk,
+    input  wire              rst_n,
     // admissions from the context engine
-    input wire pend_admit,
-    input wire [9:0] pend_ctx_in,
-    input wire [GEN_W-1:0] pend_gen_in,
-    input wire [8:0] pend_need_in,
-    input wire [13:0] pend_bytes_in,
-    input wire [52:0] pend_desc_in,
-    output wire pend_full,  // the limit of fragments waiting for an end
-    output wire pend_room,  // a ring slot for every open that can be in flight
-    output wire pend_group,  // fragments wait for an end
+    input  wire              pend_admit,
+    input  wire [       9:0] pend_ctx_in,
+    input  wire [ GEN_W-1:0] pend_gen_in,
+    input  wire [       8:0] pend_need_in,
+    input  wire [      13:0] pend_bytes_in,
+    input  wire [      52:0] pend_desc_in,
+    output wire              pend_full,       // the limit of fragments waiting for an end
+    output wire              pend_room,       // a ring slot for every open that can be in flight
+    output wire              pend_group,      // fragments wait for an end
     // the waiting group as a whole
-    output wire [9:0] grp_ctx,
-    output wire grp_single,  // one context, no seal or flush between its admissions
-    output wire [GEN_W-1:0] grp_gen,
-    output wire [9:0] grp_count,
-    output wire [BLK_W-1:0] grp_blocks,
-    output wire [BLK_W-1:0] grp_first_blk,
-    output wire [BLK_W-1:0] grp_last_blk,
+    output wire [       9:0] grp_ctx,
+    output wire              grp_single,      // one context, one seal count
+    output wire [ GEN_W-1:0] grp_gen,
+    output wire [       9:0] grp_count,
+    output wire [ BLK_W-1:0] grp_blocks,
+    output wire [ BLK_W-1:0] grp_first_blk,
+    output wire [ BLK_W-1:0] grp_last_blk,
     output wire [DESC_W-1:0] grp_first_desc,
     output wire [DESC_W-1:0] grp_last_desc,
     // fragment data from the writer
-    input wire wd_frag_start,
-    input wire [BLK_W-1:0] wd_frag_first,
-    input wire [DESC_W-1:0] wd_frag_desc,
-    input wire wd_frag_done,
-    input wire [BLK_W-1:0] wd_frag_last,
-    output wire pend_data_due,  // an admitted fragment still has data to come
-    output wire wd_frag_chain,  // the next fragment to start joins the waiting group
+    input  wire              wd_frag_start,
+    input  wire [ BLK_W-1:0] wd_frag_first,
+    input  wire [DESC_W-1:0] wd_frag_desc,
+    input  wire              wd_frag_done,
+    input  wire [ BLK_W-1:0] wd_frag_last,
+    output wire              pend_data_due,   // an admitted fragment still has data to come
+    output wire              wd_frag_chain,   // the next fragment joins the group
     // ends
-    input wire mark_push,
-    input wire mark_slow,
-    input wire mark_commit,
-    input wire mark_void,  // the end was settled whole
-    output wire mark_room,
-    input wire [9:0] mark_check_ctx,
-    output wire mark_hit,  // an end still linking may hold that context
-    output wire marks_idle,
+    input  wire              mark_push,
+    input  wire              mark_slow,
+    input  wire              mark_commit,
+    input  wire              mark_void,       // settled at the end
+    output wire              mark_room,
+    input  wire [       9:0] mark_check_ctx,
+    output wire              mark_hit,        // an end still linking may hold that context
+    output wire              marks_idle,
     // records for linking
-    output wire bg_valid,
-    input wire bg_take,
-    output wire [BG_W-1:0] bg_rec,
-    input wire bg_done,
-    input wire bg_done_last
+    output wire              bg_valid,
+    input  wire              bg_take,
+    output wire [  BG_W-1:0] bg_rec,
+    input  wire              bg_done,
+    input  wire              bg_done_last
 );
 
   `include "cqf_defs.vh"
@@ -233,7 +233,8 @@ module cqf_buf_pend #(
   integer m;
   always @(*) begin
     for (m = 0; m < BUF_MARKS; m = m + 1) begin
-      hits[m] = mark_live_q[m] && !mark_void_q[m] && (mark_multi[m] || (mark_ctx[m] == mark_check_ctx));
+      hits[m] = mark_live_q[m] && !mark_void_q[m] &&
+          (mark_multi[m] || (mark_ctx[m] == mark_check_ctx));
     end
   end
 

@@ -12,7 +12,7 @@ module cqf_buf_wdata #(
     input  wire              wr_data_last,
     // an admitted fragment is waiting for its data
     input  wire              wd_frag_avail,
-    input  wire              wd_frag_chain,   // it joins the fragment before it in one group
+    input  wire              wd_frag_chain,   // linked behind the fragment before
     // allocations
     input  wire              wd_blk_valid,
     output wire              wd_blk_take,
@@ -25,7 +25,7 @@ module cqf_buf_wdata #(
     input  wire              wd_link_grant,
     output wire [ BLK_W-1:0] wd_link_addr,
     output wire [ BLK_W-1:0] wd_link_data,
-    output wire              wd_dlink_valid,  // goes with the block link and its grant
+    output wire              wd_dlink_valid,  // with the block link and its grant
     output wire [DESC_W-1:0] wd_dlink_addr,
     output wire [DESC_W-1:0] wd_dlink_data,
     // data RAM writes
@@ -71,15 +71,15 @@ module cqf_buf_wdata #(
 
   assign wr_data_ready = wd_frag_avail && (!new_block || can_alloc) && (!completes || !ram_valid_q);
 
-  wire take = wr_data_valid && wr_data_ready;
+  wire             take = wr_data_valid && wr_data_ready;
   wire [BLK_W-1:0] target = new_block ? wd_blk_index : block_q;
 
   assign wd_blk_take  = take && new_block;
   assign wd_desc_take = take && new_block && !in_frag_q;
 
   // PACKING
-  reg [511:0] word;
-  integer k;
+  reg     [511:0] word;
+  integer         k;
   always @(*) begin
     word = staging_q;
     for (k = 0; k < BUF_BEATS_BLK; k = k + 1) begin
