@@ -1199,6 +1199,7 @@ module tb_buf;
     bit ok;
     int ctx = 77;
     int limit_before;
+    int answers;
     frag_c first[$];
     frag_c second[$];
     apply_reset(2);
@@ -1209,10 +1210,11 @@ module tb_buf;
     for (int i = 0; i < 8; i++) second.push_back(make_frag(ctx, ctx_symbol[ctx], range(1, 64)));
     send_group(first, now, 1, ok);
     limit_before = count_codes(RSP_DESC_LIMIT);
+    answers = linking_answers;
     send_group(second, now, 1, ok);
-    if (count_codes(RSP_DESC_LIMIT) - limit_before != 4) begin
-      $error("%0d opens after the end refused for the context limit, expected 4",
-             count_codes(RSP_DESC_LIMIT) - limit_before);
+    if (count_codes(RSP_DESC_LIMIT) - limit_before != 4 || linking_answers == answers) begin
+      $error("%0d opens refused for the context limit, expected 4, %0d answered during the links",
+             count_codes(RSP_DESC_LIMIT) - limit_before, linking_answers - answers);
       errors++;
     end
     drain_all();
