@@ -692,7 +692,10 @@ seals and flushes, the end settles the group at once:
   stays with the seal or flush that met it.
 - An abort that is not an orphan gives back its blocks and descriptors in
   the same way, and takes its block and descriptor counts off the context
-  record and the totals in the same operation.
+  record and the totals in the same operation. Nothing but the group's own
+  admissions changes the record's counts in between, so they are restored
+  from a copy taken at the group's first admission, and no subtraction
+  follows the context RAM.
 - A commit that is not an orphan is linked in the background.
 
 The downlink and capture writers send every message to one context, so

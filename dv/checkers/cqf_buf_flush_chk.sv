@@ -10,6 +10,8 @@ module cqf_buf_flush_chk #(
     input logic        ctx_wr_en,
     input logic [ 9:0] ctx_wr_addr,
     input logic [ 1:0] ctx_wr_state,
+    input logic [ 6:0] ctx_wr_cnt,
+    input logic [12:0] ctx_wr_res,
     input logic [ 9:0] c1_ctx_q,
     input logic        admit,
     input logic [ 8:0] open_need,
@@ -112,6 +114,22 @@ module cqf_buf_flush_chk #(
         ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] - 1;
       end
       if (end_unres) begin
+        // The settled abort restores the counts from before its group, which must be
+        // the counts less the group's.
+        if (END_CREDIT == 0) begin
+          a_settle_counts :
+          assert (int'(ctx_wr_res) == ctx_res[c1_ctx_q] - int'(grp_blocks) &&
+                  int'(ctx_wr_cnt) == ctx_cnt[c1_ctx_q] - int'(grp_count))
+          else
+            $error(
+                "context %0d settled to %0d blocks and %0d descriptors, expected %0d and %0d",
+                c1_ctx_q,
+                ctx_wr_res,
+                ctx_wr_cnt,
+                ctx_res[c1_ctx_q] - int'(grp_blocks),
+                ctx_cnt[c1_ctx_q] - int'(grp_count)
+            );
+        end
         ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] - int'(grp_blocks);
         ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] - int'(grp_count);
       end
@@ -275,6 +293,8 @@ bind cqf_buf cqf_buf_flush_chk #(
     .ctx_wr_en      (ctx_wr_en),
     .ctx_wr_addr    (ctx_wr_addr),
     .ctx_wr_state   (ctx_wr_data[1:0]),
+    .ctx_wr_cnt     (ctx_wr_data[BUF_CX_CNT_LO+:BUF_CCNT_W]),
+    .ctx_wr_res     (ctx_wr_data[BUF_CX_RES_LO+:13]),
     .c1_ctx_q       (c1_ctx_q),
     .admit          (admit),
     .open_need      (open_need),

@@ -355,11 +355,18 @@ module cqf_buf #(
   wire end_settle = c1_endop && c1_single_q && (!c1_commit_q || grp_orphan);
   wire end_unres = end_settle && !grp_orphan;
   wire end_keep = c1_commit_q || (c1_single_q && grp_orphan);
-  // A fragment and a settled end give back their reservation in different operations, so
-  // the amounts are picked by the operation and only the valid waits for the record.
-  wire [BUF_CCNT_W-1:0] unres_cnt = c1_endop ? grp_count[BUF_CCNT_W-1:0] :
-      {{(BUF_CCNT_W - 1) {1'b0}}, 1'b1};
-  wire [BLK_W-1:0] unres_blocks = c1_endop ? grp_blocks : e_need_b;
+  // Nothing but the group's own admissions changes the counts of its context until an
+  // end that is no orphan, so an abort restores the counts from before the group's first
+  // admission and needs no subtraction behind the context RAM.
+  reg [BUF_CCNT_W-1:0] base_cnt_q;
+  reg [BLK_W-1:0] base_res_q;
+
+  always @(posedge clk) begin
+    if (admit && !pend_group) begin
+      base_cnt_q <= cx_cnt;
+      base_res_q <= cx_res;
+    end
+  end
 
   // seal and free
   wire seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
@@ -443,11 +450,13 @@ module cqf_buf #(
       cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_dcnt;
       cx_next[BUF_CX_CHAIN_LO+:BLK_W] = cx_chain;
     end
-    if (e_unres || end_unres) begin
-      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_live ? raw_cnt - unres_cnt :
-          {BUF_CCNT_W{1'b0}} - unres_cnt;
-      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_live ? raw_res - unres_blocks :
-          {BLK_W{1'b0}} - unres_blocks;
+    if (e_unres) begin
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_live ? raw_cnt - 1'b1 : {BUF_CCNT_W{1'b1}};
+      cx_next[BUF_CX_RES_LO+:BLK_W] = cx_live ? raw_res - e_need_b : {BLK_W{1'b0}} - e_need_b;
+    end
+    if (end_unres) begin
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = base_cnt_q;
+      cx_next[BUF_CX_RES_LO+:BLK_W] = base_res_q;
     end
     if (e_link) begin
       cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_live ? raw_dcnt + 1'b1 :
@@ -579,7 +588,7 @@ module cqf_buf #(
       .adm_end_last        (end_last && e_slow),
       .adm_end_blocks      (e_need_b),
       .adm_unreserve       (e_unres || end_unres),
-      .adm_unreserve_blocks(unres_blocks),
+      .adm_unreserve_blocks(c1_endop ? grp_blocks : e_need_b),
       .adm_unreserve_descs (c1_endop ? grp_count : 10'd1),
       .adm_apply_credit    (apply_cred),
       .adm_code            (open_code),

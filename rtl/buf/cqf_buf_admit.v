@@ -188,7 +188,7 @@ module cqf_buf_admit #(
       end
 
       assign credit_push = step_push || fast_push;
-      assign credit_new  = fast_push ? {adm_grp_descs, adm_grp_blocks, credit_new_due} :
+      assign credit_new  = adm_end_fast ? {adm_grp_descs, adm_grp_blocks, credit_new_due} :
           {grp_descs, grp_blocks, credit_new_due};
 
       /* verilator lint_off UNUSEDSIGNAL */  // a seal credits nothing here
@@ -216,6 +216,8 @@ module cqf_buf_admit #(
 
   // The push is registered, because the seal check and the record select that decide
   // it do not fit in front of the queue's counts. Opens wait for it (adm_credit_known).
+  // The credit itself is registered in every cycle, so the late push stays off its
+  // enables.
   reg [BUF_CR_W-1:0] credit_new_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -227,9 +229,7 @@ module cqf_buf_admit #(
   end
 
   always @(posedge clk) begin
-    if (credit_push) begin
-      credit_new_q <= credit_new;
-    end
+    credit_new_q <= credit_new;
   end
 
   cqf_buf_credq #(

@@ -83,7 +83,15 @@ module cqf_buf_pend #(
   // An end remembers the context of its fragments, or that they span several, so that a
   // seal or flush waits only for the ends that may still link into its context. A group
   // in one context whose fragments share one count of seals and flushes can be settled by
-  // its end at once, from the sums and the chain ends kept here.
+  // its end at once, from the sums and the chain ends kept here. The group fields follow
+  // each admission a cycle late, which keeps them off the admission decision. An end
+  // comes at least two cycles after its group's last admission, behind that fragment's
+  // last beat.
+  reg             adm_q;
+  reg             adm_first_q;
+  reg [CTX_W-1:0] adm_ctx_q;
+  reg [GEN_W-1:0] adm_gen_q;
+  reg [      8:0] adm_need_q;
   reg [CTX_W-1:0] grp_ctx_q;
   reg             grp_multi_q;
   reg [GEN_W-1:0] grp_gen_q;
@@ -92,18 +100,35 @@ module cqf_buf_pend #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      adm_q <= 1'b0;
+    end else begin
+      adm_q <= pend_admit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pend_admit) begin
+      adm_first_q <= !pend_group;
+      adm_ctx_q   <= pend_ctx_in;
+      adm_gen_q   <= pend_gen_in;
+      adm_need_q  <= pend_need_in;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       grp_ctx_q    <= {CTX_W{1'b0}};
       grp_multi_q  <= 1'b0;
       grp_gen_q    <= {GEN_W{1'b0}};
       grp_mixed_q  <= 1'b0;
       grp_blocks_q <= {BLK_W{1'b0}};
-    end else if (pend_admit) begin
-      grp_ctx_q <= pend_ctx_in;
-      grp_multi_q <= pend_group && (grp_multi_q || (grp_ctx_q != pend_ctx_in));
-      grp_gen_q <= pend_gen_in;
-      grp_mixed_q <= pend_group && (grp_mixed_q || (grp_gen_q != pend_gen_in));
-      grp_blocks_q <= (pend_group ? grp_blocks_q : {BLK_W{1'b0}}) +
-          {{(BLK_W - 9) {1'b0}}, pend_need_in};
+    end else if (adm_q) begin
+      grp_ctx_q <= adm_ctx_q;
+      grp_multi_q <= !adm_first_q && (grp_multi_q || (grp_ctx_q != adm_ctx_q));
+      grp_gen_q <= adm_gen_q;
+      grp_mixed_q <= !adm_first_q && (grp_mixed_q || (grp_gen_q != adm_gen_q));
+      grp_blocks_q <= (adm_first_q ? {BLK_W{1'b0}} : grp_blocks_q) +
+          {{(BLK_W - 9) {1'b0}}, adm_need_q};
     end else if (mark_push) begin
       grp_blocks_q <= {BLK_W{1'b0}};
     end

@@ -114,6 +114,13 @@ module cqf_buf_wdata #(
         dlink_valid_q <= 1'b0;
       end
 
+      // The word is loaded whenever it could complete a block and its register is free,
+      // so the late take decision stays off the 512 enables. It counts only once taken.
+      if (wr_data_valid && completes && !ram_valid_q) begin
+        ram_addr_q <= target;
+        ram_data_q <= word;
+      end
+
       if (take) begin
         block_q   <= target;
         in_frag_q <= !wr_data_last;
@@ -134,8 +141,6 @@ module cqf_buf_wdata #(
 
         if (completes) begin
           ram_valid_q <= 1'b1;
-          ram_addr_q  <= target;
-          ram_data_q  <= word;
           staging_q   <= 512'd0;
           beat_q      <= {BUF_BEAT_IDX_W{1'b0}};
         end else begin
