@@ -358,13 +358,27 @@ module cqf_buf #(
   // Nothing but the group's own admissions changes the counts of its context until an
   // end that is no orphan, so an abort restores the counts from before the group's first
   // admission and needs no subtraction behind the context RAM.
+  // The copy is taken a cycle late, which keeps it off the admission decision.
+  reg first_admit_q;
+  reg [BUF_CCNT_W-1:0] c2_cnt_q;
+  reg [BLK_W-1:0] c2_res_q;
   reg [BUF_CCNT_W-1:0] base_cnt_q;
   reg [BLK_W-1:0] base_res_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_admit_q <= 1'b0;
+    end else begin
+      first_admit_q <= admit && !pend_group;
+    end
+  end
+
   always @(posedge clk) begin
-    if (admit && !pend_group) begin
-      base_cnt_q <= cx_cnt;
-      base_res_q <= cx_res;
+    c2_cnt_q <= cx_cnt;
+    c2_res_q <= cx_res;
+    if (first_admit_q) begin
+      base_cnt_q <= c2_cnt_q;
+      base_res_q <= c2_res_q;
     end
   end
 
