@@ -700,10 +700,10 @@ seals and flushes, the end settles the group at once:
 
 The downlink and capture writers send every message to one context, so
 their ends are settled this way, unless the context is sealed and freed
-during a message and then admits more of it. The writer chains the fragments of
-a group as their data arrives: each fragment's first block and descriptor
-are linked behind the last block and descriptor of the fragment before it,
-through the link port that it uses inside a fragment. A settled group
+during a message and then admits more of it. The writer chains the
+fragments of a group as their data arrives: each fragment's first block
+and descriptor are linked behind the last block and descriptor of the
+fragment before it, through the link port that it uses inside a fragment. A settled group
 therefore goes back as one chain of blocks and one of descriptors, from
 the group's first fragment to its last. Linking fragments into contexts
 overwrites these links later. The return reaches the free lists in the
@@ -821,9 +821,10 @@ of at the seal:
 - The credit is queued before any fragment of the next packet is judged.
   The end operation's credit enters the queue one cycle after its stage 1,
   and the next packet's first open sits behind the end in the command
-  queue. It does not follow the end in stage 1, and then waits until the
-  queue shows its head, so it is judged with the credit in the queue. The
-  link work behind the end does not touch the credit.
+  queue. It does not follow the end in stage 1, and then waits while the
+  credit is on its way into an empty queue, so it is judged as if the
+  credit were queued. The link work behind the end does not touch the
+  credit.
 
 Credits enter the queue in capture order, which is not deadline order
 across streams: a PRACH packet may land after FFT packets of later
