@@ -722,15 +722,16 @@ review, and each row names the test that now covers it.
        exact exhaustion the next message's admitted fragment finds no block
        on the free list until the queue reaches the return.
      - high
-     - Keep the descriptor count of a context in admission from the open,
-       or forward queued link records to the stage 0 read. Take a pass
-       operation, seal or free of a context only when no link record of it
-       is queued, and let a link record whose context has been freed end
-       its fragment as an orphan. Return an aborted message's blocks ahead
-       of the link work.
-     - to be written (buffer unit bench: a second message, a disabling
-       write and an abort within 64 cycles of an end of 60 fragments, at
-       exhaustion)
+     - The context record counts a fragment from its admission, so an open
+       reads the 60 whether or not they are linked yet. A seal or flush
+       pass waits while an end that may link into its context is still
+       linking, and an end that finds its stream disabled settles its
+       fragments as orphans. The end of a group of fragments in one context
+       returns all its blocks and descriptors as one chain before an open
+       behind it can be admitted.
+     - buffer bench cases ``end_open``, ``disable_end`` (disables 2, 12 and
+       40 cycles after the end) and ``abort_exhaust``, and ``a_fast_link``
+       in ``cqf_buf_chk.sv``
    * - The buffer's port table still gives code 3 as 64 fragments waiting
        for an end where the text gives 512, and the text bases 512 on the
        310 sections of a 9,000-byte message, although a message fills one
@@ -739,9 +740,10 @@ review, and each row names the test that now covers it.
        packet's opens find the credit queued, which the background link
        work no longer ensures.
      - low
-     - Make the table and the text agree, give the reason as one context
-       per message, and say when the capture credit is queued relative to
-       the next packet's opens.
+     - The notes give one limit of 512 waiting fragments, say that a
+       message of upl or of the capture writer admits at most 64 fragments
+       (the limit of its context), and say when a packet's credit is
+       queued.
      - none needed (notes only)
    * - Three streams: 273 PRBs at 60 kHz (A released at ``R``, A' at
        ``R + 8,768``), 3 PRBs at 30 kHz (S at ``R + 8,759``), and a third
