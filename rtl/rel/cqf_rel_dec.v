@@ -82,6 +82,10 @@ module cqf_rel_dec (
       assign lane_jump[g] = port_drop && (port_drop_seq[0] == g);
       assign lane_jump_seq[g] = port_drop_seq;
 
+      // A whole net on the port keeps the equivalence reference free of part joins.
+      wire [REL_BEAT_W-1:0] head_beat;
+      assign lane_head[g] = head_beat;
+
       cqf_rel_unpack u_unpack (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -104,7 +108,7 @@ module cqf_rel_dec (
           .lane_jump     (lane_jump[g]),
           .lane_jump_seq (lane_jump_seq[g]),
           .head_valid    (lane_head_valid[g]),
-          .head_beat     (lane_head[g])
+          .head_beat     (head_beat)
       );
     end
   endgenerate
