@@ -1,7 +1,7 @@
 # CLOCKS
 # Times are in picoseconds, the unit of the standard-cell library. A unit of
 # one clock names it clk, and that clock is always the radio clock.
-set radio_period 2035
+set radio_period 2034.5
 set mac_period 2560
 
 set radio_clock_port [get_ports -quiet clk_radio]

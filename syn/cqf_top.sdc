@@ -2,7 +2,7 @@ current_design cqf_top
 
 # CLOCKS
 # Times are in picoseconds, the unit of the standard-cell library.
-set radio_period 2035
+set radio_period 2034.5
 set mac_period 2560
 
 create_clock -name clk_radio -period $radio_period [get_ports clk_radio]
