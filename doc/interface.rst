@@ -781,6 +781,16 @@ above runs from the last step, 65,536 cycles after the timeline is valid
 again after it. The symbols passed over by the first step do not count as
 unreleased at the second.
 
+A symbol whose release cycle passes while its stream is enabled but not
+released is handled like a symbol passed over by a step. Besides those,
+these are the symbols before the stream's first released symbol after it is
+enabled, after the timeline becomes valid or after an epoch write, and after
+a backward step the symbols that were released before the step. U-plane data
+for such a symbol is admitted by the rules of Buffer admission until the
+symbol's seal, ``LEAD`` cycles before its release cycle, and is dropped at
+its release cycle. Its blocks come back as a credit due 8,192 cycles after
+that cycle. Only the symbols that a step passes over count ``REL_MISSED``.
+
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
 count.
