@@ -781,8 +781,8 @@ above runs from the last step, 65,536 cycles after the timeline is valid
 again after it. The symbols passed over by the first step do not count as
 unreleased at the second.
 
-A symbol whose release cycle passes while its stream is enabled but not
-released is handled like a symbol passed over by a step. Besides those,
+A symbol that an enabled stream does not release is handled like a symbol
+passed over by a step. Besides the symbols passed over and the missed ones,
 these are the symbols before the stream's first released symbol after it is
 enabled, after the timeline becomes valid or after an epoch write, and after
 a backward step the symbols that were released before the step. U-plane data
