@@ -789,7 +789,8 @@ a backward step the symbols that were released before the step. U-plane data
 for such a symbol is admitted by the rules of Buffer admission until the
 symbol's seal, ``LEAD`` cycles before its release cycle, and is dropped at
 its release cycle. Its blocks come back as a credit due 8,192 cycles after
-that cycle. Only the symbols that a step passes over count ``REL_MISSED``.
+that cycle. The symbols before the first released symbol and those
+released before a backward step are not counted.
 
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
