@@ -208,8 +208,9 @@ of the ToD word last captured. A word is captured in a cycle with
 ``c + 128``), with no other capture and no other ``pps`` in between. Any
 other value than the one counting would give is a step: its size (new
 minus expected, signed) is reported in ``TIME_STEP_LO/HI``, it is counted
-and raises ``IRQ_TIME_STEP``, 3 cycles after the edge. The first
-alignment after reset is not a step.
+and raises ``IRQ_TIME_STEP``. A read sees the size and the interrupt bit
+from the fourth cycle after the ``pps`` cycle. The first alignment after
+reset is not a step.
 
 Because the lead is fixed, the block knows at the capture whether the
 coming ``pps`` will step local time: it will unless the word equals local

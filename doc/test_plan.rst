@@ -306,9 +306,9 @@ test planned with the model.
        cuts the model cannot place, so the test holds the bits to their
        cause itself
    * - ``irq_same_cycle``
-     - ``IRQ_TIME_STEP`` is set 3 cycles after the pulse, and clears whose
-       access phase is 2, 3 and 4 cycles after it leave the bit set, set
-       and clear
+     - ``IRQ_TIME_STEP`` is read set from the fourth cycle after the
+       pulse, and clears whose access phase is 2, 3 and 4 cycles after it
+       leave the bit set, set and clear
    * - ``dl_flush``
      - six 273-PRB streams at 30 kHz in 9-bit BFP, three sections per
        message, with one stream's data sent 90 us ahead. That stream is
