@@ -264,7 +264,7 @@ the frame and counts it once under the counter named.
      - ``FILTER_VLAN``
    * - Ethertype equals ``ETHERTYPE`` (0xAEFE after reset)
      - ``FILTER_ETYPE``
-   * - eCPRI revision 1 and C = 0
+   * - eCPRI revision 1 and C = 0 (the reserved bits are ignored)
      - ``ECPRI_HDR``
    * - message type 0, 2 or 5
      - ``ECPRI_TYPE``
@@ -279,6 +279,9 @@ the frame and counts it once under the counter named.
      - ``LENGTH``
    * - SEQ_ID not a duplicate (below)
      - ``DUPLICATE`` of the entry
+
+No other field is checked. payloadVersion, the filterIndex of downlink
+messages and reserved fields have no effect.
 
 The length is known only at the frame's end, so a message that fails it
 has been passed on and is aborted there. Bytes after the payload are
