@@ -1487,8 +1487,8 @@ after the longest expected round trip since its previous Request left.
 Registers
 ---------
 
-APB4 on ``clk_radio``. A register read or write completes after exactly
-one wait cycle. The read returns the value of its register in the setup
+APB4 on ``clk_radio``. ``paddr[1:0]`` are ignored. A register read or
+write completes after exactly one wait cycle. The read returns the value of its register in the setup
 phase. A write is judged in its wait cycle and takes effect in the cycle it
 completes, which is the cycle this document calls its access phase. Counter reads and ``DM_RESULT`` accesses complete within 16 cycles,
 and an access right after a reset waits longer (see Clocks and resets). A write to an unmapped or read-only
