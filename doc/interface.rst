@@ -609,7 +609,7 @@ Parsing
 ~~~~~~~
 
 Each section header holds sectionId, ``rb``, ``symInc``, ``startPrbu`` and
-``numPrbu``, then udCompHdr and a reserved byte if the entry's
+``numPrbu`` (``rb`` and ``symInc`` have no effect), then udCompHdr and a reserved byte if the entry's
 ``UP_COMP`` bit is set. Otherwise the entry's ``STATIC_COMP`` is used. The
 section's PRBs follow, ``3 * w + 1`` bytes per PRB for BFP of width ``w``
 (one byte whose low four bits are the exponent, then 24 mantissas of ``w`` bits, I before Q, most
