@@ -549,12 +549,14 @@ checked here; U-plane data is decoded with the U-plane's own udCompHdr or
 ``STATIC_COMP``. The block
 supports 0x00 (16-bit uncompressed) and BFP with widths 8 to 16
 (``(w mod 16) << 4 | 1``). Sections are rejected as corrupt for: ``rb`` =
-1, ``numSymbol`` = 0, a last symbol past 13, a PRB range past the carrier,
-an unsupported udCompHdr. Only the faulty section is dropped; the message
-then counts ``CORRUPT`` instead of ``ONTIME`` and its other sections are
-stored. A message whose payload ends inside a section or an extension, an
-extension with ``extLen`` 0, or an unsupported section type is corrupt as
-a whole and stores nothing. Type 0 sections get the same checks.
+1, ``numSymbol`` = 0, a last symbol past 13, a PRB range past the carrier
+(also ``numPrbc`` 0 with ``startPrbc`` at or past its end), an unsupported
+udCompHdr. Only the faulty section is dropped; the message then counts
+``CORRUPT`` instead of ``ONTIME`` and its other sections are stored. A
+message whose payload ends inside its application header, the section
+type's common header, a section or an extension, an extension with
+``extLen`` 0, or an unsupported section type is corrupt as a whole and
+stores nothing. Type 0 sections get the same checks.
 
 Type 0 messages are checked and counted and store nothing; their
 sections get every section check except udCompHdr. Uplink messages
