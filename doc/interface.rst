@@ -593,7 +593,7 @@ sections added:
    * - otherwise
      - section stored
 
-An on-time downlink message for a stream that is not enabled counts
+An on-time downlink message for a stream that is not enabled counts only
 ``CORRUPT`` and stores nothing, because its rows would never be released.
 Stored sections take effect when the message ends good and are dropped
 with it otherwise. A message is judged stale against the row as it stands
@@ -903,7 +903,7 @@ bits of frameStructure, except that a PRACH value (12 to 15) selects the
 default stream. A type 3 message reads frameStructure, cpLength and
 timeOffset from its common header and freqOffset from each section.
 An on-time uplink message for a stream that is not enabled (see eAxC
-entries and local streams) counts ``CORRUPT`` and stores nothing. Type 0
+entries and local streams) counts only ``CORRUPT`` and stores nothing. Type 0
 messages are checked and counted like downlink ones and store nothing.
 
 Each uplink stream has four rows, one per slot modulo 4, of 32 entries,
