@@ -488,7 +488,7 @@ set from the commit until the set is refused or takes effect. A commit
 while another is pending drops the pending set and checks the new one; if
 the pending set takes effect in the cycle of the commit, it does so first. If it breaks a limit below it is refused, ``WIN_CTRL.REFUSED``
 is set and ``IRQ_WIN_REFUSED`` raised. Otherwise it takes effect at the
-next frame boundary, when the previous active set is kept as the previous
+first frame boundary after the check, when the previous active set is kept as the previous
 set, and ``IRQ_WIN_SWITCH`` is raised. Until the first commit both sets are
 zero. Limits, with ``mu_max`` the highest numerology of an enabled
 downlink stream, ``S = 35,072 / 2^mu_max`` and ``L_max`` the largest
