@@ -755,7 +755,9 @@ Every enabled downlink stream releases every symbol of its numerology.
 The release cycle of a symbol is its air time minus the stream's
 ``LATENCY``. The stream's first released symbol after it is enabled, or
 after the timeline becomes valid, is the first whose release cycle is at
-least 4,096 cycles later.
+least 4,096 cycles after the first cycle in which it is enabled with the
+timeline valid (``W + 1`` for an enabling write whose access phase is
+``W``).
 
 After a step, each running stream restarts by this rule, but never before
 its first unreleased symbol, whatever the size of the step. The symbols
