@@ -762,10 +762,9 @@ timeline valid (``W + 1`` for an enabling write whose access phase is
 After a step, each running stream restarts by this rule, but never before
 its first unreleased symbol, whatever the size of the step. The symbols
 from its first unreleased symbol up to the restart symbol are passed over.
-They are discarded like missed ones: any data they hold is dropped and
-their blocks are freed. The step adds one to ``REL_MISSED`` per symbol it
-passes over, but at most 65,535 per stream, so a step that passes over more
-symbols of a stream adds exactly 65,535 for it. A stream is running if its
+The step adds one to ``REL_MISSED`` per symbol it passes over, but at most
+65,535 per stream, so a step that passes over more symbols of a stream adds
+exactly 65,535 for it. A stream is running if its
 first release cycle after it was enabled, or after the timeline last became
 valid, is not after local time at the step, or if a step has restarted it
 since. Symbols whose release cycles are not after local time at the step
@@ -789,9 +788,8 @@ above runs from the last step, 65,536 cycles after the timeline is valid
 again after it. The symbols passed over by the first step do not count as
 unreleased at the second.
 
-A symbol that an enabled stream does not release is handled like a symbol
-passed over by a step. Besides the symbols passed over and the missed ones,
-these are the symbols before the stream's first released symbol after it is
+An enabled stream does not release the symbols passed over by a step, the
+missed ones, the symbols before its first released symbol after it is
 enabled, after the timeline becomes valid or after an epoch write, and after
 a backward step the symbols that were released before the step. U-plane data
 for such a symbol is admitted by the rules of Buffer admission until the
