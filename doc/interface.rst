@@ -1778,6 +1778,17 @@ counts ``UL_SENT`` and kind 5 ``UL_LATE`` (see Scheduling). Plane 3 holds the gl
 A counter read returns every event made at least 1,024 cycles before the
 read began. Events made later may or may not be included.
 
+The counter events of a C- or U-plane message, or of a frame dropped by
+the checks of Frames, are made within 2,048 cycles after its last byte is
+taken at the MAC port. This holds under the conditions of Tickets and
+while the ingress FIFO does not overflow. The events of a delay message
+are made within 5,120 cycles after its last byte, because it also waits
+for the jobs ahead of it. A Request waits for room for its Response as
+well, which adds the uplink frame being sent, and 2,089 cycles more if a
+launch hold falls in that wait. These delay bounds hold while
+``mac_tx_tready`` is low only between frames and no start joins the start
+queue while a Request waits for room, because such starts pass it.
+
 Interrupts
 ----------
 
