@@ -80,7 +80,7 @@ static struct {
   uint64_t pending_at, active_from;
   uint32_t eaxc_dl[CQM_ENTRIES], eaxc_ul[CQM_ENTRIES];
   uint32_t stream_dl[CQM_STREAMS], latency_dl[CQM_STREAMS];
-  uint64_t enabled_at[CQM_STREAMS];
+  uint64_t enabled_at[CQM_STREAMS]; /* first enabled cycle, the one after the enabling write */
   uint32_t counter[CQM_COUNTERS];
   int aligned;
   uint64_t valid_lo, valid_hi;
@@ -393,7 +393,7 @@ static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
     stopped[s] = was[s] && !now;
     any |= stopped[s];
     if (!was[s] && now) {
-      m.enabled_at[s] = t;
+      m.enabled_at[s] = t + 1;
       m.restart_pending[s] = 0;
       m.flushed[s] = 0;
     }
