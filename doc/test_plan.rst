@@ -163,6 +163,13 @@ and checks every released beat with the model, as above.
        restart on its release cycle, and ``REL_MISSED`` and
        ``IRQ_REL_MISS`` read 65,536 cycles after the timeline is valid
        again
+   * - ``rel_start_edge``
+     - enabling writes placed so that one stream's candidate symbol has
+       its release cycle exactly 4,096 cycles after the access phase, so
+       the symbol after it is the first released, and another's 4,097
+       after, so it is released with its data. Both carry on-time C- and
+       U-plane data. Seed 1 enables by ``STREAM_DL`` at 30 kHz, seed 2 by
+       the entry enable and a ``MU_MASK`` bit of ``EAXC_DL`` at 60 kHz
    * - ``up_short_sections``
      - MTU 9,000 frames of 1-PRB sections (4-byte headers, static
        udCompHdr) at BFP 8 to 16 and uncompressed, two symbols of every

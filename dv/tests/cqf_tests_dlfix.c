@@ -1217,6 +1217,82 @@ static void test_commit_enable(void) {
   read_counters_at(local_of(c) + 80000);
 }
 
+/* TEST: A CANDIDATE SYMBOL EXACTLY 4,096 AND 4,097 CYCLES AFTER THE ACCESS PHASE OF ITS ENABLING WRITE */
+#define EDGE_STREAMS 2
+
+/* Seed 1 enables by STREAM_DL at 30 kHz. Seed 2 enables at 60 kHz by the entry enable of EAXC_DL[0] and by
+   the MU_MASK bit of EAXC_DL[1], whose entry already has a 15 kHz stream that is never enabled. */
+static void test_rel_start_edge(void) {
+  static const uint32_t windows[7] = {16000, NS_T2A_MAX_UP, 300, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN,
+                                      NS_TA3_MAX};
+  static const int prbs[EDGE_STREAMS] = {24, 36};
+  int mu = sc.seed % 2 ? 1 : 2, by_entry = sc.seed % 2 == 0;
+  odu_frame_t frame;
+  plan_reset();
+  use_windows(windows);
+  fx.eaxc[0] = entry_word(0, 1 << mu, mu, 1, 0);
+  fx.eaxc[1] = entry_word(1, 1 << mu, mu, 1, 0);
+  if (by_entry) {
+    fx.eaxc[0] &= ~(1u << 16);
+    fx.eaxc[1] = entry_word(1, 1, 0, 1, 0);
+  }
+  start(10, uncompressed_prefs);
+
+  /* Latencies at the limit of T2a_min_up, so that C-plane data can still arrive on time after the enable */
+  uint64_t c = fx.pps_cycle + 600;
+  for (int k = 0; k < EDGE_STREAMS; k++) {
+    int s = k << 2 | mu;
+    fx.latency[s] = (uint32_t)(fx.window[W_MIN_UP] - CQM_T_PROC - 40 - 200 * (uint64_t)k);
+    cmd_apb(c, CQM_REG_LATENCY_DL + 4 * s, 1, fx.latency[s], 0xF, APB_TAKEN);
+    c += 4;
+    if (by_entry) {
+      cmd_apb(c, CQM_REG_STREAM_DL + 4 * s, 1, (uint32_t)prbs[k] | 1u << 31, 0xF, APB_TAKEN);
+      c += 4;
+    }
+  }
+
+  /* The first stream's candidate has its release cycle 4,096 cycles after the access phase, so the symbol
+     after it is the first released. The second stream's is 4,097 cycles after and is released. */
+  uint64_t last_air = 0;
+  for (int k = 0; k < EDGE_STREAMS; k++) {
+    int s = k << 2 | mu;
+    symbol_t y = symbol_from(mu, fx.boundary + 60000 + 100000 * (uint64_t)k);
+    while (y.n % 14 > 12) y = symbol_after(mu, y);
+    symbol_t next = symbol_after(mu, y);
+    uint64_t w = y.air - fx.latency[s] - CQM_FIRST_RELEASE_GAP - (uint64_t)k;
+    uint64_t write = tb_cycle_of(w) - 1;
+    fx.prbs[s] = prbs[k];
+
+    if (!by_entry)
+      cmd_apb(write, CQM_REG_STREAM_DL + 4 * s, 1, (uint32_t)prbs[k] | 1u << 31, 0xF, APB_TAKEN);
+    else if (k == 0)
+      cmd_apb(write, CQM_REG_EAXC_DL, 1, fx.eaxc[0] | 1u << 16, 0xF, APB_TAKEN);
+    else
+      cmd_apb(write, CQM_REG_EAXC_DL + 4, 1, entry_word(1, 1 | 1 << mu, 0, 1, 0), 0xF, APB_TAKEN);
+
+    csec_t whole = {7, 0, prbs[k], y.n % 14, 14 - y.n % 14, 60 + k};
+    build_control(&frame, k, 1, 3, mu, y, &whole, 1);
+    queue_frame(w + 250, &frame);
+    usec_t data = {7, 0, prbs[k], 0x91};
+    build_data(&frame, k, y, &data, 1);
+    queue_frame(w + 500, &frame);
+    build_data(&frame, k, next, &data, 1);
+    queue_frame(next.air - 15000, &frame);
+    send_queued();
+
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLC, s, CQM_ONTIME), 1, 1);
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLU, s, CQM_ONTIME), 2, 2);
+    last_air = next.air;
+    fprintf(stdout, "scenario: stream %d enabled at local %llu, candidate release %llu (access phase + %llu)\n", s,
+            (unsigned long long)w, (unsigned long long)(y.air - fx.latency[s]),
+            (unsigned long long)(y.air - fx.latency[s] - w));
+  }
+  cmd_target(CQM_GLOBAL(CQM_UP_NOMATCH), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_LATE), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
+  read_counters_at(last_air + 40000);
+}
+
 /* TESTS: ARRIVALS ACROSS A TOD STEP AND ACROSS AN EPOCH WRITE, ONE CYCLE APART OVER THE SEEDS */
 #define SWEEP_MESSAGES 7
 #define SWEEP_STRIDE 18 /* cycles a 60-byte frame holds the MAC */
@@ -1325,6 +1401,7 @@ static const test_case_t dlfix_tests[] = {
     {"flush_all_mu", test_flush_all_mu},
     {"flush_busy_step", test_flush_busy_step},
     {"commit_enable", test_commit_enable},
+    {"rel_start_edge", test_rel_start_edge},
     {"step_sweep", test_step_sweep},
     {"epoch_sweep", test_epoch_sweep},
 };
