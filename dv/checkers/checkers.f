@@ -15,3 +15,4 @@ dv/checkers/cqf_tx_chk.sv
 dv/checkers/cqf_owd_chk.sv
 dv/checkers/cqf_buf_flush_chk.sv
 dv/checkers/cqf_flush_chk.sv
+dv/checkers/cqf_xing_chk.sv
