@@ -14,6 +14,7 @@
 #define TIME_READ_SLACK 3
 #define RESET_HOLD_CYCLES 2 /* registers stay in reset after rst_radio_n is released */
 #define RESET_WAIT_LIMIT 3
+#define RESET_AT_SLACK 2 /* an offset reset reaches the MAC side up to this many cycles after its own */
 #define READ_WAITS 1 /* a register read forms its data in its first access cycle */
 #define WRITE_WAITS 1 /* a register write is judged in its first access cycle */
 #define CREDIT_SLACK 64
@@ -202,6 +203,14 @@ void cmd_reset(uint64_t cycle, int domains, int length) {
   ul_reset_planned(cycle, domains);
 }
 
+void cmd_reset_at(uint64_t cycle, int domains, int length, int offset) {
+  command_t *c = add(CMD_RESET_AT, cycle);
+  c->address = (uint32_t)domains;
+  c->data = (uint32_t)length;
+  c->strobe = (uint32_t)offset;
+  ul_reset_planned(cycle + RESET_AT_SLACK, domains);
+}
+
 /* The last frame sent is cut by a reset, so it never ends good */
 void cmd_lost(void) { frames[frame_count - 1].lost = 1; }
 
@@ -337,7 +346,7 @@ void cqf_next(int *kind, long long *cycle, int *address, int *write, int *data, 
   *address = (int)c->address;
   *write = c->write;
   *data = (int)(c->kind == CMD_FRAME ? (uint32_t)c->frame : c->data);
-  if (c->kind == CMD_RESET || c->kind == CMD_CUT) *address = (int)c->address;
+  if (c->kind == CMD_RESET || c->kind == CMD_RESET_AT || c->kind == CMD_CUT) *address = (int)c->address;
   if (c->kind == CMD_CUT) *data = (int)c->data;
   *strobe = (int)c->strobe;
   if (c->kind == CMD_FRAME) {

@@ -11,7 +11,7 @@
 extern "C" {
 #endif
 
-enum { CMD_END, CMD_WAIT, CMD_APB, CMD_FRAME, CMD_PPS, CMD_RESET, CMD_IRQ, CMD_BF, CMD_CUT };
+enum { CMD_END, CMD_WAIT, CMD_APB, CMD_FRAME, CMD_PPS, CMD_RESET, CMD_IRQ, CMD_BF, CMD_CUT, CMD_RESET_AT };
 enum { RESET_RADIO = 1, RESET_MAC = 2 };
 
 /* Reads compare with the model unless told otherwise */
@@ -74,6 +74,8 @@ void cmd_bf_ready(uint64_t cycle, int percent);
 void cmd_cut_reads(uint64_t cycle, uint64_t within);
 uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
 void cmd_reset(uint64_t cycle, int domains, int length);
+/* The same reset asserted offset ps after the first rising edge of the other domain's clock in that cycle */
+void cmd_reset_at(uint64_t cycle, int domains, int length, int offset);
 void cmd_lost(void);
 uint64_t mac_duration(int length);
 void cmd_read_counters(uint64_t cycle);

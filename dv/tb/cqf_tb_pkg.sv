@@ -12,6 +12,7 @@ package cqf_tb_pkg;
   localparam int CmdIrq = 6;
   localparam int CmdBf = 7;
   localparam int CmdCut = 8;
+  localparam int CmdResetAt = 9;
 
   // MODEL AND SCENARIO
   import "DPI-C" function int cqf_start(

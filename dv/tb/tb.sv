@@ -572,6 +572,23 @@ module tb;
           rst_mac_n   <= 1'b1;
           cqf_reset_done(cycle + 1, address);
         end
+        CmdResetAt: begin
+          // A reset of rst_radio_n alone falls strobe ps after the next clk_mac edge, any other
+          // strobe ps after the clk_radio edge that starts the cycle. Release is as for CmdReset.
+          automatic bit radio_alone = address[1:0] == 2'b01;
+          at_cycle(when);
+          if (strobe < 0 || strobe >= (radio_alone ? MacPeriod : RadioPeriod))
+            $fatal(1, "reset offset %0d ps is outside the cycle", strobe);
+          if (radio_alone) @(posedge clk_mac);
+          #(strobe);
+          if (address[0]) rst_radio_n <= 1'b0;
+          if (address[1]) rst_mac_n <= 1'b0;
+          if (cycle >= when + longint'(data)) $fatal(1, "reset at cycle %0d ends before it starts", when);
+          do @(posedge clk_radio); while (cycle + 1 < when + longint'(data));
+          rst_radio_n <= 1'b1;
+          rst_mac_n   <= 1'b1;
+          cqf_reset_done(cycle + 1, address);
+        end
         CmdIrq: begin
           at_cycle(when + 1);
           if (cqf_irq_seen(when, int'(irq === 1'b1)) != 0) begin
