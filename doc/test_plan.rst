@@ -43,6 +43,11 @@ Top-level tests
    * - ``resets``, ``reset_edges``
      - each domain's reset alone under traffic and at eight MAC phases of
        a frame, then a frame and an APB access right after
+   * - ``reset_between_edges``
+     - each reset alone at points inside a cycle of the other clock, with
+       ingress at line rate and an egress frame in flight, while every
+       crossing signal and port of the other domain is sampled at both of
+       its clock edges and must change only at a rising edge
    * - ``sections``, ``many_sections``
      - several sections per packet in any order, a 273-PRB section split by
        MTU 1500, one message of 64 sections

@@ -6,6 +6,8 @@
 #include "cqf_tests.h"
 
 #define EAXC_ID 0x0011
+#define DUPLEX_UL_EAXC 0x0200
+#define DUPLEX_UL_DA 0x02DDEEFF0033ull
 #define MAX_QUEUE 2048
 
 typedef struct {
@@ -424,11 +426,15 @@ const char *const uncompressed_prefs =
     "oran_fh_cus.oran.iq_bitwidth_down:16\noran_fh_cus.oran.ud_comp_hdr_up:TRUE\n"
     "oran_fh_cus.oran.ud_comp_up:No Compression\noran_fh_cus.oran.iq_bitwidth_up:16\n";
 
-static void setup(const setup_t *given, int commit_windows, uint64_t start) {
+static uint16_t duplex_eaxc(int entry) { return (uint16_t)(DUPLEX_UL_EAXC + 0x11 * entry); }
+
+/* The downlink stream of the set-up, and with uplink_count above 0 those uplink streams and the egress addresses */
+static void setup_streams(const setup_t *given, int commit_windows, uint64_t start, const ul_stream_t *uplink,
+                          int uplink_count) {
   uint64_t c;
 
   cfg = *given;
-  c = begin_setup(start, 0);
+  c = begin_setup(start, uplink_count ? DUPLEX_UL_DA : 0);
   memset(wire_sequence, 0, sizeof(wire_sequence));
   sc.dissector_prefs[0] = 0;
   sc.bf_ready_percent = cfg.bf_ready_percent;
@@ -446,9 +452,14 @@ static void setup(const setup_t *given, int commit_windows, uint64_t start) {
   cmd_write(c++, CQM_REG_EAXC_DL, eaxc_value());
   cmd_write(c++, CQM_REG_LATENCY_DL + 4 * stream_code(), cfg.latency);
   cmd_write(c++, CQM_REG_STREAM_DL + 4 * stream_code(), (uint32_t)cfg.num_prb | 1u << 31);
+  if (uplink_count) c = write_ul_streams(c, uplink, uplink_count, duplex_eaxc, cfg.up_comp);
   start_time(c);
 
   if (commit_windows) commit_default_windows(sc.pps_cycle + 400);
+}
+
+static void setup(const setup_t *given, int commit_windows, uint64_t start) {
+  setup_streams(given, commit_windows, start, NULL, 0);
 }
 
 static uint32_t window_min_up, window_max_up; /* ns, 0 for the defaults */
@@ -1592,6 +1603,119 @@ static void test_reset_edges(void) {
   finish(air(1, 0, 0, 8));
 }
 
+/* TEST 26: EACH RESET ALONE BETWEEN THE EDGES OF THE OTHER CLOCK, INGRESS AT LINE RATE AND EGRESS IN FLIGHT */
+#define DUPLEX_PIECES 3
+#define DUPLEX_PIECE_PRBS 16
+#define DUPLEX_MAC_POINTS 4
+#define DUPLEX_RADIO_POINTS 2
+
+static uint32_t duplex_state;
+
+/* Downlink and uplink C-plane over slot 1, then captures of its first symbols */
+static void duplex_slot(int captured) {
+  static cqm_capture_t capture;
+  odu_frame_t frame;
+  odu_cplane_t c;
+
+  odu_header_t h = header(2, 0);
+  cplane_frame(&frame, &h, 0, 1, 0, 1, 0, cfg.num_prb, 14, 30);
+  cmd_frame(air(1, 0, 1, 0) - 30000, &frame, 0, 0);
+
+  h = header_for(2, 2, 0, duplex_eaxc(0));
+  cplane_begin(&c, 0, (uint64_t)frame_id, 0, 1, 0, 1);
+  cplane_add(&c, 1, 0, 273, 14, 31);
+  cplane_message(&frame, &h, &c);
+  cmd_frame(air(1, 0, 1, 0) - 15000, &frame, 0, 0);
+
+  for (int symbol = 0; symbol < captured; symbol++) {
+    memset(&capture, 0, sizeof(capture));
+    capture.stream = 1;
+    capture.frame = frame_id & 0xFF;
+    capture.slot = 1;
+    capture.symbol = symbol;
+    capture_fill(&capture, 0, 273, &duplex_state);
+    cmd_capture(air(1, 0, 1, symbol) + 1000, &capture, 0);
+  }
+}
+
+/* Piece k of a symbol's section, one frame each, so that a symbol arrives as a back-to-back burst */
+static void duplex_piece(odu_frame_t *frame, int symbol, int k) {
+  usec_t piece = {1, k * DUPLEX_PIECE_PRBS, DUPLEX_PIECE_PRBS, 0x00};
+  odu_header_t u = header(0, 1);
+  uplane_sections(frame, &u, 0, 1, symbol, &piece, 1);
+}
+
+/* A symbol's burst with the reset inside its second frame, then the rest of the burst and APB accesses
+   from the first cycle after. Returns the reset cycle. */
+static uint64_t duplex_reset(int symbol, int domains, int offset) {
+  const int length = 20;
+  const int lead = 40; /* MAC cycles into the second frame */
+  odu_frame_t frames[DUPLEX_PIECES];
+
+  for (int k = 0; k < DUPLEX_PIECES; k++) duplex_piece(&frames[k], symbol, k);
+  uint64_t start = air(1, 0, 1, symbol) - 20000;
+  cmd_frame(start, &frames[0], 0, 0);
+  uint64_t cut = cmd_frame(start, &frames[1], 0, 0);
+  cmd_lost();
+  uint64_t reset = tb_cycle_of(cut) + MAC_TO_RADIO(lead);
+  cmd_reset_at(reset, domains, length, offset);
+  sc.mac_free = local_of(reset);
+
+  uint64_t after = reset + length;
+  cmd_read(after, CQM_REG_ID);
+  if (domains & RESET_RADIO) {
+    cmd_read(after, CQM_REG_ETHERTYPE);
+    write_config(after);
+    cmd_read(after, CQM_REG_EAXC_DL);
+    memset(sequence, 0, sizeof(sequence));
+    for (int k = 1; k < DUPLEX_PIECES; k++) duplex_piece(&frames[k], symbol, k);
+  } else {
+    cmd_read(after, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_TX_LOST));
+  }
+  for (int k = 1; k < DUPLEX_PIECES; k++) cmd_frame(local_of(after), &frames[k], 0, 0);
+  read_ingress_counters(reset + 3000);
+  if (domains & RESET_MAC) cmd_read(reset + 12000, CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_TX_LOST));
+  return reset;
+}
+
+static void test_reset_between_edges(void) {
+  renumber = 0;
+  setup_t s = {1, DUPLEX_PIECES * DUPLEX_PIECE_PRBS, 2000, 1, 0x00, 100};
+  const ul_stream_t uplink[1] = {{0, 1, 273}};
+  const int phase = (sc.seed - 1) & 3;
+  duplex_state = 0x5EEDu + (uint32_t)sc.seed * 2654435761u;
+  ul_sc.mac_ready_percent = 10; /* each egress packet holds the MAC for about 2,400 cycles */
+  ul_sc.ts_return_min = 900;
+
+  /* MAC resets across a clk_radio cycle, the last a few ps before its edge; then a radio reset */
+  setup_streams(&s, 1, SETUP_CYCLE, uplink, 1);
+  duplex_slot(8);
+  for (int p = 0; p < DUPLEX_MAC_POINTS; p++) {
+    int offset = p < DUPLEX_MAC_POINTS - 1 ? 100 + 600 * p + 150 * phase : 2033 - phase;
+    duplex_reset(2 + 2 * p, RESET_MAC, offset);
+  }
+
+  /* Radio resets across a clk_mac cycle, each on an alignment of its own */
+  uint64_t reset = duplex_reset(10, RESET_RADIO, 200 + 500 * phase);
+  tod_seconds = TOD_SECONDS + 2;
+  setup_streams(&s, 1, reset + 4000, uplink, 1);
+  duplex_slot(3);
+  reset = duplex_reset(4, RESET_RADIO, phase & 1 ? 2558 - phase : 1281 + phase);
+
+  /* A new alignment, and every message judged normally */
+  tod_seconds = TOD_SECONDS + 4;
+  setup_streams(&s, 1, reset + 4000, uplink, 1);
+  duplex_slot(2);
+  for (int symbol = 2; symbol < 4; symbol++) {
+    odu_frame_t frame;
+    for (int k = 0; k < DUPLEX_PIECES; k++) {
+      duplex_piece(&frame, symbol, k);
+      cmd_frame(air(1, 0, 1, symbol) - 15000, &frame, 0, 0);
+    }
+  }
+  finish(air(1, 0, 1, 0) + 90000);
+}
+
 /* Commits a window set at cycle c. Edges are given in cycles and written as the smallest ns giving them. */
 static void commit_cycles(uint64_t c, uint64_t min_up, uint64_t max_up) {
   cmd_write(c++, CQM_REG_T2A_MIN_UP, (uint32_t)first_ns_above(min_up - 1));
@@ -2167,6 +2291,7 @@ static const test_case_t tests[] = {
     {"mixed_150", test_mixed_150},
     {"registers", test_registers},
     {"reset_edges", test_reset_edges},
+    {"reset_between_edges", test_reset_between_edges},
     {"win_switch", test_win_switch},
     {"tod_step_traffic", test_tod_step_traffic},
     {"buf_time", test_buf_time},
