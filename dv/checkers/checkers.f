@@ -16,3 +16,4 @@ dv/checkers/cqf_owd_chk.sv
 dv/checkers/cqf_buf_flush_chk.sv
 dv/checkers/cqf_flush_chk.sv
 dv/checkers/cqf_event_bound_chk.sv
+dv/checkers/cqf_xing_chk.sv
