@@ -7,6 +7,7 @@ rtl/common/cqf_ram_sp.v
 rtl/common/cqf_rst_sync.v
 rtl/common/cqf_skid.v
 rtl/common/cqf_sync.v
+rtl/common/cqf_xrst.v
 rtl/common/cqf_add_cs.v
 rtl/time/cqf_ns2cyc.v
 rtl/time/cqf_time_hold.v

@@ -22,12 +22,13 @@ module cqf_afifo #(
 );
 
   localparam integer PtrW = ADDR_W + 1;
-  localparam integer OpenDelay = 3;  // cycles after reset release
-  localparam integer OpenCntW = 2;
+  localparam integer PtrStages = 3;
 
-  // Both resets come from the same pair of raw pins, so an assertion of either
-  // clears the pointers and the open flags of both sides at once and no side
-  // can see a pointer or a beat from before it.
+  // Each side is reset on its own clock, the other domain's reset arriving
+  // through a two-flop synchronizer. A pointer cleared by a reset takes three
+  // flops to reach the other side, so that side is already closed when a
+  // mixed or cleared value could show. A side leaves reset only after the
+  // other side has been reset and released, so it opens at the next edge.
 
   // Storage is a flat register vector, not an array, because the two clocks
   // rule out a RAM macro and synthesis refuses arrays of this size.
@@ -41,8 +42,6 @@ module cqf_afifo #(
   wire    [       PtrW-1:0] wr_gray_rd;  // write pointer seen by the read side
   reg     [       PtrW-1:0] rd_bin_wr;
   reg     [       PtrW-1:0] wr_bin_rd;
-  reg     [   OpenCntW-1:0] wr_open_cnt_q;
-  reg     [   OpenCntW-1:0] rd_open_cnt_q;
   reg                       wr_open_q;
   reg                       rd_open_q;
   integer                   i;
@@ -78,25 +77,21 @@ module cqf_afifo #(
 
   always @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_bin_q      <= {PtrW{1'b0}};
-      wr_gray_q     <= {PtrW{1'b0}};
-      wr_open_cnt_q <= {OpenCntW{1'b0}};
-      wr_open_q     <= 1'b0;
+      wr_bin_q  <= {PtrW{1'b0}};
+      wr_gray_q <= {PtrW{1'b0}};
+      wr_open_q <= 1'b0;
     end else begin
       if (wr_push) begin
         wr_bin_q  <= wr_bin_next;
         wr_gray_q <= wr_bin_next ^ (wr_bin_next >> 1);
       end
-      if (!wr_open_q) begin
-        wr_open_cnt_q <= wr_open_cnt_q + 1'b1;
-        wr_open_q     <= (wr_open_cnt_q == OpenDelay[OpenCntW-1:0]);
-      end
+      wr_open_q <= 1'b1;
     end
   end
 
   cqf_sync #(
       .WIDTH (PtrW),
-      .STAGES(2)
+      .STAGES(PtrStages)
   ) u_sync_rd_ptr (
       .clk     (wr_clk),
       .rst_n   (wr_rst_n),
@@ -109,31 +104,29 @@ module cqf_afifo #(
   wire            rd_pop = afifo_rd_valid && afifo_rd_ready;
   wire [PtrW-1:0] rd_bin_next = rd_bin_q + 1'b1;
 
+  // The head word is masked while it is not valid, because the writer fills
+  // the head entry of an empty FIFO on its own clock.
   assign afifo_rd_valid = rd_open_q && !rd_empty;
-  assign afifo_rd_data  = store_q[rd_bin_q[ADDR_W-1:0]*WIDTH+:WIDTH];
+  assign afifo_rd_data  = store_q[rd_bin_q[ADDR_W-1:0]*WIDTH+:WIDTH] & {WIDTH{afifo_rd_valid}};
   assign afifo_rd_open  = rd_open_q;
 
   always @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_bin_q      <= {PtrW{1'b0}};
-      rd_gray_q     <= {PtrW{1'b0}};
-      rd_open_cnt_q <= {OpenCntW{1'b0}};
-      rd_open_q     <= 1'b0;
+      rd_bin_q  <= {PtrW{1'b0}};
+      rd_gray_q <= {PtrW{1'b0}};
+      rd_open_q <= 1'b0;
     end else begin
       if (rd_pop) begin
         rd_bin_q  <= rd_bin_next;
         rd_gray_q <= rd_bin_next ^ (rd_bin_next >> 1);
       end
-      if (!rd_open_q) begin
-        rd_open_cnt_q <= rd_open_cnt_q + 1'b1;
-        rd_open_q     <= (rd_open_cnt_q == OpenDelay[OpenCntW-1:0]);
-      end
+      rd_open_q <= 1'b1;
     end
   end
 
   cqf_sync #(
       .WIDTH (PtrW),
-      .STAGES(2)
+      .STAGES(PtrStages)
   ) u_sync_wr_ptr (
       .clk     (rd_clk),
       .rst_n   (rd_rst_n),

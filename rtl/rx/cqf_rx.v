@@ -59,26 +59,33 @@ module cqf_rx (
   localparam [CQF_RX_EV_ADDR_W:0] EvOvfRoom = EvOvfRoomCount[CQF_RX_EV_ADDR_W:0];
 
   // CROSSING RESETS
-  // Either raw pin clears both sides of the crossing at once. Each side is
-  // released by its own synchronizer once both pins are high.
-  wire xrst_raw_n = rst_mac_raw_n && rst_radio_raw_n;
+  // Either reset clears both sides of the crossing. The other domain's reset
+  // reaches each side only through a synchronizer on that side's clock.
   wire xrst_mac_n;
   wire xrst_radio_n;
+  wire mac_req_n;
+  wire mac_state_n;
+  wire radio_req_n;
+  wire radio_state_n;
 
-  cqf_rst_sync #(
-      .STAGES(2)
-  ) u_xrst_mac (
-      .clk      (clk_mac),
-      .rst_in_n (xrst_raw_n),
-      .rst_out_n(xrst_mac_n)
+  cqf_xrst u_xrst_mac (
+      .clk         (clk_mac),
+      .rst_pin_n   (rst_mac_raw_n),
+      .peer_req_n  (radio_req_n),
+      .peer_state_n(radio_state_n),
+      .xrst_req_n  (mac_req_n),
+      .xrst_state_n(mac_state_n),
+      .xrst_n      (xrst_mac_n)
   );
 
-  cqf_rst_sync #(
-      .STAGES(2)
-  ) u_xrst_radio (
-      .clk      (clk_radio),
-      .rst_in_n (xrst_raw_n),
-      .rst_out_n(xrst_radio_n)
+  cqf_xrst u_xrst_radio (
+      .clk         (clk_radio),
+      .rst_pin_n   (rst_radio_raw_n),
+      .peer_req_n  (mac_req_n),
+      .peer_state_n(mac_state_n),
+      .xrst_req_n  (radio_req_n),
+      .xrst_state_n(radio_state_n),
+      .xrst_n      (xrst_radio_n)
   );
 
   // MAC SIDE

@@ -43,10 +43,9 @@ module cqf_rx_parse (
   localparam [16:0] VlanBytes = 17'd4;
 
   // CROSSING STATE
-  // A MAC-side reset clears the read side of the crossing asynchronously. Its
-  // open flag is synchronized here, and a frame in progress is ended with an
-  // abort once the flag is seen low, so the beat taken in that cycle never
-  // commits.
+  // A MAC-side reset closes the read side of the crossing. Its open flag is
+  // delayed here, and a frame in progress is ended with an abort once the
+  // flag is seen low, so a beat taken just before the close never commits.
   wire open_seen;
 
   cqf_sync #(
