@@ -70,8 +70,8 @@ if {[llength $mac_clock_port] > 0} {
 }
 
 # RAW RESETS
-# The crossings take both raw resets into their own synchronizers, whose
-# flops are cleared asynchronously and released on their own clock.
+# Each raw reset clears the crossing flops of its own clock asynchronously
+# and reaches the other clock only through a synchronizer.
 set raw_resets [get_ports -quiet {rst_mac_raw_n rst_radio_raw_n}]
 if {[llength $raw_resets] > 0} {
   set_false_path -from $raw_resets
@@ -84,7 +84,8 @@ if {[llength $raw_resets] > 0} {
 # unrelated clocks. A FIFO word is read only after its write pointer has
 # passed the synchronizer, so one radio period from the storage flops is
 # enough. The egress quiet flag is a level that holds for the whole quiet
-# time after a MAC reset.
+# time after a MAC reset, and the reset request and state of each crossing
+# side hold until the other side has answered.
 proc cross {from to} {
   global radio_period
   set starts [get_cells -quiet -hierarchical $from]
@@ -106,5 +107,7 @@ if {[llength $mac_clock_port] > 0} {
   cross *afifo*.rd_gray_q* *afifo*.u_sync_rd_ptr.sync_q?0?*
   cross *u_wr.wr_ovf_gray* *u_ovf.u_sync.sync_q?0?*
   cross *u_mac.tx_quiet* *u_quiet_sync.sync_q?0?*
+  cross *u_xrst_*.req_q* *u_xrst_*.req_sync_q*
+  cross *u_xrst_*.state_q* *u_xrst_*.u_sync_state.sync_q?0?*
   cross *afifo*.store_q* ""
 }

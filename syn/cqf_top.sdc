@@ -64,6 +64,15 @@ set ovf_gray_sync [get_cells -hierarchical *u_ovf.u_sync.sync_q?0?*]
 set_max_delay -ignore_clock_latency $radio_period -from $ovf_gray -to $ovf_gray_sync
 set_false_path -hold -from $ovf_gray -to $ovf_gray_sync
 
+# Each side of a crossing hands its reset request and its reset state to the
+# other side as levels that hold until that side has answered, so one radio
+# period into the first synchronizer flop is enough.
+set xrst_levels [get_cells -hierarchical {*u_xrst_*.req_q* *u_xrst_*.state_q*}]
+set xrst_sync [get_cells -hierarchical {*u_xrst_*.req_sync_q* *u_xrst_*.u_sync_state.sync_q?0?*}]
+
+set_max_delay -ignore_clock_latency $radio_period -from $xrst_levels -to $xrst_sync
+set_false_path -hold -from $xrst_levels -to $xrst_sync
+
 # The egress quiet flag is a level that holds for the whole quiet time after a
 # MAC reset, so one radio period into the first synchronizer flop is enough.
 set quiet_flag [get_cells -hierarchical *u_mac.tx_quiet*]
@@ -73,7 +82,7 @@ set_max_delay -ignore_clock_latency $radio_period -from $quiet_flag -to $quiet_s
 set_false_path -hold -from $quiet_flag -to $quiet_sync
 
 # A FIFO word is read on the other clock only after its write pointer has
-# passed the synchronizer, two read cycles or more after the write. One radio
+# passed the synchronizer, three read cycles or more after the write. One radio
 # period, the shorter of the two, from the storage flops is therefore enough.
 set afifo_words [get_cells -hierarchical *afifo*.store_q*]
 
