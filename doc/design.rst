@@ -71,7 +71,7 @@ Conventions
   ``cqf_rst_sync`` in their own domain at the top level.
 - RAMs are instanced through ``cqf_ram_sp`` and ``cqf_ram_1r1w``, FIFOs
   through ``cqf_fifo`` and ``cqf_afifo``, synchronizers through
-  ``cqf_sync`` and ``cqf_rst_sync``.
+  ``cqf_sync``, ``cqf_rst_sync`` and ``cqf_xrst``.
 - Counter events go to csr on a per-unit port ``<unit>_ev_valid``,
   ``<unit>_ev_ready``, ``<unit>_ev_id[10:0]`` (the counter index of
   ``cqf_defs.vh``) and ``<unit>_ev_inc[7:0]``, the amount added (1 for
@@ -110,6 +110,96 @@ One larger array is kept in flops:
      - It is written on ``clk_mac`` and read on ``clk_radio``, while the
        RAM wrappers run on one clock. The read side also takes its head
        entry straight from the array, without a read cycle.
+
+Clock crossings
+---------------
+
+Every signal that crosses between ``clk_mac`` and ``clk_radio`` goes through
+a ``cqf_afifo`` with Gray-coded pointers, a Gray-coded count or a level
+into a synchronizer. Each unit with crossings (rx and tx) resets the flops
+of the crossings on each side with a ``cqf_xrst`` on that side's clock
+(``u_xrst_mac`` and ``u_xrst_radio``). A side is reset asynchronously only
+by its own domain's pin. The other domain's reset reaches it through a
+synchronizer, so every signal that a running register takes from a
+crossing changes only at an edge of its own clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Flop
+     - Meaning
+   * - ``xrst_req_n``
+     - ``req_q``
+     - request to the other side, low from the own pin until the other side
+       has been seen in reset
+   * - ``xrst_state_n``
+     - ``state_q``
+     - the other side's request through two flops (``req_sync_q``,
+       ``state_q``), low while either domain holds this side
+   * - ``xrst_n``
+     - ``out_q``
+     - reset of this side of every crossing of the unit
+
+When the pin of one domain falls, its own side clears at once and its Gray
+pointers jump to zero. The other side closes as follows:
+
+- ``req_sync_q`` takes the falling request at the first rising edge after
+  it. If it goes metastable and resolves to the old level, it takes it at
+  the second. ``state_q`` and ``out_q`` both load from ``req_sync_q``, so
+  the side is reset at the second or the third edge.
+- The pointer synchronizers have three flops. A pointer bit that the first
+  flop takes at the first edge, whichever way it resolves, leaves the third
+  flop at the third edge, and one taken at the second edge leaves at the
+  fourth. The third edge is therefore the first at which a mixed or cleared
+  pointer can reach the logic of this side.
+- The reset falls at that edge at the latest and clears the synchronizers,
+  the pointers and the open flag in the same cycle. No register of this
+  side takes a cleared pointer, a stale beat, false room or false
+  fullness. This needs the crossing reset to reach its flops within one
+  cycle, which the reset-tree timing checks once the trees are built.
+- The side that was reset by its own pin sees the other side's pointers
+  jump only when that side is reset, and it is held in reset itself until
+  long after.
+
+``out_q`` takes ``req_sync_q`` through a gate so that it falls at the same
+edge as ``state_q``. This costs a few picoseconds of resolution time.
+
+The release is a handshake. A domain's own pin clears ``req_q``, which
+rises only once ``u_sync_state`` shows the other side's state low, so a
+pulse of any length resets the other side. ``out_q`` rises one edge after
+the other side's request is high again, the own request is high and the
+other side's state is seen high. Each side thus leaves reset only after the
+other side has been reset and released, and its pointer synchronizers
+start from pointers that are zero or count from zero. A FIFO side opens at
+the edge after its reset is released.
+
+With every synchronizer resolving at the edge that samples it,
+``mac_rx_tready`` rises at most 10 MAC cycles after a MAC reset is
+released and 7 after a radio reset. A synchronizer that resolves late adds
+one cycle, three in all, so the rise stays inside the 16 cycles of
+``interface.rst``.
+
+The side of the other domain runs on for up to three of its cycles after a
+pin falls:
+
+- In rx, the radio side may still take beats written before the reset.
+  They belong to the frame that the reset cut, which the parser ends with
+  an abort. The parser takes the open flag through ``u_sync_open``, two
+  more flops, before it cuts the frame.
+- In tx, the MAC side may present beats of the frame in flight up to the
+  closing edge, and the store may push beats or start a frame into the
+  frame crossing. A frame started there has a tag and counts ``TX_LOST``.
+- The head word of each FIFO is masked while it is not valid, because the
+  writer fills the head entry of an empty FIFO on its own clock.
+
+The request and the state are levels that hold until the other side has
+answered, so the constraints give one radio period from ``req_q`` and
+``state_q`` into the first synchronizer flops, as for the pointers, and
+check no hold between the clocks. The ``reset_between_edges`` test asserts
+each reset alone between clock edges under traffic, and samples every
+crossing signal that a register of the other domain takes at both edges of
+that domain's clock.
 
 Configuration buses
 -------------------
@@ -1891,8 +1981,8 @@ the last beat while ``mac_tx_tready`` is high, for the following reasons:
   cycle and only pauses when the crossing is full;
 - a radio cycle (2.035 ns) is shorter than a MAC cycle (2.56 ns), so the
   writer gains on the reader;
-- the reader sees a write at most 3 MAC cycles late through the gray-code
-  synchronizers, so a lead of 5 beats would do, and 8 leave a margin of 3.
+- the reader sees a write at most 4 MAC cycles late through the gray-code
+  synchronizers, so a lead of 6 beats would do, and 8 leave a margin of 2.
 
 The margin depends on the clock ratio. The block must not be run with
 ``clk_mac`` faster than ``clk_radio``.
@@ -2011,12 +2101,13 @@ drop of a frame held by the quiet time.
 Resets
 ~~~~~~
 
-Both crossings are reset by either raw pin, as in rx, and the store, queues
-and table live in the radio reset alone.
+Both crossings are reset by either domain (see Clock crossings), and the
+store, queues and table live in the radio reset alone.
 
-- A radio reset alone closes the crossing under the MAC side. If a frame
-  was started and its last beat is not yet in the output register, the next
-  beat sent is its last, with ``mac_tx_tuser`` set and zero data.
+- A radio reset alone closes the crossing under the MAC side at the second
+  or third MAC edge. If a frame was started and its last beat is not yet
+  in the output register by then, the next beat sent is its last, with
+  ``mac_tx_tuser`` set and zero data.
 - A MAC reset alone drops the output beat, so the frame in flight is cut.
   The radio side sees the crossing close, counts every tag in the table as
   ``TX_LOST`` in one event, and empties the table. A frame that the store

@@ -29,8 +29,8 @@ First review
    * - A reset of one domain leaves the other side of a crossing with stale
        pointers, or shifts every later egress timestamp match by one.
      - high
-     - Both sides of each crossing are reset together and reopen after a
-       reset-status handshake; egress frames carry a tag.
+     - Both sides of each crossing are reset by either domain and reopen
+       after a reset handshake; egress frames carry a tag.
      - ``resets``, ``reset_edges`` (ingress side), ``ul_resets`` (egress
        side, every later timestamp matched by tag)
    * - Mixed numerology on one eAxC ID is rejected, so two thirds of the
@@ -134,10 +134,13 @@ Second review
    * - A reset of one domain lets the other side read a stale beat before
        it sees the reset.
      - high
-     - Each side's crossing logic is reset asynchronously by either
-       domain's reset, so pointers and the open state clear in the same
-       instant.
-     - ``reset_edges``
+     - Each side of a crossing is reset asynchronously only by its own
+       domain. The other domain's reset arrives through two flops on the
+       side's own clock, one fewer than the pointer synchronizers have, so
+       the side closes no later than a cleared pointer can reach it and
+       never inside its own cycle. A side reopens only after the other side
+       has been reset and released.
+     - ``reset_between_edges``, ``reset_edges``
 
 Uplink review
 -------------

@@ -31,13 +31,18 @@ Clocks and resets
 - ``rst_mac_n`` and ``rst_radio_n`` are active low, asserted
   asynchronously and released inside the block through a two-flop
   synchronizer in their own domain.
-- A reset of either domain resets both sides of every crossing at once.
-  Each side stays closed until both resets have been released and seen by
-  it, so no beat written before a reset is read after it.
-- While ``rst_radio_n`` is asserted alone, ``mac_rx_tready`` is low. A
-  frame that was entering when either reset asserted is lost. If it had
-  reached the core it is aborted, so nothing it did stays, and it is
-  counted as an abort once the core is out of reset, unless the core
+- A reset of either domain resets both sides of every crossing. Its own
+  side is reset asynchronously, and the other side from the second or
+  third rising edge of the other clock after the assertion, never inside a
+  cycle of that clock. Each side stays closed until the other side has
+  been reset and released, so no beat written before a reset is read after
+  it.
+- While ``rst_radio_n`` is asserted alone, ``mac_rx_tready`` is low from
+  the third rising edge of ``clk_mac`` after ``rst_radio_n`` falls. It
+  changes only at rising edges of ``clk_mac``, except when ``rst_mac_n``
+  asserts. A frame that was entering when either reset asserted is lost.
+  If it had reached the core it is aborted, so nothing it did stays, and
+  it is counted as an abort once the core is out of reset, unless the core
   itself was reset.
 - A reset of ``clk_radio`` clears every register, counter, table and
   buffer. A reset of ``clk_mac`` alone clears only the MAC side.
@@ -45,8 +50,8 @@ Clocks and resets
   ``rst_radio_n`` is released, the registers stay in reset for two more
   cycles of ``clk_radio``. An APB access started in that time is held with
   ``pready`` low until they leave it, at most 3 wait cycles beyond its own,
-  and then completes normally. After either reset is released, ``mac_rx_tready`` rises
-  within 16 cycles of ``clk_mac`` once both sides have seen the release.
+  and then completes normally. ``mac_rx_tready`` rises within 16 cycles of
+  ``clk_mac`` after the later of the two resets is released.
 
 Ports
 -----
@@ -1288,9 +1293,13 @@ Resets and the egress
 ~~~~~~~~~~~~~~~~~~~~~
 
 A reset of ``clk_radio`` alone ends a frame in flight toward the MAC with
-``mac_tx_tuser`` set on its last beat, so the MAC drops it. A frame whose
-last beat is already presented when the reset asserts completes normally,
-without ``mac_tx_tuser``.
+``mac_tx_tuser`` set on its last beat, so the MAC drops it. The MAC side
+sees the reset at the second or third rising edge of ``clk_mac`` after
+``rst_radio_n`` falls, and beats presented up to that edge are the
+frame's own. A frame whose last beat is presented by the second edge
+therefore completes normally, without ``mac_tx_tuser``, and one whose last
+beat is not presented by the third edge is cut. The beat that ends a cut
+frame carries zero data and follows its last presented beat.
 
 A reset of ``clk_mac`` alone cuts the frame in flight. Every frame that
 has been given a tag and has no outcome yet counts ``TX_LOST`` once. These
