@@ -28,17 +28,31 @@ module cqf_flush_chk (
 
   // RELEASE
   // A disabled stream seals only symbols released at most LEAD + 2 cycles after the write,
-  // and the write is the cycle before its enable falls.
+  // and the write is the cycle before its enable falls. A seal in the cycle of the fall
+  // takes that cycle as the fall, because fall_time is only written at its end.
   logic [63:0] en_q;
+  logic [63:0] fallen;
   logic [31:0] fall_time[64];
+  logic [ 5:0] seal_stream;
+  logic        seal_falls;
+  logic        seal_fallen;
+  logic [31:0] seal_fall_time;
+
+  assign seal_stream    = rd_seal_ctx[9:4];
+  assign seal_falls     = en_q[seal_stream] && !cfg_stream_dl_en[seal_stream];
+  assign seal_fallen    = seal_falls || fallen[seal_stream];
+  assign seal_fall_time = seal_falls ? time_now[31:0] : fall_time[seal_stream];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_q <= '0;
+      en_q   <= '0;
+      fallen <= '0;
+      for (int s = 0; s < 64; s++) fall_time[s] <= '0;
     end else begin
       en_q <= cfg_stream_dl_en;
       for (int s = 0; s < 64; s++) begin
         if (en_q[s] && !cfg_stream_dl_en[s]) begin
+          fallen[s]    <= 1'b1;
           fall_time[s] <= time_now[31:0];
           if ($test$plusargs("trace_flush"))
             $display("flush: stream %0d falls at %0d", s, time_now);
@@ -47,19 +61,26 @@ module cqf_flush_chk (
       if ($test$plusargs("trace_flush") && rd_seal_valid && rd_seal_ready)
         $display(
             "flush: seal of stream %0d release %0d at %0d",
-            rd_seal_ctx[9:4],
+            seal_stream,
             rd_seal_release,
             time_now
         );
-      if (rd_seal_valid && rd_seal_ready && !cfg_stream_dl_en[rd_seal_ctx[9:4]]) begin
+      // A disabled stream whose enable never fell since reset has no symbol to seal
+      if (rd_seal_valid && rd_seal_ready && !cfg_stream_dl_en[seal_stream]) begin
         a_seal_kept :
-        assert ($signed(rd_seal_release - fall_time[rd_seal_ctx[9:4]]) <= LEAD + 1)
+        assert (seal_fallen && $signed(rd_seal_release - seal_fall_time) <= LEAD + 1)
+        else if (!seal_fallen)
+          $error(
+              "stream %0d seals a symbol released at %0d and was never enabled",
+              seal_stream,
+              rd_seal_release
+          );
         else
           $error(
               "stream %0d seals a symbol released at %0d after its disable at %0d",
-              rd_seal_ctx[9:4],
+              seal_stream,
               rd_seal_release,
-              fall_time[rd_seal_ctx[9:4]] - 1
+              seal_fall_time - 1
           );
       end
     end
