@@ -398,13 +398,24 @@ module cqf_buf_chk #(
       return !diff[31];
     endfunction
 
+    // Descriptors a context holds after this edge. The conservation block updates ctx_descs
+    // with nonblocking assignments at the same edge, so a link or free of this cycle is not
+    // in it yet.
+    function automatic int descs_after(input int c);
+      if (free_lists && c == int'(c1_ctx_q)) return 0;
+      return ctx_descs[c] + ((e_link && c == int'(c1_ctx_q)) ? 1 : 0);
+    endfunction
+
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         late_count = 0;
         end_dues.delete();
         watch_ctx.delete();
         watch_due.delete();
-        for (int c = 0; c < 1024; c++) late[c] = 1'b0;
+        for (int c = 0; c < 1024; c++) begin
+          late[c]     = 1'b0;
+          held_due[c] = '0;
+        end
       end else begin
         logic [31:0] due;
         int          at;
@@ -434,7 +445,7 @@ module cqf_buf_chk #(
         )) begin
           int c;
           c = watch_ctx.pop_front();
-          if (ctx_descs[c] != 0 && !late[c] && held_due[c] == watch_due[0]) begin
+          if (descs_after(c) != 0 && !late[c] && held_due[c] == watch_due[0]) begin
             late[c] = 1'b1;
             late_count++;
           end
