@@ -84,8 +84,10 @@ module cqf_rel_chk (
 
   // NOTHING FROM A STEP WINDOW
   // After a step, a symbol due after the last valid cycle of the old timeline and
-  // before the restart point is never started.
+  // before the restart point is never started. A step before the first valid cycle
+  // since reset has no old timeline, and window_low_q has not been written then.
   logic        was_valid_q;
+  logic        valid_seen_q;
   logic        step_pending_q;
   logic        window_q;
   logic [31:0] last_now_q;
@@ -94,10 +96,12 @@ module cqf_rel_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       was_valid_q    <= 1'b0;
+      valid_seen_q   <= 1'b0;
       step_pending_q <= 1'b0;
       window_q       <= 1'b0;
     end else begin
       was_valid_q <= time_valid;
+      if (time_valid) valid_seen_q <= 1'b1;
       if (time_valid) last_now_q <= time_now[31:0];
       if (was_valid_q && !time_valid) begin
         window_low_q <= last_now_q;
@@ -106,7 +110,7 @@ module cqf_rel_chk (
       if (time_step_stb) step_pending_q <= 1'b1;
       if (time_valid && !was_valid_q) begin
         step_pending_q <= 1'b0;
-        if (step_pending_q || time_step_stb) begin
+        if ((step_pending_q || time_step_stb) && valid_seen_q) begin
           window_q     <= 1'b1;
           window_cut_q <= time_now[31:0] + 32'd4096;
         end
