@@ -1176,6 +1176,72 @@ static void test_flush_busy_step(void) {
   read_counters_at(local + 60000);
 }
 
+/* TEST: DISABLING WRITES 512 TO 515 CYCLES BEFORE A RELEASE, THE FIRST OF EACH STREAM SINCE RESET AT 513 */
+#define SEAL_STREAMS 3
+
+static const uint32_t seal_offsets[4] = {512, 513, 514, 515};
+
+/* Data for the symbol released at W + offset and the one after, then the write at W */
+static uint64_t disable_before_release(int s, uint64_t from, uint32_t offset, int beam) {
+  symbol_t y = symbol_from(2, from + fx.latency[s]);
+  uint64_t w = y.air - fx.latency[s] - offset;
+  queue_symbol_data(s, y, beam);
+  queue_symbol_data(s, symbol_after(2, y), beam);
+  send_queued();
+  if (last_end + CQM_FLUSH_MARGIN + 50 > w) dpi_error("scenario: data of stream %d ends too close to its flush", s);
+  cmd_apb(tb_cycle_of(w) - 1, CQM_REG_STREAM_DL + 4 * (uint32_t)s, 1, (uint32_t)fx.prbs[s], 0xF, APB_TAKEN);
+  fx.data_slot[s] = 0;
+  fprintf(stdout, "scenario: stream %d disabled at %llu, release at %llu\n", s, (unsigned long long)w,
+          (unsigned long long)(w + offset));
+  return w;
+}
+
+static void test_flush_seal_edge(void) {
+  uint64_t w = 0;
+  plan_reset();
+  for (int n = 0; n < SEAL_STREAMS; n++) {
+    fx.eaxc[n] = entry_word(n, 4, 2, 1, 0);
+    fx.prbs[n << 2 | 2] = 20;
+    fx.latency[n << 2 | 2] = 1500 + 250 * (uint32_t)n;
+  }
+  start_default_windows();
+  for (int n = 0; n < SEAL_STREAMS; n++)
+    if (fx.latency[n << 2 | 2] + CQM_T_PROC > fx.window[W_MIN_UP])
+      dpi_error("scenario: latency %u of stream %d too long for the window set", fx.latency[n << 2 | 2], n << 2 | 2);
+
+  /* The first disable of every stream, at 513 */
+  uint64_t from = fx.boundary + 60000;
+  for (int n = 0; n < SEAL_STREAMS; n++) {
+    w = disable_before_release(n << 2 | 2, from, 513, 40 + n);
+    from = w + 30000;
+  }
+
+  /* Every stream enabled again once BUSY is clear, away from its first-release edge */
+  uint64_t e = tb_cycle_of(w + CQM_FLUSH_DONE_BOUND + 2000);
+  for (int n = 0; n < SEAL_STREAMS; n++) {
+    int s = n << 2 | 2;
+    for (uint64_t edge = local_of(e + 1) + CQM_FIRST_RELEASE_GAP; release_between(s, edge - 100, edge + 100);
+         edge += 50)
+      e += 50;
+    cmd_apb(e, CQM_REG_STREAM_DL + 4 * (uint32_t)s, 1, (uint32_t)fx.prbs[s] | 1u << 31, 0xF, APB_TAKEN);
+    e += 20;
+  }
+
+  /* A second disable of every stream, at an offset that the seed turns */
+  from = local_of(e) + 40000;
+  for (int n = 0; n < SEAL_STREAMS; n++) {
+    w = disable_before_release(n << 2 | 2, from, seal_offsets[(n + sc.seed) % 4], 50 + n);
+    from = w + 30000;
+  }
+
+  for (int n = 0; n < SEAL_STREAMS; n++) cmd_target(CQM_COUNTER(CQM_PLANE_DLU, n << 2 | 2, CQM_ONTIME), 4, 4);
+  cmd_target(CQM_GLOBAL(CQM_UP_NOMATCH), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_LATE), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
+  cmd_read(tb_cycle_of(w) + CQM_FLUSH_DONE_BOUND + 100, CQM_REG_DL_FLUSH);
+  read_counters_at(w + 40000);
+}
+
 /* TEST: ENABLING WRITES FROM 60 TO 75 CYCLES AFTER A WINDOW COMMIT, AND AFTER A SECOND COMMIT */
 #define COMMIT_SWEEP 16
 
@@ -1324,6 +1390,7 @@ static const test_case_t dlfix_tests[] = {
     {"up_short_cu_wait", test_up_short_cu_wait},
     {"flush_all_mu", test_flush_all_mu},
     {"flush_busy_step", test_flush_busy_step},
+    {"flush_seal_edge", test_flush_seal_edge},
     {"commit_enable", test_commit_enable},
     {"step_sweep", test_step_sweep},
     {"epoch_sweep", test_epoch_sweep},

@@ -934,6 +934,75 @@ static void test_ul_row_reopen(void) {
   finish(symbol_plus(1, next, 14).air + 30000);
 }
 
+/* TEST: CAPTURES THAT LAND AROUND THEIR OWN CREDIT'S DUE TIME
+   The window set has Ta3 from 2,000 to 6,000 cycles, and d below is air + Ta3_max + 8,192, the due time of
+   the credit of a symbol's job. Stream 2 takes the FFT packet of symbol j at d - 200 and the PRACH port
+   packet of j + 1 at d + 200, so the credit of j is returned while its job is not built. Streams 6, 10 and
+   14 then take one C-plane message each at the late edge of the UL C-plane window, and their FFT packets of
+   symbol k queue back to back across d, ahead of PRACH port packets of k + 1 from d + 200. */
+#define CREDIT_EDGE_STREAMS 4
+#define CREDIT_EDGE_PRBS 60
+
+static uint32_t ns_for_cycles(uint64_t cycles) {
+  uint32_t ns = (uint32_t)(cycles * 3125 / 1536);
+  while (cqm_ns_to_cycles(ns) < cycles) ns++;
+  if (cqm_ns_to_cycles(ns) != cycles) dpi_error("scenario: no ns value gives %llu cycles", (unsigned long long)cycles);
+  return ns;
+}
+
+/* One uncompressed section over the carrier for symbols at and at + 1 */
+static void pair_cplane(int entry, const fix_symbol_t *at, uint64_t arrival) {
+  const fix_section_t pair = {30 + entry, 0, CREDIT_EDGE_PRBS, 2, at->symbol};
+  fix_cplane(entry, at, 0x00, &pair, 1, arrival);
+}
+
+static void test_ul_credit_edge(void) {
+  ul_stream_t streams[CREDIT_EDGE_STREAMS];
+  for (int n = 0; n < CREDIT_EDGE_STREAMS; n++) streams[n] = (ul_stream_t){n, 2, CREDIT_EDGE_PRBS};
+  fix.up_comp = 1;
+  fix.mtu = 9000;
+  fix.ta3_min = ns_for_cycles(2000);
+  fix.ta3_max = ns_for_cycles(6000);
+  fix_setup(streams, CREDIT_EDGE_STREAMS);
+  const uint64_t credit_after = 6000 + CQM_CREDIT_DELAY;
+  const uint64_t late_edge = cqm_ns_to_cycles(NS_T2A_MIN_CP_UL);
+
+  /* Stream 2: symbols j and j + 1 on either side of the credit of j */
+  fix_symbol_t j = {first_frame, 1, 0, 3, 0};
+  j.air = air_of(2, j.frame_count, j.subframe, j.slot, j.symbol);
+  fix_symbol_t next = symbol_plus(2, j, 1);
+  uint64_t d = j.air + credit_after;
+  pair_cplane(0, &j, j.air - CPLANE_LEAD);
+  fix_capture(0, 0 << 2 | 2, &j, 0, CREDIT_EDGE_PRBS, d - 200);
+  fix_capture(1, 0 << 2 | 2, &next, 0, CREDIT_EDGE_PRBS, d + 200);
+
+  /* The other streams: C-plane in the last cycles of its window, then captures behind each other across d */
+  fix_symbol_t k = {first_frame, 3, 0, 5, 0};
+  k.air = air_of(2, k.frame_count, k.subframe, k.slot, k.symbol);
+  fix_symbol_t after = symbol_plus(2, k, 1);
+  d = k.air + credit_after;
+  for (int n = 1; n < CREDIT_EDGE_STREAMS; n++) {
+    pair_cplane(n, &k, k.air - late_edge - 150 * (uint64_t)(CREDIT_EDGE_STREAMS - n) - 100);
+    fix_capture(0, n << 2 | 2, &k, 0, CREDIT_EDGE_PRBS, d - 600 + 10 * (uint64_t)n);
+    fix_capture(1, n << 2 | 2, &after, 0, CREDIT_EDGE_PRBS, d + 200 + 10 * (uint64_t)n);
+  }
+  flush(1);
+
+  /* Every job is sent whole, one packet each, and every job of a symbol j or k is late */
+  for (int n = 0; n < CREDIT_EDGE_STREAMS; n++) {
+    cmd_target(CQM_COUNTER(CQM_PLANE_ULC, n << 2 | 2, CQM_UL_SENT), 2, 2);
+    cmd_target(CQM_COUNTER(CQM_PLANE_ULC, n << 2 | 2, CQM_UL_LATE), 1, 2);
+  }
+  cmd_target(CQM_GLOBAL(CQM_UL_CAP_DROP), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_UL_EXHAUST), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_TX_LOST), 0, 0);
+
+  /* The last credits, of the symbols after k, are back once they are 65,536 cycles past due */
+  uint64_t last_due = after.air + credit_after;
+  cmd_apb(tb_cycle_of(last_due + CQM_CREDIT_TIMEOUT + 2000), CQM_REG_UL_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
+  finish(last_due + CQM_CREDIT_TIMEOUT + 4000);
+}
+
 /* TEST LIST */
 static const test_case_t fix_tests[] = {
     {"ul_step_egress", test_ul_step_egress},   {"ul_cmd_stall", test_ul_cmd_stall},
@@ -946,6 +1015,7 @@ static const test_case_t fix_tests[] = {
     {"ul_prach_reach", test_ul_prach_reach},
     {"ul_enable_bits", test_ul_enable_bits},
     {"ul_row_reopen", test_ul_row_reopen},
+    {"ul_credit_edge", test_ul_credit_edge},
 };
 
 int run_scenario_ulfix(const char *name) {
