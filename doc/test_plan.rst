@@ -217,6 +217,10 @@ and checks every released beat with the model, as above.
      - ``DL_FLUSH.BUSY`` read right after a step back taken past the
        12,288-cycle bound, after a 1 ms step forward and after a step back
        within the bound, with the stream enabled again after each
+   * - ``flush_seal_edge``
+     - three 20-PRB streams at 60 kHz, each disabled with its next release
+       at ``W + 513``, then enabled and disabled again at ``W + 512`` to
+       ``W + 515`` as the seed turns them, every kept symbol released in full
    * - ``commit_enable``
      - enabling writes 60 to 75 cycles after a window commit, one stream
        each, and 67 to 70 cycles after a second commit that follows the
@@ -917,6 +921,10 @@ about was lost on the way.
        one stream comes as 66 one-PRB runs, of which the context takes 64.
        ``UL_EXHAUST`` and ``UL_BUF_STATUS`` are read after every symbol's
        captures and once every credit has timed out
+   * - ``ul_credit_edge``
+     - 60-PRB uncompressed captures at 60 kHz and Ta3 from 2,000 to 6,000
+       cycles landing around their own credit's due time, one stream on
+       both ports and three behind C-plane messages at the late window edge
    * - ``desc_pool``
      - 64 one-PRB fragments in each of 32 contexts, the 65th fragment of a
        context (``DL_DESC``), a fragment refused with the descriptor pool
