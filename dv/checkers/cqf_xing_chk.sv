@@ -113,6 +113,16 @@ module cqf_xing_chk (
   `CQF_XING_RADIO(u_xt_rd_open, u_tx.u_xt_afifo.afifo_rd_open)
   `CQF_XING_RADIO(u_tx_quiet, u_tx.u_quiet_sync.sync_out)
 
+  // CROSSING RESETS, RADIO SIDE
+  `CQF_XING_RADIO(u_rx_xrst_radio_state, u_rx.u_xrst_radio.xrst_state_n)
+  `CQF_XING_RADIO(u_rx_xrst_radio, u_rx.u_xrst_radio.xrst_n)
+  `CQF_XING_RADIO(u_rx_xrst_radio_req, u_rx.u_xrst_radio.xrst_req_n)
+  `CQF_XING_RADIO(u_rx_xrst_radio_peer, u_rx.u_xrst_radio.u_sync_state.sync_out)
+  `CQF_XING_RADIO(u_tx_xrst_radio_state, u_tx.u_xrst_radio.xrst_state_n)
+  `CQF_XING_RADIO(u_tx_xrst_radio, u_tx.u_xrst_radio.xrst_n)
+  `CQF_XING_RADIO(u_tx_xrst_radio_req, u_tx.u_xrst_radio.xrst_req_n)
+  `CQF_XING_RADIO(u_tx_xrst_radio_peer, u_tx.u_xrst_radio.u_sync_state.sync_out)
+
   // RADIO OUTPUTS
   `CQF_XING_RADIO(u_bf_tvalid, cqf_top.bf_tvalid)
   `CQF_XING_RADIO(u_bf_tdata, cqf_top.bf_tdata)
@@ -160,6 +170,16 @@ module cqf_xing_chk (
   `CQF_XING_MAC(u_xt_wr_ready, u_tx.u_xt_afifo.afifo_wr_ready)
   `CQF_XING_MAC(u_xt_wr_open, u_tx.u_xt_afifo.afifo_wr_open)
   `CQF_XING_MAC(u_xt_wr_level, u_tx.u_xt_afifo.afifo_wr_level)
+
+  // CROSSING RESETS, MAC SIDE
+  `CQF_XING_MAC(u_rx_xrst_mac_state, u_rx.u_xrst_mac.xrst_state_n)
+  `CQF_XING_MAC(u_rx_xrst_mac, u_rx.u_xrst_mac.xrst_n)
+  `CQF_XING_MAC(u_rx_xrst_mac_req, u_rx.u_xrst_mac.xrst_req_n)
+  `CQF_XING_MAC(u_rx_xrst_mac_peer, u_rx.u_xrst_mac.u_sync_state.sync_out)
+  `CQF_XING_MAC(u_tx_xrst_mac_state, u_tx.u_xrst_mac.xrst_state_n)
+  `CQF_XING_MAC(u_tx_xrst_mac, u_tx.u_xrst_mac.xrst_n)
+  `CQF_XING_MAC(u_tx_xrst_mac_req, u_tx.u_xrst_mac.xrst_req_n)
+  `CQF_XING_MAC(u_tx_xrst_mac_peer, u_tx.u_xrst_mac.u_sync_state.sync_out)
 
   // MAC OUTPUTS
   `CQF_XING_MAC(u_mac_rx_tready, cqf_top.mac_rx_tready)

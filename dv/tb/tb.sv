@@ -445,7 +445,9 @@ module tb;
   int     tx_errors = 0;
   bit     tx_in_frame = 1'b0;
   bit     tx_holding = 1'b0;
-  bit     tx_radio_cut = 1'b0;
+  bit     tx_may_cut = 1'b0;
+  bit     tx_must_cut = 1'b0;
+  int     tx_radio_edges = 0;  // clk_mac edges since rst_radio_n fell, the last one included
   bit     tx_mac_in_reset = 1'b0;
   longint tx_presented = 0;
 
@@ -453,7 +455,13 @@ module tb;
     longint shown;
     int ts_valid, ts_tag, ts_nanoseconds;
     longint ts_seconds;
+    int radio_edges;
+    bit unfinished;
+    bit may_cut;
+    bit must_cut;
     shown = tx_holding ? tx_presented : cycle;
+    radio_edges = rst_radio_n ? 0 : tx_radio_edges + 1;
+    tx_radio_edges <= radio_edges;
 
     if (!rst_mac_n) begin
       if (!tx_mac_in_reset) begin
@@ -463,24 +471,33 @@ module tb;
       tx_mac_in_reset <= 1'b1;
       tx_in_frame <= 1'b0;
       tx_holding <= 1'b0;
-      tx_radio_cut <= 1'b0;
+      tx_may_cut <= 1'b0;
+      tx_must_cut <= 1'b0;
     end else begin
       tx_mac_in_reset <= 1'b0;
-      // A frame whose first beat is only presented is in flight too, because it cannot be withdrawn.
-      // One whose last beat is presented is complete and goes out without tuser.
-      if (!rst_radio_n && (tx_in_frame || mac_tx_tvalid === 1'b1) && !(mac_tx_tvalid === 1'b1 && mac_tx_tlast))
-        tx_radio_cut <= 1'b1;
+      // A radio reset reaches this side at the second or third edge after it falls. A frame whose
+      // last beat is not presented by the second edge may be cut, and one whose last beat is not
+      // presented by the third must be. A frame whose first beat is only presented is in flight too,
+      // because it cannot be withdrawn.
+      unfinished = (tx_in_frame || mac_tx_tvalid === 1'b1) && !(mac_tx_tvalid === 1'b1 && mac_tx_tlast);
+      may_cut = tx_may_cut || (radio_edges >= 2 && unfinished);
+      must_cut = tx_must_cut || (radio_edges >= 3 && unfinished);
+      tx_may_cut <= may_cut;
+      tx_must_cut <= must_cut;
       if (mac_tx_tvalid === 1'b1 && mac_tx_tready) begin
         tx_holding <= 1'b0;
-        if (mac_tx_tlast && mac_tx_tuser !== tx_radio_cut) begin
+        if (mac_tx_tlast && ((mac_tx_tuser === 1'b1 && !may_cut) || (mac_tx_tuser !== 1'b1 && must_cut))) begin
           tx_errors <= tx_errors + 1;
-          $error("egress tuser %b at cycle %0d, frame cut by a radio reset %b", mac_tx_tuser, cycle,
-                 tx_radio_cut);
+          $error("egress tuser %b at cycle %0d, frame cut by a radio reset may %b must %b", mac_tx_tuser,
+                 cycle, may_cut, must_cut);
         end
         void'(cqf_mac_tx_beat(shown, cycle, mac_tx_tdata, int'(mac_tx_tkeep), int'(mac_tx_tlast),
                               int'(mac_tx_tuser === 1'b1), int'(mac_tx_tag), int'(!tx_in_frame)));
         tx_in_frame <= !mac_tx_tlast;
-        if (mac_tx_tlast) tx_radio_cut <= 1'b0;
+        if (mac_tx_tlast) begin
+          tx_may_cut  <= 1'b0;
+          tx_must_cut <= 1'b0;
+        end
       end else begin
         if (mac_tx_tvalid === 1'b1) begin
           tx_holding   <= 1'b1;
