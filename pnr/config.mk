@@ -56,5 +56,11 @@ export PLACE_DENSITY    = 0.60
 SETUP_MARGIN_rel = 50
 export SETUP_SLACK_MARGIN = $(SETUP_MARGIN_$(UNIT))
 
+# ulp_bld's hold repair left the path from u_plan.pl_stream_q into its ring
+# register file 1.2 ps short at the fast corner. Its hold repairs aim for
+# 20 ps in hand instead.
+HOLD_MARGIN_ulp_bld = 20
+export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(UNIT))
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(CQF_ROOT)/pnr/final_checks.tcl
