@@ -8,6 +8,7 @@ localparam [31:0]  REL_TREE_LAT     = 32'd7;       // slot change to the root of
 localparam [31:0]  REL_PEND_GAP_CYC = 32'd8192;    // below the shortest symbol
 localparam [5:0]   REL_MU_INVALID   = 6'd3;
 localparam [15:0]  REL_FLUSH_SYMS   = 16'd16;      // symbols past a restart floor that may hold data
+localparam [31:0]  REL_QUIET_CYC    = 32'd2048;    // unreleased symbols from here past a restart are sealed
 localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the restart, over a symbol
 localparam integer REL_FAR_STEP_BIT = 30;          // a step of 2^30 cycles or more either way is far
 localparam [15:0]  REL_STEP_MISS_MAX = 16'd65535;  // symbols a step counts per stream at most
@@ -40,7 +41,8 @@ localparam integer REL_ST_NEXT_FLAGS_LO = 301;     // [303:301] FAR, HUGE and BA
 localparam integer REL_ST_RUN       = 304;         // a symbol was released since the start
 localparam integer REL_ST_STEPPED   = 305;         // restarted by a step since the start
 localparam integer REL_ST_LAST_REL  = 306;         // the symbol before the position was released
-localparam integer REL_ST_W         = 307;
+localparam integer REL_ST_REPLAY    = 307;         // walking up to the place held in the origin
+localparam integer REL_ST_W         = 308;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]
@@ -51,7 +53,7 @@ localparam integer REL_JOB_FRAME_LO = 70;          // [77:70]
 localparam integer REL_JOB_SUBF_LO  = 78;          // [81:78]
 localparam integer REL_JOB_SLOT_LO  = 82;          // [85:82]
 localparam integer REL_JOB_SYMBOL_LO = 86;         // [89:86]
-localparam integer REL_JOB_LONG     = 90;          // first symbol of a half subframe
+localparam integer REL_JOB_QUIET    = 90;          // skip job of a symbol that is not counted missed
 localparam integer REL_JOB_SKIP     = 91;          // passed over after a restart, sealed and freed only
 localparam integer REL_JOB_W        = 92;
 localparam integer REL_SEQ_W        = 6;           // walk tag, lane in bit 0

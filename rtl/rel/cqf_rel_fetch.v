@@ -195,7 +195,7 @@ module cqf_rel_fetch (
         default: begin
           if (ld_skip_q) begin
             if (skip_free_ready) begin
-              load_missed <= 1'b1;
+              load_missed <= !ld_job_q[REL_JOB_QUIET];
               if (ld_banked_q) begin
                 bank_busy_q[ld_bank_q] <= 1'b0;
               end

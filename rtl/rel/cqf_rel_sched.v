@@ -15,9 +15,7 @@ module cqf_rel_sched (
     input  wire [  11:0] time_sym_symbol,
     input  wire [  23:0] time_sym_frame,
     input  wire          time_step_stb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  63:0] step_size,          // only its sign and size class are used
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  63:0] step_size,
     output wire          job_valid,
     input  wire          job_ready,
     output wire [  91:0] job_data,
@@ -39,128 +37,72 @@ module cqf_rel_sched (
   localparam integer TargetHighW = WordW - TargetLowW;
 
   // EDGES THAT RESTART A TIMELINE
-  reg [NS-1:0] en_q;
-  reg time_valid_q;
-  reg [NS-1:0] pend_q;
-  reg [REL_STAMP_W-1:0] stamp_q[0:NS-1];
-  reg [NS-1:0] active_q;
-  reg [NS-1:0] pend_fresh_q;  // the restart follows an enable
-  reg step_seen_q;  // a step while the timeline was invalid
-  reg after_step_q;  // the last restart follows a step
-  reg step_far_q;  // the last step was far forward
-  reg step_huge_q;  // the last step was very far forward
-  reg step_back_q;  // the last step was far backward
-  reg [31:0] valid_last_q;  // local time of the last valid cycle
-  reg [31:0] step_low_q;  // symbols up to here count as released at a step
+  reg  [            5:0] scan_q;
+  reg  [         NS-1:0] active_q;
+  wire [         NS-1:0] en_q;
+  wire [         NS-1:0] pend_q;
+  wire [         NS-1:0] pend_fresh_q;  // the restart follows an enable
+  wire [REL_STAMP_W-1:0] scan_stamp;
+  wire                   after_step_q;  // the last restart follows a step
+  wire                   step_far_q;  // the last step was far forward
+  wire                   step_huge_q;  // the last step was very far forward
+  wire                   step_back_q;  // the last step was far backward
+  wire                   step_neg_q;  // the last step was backward
+  wire [           31:0] step_low_q;  // symbols up to here count as released at a step
 
-  // Step classes: forward by 2^30 cycles or more, forward by 3 * 2^30 or more, and
-  // backward by 2^30 or more.
-  wire step_fwd_far = !step_size[63] && (|step_size[62:REL_FAR_STEP_BIT]);
-  wire step_fwd_huge = !step_size[63] && ((|step_size[62:32]) || (&step_size[31:30]));
-  wire step_back_far = step_size[63] && !(&step_size[62:REL_FAR_STEP_BIT]);
-
-  reg [5:0] scan_q;
-  wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
-  wire valid_rise = time_valid && !time_valid_q;
-  integer s;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      en_q         <= {NS{1'b0}};
-      time_valid_q <= 1'b0;
-      pend_q       <= {NS{1'b0}};
-      pend_fresh_q <= {NS{1'b0}};
-      step_seen_q  <= 1'b0;
-      after_step_q <= 1'b0;
-      step_far_q   <= 1'b0;
-      step_huge_q  <= 1'b0;
-      step_back_q  <= 1'b0;
-      valid_last_q <= 32'd0;
-      step_low_q   <= 32'd0;
-      for (s = 0; s < NS; s = s + 1) begin
-        stamp_q[s] <= {REL_STAMP_W{1'b0}};
-      end
-    end else begin
-      en_q         <= cfg_stream_dl_en;
-      time_valid_q <= time_valid;
-      if (valid_rise) begin
-        after_step_q <= step_seen_q || time_step_stb;
-        step_seen_q  <= 1'b0;
-      end else if (time_step_stb) begin
-        step_seen_q <= 1'b1;
-      end
-      if (time_step_stb) begin
-        step_far_q  <= step_fwd_far;
-        step_huge_q <= step_fwd_huge;
-        step_back_q <= step_back_far;
-      end
-      if (time_valid) begin
-        valid_last_q <= sched_now;
-      end
-      if (time_valid_q && !time_valid) begin
-        step_low_q <= valid_last_q;
-      end
-      pend_q[scan_q] <= 1'b0;
-      pend_fresh_q[scan_q] <= 1'b0;
-      for (s = 0; s < NS; s = s + 1) begin
-        if (en_rise[s] || valid_rise) begin
-          pend_q[s]  <= 1'b1;
-          stamp_q[s] <= sched_now[REL_STAMP_W-1:0];
-        end
-        if (en_rise[s]) begin
-          pend_fresh_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
+  cqf_rel_edges u_edges (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_stream_dl_en(cfg_stream_dl_en),
+      .sched_now       (sched_now),
+      .time_valid      (time_valid),
+      .time_step_stb   (time_step_stb),
+      .step_size       (step_size),
+      .scan_stream     (scan_q),
+      .edge_en         (en_q),
+      .edge_pend       (pend_q),
+      .edge_fresh      (pend_fresh_q),
+      .scan_stamp      (scan_stamp),
+      .after_step      (after_step_q),
+      .step_far        (step_far_q),
+      .step_huge       (step_huge_q),
+      .step_back       (step_back_q),
+      .step_neg        (step_neg_q),
+      .step_low        (step_low_q)
+  );
 
   // VISIT, SCAN
   wire [            1:0] scan_mu = scan_q[1:0];
   wire [           19:0] scan_latency = cfg_latency_dl[scan_q*CQF_LATENCY_W+:CQF_LATENCY_W];
-  wire [REL_STAMP_W-1:0] scan_delta = sched_now[REL_STAMP_W-1:0] - stamp_q[scan_q];
-  // published symbol of the stream's numerology; code 3 is never enabled
-  reg  [           15:0] pub_abs;
-  reg  [           15:0] pub_aslot;
-  reg  [            3:0] pub_symbol;
-  reg  [           31:0] pub_air;
-  reg  [            5:0] pub_pos;
-  reg  [            3:0] pub_subframe;
-  reg  [            3:0] pub_slot;
-  reg  [            7:0] pub_frame;
-  always @(*) begin
-    case (scan_mu)
-      2'd1: begin
-        pub_abs      = time_sym_abs[16+:16];
-        pub_aslot    = time_sym_aslot[16+:16];
-        pub_symbol   = time_sym_symbol[4+:4];
-        pub_air      = time_sym_air[32+:32];
-        pub_pos      = time_sym_pos[6+:6];
-        pub_subframe = time_sym_subframe[4+:4];
-        pub_slot     = time_sym_slot[4+:4];
-        pub_frame    = time_sym_frame[8+:8];
-      end
-      2'd2: begin
-        pub_abs      = time_sym_abs[32+:16];
-        pub_aslot    = time_sym_aslot[32+:16];
-        pub_symbol   = time_sym_symbol[8+:4];
-        pub_air      = time_sym_air[64+:32];
-        pub_pos      = time_sym_pos[12+:6];
-        pub_subframe = time_sym_subframe[8+:4];
-        pub_slot     = time_sym_slot[8+:4];
-        pub_frame    = time_sym_frame[16+:8];
-      end
-      default: begin
-        pub_abs      = time_sym_abs[0+:16];
-        pub_aslot    = time_sym_aslot[0+:16];
-        pub_symbol   = time_sym_symbol[0+:4];
-        pub_air      = time_sym_air[0+:32];
-        pub_pos      = time_sym_pos[0+:6];
-        pub_subframe = time_sym_subframe[0+:4];
-        pub_slot     = time_sym_slot[0+:4];
-        pub_frame    = time_sym_frame[0+:8];
-      end
-    endcase
-  end
+  wire [REL_STAMP_W-1:0] scan_delta = sched_now[REL_STAMP_W-1:0] - scan_stamp;
+  wire [           15:0] pub_abs;
+  wire [           15:0] pub_aslot;
+  wire [            3:0] pub_symbol;
+  wire [           31:0] pub_air;
+  wire [            5:0] pub_pos;
+  wire [            3:0] pub_subframe;
+  wire [            3:0] pub_slot;
+  wire [            7:0] pub_frame;
+
+  cqf_rel_pub u_pub (
+      .pub_mu           (scan_mu),
+      .time_sym_abs     (time_sym_abs),
+      .time_sym_aslot   (time_sym_aslot),
+      .time_sym_air     (time_sym_air),
+      .time_sym_pos     (time_sym_pos),
+      .time_sym_subframe(time_sym_subframe),
+      .time_sym_slot    (time_sym_slot),
+      .time_sym_symbol  (time_sym_symbol),
+      .time_sym_frame   (time_sym_frame),
+      .pub_abs          (pub_abs),
+      .pub_aslot        (pub_aslot),
+      .pub_symbol       (pub_symbol),
+      .pub_air          (pub_air),
+      .pub_pos          (pub_pos),
+      .pub_subframe     (pub_subframe),
+      .pub_slot         (pub_slot),
+      .pub_frame        (pub_frame)
+  );
 
   // VISIT, STAGE 0
   reg                   v0_valid_q;
@@ -240,32 +182,37 @@ module cqf_rel_sched (
       .ram_rd_data(st_rd)
   );
 
+  // A restart during a replay walk starts from the place the walk was heading for.
+  wire [REL_ST_W-1:0] st_rd_place = {
+    st_rd[REL_ST_W-1:REL_ST_POSITION_W], st_rd[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]
+  };
+
   // VISIT, STAGE 1
   // Bias and target are formed from the time captured at the scan.
-  reg                   v1_valid_q;
-  reg [            5:0] v1_stream_q;
-  reg                   v1_en_q;
-  reg                   v1_pend_q;
-  reg                   v1_fresh_q;
-  reg                   v1_active_q;
-  reg                   v1_tvalid_q;
-  reg [           31:0] v1_bias_q;  // now + LEAD + latency
+  reg v1_valid_q;
+  reg [5:0] v1_stream_q;
+  reg v1_en_q;
+  reg v1_pend_q;
+  reg v1_fresh_q;
+  reg v1_active_q;
+  reg v1_tvalid_q;
+  reg [31:0] v1_bias_q;  // now + LEAD + latency
   // The target (restart moment + gap + latency) is summed over the latency
   // bits in stage 1, and the upper bits take the signed carry in stage 2.
-  reg [ TargetLowW-1:0] v1_target_low_q;
-  reg [            1:0] v1_target_carry_q;  // -1, 0 or +1
+  reg [TargetLowW-1:0] v1_target_low_q;
+  reg [1:0] v1_target_carry_q;  // -1, 0 or +1
   reg [TargetHighW-1:0] v1_target_high_q;
-  reg [           31:0] v1_latlead_q;  // latency + LEAD + 1
-  reg [           19:0] v1_latency_q;
-  reg [   REL_ST_W-1:0] v1_st_q;
-  reg [           15:0] v1_c_abs_q;
-  reg [           15:0] v1_c_aslot_q;
-  reg [           31:0] v1_c_air_q;
-  reg [            5:0] v1_c_pos_q;
-  reg [            3:0] v1_c_subframe_q;
-  reg [            3:0] v1_c_slot_q;
-  reg [            3:0] v1_c_symbol_q;
-  reg [            7:0] v1_c_frame_q;
+  reg [31:0] v1_latlead_q;  // latency + LEAD + 1
+  reg [19:0] v1_latency_q;
+  reg [REL_ST_W-1:0] v1_st_q;
+  reg [15:0] v1_c_abs_q;
+  reg [15:0] v1_c_aslot_q;
+  reg [31:0] v1_c_air_q;
+  reg [5:0] v1_c_pos_q;
+  reg [3:0] v1_c_subframe_q;
+  reg [3:0] v1_c_slot_q;
+  reg [3:0] v1_c_symbol_q;
+  reg [7:0] v1_c_frame_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,7 +243,7 @@ module cqf_rel_sched (
     // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
     v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, v0_latency_q};
     v1_latency_q <= v0_latency_q;
-    v1_st_q <= st_rd;
+    v1_st_q <= (v0_pend_q && st_rd[REL_ST_REPLAY]) ? st_rd_place : st_rd;
     v1_c_abs_q <= v0_c_abs_q;
     v1_c_aslot_q <= v0_c_aslot_q;
     v1_c_air_q <= v0_c_air_q;
@@ -343,6 +290,8 @@ module cqf_rel_sched (
 
   // What a pass holds back for the end of the seek: the leap, limited so that the
   // step counts at most 65,535 symbols of the stream with those counted one by one.
+  wire [31:0] place_air = v1_st_q[REL_ST_ORIGIN_LO+REL_ST_AIR_LO+:32];
+
   wire [15:0] count_room = ~st_count;
   wire [15:0] found_count = (st_leap[16] || (st_leap[15:0] > count_room)) ? count_room : st_leap[15:0];
 
@@ -354,7 +303,10 @@ module cqf_rel_sched (
   reg v2_active_q;
   reg v2_tvalid_q;
   reg [REL_ST_W-1:0] v2_st_q;
-  reg v2_long_q;
+  reg v2_seal_past_q;
+  reg v2_quiet_ok_q;  // a symbol not released here may hold data
+  reg v2_at_place_q;  // the replay walk has reached its place
+  reg v2_place_ahead_q;  // the position starts after the published symbol
   reg [31:0] v2_air_step_q;
   reg [31:0] v2_air_jump_q;
   reg [31:0] v2_release_q;
@@ -400,7 +352,13 @@ module cqf_rel_sched (
     v2_active_q <= v1_active_q;
     v2_tvalid_q <= v1_tvalid_q;
     v2_st_q <= v1_st_q;
-    v2_long_q <= st_long;
+    v2_seal_past_q <= seal_diff[31];
+    // air - (target - gap + quiet) >= 0
+    v2_quiet_ok_q <= !rel_sum3_neg(
+        st_air, ~st_target, REL_START_GAP_CYC - REL_QUIET_CYC, 1'b1, 1'b0
+    );
+    v2_at_place_q <= (st_air == place_air);
+    v2_place_ahead_q <= rel_diff_neg(v1_c_air_q, st_air);
     v2_air_step_q <= st_air + sym_len;
     v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
     v2_release_q <= st_air - {12'd0, v1_latency_q};
@@ -450,6 +408,7 @@ module cqf_rel_sched (
   wire st_huge = v2_st_q[REL_ST_HUGE];
   wire st_back = v2_st_q[REL_ST_BACK];
   wire st_next_step = v2_st_q[REL_ST_NEXT];
+  wire st_replay = v2_st_q[REL_ST_REPLAY];
   wire [5:0] last_pos = (6'd14 << v2_mu) - 6'd1;
   wire pos_wrap = (st2_pos == last_pos);
   wire last_symbol = (st_symbol == 4'd13);
@@ -462,7 +421,7 @@ module cqf_rel_sched (
   // start rule of an enable or of the first valid timeline does not. A stream still
   // passing over the symbols of an earlier step takes the new step after that pass.
   wire after_step = after_step_q && !v2_fresh_q;
-  wire stepping = st_seek && st_pass;
+  wire stepping = st_seek && st_pass && !st_replay;
   wire running = v2_active_q && !(st_seek && !st_pass)
       && (v2_st_q[REL_ST_RUN] || v2_st_q[REL_ST_STEPPED] || v2_started_q);
   wire keep_place = after_step && running;
@@ -483,6 +442,7 @@ module cqf_rel_sched (
   wire seek_done = v2_target_met_q || (st_pass && st_back);
   wire leap = st_pass && !near_floor && !st_leapt && (v2_dest_ahead_q || st_far) && v2_dest_early_q;
   wire pass_skip = st_pass && (near_floor || !v2_target_jump_ok_q);
+  wire quiet_skip = v2_quiet_ok_q && !v2_seal_past_q;
 
   // The leap count is exact below 2^16 symbols. A leap of 2^16 symbols or more spans
   // at least 2^16 symbol lengths, and one of fewer spans less than 1.5 times that,
@@ -503,6 +463,7 @@ module cqf_rel_sched (
   localparam [3:0] ACT_RELEASE = 4'd6;
   localparam [3:0] ACT_SKIP = 4'd7;
   localparam [3:0] ACT_LEAP = 4'd8;
+  localparam [3:0] ACT_RESUME = 4'd9;
 
   reg [3:0] action;
   always @(*) begin
@@ -516,6 +477,14 @@ module cqf_rel_sched (
         action = ACT_START;
       end else if (!v2_active_q) begin
         action = ACT_NONE;
+      end else if (st_replay) begin
+        if (v2_at_place_q) begin
+          action = ACT_RESUME;
+        end else if (!quiet_skip) begin
+          action = ACT_STEP;
+        end else if (v2_seal_due_q) begin
+          action = ACT_SKIP;
+        end
       end else if (st_seek) begin
         if (seek_done) begin
           action = ACT_FOUND;
@@ -525,8 +494,10 @@ module cqf_rel_sched (
           action = ACT_SKIP;
         end else if (v2_target_jump_ok_q) begin
           action = ACT_JUMP;
-        end else begin
+        end else if (!quiet_skip) begin
           action = ACT_STEP;
+        end else if (v2_seal_due_q) begin
+          action = ACT_SKIP;
         end
       end else if (v2_seal_due_q) begin
         action = ACT_RELEASE;
@@ -535,6 +506,24 @@ module cqf_rel_sched (
   end
 
   // Step one symbol or jump one subframe, which keeps the position in the subframe.
+  wire [REL_ST_POSITION_W-1:0] pub_here = {
+    v2_c_abs_q,
+    v2_c_slotabs_q,
+    v2_c_air_q,
+    v2_c_pos_q,
+    v2_c_frame_q,
+    v2_c_subframe_q,
+    v2_c_slot_q,
+    v2_c_symbol_q
+  };
+
+  // After a backward step the symbols from the published one up to the place were
+  // emitted before the step and come again, so the stream walks over them and reseals
+  // those that can hold data before it goes on from its place. Skip jobs of a walk or
+  // of a start are not counted missed.
+  wire replay_start = keep_place && step_neg_q && v2_place_ahead_q;
+  wire quiet = st_replay || !st_pass;
+
   reg [REL_ST_W-1:0] st_next;
   always @(*) begin
     st_next = v2_st_q;
@@ -545,17 +534,10 @@ module cqf_rel_sched (
           st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
           st_next[REL_ST_NEXT_FLAGS_LO+:3]   = {step_back_q, step_huge_q, step_far_q};
         end else begin
+          if (!keep_place || replay_start) begin
+            st_next[REL_ST_POSITION_W-1:0] = pub_here;
+          end
           if (!keep_place) begin
-            st_next[REL_ST_POSITION_W-1:0] = {
-              v2_c_abs_q,
-              v2_c_slotabs_q,
-              v2_c_air_q,
-              v2_c_pos_q,
-              v2_c_frame_q,
-              v2_c_subframe_q,
-              v2_c_slot_q,
-              v2_c_symbol_q
-            };
             st_next[REL_ST_RUN] = 1'b0;
           end
           st_next[REL_ST_TARGET_LO+:32] = v2_target_q;
@@ -563,17 +545,10 @@ module cqf_rel_sched (
           st_next[REL_ST_PASS] = keep_place;
           st_next[REL_ST_LEAPT] = 1'b0;
           st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
-          st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = {
-            v2_c_abs_q,
-            v2_c_slotabs_q,
-            v2_c_air_q,
-            v2_c_pos_q,
-            v2_c_frame_q,
-            v2_c_subframe_q,
-            v2_c_slot_q,
-            v2_c_symbol_q
-          };
+          st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ?
+              v2_st_q[REL_ST_POSITION_W-1:0] : pub_here;
           st_next[REL_ST_ORIGIN_OK] = 1'b1;
+          st_next[REL_ST_REPLAY] = replay_start;
           st_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted};
           st_next[REL_ST_LEAP_LO+:17] = 17'd0;
           st_next[REL_ST_FAR] = step_far_q;
@@ -600,10 +575,20 @@ module cqf_rel_sched (
           st_next[REL_ST_ORIGIN_OK] = 1'b0;
           st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
           st_next[REL_ST_COUNT_LO+:16] = 16'd0;
+          if (v2_place_ahead_q) begin
+            st_next[REL_ST_POSITION_W-1:0] = pub_here;
+            st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = v2_st_q[REL_ST_POSITION_W-1:0];
+            st_next[REL_ST_ORIGIN_OK] = 1'b1;
+            st_next[REL_ST_REPLAY] = 1'b1;
+          end
         end else begin
           st_next[REL_ST_SEEK] = 1'b0;
           st_next[REL_ST_PASS] = 1'b0;
         end
+      end
+      ACT_RESUME: begin
+        st_next[REL_ST_POSITION_W-1:0] = v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W];
+        st_next[REL_ST_REPLAY] = 1'b0;
       end
       // The leap end becomes the floor, so it and the symbols after it are sealed.
       ACT_LEAP: begin
@@ -635,7 +620,7 @@ module cqf_rel_sched (
         end
         st_next[REL_ST_RUN]      = v2_st_q[REL_ST_RUN] || (action == ACT_RELEASE);
         st_next[REL_ST_LAST_REL] = (action == ACT_RELEASE);
-        if (action == ACT_SKIP) begin
+        if ((action == ACT_SKIP) && !quiet) begin
           st_next[REL_ST_COUNT_LO+:16] = st2_count + 16'd1;
         end
       end
@@ -649,7 +634,7 @@ module cqf_rel_sched (
 
   wire [REL_JOB_W-1:0] new_job = {
     action == ACT_SKIP,
-    v2_long_q,
+    (action == ACT_SKIP) && quiet,
     st_symbol,
     st_slot,
     st_subframe,

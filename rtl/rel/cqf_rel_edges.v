@@ -1,0 +1,120 @@
+// Enable and timeline edges that restart the stream timelines, and the class of the last step.
+module cqf_rel_edges (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [63:0] cfg_stream_dl_en,
+    input  wire [31:0] sched_now,
+    input  wire        time_valid,
+    input  wire        time_step_stb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [63:0] step_size,         // only its sign and size class are used
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 5:0] scan_stream,
+    output wire [63:0] edge_en,
+    output wire [63:0] edge_pend,
+    output wire [63:0] edge_fresh,
+    output wire [ 7:0] scan_stamp,
+    output wire        after_step,
+    output wire        step_far,
+    output wire        step_huge,
+    output wire        step_back,
+    output wire        step_neg,
+    output wire [31:0] step_low
+);
+
+  // Shared constant files hold more than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cqf_defs.vh"
+  `include "cqf_rel.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NS = CQF_NUM_STREAM;
+
+  reg [NS-1:0] en_q;
+  reg time_valid_q;
+  reg [NS-1:0] pend_q;
+  reg [REL_STAMP_W-1:0] stamp_q[0:NS-1];
+  reg [NS-1:0] pend_fresh_q;  // the restart follows an enable
+  reg step_seen_q;  // a step while the timeline was invalid
+  reg after_step_q;  // the last restart follows a step
+  reg step_far_q;  // the last step was far forward
+  reg step_huge_q;  // the last step was very far forward
+  reg step_back_q;  // the last step was far backward
+  reg step_neg_q;  // the last step was backward
+  reg [31:0] valid_last_q;  // local time of the last valid cycle
+  reg [31:0] step_low_q;  // symbols up to here count as released at a step
+
+  // Step classes: forward by 2^30 cycles or more, forward by 3 * 2^30 or more, and
+  // backward by 2^30 or more.
+  wire step_fwd_far = !step_size[63] && (|step_size[62:REL_FAR_STEP_BIT]);
+  wire step_fwd_huge = !step_size[63] && ((|step_size[62:32]) || (&step_size[31:30]));
+  wire step_back_far = step_size[63] && !(&step_size[62:REL_FAR_STEP_BIT]);
+
+  wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
+  wire valid_rise = time_valid && !time_valid_q;
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_q         <= {NS{1'b0}};
+      time_valid_q <= 1'b0;
+      pend_q       <= {NS{1'b0}};
+      pend_fresh_q <= {NS{1'b0}};
+      step_seen_q  <= 1'b0;
+      after_step_q <= 1'b0;
+      step_far_q   <= 1'b0;
+      step_huge_q  <= 1'b0;
+      step_back_q  <= 1'b0;
+      step_neg_q   <= 1'b0;
+      valid_last_q <= 32'd0;
+      step_low_q   <= 32'd0;
+      for (s = 0; s < NS; s = s + 1) begin
+        stamp_q[s] <= {REL_STAMP_W{1'b0}};
+      end
+    end else begin
+      en_q         <= cfg_stream_dl_en;
+      time_valid_q <= time_valid;
+      if (valid_rise) begin
+        after_step_q <= step_seen_q || time_step_stb;
+        step_seen_q  <= 1'b0;
+      end else if (time_step_stb) begin
+        step_seen_q <= 1'b1;
+      end
+      if (time_step_stb) begin
+        step_far_q  <= step_fwd_far;
+        step_huge_q <= step_fwd_huge;
+        step_back_q <= step_back_far;
+        step_neg_q  <= step_size[63];
+      end
+      if (time_valid) begin
+        valid_last_q <= sched_now;
+      end
+      if (time_valid_q && !time_valid) begin
+        step_low_q <= valid_last_q;
+      end
+      pend_q[scan_stream] <= 1'b0;
+      pend_fresh_q[scan_stream] <= 1'b0;
+      for (s = 0; s < NS; s = s + 1) begin
+        if (en_rise[s] || valid_rise) begin
+          pend_q[s]  <= 1'b1;
+          stamp_q[s] <= sched_now[REL_STAMP_W-1:0];
+        end
+        if (en_rise[s]) begin
+          pend_fresh_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign edge_en    = en_q;
+  assign edge_pend  = pend_q;
+  assign edge_fresh = pend_fresh_q;
+  assign scan_stamp = stamp_q[scan_stream];
+  assign after_step = after_step_q;
+  assign step_far   = step_far_q;
+  assign step_huge  = step_huge_q;
+  assign step_back  = step_back_q;
+  assign step_neg   = step_neg_q;
+  assign step_low   = step_low_q;
+
+endmodule
