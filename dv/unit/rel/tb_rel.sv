@@ -4,6 +4,7 @@ module tb_rel;
   localparam longint unsigned SUBFRAME = 491520;
   localparam int LEAD = 512;
   localparam int START_GAP = 4096;
+  localparam int T_PROC = 2560;
   localparam longint STEP_LONG = 64'd737280000;  // 1.5 s
   localparam int SYM_MU0 = 35072;
   localparam int LONG_CP = 256;
@@ -254,6 +255,9 @@ module tb_rel;
     int              frees;
     bit              resolved;
     bit              passed;     // passed over after a time step
+    bit              quiet;      // not released, so sealed and freed only
+    int              seals_lo;   // seals expected at the end
+    int              seals_hi;
   } sym_t;
 
   sym_t                   syms        [ $];
@@ -267,6 +271,9 @@ module tb_rel;
   int                     st_nprb     [64];
   longint unsigned        st_sfc      [64];
   int                     st_n        [64];
+  longint unsigned        st_moment   [64];  // enable, or the valid edge it waited for
+  longint unsigned        st_first    [64];  // first release cycle after the start
+  bit                     stepped_back = 0;
 
   // symbols released in this window are passed over after the last time step
   longint unsigned        pass_lo = 0;
@@ -301,8 +308,18 @@ module tb_rel;
     cfg_stream_dl_en[stream] = 1'b1;
     st_lat[stream] = latency;
     st_nprb[stream] = nprb;
-    // first symbol whose release is at least the start gap after the enable
+    // Listed from the first symbol sealed after the start. Those before the first
+    // release, the first at least the start gap after it, are not released.
     sym_at(moment, mu, sfc, n);
+    while (epoch + sfc * SUBFRAME + sym_offset(mu, n) - latency < moment + LEAD) begin
+      n++;
+      if (n == (14 << mu)) begin
+        n = 0;
+        sfc++;
+      end
+    end
+    st_sfc[stream] = sfc;
+    st_n[stream]   = n;
     while (epoch + sfc * SUBFRAME + sym_offset(
         mu, n
     ) - latency < moment + START_GAP) begin
@@ -312,9 +329,9 @@ module tb_rel;
         sfc++;
       end
     end
-    st_sfc[stream] = sfc;
-    st_n[stream]   = n;
-    st_on[stream]  = 1'b1;
+    st_first[stream]  = epoch + sfc * SUBFRAME + sym_offset(mu, n) - latency;
+    st_moment[stream] = moment;
+    st_on[stream]     = 1'b1;
   endtask
 
   // Symbols are listed once their release is 2,000 cycles ahead, so the list is in release order.
@@ -353,10 +370,18 @@ module tb_rel;
     e.frees = 0;
     e.resolved = 0;
     e.passed = (e.rel_cycle > pass_lo) && (e.rel_cycle < pass_hi);
+    // Data can reach a symbol not released from T_PROC before its release on, so one
+    // released that long after the start must be sealed.
+    e.quiet = (e.rel_cycle < st_first[s]);
+    e.resolved = e.quiet;
+    e.seals_hi = 1;
+    e.seals_lo = (e.quiet && e.rel_cycle < st_moment[s] + T_PROC) ? 0 : 1;
+    if (e.quiet) e.passed = 0;
     if (e.passed) step_count[s]++;
     if (e.passed && test_name == "step_sealed") miss_due.push_back(count_due(e.rel_cycle));
     // after a forward step the list catches up with symbols that are all passed over
-    if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle && !e.passed)
+    if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle && !e.passed && !e.quiet
+        && !syms[$].quiet)
       fail("test setup: releases overlap");
     sym_by_key[key_of(s, e.abs_sym)] = syms.size();
     syms.push_back(e);
@@ -365,6 +390,40 @@ module tb_rel;
       st_n[s] = 0;
       st_sfc[s]++;
     end
+  endfunction
+
+  // After a backward step a symbol before the stream's first listed one comes again and
+  // can be sealed when it can hold data. It must be a symbol of the stream whose seal is
+  // now, and it is listed as not released.
+  function automatic void list_replayed(int s, bit [15:0] tag);
+    sym_t e;
+    longint unsigned sfc;
+    int n;
+    int mu = s % 4;
+    longint unsigned air = time_now - seal_wait + LEAD + st_lat[s];
+    if (!st_on[s]) return;
+    sym_at(air, mu, sfc, n);
+    if (epoch + sfc * SUBFRAME + sym_offset(mu, n) != air) return;
+    e.stream = s;
+    e.mu = mu;
+    e.sfc = sfc;
+    e.n = n;
+    e.air = air;
+    e.rel_cycle = air - st_lat[s];
+    e.window = SYM_MU0 >> mu;
+    e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
+    e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
+    if (e.abs_sym != tag || e.rel_cycle >= st_moment[s] + LEAD) return;
+    e.nprb = st_nprb[s];
+    e.seals = 0;
+    e.frees = 0;
+    e.resolved = 1;
+    e.passed = 0;
+    e.quiet = 1;
+    e.seals_lo = 0;
+    e.seals_hi = 1;
+    sym_by_key[key_of(s, e.abs_sym)] = syms.size();
+    syms.push_back(e);
   endfunction
 
   // BUFFER READER MODEL
@@ -524,13 +583,16 @@ module tb_rel;
       if (rd_seal_valid && rd_seal_ready) begin
         automatic int ctx = rd_seal_ctx;
         automatic int k = key_of(rd_seal_ctx[9:4], rd_seal_tag);
+        if (!sym_by_key.exists(k) && stepped_back) list_replayed(rd_seal_ctx[9:4], rd_seal_tag);
         if (!sym_by_key.exists(k)) begin
           fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
         end else begin
           automatic int si = sym_by_key[k];
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
-          // A symbol passed over by a step may carry the later release of the seal before it.
-          if (syms[si].passed ? $signed(rd_seal_release - syms[si].rel_cycle[31:0]) < 0
+          // A symbol passed over by a step may carry the later release of the seal before it,
+          // and so may one not released or sealed again after a backward step.
+          if ((syms[si].passed || syms[si].quiet || syms[si].seals != 0)
+              ? $signed(rd_seal_release - syms[si].rel_cycle[31:0]) < 0
                               : rd_seal_release != syms[si].rel_cycle[31:0])
             fail("seal release cycle wrong");
           // A job popped before a backward step may be sealed after it, and is passed over.
@@ -551,7 +613,7 @@ module tb_rel;
                  rd_seal_tag,
                  time_now - seal_wait - (syms[si].rel_cycle - LEAD)
                  ));
-          if (syms[si].seals != 0) fail("symbol sealed twice");
+          if (syms[si].seals >= syms[si].seals_hi) fail("symbol sealed twice");
           if (ctx_sealed[ctx]) fail("context sealed while still sealed");
           syms[si].seals++;
           ctx_sealed[ctx] = 1'b1;
@@ -781,6 +843,7 @@ module tb_rel;
       end
 
       // at least the release of each expected symbol must have been seen or its window passed
+      while (sb_idx < syms.size() && syms[sb_idx].resolved) sb_idx++;
       while (sb_idx < syms.size() && !presented && !syms[sb_idx].resolved
              && time_now >= syms[sb_idx].rel_cycle + syms[sb_idx].window + 64
              && time_now >= prev_end + 1 + syms[sb_idx].window + 64) begin
@@ -845,7 +908,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[21] = '{
+  localparam string TESTS[23] = '{
       "single",
       "mixed",
       "b2b",
@@ -866,7 +929,9 @@ module tb_rel;
       "step_back_far",
       "step_twice",
       "stall_sweep",
-      "stall_span"
+      "stall_span",
+      "start_unreleased",
+      "step_back_replay"
   };
 
   task automatic setup_test();
@@ -893,6 +958,12 @@ module tb_rel;
       end
       "start": begin
         run_cycles = 200000;
+      end
+      "start_unreleased": begin
+        run_cycles = 200000;
+      end
+      "step_back_replay": begin
+        run_cycles = 250000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1004,6 +1075,17 @@ module tb_rel;
     pass_new = step_at + 64'(delta);
     // Due cycles still open move with local time, so they keep their distance in clock cycles.
     foreach (miss_due[k]) miss_due[k] = miss_due[k] + 64'(delta);
+    // A symbol sealed before the step whose seal comes again after the timeline is valid
+    // is sealed again, and must be when data can reach it after the step.
+    if (delta < 0) stepped_back = 1;
+    foreach (syms[k]) begin
+      if (syms[k].seals != 0) begin
+        syms[k].seals_hi = syms[k].seals;
+        syms[k].seals_lo = syms[k].seals;
+        if (syms[k].rel_cycle >= pass_new + 200 + LEAD) syms[k].seals_hi++;
+        if (syms[k].rel_cycle >= pass_new + T_PROC) syms[k].seals_lo++;
+      end
+    end
     foreach (syms[k]) begin
       if (!syms[k].resolved && syms[k].rel_cycle > pass_lo && syms[k].rel_cycle < pass_hi) begin
         if (test_name == "step_sealed" && !syms[k].passed)
@@ -1089,6 +1171,16 @@ module tb_rel;
     if (script != SCRIPT_OFF) fail("test setup: the sweep stall did not run");
   endtask
 
+  // Enables a stream the given cycles before the release of its symbol about ahead cycles on.
+  task automatic enable_before(int stream, int latency, int nprb, int ahead, int early);
+    longint unsigned sfc;
+    int n;
+    longint unsigned air;
+    sym_at(time_now + 64'(ahead), stream % 4, sfc, n);
+    air = epoch + sfc * SUBFRAME + sym_offset(stream % 4, n);
+    enable_stream(stream, latency, nprb, air - 64'(latency) - 64'(early));
+  endtask
+
   task automatic enable_streams();
     case (test_name)
       "single": enable_stream(6'd2, 2000, 273);  // entry 0, 60 kHz
@@ -1114,6 +1206,20 @@ module tb_rel;
         enable_stream(6'd9, 2500, 100);
         // a latency of more than a subframe, so the start search jumps whole subframes
         enable_stream(6'd17, 600123, 10);
+      end
+      "start_unreleased": begin
+        // Enables 3,000 to 3,900 cycles before a release, so the first symbol that can
+        // hold data after the enable is not released and must still be sealed.
+        enable_before(6'd2, 1000, 12, 20000, 3500);
+        enable_before(6'd9, 2000, 24, 60000, 3000);
+        enable_before(6'd12, 3300, 40, 100000, 3900);
+      end
+      "step_back_replay": begin
+        // Back by 34,000 cycles 1,000 cycles after a release, so the symbols released
+        // just before the step come again with their data windows open.
+        enable_stream(6'd2, 1000, 24);
+        enable_stream(6'd9, 2600, 50);
+        step_time(4, -34000);
       end
       "step": begin
         enable_stream(6'd2, 2000, 60);
@@ -1282,6 +1388,7 @@ module tb_rel;
     pass_lo       = 0;
     pass_hi       = 0;
     pass_new      = 0;
+    stepped_back  = 0;
     miss_reported = 0;
     miss_due.delete();
     sb_idx        = 0;
@@ -1362,7 +1469,8 @@ module tb_rel;
           fail($sformatf("symbol %0d of stream %0d never resolved", syms[k].abs_sym, syms[k].stream
                ));
         // A symbol passed over by a step is sealed only if it may hold data.
-        if (syms[k].seals != 1 && !(syms[k].passed && syms[k].seals == 0))
+        if ((syms[k].seals < syms[k].seals_lo || syms[k].seals > syms[k].seals_hi)
+            && !(syms[k].passed && syms[k].seals == 0))
           fail($sformatf(
                "symbol %0d of stream %0d sealed %0d times",
                syms[k].abs_sym,
@@ -1397,6 +1505,20 @@ module tb_rel;
       fail($sformatf("%0d steps reached the limit of one stream, expected 2", step_limited));
     if (test_name == "step_twice" && step_limited != 3)
       fail($sformatf("%0d steps reached the limit of one stream, expected 3", step_limited));
+    begin
+      automatic int unreleased = 0;
+      automatic int resealed = 0;
+      foreach (syms[k]) begin
+        if (syms[k].quiet && syms[k].seals_lo != 0 && syms[k].seals == 1) unreleased++;
+        if (!syms[k].quiet && syms[k].seals == 2) resealed++;
+      end
+      if (test_name == "start_unreleased" && unreleased < 3)
+        fail($sformatf("%0d unreleased symbols that can hold data were sealed, expected 3",
+                       unreleased));
+      if (test_name == "step_back_replay" && resealed < 2)
+        fail($sformatf("%0d symbols resealed after the backward step, expected 2 or more",
+                       resealed));
+    end
     if (test_name == "step_queued" && queued_passed < 4)
       fail($sformatf("only %0d queued symbols passed over", queued_passed));
     if (test_name == "aslot" && (retires_below == 0 || retires_above == 0))
