@@ -956,7 +956,9 @@ stages are built as two lanes:
    * - Module
      - Contains
    * - ``cqf_rel_sched``
-     - the stream timelines and their sweep
+     - the stream timelines and their sweep, with ``cqf_rel_edges`` (the
+       enable and timeline edges and the class of the last step) and
+       ``cqf_rel_pub`` (the published symbol of the stream's numerology)
    * - ``cqf_rel_jobq``
      - the job slots, the job RAM, the earliest-slot tree and the flush
        countdowns
@@ -1011,6 +1013,33 @@ far from the target counted at once. A backward step leaves the floor at or
 after the target, so the seek ends at once, and a step back of 2^30 cycles
 or more ends it without the compare, which could wrap. An epoch write, an
 enable and the first valid timeline start from the published symbol.
+
+A symbol that a stream does not release still gets a skip job if data can
+reach it, so that its context is sealed and freed. The job carries a quiet
+flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
+
+- A seek that starts from the published symbol (enable, first valid
+  timeline, epoch write) steps over the symbols before the target and emits
+  a skip job for each whose release cycle is at least 2,048 cycles after the
+  restart. Data for an earlier one arrives no later than ``T_proc`` before
+  its release cycle, so before the restart.
+- After a backward step the symbols from the published one up to the floor
+  were emitted before the step and come again. The restart keeps the floor
+  in the origin field, sets the replay flag and walks from the published
+  symbol with the same rule. When the walk reaches the floor it goes back to
+  the seek from the floor, which ends at once or passes over the symbols up
+  to the target as before. A restart during the walk starts from the floor.
+
+Every skip job of these two cases is emitted only while its seal is less
+than 96 cycles ahead, as for a release, so the stream still emits one job
+per symbol and each seal is presented on its cycle. A symbol whose seal has
+passed by its visit is stepped over, because its context can be sealed
+already by the release before a step and still be read. Two cases are left
+open. A job still in its slot at a backward step holds the walk until it is
+sealed, and the symbols that come again before it are stepped over without
+a seal. After a backward step of less than 8,192 cycles, a symbol is
+sealed again less than 7,680 cycles after its first release, so a
+beamformer that holds that symbol so long can still be reading it.
 
 The count of a step is limited per stream, so the seek keeps its own count
 in the stream state:
