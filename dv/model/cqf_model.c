@@ -39,6 +39,8 @@ typedef struct {
   int stream;
   uint64_t air;
   uint64_t release;
+  uint64_t due;   /* credit due time, never before that of a credit sealed ahead of it */
+  int freed;      /* read out or dropped before a step, so data that comes again opens a new store */
   int context;
   int blocks;
   int descriptors;
@@ -90,6 +92,8 @@ static struct {
   uint64_t step_counted_last;        /* latest release cycle among the symbols of the open count */
   int restart_pending[CQM_STREAMS]; /* running when a step came, so it restarts after it */
   uint64_t step_missed_until; /* REL_MISSED of a step's passed-over symbols may still come until then */
+  int credit_floor_valid;
+  uint64_t credit_floor; /* due time of the last credit sealed before the last step back */
   int64_t time_step;
   row_t row[CQM_STREAMS][CQM_ROWS];
   store_t store[STORES];
@@ -1002,20 +1006,42 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
 }
 
 /* BUFFER */
+/* The store that holds the PRB record of a symbol, which outlives the release of its context */
+static store_t *record_find(int stream, uint64_t air) {
+  store_t *record = NULL;
+  for (int i = 0; i < STORES; i++) {
+    store_t *s = &m.store[i];
+    if (!s->used || s->stream != stream || s->air != air) continue;
+    if (!s->freed) return s;
+    record = s;
+  }
+  return record;
+}
+
 static store_t *store_find(int stream, uint64_t air, int create, uint64_t a) {
   store_t *free_slot = NULL;
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
-    if (s->used && s->stream == stream && s->air == air) return s;
-    if (!free_slot && (!s->used || (int64_t)(a - (s->release + CQM_CREDIT_DELAY + 1000000)) > 0))
-      free_slot = s;
+    if (s->used && !s->freed && s->stream == stream && s->air == air) return s;
+    if (!free_slot && (!s->used || (int64_t)(a - (s->due + 1000000)) > 0)) free_slot = s;
   }
   if (!create || !free_slot) return NULL;
+  const store_t *record = record_find(stream, air);
+  if (record == free_slot) record = NULL;
   memset(free_slot, 0, sizeof(*free_slot));
+  if (record) {
+    memcpy(free_slot->stored, record->stored, sizeof(record->stored));
+    memcpy(free_slot->beam, record->beam, sizeof(record->beam));
+    memcpy(free_slot->re, record->re, sizeof(record->re));
+  }
   free_slot->used = 1;
   free_slot->stream = stream;
   free_slot->air = air;
   free_slot->release = release_of(stream, air);
+  free_slot->due = free_slot->release + CQM_CREDIT_DELAY;
+
+  /* Credits come back in seal order, so one sealed after a step back waits for those sealed before it */
+  if (m.credit_floor_valid && (int64_t)(m.credit_floor - free_slot->due) > 0) free_slot->due = m.credit_floor;
   return free_slot;
 }
 
@@ -1050,13 +1076,13 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
     if (!s->used) continue;
-    if ((int64_t)(a - (s->release + CQM_CREDIT_DELAY)) >= 0) {
-      if (s->blocks && (int64_t)(a - (s->release + CQM_CREDIT_DELAY)) < 100000) cover(COVER_CREDIT_RETURNED);
+    if ((int64_t)(a - s->due) >= 0) {
+      if (s->blocks && (int64_t)(a - s->due) < 100000) cover(COVER_CREDIT_RETURNED);
       continue;
     }
     blocks_used += s->blocks;
     descriptors_used += s->descriptors;
-    if (s != own && s->stream == stream && s->context == context && s->descriptors &&
+    if (s != own && !s->freed && s->stream == stream && s->context == context && s->descriptors &&
         (int64_t)(a - s->release) < 0) {
       count(CQM_GLOBAL(CQM_CTX_BUSY));
       return 0;
@@ -1211,7 +1237,7 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
       continue;
     }
     int prb_bytes = cqf_bfp_prb_bytes(section[s].comp);
-    store_t *existing = store_find(stream, where.air, 0, a);
+    store_t *existing = record_find(stream, where.air);
     int duplicate = 0;
     int prb = first;
     while (prb < last) {
@@ -1424,9 +1450,11 @@ static void flush_start(const int *stopped, uint64_t t) {
     }
     for (int i = 0; i < STORES; i++) {
       store_t *store = &m.store[i];
-      if (!store->used || store->stream != s || (int64_t)(store->air - m.flush_keep_air[s]) <= 0) continue;
+      if (!store->used || store->freed || store->stream != s || (int64_t)(store->air - m.flush_keep_air[s]) <= 0)
+        continue;
       store->stream = -1;
       store->release = due - CQM_CREDIT_DELAY;
+      store->due = due;
     }
     for (int i = 0; i < ORPHANS; i++) {
       orphan_t *o = &m.orphan[i];
@@ -1440,6 +1468,25 @@ static void flush_start(const int *stopped, uint64_t t) {
   m.flush_last = t;
 }
 
+/* Due time of the last credit sealed by local time t, over the streams that release or drop their symbols */
+static void step_back_floor(uint64_t t) {
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    cqm_symbol_t next;
+    uint64_t last = 0;
+    int found = 0;
+    if (!stream_enabled(s) || !m.aligned || (int64_t)(t - m.valid_hi) < 0) continue;
+    for (stream_next(s, t - 2 * CQM_SYMBOL_BASE, &next); (int64_t)(next.release - (t + CQM_LEAD)) <= 0;
+         stream_next(s, next.release + 1, &next)) {
+      last = next.release;
+      found = 1;
+    }
+    if (!found || (int64_t)(last - CQM_LEAD - m.enabled_at[s]) < 0) continue;
+    uint64_t due = last + CQM_CREDIT_DELAY;
+    if (!m.credit_floor_valid || (int64_t)(due - m.credit_floor) > 0) m.credit_floor = due;
+    m.credit_floor_valid = 1;
+  }
+}
+
 /* After a step each running stream restarts by the first-release rule but never before its first
    unreleased symbol, and every symbol in between is discarded as a missed one, counted up to 65,535 per
    step and stream. Symbols up to the pulse's local time on the old timeline count as released. A stream
@@ -1449,6 +1496,14 @@ static void flush_start(const int *stopped, uint64_t t) {
 void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
   uint64_t valid = local_after + CQM_DERIVE_CYCLES, until = valid + CQM_STEP_COUNT_DELAY;
   int open = m.step_missed_open && (int64_t)(old_local - m.step_missed_until) <= 0, counted = open;
+
+  /* Contexts released or dropped by the step are free, and after a step back the credits sealed from
+     then on queue behind the last one sealed before it */
+  for (int i = 0; i < STORES; i++) {
+    store_t *store = &m.store[i];
+    if (store->used && store->stream >= 0 && (int64_t)(store->release - old_local) <= 0) store->freed = 1;
+  }
+  if ((int64_t)(local_after - (old_local + 1)) < 0) step_back_floor(old_local);
 
   /* A count still open at the step is not cancelled, and its bound runs from this step */
   if (open) {
@@ -1526,11 +1581,12 @@ void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
   }
 }
 
-/* Blocks in use at t lie between the stores whose credit is not yet due at t and those whose credit
-   neither a fragment judged at or after its due time nor the 65,536-cycle timeout has taken back, each
-   with slack cycles allowed. The timeout compares the low words of local time as a signed difference.
-   The peak is exact only while no frame ended bad, because an aborted message may hold blocks for
-   a while. */
+/* Blocks in use at t lie between the stores whose credit is not yet due at t by its own release cycle and
+   those whose credit neither a fragment judged at or after its due time in seal order nor the 65,536-cycle
+   timeout has taken back, each with slack cycles allowed. The low bound takes the own release cycle
+   because symbols without data may or may not hold a place in the seal order after a step back. The
+   timeout compares the low words of local time as a signed difference. The peak is exact only while no
+   frame ended bad, because an aborted message may hold blocks for a while. */
 void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak,
                     int *peak_exact) {
   uint64_t judged_by = t - slack;
@@ -1539,10 +1595,10 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   for (int i = 0; i < STORES; i++) {
     const store_t *s = &m.store[i];
     if (!s->used) continue;
-    uint64_t due = s->release + CQM_CREDIT_DELAY;
-    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)due);
-    if ((int64_t)(t - due) < 0) *low += (uint32_t)s->blocks;
-    if ((int64_t)(judged_by - due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
+    uint64_t own_due = s->release + CQM_CREDIT_DELAY;
+    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)s->due);
+    if ((int64_t)(t - own_due) < 0) *low += (uint32_t)s->blocks;
+    if ((int64_t)(judged_by - s->due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
       *high += (uint32_t)s->blocks;
   }
   for (int i = 0; i < ORPHANS; i++) {
