@@ -261,6 +261,16 @@ and checks every released beat with the model, as above.
        cycles after it. Seeds move the stalls as in ``rel_missed_between``,
        and every first beat, ``REL_LATE`` and ``REL_MISSED`` are checked
        against the model
+   * - ``dl_unrel_enable``
+     - on-time data for a symbol that is not released because its stream was
+       enabled 3,000 to 3,900 cycles (seeds 1 to 5) before its release cycle,
+       or because of an ``EPOCH_HI`` write 3,500 cycles before it, then for the
+       symbol 16 after, which must be released with its data, with no
+       ``CTX_BUSY`` and every block back in ``BUF_STATUS``
+   * - ``dl_unrel_step``
+     - a released symbol whose data comes again on time, 12 PRBs of it new,
+       after a step back of 34,000 cycles, then the symbol 16 after, with the
+       checks of ``dl_unrel_enable``
 
 Registers, interrupts and the flush
 -----------------------------------

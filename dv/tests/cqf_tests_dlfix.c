@@ -155,6 +155,7 @@ typedef struct {
 static uint16_t eaxc_of(int entry) { return (uint16_t)(EAXC_BASE + entry); }
 
 static int quiet_control; /* section fields are left out of the dissector record */
+static uint8_t control_comp; /* udCompHdr of the C-plane common header */
 
 /* Sections carry their own start symbol, so symInc is set where it moves on by one */
 static void build_control(odu_frame_t *frame, int entry, int direction, int type, int mu, symbol_t y,
@@ -164,7 +165,7 @@ static void build_control(odu_frame_t *frame, int entry, int direction, int type
   cplane_begin(&c, direction, y.frame_count, y.subframe, y.n / 14, sections[0].start_symbol, type);
   c.frame_structure = (uint8_t)(0xC0 | mu);
   c.cp_length = 144;
-  c.comp_hdr = 0x00;
+  c.comp_hdr = control_comp;
   for (int i = 0; i < count; i++) {
     odu_csection_t *s = cplane_add(&c, sections[i].id, sections[i].start_prb, sections[i].num_prb,
                                    sections[i].num_symbol, sections[i].beam);
@@ -1309,6 +1310,145 @@ static void test_epoch_sweep(void) {
           (unsigned long long)(cut - 256), (long long)(256 + (int64_t)sweep_offsets(0)));
 }
 
+/* TESTS: DATA FOR SYMBOLS THAT AN ENABLED STREAM DOES NOT RELEASE, THEN FOR THE SYMBOL 16 AFTER */
+#define UNREL_STREAM 2 /* entry 0 at 60 kHz */
+#define UNREL_SECTION 4
+#define UNREL_COMP 0x91
+#define UNREL_EPOCH_LEAD 3500 /* from the epoch write to the release cycle of its unreleased symbol */
+
+static const int unrel_enable_leads[5] = {3500, 3900, 3000, 3250, 3750};
+
+/* A symbol from t on that is not the last two of its slot, so the slot's rows end with a released symbol */
+static symbol_t unrel_symbol(uint64_t t) {
+  symbol_t y = symbol_from(UNREL_STREAM & 3, t);
+  while (y.n % 14 > 11) y = symbol_after(UNREL_STREAM & 3, y);
+  return y;
+}
+
+static uint64_t unrel_release(symbol_t y) { return y.air - fx.latency[UNREL_STREAM]; }
+
+/* Type 1 C-plane of one section over the carrier for y alone, then a U-plane message at 9-bit BFP for its
+   first PRBs */
+static void queue_unrel_data(symbol_t y, uint64_t control_at, uint64_t data_at, int data_prbs, int beam) {
+  odu_frame_t frame;
+  csec_t one = {UNREL_SECTION, 0, fx.prbs[UNREL_STREAM], y.n % 14, 1, beam};
+  usec_t data = {UNREL_SECTION, 0, data_prbs, UNREL_COMP};
+  control_comp = UNREL_COMP;
+  build_control(&frame, UNREL_STREAM >> 2, 1, 1, UNREL_STREAM & 3, y, &one, 1);
+  control_comp = 0x00;
+  queue_frame(control_at, &frame)->exact = 1;
+  build_data(&frame, UNREL_STREAM >> 2, y, &data, 1);
+  queue_frame(data_at, &frame)->exact = 1;
+  send_queued();
+  cmd_read(tb_cycle_of(quiet_after(data_at)), CQM_REG_BUF_STATUS);
+}
+
+/* BUF_STATUS once the credit of a symbol released or dropped at r can no longer be held */
+static void read_after_timeout(uint64_t r) {
+  cmd_read(tb_cycle_of(r + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300), CQM_REG_BUF_STATUS);
+}
+
+/* The symbol 16 after y, in the same context, with both messages at the early edges of their windows and
+   CTX_BUSY read 3,200 cycles after the U-plane message. Returns its release cycle. */
+static uint64_t queue_unrel_next(symbol_t y, int beam) {
+  for (int i = 0; i < 16; i++) y = symbol_after(UNREL_STREAM & 3, y);
+  uint64_t data_at = y.air - fx.window[W_MAX_UP];
+  queue_unrel_data(y, data_at - fx.window[W_TCP_ADV], data_at, fx.prbs[UNREL_STREAM], beam);
+  cmd_read(tb_cycle_of(data_at + 3200), CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_CTX_BUSY));
+  return unrel_release(y);
+}
+
+/* The enabling write 3,000 to 3,900 cycles before the release cycle of j over the seeds, and an epoch write
+   3,500 cycles before that of a symbol k on the new grid. Neither j nor k is released, and their blocks
+   must come back so that j + 16 and k + 16 are released with their data. */
+static void test_dl_unrel_enable(void) {
+  const int s = UNREL_STREAM;
+  uint64_t lead = (uint64_t)unrel_enable_leads[(sc.seed - 1) % 5];
+  plan_reset();
+  fx.eaxc[s >> 2] = entry_word(s >> 2, 1 << (s & 3), s & 3, 1, 0);
+  use_windows((const uint32_t[7]){7243, 50863, 611, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX});
+  start(10, uncompressed_prefs);
+  fx.prbs[s] = 12;
+  fx.latency[s] = 1000;
+  if (fx.window[W_MIN_UP] != fx.latency[s] + CQM_T_PROC)
+    dpi_error("scenario: T2a_min_up of %llu cycles", (unsigned long long)fx.window[W_MIN_UP]);
+  cmd_write(tb_cycle_of(fx.boundary + 1000), CQM_REG_LATENCY_DL + 4 * s, fx.latency[s]);
+
+  /* Enable, then j's C-plane 20 cycles and U-plane 200 cycles after the access phase */
+  symbol_t j = unrel_symbol(fx.boundary + 60000);
+  uint64_t r = unrel_release(j), w = r - lead;
+  cmd_apb(tb_cycle_of(w) - 1, CQM_REG_STREAM_DL + 4 * s, 1, (uint32_t)fx.prbs[s] | 1u << 31, 0xF, APB_TAKEN);
+  queue_unrel_data(j, w + 20, w + 200, fx.prbs[s], 44);
+  read_after_timeout(r);
+  uint64_t r16 = queue_unrel_next(j, 45);
+  read_after_timeout(r16);
+
+  /* Epoch write clear of any release on the old grid */
+  uint64_t old_epoch = fx.epoch, epoch = fx.epoch - EPOCH_SHIFT, e, rk;
+  symbol_t k;
+  for (uint64_t from = r16 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 20000;; from += cqm_symbol_length(s & 3)) {
+    fx.epoch = epoch;
+    k = unrel_symbol(from);
+    rk = unrel_release(k);
+    e = rk - UNREL_EPOCH_LEAD;
+    fx.epoch = old_epoch;
+    if (!release_between(s, e - 1000, e + 1000)) break;
+  }
+  cmd_write(tb_cycle_of(e) - 21, CQM_REG_EPOCH_LO, (uint32_t)epoch);
+  cmd_write(tb_cycle_of(e) - 1, CQM_REG_EPOCH_HI, (uint32_t)(epoch >> 32));
+  fx.epoch = epoch;
+  uint64_t restart = e + CQM_FIRST_RELEASE_GAP;
+  if (release_between(s, restart - 300, restart + CQM_DERIVE_CYCLES + 300))
+    dpi_error("scenario: a release near the first-release edge after the epoch write");
+
+  /* k's messages on the new epoch, then k + 16 */
+  queue_unrel_data(k, e + 300, e + 480, fx.prbs[s], 46);
+  read_after_timeout(rk);
+  uint64_t rk16 = queue_unrel_next(k, 47);
+  read_counters_at(rk16 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300);
+  fprintf(stdout, "scenario: enable %llu cycles before the release of j, epoch write at local %llu\n",
+          (unsigned long long)lead, (unsigned long long)e);
+}
+
+/* j is released with data in its first 12 PRBs, then at r + 1,000 a step takes local time back to 2,000
+   cycles before the early edge of its C-plane window. Data for all 24 PRBs comes again on time, so its
+   last 12 are stored as new. j is not released again, and that fragment must not hold the context from
+   j + 16. */
+static void test_dl_unrel_step(void) {
+  const int s = UNREL_STREAM;
+  plan_reset();
+  fx.eaxc[s >> 2] = entry_word(s >> 2, 1 << (s & 3), s & 3, 1, 0);
+  fx.prbs[s] = 24;
+  fx.latency[s] = 1000;
+  use_windows((const uint32_t[7]){(uint32_t)first_ns_above(4999), (uint32_t)first_ns_above(25999),
+                                  (uint32_t)first_ns_above(5999), NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN,
+                                  NS_TA3_MAX});
+  clear_first_releases();
+  start(10, uncompressed_prefs);
+  uint64_t control_edge = fx.window[W_MAX_UP] + fx.window[W_TCP_ADV];
+
+  /* j with half its data */
+  symbol_t j = unrel_symbol(fx.boundary + 100000);
+  uint64_t r = unrel_release(j);
+  queue_unrel_data(j, j.air - control_edge + 500, j.air - fx.window[W_MAX_UP] + 500, fx.prbs[s] / 2, 50);
+
+  /* Step back */
+  uint64_t pulse = tb_cycle_of(r + 1000), local = j.air - control_edge - 2000;
+  uint64_t restart = local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP;
+  if (release_between(s, restart - 300, restart + 300)) dpi_error("scenario: a release near the restart edge");
+  int64_t step = (int64_t)(local - local_of(pulse + 1));
+  step_local_time(pulse, step);
+  cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+
+  /* j's data again over the whole carrier, then j + 16 */
+  queue_unrel_data(j, j.air - control_edge + 500, j.air - fx.window[W_MAX_UP] + 500, fx.prbs[s], 51);
+  read_after_timeout(r);
+  uint64_t r16 = queue_unrel_next(j, 52);
+  read_counters_at(r16 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300);
+  fprintf(stdout, "scenario: latency %u, step of %lld cycles at local %llu\n", fx.latency[s], (long long)step,
+          (unsigned long long)(r + 1000));
+}
+
 /* TEST LIST */
 static const test_case_t dlfix_tests[] = {
     {"rel_short_symbols", test_rel_short_symbols},
@@ -1327,6 +1467,8 @@ static const test_case_t dlfix_tests[] = {
     {"commit_enable", test_commit_enable},
     {"step_sweep", test_step_sweep},
     {"epoch_sweep", test_epoch_sweep},
+    {"dl_unrel_enable", test_dl_unrel_enable},
+    {"dl_unrel_step", test_dl_unrel_step},
 };
 
 int run_scenario_dlfix(const char *name) {
