@@ -546,7 +546,11 @@ second pcap. We also check on every frame:
 
 The MAC returns each timestamp in order within 1,000 radio cycles of the
 frame's last beat, so ``UL_SENT``, ``UL_LATE``, ``TX_LOST`` and
-``TX_TS_UNKNOWN`` are exact counter reads. The model keeps the capture
+``TX_TS_UNKNOWN`` are exact counter reads. After a MAC reset the model
+cannot yet tell how many frames were queued in the crossing behind the cut
+one, so a ``TX_LOST`` read before the next uplink packet leaves is bounded
+at once and compared exactly when that packet's SEQ_ID shows how many were
+passed over. The model keeps the capture
 buffer's reservations and credit queue, so every ``UL_EXHAUST`` count is
 exact. The specification fixes when a fragment is judged but not when its
 blocks show in ``UL_BUF_STATUS``, and reads during full-load captures lag

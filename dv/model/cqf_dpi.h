@@ -117,6 +117,7 @@ void ul_reset_planned(uint64_t cycle, int domains);
 void ul_reset_done(long long cycle, int domains);
 void ul_step_seen(long long since);
 void ul_finish(long long cycle);
+int ul_lost_read(long long cycle, uint32_t observed, uint32_t counted);
 void cmd_ts_strays(uint64_t not_before, int count, int step);
 
 /* DPI */

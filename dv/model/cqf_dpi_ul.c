@@ -21,6 +21,7 @@
 #define STEP_HOLD_START 120   /* cycles before a step from which no frame starts toward the MAC */
 #define EDGE_SLACK 2          /* a first beat is seen on the MAC edge after the radio cycle it is presented in */
 #define FIRST_BEATS 16
+#define LOST_READS 16
 
 ul_scenario_t ul_sc;
 
@@ -92,7 +93,59 @@ static struct {
   char pcap_path[600];
 } tx;
 
+/* TX_LOST reads made before a later packet shows how many frames a MAC reset took from the crossing */
+static struct {
+  long long cycle[LOST_READS];
+  uint32_t observed[LOST_READS];
+  uint32_t counted[LOST_READS]; /* the model's count at the read */
+  int resets[LOST_READS];       /* MAC resets before the read */
+  int count;
+  int resets_seen;
+} lost_reads;
+
 static uint32_t next_random(void) { return odu_random(&tx.random); }
+
+/* A TX_LOST read while a MAC reset's frames in the crossing are unknown lies between the model's count
+   and that count plus the packets the reset may have taken. It is settled exactly once a later packet
+   shows the SEQ_ID gap, because every frame the reset took from the crossing had a tag. Returns 1 if the
+   read is judged here. */
+int ul_lost_read(long long cycle, uint32_t observed, uint32_t counted) {
+  uint32_t open = (uint32_t)cqm_ul_skips_open();
+  if (!open) return 0;
+  if (observed < counted || observed > counted + open)
+    dpi_error("read TX_LOST %u at cycle %lld, expected %u to %u after a MAC reset", observed, cycle, counted,
+              counted + open);
+  if (lost_reads.count == LOST_READS) {
+    dpi_error("scenario: more than %d TX_LOST reads after a MAC reset", LOST_READS);
+    return 1;
+  }
+  lost_reads.cycle[lost_reads.count] = cycle;
+  lost_reads.observed[lost_reads.count] = observed;
+  lost_reads.counted[lost_reads.count] = counted;
+  lost_reads.resets[lost_reads.count] = lost_reads.resets_seen;
+  lost_reads.count++;
+  return 1;
+}
+
+/* A read made before a later MAC reset only bounds the count, because that reset's frames came after it */
+static void settle_lost_reads(uint32_t passed) {
+  for (int i = 0; i < lost_reads.count; i++) {
+    uint32_t exact = lost_reads.counted[i] + passed;
+    int bound_only = lost_reads.resets[i] < lost_reads.resets_seen;
+    if (bound_only ? lost_reads.observed[i] > exact : lost_reads.observed[i] != exact)
+      dpi_error("read TX_LOST %u at cycle %lld, expected %s%u once the next packet showed %u passed over",
+                lost_reads.observed[i], lost_reads.cycle[i], bound_only ? "at most " : "", exact, passed);
+  }
+  lost_reads.count = 0;
+}
+
+static void unsettled_lost_reads(const char *why) {
+  for (int i = 0; i < lost_reads.count; i++)
+    dpi_error("scenario: TX_LOST read at cycle %lld after a MAC reset never settled, %s", lost_reads.cycle[i],
+              why);
+  lost_reads.count = 0;
+}
+
 static int ulcmd_held_at(uint64_t local);
 
 /* SCENARIO SIDE */
@@ -190,6 +243,7 @@ void ul_reset_done(long long cycle, int domains) {
   tx.expected_tag = 0;
   tx.previous_returned = 0;
   if (!(domains & RESET_RADIO)) return;
+  unsettled_lost_reads("because a radio reset came first");
   orphan_pending();
   for (int p = 0; p < PORTS; p++) {
     if (port[p].next < port[p].count && port[p].beat > 0) captures[port[p].queue[port[p].next]].job = -1;
@@ -383,8 +437,11 @@ static void frame_done(long long cycle, int user, int cut) {
   tx.expected_tag = rx.tag + 1;
 
   int delay = cqm_dm_is_delay(rx.bytes, rx.length);
+  int skips_open = cqm_ul_skips_open();
+  uint32_t lost_before = cqm_counter(CQM_GLOBAL(CQM_TX_LOST));
   int result = delay ? cqm_dm_take(rx.bytes, rx.length, presented, now, cut, packet, why, sizeof(why))
                      : cqm_ul_take(rx.bytes, rx.length, presented, cut, packet, why, sizeof(why));
+  if (skips_open && !cqm_ul_skips_open()) settle_lost_reads(cqm_counter(CQM_GLOBAL(CQM_TX_LOST)) - lost_before);
   if (result > 0) dpi_error("egress frame at cycle %lld: %s", rx.accepted, why);
   if (result < 0 || (result > 0 && packet->length == 0)) {
     free(packet);
@@ -521,6 +578,7 @@ void cqf_mac_reset(long long cycle) {
   dpi_local(cycle, &now);
   drop_pending(now);
   cqm_ul_mac_reset();
+  lost_reads.resets_seen++;
 }
 
 /* No timestamp comes back just before a reset of the MAC side, which may drop it in the crossing */
@@ -609,6 +667,10 @@ void ul_finish(long long cycle) {
   char why[512];
   int left = cqm_ul_jobs_left(why, sizeof(why));
   if (left) dpi_error("%d uplink jobs not sent by cycle %lld, first %s", left, cycle, why);
+  if (left)
+    unsettled_lost_reads("because uplink jobs were left");
+  else
+    settle_lost_reads(0);
   if (cqm_ulcmd_pending()) dpi_error("%d section commands never came", cqm_ulcmd_pending());
   if (cqm_ul_open_outcomes(why, sizeof(why)))
     dpi_error("scenario: %d captures meet a capture buffer outcome the specification leaves open, first %s",

@@ -305,6 +305,7 @@ int cqm_ul_take(const uint8_t *frame, int length, uint64_t presented, int cut, c
 int cqm_ul_edf_check(const cqm_packet_t *packet, uint64_t presented, char *why, size_t why_size);
 void cqm_ul_sent(const cqm_packet_t *packet, uint64_t egress);
 void cqm_ul_mac_reset(void);
+int cqm_ul_skips_open(void);
 int cqm_ul_jobs_left(char *why, size_t why_size);
 int cqm_ul_carrier_prefs(char *out, size_t size);
 int cqm_ul_cover_report(FILE *out);

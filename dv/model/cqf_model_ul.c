@@ -965,6 +965,9 @@ void cqm_ul_sent(const cqm_packet_t *packet, uint64_t egress) {
    matched may skip their packets */
 void cqm_ul_mac_reset(void) { ul.skips += LOST_AT_MAC_RESET; }
 
+/* Packets that MAC resets may have taken unseen, until a later packet of the entry shows how many */
+int cqm_ul_skips_open(void) { return ul.skips; }
+
 /* Reports the first job still holding packets */
 int cqm_ul_jobs_left(char *why, size_t why_size) {
   int left = 0;
