@@ -148,7 +148,8 @@ pointers jump to zero. The other side closes as follows:
   it. If it goes metastable and resolves to the old level, it takes it at
   the second. ``state_q`` and ``out_q`` both load from ``req_sync_q``, so
   the side is reset at the second or the third edge.
-- The pointer synchronizers have three flops. A pointer bit that the first
+- The pointer synchronizers and the synchronizer of the overflow count
+  have three flops. A pointer bit that the first
   flop takes at the first edge, whichever way it resolves, leaves the third
   flop at the third edge, and one taken at the second edge leaves at the
   fourth. The third edge is therefore the first at which a mixed or cleared
@@ -357,7 +358,7 @@ are kept in modules of their own:
 
 A frame cut or lost because the ingress FIFO is full is counted by the
 writer on the MAC side (``cqf_rx_wr``). The 8-bit count crosses in Gray
-code through ``cqf_sync``, and ``cqf_rx_ovf`` sends each batch of new
+code through a three-flop ``cqf_sync``, and ``cqf_rx_ovf`` sends each batch of new
 cuts as one ``OVERFLOW`` and one ``ABORT`` event, with the batch size as
 the increment, and pulses both interrupts. The cut marker that later
 leaves the FIFO only ends the frame in the parser and counts nothing. The

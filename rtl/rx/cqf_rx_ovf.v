@@ -22,10 +22,13 @@ module cqf_rx_ovf (
   localparam [1:0] StAbort = 2'd2;
 
   // CROSSING
+  // Three flops, as for the FIFO pointers, because a MAC reset clears the
+  // count at once and this side closes only at the second or third edge.
   wire [CountW-1:0] gray_sync;
 
   cqf_sync #(
-      .WIDTH(CountW)
+      .WIDTH (CountW),
+      .STAGES(3)
   ) u_sync (
       .clk     (clk),
       .rst_n   (rst_n),
