@@ -7,6 +7,7 @@ module cqf_event_bound_chk #(
     input logic rst_radio_n,
     input logic mac_rx_tvalid,
     input logic mac_rx_tready,
+    input logic overflow,
     input logic rx_ev_valid,
     input logic rx_ev_ready,
     input logic cpl_ev_valid,
@@ -30,6 +31,7 @@ module cqf_event_bound_chk #(
   longint mac_beat = 0;
   longint reset_seen = 0;
   longint oldest = 0;
+  bit overflowed = 1'b0;
 
   always @(posedge clk_radio) begin
     radio_cycle <= radio_cycle + 1;
@@ -49,6 +51,16 @@ module cqf_event_bound_chk #(
     end
   end
 
+  // The bound holds only while the ingress FIFO does not overflow, so the
+  // check stops at the first overflow until the next reset.
+  always @(posedge clk_radio) begin
+    if (!rst_radio_n || !rst_mac_n) begin
+      overflowed <= 1'b0;
+    end else if (overflow) begin
+      overflowed <= 1'b1;
+    end
+  end
+
   wire longint since = radio_cycle - ((mac_beat > reset_seen) ? mac_beat : reset_seen);
 
   wire [3:0] taken = {
@@ -60,12 +72,12 @@ module cqf_event_bound_chk #(
 
   // EVENT AGE
   a_event_bound :
-  assert property (taken != 4'd0 |-> since <= BOUND)
+  assert property (taken != 4'd0 && !overflowed && !overflow |-> since <= BOUND)
   else $error("event taken on ports %b %0d cycles after the last ingress beat", $sampled(taken),
               $sampled(since));
 
   always @(posedge clk_radio) begin
-    if (rst_radio_n && rst_mac_n && taken != 4'd0 && since > oldest) begin
+    if (rst_radio_n && rst_mac_n && taken != 4'd0 && !overflowed && since > oldest) begin
       oldest <= since;
     end
   end
@@ -81,6 +93,7 @@ bind cqf_top cqf_event_bound_chk u_cqf_event_bound_chk (
     .rst_radio_n  (rst_radio_sync_n),
     .mac_rx_tvalid(mac_rx_tvalid),
     .mac_rx_tready(mac_rx_tready),
+    .overflow     (u_rx.u_ovf.ovf_irq_overflow),
     .rx_ev_valid  (rx_ev_valid),
     .rx_ev_ready  (rx_ev_ready),
     .cpl_ev_valid (cpl_ev_valid),
