@@ -9,7 +9,10 @@ module cqf_rel_jobq (
     input  wire        emit,
     input  wire [91:0] emit_job,
     input  wire [31:0] emit_seal,
+    input  wire        withdraw,          // drop the job of the visited slot
+    input  wire [ 5:0] probe_stream,      // stream two cycles ahead of the visit
     output wire        slot_busy,
+    output wire        slot_far,
     output wire        job_valid,
     input  wire        job_ready,
     output wire [91:0] job_data,
@@ -43,6 +46,7 @@ module cqf_rel_jobq (
   wire visit_free = visit_valid && !slot_busy;
 
   reg visit_free_q;
+  reg withdraw_q;
   reg emit_ok_q;
   reg [5:0] emit_stream_q;
   reg [31:0] emit_seal_q;
@@ -55,10 +59,12 @@ module cqf_rel_jobq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visit_free_q <= 1'b0;
+      withdraw_q   <= 1'b0;
       emit_ok_q    <= 1'b0;
       pop_q        <= 1'b0;
     end else begin
       visit_free_q <= visit_free;
+      withdraw_q   <= withdraw && slot_busy;
       emit_ok_q    <= emit_ok;
       pop_q        <= pop;
     end
@@ -78,7 +84,7 @@ module cqf_rel_jobq (
       slot_pend_q  <= {NS{1'b0}};
     end else begin
       for (i = 0; i < NS; i = i + 1) begin
-        if (visit_free_q && (emit_stream_q == i[5:0])) begin
+        if ((visit_free_q || withdraw_q) && (emit_stream_q == i[5:0])) begin
           slot_valid_q[i] <= emit_ok_q;
           slot_pend_q[i]  <= 1'b0;
         end
@@ -100,6 +106,21 @@ module cqf_rel_jobq (
       end
     end
   end
+
+  // WITHDRAW WINDOW
+  // A job may be withdrawn only while its key is at least REL_WITHDRAW_CYC ahead, so
+  // that neither the pop nor the tree, which shows the empty slot 7 cycles late, can
+  // still reach it. The key is picked two cycles ahead of the visit, and only a pop
+  // can change it meanwhile, which clears the slot first.
+  reg [31:0] probe_key_q;
+  reg probe_far_q;
+
+  always @(posedge clk) begin
+    probe_key_q <= slot_key_q[probe_stream];
+    probe_far_q <= !rel_sum3_neg(probe_key_q, ~queue_now, ~REL_WITHDRAW_CYC, 1'b1, 1'b1);
+  end
+
+  assign slot_far = slot_busy && probe_far_q;
 
   // JOB RAM
   wire [REL_JOB_W-1:0] job_rd;

@@ -9,15 +9,17 @@ module cqf_rel_pub (
     input wire [11:0] time_sym_slot,
     input wire [11:0] time_sym_symbol,
     input wire [23:0] time_sym_frame,
-    output reg [15:0] pub_abs,
-    output reg [15:0] pub_aslot,
-    output reg [3:0] pub_symbol,
-    output reg [31:0] pub_air,
-    output reg [5:0] pub_pos,
-    output reg [3:0] pub_subframe,
-    output reg [3:0] pub_slot,
-    output reg [7:0] pub_frame
+    output wire [89:0] pub_position  // stream position fields, absolute symbol on top
 );
+
+  reg [15:0] pub_abs;
+  reg [15:0] pub_aslot;
+  reg [ 3:0] pub_symbol;
+  reg [31:0] pub_air;
+  reg [ 5:0] pub_pos;
+  reg [ 3:0] pub_subframe;
+  reg [ 3:0] pub_slot;
+  reg [ 7:0] pub_frame;
 
   always @(*) begin
     case (pub_mu)
@@ -53,5 +55,9 @@ module cqf_rel_pub (
       end
     endcase
   end
+
+  assign pub_position = {
+    pub_abs, pub_aslot, pub_air, pub_pos, pub_frame, pub_subframe, pub_slot, pub_symbol
+  };
 
 endmodule

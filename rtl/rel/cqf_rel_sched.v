@@ -72,17 +72,10 @@ module cqf_rel_sched (
   );
 
   // VISIT, SCAN
-  wire [            1:0] scan_mu = scan_q[1:0];
-  wire [           19:0] scan_latency = cfg_latency_dl[scan_q*CQF_LATENCY_W+:CQF_LATENCY_W];
-  wire [REL_STAMP_W-1:0] scan_delta = sched_now[REL_STAMP_W-1:0] - scan_stamp;
-  wire [           15:0] pub_abs;
-  wire [           15:0] pub_aslot;
-  wire [            3:0] pub_symbol;
-  wire [           31:0] pub_air;
-  wire [            5:0] pub_pos;
-  wire [            3:0] pub_subframe;
-  wire [            3:0] pub_slot;
-  wire [            7:0] pub_frame;
+  wire [                  1:0] scan_mu = scan_q[1:0];
+  wire [                 19:0] scan_latency = cfg_latency_dl[scan_q*CQF_LATENCY_W+:CQF_LATENCY_W];
+  wire [      REL_STAMP_W-1:0] scan_delta = sched_now[REL_STAMP_W-1:0] - scan_stamp;
+  wire [REL_ST_POSITION_W-1:0] pub_now;
 
   cqf_rel_pub u_pub (
       .pub_mu           (scan_mu),
@@ -94,36 +87,22 @@ module cqf_rel_sched (
       .time_sym_slot    (time_sym_slot),
       .time_sym_symbol  (time_sym_symbol),
       .time_sym_frame   (time_sym_frame),
-      .pub_abs          (pub_abs),
-      .pub_aslot        (pub_aslot),
-      .pub_symbol       (pub_symbol),
-      .pub_air          (pub_air),
-      .pub_pos          (pub_pos),
-      .pub_subframe     (pub_subframe),
-      .pub_slot         (pub_slot),
-      .pub_frame        (pub_frame)
+      .pub_position     (pub_now)
   );
 
   // VISIT, STAGE 0
-  reg                   v0_valid_q;
-  reg [            5:0] v0_stream_q;
-  reg                   v0_en_q;
-  reg                   v0_pend_q;
-  reg                   v0_fresh_q;
-  reg                   v0_active_q;
-  reg                   v0_tvalid_q;
-  reg [           31:0] v0_now_q;
-  reg [           31:0] v0_start_q;  // now + start gap
-  reg [REL_STAMP_W-1:0] v0_delta_q;
-  reg [           19:0] v0_latency_q;
-  reg [           15:0] v0_c_abs_q;
-  reg [           15:0] v0_c_aslot_q;
-  reg [           31:0] v0_c_air_q;
-  reg [            5:0] v0_c_pos_q;
-  reg [            3:0] v0_c_subframe_q;
-  reg [            3:0] v0_c_slot_q;
-  reg [            3:0] v0_c_symbol_q;
-  reg [            7:0] v0_c_frame_q;
+  reg                         v0_valid_q;
+  reg [                  5:0] v0_stream_q;
+  reg                         v0_en_q;
+  reg                         v0_pend_q;
+  reg                         v0_fresh_q;
+  reg                         v0_active_q;
+  reg                         v0_tvalid_q;
+  reg [                 31:0] v0_now_q;
+  reg [                 31:0] v0_start_q;  // now + start gap
+  reg [      REL_STAMP_W-1:0] v0_delta_q;
+  reg [                 19:0] v0_latency_q;
+  reg [REL_ST_POSITION_W-1:0] v0_pub_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,18 +127,11 @@ module cqf_rel_sched (
   end
 
   always @(posedge clk) begin
-    v0_now_q        <= sched_now;
-    v0_start_q      <= sched_now + REL_START_GAP_CYC;
-    v0_delta_q      <= scan_delta;
-    v0_latency_q    <= scan_latency;
-    v0_c_abs_q      <= pub_abs;
-    v0_c_aslot_q    <= pub_aslot;
-    v0_c_air_q      <= pub_air;
-    v0_c_pos_q      <= pub_pos;
-    v0_c_subframe_q <= pub_subframe;
-    v0_c_slot_q     <= pub_slot;
-    v0_c_symbol_q   <= pub_symbol;
-    v0_c_frame_q    <= pub_frame;
+    v0_now_q     <= sched_now;
+    v0_start_q   <= sched_now + REL_START_GAP_CYC;
+    v0_delta_q   <= scan_delta;
+    v0_latency_q <= scan_latency;
+    v0_pub_q     <= pub_now;
   end
 
   // STATE RAM
@@ -205,14 +177,7 @@ module cqf_rel_sched (
   reg [31:0] v1_latlead_q;  // latency + LEAD + 1
   reg [19:0] v1_latency_q;
   reg [REL_ST_W-1:0] v1_st_q;
-  reg [15:0] v1_c_abs_q;
-  reg [15:0] v1_c_aslot_q;
-  reg [31:0] v1_c_air_q;
-  reg [5:0] v1_c_pos_q;
-  reg [3:0] v1_c_subframe_q;
-  reg [3:0] v1_c_slot_q;
-  reg [3:0] v1_c_symbol_q;
-  reg [7:0] v1_c_frame_q;
+  reg [REL_ST_POSITION_W-1:0] v1_pub_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,14 +209,7 @@ module cqf_rel_sched (
     v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, v0_latency_q};
     v1_latency_q <= v0_latency_q;
     v1_st_q <= (v0_pend_q && st_rd[REL_ST_REPLAY]) ? st_rd_place : st_rd;
-    v1_c_abs_q <= v0_c_abs_q;
-    v1_c_aslot_q <= v0_c_aslot_q;
-    v1_c_air_q <= v0_c_air_q;
-    v1_c_pos_q <= v0_c_pos_q;
-    v1_c_subframe_q <= v0_c_subframe_q;
-    v1_c_slot_q <= v0_c_slot_q;
-    v1_c_symbol_q <= v0_c_symbol_q;
-    v1_c_frame_q <= v0_c_frame_q;
+    v1_pub_q <= v0_pub_q;
   end
 
   // VISIT, STAGE 1 ARITHMETIC
@@ -273,18 +231,8 @@ module cqf_rel_sched (
 
   // The leap ends at the published symbol taken at the restart, or at the one
   // published now when a later step is served.
-  wire [REL_ST_POSITION_W-1:0] pub_position = {
-    v1_c_abs_q,
-    v1_c_aslot_q,
-    v1_c_air_q,
-    v1_c_pos_q,
-    v1_c_frame_q,
-    v1_c_subframe_q,
-    v1_c_slot_q,
-    v1_c_symbol_q
-  };
   wire [REL_ST_POSITION_W-1:0] dest = v1_st_q[REL_ST_ORIGIN_OK] ?
-      v1_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] : pub_position;
+      v1_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] : v1_pub_q;
   wire [31:0] dest_air = dest[REL_ST_AIR_LO+:32];
   wire [15:0] dest_abs = dest[REL_ST_ABS_LO+:16];
 
@@ -325,14 +273,7 @@ module cqf_rel_sched (
   reg [15:0] v2_leap_syms_q;  // symbols leapt over, modulo 2^16
   reg [31:0] v2_leap_cyc_q;  // cycles leapt over, modulo 2^32
   reg [15:0] v2_found_count_q;
-  reg [15:0] v2_c_abs_q;
-  reg [15:0] v2_c_slotabs_q;
-  reg [31:0] v2_c_air_q;
-  reg [5:0] v2_c_pos_q;
-  reg [3:0] v2_c_subframe_q;
-  reg [3:0] v2_c_slot_q;
-  reg [3:0] v2_c_symbol_q;
-  reg [7:0] v2_c_frame_q;
+  reg [REL_ST_POSITION_W-1:0] v2_pub_q;
 
   wire [31:0] seal_diff = rel_add_split(st_air, ~v1_bias_q, 1'b1);
 
@@ -358,7 +299,7 @@ module cqf_rel_sched (
         st_air, ~st_target, REL_START_GAP_CYC - REL_QUIET_CYC, 1'b1, 1'b0
     );
     v2_at_place_q <= (st_air == place_air);
-    v2_place_ahead_q <= rel_diff_neg(v1_c_air_q, st_air);
+    v2_place_ahead_q <= rel_diff_neg(v1_pub_q[REL_ST_AIR_LO+:32], st_air);
     v2_air_step_q <= st_air + sym_len;
     v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
     v2_release_q <= st_air - {12'd0, v1_latency_q};
@@ -381,14 +322,7 @@ module cqf_rel_sched (
     v2_leap_syms_q <= dest_abs - st_abs;
     v2_leap_cyc_q <= rel_add_split(dest_air, ~st_air, 1'b1);
     v2_found_count_q <= found_count;
-    v2_c_abs_q <= v1_c_abs_q;
-    v2_c_slotabs_q <= v1_c_aslot_q;
-    v2_c_air_q <= v1_c_air_q;
-    v2_c_pos_q <= v1_c_pos_q;
-    v2_c_subframe_q <= v1_c_subframe_q;
-    v2_c_slot_q <= v1_c_slot_q;
-    v2_c_symbol_q <= v1_c_symbol_q;
-    v2_c_frame_q <= v1_c_frame_q;
+    v2_pub_q <= v1_pub_q;
   end
 
   // VISIT, STAGE 2
@@ -506,16 +440,7 @@ module cqf_rel_sched (
   end
 
   // Step one symbol or jump one subframe, which keeps the position in the subframe.
-  wire [REL_ST_POSITION_W-1:0] pub_here = {
-    v2_c_abs_q,
-    v2_c_slotabs_q,
-    v2_c_air_q,
-    v2_c_pos_q,
-    v2_c_frame_q,
-    v2_c_subframe_q,
-    v2_c_slot_q,
-    v2_c_symbol_q
-  };
+  wire [REL_ST_POSITION_W-1:0] pub_here = v2_pub_q;
 
   // After a backward step the symbols from the published one up to the place were
   // emitted before the step and come again, so the stream walks over them and reseals
@@ -523,6 +448,24 @@ module cqf_rel_sched (
   // of a start are not counted missed.
   wire replay_start = keep_place && step_neg_q && v2_place_ahead_q;
   wire quiet = st_replay || !st_pass;
+
+  // A job still in its slot at a backward step has not been sealed, so it is withdrawn
+  // and the walk starts at once. A released symbol before the position then becomes
+  // the place, and the walk emits it again when it gets there.
+  wire slot_far;
+  wire withdraw = (action == ACT_START) && !(keep_place && stepping) && replay_start && slot_far
+      && (st_replay || v2_st_q[REL_ST_LAST_REL]);
+  wire back_one = withdraw && !st_replay;
+  wire [REL_ST_POSITION_W-1:0] prev_here;
+
+  cqf_rel_prev u_prev (
+      .prev_mu      (v2_mu),
+      .position     (v2_st_q[REL_ST_POSITION_W-1:0]),
+      .prev_air     (v2_prev_air_q),
+      .prev_position(prev_here)
+  );
+
+  wire [REL_ST_POSITION_W-1:0] place_here = back_one ? prev_here : v2_st_q[REL_ST_POSITION_W-1:0];
 
   reg [REL_ST_W-1:0] st_next;
   always @(*) begin
@@ -544,12 +487,11 @@ module cqf_rel_sched (
           st_next[REL_ST_SEEK] = 1'b1;
           st_next[REL_ST_PASS] = keep_place;
           st_next[REL_ST_LEAPT] = 1'b0;
-          st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
-          st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ?
-              v2_st_q[REL_ST_POSITION_W-1:0] : pub_here;
+          st_next[REL_ST_FLOOR_LO+:16] = place_here[REL_ST_ABS_LO+:16];
+          st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
           st_next[REL_ST_ORIGIN_OK] = 1'b1;
           st_next[REL_ST_REPLAY] = replay_start;
-          st_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted};
+          st_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted && !back_one};
           st_next[REL_ST_LEAP_LO+:17] = 17'd0;
           st_next[REL_ST_FAR] = step_far_q;
           st_next[REL_ST_HUGE] = step_huge_q;
@@ -558,7 +500,7 @@ module cqf_rel_sched (
           st_next[REL_ST_STEPPED] = keep_place;
           // A released symbol still waiting behind the scheduler may be counted at a
           // later step, unless this one counts it.
-          st_next[REL_ST_LAST_REL] = keep_place && prev_after_low && !prev_counted
+          st_next[REL_ST_LAST_REL] = keep_place && prev_after_low && !prev_counted && !back_one
               && v2_st_q[REL_ST_LAST_REL];
         end
       end
@@ -683,7 +625,10 @@ module cqf_rel_sched (
       .emit             (emit),
       .emit_job         (new_job),
       .emit_seal        (v2_seal_q),
+      .withdraw         (withdraw),
+      .probe_stream     (v0_stream_q),
       .slot_busy        (slot_busy),
+      .slot_far         (slot_far),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_data         (job_data),
