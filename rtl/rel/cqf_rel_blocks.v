@@ -22,7 +22,11 @@ module cqf_rel_blocks (
     output wire [ 9:0] rd_free_ctx,
     input  wire        skip_free_push,
     output wire        skip_free_ready,
-    input  wire [ 9:0] skip_free_ctx
+    input  wire [ 9:0] skip_free_ctx,
+    input  wire        read_open,         // a release of this context was sealed
+    input  wire [ 9:0] read_open_ctx,
+    input  wire [ 9:0] read_probe_ctx,
+    output wire        read_probe_held
 );
 
   // Shared constant files hold more than this module uses.
@@ -262,5 +266,28 @@ module cqf_rel_blocks (
       free_src_q  <= free_src;
     end
   end
+
+  // CONTEXTS STILL READ
+  // A context sealed for a release is held from its seal until its own free leaves,
+  // which follows its last read. The loader neither seals nor frees a skipped symbol of
+  // a held context, because that free would overtake the reads.
+  reg [CQF_NUM_CTX-1:0] held_q;
+  wire walk_free_taken = walk_free_valid && walk_free_pop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {CQF_NUM_CTX{1'b0}};
+    end else begin
+      if (walk_free_taken) begin
+        held_q[walk_free_ctx] <= 1'b0;
+      end
+      if (read_open) begin
+        held_q[read_open_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  assign read_probe_held = held_q[read_probe_ctx]
+      && !(walk_free_taken && (walk_free_ctx == read_probe_ctx));
 
 endmodule

@@ -102,6 +102,8 @@ module cqf_rel_fetch (
   reg seal_seen_q;
   reg [31:0] ld_seal_release_q;
   reg ld_behind_q;  // the seal carries the release of the seal before it
+  reg ld_held_q;  // a skipped symbol whose context a release still reads
+  wire job_ctx_held;
   wire job_behind = seal_seen_q && rel_diff_neg(job_release, seal_last_q);
 
   always @(posedge clk or negedge rst_n) begin
@@ -123,8 +125,16 @@ module cqf_rel_fetch (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_held_q <= 1'b0;
+    end else if (ld_state_q == LD_IDLE) begin
+      ld_held_q <= job_hopeless && job_ctx_held;
+    end
+  end
+
   assign job_ready       = (ld_state_q == LD_IDLE) && (!bank_busy_q[ld_bank_q] || job_hopeless);
-  assign rd_seal_valid   = (ld_state_q == LD_SEAL);
+  assign rd_seal_valid   = (ld_state_q == LD_SEAL) && !ld_held_q;
   assign rd_seal_ctx     = {ld_stream, ld_abs[3:0]};
   assign rd_seal_tag     = ld_abs;
   assign rd_seal_release = ld_behind_q ? seal_last_q : ld_seal_release_q;
@@ -174,7 +184,9 @@ module cqf_rel_fetch (
           end
         end
         LD_SEAL: begin
-          if (rd_seal_ready) begin
+          if (ld_held_q) begin
+            ld_state_q <= LD_HAND;
+          end else if (rd_seal_ready) begin
             // The slot's section row retires when its last symbol is sealed.
             if (ld_job_q[REL_JOB_SYMBOL_LO+:4] == 4'd13) begin
               rel_retire_valid  <= 1'b1;
@@ -194,7 +206,7 @@ module cqf_rel_fetch (
         end
         default: begin
           if (ld_skip_q) begin
-            if (skip_free_ready) begin
+            if (skip_free_ready || ld_held_q) begin
               load_missed <= !ld_job_q[REL_JOB_QUIET];
               if (ld_banked_q) begin
                 bank_busy_q[ld_bank_q] <= 1'b0;
@@ -217,7 +229,7 @@ module cqf_rel_fetch (
   end
 
   assign rec_push = (ld_state_q == LD_HAND) && !ld_skip_q;
-  wire skip_free_push = (ld_state_q == LD_HAND) && ld_skip_q;
+  wire skip_free_push = (ld_state_q == LD_HAND) && ld_skip_q && !ld_held_q;
 
   // MATCH ARRAY
   reg [8:0] cam_start_q[0:SLOTS-1];
@@ -616,7 +628,11 @@ module cqf_rel_fetch (
       .rd_free_ctx     (rd_free_ctx),
       .skip_free_push  (skip_free_push),
       .skip_free_ready (skip_free_ready),
-      .skip_free_ctx   ({ld_stream, ld_abs[3:0]})
+      .skip_free_ctx   ({ld_stream, ld_abs[3:0]}),
+      .read_open       (rd_seal_valid && rd_seal_ready && !ld_skip_q),
+      .read_open_ctx   ({ld_stream, ld_abs[3:0]}),
+      .read_probe_ctx  ({job_data[REL_JOB_STREAM_LO+:6], job_data[REL_JOB_ABS_LO+:4]}),
+      .read_probe_held (job_ctx_held)
   );
 
 endmodule
