@@ -379,6 +379,14 @@ module cqf_buf_chk #(
         desc_in_ctx
     );
 
+  // READS OF HELD BLOCKS
+  // A block that is read must still be held, so a free never overtakes a read of its
+  // context. The block list checker keeps the owner of every block.
+  a_read_held :
+  assert property (rd_blk_req_valid && rd_blk_req_ready |->
+                   u_store.u_blk_list.u_cqf_buf_list_chk.held(int'(rd_blk_req_addr)))
+  else $error("read of block %0d, which no context holds", rd_blk_req_addr);
+
   // RESERVATIONS AHEAD OF THE LISTS
   // Within the egress bound of the specification a capture context is freed before any
   // credit that covers it is due, so no block or descriptor is held that is not also
@@ -713,6 +721,10 @@ module cqf_buf_list_chk #(
   always_ff @(posedge clk) begin
     if (ram_wr_en) link_shadow[ram_wr_addr] <= ram_wr_data;
   end
+
+  function automatic bit held(input int item);
+    return item < ITEMS && owner[item] == OWN_CLIENT;
+  endfunction
 
   // PROPERTIES
   a_virgin_pop :
