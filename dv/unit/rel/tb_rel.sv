@@ -258,6 +258,8 @@ module tb_rel;
     bit              quiet;      // not released, so sealed and freed only
     int              seals_lo;   // seals expected at the end
     int              seals_hi;
+    bit              free_open;  // sealed and not yet freed at the last backward step
+    longint unsigned freed_at;   // local time of the last free
   } sym_t;
 
   sym_t                   syms        [ $];
@@ -333,6 +335,13 @@ module tb_rel;
     st_moment[stream] = moment;
     st_on[stream]     = 1'b1;
   endtask
+
+  // A symbol due to be sealed again after a backward step whose context was freed only
+  // at or after that seal.
+  function automatic bit held_skip(int k);
+    return syms[k].free_open && syms[k].seals == syms[k].seals_lo - 1
+        && syms[k].freed_at >= syms[k].rel_cycle - LEAD;
+  endfunction
 
   // Symbols are listed once their release is 2,000 cycles ahead, so the list is in release order.
   always @(posedge clk) begin
@@ -676,6 +685,7 @@ module tb_rel;
           fail($sformatf("free of context %0d that is not sealed", ctx));
         end else begin
           syms[ctx_sym[ctx]].frees++;
+          syms[ctx_sym[ctx]].freed_at = time_now;
           ctx_sealed[ctx] = 1'b0;
           for (int k = 0; k < ctx_blocks[ctx].size(); k++) begin
             blk_used[ctx_blocks[ctx][k]] = 1'b0;
@@ -908,7 +918,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[23] = '{
+  localparam string TESTS[25] = '{
       "single",
       "mixed",
       "b2b",
@@ -931,7 +941,9 @@ module tb_rel;
       "stall_sweep",
       "stall_span",
       "start_unreleased",
-      "step_back_replay"
+      "step_back_replay",
+      "step_back_queued",
+      "step_back_held"
   };
 
   task automatic setup_test();
@@ -962,8 +974,11 @@ module tb_rel;
       "start_unreleased": begin
         run_cycles = 200000;
       end
-      "step_back_replay": begin
+      "step_back_replay", "step_back_queued": begin
         run_cycles = 250000;
+      end
+      "step_back_held": begin
+        run_cycles = 150000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1082,6 +1097,7 @@ module tb_rel;
       if (syms[k].seals != 0) begin
         syms[k].seals_hi = syms[k].seals;
         syms[k].seals_lo = syms[k].seals;
+        syms[k].free_open = (syms[k].frees < syms[k].seals);
         if (syms[k].rel_cycle >= pass_new + 200 + LEAD) syms[k].seals_hi++;
         if (syms[k].rel_cycle >= pass_new + T_PROC) syms[k].seals_lo++;
       end
@@ -1171,6 +1187,42 @@ module tb_rel;
     if (script != SCRIPT_OFF) fail("test setup: the sweep stall did not run");
   endtask
 
+  // Steps while the job of a symbol of the stream waits lead cycles before its seal,
+  // once four symbols of the stream have been sent.
+  task automatic step_queued_job(int stream, int lead, longint signed delta);
+    int queued = -1;
+    int seen = 0;
+    while (seen < 4) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'(stream)) seen++;
+    end
+    while (queued < 0) begin
+      @(negedge clk);
+      foreach (syms[k]) begin
+        if (!syms[k].resolved && syms[k].stream == stream && syms[k].seals == 0
+            && syms[k].rel_cycle == time_now + 64'(LEAD + lead))
+          queued = k;
+      end
+    end
+    do_step(delta);
+    if (syms[queued].seals != 0) fail("test setup: the queued symbol was sealed before the step");
+  endtask
+
+  // Holds the port from the first beat of a symbol of stream 2 after the second one,
+  // and steps the given cycles after its release.
+  task automatic step_held(int hold, int after, longint signed delta);
+    int seen = 0;
+    longint unsigned release_at;
+    while (seen < 2) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_first && bf_stream == 6'd2) seen++;
+    end
+    stall_left = hold;
+    release_at = time_now;
+    while (time_now < release_at + 64'(after)) @(negedge clk);
+    do_step(delta);
+  endtask
+
   // Enables a stream the given cycles before the release of its symbol about ahead cycles on.
   task automatic enable_before(int stream, int latency, int nprb, int ahead, int early);
     longint unsigned sfc;
@@ -1220,6 +1272,20 @@ module tb_rel;
         enable_stream(6'd2, 1000, 24);
         enable_stream(6'd9, 2600, 50);
         step_time(4, -34000);
+      end
+      "step_back_queued": begin
+        // Back by 34,000 cycles 20 cycles before a seal of stream 2, while its job waits
+        // in the queue, so the symbols before it must still be sealed again.
+        enable_stream(6'd2, 1000, 24);
+        enable_stream(6'd9, 2600, 50);
+        step_queued_job(6'd2, 20, -34000);
+      end
+      "step_back_held": begin
+        // Back by 5,000 cycles 1,000 cycles after a release of stream 2 whose first beat
+        // the beamformer holds for 6,000 cycles, so its seal comes again while its context
+        // is still sealed and read.
+        enable_stream(6'd2, 1000, 200);
+        step_held(6000, 1000, -5000);
       end
       "step": begin
         enable_stream(6'd2, 2000, 60);
@@ -1468,9 +1534,11 @@ module tb_rel;
         if (!syms[k].resolved)
           fail($sformatf("symbol %0d of stream %0d never resolved", syms[k].abs_sym, syms[k].stream
                ));
-        // A symbol passed over by a step is sealed only if it may hold data.
+        // A symbol passed over by a step is sealed only if it may hold data. One whose
+        // context is still sealed by its release before a backward step when its seal
+        // comes again is not sealed again, because that release may still be reading it.
         if ((syms[k].seals < syms[k].seals_lo || syms[k].seals > syms[k].seals_hi)
-            && !(syms[k].passed && syms[k].seals == 0))
+            && !(syms[k].passed && syms[k].seals == 0) && !held_skip(k))
           fail($sformatf(
                "symbol %0d of stream %0d sealed %0d times",
                syms[k].abs_sym,
@@ -1508,14 +1576,18 @@ module tb_rel;
     begin
       automatic int unreleased = 0;
       automatic int resealed = 0;
+      automatic int held = 0;
       foreach (syms[k]) begin
+        if (held_skip(k)) held++;
         if (syms[k].quiet && syms[k].seals_lo != 0 && syms[k].seals == 1) unreleased++;
         if (!syms[k].quiet && syms[k].seals == 2) resealed++;
       end
       if (test_name == "start_unreleased" && unreleased < 3)
         fail($sformatf("%0d unreleased symbols that can hold data were sealed, expected 3",
                        unreleased));
-      if (test_name == "step_back_replay" && resealed < 2)
+      if (test_name == "step_back_held" && held < 1)
+        fail("no symbol came again while its context was still sealed");
+      if ((test_name == "step_back_replay" || test_name == "step_back_queued") && resealed < 2)
         fail($sformatf("%0d symbols resealed after the backward step, expected 2 or more",
                        resealed));
     end
