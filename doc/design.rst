@@ -1047,8 +1047,9 @@ stages are built as two lanes:
      - Contains
    * - ``cqf_rel_sched``
      - the stream timelines and their sweep, with ``cqf_rel_edges`` (the
-       enable and timeline edges and the class of the last step) and
+       enable and timeline edges and the class of the last step),
        ``cqf_rel_pub`` (the published symbol of the stream's numerology)
+       and ``cqf_rel_prev`` (the position of the symbol before a position)
    * - ``cqf_rel_jobq``
      - the job slots, the job RAM, the earliest-slot tree and the flush
        countdowns
@@ -1056,8 +1057,8 @@ stages are built as two lanes:
      - the loader, the match banks and the walker, with a segment queue and
        a block request queue per lane
    * - ``cqf_rel_blocks``
-     - the block request chain of each lane, the requests in flight and the
-       frees
+     - the block request chain of each lane, the requests in flight, the
+       frees and the held bit of each context
    * - ``cqf_rel_dec``
      - the step window, the symbol entries and the port
    * - ``cqf_rel_unpack``
@@ -1124,12 +1125,36 @@ Every skip job of these two cases is emitted only while its seal is less
 than 96 cycles ahead, as for a release, so the stream still emits one job
 per symbol and each seal is presented on its cycle. A symbol whose seal has
 passed by its visit is stepped over, because its context can be sealed
-already by the release before a step and still be read. Two cases are left
-open. A job still in its slot at a backward step holds the walk until it is
-sealed, and the symbols that come again before it are stepped over without
-a seal. After a backward step of less than 8,192 cycles, a symbol is
-sealed again less than 7,680 cycles after its first release, so a
-beamformer that holds that symbol so long can still be reading it.
+already by the release before a step and still be read.
+
+A job can still be in its slot at a backward step, because it was emitted
+before the step and its seal now lies ahead by the size of the step. Such a
+job has not been sealed, so the restart withdraws it and the walk starts at
+once:
+
+- The queue keeps the seal key of the visited slot two cycles ahead of the
+  visit and flags it when it is at least 32 cycles ahead of local time. Only
+  a flagged job is withdrawn, so neither the pop nor the tree, whose root
+  shows the empty slot 7 cycles later, can still reach it.
+- When the job is the release before the position, the symbol before the
+  position (``cqf_rel_prev``) becomes the place and the floor, and the walk
+  emits it again when it gets there. A job of a walk that is restarted lies
+  before the place anyway.
+- The withdrawn symbol is then released, or passed over and counted, by the
+  seek from the floor, so the step does not count it as dropped behind the
+  scheduler.
+
+After a backward step of a few thousand cycles, a symbol that comes again
+can reach its seal before its first release has been read out, when the
+beamformer holds that symbol. Its context is then still sealed,
+so data for it is refused as ``CTX_SEALED``. A seal would fail there, and
+the free after it would return blocks that the first release still reads.
+The block reader therefore keeps a held bit per context, set when the loader
+seals a release and cleared when that release's own free leaves, which
+comes after its last read. The loader looks the bit up as it takes a skip
+job and, for a held context, neither seals nor frees it. The release's own
+free then returns the context. A free taken in the cycle of the look-up is
+compared directly, because the bit shows it a cycle later.
 
 The count of a step is limited per stream, so the seek keeps its own count
 in the stream state:
