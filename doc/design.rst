@@ -168,7 +168,9 @@ edge as ``state_q``. This costs a few picoseconds of resolution time.
 
 The release is a handshake. A domain's own pin clears ``req_q``, which
 rises only once ``u_sync_state`` shows the other side's state low, so a
-pulse of any length resets the other side. ``out_q`` rises one edge after
+pulse of any length resets the other side. ``u_sync_state`` resets to the
+other side's state high, so after a short pulse ``req_q`` cannot rise before
+the other side's state has really been seen low. ``out_q`` rises one edge after
 the other side's request is high again, the own request is high and the
 other side's state is seen high. Each side thus leaves reset only after the
 other side has been reset and released, and its pointer synchronizers
