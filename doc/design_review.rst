@@ -760,15 +760,15 @@ review, and each row names the test that now covers it.
        A walk cut at the drop would still leave 11 cycles against the 13 of
        a lane fetch.
      - medium
-     - End the walk of a symbol dropped at the port at once, free its bank
-       and lane, and drop its words in flight by walk tag. Then either allow
-       the symbol after a skipped one to start late by the lane fetch time
-       when the symbol between them is shorter, and say so in the
-       specification, or add a third lane.
      - A lane removes the beats of a dropped symbol by moving its read or
        write pointer, or skips them when the oldest symbol leaves, so the
        next symbol is not held behind the drop. Every drop is judged on the
        nominal window of the specification.
+
+       The review had proposed ending the walk of a symbol dropped at the
+       port at once, freeing its bank and lane, and dropping its words in
+       flight by walk tag, then either allowing the symbol after a skipped
+       one to start late or adding a third lane.
      - ``rel_missed_between`` (seeds 1 and 2), which failed before the fix,
        and ``stall_span`` in the release-unit bench
    * - Windows close out of release order under mixed numerology. X is on
@@ -801,3 +801,116 @@ review, and each row names the test that now covers it.
        included, and says "an earlier symbol".
      - ``rel_stall_sweep`` (seeds 7 to 13), ``rel_missed_between`` and
        ``rel_stall_mixed``, which failed before the design followed it
+
+Crossing reset and unreleased symbol review
+-------------------------------------------
+
+The crossing resets taken on each side's own clock and the quiet skip jobs
+for downlink symbols that a stream does not release were reviewed from the
+requirements, ``interface.rst`` and ``design.rst`` alone. The review worked
+each reset asserted at any point of the other clock's cycle, pulses of one
+cycle of either clock, second resets during the handshake and the quiet
+time, overlapping resets in both orders, metastability resolving either
+way, and, for the release unit, enables and steps close to a release,
+backward steps with a job in its slot or a symbol still being read, steps
+during the replay walk, and epoch writes under traffic. The closing and
+reopening of the crossings, the rise of ``mac_rx_tready``, the egress quiet
+time, the release budgets and the quiet skip jobs after an enable held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A ticket wait holds the U-plane path with six whole frames behind
+       the parser in the ingress FIFO, and ``rst_mac_n`` falls. The radio
+       side closes and the parser aborts its own frame, but the six frames
+       taken whole at the port vanish with no count.
+     - medium
+     - None yet. The same frames were lost when both sides cleared at
+       once. Listed in the known issues.
+     - not covered
+   * - A frame is cut by a full ingress FIFO and ``rst_mac_n`` falls two
+       MAC cycles later, so the cut's batch is lost with the count. Or a
+       9,000-byte frame at the parser is cut, its batch counts ``ABORT``,
+       and a MAC reset before the cut marker leaves the FIFO makes the
+       parser abort it again.
+     - medium
+     - None yet. Listed in the known issues.
+     - not covered
+   * - The overflow count crossed through two flops, so a count cleared by
+       a MAC reset could reach ``cqf_rx_ovf`` at the second radio edge,
+       while the radio side closes only at the second or third, and queue
+       a false batch.
+     - low
+     - The count's synchronizer has three flops, as the pointers have.
+     - ``reset_between_edges``
+   * - After a short pulse of one pin, ``req_q`` would rise at once if the
+       other side's state synchronizer reset to the low level, and the
+       other side could miss the request.
+     - low
+     - None needed. It resets to the high level, which ``design.rst`` now
+       states.
+     - ``reset_between_edges``
+   * - An ``EPOCH_HI`` write under traffic moves the grid. Rows and
+       contexts stored under the old symbol numbers are never sealed, so
+       a later slot finds them (``ROW_OVERLAP``, ``UP_DUP_PRB``), or, with
+       the epoch moved the other way, rows stay live and blocks stay held.
+     - high
+     - None yet. Listed in the known issues.
+     - not covered
+   * - A ToD step comes after an enable and before the stream's first
+       release, whose data has already arrived. The restart from the
+       published symbol seals only symbols 2,048 cycles after it, so that
+       symbol is neither released nor freed.
+     - high
+     - PENDING
+     - PENDING
+   * - A backward step comes while a job waits in its slot 50 cycles
+       before its seal. The replay walk waits behind it and steps over the
+       symbols that come again, which hold on-time data, without a seal.
+     - high
+     - A job whose seal is at least 32 cycles ahead is withdrawn at a
+       backward step and emitted again by the walk.
+     - ``step_back_queued`` in the release-unit bench, which failed
+       before the fix
+   * - A backward step of 3,000 cycles comes 200 cycles after a release
+       that the beamformer takes slowly. The walk seals the symbol again
+       while its first release still reads it, and the free returns blocks
+       that are still being read.
+     - high
+     - The block reader keeps a held bit per context from a release's seal
+       to its own free, and a skip of a held context neither seals nor
+       frees it. The buffer checker now asserts that every block read is
+       still held by a context.
+     - ``step_back_held`` in the release-unit bench, which failed before
+       the fix, and ``a_read_held`` in every run
+   * - A step back of 2 s and a step forward of 0.5 s at the next 1PPS
+       restart the stream during its replay walk. The floor is then after
+       the target, the seek ends at once, and the symbols left in the walk
+       are never sealed.
+     - high
+     - None yet. Listed in the known issues.
+     - not covered
+   * - After a forward step of 1 s, the seek seals the 16 symbols from the
+       floor, but C-plane rows reach three slots ahead, so symbol 13 of
+       those slots is never sealed and three rows stay live
+       (``ROW_STALE``).
+     - high
+     - None yet. Listed in the known issues.
+     - not covered
+   * - Buffer admission says that ``CTX_BUSY`` cannot happen within the
+       window limits, but after a backward step data held for symbols
+       sealed before the step can meet symbols that come again.
+     - low
+     - None yet. Listed in the known issues.
+     - not covered
+   * - A backward step of 2^16 symbols or more (1.17 s at 60 kHz) leaves
+       open how the replay walk tells that it has reached the floor, and
+       a 16-bit compare would end it early.
+     - low
+     - None yet. Listed in the known issues.
+     - not covered
