@@ -1113,8 +1113,8 @@ flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
 - A seek that starts from the published symbol (enable, first valid
   timeline, epoch write) steps over the symbols before the target and emits
   a skip job for each whose release cycle is at least 2,048 cycles after the
-  restart. Data for an earlier one arrives no later than ``T_proc`` before
-  its release cycle, so before the restart.
+  start. Data for an earlier one arrives no later than ``T_proc`` before
+  its release cycle, so before the start.
 - After a backward step the symbols from the published one up to the floor
   were emitted before the step and come again. The restart keeps the floor
   in the origin field, sets the replay flag and walks from the published
@@ -1122,7 +1122,26 @@ flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
   the seek from the floor, which ends at once or passes over the symbols up
   to the target as before. A restart during the walk starts from the floor.
 
-Every skip job of these two cases is emitted only while its seal is less
+The start that sets this rule is an enable, the first valid timeline, or a
+restart of a stream that was running. A stream that is enabled but not yet
+running can already hold data from its start on, so a later restart keeps
+the rule of that start. The start's target stays in the state field that a
+pass uses for the target of a later step. The first released symbol is still the first one at least 4,096
+cycles after the restart. At a step such a stream also keeps its floor:
+
+- After a forward step that leaves the published symbol less than a
+  subframe past the floor, it seeks from the floor.
+  Among the 16 symbols from the floor on, one whose seal the step passed
+  over gets its skip job at once.
+- After a backward step it walks from the published symbol up to the floor
+  as a running stream does, and a job of the stream still in its slot is
+  withdrawn with the same rule. The walk ends early when it reaches the
+  target, and the symbols from there on are released.
+- After a longer forward step, or an epoch write, it seeks from the
+  published symbol. The floor is then too far behind for the seek
+  to reach the target in time.
+
+Every skip job of these cases is emitted only while its seal is less
 than 96 cycles ahead, as for a release, so the stream still emits one job
 per symbol and each seal is presented on its cycle. A symbol whose seal has
 passed by its visit is stepped over, because its context can be sealed

@@ -218,6 +218,9 @@ module cqf_rel_sched (
   wire [15:0] st_abs = v1_st_q[REL_ST_ABS_LO+:16];
   wire [5:0] st_pos = v1_st_q[REL_ST_POS_LO+:6];
   wire [31:0] st_target = v1_st_q[REL_ST_TARGET_LO+:32];
+  // Outside a pass the field of a later step's target holds the target of the start,
+  // from which the quiet rule counts.
+  wire [31:0] st_quiet_target = v1_st_q[REL_ST_NEXT_TARGET_LO+:32];
   wire [15:0] st_floor = v1_st_q[REL_ST_FLOOR_LO+:16];
   wire [15:0] st_count = v1_st_q[REL_ST_COUNT_LO+:16];
   wire [16:0] st_leap = v1_st_q[REL_ST_LEAP_LO+:17];
@@ -255,6 +258,7 @@ module cqf_rel_sched (
   reg v2_quiet_ok_q;  // a symbol not released here may hold data
   reg v2_at_place_q;  // the replay walk has reached its place
   reg v2_place_ahead_q;  // the position starts after the published symbol
+  reg v2_pub_near_q;  // the published symbol is less than a subframe after the position
   reg [31:0] v2_air_step_q;
   reg [31:0] v2_air_jump_q;
   reg [31:0] v2_release_q;
@@ -294,12 +298,15 @@ module cqf_rel_sched (
     v2_tvalid_q <= v1_tvalid_q;
     v2_st_q <= v1_st_q;
     v2_seal_past_q <= seal_diff[31];
-    // air - (target - gap + quiet) >= 0
+    // air - (start target - gap + quiet) >= 0
     v2_quiet_ok_q <= !rel_sum3_neg(
-        st_air, ~st_target, REL_START_GAP_CYC - REL_QUIET_CYC, 1'b1, 1'b0
+        st_air, ~st_quiet_target, REL_START_GAP_CYC - REL_QUIET_CYC, 1'b1, 1'b0
     );
     v2_at_place_q <= (st_air == place_air);
     v2_place_ahead_q <= rel_diff_neg(v1_pub_q[REL_ST_AIR_LO+:32], st_air);
+    v2_pub_near_q <= rel_sum3_neg(
+        v1_pub_q[REL_ST_AIR_LO+:32], ~st_air, 32'd0 - CQF_SUBFRAME_CYC, 1'b1, 1'b0
+    );
     v2_air_step_q <= st_air + sym_len;
     v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
     v2_release_q <= st_air - {12'd0, v1_latency_q};
@@ -360,6 +367,13 @@ module cqf_rel_sched (
       && (v2_st_q[REL_ST_RUN] || v2_st_q[REL_ST_STEPPED] || v2_started_q);
   wire keep_place = after_step && running;
 
+  // A stream enabled but not yet running can hold data from its start on, so a restart
+  // keeps the start's quiet rule, and a step seeks from its floor. With the published
+  // symbol a subframe or more past the floor the seek starts from the published symbol,
+  // because it could not reach the target in time.
+  wire held = v2_active_q && !running && !v2_fresh_q;
+  wire keep_floor = keep_place || (after_step && held && v2_pub_near_q && !step_far_q);
+
   // The symbol before the position was released and its release cycle falls after
   // the step's local time, so it is dropped behind the scheduler and counted there,
   // unless it still comes after the restart.
@@ -377,6 +391,10 @@ module cqf_rel_sched (
   wire leap = st_pass && !near_floor && !st_leapt && (v2_dest_ahead_q || st_far) && v2_dest_early_q;
   wire pass_skip = st_pass && (near_floor || !v2_target_jump_ok_q);
   wire quiet_skip = v2_quiet_ok_q && !v2_seal_past_q;
+
+  // A held seek from the floor seals the first symbols whose seal a forward step passed
+  // over, since data can have been admitted to them before the step.
+  wire floor_skip = !st_pass && near_floor && v2_quiet_ok_q && v2_seal_past_q;
 
   // The leap count is exact below 2^16 symbols. A leap of 2^16 symbols or more spans
   // at least 2^16 symbol lengths, and one of fewer spans less than 1.5 times that,
@@ -412,7 +430,9 @@ module cqf_rel_sched (
       end else if (!v2_active_q) begin
         action = ACT_NONE;
       end else if (st_replay) begin
-        if (v2_at_place_q) begin
+        if (!st_pass && v2_target_met_q) begin
+          action = ACT_FOUND;
+        end else if (v2_at_place_q) begin
           action = ACT_RESUME;
         end else if (!quiet_skip) begin
           action = ACT_STEP;
@@ -425,6 +445,8 @@ module cqf_rel_sched (
         end else if (leap) begin
           action = ACT_LEAP;
         end else if (pass_skip) begin
+          action = ACT_SKIP;
+        end else if (floor_skip) begin
           action = ACT_SKIP;
         end else if (v2_target_jump_ok_q) begin
           action = ACT_JUMP;
@@ -446,7 +468,7 @@ module cqf_rel_sched (
   // emitted before the step and come again, so the stream walks over them and reseals
   // those that can hold data before it goes on from its place. Skip jobs of a walk or
   // of a start are not counted missed.
-  wire replay_start = keep_place && step_neg_q && v2_place_ahead_q;
+  wire replay_start = keep_floor && step_neg_q && v2_place_ahead_q;
   wire quiet = st_replay || !st_pass;
 
   // A job still in its slot at a backward step has not been sealed, so it is withdrawn
@@ -454,7 +476,7 @@ module cqf_rel_sched (
   // the place, and the walk emits it again when it gets there.
   wire slot_far;
   wire withdraw = (action == ACT_START) && !(keep_place && stepping) && replay_start && slot_far
-      && (st_replay || v2_st_q[REL_ST_LAST_REL]);
+      && (st_replay || v2_st_q[REL_ST_LAST_REL] || held);
   wire back_one = withdraw && !st_replay;
   wire [REL_ST_POSITION_W-1:0] prev_here;
 
@@ -477,8 +499,11 @@ module cqf_rel_sched (
           st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
           st_next[REL_ST_NEXT_FLAGS_LO+:3]   = {step_back_q, step_huge_q, step_far_q};
         end else begin
-          if (!keep_place || replay_start) begin
+          if (!keep_floor || replay_start) begin
             st_next[REL_ST_POSITION_W-1:0] = pub_here;
+          end
+          if (!held) begin
+            st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
           end
           if (!keep_place) begin
             st_next[REL_ST_RUN] = 1'b0;
@@ -487,7 +512,8 @@ module cqf_rel_sched (
           st_next[REL_ST_SEEK] = 1'b1;
           st_next[REL_ST_PASS] = keep_place;
           st_next[REL_ST_LEAPT] = 1'b0;
-          st_next[REL_ST_FLOOR_LO+:16] = place_here[REL_ST_ABS_LO+:16];
+          st_next[REL_ST_FLOOR_LO+:16] = keep_floor ? place_here[REL_ST_ABS_LO+:16] :
+              pub_here[REL_ST_ABS_LO+:16];
           st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
           st_next[REL_ST_ORIGIN_OK] = 1'b1;
           st_next[REL_ST_REPLAY] = replay_start;
@@ -524,8 +550,9 @@ module cqf_rel_sched (
             st_next[REL_ST_REPLAY] = 1'b1;
           end
         end else begin
-          st_next[REL_ST_SEEK] = 1'b0;
-          st_next[REL_ST_PASS] = 1'b0;
+          st_next[REL_ST_SEEK]   = 1'b0;
+          st_next[REL_ST_PASS]   = 1'b0;
+          st_next[REL_ST_REPLAY] = 1'b0;
         end
       end
       ACT_RESUME: begin

@@ -918,7 +918,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[25] = '{
+  localparam string TESTS[27] = '{
       "single",
       "mixed",
       "b2b",
@@ -943,7 +943,9 @@ module tb_rel;
       "start_unreleased",
       "step_back_replay",
       "step_back_queued",
-      "step_back_held"
+      "step_back_held",
+      "step_early_forward",
+      "step_early_back"
   };
 
   task automatic setup_test();
@@ -979,6 +981,9 @@ module tb_rel;
       end
       "step_back_held": begin
         run_cycles = 150000;
+      end
+      "step_early_forward", "step_early_back": begin
+        run_cycles = 100000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1223,6 +1228,40 @@ module tb_rel;
     do_step(delta);
   endtask
 
+  // Steps 2,000 cycles after the stream's enable, before its first release. The stream
+  // starts again from the valid edge, and the symbols before its new first release are
+  // not released and not counted, but sealed once when data can reach them since the enable.
+  task automatic step_before_start(int stream, longint signed delta);
+    longint unsigned sfc;
+    int n;
+    longint unsigned moment;
+    int mu = stream % 4;
+    while (time_now < st_moment[stream] + 2000) @(negedge clk);
+    moment = time_now + 64'(delta) + 201;
+    sym_at(moment, mu, sfc, n);
+    while (epoch + sfc * SUBFRAME + sym_offset(mu, n) - st_lat[stream] < moment + START_GAP) begin
+      n++;
+      if (n == (14 << mu)) begin
+        n = 0;
+        sfc++;
+      end
+    end
+    st_first[stream] = epoch + sfc * SUBFRAME + sym_offset(mu, n) - st_lat[stream];
+    do_step(delta);
+    foreach (syms[k]) begin
+      if (syms[k].stream == stream && syms[k].rel_cycle < st_first[stream]) begin
+        if (syms[k].passed) step_count[stream]--;
+        syms[k].passed = 0;
+        syms[k].quiet = 1;
+        syms[k].resolved = 1;
+        if (syms[k].seals == 0) begin
+          syms[k].seals_lo = (syms[k].rel_cycle >= st_moment[stream] + T_PROC) ? 1 : 0;
+          syms[k].seals_hi = 1;
+        end
+      end
+    end
+  endtask
+
   // Enables a stream the given cycles before the release of its symbol about ahead cycles on.
   task automatic enable_before(int stream, int latency, int nprb, int ahead, int early);
     longint unsigned sfc;
@@ -1286,6 +1325,16 @@ module tb_rel;
         // is still sealed and read.
         enable_stream(6'd2, 1000, 200);
         step_held(6000, 1000, -5000);
+      end
+      "step_early_forward": begin
+        // the first release 4,100 cycles after the enable, no longer released after the step
+        enable_before(6'd2, 1000, 24, 20000, 4100);
+        step_before_start(6'd2, 492);
+      end
+      "step_early_back": begin
+        // a symbol released 3,000 cycles after the enable, before the start gap ends
+        enable_before(6'd2, 1000, 24, 20000, 3000);
+        step_before_start(6'd2, -492);
       end
       "step": begin
         enable_stream(6'd2, 2000, 60);
@@ -1582,6 +1631,9 @@ module tb_rel;
         if (syms[k].quiet && syms[k].seals_lo != 0 && syms[k].seals == 1) unreleased++;
         if (!syms[k].quiet && syms[k].seals == 2) resealed++;
       end
+      if ((test_name == "step_early_forward" || test_name == "step_early_back") && unreleased < 1)
+        fail($sformatf("%0d unreleased symbols that can hold data were sealed, expected 1",
+                       unreleased));
       if (test_name == "start_unreleased" && unreleased < 3)
         fail($sformatf("%0d unreleased symbols that can hold data were sealed, expected 3",
                        unreleased));
