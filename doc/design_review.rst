@@ -867,8 +867,15 @@ time, the release budgets and the quiet skip jobs after an enable held.
        published symbol seals only symbols 2,048 cycles after it, so that
        symbol is neither released nor freed.
      - high
-     - PENDING
-     - PENDING
+     - A stream that is enabled but not yet running keeps its floor and
+       the quiet rule of its start at a step. After a forward step it seeks
+       from the floor, with quiet skip jobs for the symbols whose seal the
+       step passed, and after a backward step it walks from the published
+       symbol as a running stream does. A forward step of a subframe or
+       more and an epoch write still start it from the published symbol
+       (see the epoch row below).
+     - ``step_early_forward`` and ``step_early_back`` in the release-unit
+       bench, which failed before the fix
    * - A backward step comes while a job waits in its slot 50 cycles
        before its seal. The replay walk waits behind it and steps over the
        symbols that come again, which hold on-time data, without a seal.
