@@ -114,6 +114,22 @@ def read_drc(log_path, report_path):
     return count
 
 
+# CLOCKS
+# The layout counts only at the stated clocks: 491.52 MHz for the radio and
+# 390.625 MHz for the MAC, so a period above those fails.
+STATED_PERIOD = {"clk_radio": 1e6 / 491.52, "clk_mac": 1e6 / 390.625}
+CLOCK = re.compile(r"^create_clock -name (\S+) -period (\S+)")
+
+
+def read_periods(path):
+    periods = {}
+    for line in read_text(path).splitlines():
+        match = CLOCK.match(line)
+        if match:
+            periods[match.group(1)] = float(match.group(2))
+    return periods
+
+
 # CELLS
 def read_cells(path):
     cells = 0
@@ -150,8 +166,16 @@ def check_unit(work, unit):
         if missing:
             raise ReportError(f"6_checks.rpt: '{check} {corner}' has no path of {' '.join(sorted(missing))}")
 
+    periods = read_periods(results / "6_final.sdc")
+    missing = clocks - set(periods)
+    if missing:
+        raise ReportError(f"6_final.sdc: no period of {' '.join(sorted(missing))}")
+
     worst = {key: min(paths, key=lambda path: path["slack"]) for key, paths in timing.items()}
     failures = []
+    for clock in sorted(clocks):
+        if periods[clock] > STATED_PERIOD[clock] + 1e-6:
+            failures.append(f"{clock} period {periods[clock]:.4f} ps, above the stated {STATED_PERIOD[clock]:.4f} ps")
     if routing["unrouted"]:
         failures.append(f"{routing['unrouted']} unrouted nets")
     if drc:
