@@ -61,7 +61,9 @@ module cqf_event_bound_chk #(
     end
   end
 
-  wire longint since = radio_cycle - ((mac_beat > reset_seen) ? mac_beat : reset_seen);
+  longint since;
+
+  always_comb since = radio_cycle - ((mac_beat > reset_seen) ? mac_beat : reset_seen);
 
   wire [3:0] taken = {
     ulc_ev_valid && ulc_ev_ready,
