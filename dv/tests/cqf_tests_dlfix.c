@@ -1562,9 +1562,10 @@ static void test_dl_unrel_step(void) {
   fx.eaxc[s >> 2] = entry_word(s >> 2, 1 << (s & 3), s & 3, 1, 0);
   fx.prbs[s] = 24;
   fx.latency[s] = 1000;
-  use_windows((const uint32_t[7]){(uint32_t)first_ns_above(4999), (uint32_t)first_ns_above(25999),
-                                  (uint32_t)first_ns_above(5999), NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN,
-                                  NS_TA3_MAX});
+  const uint32_t windows[7] = {(uint32_t)first_ns_above(4999), (uint32_t)first_ns_above(25999),
+                               (uint32_t)first_ns_above(5999), NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN,
+                               NS_TA3_MAX};
+  use_windows(windows);
   clear_first_releases();
   start(10, uncompressed_prefs);
   uint64_t control_edge = fx.window[W_MAX_UP] + fx.window[W_TCP_ADV];
