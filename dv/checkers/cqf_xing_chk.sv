@@ -204,9 +204,14 @@ module cqf_xing_chk (
 
 endmodule
 
+// The checker is bound in the simulator only. In the Verilator build for line
+// coverage its 1 ps sample delays changed how the design's crossings were
+// scheduled, and dm_responder and dl_16_entries then sent wrong data there.
+`ifndef VERILATOR
 bind cqf_top cqf_xing_chk u_xing_chk (
     .clk_radio  (clk_radio),
     .rst_radio_n(rst_radio_n),
     .clk_mac    (clk_mac),
     .rst_mac_n  (rst_mac_n)
 );
+`endif

@@ -535,6 +535,10 @@ module tb;
     /* verilator lint_on UNUSEDSIGNAL */
     longint when;
     void'($value$plusargs("test=%s", test));
+`ifdef VERILATOR
+    if (test == "reset_between_edges")
+      $fatal(1, "reset_between_edges needs the crossing edge checker, which is bound in the simulator only");
+`endif
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("pcap=%s", pcap_path));
     void'($urandom(seed));
