@@ -721,7 +721,10 @@ order, each as of its message's arrival time ``a``:
 
   #. The context still holds another symbol (``CTX_BUSY``). Within the
      window limits this cannot happen, because a context is read out and
-     freed well before the next symbol that maps to it can arrive.
+     freed well before the next symbol that maps to it can arrive. A
+     backward step is the exception. Data held for a symbol that was not
+     released before the step keeps its context, and data for an earlier
+     symbol that maps to it and comes again is refused.
   #. The context is sealed (``CTX_SEALED``).
   #. The context already has 64 descriptors (``DL_DESC``).
   #. The blocks in use plus the fragment's exceed 6,144, or all 2,048
@@ -802,6 +805,26 @@ symbol's seal, ``LEAD`` cycles before its release cycle, and is dropped at
 its release cycle. Its blocks come back as a credit due 8,192 cycles after
 that cycle. The symbols before the first released symbol and those
 released before a backward step are not counted.
+
+Data can be held only for the 16 symbols from a stream's first unreleased
+symbol on, and rows can be live only for the slot of that symbol and the
+three slots after it. A forward step passes over the seals of some of these
+symbols. Those seals are taken at once, in symbol order, within 8,192
+cycles after the timeline is valid again, each with the symbol's release
+cycle on the new timeline, and every row of a slot passed over stops being
+live by then. This holds for a stream that has not released its first
+symbol yet as well.
+
+An epoch write moves the grid, so no symbol of the previous grid from a
+stream's first unreleased symbol on is released. The 16 symbols from it
+and the last symbol of each of the three slots after its slot are sealed
+in the same way and time, each with its release cycle on the previous grid,
+and the stream's rows of those slots stop being live. The stream then starts
+on the new grid by the start rule. A downlink message that arrives from
+1,024 cycles before an epoch write to 8,192 cycles after the timeline is
+valid again can meet a context or a row of the previous grid (``CTX_BUSY``,
+``CTX_SEALED``, ``ROW_STALE``), so tests keep the downlink messages of
+enabled streams out of that time.
 
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
