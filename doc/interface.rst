@@ -722,9 +722,11 @@ order, each as of its message's arrival time ``a``:
   #. The context still holds another symbol (``CTX_BUSY``). Within the
      window limits this cannot happen, because a context is read out and
      freed well before the next symbol that maps to it can arrive. A
-     backward step is the exception. Data held for a symbol that was not
-     released before the step keeps its context, and data for an earlier
-     symbol that maps to it and comes again is refused.
+     step is the exception. Data held for a symbol that was not released
+     before a backward step keeps its context, and data for an earlier
+     symbol that maps to it and comes again is refused. After a forward
+     step, data can meet a symbol passed over for the time given in
+     Release.
   #. The context is sealed (``CTX_SEALED``).
   #. The context already has 64 descriptors (``DL_DESC``).
   #. The blocks in use plus the fragment's exceed 6,144, or all 2,048
@@ -747,8 +749,9 @@ judged after its due time, or at the latest 65,536 cycles after it is due.
 
 A fragment whose context is sealed while its message is still arriving is
 dropped at the message's end, and its blocks come back with the credit of
-that seal. An on-time message never meets this, because its late edge is
-at least ``T_proc`` before the release cycle. The buffer clears its context
+that seal. An on-time frame of up to 9,018 bytes never meets this,
+because its late edge is at least ``T_proc`` before the release cycle. A
+longer one that arrives near its late edge can be cut by the seal. The buffer clears its context
 records for 1,024 cycles after a reset of ``clk_radio`` and takes no
 fragment meanwhile.
 
@@ -807,24 +810,27 @@ that cycle. The symbols before the first released symbol and those
 released before a backward step are not counted.
 
 Data can be held only for the 16 symbols from a stream's first unreleased
-symbol on, and rows can be live only for the slot of that symbol and the
-three slots after it. A forward step passes over the seals of some of these
-symbols. Those seals are taken at once, in symbol order, within 8,192
-cycles after the timeline is valid again, each with the symbol's release
-cycle on the new timeline, and every row of a slot passed over stops being
-live by then. This holds for a stream that has not released its first
-symbol yet as well.
+symbol on and, during the walk after a backward step, for the 16 symbols
+from the walk's next symbol. Rows can be live only for the slots of those
+symbols and the three slots after each. A forward step passes over the
+seals of some of these symbols. Those seals are taken at once, in symbol
+order, within 8,192 cycles after the timeline is valid again, each with the
+symbol's release cycle on the new timeline, and every row of a slot passed
+over stops being live by then. This holds for a stream that has not
+released its first symbol yet as well. Until then a downlink message can
+meet a context or a row of a symbol passed over (``CTX_BUSY``,
+``ROW_STALE``), so after a forward step of more than 491 cycles tests keep
+the downlink messages of enabled streams out of that time.
 
-An epoch write moves the grid, so no symbol of the previous grid from a
-stream's first unreleased symbol on is released. The 16 symbols from it
-and the last symbol of each of the three slots after its slot are sealed
-in the same way and time, each with its release cycle on the previous grid,
-and the stream's rows of those slots stop being live. The stream then starts
-on the new grid by the start rule. A downlink message that arrives from
-1,024 cycles before an epoch write to 8,192 cycles after the timeline is
-valid again can meet a context or a row of the previous grid (``CTX_BUSY``,
-``CTX_SEALED``, ``ROW_STALE``), so tests keep the downlink messages of
-enabled streams out of that time.
+A write of ``EPOCH_HI`` whose access phase is at ``W`` disables every
+enabled downlink stream as a write that disables it at ``W`` does (see
+Disabling a stream), without changing ``STREAM_DL`` or ``EAXC_DL``. What the
+stream held for the previous grid is flushed. The stream is enabled again
+at ``W + 12,289``, or in the cycle after ``DL_FLUSH.BUSY`` falls if that is
+later, and then starts on the new grid by the start rule. A downlink message
+that arrives in the 4,096 cycles before that cycle can be handled either as
+for a disabled stream or as usual, so tests keep downlink messages out of
+that time.
 
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
