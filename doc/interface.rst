@@ -811,8 +811,11 @@ released before a backward step are not counted.
 
 Data can be held only for the 16 symbols from a stream's first unreleased
 symbol on and, during the walk after a backward step, for the 16 symbols
-from the walk's next symbol. Rows can be live only for the slots of those
-symbols and the three slots after each. A forward step passes over the
+from the walk's next symbol. For a stream that has not released its first
+symbol yet, and for the walk, these are the first symbols whose release
+cycles are after local time at the step. Rows can be live only for the
+slot of each of these two first symbols and the three slots after it. A
+forward step passes over the
 seals of some of these symbols. Those seals are taken at once, in symbol
 order, within 8,192 cycles after the timeline is valid again, each with the
 symbol's release cycle on the new timeline, and every row of a slot passed
@@ -829,8 +832,10 @@ stream held for the previous grid is flushed. The stream is enabled again
 at ``W + 12,289``, or in the cycle after ``DL_FLUSH.BUSY`` falls if that is
 later, and then starts on the new grid by the start rule. A downlink message
 that arrives in the 4,096 cycles before that cycle can be handled either as
-for a disabled stream or as usual, so tests keep downlink messages out of
-that time.
+for a disabled stream or as usual, and a symbol whose release cycle falls
+while the counters are derived after the write is not released, so tests
+keep downlink messages out of the first time and release cycles out of the
+1,024 cycles after ``W``.
 
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
