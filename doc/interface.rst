@@ -832,9 +832,10 @@ stream held for the previous grid is flushed. The stream is enabled again
 at ``W + 12,289``, or in the cycle after ``DL_FLUSH.BUSY`` falls if that is
 later, and then starts on the new grid by the start rule. A downlink message
 that arrives in the 4,096 cycles before that cycle can be handled either as
-for a disabled stream or as usual, and a symbol whose release cycle falls
-while the counters are derived after the write is not released, so tests
-keep downlink messages out of the first time and release cycles out of the
+for a disabled stream or as usual. A symbol whose release cycle falls
+while the counters are derived after the write can be released or not,
+because nothing is released while the timeline is invalid. Tests keep
+downlink messages out of the first time and release cycles out of the
 1,024 cycles after ``W``.
 
 Latencies must be set so that releases do not overlap: each release cycle is
