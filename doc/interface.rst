@@ -830,7 +830,12 @@ enabled downlink stream as a write that disables it at ``W`` does (see
 Disabling a stream), without changing ``STREAM_DL`` or ``EAXC_DL``. What the
 stream held for the previous grid is flushed. The stream is enabled again
 at ``W + 12,289``, or in the cycle after ``DL_FLUSH.BUSY`` falls if that is
-later, and then starts on the new grid by the start rule. A downlink message
+later, and then starts on the new grid by the start rule. An epoch write
+before the timeline is first valid after reset disables nothing, because
+nothing can be stored before then. While the streams are disabled this way,
+a write that enables a stream is refused while ``DL_FLUSH.BUSY`` is set, as
+always, and one accepted after ``BUSY`` falls leaves the stream disabled
+until they are all enabled again. A downlink message
 that arrives in the 4,096 cycles before that cycle can be handled either as
 for a disabled stream or as usual. A symbol whose release cycle falls
 while the counters are derived after the write can be released or not,
