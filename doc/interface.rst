@@ -829,8 +829,8 @@ A write of ``EPOCH_HI`` whose access phase is at ``W`` disables every
 enabled downlink stream as a write that disables it at ``W`` does (see
 Disabling a stream), without changing ``STREAM_DL`` or ``EAXC_DL``. What the
 stream held for the previous grid is flushed. The stream is enabled again
-at ``W + 12,289``, or in the cycle after ``DL_FLUSH.BUSY`` falls if that is
-later, and then starts on the new grid by the start rule. An epoch write
+at ``W + 12,289``, or in the first cycle in which ``DL_FLUSH.BUSY`` reads
+clear if that is later, and then starts on the new grid by the start rule. An epoch write
 before the timeline is first valid after reset disables nothing, because
 nothing can be stored before then. While the streams are disabled this way,
 a write that enables a stream is refused while ``DL_FLUSH.BUSY`` is set, as
