@@ -821,10 +821,11 @@ order, within 8,192 cycles after the timeline is valid again, each with the
 symbol's release cycle on the new timeline, and every row of a slot passed
 over stops being live by then. This holds for a stream that has not
 released its first symbol yet as well. A backward step of 2^29 cycles or
-more drops the data held from the first unreleased symbol in the same way,
-with a credit due 16,384 cycles after the step's 1PPS for each seal,
-because absolute symbols are 16 bits and a walk of 2^16 symbols or more
-would meet them again. Until then a downlink message can
+more drops the data held for the 16 symbols from the first unreleased
+symbol, because absolute symbols are 16 bits and a walk of 2^16 symbols or
+more would meet them again. They are sealed in the same way and time, each
+with a credit due 16,384 cycles after the step's 1PPS, and the rows of their
+slots stay live. Until then a downlink message can
 meet a context or a row of a symbol passed over (``CTX_BUSY``,
 ``ROW_STALE``), so after a forward step of more than 491 cycles tests keep
 the downlink messages of enabled streams out of that time.
