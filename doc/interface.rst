@@ -715,7 +715,8 @@ order, each as of its message's arrival time ``a``:
   due 8,192 cycles after its release cycle. Credits are returned in the
   order their symbols were sealed. After a step, a symbol passed over can be
   sealed after one with a later release cycle, and its credit is then due
-  with that one's.
+  with that one's. A symbol whose context holds no data when it is sealed
+  has no credit and holds back no later one.
 - The fragment is then checked in the order below. The first check that
   fails refuses it, and only that one is counted.
 
@@ -818,7 +819,7 @@ slot of each of these two first symbols and the three slots after it. A
 forward step passes over the
 seals of some of these symbols. Those seals are taken at once, in symbol
 order, within 8,192 cycles after the timeline is valid again, each with the
-symbol's release cycle on the new timeline, and every row of a slot passed
+symbol's own release cycle, and every row of a slot passed
 over stops being live by then. This holds for a stream that has not
 released its first symbol yet as well. A backward step of 2^29 cycles or
 more drops the data held for the 16 symbols from the first unreleased
@@ -840,13 +841,13 @@ before the timeline is first valid after reset disables nothing, because
 nothing can be stored before then. While the streams are disabled this way,
 a write that enables a stream is refused while ``DL_FLUSH.BUSY`` is set, as
 always, and one accepted after ``BUSY`` falls leaves the stream disabled
-until they are all enabled again. A downlink message
-that arrives in the 4,096 cycles before that cycle can be handled either as
-for a disabled stream or as usual. A symbol whose release cycle falls
-while the counters are derived after the write can be released or not,
-because nothing is released while the timeline is invalid. Tests keep
-downlink messages out of the first time and release cycles out of the
-1,024 cycles after ``W``.
+until they are all enabled again. A downlink message that arrives in the
+4,096 cycles before the streams are enabled again can be handled either as
+for a disabled stream or as usual, so tests keep downlink messages out of
+those 4,096 cycles. A symbol whose release cycle falls while the counters
+are derived after the write can be released or not, because nothing is
+released while the timeline is invalid, so tests keep release cycles out of
+the 1,024 cycles after ``W``.
 
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
