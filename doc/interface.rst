@@ -335,7 +335,9 @@ A stream ``{n, mu}`` is enabled when three bits are set: the enable of
 its ``STREAM_DL`` or ``STREAM_UL`` register, the enable of entry ``n`` of
 the same direction and the entry's ``MU_MASK`` bit ``mu``. Clearing any
 one of them disables it. Every rule of this document that speaks of an
-enabled or disabled stream, of either direction, means this.
+enabled or disabled stream, of either direction, means this, except that
+the downlink streams held by an epoch write (see Release) are disabled for
+everything but the register checks, which still read the three bits.
 
 SEQ_ID
 ~~~~~~
@@ -818,36 +820,49 @@ cycles are after local time at the step. Rows can be live only for the
 slot of each of these two first symbols and the three slots after it. A
 forward step passes over the
 seals of some of these symbols. Those seals are taken at once, in symbol
-order, within 8,192 cycles after the timeline is valid again, each with the
-symbol's own release cycle, and every row of a slot passed
+order, within 12,288 cycles after the timeline is valid again (20,480 when
+the step ends a walk), each with the symbol's own release cycle, and every
+row of a slot passed
 over stops being live by then. This holds for a stream that has not
 released its first symbol yet as well. A backward step of 2^29 cycles or
 more drops the data held for the 16 symbols from the first unreleased
-symbol, because absolute symbols are 16 bits and a walk of 2^16 symbols or
-more would meet them again. They are sealed in the same way and time, each
-with a credit due 16,384 cycles after the step's 1PPS, and the rows of their
-slots stay live. Until then a downlink message can
+symbol, a symbol sealed before the step among them, because absolute
+symbols are 16 bits and a walk of 2^16 symbols or more would meet them
+again. They are sealed in the same way and time, each with a credit due at
+the local time loaded at the step plus 16,383, and every row of the slot of
+the first unreleased symbol and of the three slots after it stops being
+live. Until then a downlink message can
 meet a context or a row of a symbol passed over (``CTX_BUSY``,
 ``ROW_STALE``), so after a forward step of more than 491 cycles tests keep
-the downlink messages of enabled streams out of that time.
+the downlink messages of enabled streams out of that time. A disabling
+write or an epoch write does not cancel the count of an earlier step.
 
-A write of ``EPOCH_HI`` whose access phase is at ``W`` disables every
-enabled downlink stream as a write that disables it at ``W`` does (see
-Disabling a stream), without changing ``STREAM_DL`` or ``EAXC_DL``. What the
-stream held for the previous grid is flushed. The stream is enabled again
-at ``W + 12,289``, or in the first cycle in which ``DL_FLUSH.BUSY`` reads
-clear if that is later, and then starts on the new grid by the start rule. An epoch write
-before the timeline is first valid after reset disables nothing, because
-nothing can be stored before then. While the streams are disabled this way,
-a write that enables a stream is refused while ``DL_FLUSH.BUSY`` is set, as
-always, and one accepted after ``BUSY`` falls leaves the stream disabled
-until they are all enabled again. A downlink message that arrives in the
-4,096 cycles before the streams are enabled again can be handled either as
-for a disabled stream or as usual, so tests keep downlink messages out of
-those 4,096 cycles. A symbol whose release cycle falls while the counters
-are derived after the write can be released or not, because nothing is
-released while the timeline is invalid, so tests keep release cycles out of
-the 1,024 cycles after ``W``.
+A write of ``EPOCH_HI`` whose access phase is at ``W`` disables the enabled
+downlink streams of every eAxC entry, those of entry ``e`` as a write that
+disables them at ``W + e`` does (see Disabling a stream), without changing
+``STREAM_DL`` or ``EAXC_DL``. What the streams held for the previous grid
+is flushed. They are enabled again together 12,304 cycles of ``clk_radio``
+after ``W``, whatever a step does to local time meanwhile, or in the first
+cycle in which ``DL_FLUSH.BUSY`` reads clear if that is later, and then
+start on the new grid by the start rule. An epoch write before the timeline
+is first valid after reset disables nothing, because nothing can be stored
+before then.
+
+While the streams are held this way, a write that enables a stream is
+refused while ``DL_FLUSH.BUSY`` is set, as always, and one accepted after
+``BUSY`` falls leaves the stream disabled until they are all enabled again.
+A second ``EPOCH_HI`` write, or a write that clears an enable, starts no
+flush, sets no ``BUSY`` and raises no ``IRQ_FLUSH_DONE``. The second write
+moves the end of the hold to 12,304 cycles after it, and a stream whose
+enable was cleared stays disabled after the hold.
+
+A downlink message that arrives in the 4,096 cycles before the streams are
+enabled again can be handled either as for a disabled stream or as usual,
+so tests keep downlink messages out of those 4,096 cycles. A symbol kept by
+the rule of Disabling a stream whose release cycle falls while the counters
+are derived after the write, or in the 4,096 cycles after that, can be
+dropped and counted ``REL_MISSED``, so tests keep release cycles out of the
+1,024 cycles after ``W``.
 
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
@@ -970,7 +985,10 @@ whatever the numerology in its frameStructure, while a row of type 1
 sections only has ``k`` = 0 (see PRACH occasions below). An entry is live
 from its insert until its row ends. No row of a disabled stream is live.
 Disabling a stream ends all its rows, so none of them is live again when
-the stream is enabled. Every stored section counts ``UL_SECTION`` once and
+the stream is enabled. A write of ``EPOCH_HI`` whose access phase is at
+``W`` ends every uplink row at ``W + 1``, without changing ``STREAM_UL`` or
+``EAXC_UL``, because the rows hold slots of the previous grid. Tests keep
+uplink C-plane messages 1,024 cycles clear of the write. Every stored section counts ``UL_SECTION`` once and
 is queued for the section command port once the message has ended good, in
 message order (see Section commands). A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
