@@ -825,13 +825,13 @@ the step ends a walk), each with the symbol's own release cycle, and every
 row of a slot passed
 over stops being live by then. This holds for a stream that has not
 released its first symbol yet as well. A backward step of 2^29 cycles or
-more drops the data held for the 16 symbols from the first unreleased
-symbol, a symbol sealed before the step among them, because absolute
+more drops all the data that the stream can hold, in the 16 symbols from
+its first unreleased symbol (a symbol sealed before the step among them)
+and, during a walk, in the 16 from the walk's next symbol, because absolute
 symbols are 16 bits and a walk of 2^16 symbols or more would meet them
 again. They are sealed in the same way and time, each with a credit due at
-the local time loaded at the step plus 16,383, and every row of the slot of
-the first unreleased symbol and of the three slots after it stops being
-live. Until then a downlink message can
+the local time loaded at the step plus 16,383, and every row of their slots
+and of the three slots after each stops being live. Until then a downlink message can
 meet a context or a row of a symbol passed over (``CTX_BUSY``,
 ``ROW_STALE``), so after a forward step of more than 491 cycles tests keep
 the downlink messages of enabled streams out of that time. A disabling
