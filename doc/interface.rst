@@ -839,7 +839,7 @@ write or an epoch write does not cancel the count of an earlier step.
 
 A write of ``EPOCH_HI`` whose access phase is at ``W`` disables the enabled
 downlink streams of every eAxC entry, those of entry ``e`` as a write that
-disables them at ``W + e`` does (see Disabling a stream), without changing
+disables them at ``W + 3e`` does (see Disabling a stream), without changing
 ``STREAM_DL`` or ``EAXC_DL``. What the streams held for the previous grid
 is flushed. They are enabled again together 12,304 cycles of ``clk_radio``
 after ``W``, whatever a step does to local time meanwhile, or in the first
