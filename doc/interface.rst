@@ -987,8 +987,11 @@ from its insert until its row ends. No row of a disabled stream is live.
 Disabling a stream ends all its rows, so none of them is live again when
 the stream is enabled. A write of ``EPOCH_HI`` whose access phase is at
 ``W`` ends every uplink row at ``W + 1``, without changing ``STREAM_UL`` or
-``EAXC_UL``, because the rows hold slots of the previous grid. Tests keep
-uplink C-plane messages 1,024 cycles clear of the write. Every stored section counts ``UL_SECTION`` once and
+``EAXC_UL``, because the rows hold slots of the previous grid, and no row
+is live from then until ``W + 1,024``. A message whose sections are stored
+in that time counts them and queues their commands, but leaves its row not
+live, and a capture lookup in that time finds no section. Tests keep uplink
+C-plane messages and capture packets 1,024 cycles clear of the write. Every stored section counts ``UL_SECTION`` once and
 is queued for the section command port once the message has ended good, in
 message order (see Section commands). A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
