@@ -833,17 +833,21 @@ again. They are sealed in the same way and time, each with a credit due at
 the local time loaded at the step plus 16,383, and every row of their slots
 and of the three slots after each stops being live. Until then a downlink message can
 meet a context or a row of a symbol passed over (``CTX_BUSY``,
-``ROW_STALE``), so after a forward step of more than 491 cycles tests keep
-the downlink messages of enabled streams out of that time. A disabling
+``ROW_STALE``), so after a forward step of more than 491 cycles, and after
+a backward step of 2^29 cycles or more, tests keep the downlink messages of
+enabled streams out of that time. A disabling
 write or an epoch write does not cancel the count of an earlier step.
 
 A write of ``EPOCH_HI`` whose access phase is at ``W`` disables the enabled
 downlink streams of every eAxC entry, those of entry ``e`` as a write that
 disables them at ``W + 3e`` does (see Disabling a stream), without changing
 ``STREAM_DL`` or ``EAXC_DL``. What the streams held for the previous grid
-is flushed. They are enabled again together 12,304 cycles of ``clk_radio``
-after ``W``, whatever a step does to local time meanwhile, or in the first
-cycle in which ``DL_FLUSH.BUSY`` reads clear if that is later, and then
+is flushed. Each entry's flush makes its own credit. The streams are
+enabled again together, the first cycle enabled being 12,336 cycles of
+``clk_radio`` after ``W``, whatever a step does to local time meanwhile, or
+the first cycle in which ``DL_FLUSH.BUSY`` reads clear if that is later
+(which happens only beyond the beamformer limit of Disabling a stream), and
+then
 start on the new grid by the start rule. An epoch write before the timeline
 is first valid after reset disables nothing, because nothing can be stored
 before then.
@@ -853,7 +857,7 @@ refused while ``DL_FLUSH.BUSY`` is set, as always, and one accepted after
 ``BUSY`` falls leaves the stream disabled until they are all enabled again.
 A second ``EPOCH_HI`` write, or a write that clears an enable, starts no
 flush, sets no ``BUSY`` and raises no ``IRQ_FLUSH_DONE``. The second write
-moves the end of the hold to 12,304 cycles after it, and a stream whose
+moves the end of the hold to 12,336 cycles after it, and a stream whose
 enable was cleared stays disabled after the hold.
 
 A downlink message that arrives in the 4,096 cycles before the streams are
