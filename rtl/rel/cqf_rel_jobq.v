@@ -218,7 +218,9 @@ module cqf_rel_jobq (
   wire win_job = node_q[1][NODE_W-2];
   wire [31:0] win_key = node_q[1][CQF_STREAM_W+:32];
   wire win_due = !rel_sum3_neg(queue_now, ~win_key, 32'd0, 1'b1, 1'b1);  // now + 1 - key
-  wire insert_due = emit_ok_q && rel_sum3_neg(
+  // A skip job may be sealed after a job with a later seal, whose release it then
+  // carries, so only a release that is due at once holds the next pop.
+  wire insert_due = emit_ok_q && !emit_job_q[REL_JOB_SKIP] && rel_sum3_neg(
       emit_seal_q, ~queue_now, ~(REL_TREE_LAT + 32'd1), 1'b1, 1'b0
   );
   reg [2:0] pop_wait_q;
