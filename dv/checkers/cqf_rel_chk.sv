@@ -329,8 +329,9 @@ bind cqf_rel_unpack cqf_rel_lane_chk u_rel_lane_chk (
     .drop_middle(drop_middle)
 );
 
-// A leap of the restart seek only moves a stream forward, and a step counts at most
-// 65,535 symbols of a stream.
+// A leap of the restart seek only moves a stream forward, a step counts at most
+// 65,535 symbols of a stream, and a drain seals the region from its floor before the
+// stream goes on.
 module cqf_rel_sched_chk (
     input logic        clk,
     input logic        rst_n,
@@ -340,11 +341,26 @@ module cqf_rel_sched_chk (
     input logic        step_far,
     input logic        pass,
     input logic [15:0] count,
-    input logic [15:0] found_count
+    input logic [15:0] found_count,
+    input logic        last_symbol,
+    input logic        region_tail,
+    input logic        near_floor,
+    input logic        replay,
+    input logic        drain,
+    input logic        epoch,
+    input logic        key_now,
+    input logic        pub_ahead,
+    input logic        pub_past
 );
 
   localparam logic [3:0] ActFound = 4'd3;
+  localparam logic [3:0] ActRelease = 4'd6;
+  localparam logic [3:0] ActSkip = 4'd7;
   localparam logic [3:0] ActLeap = 4'd8;
+  localparam logic [3:0] ActResume = 4'd9;
+  localparam logic [3:0] ActTail = 4'd10;
+  localparam logic [3:0] ActFresh = 4'd11;
+  localparam logic [3:0] ActRejoin = 4'd12;
 
   a_leap_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -354,8 +370,41 @@ module cqf_rel_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       action == ActFound && pass |-> {1'b0, count} + {1'b0, found_count} <= 17'd65535);
 
+  // A slot-end jump stays in its slot, past the symbols that can hold data.
+  a_tail_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActTail |-> !last_symbol && region_tail && !near_floor);
+
+  // Nothing is released, leapt over or found while the region is drained, and an epoch
+  // drain seals each symbol at once.
+  a_drain_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain |-> !(action inside {ActRelease, ActLeap, ActFound}));
+  a_drain_epoch_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActSkip && drain && epoch |-> key_now);
+
+  // A walk drain goes on from the published symbol only if it lies between the walk
+  // and the place, and an epoch drain ends only past the region.
+  a_rejoin_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActRejoin |-> replay && drain && !epoch && pub_ahead && !pub_past);
+  a_fresh_past_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActFresh |-> drain && epoch && !replay && !near_floor && !region_tail);
+
   c_leap :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActLeap);
+  c_tail_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && pass && !drain);
+  c_tail_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && drain);
+  c_fresh :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActFresh);
+  c_rejoin :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActRejoin);
+  c_drain_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActResume && drain);
 
   c_step_count_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -372,5 +421,14 @@ bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
     .step_far   (st_far),
     .pass       (st_pass),
     .count      (st2_count),
-    .found_count(v2_found_count_q)
+    .found_count(v2_found_count_q),
+    .last_symbol(last_symbol),
+    .region_tail(region_tail),
+    .near_floor (near_floor),
+    .replay     (st_replay),
+    .drain      (st_drain),
+    .epoch      (st_epoch),
+    .key_now    (key_now),
+    .pub_ahead  (pub_ahead),
+    .pub_past   (region_pub_past)
 );

@@ -43,7 +43,12 @@ localparam integer REL_ST_RUN       = 304;         // a symbol was released sinc
 localparam integer REL_ST_STEPPED   = 305;         // restarted by a step since the start
 localparam integer REL_ST_LAST_REL  = 306;         // the symbol before the position was released
 localparam integer REL_ST_REPLAY    = 307;         // walking up to the place held in the origin
-localparam integer REL_ST_W         = 308;
+localparam integer REL_ST_FLOOR_SLOT_LO = 308;     // [323:308] absolute slot of the floor
+localparam integer REL_ST_DRAIN     = 324;         // sealing the symbols from the floor that may hold data
+localparam integer REL_ST_EPOCH     = 325;         // the drain follows an epoch write
+localparam integer REL_ST_DRAIN_ALL = 326;         // the drain seals every symbol, not only quiet ones
+localparam integer REL_ST_REGION    = 327;         // the floor may hold data, so the seek seals the slot ends
+localparam integer REL_ST_W         = 328;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]

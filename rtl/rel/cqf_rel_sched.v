@@ -154,7 +154,10 @@ module cqf_rel_sched (
       .ram_rd_data(st_rd)
   );
 
-  // A restart during a replay walk starts from the place the walk was heading for.
+  // A backward step during a replay walk starts from the place the walk was heading for.
+  // A forward step or an epoch write keeps the walk position, whose symbols are sealed
+  // first.
+  wire walk_back = v0_pend_q && st_rd[REL_ST_REPLAY] && after_step_q && step_neg_q;
   wire [REL_ST_W-1:0] st_rd_place = {
     st_rd[REL_ST_W-1:REL_ST_POSITION_W], st_rd[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]
   };
@@ -208,7 +211,7 @@ module cqf_rel_sched (
     // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
     v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, v0_latency_q};
     v1_latency_q <= v0_latency_q;
-    v1_st_q <= (v0_pend_q && st_rd[REL_ST_REPLAY]) ? st_rd_place : st_rd;
+    v1_st_q <= walk_back ? st_rd_place : st_rd;
     v1_pub_q <= v0_pub_q;
   end
 
@@ -255,10 +258,10 @@ module cqf_rel_sched (
   reg v2_tvalid_q;
   reg [REL_ST_W-1:0] v2_st_q;
   reg v2_seal_past_q;
+  reg v2_slot_past_q;  // the seals up to a subframe after the position have passed
   reg v2_quiet_ok_q;  // a symbol not released here may hold data
   reg v2_at_place_q;  // the replay walk has reached its place
   reg v2_place_ahead_q;  // the position starts after the published symbol
-  reg v2_pub_near_q;  // the published symbol is less than a subframe after the position
   reg [31:0] v2_air_step_q;
   reg [31:0] v2_air_jump_q;
   reg [31:0] v2_release_q;
@@ -279,6 +282,31 @@ module cqf_rel_sched (
   reg [15:0] v2_found_count_q;
   reg [REL_ST_POSITION_W-1:0] v2_pub_q;
 
+  // Slot ends of the region that a restart seals.
+  wire region_tail;
+  wire [REL_ST_POSITION_W-1:0] region_end;
+  wire [3:0] region_jumped;
+  wire region_dest_later;
+  wire region_pub_past;
+  wire region_place_slot;
+
+  cqf_rel_region u_region (
+      .clk              (clk),
+      .region_mu        (v1_mu),
+      .position         (v1_st_q[REL_ST_POSITION_W-1:0]),
+      .floor_slot       (v1_st_q[REL_ST_FLOOR_SLOT_LO+:16]),
+      .pub_air          (v1_pub_q[REL_ST_AIR_LO+:32]),
+      .dest_slot        (dest[REL_ST_SLOTABS_LO+:16]),
+      .place_air        (place_air),
+      .place_slot       (v1_st_q[REL_ST_ORIGIN_LO+REL_ST_SLOTABS_LO+:16]),
+      .region_tail      (region_tail),
+      .region_end       (region_end),
+      .region_jumped    (region_jumped),
+      .region_dest_later(region_dest_later),
+      .region_pub_past  (region_pub_past),
+      .region_place_slot(region_place_slot)
+  );
+
   wire [31:0] seal_diff = rel_add_split(st_air, ~v1_bias_q, 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
@@ -298,15 +326,13 @@ module cqf_rel_sched (
     v2_tvalid_q <= v1_tvalid_q;
     v2_st_q <= v1_st_q;
     v2_seal_past_q <= seal_diff[31];
+    v2_slot_past_q <= rel_sum3_neg(st_air, ~v1_bias_q, CQF_SUBFRAME_CYC, 1'b1, 1'b0);
     // air - (start target - gap + quiet) >= 0
     v2_quiet_ok_q <= !rel_sum3_neg(
         st_air, ~st_quiet_target, REL_START_GAP_CYC - REL_QUIET_CYC, 1'b1, 1'b0
     );
     v2_at_place_q <= (st_air == place_air);
     v2_place_ahead_q <= rel_diff_neg(v1_pub_q[REL_ST_AIR_LO+:32], st_air);
-    v2_pub_near_q <= rel_sum3_neg(
-        v1_pub_q[REL_ST_AIR_LO+:32], ~st_air, 32'd0 - CQF_SUBFRAME_CYC, 1'b1, 1'b0
-    );
     v2_air_step_q <= st_air + sym_len;
     v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
     v2_release_q <= st_air - {12'd0, v1_latency_q};
@@ -350,6 +376,8 @@ module cqf_rel_sched (
   wire st_back = v2_st_q[REL_ST_BACK];
   wire st_next_step = v2_st_q[REL_ST_NEXT];
   wire st_replay = v2_st_q[REL_ST_REPLAY];
+  wire st_drain = v2_st_q[REL_ST_DRAIN];
+  wire st_epoch = v2_st_q[REL_ST_EPOCH];
   wire [5:0] last_pos = (6'd14 << v2_mu) - 6'd1;
   wire pos_wrap = (st2_pos == last_pos);
   wire last_symbol = (st_symbol == 4'd13);
@@ -368,11 +396,14 @@ module cqf_rel_sched (
   wire keep_place = after_step && running;
 
   // A stream enabled but not yet running can hold data from its start on, so a restart
-  // keeps the start's quiet rule, and a step seeks from its floor. With the published
-  // symbol a subframe or more past the floor the seek starts from the published symbol,
-  // because it could not reach the target in time.
+  // keeps the start's quiet rule, and a step seeks from its floor.
   wire held = v2_active_q && !running && !v2_fresh_q;
-  wire keep_floor = keep_place || (after_step && held && v2_pub_near_q && !step_far_q);
+  wire keep_floor = keep_place || (after_step && held);
+
+  // A forward step during a replay walk, and an epoch write, first seal the symbols
+  // from the stream's position that can hold data, because the restart passes them.
+  wire walk_forward = keep_floor && st_replay && !step_neg_q;
+  wire epoch_restart = !after_step_q && v2_active_q && !v2_fresh_q;
 
   // The symbol before the position was released and its release cycle falls after
   // the step's local time, so it is dropped behind the scheduler and counted there,
@@ -388,13 +419,28 @@ module cqf_rel_sched (
   // until it ends. Whole subframes far from the target are counted at once.
   wire near_floor = (v2_floor_diff_q < REL_FLUSH_SYMS);
   wire seek_done = v2_target_met_q || (st_pass && st_back);
-  wire leap = st_pass && !near_floor && !st_leapt && (v2_dest_ahead_q || st_far) && v2_dest_early_q;
+  wire leap = !near_floor && !st_leapt && v2_dest_early_q && (v2_dest_ahead_q || (st_far && st_pass));
   wire pass_skip = st_pass && (near_floor || !v2_target_jump_ok_q);
   wire quiet_skip = v2_quiet_ok_q && !v2_seal_past_q;
 
   // A held seek from the floor seals the first symbols whose seal a forward step passed
   // over, since data can have been admitted to them before the step.
-  wire floor_skip = !st_pass && near_floor && v2_quiet_ok_q && v2_seal_past_q;
+  wire floor_skip = !st_pass && near_floor && !st_leapt && v2_quiet_ok_q && v2_seal_past_q;
+
+  // Rows can be live up to the third slot after the floor's, so a seek that would pass
+  // several symbols there at once moves to each slot end instead and seals it.
+  wire in_tail = !near_floor && region_tail && v2_st_q[REL_ST_REGION] && !st_leapt;
+  wire tail_skip = in_tail && last_symbol && (st_pass || v2_seal_past_q);
+  wire tail_jump = in_tail && !last_symbol && (v2_target_jump_ok_q || (leap && region_dest_later));
+
+  // A drain takes the 16 symbols from its floor and the slot ends after them. After an
+  // epoch write it seals them all at once and may jump over the others, but a walk only
+  // steps over the symbols whose seal the step passed, since later ones can still
+  // receive data.
+  wire drain_take = v2_st_q[REL_ST_DRAIN_ALL] || v2_quiet_ok_q;
+  wire drain_tail_jump = region_tail && (st_epoch || (v2_slot_past_q && !region_place_slot));
+  wire drain_tail_step = region_tail && !st_epoch && v2_seal_past_q;
+  wire pub_ahead = !v2_place_ahead_q && (v2_pub_q[REL_ST_AIR_LO+:32] != v2_st_q[REL_ST_AIR_LO+:32]);
 
   // The leap count is exact below 2^16 symbols. A leap of 2^16 symbols or more spans
   // at least 2^16 symbol lengths, and one of fewer spans less than 1.5 times that,
@@ -416,6 +462,10 @@ module cqf_rel_sched (
   localparam [3:0] ACT_SKIP = 4'd7;
   localparam [3:0] ACT_LEAP = 4'd8;
   localparam [3:0] ACT_RESUME = 4'd9;
+  localparam [3:0] ACT_TAIL = 4'd10;
+  localparam [3:0] ACT_FRESH = 4'd11;
+  localparam [3:0] ACT_REJOIN = 4'd12;
+  localparam [3:0] ACT_UNDRAIN = 4'd13;
 
   reg [3:0] action;
   always @(*) begin
@@ -430,19 +480,49 @@ module cqf_rel_sched (
       end else if (!v2_active_q) begin
         action = ACT_NONE;
       end else if (st_replay) begin
-        if (!st_pass && v2_target_met_q) begin
+        if (!st_pass && v2_target_met_q && !st_drain) begin
           action = ACT_FOUND;
         end else if (v2_at_place_q) begin
           action = ACT_RESUME;
+        end else if (st_drain) begin
+          if (near_floor) begin
+            action = ACT_SKIP;
+          end else if (region_tail && last_symbol && (st_epoch || v2_seal_past_q)) begin
+            action = ACT_SKIP;
+          end else if (drain_tail_jump) begin
+            action = ACT_TAIL;
+          end else if (drain_tail_step) begin
+            action = ACT_STEP;
+          end else if (region_tail) begin
+            action = ACT_UNDRAIN;
+          end else if (st_epoch || region_pub_past) begin
+            action = ACT_RESUME;
+          end else if (pub_ahead) begin
+            action = ACT_REJOIN;
+          end else begin
+            action = ACT_UNDRAIN;
+          end
         end else if (!quiet_skip) begin
           action = ACT_STEP;
         end else if (v2_seal_due_q) begin
           action = ACT_SKIP;
         end
+      end else if (st_seek && st_drain) begin
+        if (near_floor) begin
+          action = drain_take ? ACT_SKIP : ACT_STEP;
+        end else if (region_tail) begin
+          action = last_symbol ? ACT_SKIP : ACT_TAIL;
+        end else begin
+          action = ACT_FRESH;
+        end
       end else if (st_seek) begin
         if (seek_done) begin
           action = ACT_FOUND;
-        end else if (leap) begin
+        end else if (tail_skip) begin
+          action = ACT_SKIP;
+        end else if (tail_jump) begin
+          action = ACT_TAIL;
+        end else if (leap && !in_tail) begin
           action = ACT_LEAP;
         end else if (pass_skip) begin
           action = ACT_SKIP;
@@ -488,6 +568,7 @@ module cqf_rel_sched (
   );
 
   wire [REL_ST_POSITION_W-1:0] place_here = back_one ? prev_here : v2_st_q[REL_ST_POSITION_W-1:0];
+  wire [REL_ST_POSITION_W-1:0] place_kept = v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W];
 
   reg [REL_ST_W-1:0] st_next;
   always @(*) begin
@@ -498,6 +579,22 @@ module cqf_rel_sched (
           st_next[REL_ST_NEXT]               = 1'b1;
           st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
           st_next[REL_ST_NEXT_FLAGS_LO+:3]   = {step_back_q, step_huge_q, step_far_q};
+        end else if (epoch_restart) begin
+          // The previous grid is drained from the position, the place of a walk after
+          // it, and the stream then starts from the symbol published at the drain's end.
+          st_next[REL_ST_RUN]               = 1'b0;
+          st_next[REL_ST_STEPPED]           = 1'b0;
+          st_next[REL_ST_LAST_REL]          = 1'b0;
+          st_next[REL_ST_TARGET_LO+:32]     = v2_target_q;
+          st_next[REL_ST_SEEK]              = 1'b1;
+          st_next[REL_ST_PASS]              = 1'b0;
+          st_next[REL_ST_LEAPT]             = 1'b0;
+          st_next[REL_ST_NEXT]              = 1'b0;
+          st_next[REL_ST_FLOOR_LO+:16]      = st2_abs;
+          st_next[REL_ST_FLOOR_SLOT_LO+:16] = st_slotabs;
+          st_next[REL_ST_DRAIN]             = 1'b1;
+          st_next[REL_ST_EPOCH]             = 1'b1;
+          st_next[REL_ST_DRAIN_ALL]         = running;
         end else begin
           if (!keep_floor || replay_start) begin
             st_next[REL_ST_POSITION_W-1:0] = pub_here;
@@ -512,11 +609,20 @@ module cqf_rel_sched (
           st_next[REL_ST_SEEK] = 1'b1;
           st_next[REL_ST_PASS] = keep_place;
           st_next[REL_ST_LEAPT] = 1'b0;
+          st_next[REL_ST_REGION] = keep_floor;
           st_next[REL_ST_FLOOR_LO+:16] = keep_floor ? place_here[REL_ST_ABS_LO+:16] :
               pub_here[REL_ST_ABS_LO+:16];
-          st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
+          st_next[REL_ST_FLOOR_SLOT_LO+:16] = keep_floor ? place_here[REL_ST_SLOTABS_LO+:16] :
+              pub_here[REL_ST_SLOTABS_LO+:16];
           st_next[REL_ST_ORIGIN_OK] = 1'b1;
-          st_next[REL_ST_REPLAY] = replay_start;
+          // A forward step during a walk keeps the walk's place, and drains first.
+          if (!walk_forward) begin
+            st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
+            st_next[REL_ST_REPLAY] = replay_start;
+          end
+          st_next[REL_ST_DRAIN] = walk_forward;
+          st_next[REL_ST_EPOCH] = 1'b0;
+          st_next[REL_ST_DRAIN_ALL] = 1'b1;
           st_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted && !back_one};
           st_next[REL_ST_LEAP_LO+:17] = 17'd0;
           st_next[REL_ST_FAR] = step_far_q;
@@ -542,6 +648,7 @@ module cqf_rel_sched (
           st_next[REL_ST_LEAPT] = 1'b0;
           st_next[REL_ST_ORIGIN_OK] = 1'b0;
           st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
+          st_next[REL_ST_FLOOR_SLOT_LO+:16] = st_slotabs;
           st_next[REL_ST_COUNT_LO+:16] = 16'd0;
           if (v2_place_ahead_q) begin
             st_next[REL_ST_POSITION_W-1:0] = pub_here;
@@ -555,9 +662,41 @@ module cqf_rel_sched (
           st_next[REL_ST_REPLAY] = 1'b0;
         end
       end
+      // The place becomes the floor. A walk drain that found the place passed leaps from
+      // it to the symbol published then, and an epoch drain goes on at the place.
       ACT_RESUME: begin
-        st_next[REL_ST_POSITION_W-1:0] = v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W];
+        st_next[REL_ST_POSITION_W-1:0] = place_kept;
         st_next[REL_ST_REPLAY] = 1'b0;
+        st_next[REL_ST_FLOOR_LO+:16] = place_kept[REL_ST_ABS_LO+:16];
+        st_next[REL_ST_FLOOR_SLOT_LO+:16] = place_kept[REL_ST_SLOTABS_LO+:16];
+        st_next[REL_ST_DRAIN] = st_drain && st_epoch;
+        if (st_drain) begin
+          st_next[REL_ST_ORIGIN_OK] = 1'b0;
+        end
+      end
+      ACT_REJOIN: begin
+        st_next[REL_ST_POSITION_W-1:0] = pub_here;
+        st_next[REL_ST_DRAIN] = 1'b0;
+      end
+      ACT_UNDRAIN: st_next[REL_ST_DRAIN] = 1'b0;
+      ACT_FRESH: begin
+        st_next[REL_ST_POSITION_W-1:0] = pub_here;
+        st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = pub_here;
+        st_next[REL_ST_ORIGIN_OK] = 1'b1;
+        st_next[REL_ST_FLOOR_LO+:16] = pub_here[REL_ST_ABS_LO+:16];
+        st_next[REL_ST_FLOOR_SLOT_LO+:16] = pub_here[REL_ST_SLOTABS_LO+:16];
+        st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_st_q[REL_ST_TARGET_LO+:32];
+        st_next[REL_ST_LEAPT] = 1'b0;
+        st_next[REL_ST_REGION] = 1'b0;
+        st_next[REL_ST_DRAIN] = 1'b0;
+        st_next[REL_ST_EPOCH] = 1'b0;
+      end
+      ACT_TAIL: begin
+        st_next[REL_ST_POSITION_W-1:0] = region_end;
+        st_next[REL_ST_LAST_REL] = 1'b0;
+        if (!quiet) begin
+          st_next[REL_ST_COUNT_LO+:16] = st2_count + {12'd0, region_jumped};
+        end
       end
       // The leap end becomes the floor, so it and the symbols after it are sealed.
       ACT_LEAP: begin
@@ -593,7 +732,7 @@ module cqf_rel_sched (
           st_next[REL_ST_COUNT_LO+:16] = st2_count + 16'd1;
         end
       end
-      default: ;
+      default:     ;
     endcase
   end
 
@@ -613,6 +752,11 @@ module cqf_rel_sched (
     st2_abs,
     v2_stream_q
   };
+
+  // A skip job whose seal has passed, and every job of an epoch drain, is keyed now, so
+  // that it leaves at once and the bound it leaves in its slot holds no other job.
+  wire key_now = (action == ACT_SKIP) && (v2_seal_past_q || (st_drain && st_epoch));
+  wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
 
   assign st_wr_en   = (action != ACT_NONE) && (action != ACT_OFF) && !(emit && slot_busy);
   assign st_wr_addr = v2_stream_q;
@@ -635,6 +779,10 @@ module cqf_rel_sched (
         skip_valid <= 1'b1;
         skip_count <= subframe_syms;
       end
+      if (action == ACT_TAIL && !quiet) begin
+        skip_valid <= 1'b1;
+        skip_count <= {12'd0, region_jumped};
+      end
       if (action == ACT_FOUND && st_pass) begin
         skip_valid <= (v2_found_count_q != 16'd0);
         skip_count <= v2_found_count_q;
@@ -651,7 +799,7 @@ module cqf_rel_sched (
       .visit_stream     (v2_stream_q),
       .emit             (emit),
       .emit_job         (new_job),
-      .emit_seal        (v2_seal_q),
+      .emit_seal        (emit_key),
       .withdraw         (withdraw),
       .probe_stream     (v0_stream_q),
       .slot_busy        (slot_busy),

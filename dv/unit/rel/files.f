@@ -4,6 +4,7 @@ rtl/common/cqf_ram_1r1w.v
 rtl/rel/cqf_rel_edges.v
 rtl/rel/cqf_rel_pub.v
 rtl/rel/cqf_rel_prev.v
+rtl/rel/cqf_rel_region.v
 rtl/rel/cqf_rel_sched.v
 rtl/rel/cqf_rel_jobq.v
 rtl/rel/cqf_rel_fetch.v
