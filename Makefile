@@ -46,9 +46,13 @@ test-unit: test-model
 	dv/scripts/run_unit.sh comp
 	BUILD_DIR=$(BUILD)/unit-randinit UNIT_FLAGS="$(call SIM_RANDINIT,2,cqf_ulp_comp)" dv/scripts/run_unit.sh comp 2
 
-# self-tests of the compression and uplink packet models, and the register header against the specification
+# self-tests of the compression, downlink and uplink packet models, and the register header against the specification
 test-model:
 	mkdir -p $(BUILD)/model
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model -Idv/odu dv/model/cqf_model.c dv/model/cqf_model_ul.c \
+	  dv/model/cqf_model_dm.c dv/model/cqf_bfp.c dv/odu/cqf_odu.c dv/model/cqf_model_check.c \
+	  -o $(BUILD)/model/cqf_model_check
+	$(BUILD)/model/cqf_model_check
 	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Idv/model dv/model/cqf_bfp.c dv/model/cqf_bfp_check.c \
 	  -o $(BUILD)/model/cqf_bfp_check
 	$(BUILD)/model/cqf_bfp_check

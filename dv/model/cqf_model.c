@@ -40,6 +40,7 @@ typedef struct {
   uint64_t air;
   uint64_t release;
   uint64_t due;   /* credit due time, never before that of a credit sealed ahead of it */
+  uint64_t late_due; /* latest due time that the seal order allows, 0 for none */
   int freed;      /* read out or dropped before a step, so data that comes again opens a new store */
   int context;
   int blocks;
@@ -386,6 +387,7 @@ static int eaxc_fields_ok(uint32_t value) {
 }
 
 static void flush_start(const int *stopped, uint64_t t);
+static void epoch_drop(uint64_t t);
 
 /* Streams stopped and started by a write to a STREAM_DL or EAXC_DL register, applied at t */
 static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
@@ -618,6 +620,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
         m.epoch_from = t + EPOCH_APPLY_DELAY;
         m.epoch_written = timeline_known && m.aligned;
         if (m.aligned) cqm_set_valid_from(t);
+        if (m.epoch_written) epoch_drop(t);
       }
       break;
     case CQM_REG_WIN_CTRL:
@@ -1468,6 +1471,28 @@ static void flush_start(const int *stopped, uint64_t t) {
   m.flush_last = t;
 }
 
+/* A seal taken at once after a step or an epoch write comes up to 8,192 cycles after the timeline is valid
+   again, so symbols sealed meanwhile can be ahead of it, and its credit is then due with theirs */
+static void seal_at_once(store_t *store, uint64_t valid) {
+  store->freed = 1;
+  store->late_due = valid + CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_DELAY;
+}
+
+/* An epoch write drops every symbol of the previous grid not yet released, with its own release cycle,
+   and ends every row of the enabled streams */
+static void epoch_drop(uint64_t t) {
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!stream_enabled(s)) continue;
+    for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
+  }
+  for (int i = 0; i < STORES; i++) {
+    store_t *store = &m.store[i];
+    if (store->used && store->stream >= 0 && !store->freed && stream_enabled(store->stream) &&
+        (int64_t)(store->release - t) >= 0)
+      seal_at_once(store, m.valid_hi);
+  }
+}
+
 /* Due time of the last credit sealed by local time t, over the streams that release or drop their symbols */
 static void step_back_floor(uint64_t t) {
   for (int s = 0; s < CQM_STREAMS; s++) {
@@ -1504,6 +1529,17 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     if (store->used && store->stream >= 0 && (int64_t)(store->release - old_local) <= 0) store->freed = 1;
   }
   if ((int64_t)(local_after - (old_local + 1)) < 0) step_back_floor(old_local);
+
+  /* A forward step passes over the seals between the two local times, running stream or not */
+  if ((int64_t)(local_after - (old_local + 1)) > 0) {
+    for (int i = 0; i < STORES; i++) {
+      store_t *store = &m.store[i];
+      uint64_t seal = store->release - CQM_LEAD;
+      if (store->used && store->stream >= 0 && !store->freed && (int64_t)(seal - old_local) > 0 &&
+          (int64_t)(seal - local_after) <= 0)
+        seal_at_once(store, valid);
+    }
+  }
 
   /* A count still open at the step is not cancelled, and its bound runs from this step */
   if (open) {
@@ -1595,10 +1631,11 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   for (int i = 0; i < STORES; i++) {
     const store_t *s = &m.store[i];
     if (!s->used) continue;
-    uint64_t own_due = s->release + CQM_CREDIT_DELAY;
-    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)s->due);
+    uint64_t own_due = s->release + CQM_CREDIT_DELAY, due = s->due;
+    if (s->late_due && (int64_t)(s->late_due - due) > 0) due = s->late_due;
+    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)due);
     if ((int64_t)(t - own_due) < 0) *low += (uint32_t)s->blocks;
-    if ((int64_t)(judged_by - s->due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
+    if ((int64_t)(judged_by - due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
       *high += (uint32_t)s->blocks;
   }
   for (int i = 0; i < ORPHANS; i++) {

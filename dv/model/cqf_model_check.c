@@ -68,6 +68,167 @@ static void uplane(odu_frame_t *frame, uint8_t seq, int frame_id, int subframe, 
   odu_finish(frame, &h);
 }
 
+/* Type 1, 24 PRBs uncompressed from startSymbolId over the given symbols */
+static void control(odu_frame_t *frame, uint8_t seq, int frame_id, int subframe, int slot, int start_symbol,
+                    int num_symbol, int id, int beam) {
+  odu_header_t h;
+  odu_cplane_t c;
+  memset(&h, 0, sizeof(h));
+  memset(&c, 0, sizeof(c));
+  h.destination = DA;
+  h.ethertype = 0xAEFE;
+  h.revision = 1;
+  h.message_type = 2;
+  h.eaxc = EAXC;
+  h.seq_id = seq;
+  h.e_bit = 1;
+  c.direction = 1;
+  c.frame = (uint8_t)frame_id;
+  c.subframe = (uint8_t)subframe;
+  c.slot = (uint8_t)slot;
+  c.start_symbol = (uint8_t)start_symbol;
+  c.section_type = 1;
+  c.num_sections = 1;
+  c.section[0].id = (uint16_t)id;
+  c.section[0].num_prb = 24;
+  c.section[0].re_mask = 0xFFF;
+  c.section[0].num_symbol = (uint8_t)num_symbol;
+  c.section[0].beam = (uint16_t)beam;
+  odu_begin(frame, &h);
+  odu_add_cplane(frame, &c);
+  odu_finish(frame, &h);
+}
+
+/* Stream 1 as configure() sets it up, with its enable written at t */
+static void configure_enable_at(uint64_t epoch, uint64_t t) {
+  configure(epoch);
+  wr(CQM_REG_STREAM_DL + 4, 24, 0);
+  wr(CQM_REG_STREAM_DL + 4, 24 | 1u << 31, t);
+}
+
+/* Blocks in use at t as the model bounds them */
+static void blocks(uint64_t t, uint32_t *low, uint32_t *high) {
+  uint32_t peak;
+  int exact;
+  cqm_buf_bounds(t, 0, low, high, &peak, &exact);
+}
+
+/* The symbols a running stream releases up to local time t */
+static void release_until(uint64_t from, uint64_t t) {
+  cqm_symbol_t symbol;
+  for (uint64_t next = from; cqm_next_symbol(next, &symbol) && symbol.release <= t; next = symbol.release + 1)
+    cqm_symbol_done(&symbol, 0);
+}
+
+static void step(uint64_t old_local, int64_t size) {
+  uint64_t local_after = old_local + 1 + (uint64_t)size;
+  cqm_step_discard(old_local, local_after);
+  cqm_time_step(size, local_after);
+}
+
+/* Rows and contexts of the previous grid after an epoch write, a forward step before a stream's first
+   release, and CTX_BUSY after a backward step */
+static void drops(void) {
+  const int blocks_per_symbol = (24 * 48 + 63) / 64;
+  const uint64_t epoch = 100000000;
+  const int dlc = CQM_COUNTER(CQM_PLANE_DLC, 1, 0), dlu = CQM_COUNTER(CQM_PLANE_DLU, 1, 0);
+  odu_frame_t frame;
+  cqm_symbol_t symbol;
+  cqm_beat_t beat;
+  uint32_t low, high;
+
+  /* Symbol h of frame 10 held, then the grid moved back so that h + 112, in the same context and row
+     index, falls 5,000 cycles after h */
+  configure(epoch);
+  uint64_t air = cqm_air_time(1, 10, 0, 3), write = air - 22392;
+  uint64_t shift = cqm_air_time(1, 10, 4, 3) - air - 5000;
+  control(&frame, 0, 10, 0, 0, 3, 11, 5, 60);
+  cqm_frame(frame.bytes, frame.length, air - 30000, 1);
+  uplane(&frame, 0, 10, 0, 0, 3, 5);
+  cqm_frame(frame.bytes, frame.length, air - 24000, 1);
+  blocks(write - 10, &low, &high);
+  EXPECT("epoch: held before the write", low, blocks_per_symbol);
+  wr(CQM_REG_EPOCH_LO, (uint32_t)(epoch - shift), write - 20);
+  wr(CQM_REG_EPOCH_HI, (uint32_t)((epoch - shift) >> 32), write);
+  EXPECT("epoch: new grid", cqm_air_time(1, 10, 4, 3), air + 5000);
+  blocks(write + 300, &low, &high);
+  EXPECT("epoch: dropped, own credit not yet due", low, blocks_per_symbol);
+  EXPECT("epoch: dropped, credit may be behind later seals", high, blocks_per_symbol);
+  control(&frame, 1, 10, 4, 0, 3, 11, 5, 61);
+  cqm_frame(frame.bytes, frame.length, air - 14000, 1);
+  uplane(&frame, 1, 10, 4, 0, 3, 5);
+  cqm_frame(frame.bytes, frame.length, air - 8000, 1);
+  EXPECT("epoch: C-plane on time", cqm_counter(dlc + CQM_ONTIME), 2);
+  EXPECT("epoch: U-plane on time", cqm_counter(dlu + CQM_ONTIME), 2);
+  EXPECT("epoch: previous row not stale", cqm_counter(CQM_GLOBAL(CQM_ROW_STALE)), 0);
+  EXPECT("epoch: previous row no overlap", cqm_counter(CQM_GLOBAL(CQM_ROW_OVERLAP)), 0);
+  EXPECT("epoch: previous context not busy", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 0);
+  EXPECT("epoch: next symbol", cqm_next_symbol(air - 2001, &symbol), 1);
+  EXPECT("epoch: h + 112 released", symbol.release, air + 3000);
+  cqm_symbol_beat(&symbol, 0, &beat);
+  EXPECT("epoch: h + 112 beam", beat.beam, 61);
+  blocks(air + 3000 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 100, &low, &high);
+  EXPECT("epoch: blocks back, low", low, 0);
+  EXPECT("epoch: blocks back, high", high, 0);
+
+  /* Data for symbol 4 of frame 10 after the enable, then a step of a subframe and 20,000 cycles before the
+     first release. Symbol 12 of subframe 2 has its context and row index. */
+  configure(0);
+  air = cqm_air_time(1, 10, 0, 4);
+  uint64_t enable = air - 2000 - 3500 - 17536 - 256;
+  configure_enable_at(0, enable - 1);
+  control(&frame, 0, 10, 0, 0, 4, 10, 6, 62);
+  cqm_frame(frame.bytes, frame.length, enable + 20, 1);
+  uplane(&frame, 0, 10, 0, 0, 4, 6);
+  cqm_frame(frame.bytes, frame.length, enable + 200, 1);
+  EXPECT("forward: held", cqm_counter(dlu + CQM_ONTIME), 1);
+  uint64_t old_local = enable + 1500, local = old_local + 1 + CQM_CYCLES_PER_SUBFRAME + 20000;
+  step(old_local, (int64_t)(local - old_local - 1));
+  EXPECT("forward: not running, none missed", cqm_counter(CQM_GLOBAL(CQM_REL_MISSED)), 0);
+  blocks(local + 1000, &low, &high);
+  EXPECT("forward: own credit due", low, 0);
+  EXPECT("forward: credit may be behind later seals", high, blocks_per_symbol);
+  blocks(local + CQM_DERIVE_CYCLES + 2 * CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_TIMEOUT + 100, &low, &high);
+  EXPECT("forward: blocks back", high, 0);
+  air = cqm_air_time(1, 10, 2, 12);
+  control(&frame, 1, 10, 2, 0, 12, 2, 6, 63);
+  cqm_frame(frame.bytes, frame.length, air - 30000, 1);
+  uplane(&frame, 1, 10, 2, 0, 12, 6);
+  cqm_frame(frame.bytes, frame.length, air - 20000, 1);
+  EXPECT("forward: C-plane on time", cqm_counter(dlc + CQM_ONTIME), 2);
+  EXPECT("forward: row not stale", cqm_counter(CQM_GLOBAL(CQM_ROW_STALE)), 0);
+  EXPECT("forward: context not busy", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 0);
+  EXPECT("forward: next symbol", cqm_next_symbol(air - 2001, &symbol), 1);
+  cqm_symbol_beat(&symbol, 0, &beat);
+  EXPECT("forward: released with data", beat.beam, 63);
+
+  /* Symbol y held, a step back of 400,000 cycles, then data for y - 16 and y - 15, which were released
+     before the step */
+  configure(0);
+  air = cqm_air_time(1, 10, 0, 5);
+  control(&frame, 0, 10, 0, 0, 5, 9, 7, 64);
+  cqm_frame(frame.bytes, frame.length, air - 30000, 1);
+  uplane(&frame, 0, 10, 0, 0, 5, 7);
+  cqm_frame(frame.bytes, frame.length, air - 20000, 1);
+  old_local = air - 2000 - 3000;
+  release_until(old_local - 40000, old_local);
+  step(old_local, -400000);
+  uint64_t earlier = cqm_air_time(1, 9, 9, 17);
+  control(&frame, 1, 9, 9, 1, 2, 12, 7, 65);
+  cqm_frame(frame.bytes, frame.length, earlier - 30000 - 17536, 1);
+  uplane(&frame, 1, 9, 9, 1, 3, 7);
+  cqm_frame(frame.bytes, frame.length, earlier - 20000, 1);
+  EXPECT("back: y - 16 refused", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 1);
+  uplane(&frame, 2, 9, 9, 1, 4, 7);
+  cqm_frame(frame.bytes, frame.length, earlier + 17536 - 20000, 1);
+  EXPECT("back: y - 15 taken", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 1);
+  EXPECT("back: U-plane on time", cqm_counter(dlu + CQM_ONTIME), 3);
+  EXPECT("back: next symbol", cqm_next_symbol(earlier - 20000, &symbol), 1);
+  EXPECT("back: y is the first unreleased", symbol.air, air);
+  cqm_symbol_beat(&symbol, 0, &beat);
+  EXPECT("back: y released with data", beat.beam, 64);
+}
+
 int main(void) {
   odu_frame_t frame;
   uint64_t seconds;
@@ -259,6 +420,8 @@ int main(void) {
     cqm_symbol_beat(&symbol, 12, &beat);
     EXPECT("PRB 4 beam", beat.beam, 0);
   }
+
+  drops();
 
   printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures != 0;
