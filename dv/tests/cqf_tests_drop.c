@@ -1,0 +1,271 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cqf_dpi.h"
+#include "cqf_tests.h"
+
+#define FIRST_FRAME 1000ull
+#define EAXC 0x0600
+#define MAX_QUEUED 256
+#define STREAM 2 /* entry 0 at 60 kHz */
+#define MU 2
+#define SUBFRAME_SYMBOLS 56
+#define FRAME_SYMBOLS 560
+#define PRBS 12
+#define SECTION 4
+#define COMP 0x91
+#define BLOCKS_PER_SYMBOL ((PRBS * 28 + 63) / 64)
+#define PULSE_CLEAR 1500 /* no release this close to a pulse or to the local time it lands on */
+#define EDGE_CLEAR 400   /* nor this close to the middle of the first-release edge after it */
+#define QUIET 1300       /* from a frame's end to a read that sees its blocks */
+#define MESSAGE_MARGIN 1024 /* messages keep this far from a step and ahead of an epoch write */
+
+enum { W_MIN_UP, W_MAX_UP, W_TCP_ADV };
+
+static struct {
+  uint64_t t0, epoch, boundary, pps_cycle;
+  uint32_t window_ns[3];
+  uint64_t window[3];
+  uint32_t latency;
+  int control, data; /* messages queued that must be on time */
+} dr;
+
+/* SYMBOLS */
+/* Symbols of the stream are numbered from frame 0 of the epoch in use, 56 to a subframe */
+static uint64_t air_of(uint64_t n) {
+  return dr.epoch + n / SUBFRAME_SYMBOLS * CQM_CYCLES_PER_SUBFRAME + symbol_offset(MU, (int)(n % SUBFRAME_SYMBOLS));
+}
+
+static uint64_t release_of(uint64_t n) { return air_of(n) - dr.latency; }
+
+static uint64_t symbol_at(uint64_t t) {
+  uint64_t n = (t - dr.epoch) / CQM_CYCLES_PER_SUBFRAME * SUBFRAME_SYMBOLS;
+  while (air_of(n) < t) n++;
+  return n;
+}
+
+/* The first symbol whose release cycle is not before t */
+static uint64_t released_from(uint64_t t) { return symbol_at(t + dr.latency); }
+
+static int context_of(uint64_t n) { return (int)(n & 15); }
+static int row_of(uint64_t n) { return (int)(n / 14 & 3); }
+
+static int release_near(uint64_t t, uint64_t margin) { return release_of(released_from(t - margin)) <= t + margin; }
+
+/* A local time to step to, moved on until no release falls near it or near the restart edge after it */
+static uint64_t clear_landing(uint64_t local) {
+  for (int tries = 0; tries < 400; tries++, local += 97) {
+    uint64_t edge = local + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP;
+    if (!release_near(local, PULSE_CLEAR) && !release_near(edge, EDGE_CLEAR)) return local;
+  }
+  dpi_error("scenario: no landing clear of the releases");
+  return local;
+}
+
+/* PLAN */
+static void plan(uint32_t latency, const uint32_t *ns) {
+  memset(&dr, 0, sizeof(dr));
+  fixed_timeline(FIRST_FRAME, &dr.t0, &dr.boundary, &dr.epoch);
+  dr.latency = latency;
+  for (int i = 0; i < 3; i++) {
+    dr.window_ns[i] = ns[i];
+    dr.window[i] = cqm_ns_to_cycles(ns[i]);
+  }
+}
+
+/* The latency moves up until the first release after the first 1PPS is clear of its edge */
+static void clear_first_release(void) {
+  for (int tries = 0; tries < 40; tries++, dr.latency += 37)
+    if (!release_near(dr.t0 + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR)) return;
+  dpi_error("scenario: no latency clear of the first release");
+}
+
+static void enable_at(uint64_t cycle) {
+  cmd_apb(cycle, CQM_REG_STREAM_DL + 4 * STREAM, 1, PRBS | 1u << 31, 0xF, APB_TAKEN);
+}
+
+/* Registers, the first 1PPS and the window set, which takes effect at the boundary. The stream is enabled
+   here if enabled is set. */
+static void start(int enabled) {
+  static const uint32_t others[4] = {NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
+  uint64_t c = 10, first = c;
+  if (enabled) clear_first_release();
+  if (dr.window[W_MIN_UP] < dr.latency + CQM_T_PROC) dpi_error("scenario: T2a_min_up below the latency's floor");
+  use_timeline(dr.t0, uncompressed_prefs);
+  c = write_addresses(c, 0);
+  cmd_write(c++, CQM_REG_EAXC_DL, EAXC | 1u << 16 | 1u << (17 + MU) | MU << 20 | 1u << 22);
+  cmd_write(c++, CQM_REG_LATENCY_DL + 4 * STREAM, dr.latency);
+  if (enabled) enable_at(c++);
+  cmd_write(c++, CQM_REG_EPOCH_LO, (uint32_t)dr.epoch);
+  cmd_write(c++, CQM_REG_EPOCH_HI, (uint32_t)(dr.epoch >> 32));
+  dr.pps_cycle = first + 4 * (c - first) + 100 + CQM_TOD_LEAD;
+  sc.pps_cycle = dr.pps_cycle;
+  cmd_pps(dr.pps_cycle, TOD_SECONDS, 0);
+
+  c = dr.pps_cycle + 400;
+  for (int i = 0; i < 7; i++) cmd_write(c + i, CQM_REG_T2A_MIN_UP + 4 * i, i < 3 ? dr.window_ns[i] : others[i - 3]);
+  cmd_write(c + 7, CQM_REG_WIN_CTRL, 1);
+  cmd_read(c + 130, CQM_REG_WIN_CTRL);
+}
+
+/* FRAMES */
+typedef struct {
+  uint64_t arrival;
+  odu_frame_t *frame;
+  int order;
+} queued_t;
+
+static queued_t queued[MAX_QUEUED];
+static int queued_count;
+static uint8_t next_sequence[2];
+static uint64_t last_end;
+
+static void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
+  queued_t *q = &queued[queued_count];
+  if (queued_count == MAX_QUEUED) {
+    dpi_error("scenario: more than %d frames queued", MAX_QUEUED);
+    exit(1);
+  }
+  q->arrival = arrival;
+  q->frame = (odu_frame_t *)malloc(sizeof(odu_frame_t));
+  *q->frame = *frame;
+  q->order = queued_count++;
+}
+
+/* Type 1 C-plane of one section over the carrier, from symbol n over count symbols */
+static void queue_control(uint64_t n, int count, int beam, uint64_t arrival) {
+  odu_frame_t frame;
+  odu_cplane_t c;
+  odu_header_t h = ecpri_header(2, EAXC);
+  cplane_begin(&c, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
+               (int)(n % 14), 1);
+  c.comp_hdr = COMP;
+  cplane_add(&c, SECTION, 0, PRBS, count, beam);
+  cplane_message(&frame, &h, &c);
+  queue_frame(arrival, &frame);
+  dr.control++;
+}
+
+/* U-plane for the whole carrier of symbol n at 9-bit BFP */
+static void queue_data(uint64_t n, uint64_t arrival) {
+  static uint8_t payload[PRBS * 28];
+  odu_frame_t frame;
+  odu_uplane_t u;
+  odu_header_t h = ecpri_header(0, EAXC);
+  uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
+               (int)(n % 14));
+  uplane_add(&u, SECTION, 0, PRBS, 1, COMP, payload);
+  odu_fill_prbs(payload, PRBS, COMP, &sc.random);
+  uplane_message(&frame, &h, &u);
+  queue_frame(arrival, &frame);
+  dr.data++;
+}
+
+static int by_arrival(const void *x, const void *y) {
+  const queued_t *a = (const queued_t *)x, *b = (const queued_t *)y;
+  if (a->arrival != b->arrival) return a->arrival < b->arrival ? -1 : 1;
+  return a->order - b->order;
+}
+
+/* Sends in arrival order on the timeline in force, numbering SEQ_ID per plane in that order */
+static void send_queued(void) {
+  qsort(queued, (size_t)queued_count, sizeof(queued_t), by_arrival);
+  for (int i = 0; i < queued_count; i++) {
+    const uint8_t *e = queued[i].frame->bytes + queued[i].frame->ecpri_offset;
+    frame_set_sequence(queued[i].frame, next_sequence[e[1] == 0]++);
+    uint64_t sent = cmd_frame(queued[i].arrival, queued[i].frame, 0, 0);
+    uint64_t end = sent + mac_duration(queued[i].frame->length);
+    if (end > last_end) last_end = end;
+    if (end > last_arrival) last_arrival = end;
+    free(queued[i].frame);
+  }
+  queued_count = 0;
+}
+
+/* BUF_STATUS once the blocks of the frames sent so far are reserved */
+static void read_blocks_after_frames(void) { cmd_read(tb_cycle_of(last_end + QUIET), CQM_REG_BUF_STATUS); }
+
+/* A step at the pulse to the given local time, planned on from then on */
+static uint64_t step_to(uint64_t pulse_local, uint64_t local) {
+  uint64_t pulse = tb_cycle_of(pulse_local);
+  if (release_near(pulse_local, PULSE_CLEAR)) dpi_error("scenario: a release near the pulse");
+  if (last_end + MESSAGE_MARGIN > pulse_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
+  step_local_time(pulse, (int64_t)(local - local_of(pulse + 1)));
+  cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+  cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
+  last_end = local;
+  return local;
+}
+
+/* Every message on time, none of the counts a held context or row would leave, and the counters and
+   BUF_STATUS read once the credit of the last symbol released is past its timeout */
+static void finish_reads(uint64_t last_release) {
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLC, STREAM, CQM_ONTIME), (uint32_t)dr.control, (uint32_t)dr.control);
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, STREAM, CQM_ONTIME), (uint32_t)dr.data, (uint32_t)dr.data);
+  cmd_target(CQM_GLOBAL(CQM_ROW_STALE), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_ROW_OVERLAP), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_UP_NOMATCH), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_UP_DUP_PRB), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_CTX_SEALED), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_LATE), 0, 0);
+  uint64_t t = last_release + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  if (t < last_end + QUIET) t = last_end + QUIET;
+  cmd_read_counters(tb_cycle_of(t));
+}
+
+/* TEST: DATA HELD BEFORE A STREAM'S FIRST RELEASE, THEN A FORWARD STEP OF A SUBFRAME OR MORE */
+/* Seed 1 steps a subframe and 37,000 cycles, seed 2 a second and 123,457 cycles. Symbols j to j + 2 hold data
+   when the step comes, and the four slots after the restart reuse their contexts and row. */
+static void test_drop_held_forward(void) {
+  static const uint32_t windows[3] = {7243, 50863, 611};
+  uint64_t step = sc.seed % 2 ? CQM_CYCLES_PER_SUBFRAME + 37000 : CQM_CYCLES_PER_SECOND + 123457;
+  plan(1000, windows);
+  start(0);
+
+  /* Enable 3,500 cycles before j's release cycle, so j + 1 would be the first released */
+  uint64_t j = released_from(dr.boundary + 60000);
+  while (j % 14 > 10) j++;
+  uint64_t enable = release_of(j) - 3500;
+  enable_at(tb_cycle_of(enable) - 1);
+  queue_control(j, 3, 70, enable + 20);
+  for (int i = 0; i < 3; i++) queue_data(j + (uint64_t)i, enable + 200 + 100 * (uint64_t)i);
+  send_queued();
+  read_blocks_after_frames();
+
+  /* The step before the first release */
+  uint64_t pulse = enable + 1950;
+  if (pulse + CQM_LEAD >= release_of(j + 1) || enable + CQM_FIRST_RELEASE_GAP <= pulse)
+    dpi_error("scenario: the stream runs before the step");
+  uint64_t local = step_to(pulse, clear_landing(pulse + 1 + step));
+
+  /* Four slots from the first after the restart, every symbol with data */
+  uint64_t first = released_from(local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP + 20000);
+  while (first % 14) first++;
+  for (uint64_t n = first; n < first + 4 * 14; n++) {
+    if (n % 14 == 0) queue_control(n, 14, 80 + row_of(n), air_of(n) - 15000);
+    queue_data(n, air_of(n) - 12000);
+  }
+  send_queued();
+  cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
+  finish_reads(release_of(first + 4 * 14 - 1));
+  fprintf(stdout,
+          "scenario: enable at local %llu, symbols %llu to %llu held (contexts %d to %d, row %d), step of %lld "
+          "cycles at %llu, data from symbol %llu\n",
+          (unsigned long long)enable, (unsigned long long)j, (unsigned long long)(j + 2), context_of(j),
+          context_of(j + 2), row_of(j), (long long)(local - pulse - 1), (unsigned long long)pulse,
+          (unsigned long long)first);
+}
+
+/* TEST LIST */
+static const test_case_t drop_tests[] = {
+    {"drop_held_forward", test_drop_held_forward},
+};
+
+int run_scenario_drop(const char *name) {
+  memset(next_sequence, 0, sizeof(next_sequence));
+  queued_count = 0;
+  last_end = 0;
+  return run_named(drop_tests, sizeof(drop_tests) / sizeof(drop_tests[0]), name);
+}
