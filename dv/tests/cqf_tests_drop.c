@@ -258,9 +258,55 @@ static void test_drop_held_forward(void) {
           (unsigned long long)first);
 }
 
+/* TEST: ROWS LIVE FOR THE THREE SLOTS AFTER THE FLOOR'S SLOT, THEN A FORWARD STEP OF A SECOND OR MORE */
+/* T2a_max_up + Tcp_adv_dl is close to its limit of 42 symbols, so C-plane for slot S + 3 can come while slot
+   S is released. Seed 1 steps a second and 54,321 cycles, seed 2 two seconds and 76,543. */
+static void test_drop_rows_forward(void) {
+  static const uint32_t windows[3] = {8000, 100000, 640000};
+  uint64_t step = sc.seed % 2 ? CQM_CYCLES_PER_SECOND + 54321 : 2 * CQM_CYCLES_PER_SECOND + 76543;
+  plan(1000, windows);
+  start(1);
+  uint64_t early = dr.window[W_MAX_UP] + dr.window[W_TCP_ADV];
+
+  /* C-plane for slots S to S + 3 at their early edges */
+  uint64_t s = symbol_at(dr.boundary + early + 40000);
+  while (s % 14) s++;
+  for (uint64_t k = 0; k < 4; k++) queue_control(s + 14 * k, 14, 90 + (int)k, air_of(s + 14 * k) - early + 100 + k);
+  uint64_t pulse = air_of(s + 42) - early + 1700;
+  while (release_near(pulse, PULSE_CLEAR)) pulse += 300;
+
+  /* Data for the symbols held at the step */
+  uint64_t floor = released_from(pulse + 1), held = 0;
+  for (uint64_t n = floor; air_of(n) - 40000 + MESSAGE_MARGIN + 200 < pulse; n++, held++)
+    queue_data(n, air_of(n) - 40000);
+  send_queued();
+  read_blocks_after_frames();
+  if (floor / 14 != s / 14 || held == 0) dpi_error("scenario: the floor is not in slot S or holds no data");
+
+  uint64_t local = step_to(pulse, clear_landing(pulse + 1 + step));
+
+  /* Slots T to T + 3, one of each row index, with C-plane and every symbol's data */
+  uint64_t t = symbol_at(local + early + 1500);
+  while (t % 14) t++;
+  for (uint64_t n = t; n < t + 4 * 14; n++) {
+    if (n % 14 == 0) queue_control(n, 14, 94 + row_of(n), air_of(n) - early + 2000);
+    queue_data(n, air_of(n) - 20000);
+  }
+  send_queued();
+  cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
+  finish_reads(release_of(t + 4 * 14 - 1));
+  fprintf(stdout,
+          "scenario: rows of slots %llu to %llu live, floor symbol %llu with %llu held, step of %lld cycles at "
+          "%llu, slots from %llu after it\n",
+          (unsigned long long)(s / 14), (unsigned long long)(s / 14 + 3), (unsigned long long)floor,
+          (unsigned long long)held, (long long)(local - pulse - 1), (unsigned long long)pulse,
+          (unsigned long long)(t / 14));
+}
+
 /* TEST LIST */
 static const test_case_t drop_tests[] = {
     {"drop_held_forward", test_drop_held_forward},
+    {"drop_rows_forward", test_drop_rows_forward},
 };
 
 int run_scenario_drop(const char *name) {
