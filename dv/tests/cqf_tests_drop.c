@@ -303,10 +303,68 @@ static void test_drop_rows_forward(void) {
           (unsigned long long)(t / 14));
 }
 
+/* TEST: ROWS AND CONTEXTS HELD AT AN EPOCH WRITE, THEN TRAFFIC ON THE NEW GRID */
+/* Seed 1 moves the grid 3 symbols and 3,000 cycles later, seed 2 17 symbols and 4,321 cycles earlier */
+static void test_drop_epoch(void) {
+  static const uint32_t windows[3] = {8000, 100000, 640000};
+  const uint64_t length = cqm_symbol_length(MU);
+  int64_t shift = sc.seed % 2 ? (int64_t)(3 * length + 3000) : -(int64_t)(17 * length + 4321);
+  plan(1000, windows);
+  start(1);
+  uint64_t early = dr.window[W_MAX_UP] + dr.window[W_TCP_ADV];
+  uint64_t old_epoch = dr.epoch, new_epoch = old_epoch + (uint64_t)shift;
+
+  /* The write 3,000 cycles after slot S + 3's C-plane window opens, with no release of either grid near it
+     and none of the new grid near its first-release edge */
+  uint64_t s = symbol_at(dr.boundary + early + 40000), write;
+  while (s % 14) s++;
+  for (write = air_of(s + 42) - early + 3000;; write += 97) {
+    dr.epoch = new_epoch;
+    int clear = !release_near(write, PULSE_CLEAR) &&
+                !release_near(write + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR);
+    dr.epoch = old_epoch;
+    if (clear && !release_near(write, PULSE_CLEAR)) break;
+  }
+
+  /* Rows of slots S to S + 3, and data up to 1,024 cycles before the write */
+  for (uint64_t k = 0; k < 4; k++) queue_control(s + 14 * k, 14, 100 + (int)k, air_of(s + 14 * k) - early + 100 + k);
+  uint64_t held = 0;
+  for (uint64_t n = s; air_of(n) - 45000 + MESSAGE_MARGIN + 600 < write; n++) {
+    queue_data(n, air_of(n) - 45000);
+    held += release_of(n) > write;
+  }
+  send_queued();
+  cmd_read(tb_cycle_of(write) - 250, CQM_REG_BUF_STATUS);
+  if (held < 3) dpi_error("scenario: %llu symbols held at the write", (unsigned long long)held);
+
+  cmd_write(tb_cycle_of(write) - 21, CQM_REG_EPOCH_LO, (uint32_t)new_epoch);
+  cmd_write(tb_cycle_of(write) - 1, CQM_REG_EPOCH_HI, (uint32_t)(new_epoch >> 32));
+  dr.epoch = new_epoch;
+
+  /* No downlink message until 8,192 cycles after the timeline is valid again, then four slots of the new grid */
+  uint64_t quiet_until = write + CQM_DERIVE_CYCLES + CQM_CREDIT_DELAY;
+  uint64_t t = symbol_at(quiet_until + early + 500);
+  while (t % 14) t++;
+  for (uint64_t n = t; n < t + 4 * 14; n++) {
+    if (n % 14 == 0) queue_control(n, 14, 104 + row_of(n), air_of(n) - early + 2000);
+    queue_data(n, air_of(n) - 20000);
+  }
+  send_queued();
+  cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
+  finish_reads(release_of(t + 4 * 14 - 1));
+  fprintf(stdout,
+          "scenario: epoch moved by %lld cycles at local %llu, rows of slots %llu to %llu and %llu symbols held, "
+          "new-grid slots from %llu\n",
+          (long long)shift, (unsigned long long)write, (unsigned long long)(s / 14), (unsigned long long)(s / 14 + 3),
+          (unsigned long long)held, (unsigned long long)(t / 14));
+}
+
 /* TEST LIST */
 static const test_case_t drop_tests[] = {
     {"drop_held_forward", test_drop_held_forward},
     {"drop_rows_forward", test_drop_rows_forward},
+    {"drop_epoch", test_drop_epoch},
 };
 
 int run_scenario_drop(const char *name) {
