@@ -360,11 +360,80 @@ static void test_drop_epoch(void) {
           (unsigned long long)held, (unsigned long long)(t / 14));
 }
 
+/* TEST: A SECOND STEP DURING THE REPLAY WALK OF A BACKWARD STEP OF MORE THAN 2^16 SYMBOLS */
+/* P and P + 1 hold data at a step back. Seed 1 steps back 65,536 symbols and a few more, so that symbol A, with
+   the same 16-bit number as P, is reached before the second step. Seed 2 steps back two seconds. Symbols x to
+   x + 3 of the walk hold data when a forward step lands six symbols before P. */
+static void test_drop_walk_step(void) {
+  static const uint32_t windows[3] = {8000, 100000, 611};
+  plan(1000, windows);
+  start(1);
+
+  /* A step of 2.5 s first, because a message stamped before the window set took effect is judged by the
+     set before it */
+  uint64_t early_pulse = dr.boundary + 60000;
+  while (release_near(early_pulse, PULSE_CLEAR)) early_pulse += 300;
+  uint64_t local = step_to(early_pulse, clear_landing(early_pulse + 1 + 5 * CQM_CYCLES_PER_SECOND / 2));
+
+  /* P and P + 1, symbols 4 and 5 of their slot */
+  uint64_t p = released_from(local + 200000);
+  while (p % 14 != 4) p++;
+  uint64_t pulse = release_of(p) - 5000;
+  queue_control(p, 10, 120, air_of(p) - 40000);
+  queue_data(p, air_of(p) - 30000);
+  queue_data(p + 1, air_of(p + 1) - 30000);
+  send_queued();
+  read_blocks_after_frames();
+
+  /* Back past A = P - 65,536, or two seconds */
+  uint64_t a = p - 65536;
+  local = clear_landing(sc.seed % 2 ? release_of(a) - 33000 : pulse + 1 - 2 * CQM_CYCLES_PER_SECOND);
+  uint64_t back = pulse + 1 - local;
+  local = step_to(pulse, local);
+
+  /* x: four symbols of one slot whose row is not P's and whose contexts are not those of P and P + 1 */
+  uint64_t x = symbol_at(local + 49000);
+  for (;; x++) {
+    int fits = x % 14 <= 10 && row_of(x) != row_of(p);
+    for (uint64_t i = 0; i < 4; i++)
+      fits &= context_of(x + i) != context_of(p) && context_of(x + i) != context_of(p + 1);
+    if (fits) break;
+  }
+  queue_control(x, 4, 121, air_of(x) - 47000);
+  for (uint64_t i = 0; i < 4; i++) queue_data(x + i, air_of(x + i) - 45000);
+  send_queued();
+  uint64_t second = release_of(x) - 6000;
+  cmd_read(tb_cycle_of(second) - 1000, CQM_REG_BUF_STATUS);
+  if (sc.seed % 2 && (release_of(a) <= local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP || release_of(a) >= second))
+    dpi_error("scenario: A is not reached between the steps");
+
+  /* Forward to six symbols before P */
+  local = step_to(second, clear_landing(release_of(p - 6) - 2000));
+
+  /* P - 4 to P - 1 again, then P + 2 to P + 17 */
+  queue_control(p - 4, 4, 122, air_of(p - 4) - 10000);
+  for (uint64_t n = p - 4; n < p; n++) queue_data(n, air_of(n) - 8000);
+  queue_control(p + 10, 14, 123, air_of(p + 10) - 40000);
+  for (uint64_t n = p + 2; n < p + 18; n++) queue_data(n, air_of(n) - 30000);
+  send_queued();
+  if (air_of(p - 4) - 10000 < local + MESSAGE_MARGIN + 100) dpi_error("scenario: C-plane too close to the step");
+  cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), CQM_STEP_MISSED_MAX, CQM_STEP_MISSED_MAX);
+  finish_reads(release_of(p + 17));
+  fprintf(stdout,
+          "scenario: P %llu (context %d, row %d), A %llu, step back of %llu cycles at local %llu, x %llu (contexts %d "
+          "to %d, row %d), second step at %llu to %llu\n",
+          (unsigned long long)p, context_of(p), row_of(p), (unsigned long long)a, (unsigned long long)back,
+          (unsigned long long)pulse, (unsigned long long)x, context_of(x), context_of(x + 3), row_of(x),
+          (unsigned long long)second, (unsigned long long)local);
+}
+
 /* TEST LIST */
 static const test_case_t drop_tests[] = {
     {"drop_held_forward", test_drop_held_forward},
     {"drop_rows_forward", test_drop_rows_forward},
     {"drop_epoch", test_drop_epoch},
+    {"drop_walk_step", test_drop_walk_step},
 };
 
 int run_scenario_drop(const char *name) {
