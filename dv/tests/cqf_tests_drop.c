@@ -428,12 +428,51 @@ static void test_drop_walk_step(void) {
           (unsigned long long)second, (unsigned long long)local);
 }
 
+/* TEST: DATA FOR AN EARLIER SYMBOL OF A HELD CONTEXT AFTER A BACKWARD STEP */
+/* y holds data at a step back of about 20 symbols on seed 1 and 52 on seed 2. Data for y - 16 (seed 1) or
+   y - 48 (seed 2) comes again and is refused, data for the symbol after it is taken, and y is released with
+   its data. */
+static void test_drop_ctx_busy(void) {
+  static const uint32_t windows[3] = {8000, 50863, 611};
+  const uint64_t length = cqm_symbol_length(MU);
+  uint64_t back = sc.seed % 2 ? 16 : 48;
+  plan(1000, windows);
+  start(1);
+
+  /* y and y + 1 in one slot, and y - back and the symbol after it in an earlier one */
+  uint64_t y = released_from(dr.boundary + 200000 + back * length);
+  while (y % 14 < back % 14 || y % 14 > 11) y++;
+  uint64_t x = y - back;
+  queue_control(y, 2, 130, air_of(y) - 20000);
+  queue_data(y, air_of(y) - 18000);
+  send_queued();
+  uint64_t pulse = release_of(y) - 4000;
+  uint64_t local = step_to(pulse, clear_landing(pulse + 1 - (back + 4) * length - 1234));
+  if (release_of(x) < local + 20000 + CQM_FIRST_RELEASE_GAP) dpi_error("scenario: y - %llu too close to the step",
+                                                                       (unsigned long long)back);
+
+  /* x is refused, x + 1 is taken, then y + 1 after x + 1 is dropped */
+  queue_control(x, 2, 131, air_of(x) - 20000);
+  queue_data(x, air_of(x) - 18000);
+  queue_data(x + 1, air_of(x + 1) - 18000);
+  send_queued();
+  read_blocks_after_frames();
+  queue_data(y + 1, air_of(y + 1) - 18000);
+  send_queued();
+  cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 1, 1);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
+  finish_reads(release_of(y + 1));
+  fprintf(stdout, "scenario: y %llu (context %d) held, step back to local %llu, y - %llu comes again\n",
+          (unsigned long long)y, context_of(y), (unsigned long long)local, (unsigned long long)back);
+}
+
 /* TEST LIST */
 static const test_case_t drop_tests[] = {
     {"drop_held_forward", test_drop_held_forward},
     {"drop_rows_forward", test_drop_rows_forward},
     {"drop_epoch", test_drop_epoch},
     {"drop_walk_step", test_drop_walk_step},
+    {"drop_ctx_busy", test_drop_ctx_busy},
 };
 
 int run_scenario_drop(const char *name) {
