@@ -260,10 +260,14 @@ module tb_rel;
     int              seals_hi;
     bit              free_open;  // sealed and not yet freed at the last backward step
     longint unsigned freed_at;   // local time of the last free
+    bit              tracked;    // may hold data when a step or epoch write passes its seal
+    longint unsigned deadline;   // local time by which a tracked symbol is sealed, 0 for none
+    bit              early_ok;   // a symbol of the previous grid, sealed ahead of its cycle
+    bit              late_seen;
   } sym_t;
 
   sym_t                   syms        [ $];
-  int                     sym_by_key  [int];
+  int                     sym_keys    [int] [$];  // a tag can recur after 2^16 symbols or a new grid
   bit              [31:0] exp_re      [int] [];
   bit              [14:0] exp_beam    [int] [];
 
@@ -275,7 +279,37 @@ module tb_rel;
   int                     st_n        [64];
   longint unsigned        st_moment   [64];  // enable, or the valid edge it waited for
   longint unsigned        st_first    [64];  // first release cycle after the start
+  longint unsigned        st_upto     [64];  // symbols released up to here count as released
+  bit                     st_stepped  [64];  // running, and restarted by a step since
   bit                     stepped_back = 0;
+
+  // Symbols that can hold data when a step or an epoch write passes over their seals: the 16
+  // from a stream's first unreleased symbol and the last symbol of each of the three slots
+  // after its slot. Keyed by stream and release cycle, with the local time by which each
+  // must be sealed (0 when its seal is not passed over). The tests from held_forward on set
+  // strict_seals and require them. The older tests only list them.
+  localparam int HELD_SYMBOLS = 16;
+  localparam int ROW_SLOTS = 3;
+  localparam longint unsigned SEAL_BOUND = 8192;
+  bit                     strict_seals = 0;
+  longint unsigned        req_due     [longint];
+  longint unsigned        track_last  [64];  // release cycle of the last symbol of the set
+  longint unsigned        st_restart  [64];  // first release after the last forward step
+  longint unsigned        track_order [64];  // release cycle of the last tracked seal
+  int                     track_q     [$];
+  longint unsigned        port_first  [64];  // release cycle of the first symbol sent after an event
+  bit                     port_wait   [64];
+  bit              [31:0] seal_rel_max = 0;
+  bit                     seal_seen = 0;
+
+  // retires that must come by a bound
+  typedef struct {
+    int              stream;
+    bit [15:0]       slot;
+    longint unsigned due;
+    bit              seen;
+  } retire_exp_t;
+  retire_exp_t            retire_q    [$];
 
   // symbols released in this window are passed over after the last time step
   longint unsigned        pass_lo = 0;
@@ -292,6 +326,116 @@ module tb_rel;
 
   function automatic int key_of(int stream, bit [15:0] abs_sym);
     return stream * 65536 + abs_sym;
+  endfunction
+
+  function automatic void add_key(int stream, bit [15:0] abs_sym, int si);
+    sym_keys[key_of(stream, abs_sym)].push_back(si);
+  endfunction
+
+  // The listed symbol a seal stands for. A seal is never presented before release - LEAD
+  // unless a step passed its symbol over or an epoch write left its grid, which rules out
+  // a symbol 2^16 symbols away. Among the rest, one whose release cycle the seal carries
+  // and one not yet sealed as often as it may be come first.
+  function automatic int find_sym(int stream, bit [15:0] tag, bit [31:0] seal_release);
+    int k = key_of(stream, tag);
+    int best = -1;
+    int best_score = 0;
+    if (!sym_keys.exists(k)) return -1;
+    foreach (sym_keys[k][j]) begin
+      automatic int si = sym_keys[k][j];
+      automatic int score = 0;
+      if (time_now + LEAD < syms[si].rel_cycle && !syms[si].passed && !syms[si].early_ok) continue;
+      if (syms[si].rel_cycle[31:0] == seal_release) score += 2;
+      if (syms[si].seals < syms[si].seals_hi) score += 1;
+      if (best < 0 || score > best_score
+          || (score == best_score && syms[si].rel_cycle > syms[best].rel_cycle)) begin
+        best = si;
+        best_score = score;
+      end
+    end
+    // keeps the check of an early seal where nothing else can explain it
+    if (best < 0 && !stepped_back) best = sym_keys[k][sym_keys[k].size()-1];
+    return best;
+  endfunction
+
+  function automatic int find_by_rel(int stream, longint unsigned rel_cycle);
+    for (int k = syms.size() - 1; k >= 0; k--)
+      if (syms[k].stream == stream && syms[k].rel_cycle == rel_cycle) return k;
+    return -1;
+  endfunction
+
+  function automatic longint req_key(int stream, longint unsigned rel_cycle);
+    return (longint'(stream) << 40) | longint'(rel_cycle[39:0]);
+  endfunction
+
+  // positions on the grid of the current epoch
+  function automatic void pos_next(int mu, inout longint unsigned sfc, inout int n);
+    n++;
+    if (n == (14 << mu)) begin
+      n = 0;
+      sfc++;
+    end
+  endfunction
+
+  function automatic longint unsigned pos_release(int s, longint unsigned sfc, int n);
+    return epoch + sfc * SUBFRAME + sym_offset(s % 4, n) - st_lat[s];
+  endfunction
+
+  // first symbol of the stream whose release cycle is after t
+  function automatic void first_after(int s, longint unsigned t, output longint unsigned sfc,
+                                      output int n);
+    sym_at(t + st_lat[s], s % 4, sfc, n);
+    if (pos_release(s, sfc, n) <= t) pos_next(s % 4, sfc, n);
+  endfunction
+
+  // A listed symbol of the set must be sealed, by its bound if it has one.
+  function automatic void apply_req(int si);
+    longint k = req_key(syms[si].stream, syms[si].rel_cycle);
+    if (!strict_seals || !req_due.exists(k) || syms[si].tracked) return;
+    syms[si].tracked = 1;
+    syms[si].deadline = req_due[k];
+    if (syms[si].seals_lo < 1) syms[si].seals_lo = 1;
+    if (syms[si].seals_hi < 1) syms[si].seals_hi = 1;
+    if (syms[si].deadline != 0) begin
+      track_q.push_back(si);
+      if (syms[si].n % 14 == 13) expect_retire(si);
+    end
+  endfunction
+
+  function automatic void expect_retire(int si);
+    retire_exp_t r;
+    r.stream = syms[si].stream;
+    r.slot = syms[si].abs_slot;
+    r.due = syms[si].deadline + 1;
+    r.seen = 0;
+    retire_q.push_back(r);
+  endfunction
+
+  // Lists the set of a stream from its first unreleased symbol, the one after local time t.
+  // Seals that come before the timeline is valid again at valid_at are passed over and
+  // are due by valid_at + SEAL_BOUND.
+  function automatic void track_set(int s, longint unsigned t, longint unsigned valid_at);
+    longint unsigned sfc;
+    int n;
+    int mu = s % 4;
+    longint unsigned slot0;
+    longint unsigned rel_cycle;
+    first_after(s, valid_at + START_GAP - 1, sfc, n);
+    st_restart[s] = pos_release(s, sfc, n);
+    first_after(s, t, sfc, n);
+    if (pos_release(s, sfc, n) > st_restart[s]) st_restart[s] = pos_release(s, sfc, n);
+    slot0 = abs_slot_of(sfc, mu, n);
+    for (int j = 0; abs_slot_of(sfc, mu, n) <= slot0 + ROW_SLOTS; j++) begin
+      if (j < HELD_SYMBOLS || n % 14 == 13) begin
+        automatic int si;
+        rel_cycle = pos_release(s, sfc, n);
+        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + SEAL_BOUND : 0;
+        track_last[s] = rel_cycle;
+        si = find_by_rel(s, rel_cycle);
+        if (si >= 0) apply_req(si);
+      end
+      pos_next(mu, sfc, n);
+    end
   endfunction
 
   // The enable is driven in mid cycle, so the DUT first sees it with this cycle's time.
@@ -392,8 +536,13 @@ module tb_rel;
     if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle && !e.passed && !e.quiet
         && !syms[$].quiet)
       fail("test setup: releases overlap");
-    sym_by_key[key_of(s, e.abs_sym)] = syms.size();
+    e.tracked = 0;
+    e.deadline = 0;
+    e.early_ok = 0;
+    e.late_seen = 0;
+    add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
+    apply_req(syms.size() - 1);
     st_n[s]++;
     if (st_n[s] == (14 << mu)) begin
       st_n[s] = 0;
@@ -431,7 +580,11 @@ module tb_rel;
     e.quiet = 1;
     e.seals_lo = 0;
     e.seals_hi = 1;
-    sym_by_key[key_of(s, e.abs_sym)] = syms.size();
+    e.tracked = 0;
+    e.deadline = 0;
+    e.early_ok = 0;
+    e.late_seen = 0;
+    add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
   endfunction
 
@@ -587,17 +740,75 @@ module tb_rel;
       end else if (rel_retire_valid) begin
         fail("retire without a sealed symbol 13");
       end
+      if (rel_retire_valid)
+        foreach (retire_q[j])
+          if (retire_q[j].stream == rel_retire_stream && retire_q[j].slot == rel_retire_slot)
+            retire_q[j].seen = 1;
+
+      // bounds of the tracked seals and their retires
+      foreach (track_q[j]) begin
+        automatic int si = track_q[j];
+        if (syms[si].deadline != 0 && syms[si].seals == 0 && !syms[si].late_seen
+            && time_now > syms[si].deadline) begin
+          syms[si].late_seen = 1;
+          fail($sformatf(
+               "stream %0d symbol %0d (release %0d) not sealed by %0d",
+               syms[si].stream,
+               syms[si].abs_sym,
+               syms[si].rel_cycle,
+               syms[si].deadline
+               ));
+        end
+      end
+      foreach (retire_q[j]) begin
+        if (!retire_q[j].seen && time_now > retire_q[j].due) begin
+          retire_q[j].seen = 1;
+          fail($sformatf(
+               "no retire of stream %0d slot %0d by %0d",
+               retire_q[j].stream,
+               retire_q[j].slot,
+               retire_q[j].due
+               ));
+        end
+      end
 
       // seal
       if (rd_seal_valid && rd_seal_ready) begin
         automatic int ctx = rd_seal_ctx;
-        automatic int k = key_of(rd_seal_ctx[9:4], rd_seal_tag);
-        if (!sym_by_key.exists(k) && stepped_back) list_replayed(rd_seal_ctx[9:4], rd_seal_tag);
-        if (!sym_by_key.exists(k)) begin
+        automatic int si = find_sym(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
+        if (si < 0 && stepped_back) begin
+          list_replayed(rd_seal_ctx[9:4], rd_seal_tag);
+          si = find_sym(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
+        end
+        if (si < 0) begin
           fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
         end else begin
-          automatic int si = sym_by_key[k];
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
+          // A tracked seal carries its own release cycle, or the later one of the seal before
+          // it, and comes by its bound in symbol order.
+          if (syms[si].tracked && strict_seals) begin
+            if (rd_seal_release != syms[si].rel_cycle[31:0]
+                && !(seal_seen && rd_seal_release == seal_rel_max
+                     && $signed(seal_rel_max - syms[si].rel_cycle[31:0]) > 0))
+              fail($sformatf(
+                   "stream %0d symbol %0d sealed with release %0d, expected %0d",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   rd_seal_release,
+                   syms[si].rel_cycle[31:0]
+                   ));
+            if (syms[si].deadline != 0 && time_now - seal_wait > syms[si].deadline)
+              fail($sformatf(
+                   "stream %0d symbol %0d sealed %0d cycles after its bound",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   time_now - seal_wait - syms[si].deadline
+                   ));
+            if (syms[si].rel_cycle < track_order[syms[si].stream])
+              fail($sformatf(
+                   "stream %0d symbol %0d sealed out of symbol order", syms[si].stream, rd_seal_tag));
+            track_order[syms[si].stream] = syms[si].rel_cycle;
+          end
           // A symbol passed over by a step may carry the later release of the seal before it,
           // and so may one not released or sealed again after a backward step.
           if ((syms[si].passed || syms[si].quiet || syms[si].seals != 0)
@@ -605,16 +816,18 @@ module tb_rel;
                               : rd_seal_release != syms[si].rel_cycle[31:0])
             fail("seal release cycle wrong");
           // A job popped before a backward step may be sealed after it, and is passed over.
-          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed)
+          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed && !syms[si].early_ok)
             fail("seal earlier than release - LEAD");
-          // The seal is presented LEAD cycles ahead unless a stall has put the unit behind.
+          // The seal is presented LEAD cycles ahead unless a stall has put the unit behind,
+          // or its cycle fell while a forward step left the timeline invalid.
           // In short_run the late symbols wait for a match bank, so their seals lag too,
           // as do those behind the stalls of stall_sweep and stall_span.
           if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
           if (stall_len == 0 && test_name != "short_run" && test_name.substr(0, 10) != "short_limit"
               && test_name != "step_queued" && test_name.substr(0, 4) != "stall"
-              && !syms[si].passed
+              && !syms[si].passed && syms[si].deadline == 0 && !syms[si].early_ok
+              && !(syms[si].rel_cycle - LEAD > pass_lo && syms[si].rel_cycle - LEAD <= pass_new + 200)
               && time_now - seal_wait != syms[si].rel_cycle - LEAD)
             fail($sformatf(
                  "seal of stream %0d symbol %0d presented %0d cycles after release - LEAD",
@@ -622,7 +835,15 @@ module tb_rel;
                  rd_seal_tag,
                  time_now - seal_wait - (syms[si].rel_cycle - LEAD)
                  ));
-          if (syms[si].seals >= syms[si].seals_hi) fail("symbol sealed twice");
+          if (syms[si].seals >= syms[si].seals_hi)
+            fail($sformatf(
+                 "stream %0d symbol %0d (release %0d) sealed %0d times, at most %0d expected",
+                 syms[si].stream,
+                 rd_seal_tag,
+                 syms[si].rel_cycle,
+                 syms[si].seals + 1,
+                 syms[si].seals_hi
+                 ));
           if (ctx_sealed[ctx]) fail("context sealed while still sealed");
           syms[si].seals++;
           ctx_sealed[ctx] = 1'b1;
@@ -634,6 +855,10 @@ module tb_rel;
             retire_slot = syms[si].abs_slot;
           end
         end
+      end
+      if (rd_seal_valid && rd_seal_ready) begin
+        if (!seal_seen || $signed(rd_seal_release - seal_rel_max) > 0) seal_rel_max = rd_seal_release;
+        seal_seen = 1;
       end
       if (rd_seal_valid && rd_seal_ready) seal_wait = 0;
       else if (rd_seal_valid) seal_wait++;
@@ -809,6 +1034,10 @@ module tb_rel;
           if (expect_at - syms[found].rel_cycle > syms[found].window)
             fail("symbol presented that could not start within its window");
           if (syms[found].passed) fail("symbol presented that a time step passed over");
+          if (port_wait[bf_stream]) begin
+            port_wait[bf_stream]  = 0;
+            port_first[bf_stream] = syms[found].rel_cycle;
+          end
           if (time_now > syms[found].rel_cycle) exp_late++;
         end
         cur = found;
@@ -918,7 +1147,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[27] = '{
+  localparam string TESTS[34] = '{
       "single",
       "mixed",
       "b2b",
@@ -945,7 +1174,14 @@ module tb_rel;
       "step_back_queued",
       "step_back_held",
       "step_early_forward",
-      "step_early_back"
+      "step_early_back",
+      "held_forward",
+      "held_forward_far",
+      "rows_forward",
+      "epoch_drop",
+      "epoch_drop_back",
+      "walk_step",
+      "walk_step_past"
   };
 
   task automatic setup_test();
@@ -954,6 +1190,8 @@ module tb_rel;
     stall_len = 0;
     uncompressed_only = 0;
     run_cycles = 200000;
+    watchdog_extra = 0;
+    strict_seals = 0;
     case (test_name)
       "single": begin
         uncompressed_only = 1;
@@ -984,6 +1222,24 @@ module tb_rel;
       end
       "step_early_forward", "step_early_back": begin
         run_cycles = 100000;
+      end
+      "held_forward": begin
+        strict_seals = 1;
+        run_cycles   = SUBFRAME + 64'd4000 + 64'd100000;
+      end
+      "held_forward_far", "rows_forward": begin
+        strict_seals = 1;
+        run_cycles   = 64'd1000 * SUBFRAME + 64'd4000 + 64'd150000;
+      end
+      "epoch_drop", "epoch_drop_back": begin
+        strict_seals = 1;
+        run_cycles   = 200000;
+      end
+      "walk_step", "walk_step_past": begin
+        // local time goes back by the step and runs the walk again on the clock
+        strict_seals   = 1;
+        run_cycles     = 200000;
+        watchdog_extra = WALK_CYCLES + 200000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1055,6 +1311,16 @@ module tb_rel;
     endcase
   endtask
 
+  // The first release by the start rule from a start at local time moment, with the
+  // symbols before it not released. Those from T_PROC after the start on must be sealed.
+  function automatic void restart_first(int s, longint unsigned moment);
+    longint unsigned sfc;
+    int n;
+    first_after(s, moment + START_GAP - 1, sfc, n);
+    st_first[s]  = pos_release(s, sfc, n);
+    st_moment[s] = moment;
+  endfunction
+
   // Waits for the given number of stream 2 symbols, then loads local time with a step
   // of delta cycles and holds the timeline invalid for 200 cycles, as a re-derivation does.
   // Nothing released may be released again, and the symbols after the step keep their
@@ -1088,13 +1354,19 @@ module tb_rel;
 
   task automatic do_step(longint signed delta);
     longint unsigned step_at = time_now;
+    longint unsigned valid_at = step_at + 64'(delta) + 201;
+    bit running[64];
     $display("%0t: step of %0d cycles at local time %0d", $time, delta, step_at);
     close_step_counts();
+    for (int s = 0; s < 64; s++) running[s] = st_on[s] && (st_first[s] <= step_at || st_stepped[s]);
     pass_lo  = step_at;
     pass_hi  = step_at + 64'(delta) + 201 + START_GAP;
     pass_new = step_at + 64'(delta);
     // Due cycles still open move with local time, so they keep their distance in clock cycles.
     foreach (miss_due[k]) miss_due[k] = miss_due[k] + 64'(delta);
+    foreach (track_q[j])
+      if (syms[track_q[j]].seals == 0) syms[track_q[j]].deadline += 64'(delta);
+    foreach (retire_q[j]) if (!retire_q[j].seen) retire_q[j].due += 64'(delta);
     // A symbol sealed before the step whose seal comes again after the timeline is valid
     // is sealed again, and must be when data can reach it after the step.
     if (delta < 0) stepped_back = 1;
@@ -1116,29 +1388,135 @@ module tb_rel;
         if (syms[k].seals != 0) queued_passed++;
       end
     end
+    // A forward step passes over the seals of the set of each stream. A stream not yet
+    // running starts again by the start rule from the valid edge.
+    for (int s = 0; s < 64; s++) begin
+      if (st_on[s] && delta > 0) begin
+        track_order[s] = 0;
+        if (strict_seals && !running[s]) begin
+          restart_first(s, valid_at);
+          track_set(s, step_at, valid_at);
+        end else begin
+          // the symbols an earlier step passed over do not count as unreleased
+          automatic longint unsigned upto = (st_upto[s] > step_at) ? st_upto[s] : step_at;
+          if (st_restart[s] > upto + 1) upto = st_restart[s] - 1;
+          track_set(s, upto, valid_at);
+        end
+      end
+      if (running[s] && st_upto[s] < step_at) st_upto[s] = step_at;
+      st_stepped[s] = running[s];
+    end
     // Whole subframes far from both ends are passed over in bulk, so the list need
-    // not walk a long step one symbol per cycle. The 20 symbols after the list's end,
-    // which may hold data, and the last subframe before the restart are listed.
+    // not walk a long step one symbol per cycle. The 20 symbols after the list's end
+    // and the set up to the last symbol of its fourth slot, which may hold data, and the
+    // last subframe before the restart are listed.
     for (int s = 0; s < 64; s++) begin
       if (st_on[s]) begin
         automatic int mu = s % 4;
         if (delta > longint'(2 * SUBFRAME))
-          for (int k = 0; k < 20 && next_release(s) < pass_hi; k++) list_next(s);
+          for (int k = 0; next_release(s) < pass_hi && (k < 20 || next_release(s) <= track_last[s]);
+               k++)
+            list_next(s);
         while (epoch + (st_sfc[s] + 2) * SUBFRAME + sym_offset(mu, st_n[s]) - st_lat[s] + 20000
                < pass_hi) begin
           st_sfc[s]++;
-          exp_missed += 14 << mu;
-          exp_passed += 14 << mu;
-          step_count[s] += 14 << mu;
+          if (running[s] || !strict_seals) begin
+            exp_missed += 14 << mu;
+            exp_passed += 14 << mu;
+            step_count[s] += 14 << mu;
+          end
         end
       end
     end
+    foreach (port_wait[s]) port_wait[s] = st_on[s];
     time_valid = 1'b0;
     time_now = time_now + 64'(delta);
     time_step_size = 64'(delta);
     time_step_stb = 1'b1;
     @(negedge clk);
     time_step_stb = 1'b0;
+    repeat (200) @(negedge clk);
+    time_valid = 1'b1;
+  endtask
+
+  // Writes the epoch delta cycles later under traffic, with the timeline invalid for 200
+  // cycles while the counters are derived. From each stream's first unreleased symbol on,
+  // nothing of the previous grid is released. The set is sealed by the bound, with its tags
+  // and release cycles on the previous grid, and the symbols between the set's members may
+  // be. Each stream then starts on the new grid by the start rule.
+  task automatic do_epoch(longint signed delta);
+    longint unsigned write_at = time_now;
+    longint unsigned valid_at = write_at + 201;
+    $display("%0t: epoch moved by %0d cycles at local time %0d", $time, delta, write_at);
+    foreach (syms[k]) begin
+      if (!syms[k].resolved && syms[k].rel_cycle > write_at) begin
+        syms[k].resolved = 1;
+        syms[k].quiet = 1;
+        syms[k].passed = 0;
+      end
+    end
+    for (int s = 0; s < 64; s++) begin
+      if (st_on[s]) begin
+        automatic longint unsigned sfc;
+        automatic int n;
+        automatic int mu = s % 4;
+        automatic longint unsigned slot0;
+        first_after(s, write_at, sfc, n);
+        slot0 = abs_slot_of(sfc, mu, n);
+        for (int j = 0; abs_slot_of(sfc, mu, n) <= slot0 + ROW_SLOTS; j++) begin
+          automatic int si = find_by_rel(s, pos_release(s, sfc, n));
+          if (si < 0) begin
+            sym_t e;
+            e.stream = s;
+            e.mu = mu;
+            e.sfc = sfc;
+            e.n = n;
+            e.air = epoch + sfc * SUBFRAME + sym_offset(mu, n);
+            e.rel_cycle = e.air - st_lat[s];
+            e.window = SYM_MU0 >> mu;
+            e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
+            e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
+            e.nprb = st_nprb[s];
+            e.seals = 0;
+            e.frees = 0;
+            e.resolved = 1;
+            e.passed = 0;
+            e.quiet = 1;
+            e.seals_lo = 0;
+            e.seals_hi = 1;
+            e.tracked = 0;
+            e.deadline = 0;
+            e.late_seen = 0;
+            si = syms.size();
+            add_key(s, e.abs_sym, si);
+            syms.push_back(e);
+          end
+          syms[si].early_ok = 1;
+          if (j < HELD_SYMBOLS || n % 14 == 13) begin
+            req_due[req_key(s, syms[si].rel_cycle)] = valid_at + SEAL_BOUND;
+            apply_req(si);
+          end
+          pos_next(mu, sfc, n);
+        end
+      end
+    end
+    epoch = epoch + 64'(delta);
+    foreach (port_wait[s]) port_wait[s] = st_on[s];
+    for (int s = 0; s < 64; s++) begin
+      if (st_on[s]) begin
+        automatic longint unsigned sfc;
+        automatic int n;
+        first_after(s, valid_at + LEAD - 1, sfc, n);
+        st_sfc[s] = sfc;
+        st_n[s] = n;
+        st_upto[s] = 0;
+        st_stepped[s] = 0;
+        track_order[s] = 0;
+        restart_first(s, valid_at);
+      end
+    end
+    time_valid = 1'b0;
+    @(negedge clk);
     repeat (200) @(negedge clk);
     time_valid = 1'b1;
   endtask
@@ -1262,6 +1640,82 @@ module tb_rel;
     end
   endtask
 
+  // Steps 2,000 cycles after the stream's enable, while its first release is still ahead
+  // and no symbol after the enable has been sealed.
+  task automatic step_held_start(int stream, longint signed delta);
+    while (time_now < st_moment[stream] + 2000) @(negedge clk);
+    do_step(delta);
+  endtask
+
+  // After four symbols of stream 2, stream 9 is enabled 1,000 cycles after a release of
+  // stream 2, with its first symbol 3,500 cycles after the enable, and the epoch is
+  // written 2,000 cycles after the enable, before that symbol's seal and well before the
+  // next seal of stream 2.
+  task automatic epoch_under_traffic(longint signed delta);
+    int seen = 0;
+    longint unsigned enable_at;
+    longint unsigned first_rel;
+    longint unsigned sfc;
+    int n;
+    while (seen < 4) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'd2) seen++;
+    end
+    enable_at = syms[cur].rel_cycle + 1000;
+    first_rel = enable_at + 3500;
+    sym_at(first_rel + 1500, 1, sfc, n);
+    if (epoch + sfc * SUBFRAME + sym_offset(1, n) < first_rel + 1500) pos_next(1, sfc, n);
+    enable_stream(6'd9, int'(epoch + sfc * SUBFRAME + sym_offset(1, n) - first_rel), 24, enable_at);
+    while (time_now < enable_at + 2000) @(negedge clk);
+    do_epoch(delta);
+  endtask
+
+  // Every symbol of the replay walk from T_PROC after its start on must be sealed once,
+  // also past the one whose 16-bit absolute number is the place's.
+  function automatic void check_replays(int s, longint unsigned lo, longint unsigned hi,
+                                        bit [15:0] place);
+    longint unsigned sfc;
+    int n;
+    int checked = 0;
+    int after_alias = 0;
+    first_after(s, lo - 1, sfc, n);
+    while (pos_release(s, sfc, n) <= hi) begin
+      automatic int si = find_by_rel(s, pos_release(s, sfc, n));
+      if (si < 0 || syms[si].seals != 1)
+        fail($sformatf(
+             "stream %0d symbol at release %0d not sealed once in the replay walk",
+             s,
+             pos_release(s, sfc, n)
+             ));
+      if (after_alias > 0 || 16'(abs_slot_of(sfc, s % 4, n) * 14 + n % 14) == place) after_alias++;
+      checked++;
+      pos_next(s % 4, sfc, n);
+    end
+    $display("%0t: %0d symbols of the replay walk checked, %0d from the place's number on", $time,
+             checked, after_alias);
+    if (after_alias < 2) fail("test setup: the replay walk did not pass the place's number");
+  endfunction
+
+  // Steps stream 2 back more than 2^16 symbols, lets the replay walk run past the symbol
+  // whose 16-bit absolute number is that of the place (its first unreleased symbol), then
+  // steps forward to land the given cycles from the place's release cycle.
+  localparam longint WALK_BACK = 64'd1171 * SUBFRAME;  // 65,576 symbols at 60 kHz
+  localparam int WALK_CYCLES = 400000;  // 45 symbols, past the 40th
+  longint unsigned walk_place;
+  task automatic walk_then_step(longint signed land);
+    longint unsigned sfc;
+    int n;
+    longint unsigned back_valid;
+    step_time(4, -WALK_BACK);
+    back_valid = time_now;
+    first_after(6'd2, st_upto[2], sfc, n);
+    walk_place = pos_release(6'd2, sfc, n);
+    repeat (WALK_CYCLES) @(negedge clk);
+    check_replays(6'd2, back_valid + T_PROC, time_now - 600,
+                  16'(abs_slot_of(sfc, 2, n) * 14 + n % 14));
+    do_step(longint'(walk_place) + land - longint'(time_now));
+  endtask
+
   // Enables a stream the given cycles before the release of its symbol about ahead cycles on.
   task automatic enable_before(int stream, int latency, int nprb, int ahead, int early);
     longint unsigned sfc;
@@ -1335,6 +1789,40 @@ module tb_rel;
         // a symbol released 3,000 cycles after the enable, before the start gap ends
         enable_before(6'd2, 1000, 24, 20000, 3000);
         step_before_start(6'd2, -492);
+      end
+      "held_forward": begin
+        // first symbol 3,500 cycles after the enable, stepped over by a subframe and 4,000
+        // cycles before its seal, so the seals of the set all fall before the valid edge
+        enable_before(6'd2, 1000, 24, 20000, 3500);
+        step_held_start(6'd2, longint'(SUBFRAME) + 4000);
+      end
+      "held_forward_far": begin
+        enable_before(6'd2, 1000, 24, 20000, 3500);
+        step_held_start(6'd2, 64'd1000 * SUBFRAME + 4000);
+      end
+      "rows_forward": begin
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd9, 2600, 50);
+        enable_stream(6'd12, 3300, 40);
+        step_time(4, 64'd1000 * SUBFRAME);
+      end
+      "epoch_drop": begin
+        enable_stream(6'd2, 2000, 40);
+        epoch_under_traffic(3000);
+      end
+      "epoch_drop_back": begin
+        enable_stream(6'd2, 2000, 40);
+        epoch_under_traffic(-2000);
+      end
+      "walk_step": begin
+        // lands 4 symbols and 1,000 cycles before the place
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000));
+      end
+      "walk_step_past": begin
+        // lands 3 symbols and 1,000 cycles after the place
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(3 * (SYM_MU0 >> 2) + 1000);
       end
       "step": begin
         enable_stream(6'd2, 2000, 60);
@@ -1466,21 +1954,36 @@ module tb_rel;
 
   // WATCHDOG
   longint unsigned test_cycles = 0;
+  longint unsigned watchdog_extra = 0;  // clock cycles spent again after a backward step
   always @(posedge clk) begin
     test_cycles++;
-    if (test_cycles > run_cycles + 100000)
+    if (test_cycles > run_cycles + 100000 + watchdog_extra)
       $fatal(1, "watchdog: %s ran past its cycle limit", test_name);
   end
 
   // Clears the models and the scoreboard while the unit is held in reset.
   task automatic clear_bench();
     syms.delete();
-    sym_by_key.delete();
+    sym_keys.delete();
     exp_re.delete();
     exp_beam.delete();
     desc_q.delete();
     rets.delete();
-    for (int k = 0; k < 64; k++) st_on[k] = 1'b0;
+    for (int k = 0; k < 64; k++) begin
+      st_on[k]       = 1'b0;
+      st_upto[k]     = 0;
+      st_stepped[k]  = 0;
+      st_restart[k]  = 0;
+      track_last[k]  = 0;
+      track_order[k] = 0;
+      port_first[k]  = 0;
+      port_wait[k]   = 0;
+    end
+    req_due.delete();
+    track_q.delete();
+    retire_q.delete();
+    seal_rel_max = 0;
+    seal_seen    = 0;
     for (int k = 0; k < 1024; k++) begin
       ctx_sealed[k] = 1'b0;
       ctx_blocks[k].delete();
@@ -1579,7 +2082,7 @@ module tb_rel;
     ready_pct   = 100;
     repeat (40000) @(posedge clk);
     foreach (syms[k]) begin
-      if (syms[k].rel_cycle + syms[k].window + 1000 < time_now) begin
+      if (syms[k].rel_cycle + syms[k].window + 1000 < time_now || syms[k].deadline != 0) begin
         if (!syms[k].resolved)
           fail($sformatf("symbol %0d of stream %0d never resolved", syms[k].abs_sym, syms[k].stream
                ));
@@ -1587,7 +2090,7 @@ module tb_rel;
         // context is still sealed by its release before a backward step when its seal
         // comes again is not sealed again, because that release may still be reading it.
         if ((syms[k].seals < syms[k].seals_lo || syms[k].seals > syms[k].seals_hi)
-            && !(syms[k].passed && syms[k].seals == 0) && !held_skip(k))
+            && !(syms[k].passed && syms[k].seals == 0 && !syms[k].tracked) && !held_skip(k))
           fail($sformatf(
                "symbol %0d of stream %0d sealed %0d times",
                syms[k].abs_sym,
@@ -1639,9 +2142,28 @@ module tb_rel;
                        unreleased));
       if (test_name == "step_back_held" && held < 1)
         fail("no symbol came again while its context was still sealed");
-      if ((test_name == "step_back_replay" || test_name == "step_back_queued") && resealed < 2)
+      if ((test_name == "step_back_replay" || test_name == "step_back_queued"
+           || test_name == "walk_step") && resealed < 2)
         fail($sformatf("%0d symbols resealed after the backward step, expected 2 or more",
                        resealed));
+    end
+    if (strict_seals && test_name != "walk_step" && track_q.size() == 0)
+      fail("test setup: no seal of a symbol that can hold data was passed over");
+    if (test_name == "rows_forward" && retire_q.size() < 6)
+      fail($sformatf("test setup: %0d retires bounded, expected 6 or more", retire_q.size()));
+    for (int s = 0; s < 64; s++) begin
+      automatic longint unsigned expect_first = 0;
+      if (test_name.substr(0, 3) == "held" || test_name.substr(0, 4) == "epoch") expect_first = st_first[s];
+      if (test_name == "rows_forward" || test_name.substr(0, 3) == "walk") expect_first = st_restart[s];
+      if (test_name == "walk_step" && s == 2 && walk_place != st_restart[s])
+        fail("test setup: the walk did not land before the place");
+      if (st_on[s] && expect_first != 0 && (port_wait[s] || port_first[s] != expect_first))
+        fail($sformatf(
+             "stream %0d: first symbol sent after the event released at %0d, expected %0d",
+             s,
+             port_wait[s] ? 0 : port_first[s],
+             expect_first
+             ));
     end
     if (test_name == "step_queued" && queued_passed < 4)
       fail($sformatf("only %0d queued symbols passed over", queued_passed));
