@@ -91,8 +91,6 @@ module cqf_buf_chk #(
     input logic [ 31:0] flush_due,
     input logic         apply_cred,
     input logic         pop_seal,
-    input logic         seal_taken,        // a seal that found its context open for the symbol
-    input logic [ 31:0] seal_time,
     input logic         pop_flush,
     input logic         at_open,
     input logic [ 31:0] cmd_time,
@@ -258,25 +256,26 @@ module cqf_buf_chk #(
   a_open_in_margin :
   assert property (at_open |-> !late_by(time_now_lo, cmd_time, MARGIN));
 
-  // Seal credits must be queued in release order, or they leave the queue out of order.
-  // Only a seal that takes its context queues one, so a seal of a context holding no
-  // data for its symbol may carry a later release. The capture buffer keeps its seals
-  // in order at the port.
+  // Seals must come in release order, or credits leave the queue out of order. After an
+  // epoch write the release unit seals the previous grid's symbols at once, with releases
+  // 1,024 cycles or more ahead, and the new grid's seals after them keep their own. A
+  // normal seal comes 513 cycles ahead, so a downlink seal more than 768 ahead does not
+  // raise the order.
   logic [31:0] last_release;
   logic        seen_release;
-  wire         order_seal = (END_CREDIT == 0) ? seal_taken : (rd_seal_valid && rd_seal_ready);
-  wire  [31:0] order_release = (END_CREDIT == 0) ? seal_time : rd_seal_release;
+  wire         release_ahead = (END_CREDIT == 0)
+      && !(rd_seal_release - time_now_lo - 32'd769 >= 32'h8000_0000);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_release <= 1'b0;
       last_release <= '0;
-    end else if (order_seal) begin
+    end else if (rd_seal_valid && rd_seal_ready && !release_ahead) begin
       seen_release <= 1'b1;
-      last_release <= order_release;
+      last_release <= rd_seal_release;
     end
   end
   a_release_order :
-  assert property (order_seal && seen_release |-> !(order_release - last_release >= 32'h8000_0000));
+  assert property (rd_seal_valid && seen_release |-> !(rd_seal_release - last_release >= 32'h8000_0000));
 
   // Beats of a fragment match its byte count and its blocks its reservation.
   int adm_bytes[$];
@@ -612,8 +611,6 @@ bind cqf_buf cqf_buf_chk #(
     .flush_due       (u_admit.flush_due),
     .apply_cred      (apply_cred),
     .pop_seal        (u_admit.pop_seal),
-    .seal_taken      (seal_ok),
-    .seal_time       (c1_time_q),
     .pop_flush       (u_admit.pop_flush),
     .at_open         (at_open),
     .cmd_time        (cmd_time),

@@ -10,6 +10,7 @@ localparam [5:0]   REL_MU_INVALID   = 6'd3;
 localparam [15:0]  REL_FLUSH_SYMS   = 16'd16;      // symbols past a restart floor that may hold data
 localparam [31:0]  REL_QUIET_CYC    = 32'd2048;    // unreleased symbols from here past a restart are sealed
 localparam [31:0]  REL_WITHDRAW_CYC = 32'd32;      // least seal lead of a job withdrawn at a restart
+localparam [31:0]  REL_SEAL_AHEAD_CYC = 32'd1024;  // a seal this far before its release is of a previous grid
 localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the restart, over a symbol
 localparam integer REL_FAR_STEP_BIT = 30;          // a step of 2^30 cycles or more either way is far
 localparam [15:0]  REL_STEP_MISS_MAX = 16'd65535;  // symbols a step counts per stream at most

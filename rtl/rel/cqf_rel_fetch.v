@@ -96,25 +96,26 @@ module cqf_rel_fetch (
 
   // SEAL ORDER
   // After a step, a passed-over symbol can reach the loader behind one with a later
-  // release, and after an epoch write a release can follow the seals of the previous
-  // grid. Its seal carries the later release instead, because the buffer returns seal
-  // credits in queue order, so its credit leaves no later than it would anyway.
+  // release. Its seal carries the later release instead, because the buffer returns
+  // seal credits in queue order, so its credit leaves no later than it would anyway.
   reg [31:0] seal_last_q;  // release of the last seal taken
   reg seal_seen_q;
   reg [31:0] ld_seal_release_q;
   reg ld_behind_q;  // the seal carries the release of the seal before it
+  reg ld_ahead_q;  // the release lies far ahead, as for the previous grid at an epoch write
   reg ld_held_q;  // a skipped symbol whose context a release still reads
   wire job_ctx_held;
   wire job_behind = seal_seen_q && rel_diff_neg(job_release, seal_last_q);
 
-  // Only a seal whose context held data queues a credit, so the last seal is taken from
-  // the first descriptor of a context that is not empty. An empty seal after an epoch
-  // write can carry a release far ahead, which would otherwise hold every later credit.
+  // An epoch write seals the previous grid's symbols at once with their own releases,
+  // which can lie a millisecond ahead. Such a seal does not raise the bound, because
+  // the new grid's symbols sealed after it keep their own releases, and their credits
+  // wait behind it in the buffer's queue only if it held data.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seal_seen_q <= 1'b0;
       seal_last_q <= 32'd0;
-    end else if (rd_desc_valid && rd_desc_ready && !rd_desc_empty) begin
+    end else if (rd_seal_valid && rd_seal_ready && (ld_behind_q || !ld_ahead_q)) begin
       seal_seen_q <= 1'b1;
       seal_last_q <= rd_seal_release;
     end
@@ -125,7 +126,8 @@ module cqf_rel_fetch (
   always @(posedge clk) begin
     if (ld_state_q == LD_IDLE) begin
       ld_seal_release_q <= job_release;
-      ld_behind_q       <= job_behind;
+      ld_behind_q       <= job_hopeless && job_behind;
+      ld_ahead_q        <= !rel_sum3_neg(job_release, ~fetch_now, ~REL_SEAL_AHEAD_CYC, 1'b1, 1'b1);
     end
   end
 
