@@ -417,7 +417,7 @@ bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
     .dest_early (v2_dest_early_q),
     .step_far   (st_far),
     .pass       (st_pass),
-    .count      (st2_count),
+    .count      (v2_st_q[REL_ST_COUNT_LO+:16]),
     .found_count(v2_found_count_q),
     .last_symbol(last_symbol),
     .region_tail(region_tail),

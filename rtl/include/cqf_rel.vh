@@ -15,6 +15,22 @@ localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the 
 localparam integer REL_FAR_STEP_BIT = 30;          // a step of 2^30 cycles or more either way is far
 localparam [15:0]  REL_STEP_MISS_MAX = 16'd65535;  // symbols a step counts per stream at most
 
+// SCHEDULER ACTIONS, one per visit
+localparam [3:0]   REL_ACT_NONE     = 4'd0;
+localparam [3:0]   REL_ACT_OFF      = 4'd1;
+localparam [3:0]   REL_ACT_START    = 4'd2;
+localparam [3:0]   REL_ACT_FOUND    = 4'd3;
+localparam [3:0]   REL_ACT_JUMP     = 4'd4;
+localparam [3:0]   REL_ACT_STEP     = 4'd5;
+localparam [3:0]   REL_ACT_RELEASE  = 4'd6;
+localparam [3:0]   REL_ACT_SKIP     = 4'd7;
+localparam [3:0]   REL_ACT_LEAP     = 4'd8;
+localparam [3:0]   REL_ACT_RESUME   = 4'd9;
+localparam [3:0]   REL_ACT_TAIL     = 4'd10;
+localparam [3:0]   REL_ACT_FRESH    = 4'd11;
+localparam [3:0]   REL_ACT_REJOIN   = 4'd12;
+localparam [3:0]   REL_ACT_UNDRAIN  = 4'd13;
+
 // STREAM STATE, LSB first
 localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]
 localparam integer REL_ST_SLOT_LO   = 4;           // [7:4]

@@ -364,26 +364,18 @@ module cqf_rel_sched (
   wire [3:0] st_slot = v2_st_q[REL_ST_SLOT_LO+:4];
   wire [3:0] st_subframe = v2_st_q[REL_ST_SUBF_LO+:4];
   wire [7:0] st_frame = v2_st_q[REL_ST_FRAME_LO+:8];
-  wire [5:0] st2_pos = v2_st_q[REL_ST_POS_LO+:6];
   wire [15:0] st_slotabs = v2_st_q[REL_ST_SLOTABS_LO+:16];
   wire [15:0] st2_abs = v2_st_q[REL_ST_ABS_LO+:16];
-  wire [15:0] st2_count = v2_st_q[REL_ST_COUNT_LO+:16];
   wire st_pass = v2_st_q[REL_ST_PASS];
   wire st_seek = v2_st_q[REL_ST_SEEK];
   wire st_leapt = v2_st_q[REL_ST_LEAPT];
   wire st_far = v2_st_q[REL_ST_FAR];
   wire st_huge = v2_st_q[REL_ST_HUGE];
   wire st_back = v2_st_q[REL_ST_BACK];
-  wire st_next_step = v2_st_q[REL_ST_NEXT];
   wire st_replay = v2_st_q[REL_ST_REPLAY];
   wire st_drain = v2_st_q[REL_ST_DRAIN];
   wire st_epoch = v2_st_q[REL_ST_EPOCH];
-  wire [5:0] last_pos = (6'd14 << v2_mu) - 6'd1;
-  wire pos_wrap = (st2_pos == last_pos);
   wire last_symbol = (st_symbol == 4'd13);
-  wire last_subframe = (st_subframe == 4'd9);
-  wire [3:0] next_subframe = last_subframe ? 4'd0 : st_subframe + 4'd1;
-  wire [7:0] next_frame = last_subframe ? st_frame + 8'd1 : st_frame;
   wire [15:0] subframe_syms = 16'd14 << v2_mu;
 
   // A restart after a step keeps the place of a stream that was running, which the
@@ -452,91 +444,76 @@ module cqf_rel_sched (
   wire leap_full = st_huge || leap_over_wrap || (leap_over_span && !v2_leap_syms_q[15]);
   wire [16:0] leap_count = leap_full ? 17'h10000 : {1'b0, v2_leap_syms_q};
 
-  localparam [3:0] ACT_NONE = 4'd0;
-  localparam [3:0] ACT_OFF = 4'd1;
-  localparam [3:0] ACT_START = 4'd2;
-  localparam [3:0] ACT_FOUND = 4'd3;
-  localparam [3:0] ACT_JUMP = 4'd4;
-  localparam [3:0] ACT_STEP = 4'd5;
-  localparam [3:0] ACT_RELEASE = 4'd6;
-  localparam [3:0] ACT_SKIP = 4'd7;
-  localparam [3:0] ACT_LEAP = 4'd8;
-  localparam [3:0] ACT_RESUME = 4'd9;
-  localparam [3:0] ACT_TAIL = 4'd10;
-  localparam [3:0] ACT_FRESH = 4'd11;
-  localparam [3:0] ACT_REJOIN = 4'd12;
-  localparam [3:0] ACT_UNDRAIN = 4'd13;
-
   reg [3:0] action;
   always @(*) begin
-    action = ACT_NONE;
+    action = REL_ACT_NONE;
     if (v2_valid_q) begin
       if (!v2_en_q) begin
-        action = ACT_OFF;
+        action = REL_ACT_OFF;
       end else if (!v2_tvalid_q) begin
-        action = ACT_NONE;
+        action = REL_ACT_NONE;
       end else if (v2_pend_q) begin
-        action = ACT_START;
+        action = REL_ACT_START;
       end else if (!v2_active_q) begin
-        action = ACT_NONE;
+        action = REL_ACT_NONE;
       end else if (st_replay) begin
         if (!st_pass && v2_target_met_q && !st_drain) begin
-          action = ACT_FOUND;
+          action = REL_ACT_FOUND;
         end else if (v2_at_place_q) begin
-          action = ACT_RESUME;
+          action = REL_ACT_RESUME;
         end else if (st_drain) begin
           if (near_floor) begin
-            action = ACT_SKIP;
+            action = REL_ACT_SKIP;
           end else if (region_tail && last_symbol && (st_epoch || v2_seal_past_q)) begin
-            action = ACT_SKIP;
+            action = REL_ACT_SKIP;
           end else if (drain_tail_jump) begin
-            action = ACT_TAIL;
+            action = REL_ACT_TAIL;
           end else if (drain_tail_step) begin
-            action = ACT_STEP;
+            action = REL_ACT_STEP;
           end else if (region_tail) begin
-            action = ACT_UNDRAIN;
+            action = REL_ACT_UNDRAIN;
           end else if (st_epoch || region_pub_past) begin
-            action = ACT_RESUME;
+            action = REL_ACT_RESUME;
           end else if (pub_ahead) begin
-            action = ACT_REJOIN;
+            action = REL_ACT_REJOIN;
           end else begin
-            action = ACT_UNDRAIN;
+            action = REL_ACT_UNDRAIN;
           end
         end else if (!quiet_skip) begin
-          action = ACT_STEP;
+          action = REL_ACT_STEP;
         end else if (v2_seal_due_q) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end
       end else if (st_seek && st_drain) begin
         if (near_floor) begin
-          action = drain_take ? ACT_SKIP : ACT_STEP;
+          action = drain_take ? REL_ACT_SKIP : REL_ACT_STEP;
         end else if (region_tail) begin
-          action = last_symbol ? ACT_SKIP : ACT_TAIL;
+          action = last_symbol ? REL_ACT_SKIP : REL_ACT_TAIL;
         end else begin
-          action = ACT_FRESH;
+          action = REL_ACT_FRESH;
         end
       end else if (st_seek) begin
         if (seek_done) begin
-          action = ACT_FOUND;
+          action = REL_ACT_FOUND;
         end else if (tail_skip) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end else if (tail_jump) begin
-          action = ACT_TAIL;
+          action = REL_ACT_TAIL;
         end else if (leap && !in_tail) begin
-          action = ACT_LEAP;
+          action = REL_ACT_LEAP;
         end else if (pass_skip) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end else if (floor_skip) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end else if (v2_target_jump_ok_q) begin
-          action = ACT_JUMP;
+          action = REL_ACT_JUMP;
         end else if (!quiet_skip) begin
-          action = ACT_STEP;
+          action = REL_ACT_STEP;
         end else if (v2_seal_due_q) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end
       end else if (v2_seal_due_q) begin
-        action = ACT_RELEASE;
+        action = REL_ACT_RELEASE;
       end
     end
   end
@@ -555,7 +532,7 @@ module cqf_rel_sched (
   // and the walk starts at once. A released symbol before the position then becomes
   // the place, and the walk emits it again when it gets there.
   wire slot_far;
-  wire withdraw = (action == ACT_START) && !(keep_place && stepping) && replay_start && slot_far
+  wire withdraw = (action == REL_ACT_START) && !(keep_place && stepping) && replay_start && slot_far
       && (st_replay || v2_st_q[REL_ST_LAST_REL] || held);
   wire back_one = withdraw && !st_replay;
   wire [REL_ST_POSITION_W-1:0] prev_here;
@@ -568,181 +545,46 @@ module cqf_rel_sched (
   );
 
   wire [REL_ST_POSITION_W-1:0] place_here = back_one ? prev_here : v2_st_q[REL_ST_POSITION_W-1:0];
-  wire [REL_ST_POSITION_W-1:0] place_kept = v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W];
 
-  reg [REL_ST_W-1:0] st_next;
-  always @(*) begin
-    st_next = v2_st_q;
-    case (action)
-      ACT_START: begin
-        if (keep_place && stepping) begin
-          st_next[REL_ST_NEXT]               = 1'b1;
-          st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
-          st_next[REL_ST_NEXT_FLAGS_LO+:3]   = {step_back_q, step_huge_q, step_far_q};
-        end else if (epoch_restart) begin
-          // The previous grid is drained from the position, the place of a walk after
-          // it, and the stream then starts from the symbol published at the drain's end.
-          st_next[REL_ST_RUN]               = 1'b0;
-          st_next[REL_ST_STEPPED]           = 1'b0;
-          st_next[REL_ST_LAST_REL]          = 1'b0;
-          st_next[REL_ST_TARGET_LO+:32]     = v2_target_q;
-          st_next[REL_ST_SEEK]              = 1'b1;
-          st_next[REL_ST_PASS]              = 1'b0;
-          st_next[REL_ST_LEAPT]             = 1'b0;
-          st_next[REL_ST_NEXT]              = 1'b0;
-          st_next[REL_ST_FLOOR_LO+:16]      = st2_abs;
-          st_next[REL_ST_FLOOR_SLOT_LO+:16] = st_slotabs;
-          st_next[REL_ST_DRAIN]             = 1'b1;
-          st_next[REL_ST_EPOCH]             = 1'b1;
-          st_next[REL_ST_DRAIN_ALL]         = running;
-        end else begin
-          if (!keep_floor || replay_start) begin
-            st_next[REL_ST_POSITION_W-1:0] = pub_here;
-          end
-          if (!held) begin
-            st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
-          end
-          if (!keep_place) begin
-            st_next[REL_ST_RUN] = 1'b0;
-          end
-          st_next[REL_ST_TARGET_LO+:32] = v2_target_q;
-          st_next[REL_ST_SEEK] = 1'b1;
-          st_next[REL_ST_PASS] = keep_place;
-          st_next[REL_ST_LEAPT] = 1'b0;
-          st_next[REL_ST_REGION] = keep_floor;
-          st_next[REL_ST_FLOOR_LO+:16] = keep_floor ? place_here[REL_ST_ABS_LO+:16] :
-              pub_here[REL_ST_ABS_LO+:16];
-          st_next[REL_ST_FLOOR_SLOT_LO+:16] = keep_floor ? place_here[REL_ST_SLOTABS_LO+:16] :
-              pub_here[REL_ST_SLOTABS_LO+:16];
-          st_next[REL_ST_ORIGIN_OK] = 1'b1;
-          // A forward step during a walk keeps the walk's place, and drains first.
-          if (!walk_forward) begin
-            st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
-            st_next[REL_ST_REPLAY] = replay_start;
-          end
-          st_next[REL_ST_DRAIN] = walk_forward;
-          st_next[REL_ST_EPOCH] = 1'b0;
-          st_next[REL_ST_DRAIN_ALL] = 1'b1;
-          st_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted && !back_one};
-          st_next[REL_ST_LEAP_LO+:17] = 17'd0;
-          st_next[REL_ST_FAR] = step_far_q;
-          st_next[REL_ST_HUGE] = step_huge_q;
-          st_next[REL_ST_BACK] = step_back_q;
-          st_next[REL_ST_NEXT] = 1'b0;
-          st_next[REL_ST_STEPPED] = keep_place;
-          // A released symbol still waiting behind the scheduler may be counted at a
-          // later step, unless this one counts it.
-          st_next[REL_ST_LAST_REL] = keep_place && prev_after_low && !prev_counted && !back_one
-              && v2_st_q[REL_ST_LAST_REL];
-        end
-      end
-      // At the end of a pass a later step takes over from the same place, with no
-      // origin of its own.
-      ACT_FOUND: begin
-        st_next[REL_ST_LEAP_LO+:17] = 17'd0;
-        if (st_pass && st_next_step) begin
-          st_next[REL_ST_TARGET_LO+:32] = v2_st_q[REL_ST_NEXT_TARGET_LO+:32];
-          {st_next[REL_ST_BACK], st_next[REL_ST_HUGE], st_next[REL_ST_FAR]} =
-              v2_st_q[REL_ST_NEXT_FLAGS_LO+:3];
-          st_next[REL_ST_NEXT] = 1'b0;
-          st_next[REL_ST_LEAPT] = 1'b0;
-          st_next[REL_ST_ORIGIN_OK] = 1'b0;
-          st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
-          st_next[REL_ST_FLOOR_SLOT_LO+:16] = st_slotabs;
-          st_next[REL_ST_COUNT_LO+:16] = 16'd0;
-          if (v2_place_ahead_q) begin
-            st_next[REL_ST_POSITION_W-1:0] = pub_here;
-            st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = v2_st_q[REL_ST_POSITION_W-1:0];
-            st_next[REL_ST_ORIGIN_OK] = 1'b1;
-            st_next[REL_ST_REPLAY] = 1'b1;
-          end
-        end else begin
-          st_next[REL_ST_SEEK]   = 1'b0;
-          st_next[REL_ST_PASS]   = 1'b0;
-          st_next[REL_ST_REPLAY] = 1'b0;
-        end
-      end
-      // The place becomes the floor. A walk drain that found the place passed leaps from
-      // it to the symbol published then, and an epoch drain goes on at the place.
-      ACT_RESUME: begin
-        st_next[REL_ST_POSITION_W-1:0] = place_kept;
-        st_next[REL_ST_REPLAY] = 1'b0;
-        st_next[REL_ST_FLOOR_LO+:16] = place_kept[REL_ST_ABS_LO+:16];
-        st_next[REL_ST_FLOOR_SLOT_LO+:16] = place_kept[REL_ST_SLOTABS_LO+:16];
-        st_next[REL_ST_DRAIN] = st_drain && st_epoch;
-        if (st_drain) begin
-          st_next[REL_ST_ORIGIN_OK] = 1'b0;
-        end
-      end
-      ACT_REJOIN: begin
-        st_next[REL_ST_POSITION_W-1:0] = pub_here;
-        st_next[REL_ST_DRAIN] = 1'b0;
-      end
-      ACT_UNDRAIN: st_next[REL_ST_DRAIN] = 1'b0;
-      ACT_FRESH: begin
-        st_next[REL_ST_POSITION_W-1:0] = pub_here;
-        st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = pub_here;
-        st_next[REL_ST_ORIGIN_OK] = 1'b1;
-        st_next[REL_ST_FLOOR_LO+:16] = pub_here[REL_ST_ABS_LO+:16];
-        st_next[REL_ST_FLOOR_SLOT_LO+:16] = pub_here[REL_ST_SLOTABS_LO+:16];
-        st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_st_q[REL_ST_TARGET_LO+:32];
-        st_next[REL_ST_LEAPT] = 1'b0;
-        st_next[REL_ST_REGION] = 1'b0;
-        st_next[REL_ST_DRAIN] = 1'b0;
-        st_next[REL_ST_EPOCH] = 1'b0;
-      end
-      ACT_TAIL: begin
-        st_next[REL_ST_POSITION_W-1:0] = region_end;
-        st_next[REL_ST_LAST_REL] = 1'b0;
-        if (!quiet) begin
-          st_next[REL_ST_COUNT_LO+:16] = st2_count + {12'd0, region_jumped};
-        end
-      end
-      // The leap end becomes the floor, so it and the symbols after it are sealed.
-      ACT_LEAP: begin
-        st_next[REL_ST_POSITION_W-1:0] = v2_dest_q;
-        st_next[REL_ST_FLOOR_LO+:16]   = v2_dest_q[REL_ST_ABS_LO+:16];
-        st_next[REL_ST_LEAPT]          = 1'b1;
-        st_next[REL_ST_LEAP_LO+:17]    = leap_count;
-      end
-      ACT_JUMP: begin
-        st_next[REL_ST_AIR_LO+:32]     = v2_air_jump_q;
-        st_next[REL_ST_ABS_LO+:16]     = st2_abs + subframe_syms;
-        st_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + (16'd1 << v2_mu);
-        st_next[REL_ST_SUBF_LO+:4]     = next_subframe;
-        st_next[REL_ST_FRAME_LO+:8]    = next_frame;
-        st_next[REL_ST_COUNT_LO+:16]   = st2_count + (st_pass ? subframe_syms : 16'd0);
-      end
-      ACT_STEP, ACT_RELEASE, ACT_SKIP: begin
-        st_next[REL_ST_AIR_LO+:32] = v2_air_step_q;
-        st_next[REL_ST_ABS_LO+:16] = st2_abs + 16'd1;
-        st_next[REL_ST_POS_LO+:6] = pos_wrap ? 6'd0 : st2_pos + 6'd1;
-        st_next[REL_ST_SYMBOL_LO+:4] = last_symbol ? 4'd0 : st_symbol + 4'd1;
-        if (last_symbol) begin
-          st_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + 16'd1;
-          st_next[REL_ST_SLOT_LO+:4]     = pos_wrap ? 4'd0 : st_slot + 4'd1;
-        end
-        if (pos_wrap) begin
-          st_next[REL_ST_SUBF_LO+:4]  = next_subframe;
-          st_next[REL_ST_FRAME_LO+:8] = next_frame;
-        end
-        st_next[REL_ST_RUN]      = v2_st_q[REL_ST_RUN] || (action == ACT_RELEASE);
-        st_next[REL_ST_LAST_REL] = (action == ACT_RELEASE);
-        if ((action == ACT_SKIP) && !quiet) begin
-          st_next[REL_ST_COUNT_LO+:16] = st2_count + 16'd1;
-        end
-      end
-      default:     ;
-    endcase
-  end
+  wire [REL_ST_W-1:0] st_next;
+
+  cqf_rel_next u_next (
+      .next_action   (action),
+      .next_mu       (v2_mu),
+      .state         (v2_st_q),
+      .pub_here      (pub_here),
+      .place_here    (place_here),
+      .region_end    (region_end),
+      .region_jumped (region_jumped),
+      .target        (v2_target_q),
+      .dest          (v2_dest_q),
+      .leap_count    (leap_count),
+      .air_step      (v2_air_step_q),
+      .air_jump      (v2_air_jump_q),
+      .step_flags    ({step_back_q, step_huge_q, step_far_q}),
+      .keep_place    (keep_place),
+      .keep_floor    (keep_floor),
+      .stepping      (stepping),
+      .held          (held),
+      .running       (running),
+      .walk_forward  (walk_forward),
+      .epoch_restart (epoch_restart),
+      .replay_start  (replay_start),
+      .back_one      (back_one),
+      .prev_counted  (prev_counted),
+      .prev_after_low(prev_after_low),
+      .place_ahead   (v2_place_ahead_q),
+      .quiet         (quiet),
+      .state_next    (st_next)
+  );
 
   // JOB QUEUE
   wire slot_busy;  // the stream's slot still holds a job
-  wire emit = ((action == ACT_RELEASE) || (action == ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
+  wire emit = ((action == REL_ACT_RELEASE) || (action == REL_ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
 
   wire [REL_JOB_W-1:0] new_job = {
-    action == ACT_SKIP,
-    (action == ACT_SKIP) && quiet,
+    action == REL_ACT_SKIP,
+    (action == REL_ACT_SKIP) && quiet,
     st_symbol,
     st_slot,
     st_subframe,
@@ -755,10 +597,10 @@ module cqf_rel_sched (
 
   // A skip job whose seal has passed, and every job of an epoch drain, is keyed now, so
   // that it leaves at once and the bound it leaves in its slot holds no other job.
-  wire key_now = (action == ACT_SKIP) && (v2_seal_past_q || (st_drain && st_epoch));
+  wire key_now = (action == REL_ACT_SKIP) && (v2_seal_past_q || (st_drain && st_epoch));
   wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
 
-  assign st_wr_en   = (action != ACT_NONE) && (action != ACT_OFF) && !(emit && slot_busy);
+  assign st_wr_en   = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
   assign st_wr_addr = v2_stream_q;
   assign st_wr_data = st_next;
 
@@ -769,21 +611,21 @@ module cqf_rel_sched (
       skip_count <= 16'd0;
     end else begin
       skip_valid <= 1'b0;
-      if (action == ACT_OFF) begin
+      if (action == REL_ACT_OFF) begin
         active_q[v2_stream_q] <= 1'b0;
       end
-      if (action == ACT_START) begin
+      if (action == REL_ACT_START) begin
         active_q[v2_stream_q] <= 1'b1;
       end
-      if (action == ACT_JUMP && st_pass) begin
+      if (action == REL_ACT_JUMP && st_pass) begin
         skip_valid <= 1'b1;
         skip_count <= subframe_syms;
       end
-      if (action == ACT_TAIL && !quiet) begin
+      if (action == REL_ACT_TAIL && !quiet) begin
         skip_valid <= 1'b1;
         skip_count <= {12'd0, region_jumped};
       end
-      if (action == ACT_FOUND && st_pass) begin
+      if (action == REL_ACT_FOUND && st_pass) begin
         skip_valid <= (v2_found_count_q != 16'd0);
         skip_count <= v2_found_count_q;
       end
