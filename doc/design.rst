@@ -1051,8 +1051,11 @@ stages are built as two lanes:
    * - ``cqf_rel_sched``
      - the stream timelines and their sweep, with ``cqf_rel_edges`` (the
        enable and timeline edges and the class of the last step),
-       ``cqf_rel_pub`` (the published symbol of the stream's numerology)
-       and ``cqf_rel_prev`` (the position of the symbol before a position)
+       ``cqf_rel_pub`` (the published symbol of the stream's numerology),
+       ``cqf_rel_prev`` (the position of the symbol before a position),
+       ``cqf_rel_region`` (the slot ends after a floor and the compares of
+       a drain) and ``cqf_rel_next`` (the next state of a visited
+       timeline)
    * - ``cqf_rel_jobq``
      - the job slots, the job RAM, the earliest-slot tree and the flush
        countdowns
@@ -1091,57 +1094,72 @@ job slot, so we never hold more than 64 jobs:
   every pop. This keeps seals in release order when the loader has been
   held up for a long time.
 
-The bound is dropped when a stream restarts. A symbol passed over after
-the restart is emitted with a seal in the past, and it is sealed after
-any job with a later seal that left the tree before the visit that
-emitted it.
+The bound is dropped when a stream restarts. A skip job whose seal has
+passed is keyed with the local time of its visit instead of its seal, so
+it leaves at once and the bound it leaves behind holds no other job. It is
+sealed after any job with a later seal that left the tree before it. Only
+a release that is due at once holds the next pop for the tree's latency,
+because a skip job carries the release of a later seal anyway (see below).
+The tree then pops one job every 8 cycles, which sets the rate of every
+drain described below.
 
 After a step, a stream that was running keeps its place and seeks from its
 first symbol not yet emitted (the floor), whichever the sign of the step.
 The step takes the published symbol of the restart visit as the seek's
-origin. Only the 16 symbols from the floor on can hold data, because data
-arrives at most ``14 * S`` before air time, so the seek emits them as skip
-jobs, which seal and free their contexts. It then leaps once to the origin,
-and emits skip jobs from there to the restart symbol, with whole subframes
-far from the target counted at once. A backward step leaves the floor at or
-after the target, so the seek ends at once, and a step back of 2^30 cycles
-or more ends it without the compare, which could wrap. An epoch write, an
-enable and the first valid timeline start from the published symbol.
+origin. Data arrives at most ``14 * S`` before air time and C-plane rows
+are kept for four slots, so only the 16 symbols from the floor on can hold
+data and only the rows of the floor's slot and the three slots after it
+can be live. The seek emits the 16 symbols as skip jobs, which seal and
+free their contexts. Where it would then pass several symbols at once (a
+leap or a subframe jump), it first moves to symbol 13 of each of the three
+slots after the floor's slot and emits it, so that its row retires, and
+counts the symbols between as passed over. ``cqf_rel_region`` forms the
+position of symbol 13 of the visited slot in stage 1, from a table of the
+span by numerology and symbol and one 32-bit add. The seek then leaps once
+to the origin and emits skip jobs from there to the restart symbol, with
+whole subframes far from the target counted at once. A backward step
+leaves the floor at or after the target, so the seek ends at once, and a
+step back of 2^30 cycles or more ends it without the compare, which could
+wrap. An enable and the first valid timeline start from the published
+symbol.
 
 A symbol that a stream does not release still gets a skip job if data can
 reach it, so that its context is sealed and freed. The job carries a quiet
 flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
 
 - A seek that starts from the published symbol (enable, first valid
-  timeline, epoch write) steps over the symbols before the target and emits
-  a skip job for each whose release cycle is at least 2,048 cycles after the
-  start. Data for an earlier one arrives no later than ``T_proc`` before
-  its release cycle, so before the start.
+  timeline, the end of an epoch drain) steps over the symbols before the
+  target and emits a skip job for each whose release cycle is at least
+  2,048 cycles after the start. Data for an earlier one arrives no later
+  than ``T_proc`` before its release cycle, so before the start.
 - After a backward step the symbols from the published one up to the floor
   were emitted before the step and come again. The restart keeps the floor
-  in the origin field, sets the replay flag and walks from the published
-  symbol with the same rule. When the walk reaches the floor it goes back to
-  the seek from the floor, which ends at once or passes over the symbols up
-  to the target as before. A restart during the walk starts from the floor.
+  in the origin field (the place), sets the replay flag and walks from the
+  published symbol with the same rule. When the walk reaches the place it
+  goes back to the seek from the floor, which ends at once or passes over
+  the symbols up to the target as before. The walk ends on a compare of
+  the 32-bit air times, so a step back of 2^16 symbols or more does not
+  end it at a symbol with the place's 16-bit number. A walk that long seals
+  that symbol too, and with it the context of the place, because the two
+  share their absolute symbol number.
 
 The start that sets this rule is an enable, the first valid timeline, or a
 restart of a stream that was running. A stream that is enabled but not yet
 running can already hold data from its start on, so a later restart keeps
 the rule of that start. The start's target stays in the state field that a
-pass uses for the target of a later step. The first released symbol is still the first one at least 4,096
-cycles after the restart. At a step such a stream also keeps its floor:
+pass uses for the target of a later step. The first released symbol is
+still the first one at least 4,096 cycles after the restart. At every step
+such a stream also keeps its floor:
 
-- After a forward step that leaves the published symbol less than a
-  subframe past the floor, it seeks from the floor.
-  Among the 16 symbols from the floor on, one whose seal the step passed
-  over gets its skip job at once.
+- After a forward step it seeks from the floor. Among the 16 symbols from
+  the floor on, one whose seal the step passed over gets its skip job at
+  once, and so does symbol 13 of each of the three slots after the floor's
+  slot. It then leaps to the published symbol as a running stream does,
+  with nothing counted.
 - After a backward step it walks from the published symbol up to the floor
   as a running stream does, and a job of the stream still in its slot is
   withdrawn with the same rule. The walk ends early when it reaches the
   target, and the symbols from there on are released.
-- After a longer forward step, or an epoch write, it seeks from the
-  published symbol. The floor is then too far behind for the seek
-  to reach the target in time.
 
 Every skip job of these cases is emitted only while its seal is less
 than 96 cycles ahead, as for a release, so the stream still emits one job
@@ -1177,6 +1195,41 @@ comes after its last read. The loader looks the bit up as it takes a skip
 job and, for a held context, neither seals nor frees it. The release's own
 free then returns the context. A free taken in the cycle of the look-up is
 compared directly, because the bit shows it a cycle later.
+
+A restart during a replay walk depends on the sign of the step. A backward
+step starts a new walk from the published symbol up to the same place. A
+forward step keeps the walk position and drains it first: the 16 symbols
+from the walk position are emitted as quiet skip jobs, whatever their
+seals, and the slot ends after them whose seals the step passed over are
+emitted as well. A walk symbol whose seal is still ahead can still receive
+data, so the drain ends at the first such symbol after the 16 and the walk
+goes on from there. Otherwise the drain ends past the third slot end, and
+the walk goes on from the symbol published then, or, when that symbol is
+at or past the place, the stream goes to the place and seeks from it as
+after any forward step, with the leap to the symbol published then.
+
+An epoch write moves the grid, so a stream that was started is drained on
+the previous grid before it starts again. The restart keeps the position
+and drains the 16 symbols from it (for a stream not yet running, those of
+them that the quiet rule of its start covers) and symbol 13 of the three
+slots after its slot, each keyed to leave at once and carrying its release
+cycle on the previous grid. A stream in a replay walk drains its walk
+position first and then its place. The stream then starts from the
+symbol published at the drain's end by the start rule, with the target of
+the restart.
+
+A drain or a seek from a floor emits its jobs in symbol order, one per
+visit and one per stream slot, and the tree pops one every 8 cycles. With
+all 48 streams that can be enabled (the streams of numerology code 3 never
+are), a drain of 16 symbols and three slot ends per stream is 912 jobs, or
+7,296 cycles. With the buffer, a skip job of an empty context takes the
+loader 8 cycles from job to job, and each descriptor of a context that
+holds data adds 2, because the buffer gives one descriptor every two
+cycles. The specification's 8,192 cycles therefore hold when the drained
+contexts hold a few hundred descriptors in all, less what the skip jobs up
+to the restart symbols of a forward step take. A stream's first release
+after the restart waits for its own drain, so with more than about 430
+drain jobs of all streams ahead of it, its first release comes late.
 
 The count of a step is limited per stream, so the seek keeps its own count
 in the stream state:
@@ -1216,7 +1269,13 @@ so a passed-over symbol can reach the loader after a seal with a later
 release cycle. The loader then seals it with that later release, because
 the buffer returns seal credits in queue order and would hold its credit
 behind the earlier seal anyway. Seals therefore never go back in time,
-which the buffer's credit queue and both bound checkers rely on.
+which both bound checkers check, with one exception. An epoch drain seals
+the previous grid's symbols with releases up to a few milliseconds ahead,
+and most of their contexts hold no data, so they queue no credit. A seal
+whose release lies 1,024 cycles or more ahead of the loader's time does
+not raise the release that later skip jobs carry, and the new grid's
+symbols sealed after it keep their own releases. Their credits wait in the
+buffer's queue behind a drained symbol only if it held data.
 
 The restart after a step starts from the stream's first symbol not yet
 emitted, so the scheduler alone cannot pass over symbols that were
