@@ -262,7 +262,6 @@ module tb_rel;
     longint unsigned freed_at;   // local time of the last free
     bit              tracked;    // may hold data when a step or epoch write passes its seal
     longint unsigned deadline;   // local time by which a tracked symbol is sealed, 0 for none
-    bit              early_ok;   // a symbol of the previous grid, sealed ahead of its cycle
     bit              late_seen;
   } sym_t;
 
@@ -281,6 +280,8 @@ module tb_rel;
   longint unsigned        st_first    [64];  // first release cycle after the start
   longint unsigned        st_upto     [64];  // symbols released up to here count as released
   bit                     st_stepped  [64];  // running, and restarted by a step since
+  bit                     st_walk     [64];  // walking up to the place after a backward step
+  longint unsigned        st_place    [64];  // release cycle of the place, its first unreleased symbol
   bit                     stepped_back = 0;
 
   // Symbols that can hold data when a step or an epoch write passes over their seals: the 16
@@ -299,8 +300,7 @@ module tb_rel;
   int                     track_q     [$];
   longint unsigned        port_first  [64];  // release cycle of the first symbol sent after an event
   bit                     port_wait   [64];
-  bit              [31:0] seal_rel_max = 0;
-  bit                     seal_seen = 0;
+  bit                     seal_rels   [bit [31:0]];  // release cycles of the seals so far
 
   // retires that must come by a bound
   typedef struct {
@@ -333,8 +333,7 @@ module tb_rel;
   endfunction
 
   // The listed symbol a seal stands for. A seal is never presented before release - LEAD
-  // unless a step passed its symbol over or an epoch write left its grid, which rules out
-  // a symbol 2^16 symbols away. Among the rest, one whose release cycle the seal carries
+  // unless a step passed its symbol over, which rules out a symbol 2^16 symbols away. Among the rest, one whose release cycle the seal carries
   // and one not yet sealed as often as it may be come first.
   function automatic int find_sym(int stream, bit [15:0] tag, bit [31:0] seal_release);
     int k = key_of(stream, tag);
@@ -344,7 +343,7 @@ module tb_rel;
     foreach (sym_keys[k][j]) begin
       automatic int si = sym_keys[k][j];
       automatic int score = 0;
-      if (time_now + LEAD < syms[si].rel_cycle && !syms[si].passed && !syms[si].early_ok) continue;
+      if (time_now + LEAD < syms[si].rel_cycle && !syms[si].passed) continue;
       if (syms[si].rel_cycle[31:0] == seal_release) score += 2;
       if (syms[si].seals < syms[si].seals_hi) score += 1;
       if (best < 0 || score > best_score
@@ -388,11 +387,40 @@ module tb_rel;
     if (pos_release(s, sfc, n) <= t) pos_next(s % 4, sfc, n);
   endfunction
 
+  // Lists a symbol that is not released, which may be sealed once.
+  function automatic int add_quiet(int s, longint unsigned sfc, int n);
+    sym_t e;
+    int mu = s % 4;
+    e.stream = s;
+    e.mu = mu;
+    e.sfc = sfc;
+    e.n = n;
+    e.air = epoch + sfc * SUBFRAME + sym_offset(mu, n);
+    e.rel_cycle = e.air - st_lat[s];
+    e.window = SYM_MU0 >> mu;
+    e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
+    e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
+    e.nprb = st_nprb[s];
+    e.seals = 0;
+    e.frees = 0;
+    e.resolved = 1;
+    e.passed = 0;
+    e.quiet = 1;
+    e.seals_lo = 0;
+    e.seals_hi = 1;
+    e.tracked = 0;
+    e.deadline = 0;
+    e.late_seen = 0;
+    add_key(s, e.abs_sym, syms.size());
+    syms.push_back(e);
+    return syms.size() - 1;
+  endfunction
+
   // A listed symbol of the set must be sealed, by its bound if it has one.
   function automatic void apply_req(int si);
     longint k = req_key(syms[si].stream, syms[si].rel_cycle);
     if (!strict_seals || !req_due.exists(k) || syms[si].tracked) return;
-    syms[si].tracked = 1;
+    syms[si].tracked  = 1;
     syms[si].deadline = req_due[k];
     if (syms[si].seals_lo < 1) syms[si].seals_lo = 1;
     if (syms[si].seals_hi < 1) syms[si].seals_hi = 1;
@@ -433,6 +461,32 @@ module tb_rel;
         track_last[s] = rel_cycle;
         si = find_by_rel(s, rel_cycle);
         if (si >= 0) apply_req(si);
+      end
+      pos_next(mu, sfc, n);
+    end
+  endfunction
+
+  // During the replay walk after a backward step, the 16 symbols from the walk's next one
+  // and the last symbol of each of the three slots after its slot can hold data too, up to
+  // the place. Their seals came before the step, so they are listed as not released.
+  function automatic void track_walk(int s, longint unsigned t, longint unsigned valid_at);
+    longint unsigned sfc;
+    int n;
+    int mu = s % 4;
+    longint unsigned slot0;
+    first_after(s, t + LEAD, sfc, n);
+    slot0 = abs_slot_of(sfc, mu, n);
+    for (int j = 0;
+         abs_slot_of(sfc, mu, n) <= slot0 + ROW_SLOTS && pos_release(s, sfc, n) < st_place[s];
+         j++) begin
+      if (j < HELD_SYMBOLS || n % 14 == 13) begin
+        automatic longint unsigned rel_cycle = pos_release(s, sfc, n);
+        automatic int si = find_by_rel(s, rel_cycle);
+        if (si < 0) si = add_quiet(s, sfc, n);
+        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + SEAL_BOUND : 0;
+        // a seal taken at once is not on its cycle, also where it is not required
+        syms[si].deadline = req_due[req_key(s, rel_cycle)];
+        apply_req(si);
       end
       pos_next(mu, sfc, n);
     end
@@ -538,7 +592,6 @@ module tb_rel;
       fail("test setup: releases overlap");
     e.tracked = 0;
     e.deadline = 0;
-    e.early_ok = 0;
     e.late_seen = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
@@ -582,7 +635,6 @@ module tb_rel;
     e.seals_hi = 1;
     e.tracked = 0;
     e.deadline = 0;
-    e.early_ok = 0;
     e.late_seen = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
@@ -784,12 +836,12 @@ module tb_rel;
           fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
         end else begin
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
-          // A tracked seal carries its own release cycle, or the later one of the seal before
+          // A tracked seal carries its own release cycle, or the later one of a seal before
           // it, and comes by its bound in symbol order.
           if (syms[si].tracked && strict_seals) begin
             if (rd_seal_release != syms[si].rel_cycle[31:0]
-                && !(seal_seen && rd_seal_release == seal_rel_max
-                     && $signed(seal_rel_max - syms[si].rel_cycle[31:0]) > 0))
+                && !(seal_rels.exists(rd_seal_release)
+                     && $signed(rd_seal_release - syms[si].rel_cycle[31:0]) > 0))
               fail($sformatf(
                    "stream %0d symbol %0d sealed with release %0d, expected %0d",
                    syms[si].stream,
@@ -816,7 +868,7 @@ module tb_rel;
                               : rd_seal_release != syms[si].rel_cycle[31:0])
             fail("seal release cycle wrong");
           // A job popped before a backward step may be sealed after it, and is passed over.
-          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed && !syms[si].early_ok)
+          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed)
             fail("seal earlier than release - LEAD");
           // The seal is presented LEAD cycles ahead unless a stall has put the unit behind,
           // or its cycle fell while a forward step left the timeline invalid.
@@ -826,7 +878,7 @@ module tb_rel;
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
           if (stall_len == 0 && test_name != "short_run" && test_name.substr(0, 10) != "short_limit"
               && test_name != "step_queued" && test_name.substr(0, 4) != "stall"
-              && !syms[si].passed && syms[si].deadline == 0 && !syms[si].early_ok
+              && !syms[si].passed && syms[si].deadline == 0
               && !(syms[si].rel_cycle - LEAD > pass_lo && syms[si].rel_cycle - LEAD <= pass_new + 200)
               && time_now - seal_wait != syms[si].rel_cycle - LEAD)
             fail($sformatf(
@@ -856,10 +908,7 @@ module tb_rel;
           end
         end
       end
-      if (rd_seal_valid && rd_seal_ready) begin
-        if (!seal_seen || $signed(rd_seal_release - seal_rel_max) > 0) seal_rel_max = rd_seal_release;
-        seal_seen = 1;
-      end
+      if (rd_seal_valid && rd_seal_ready) seal_rels[rd_seal_release] = 1'b1;
       if (rd_seal_valid && rd_seal_ready) seal_wait = 0;
       else if (rd_seal_valid) seal_wait++;
       rd_seal_ready <= (rand_range(0, 3) != 0);
@@ -1232,8 +1281,7 @@ module tb_rel;
         run_cycles   = 64'd1000 * SUBFRAME + 64'd4000 + 64'd150000;
       end
       "epoch_drop", "epoch_drop_back": begin
-        strict_seals = 1;
-        run_cycles   = 200000;
+        run_cycles = 200000;
       end
       "walk_step", "walk_step_past": begin
         // local time goes back by the step and runs the walk again on the clock
@@ -1400,11 +1448,20 @@ module tb_rel;
           // the symbols an earlier step passed over do not count as unreleased
           automatic longint unsigned upto = (st_upto[s] > step_at) ? st_upto[s] : step_at;
           if (st_restart[s] > upto + 1) upto = st_restart[s] - 1;
+          if (st_walk[s]) track_walk(s, step_at, valid_at);
           track_set(s, upto, valid_at);
         end
       end
       if (running[s] && st_upto[s] < step_at) st_upto[s] = step_at;
       st_stepped[s] = running[s];
+      // a backward step that leaves the place ahead starts a walk up to it
+      if (running[s]) begin
+        automatic longint unsigned sfc;
+        automatic int n;
+        first_after(s, st_upto[s], sfc, n);
+        st_place[s] = pos_release(s, sfc, n);
+        st_walk[s]  = pos_release(s, sfc, n) > valid_at + START_GAP;
+      end
     end
     // Whole subframes far from both ends are passed over in bulk, so the list need
     // not walk a long step one symbol per cycle. The 20 symbols after the list's end
@@ -1439,86 +1496,44 @@ module tb_rel;
     time_valid = 1'b1;
   endtask
 
-  // Writes the epoch delta cycles later under traffic, with the timeline invalid for 200
-  // cycles while the counters are derived. From each stream's first unreleased symbol on,
-  // nothing of the previous grid is released. The set is sealed by the bound, with its tags
-  // and release cycles on the previous grid, and the symbols between the set's members may
-  // be. Each stream then starts on the new grid by the start rule.
+  // Writes the epoch delta cycles later with the access phase at local time W. The write
+  // disables every enabled stream from W + 1 as a disabling write does, the timeline is
+  // invalid for 200 cycles while the counters are derived, and each stream is enabled again
+  // at W + 12,289, from where it starts on the new grid by the start rule. Symbols released
+  // by W + LEAD + 2 are released in full, and no later symbol of the previous grid is
+  // released or counted.
+  localparam longint unsigned EPOCH_ENABLE = 12289;
   task automatic do_epoch(longint signed delta);
     longint unsigned write_at = time_now;
-    longint unsigned valid_at = write_at + 201;
+    bit was_on[64];
     $display("%0t: epoch moved by %0d cycles at local time %0d", $time, delta, write_at);
     foreach (syms[k]) begin
-      if (!syms[k].resolved && syms[k].rel_cycle > write_at) begin
+      if (syms[k].rel_cycle > write_at + LEAD + 2 && syms[k].seals == 0) begin
+        if (!syms[k].resolved) syms[k].passed = 0;
         syms[k].resolved = 1;
         syms[k].quiet = 1;
-        syms[k].passed = 0;
+        syms[k].seals_lo = 0;
       end
     end
     for (int s = 0; s < 64; s++) begin
-      if (st_on[s]) begin
-        automatic longint unsigned sfc;
-        automatic int n;
-        automatic int mu = s % 4;
-        automatic longint unsigned slot0;
-        first_after(s, write_at, sfc, n);
-        slot0 = abs_slot_of(sfc, mu, n);
-        for (int j = 0; abs_slot_of(sfc, mu, n) <= slot0 + ROW_SLOTS; j++) begin
-          automatic int si = find_by_rel(s, pos_release(s, sfc, n));
-          if (si < 0) begin
-            sym_t e;
-            e.stream = s;
-            e.mu = mu;
-            e.sfc = sfc;
-            e.n = n;
-            e.air = epoch + sfc * SUBFRAME + sym_offset(mu, n);
-            e.rel_cycle = e.air - st_lat[s];
-            e.window = SYM_MU0 >> mu;
-            e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
-            e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
-            e.nprb = st_nprb[s];
-            e.seals = 0;
-            e.frees = 0;
-            e.resolved = 1;
-            e.passed = 0;
-            e.quiet = 1;
-            e.seals_lo = 0;
-            e.seals_hi = 1;
-            e.tracked = 0;
-            e.deadline = 0;
-            e.late_seen = 0;
-            si = syms.size();
-            add_key(s, e.abs_sym, si);
-            syms.push_back(e);
-          end
-          syms[si].early_ok = 1;
-          if (j < HELD_SYMBOLS || n % 14 == 13) begin
-            req_due[req_key(s, syms[si].rel_cycle)] = valid_at + SEAL_BOUND;
-            apply_req(si);
-          end
-          pos_next(mu, sfc, n);
-        end
-      end
+      was_on[s] = st_on[s];
+      st_on[s]  = 1'b0;
     end
-    epoch = epoch + 64'(delta);
-    foreach (port_wait[s]) port_wait[s] = st_on[s];
-    for (int s = 0; s < 64; s++) begin
-      if (st_on[s]) begin
-        automatic longint unsigned sfc;
-        automatic int n;
-        first_after(s, valid_at + LEAD - 1, sfc, n);
-        st_sfc[s] = sfc;
-        st_n[s] = n;
-        st_upto[s] = 0;
-        st_stepped[s] = 0;
-        track_order[s] = 0;
-        restart_first(s, valid_at);
-      end
-    end
-    time_valid = 1'b0;
     @(negedge clk);
+    for (int s = 0; s < 64; s++) if (was_on[s]) cfg_stream_dl_en[s] = 1'b0;
+    epoch = epoch + 64'(delta);
+    time_valid = 1'b0;
     repeat (200) @(negedge clk);
     time_valid = 1'b1;
+    while (time_now < write_at + EPOCH_ENABLE) @(negedge clk);
+    for (int s = 0; s < 64; s++) begin
+      if (was_on[s]) begin
+        enable_stream(s, st_lat[s], st_nprb[s], 0, 0, 1);
+        st_stepped[s] = 1'b0;
+        st_walk[s]    = 1'b0;
+        port_wait[s]  = 1'b1;
+      end
+    end
   endtask
 
   // Steps while a sealed symbol of the stream waits lead cycles before its release.
@@ -1647,12 +1662,12 @@ module tb_rel;
     do_step(delta);
   endtask
 
-  // After four symbols of stream 2, stream 9 is enabled 1,000 cycles after a release of
-  // stream 2, with its first symbol 3,500 cycles after the enable, and the epoch is
-  // written 2,000 cycles after the enable, before that symbol's seal and well before the
-  // next seal of stream 2.
+  // After four symbols of stream 2, the epoch is written 50 cycles before the next seal of
+  // stream 2, while its job waits in its slot, and 2,000 cycles after stream 9 is enabled
+  // with its first symbol 3,500 cycles after the enable.
   task automatic epoch_under_traffic(longint signed delta);
     int seen = 0;
+    longint unsigned write_at;
     longint unsigned enable_at;
     longint unsigned first_rel;
     longint unsigned sfc;
@@ -1661,12 +1676,14 @@ module tb_rel;
       @(posedge clk);
       if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'd2) seen++;
     end
-    enable_at = syms[cur].rel_cycle + 1000;
+    first_after(6'd2, syms[cur].rel_cycle, sfc, n);
+    write_at  = pos_release(6'd2, sfc, n) - LEAD - 50;
+    enable_at = write_at - 2000;
     first_rel = enable_at + 3500;
     sym_at(first_rel + 1500, 1, sfc, n);
     if (epoch + sfc * SUBFRAME + sym_offset(1, n) < first_rel + 1500) pos_next(1, sfc, n);
     enable_stream(6'd9, int'(epoch + sfc * SUBFRAME + sym_offset(1, n) - first_rel), 24, enable_at);
-    while (time_now < enable_at + 2000) @(negedge clk);
+    while (time_now < write_at) @(negedge clk);
     do_epoch(delta);
   endtask
 
@@ -1973,6 +1990,8 @@ module tb_rel;
       st_on[k]       = 1'b0;
       st_upto[k]     = 0;
       st_stepped[k]  = 0;
+      st_walk[k]     = 0;
+      st_place[k]    = 0;
       st_restart[k]  = 0;
       track_last[k]  = 0;
       track_order[k] = 0;
@@ -1982,8 +2001,7 @@ module tb_rel;
     req_due.delete();
     track_q.delete();
     retire_q.delete();
-    seal_rel_max = 0;
-    seal_seen    = 0;
+    seal_rels.delete();
     for (int k = 0; k < 1024; k++) begin
       ctx_sealed[k] = 1'b0;
       ctx_blocks[k].delete();
