@@ -1425,6 +1425,11 @@ module tb_rel;
         syms[k].free_open = (syms[k].frees < syms[k].seals);
         if (syms[k].rel_cycle >= pass_new + 200 + LEAD) syms[k].seals_hi++;
         if (syms[k].rel_cycle >= pass_new + T_PROC) syms[k].seals_lo++;
+      end else if (delta < 0 && syms[k].rel_cycle - LEAD <= step_at
+                   && syms[k].rel_cycle >= pass_new + 200 + LEAD) begin
+        // Its job left before the step and can still be sealed late, so its seal
+        // cycle coming again may seal it once more.
+        syms[k].seals_hi++;
       end
     end
     foreach (syms[k]) begin
