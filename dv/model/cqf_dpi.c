@@ -478,17 +478,18 @@ static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long lon
       report("TIME_HI 0x%08x at cycle %lld, captured 0x%08x", rdata, cycle,
              (uint32_t)(time_capture.value >> 32));
   } else if (address == CQM_REG_BUF_STATUS) {
-    uint32_t low, high, peak;
+    uint32_t low, high, peak, least, most;
     int peak_exact;
     uint32_t in_use = rdata & 0x1FFF, peak_read = (rdata >> 16) & 0x1FFF;
     cqm_buf_bounds(t, CREDIT_SLACK, &low, &high, &peak, &peak_exact);
-    fprintf(stdout, "model: BUF_STATUS at cycle %lld: %u blocks in use (%u to %u), peak %u\n", cycle, in_use,
-            low, high, peak_read);
+    cqm_buf_peak_range(&least, &most);
+    fprintf(stdout, "model: BUF_STATUS at cycle %lld: %u blocks in use (%u to %u), peak %u (%u to %u)\n", cycle,
+            in_use, low, high, peak_read, least, most);
     if (in_use < low || in_use > high)
       report("BUF_STATUS blocks in use %u at cycle %lld, expected %u to %u", in_use, cycle, low, high);
-    if (peak_exact ? peak_read != peak : peak_read < peak)
-      report("BUF_STATUS peak %u at cycle %lld, expected %s%u", peak_read, cycle,
-             peak_exact ? "" : "at least ", peak);
+    if (peak_read < least || (peak_exact && peak_read > most))
+      report("BUF_STATUS peak %u at cycle %lld, expected %u to %u", peak_read, cycle, least,
+             peak_exact ? most : CQM_BLOCKS);
     if ((rdata & 0xE000E000u) != 0) report("BUF_STATUS reserved bits 0x%08x", rdata);
   } else if (address == CQM_REG_UL_BUF_STATUS) {
     uint32_t low, high, peak_low, peak_high;

@@ -102,6 +102,7 @@ static struct {
   uint64_t commit_at;
   int committed;
   uint32_t peak_blocks;
+  uint32_t peak_least, peak_most; /* peak with every credit at its own due time, and at its latest */
   uint64_t last_judged; /* arrival of the last fragment judged for admission */
   int bad_frames;
   int internal_errors;
@@ -1073,12 +1074,15 @@ static void orphan_add(int stream, int blocks) {
 
 static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   int blocks = (bytes + 63) / 64;
-  int blocks_used = 0, descriptors_used = 0;
+  int blocks_used = 0, descriptors_used = 0, blocks_least = 0, blocks_most = 0;
   store_t *own = store_find(stream, air, 0, a);
   if (!dry) m.last_judged = a;
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
     if (!s->used) continue;
+    uint64_t latest = s->late_due && (int64_t)(s->late_due - s->due) > 0 ? s->late_due : s->due;
+    if ((int64_t)(a - (s->release + CQM_CREDIT_DELAY)) < 0) blocks_least += s->blocks;
+    if ((int64_t)(a - latest) < 0) blocks_most += s->blocks;
     if ((int64_t)(a - s->due) >= 0) {
       if (s->blocks && (int64_t)(a - s->due) < 100000) cover(COVER_CREDIT_RETURNED);
       continue;
@@ -1118,6 +1122,8 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   own->blocks += blocks;
   own->descriptors += 1;
   if ((uint32_t)(blocks_used + blocks) > m.peak_blocks) m.peak_blocks = (uint32_t)(blocks_used + blocks);
+  if ((uint32_t)(blocks_least + blocks) > m.peak_least) m.peak_least = (uint32_t)(blocks_least + blocks);
+  if ((uint32_t)(blocks_most + blocks) > m.peak_most) m.peak_most = (uint32_t)(blocks_most + blocks);
   return 1;
 }
 
@@ -1647,6 +1653,14 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   }
   *peak = m.peak_blocks;
   *peak_exact = m.bad_frames == 0;
+}
+
+/* The peak as the credit order allows it: after a step back a symbol without data may or may not hold a
+   place in the seal order, and a seal taken at once after a step or an epoch write may come behind later
+   ones, so credits fall due from their own release cycles up to the latest their order allows */
+void cqm_buf_peak_range(uint32_t *least, uint32_t *most) {
+  *least = m.peak_least;
+  *most = m.peak_most > m.peak_blocks ? m.peak_most : m.peak_blocks;
 }
 
 /* The beat as it would be had a refused fragment been stored, or 0 if none was offered */

@@ -211,6 +211,7 @@ int cqm_cover_report(FILE *out);
 void cqm_cover_observed(int index, uint32_t events, uint32_t irq_bits);
 void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak,
                     int *peak_exact);
+void cqm_buf_peak_range(uint32_t *least, uint32_t *most);
 void cqm_set_valid_from(uint64_t local);
 uint64_t cqm_epoch(void);
 uint32_t cqm_counter(int index);

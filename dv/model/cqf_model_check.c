@@ -223,6 +223,17 @@ static void drops(void) {
   cqm_frame(frame.bytes, frame.length, earlier + 17536 - 20000, 1);
   EXPECT("back: y - 15 taken", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 1);
   EXPECT("back: U-plane on time", cqm_counter(dlu + CQM_ONTIME), 3);
+
+  /* y - 1 comes again before the credit of the last symbol sealed ahead of the step, which had no data, so the
+     credit of y - 15 may be due with it or at its own time */
+  uint32_t least, most;
+  control(&frame, 2, 10, 0, 0, 4, 1, 7, 66);
+  cqm_frame(frame.bytes, frame.length, air - 17792 - 30000, 1);
+  uplane(&frame, 3, 10, 0, 0, 4, 7);
+  cqm_frame(frame.bytes, frame.length, air - 17792 - 20000, 1);
+  cqm_buf_peak_range(&least, &most);
+  EXPECT("back: peak with own credit times", least, 2 * blocks_per_symbol);
+  EXPECT("back: peak with the seal order", most, 3 * blocks_per_symbol);
   EXPECT("back: next symbol", cqm_next_symbol(earlier - 20000, &symbol), 1);
   EXPECT("back: y is the first unreleased", symbol.air, air);
   cqm_symbol_beat(&symbol, 0, &beat);
