@@ -256,20 +256,14 @@ module cqf_buf_chk #(
   a_open_in_margin :
   assert property (at_open |-> !late_by(time_now_lo, cmd_time, MARGIN));
 
-  // Seals must come in release order, or credits leave the queue out of order. After an
-  // epoch write the release unit seals the previous grid's symbols at once, with releases
-  // 1,024 cycles or more ahead, and the new grid's seals after them keep their own. A
-  // normal seal comes 513 cycles ahead, so a downlink seal more than 768 ahead does not
-  // raise the order.
+  // Seals must come in release order, or credits leave the queue out of order.
   logic [31:0] last_release;
   logic        seen_release;
-  wire         release_ahead = (END_CREDIT == 0)
-      && !(rd_seal_release - time_now_lo - 32'd769 >= 32'h8000_0000);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_release <= 1'b0;
       last_release <= '0;
-    end else if (rd_seal_valid && rd_seal_ready && !release_ahead) begin
+    end else if (rd_seal_valid && rd_seal_ready) begin
       seen_release <= 1'b1;
       last_release <= rd_seal_release;
     end

@@ -155,18 +155,13 @@ module cqf_rel_chk (
 
   // SEALS IN RELEASE ORDER
   // The buffer returns seal credits in queue order, so a seal never goes back in time.
-  // The previous grid's symbols sealed at once after an epoch write are the exception.
-  // The unit takes a release 1,024 cycles or more ahead as one, and the new grid's seals
-  // after it keep their own releases. A normal seal comes 513 cycles ahead, so a seal
-  // more than 768 ahead does not raise the order here.
   logic [31:0] seal_last;
   logic        seal_seen;
-  wire         seal_ahead = $signed(rd_seal_release - time_now[31:0]) > 32'sd768;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seal_seen <= 1'b0;
       seal_last <= '0;
-    end else if (rd_seal_valid && rd_seal_ready && !seal_ahead) begin
+    end else if (rd_seal_valid && rd_seal_ready) begin
       seal_seen <= 1'b1;
       seal_last <= rd_seal_release;
     end
@@ -327,7 +322,7 @@ bind cqf_rel_unpack cqf_rel_lane_chk u_rel_lane_chk (
 );
 
 // A leap of the restart seek only moves a stream forward, a step counts at most
-// 65,535 symbols of a stream, and a drain seals the region from its floor before the
+// 65,535 symbols of a stream, and a walk drain seals the walk's symbols before the
 // stream goes on.
 module cqf_rel_sched_chk (
     input logic        clk,
@@ -344,20 +339,20 @@ module cqf_rel_sched_chk (
     input logic        near_floor,
     input logic        replay,
     input logic        drain,
-    input logic        epoch,
-    input logic        key_now,
     input logic        pub_ahead,
     input logic        pub_past
 );
 
+  localparam logic [3:0] ActNone = 4'd0;
+  localparam logic [3:0] ActOff = 4'd1;
+  localparam logic [3:0] ActStart = 4'd2;
   localparam logic [3:0] ActFound = 4'd3;
   localparam logic [3:0] ActRelease = 4'd6;
   localparam logic [3:0] ActSkip = 4'd7;
   localparam logic [3:0] ActLeap = 4'd8;
   localparam logic [3:0] ActResume = 4'd9;
   localparam logic [3:0] ActTail = 4'd10;
-  localparam logic [3:0] ActFresh = 4'd11;
-  localparam logic [3:0] ActRejoin = 4'd12;
+  localparam logic [3:0] ActRejoin = 4'd11;
 
   a_leap_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -372,23 +367,17 @@ module cqf_rel_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       action == ActTail |-> !last_symbol && region_tail && !near_floor);
 
-  // Nothing is released, leapt over or found while the region is drained, and an epoch
-  // drain seals each symbol at once.
+  // A drain belongs to a replay walk cut by a forward step. It releases nothing, and
+  // goes on from the published symbol only if that lies between the walk and its place.
+  a_drain_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain && !(action inside {ActNone, ActOff, ActStart}) |-> replay);
   a_drain_no_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain |-> !(action inside {ActRelease, ActLeap, ActFound}));
-  a_drain_epoch_now :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      action == ActSkip && drain && epoch |-> key_now);
-
-  // A walk drain goes on from the published symbol only if it lies between the walk
-  // and the place, and an epoch drain ends only past the region.
   a_rejoin_between :
   assert property (@(posedge clk) disable iff (!rst_n)
-      action == ActRejoin |-> replay && drain && !epoch && pub_ahead && !pub_past);
-  a_fresh_past_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      action == ActFresh |-> drain && epoch && !replay && !near_floor && !region_tail);
+      action == ActRejoin |-> replay && drain && pub_ahead && !pub_past);
 
   c_leap :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActLeap);
@@ -396,8 +385,6 @@ module cqf_rel_sched_chk (
   cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && pass && !drain);
   c_tail_drain :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && drain);
-  c_fresh :
-  cover property (@(posedge clk) disable iff (!rst_n) action == ActFresh);
   c_rejoin :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActRejoin);
   c_drain_resume :
@@ -424,8 +411,6 @@ bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
     .near_floor (near_floor),
     .replay     (st_replay),
     .drain      (st_drain),
-    .epoch      (st_epoch),
-    .key_now    (key_now),
     .pub_ahead  (pub_ahead),
     .pub_past   (region_pub_past)
 );

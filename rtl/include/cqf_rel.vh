@@ -10,7 +10,6 @@ localparam [5:0]   REL_MU_INVALID   = 6'd3;
 localparam [15:0]  REL_FLUSH_SYMS   = 16'd16;      // symbols past a restart floor that may hold data
 localparam [31:0]  REL_QUIET_CYC    = 32'd2048;    // unreleased symbols from here past a restart are sealed
 localparam [31:0]  REL_WITHDRAW_CYC = 32'd32;      // least seal lead of a job withdrawn at a restart
-localparam [31:0]  REL_SEAL_AHEAD_CYC = 32'd1024;  // a seal this far before its release is of a previous grid
 localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the restart, over a symbol
 localparam integer REL_FAR_STEP_BIT = 30;          // a step of 2^30 cycles or more either way is far
 localparam [15:0]  REL_STEP_MISS_MAX = 16'd65535;  // symbols a step counts per stream at most
@@ -27,9 +26,8 @@ localparam [3:0]   REL_ACT_SKIP     = 4'd7;
 localparam [3:0]   REL_ACT_LEAP     = 4'd8;
 localparam [3:0]   REL_ACT_RESUME   = 4'd9;
 localparam [3:0]   REL_ACT_TAIL     = 4'd10;
-localparam [3:0]   REL_ACT_FRESH    = 4'd11;
-localparam [3:0]   REL_ACT_REJOIN   = 4'd12;
-localparam [3:0]   REL_ACT_UNDRAIN  = 4'd13;
+localparam [3:0]   REL_ACT_REJOIN   = 4'd11;
+localparam [3:0]   REL_ACT_UNDRAIN  = 4'd12;
 
 // STREAM STATE, LSB first
 localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]
@@ -61,11 +59,9 @@ localparam integer REL_ST_STEPPED   = 305;         // restarted by a step since 
 localparam integer REL_ST_LAST_REL  = 306;         // the symbol before the position was released
 localparam integer REL_ST_REPLAY    = 307;         // walking up to the place held in the origin
 localparam integer REL_ST_FLOOR_SLOT_LO = 308;     // [323:308] absolute slot of the floor
-localparam integer REL_ST_DRAIN     = 324;         // sealing the symbols from the floor that may hold data
-localparam integer REL_ST_EPOCH     = 325;         // the drain follows an epoch write
-localparam integer REL_ST_DRAIN_ALL = 326;         // the drain seals every symbol, not only quiet ones
-localparam integer REL_ST_REGION    = 327;         // the floor may hold data, so the seek seals the slot ends
-localparam integer REL_ST_W         = 328;
+localparam integer REL_ST_DRAIN     = 324;         // sealing the walk's symbols that may hold data
+localparam integer REL_ST_REGION    = 325;         // the floor may hold data, so the seek seals the slot ends
+localparam integer REL_ST_W         = 326;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]

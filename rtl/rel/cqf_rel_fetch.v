@@ -102,20 +102,15 @@ module cqf_rel_fetch (
   reg seal_seen_q;
   reg [31:0] ld_seal_release_q;
   reg ld_behind_q;  // the seal carries the release of the seal before it
-  reg ld_ahead_q;  // the release lies far ahead, as for the previous grid at an epoch write
   reg ld_held_q;  // a skipped symbol whose context a release still reads
   wire job_ctx_held;
   wire job_behind = seal_seen_q && rel_diff_neg(job_release, seal_last_q);
 
-  // An epoch write seals the previous grid's symbols at once with their own releases,
-  // which can lie a millisecond ahead. Such a seal does not raise the bound, because
-  // the new grid's symbols sealed after it keep their own releases, and their credits
-  // wait behind it in the buffer's queue only if it held data.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seal_seen_q <= 1'b0;
       seal_last_q <= 32'd0;
-    end else if (rd_seal_valid && rd_seal_ready && (ld_behind_q || !ld_ahead_q)) begin
+    end else if (rd_seal_valid && rd_seal_ready) begin
       seal_seen_q <= 1'b1;
       seal_last_q <= rd_seal_release;
     end
@@ -127,7 +122,6 @@ module cqf_rel_fetch (
     if (ld_state_q == LD_IDLE) begin
       ld_seal_release_q <= job_release;
       ld_behind_q       <= job_hopeless && job_behind;
-      ld_ahead_q        <= !rel_sum3_neg(job_release, ~fetch_now, ~REL_SEAL_AHEAD_CYC, 1'b1, 1'b1);
     end
   end
 

@@ -2,7 +2,7 @@
 module cqf_rel_next (
     input  wire [  3:0] next_action,
     input  wire [  1:0] next_mu,
-    input  wire [327:0] state,
+    input  wire [325:0] state,
     input  wire [ 89:0] pub_here,
     input  wire [ 89:0] place_here,      // position, or the symbol before it when withdrawn
     input  wire [ 89:0] region_end,      // symbol 13 of the position's slot
@@ -17,16 +17,14 @@ module cqf_rel_next (
     input  wire         keep_floor,
     input  wire         stepping,
     input  wire         held,
-    input  wire         running,
     input  wire         walk_forward,
-    input  wire         epoch_restart,
     input  wire         replay_start,
     input  wire         back_one,
     input  wire         prev_counted,
     input  wire         prev_after_low,
     input  wire         place_ahead,
     input  wire         quiet,
-    output reg  [327:0] state_next
+    output reg  [325:0] state_next
 );
 
   // Shared constant files hold more than this module uses.
@@ -47,7 +45,6 @@ module cqf_rel_next (
   wire st_pass = state[REL_ST_PASS];
   wire st_next_step = state[REL_ST_NEXT];
   wire st_drain = state[REL_ST_DRAIN];
-  wire st_epoch = state[REL_ST_EPOCH];
   wire [REL_ST_POSITION_W-1:0] place_kept = state[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W];
 
   // STEP AND JUMP
@@ -67,22 +64,6 @@ module cqf_rel_next (
           state_next[REL_ST_NEXT]               = 1'b1;
           state_next[REL_ST_NEXT_TARGET_LO+:32] = target;
           state_next[REL_ST_NEXT_FLAGS_LO+:3]   = step_flags;
-        end else if (epoch_restart) begin
-          // The previous grid is drained from the position, the place of a walk after
-          // it, and the stream then starts from the symbol published at the drain's end.
-          state_next[REL_ST_RUN]               = 1'b0;
-          state_next[REL_ST_STEPPED]           = 1'b0;
-          state_next[REL_ST_LAST_REL]          = 1'b0;
-          state_next[REL_ST_TARGET_LO+:32]     = target;
-          state_next[REL_ST_SEEK]              = 1'b1;
-          state_next[REL_ST_PASS]              = 1'b0;
-          state_next[REL_ST_LEAPT]             = 1'b0;
-          state_next[REL_ST_NEXT]              = 1'b0;
-          state_next[REL_ST_FLOOR_LO+:16]      = st_abs;
-          state_next[REL_ST_FLOOR_SLOT_LO+:16] = st_slotabs;
-          state_next[REL_ST_DRAIN]             = 1'b1;
-          state_next[REL_ST_EPOCH]             = 1'b1;
-          state_next[REL_ST_DRAIN_ALL]         = running;
         end else begin
           if (!keep_floor || replay_start) begin
             state_next[REL_ST_POSITION_W-1:0] = pub_here;
@@ -109,8 +90,6 @@ module cqf_rel_next (
             state_next[REL_ST_REPLAY] = replay_start;
           end
           state_next[REL_ST_DRAIN] = walk_forward;
-          state_next[REL_ST_EPOCH] = 1'b0;
-          state_next[REL_ST_DRAIN_ALL] = 1'b1;
           state_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted && !back_one};
           state_next[REL_ST_LEAP_LO+:17] = 17'd0;
           state_next[REL_ST_FAR] = step_flags[0];
@@ -151,13 +130,13 @@ module cqf_rel_next (
         end
       end
       // The place becomes the floor. A walk drain that found the place passed leaps from
-      // it to the symbol published then, and an epoch drain goes on at the place.
+      // it to the symbol published then.
       REL_ACT_RESUME: begin
         state_next[REL_ST_POSITION_W-1:0] = place_kept;
         state_next[REL_ST_REPLAY] = 1'b0;
         state_next[REL_ST_FLOOR_LO+:16] = place_kept[REL_ST_ABS_LO+:16];
         state_next[REL_ST_FLOOR_SLOT_LO+:16] = place_kept[REL_ST_SLOTABS_LO+:16];
-        state_next[REL_ST_DRAIN] = st_drain && st_epoch;
+        state_next[REL_ST_DRAIN] = 1'b0;
         if (st_drain) begin
           state_next[REL_ST_ORIGIN_OK] = 1'b0;
         end
@@ -167,18 +146,6 @@ module cqf_rel_next (
         state_next[REL_ST_DRAIN] = 1'b0;
       end
       REL_ACT_UNDRAIN: state_next[REL_ST_DRAIN] = 1'b0;
-      REL_ACT_FRESH: begin
-        state_next[REL_ST_POSITION_W-1:0] = pub_here;
-        state_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = pub_here;
-        state_next[REL_ST_ORIGIN_OK] = 1'b1;
-        state_next[REL_ST_FLOOR_LO+:16] = pub_here[REL_ST_ABS_LO+:16];
-        state_next[REL_ST_FLOOR_SLOT_LO+:16] = pub_here[REL_ST_SLOTABS_LO+:16];
-        state_next[REL_ST_NEXT_TARGET_LO+:32] = state[REL_ST_TARGET_LO+:32];
-        state_next[REL_ST_LEAPT] = 1'b0;
-        state_next[REL_ST_REGION] = 1'b0;
-        state_next[REL_ST_DRAIN] = 1'b0;
-        state_next[REL_ST_EPOCH] = 1'b0;
-      end
       REL_ACT_TAIL: begin
         state_next[REL_ST_POSITION_W-1:0] = region_end;
         state_next[REL_ST_LAST_REL] = 1'b0;

@@ -374,7 +374,6 @@ module cqf_rel_sched (
   wire st_back = v2_st_q[REL_ST_BACK];
   wire st_replay = v2_st_q[REL_ST_REPLAY];
   wire st_drain = v2_st_q[REL_ST_DRAIN];
-  wire st_epoch = v2_st_q[REL_ST_EPOCH];
   wire last_symbol = (st_symbol == 4'd13);
   wire [15:0] subframe_syms = 16'd14 << v2_mu;
 
@@ -392,10 +391,9 @@ module cqf_rel_sched (
   wire held = v2_active_q && !running && !v2_fresh_q;
   wire keep_floor = keep_place || (after_step && held);
 
-  // A forward step during a replay walk, and an epoch write, first seal the symbols
-  // from the stream's position that can hold data, because the restart passes them.
+  // A forward step during a replay walk first seals the symbols from the walk position
+  // that can hold data, because the restart passes them.
   wire walk_forward = keep_floor && st_replay && !step_neg_q;
-  wire epoch_restart = !after_step_q && v2_active_q && !v2_fresh_q;
 
   // The symbol before the position was released and its release cycle falls after
   // the step's local time, so it is dropped behind the scheduler and counted there,
@@ -425,13 +423,11 @@ module cqf_rel_sched (
   wire tail_skip = in_tail && last_symbol && (st_pass || v2_seal_past_q);
   wire tail_jump = in_tail && !last_symbol && (v2_target_jump_ok_q || (leap && region_dest_later));
 
-  // A drain takes the 16 symbols from its floor and the slot ends after them. After an
-  // epoch write it seals them all at once and may jump over the others, but a walk only
-  // steps over the symbols whose seal the step passed, since later ones can still
-  // receive data.
-  wire drain_take = v2_st_q[REL_ST_DRAIN_ALL] || v2_quiet_ok_q;
-  wire drain_tail_jump = region_tail && (st_epoch || (v2_slot_past_q && !region_place_slot));
-  wire drain_tail_step = region_tail && !st_epoch && v2_seal_past_q;
+  // A walk drain takes the 16 symbols from the walk position and the slot ends after
+  // them. It jumps to a slot end only when the seals up to it have passed, since a later
+  // symbol can still receive data, and steps over the others one by one.
+  wire drain_tail_jump = region_tail && v2_slot_past_q && !region_place_slot;
+  wire drain_tail_step = region_tail && v2_seal_past_q;
   wire pub_ahead = !v2_place_ahead_q && (v2_pub_q[REL_ST_AIR_LO+:32] != v2_st_q[REL_ST_AIR_LO+:32]);
 
   // The leap count is exact below 2^16 symbols. A leap of 2^16 symbols or more spans
@@ -464,7 +460,7 @@ module cqf_rel_sched (
         end else if (st_drain) begin
           if (near_floor) begin
             action = REL_ACT_SKIP;
-          end else if (region_tail && last_symbol && (st_epoch || v2_seal_past_q)) begin
+          end else if (region_tail && last_symbol && v2_seal_past_q) begin
             action = REL_ACT_SKIP;
           end else if (drain_tail_jump) begin
             action = REL_ACT_TAIL;
@@ -472,7 +468,7 @@ module cqf_rel_sched (
             action = REL_ACT_STEP;
           end else if (region_tail) begin
             action = REL_ACT_UNDRAIN;
-          end else if (st_epoch || region_pub_past) begin
+          end else if (region_pub_past) begin
             action = REL_ACT_RESUME;
           end else if (pub_ahead) begin
             action = REL_ACT_REJOIN;
@@ -483,14 +479,6 @@ module cqf_rel_sched (
           action = REL_ACT_STEP;
         end else if (v2_seal_due_q) begin
           action = REL_ACT_SKIP;
-        end
-      end else if (st_seek && st_drain) begin
-        if (near_floor) begin
-          action = drain_take ? REL_ACT_SKIP : REL_ACT_STEP;
-        end else if (region_tail) begin
-          action = last_symbol ? REL_ACT_SKIP : REL_ACT_TAIL;
-        end else begin
-          action = REL_ACT_FRESH;
         end
       end else if (st_seek) begin
         if (seek_done) begin
@@ -566,9 +554,7 @@ module cqf_rel_sched (
       .keep_floor    (keep_floor),
       .stepping      (stepping),
       .held          (held),
-      .running       (running),
       .walk_forward  (walk_forward),
-      .epoch_restart (epoch_restart),
       .replay_start  (replay_start),
       .back_one      (back_one),
       .prev_counted  (prev_counted),
@@ -595,9 +581,9 @@ module cqf_rel_sched (
     v2_stream_q
   };
 
-  // A skip job whose seal has passed, and every job of an epoch drain, is keyed now, so
-  // that it leaves at once and the bound it leaves in its slot holds no other job.
-  wire key_now = (action == REL_ACT_SKIP) && (v2_seal_past_q || (st_drain && st_epoch));
+  // A skip job whose seal has passed is keyed now, so that it leaves at once and the
+  // bound it leaves in its slot holds no other job.
+  wire key_now = (action == REL_ACT_SKIP) && v2_seal_past_q;
   wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
 
   assign st_wr_en   = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
