@@ -1054,7 +1054,7 @@ stages are built as two lanes:
        ``cqf_rel_pub`` (the published symbol of the stream's numerology),
        ``cqf_rel_prev`` (the position of the symbol before a position),
        ``cqf_rel_region`` (the slot ends after a floor and the compares of
-       a drain) and ``cqf_rel_next`` (the next state of a visited
+       a walk drain) and ``cqf_rel_next`` (the next state of a visited
        timeline)
    * - ``cqf_rel_jobq``
      - the job slots, the job RAM, the earliest-slot tree and the flush
@@ -1128,9 +1128,8 @@ reach it, so that its context is sealed and freed. The job carries a quiet
 flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
 
 - A seek that starts from the published symbol (enable, first valid
-  timeline, the end of an epoch drain) steps over the symbols before the
-  target and emits a skip job for each whose release cycle is at least
-  2,048 cycles after the start. Data for an earlier one arrives no later
+  timeline) steps over the symbols before the target and emits a skip job
+  for each whose release cycle is at least 2,048 cycles after the start. Data for an earlier one arrives no later
   than ``T_proc`` before its release cycle, so before the start.
 - After a backward step the symbols from the published one up to the floor
   were emitted before the step and come again. The restart keeps the floor
@@ -1208,28 +1207,23 @@ the walk goes on from the symbol published then, or, when that symbol is
 at or past the place, the stream goes to the place and seeks from it as
 after any forward step, with the leap to the symbol published then.
 
-An epoch write moves the grid, so a stream that was started is drained on
-the previous grid before it starts again. The restart keeps the position
-and drains the 16 symbols from it (for a stream not yet running, those of
-them that the quiet rule of its start covers) and symbol 13 of the three
-slots after its slot, each keyed to leave at once and carrying its release
-cycle on the previous grid. A stream in a replay walk drains its walk
-position first and then its place. The stream then starts from the
-symbol published at the drain's end by the start rule, with the target of
-the restart.
+An epoch write reaches the unit as a flush of every enabled stream (see
+Downlink flush). The timeline falls and rises while the streams are
+disabled, and each stream starts again at its enable by the start rule, so
+the scheduler keeps nothing of the previous grid.
 
-A drain or a seek from a floor emits its jobs in symbol order, one per
-visit and one per stream slot, and the tree pops one every 8 cycles. With
-all 48 streams that can be enabled (the streams of numerology code 3 never
-are), a drain of 16 symbols and three slot ends per stream is 912 jobs, or
-7,296 cycles. With the buffer, a skip job of an empty context takes the
-loader 8 cycles from job to job, and each descriptor of a context that
-holds data adds 2, because the buffer gives one descriptor every two
-cycles. The specification's 8,192 cycles therefore hold when the drained
-contexts hold a few hundred descriptors in all, less what the skip jobs up
-to the restart symbols of a forward step take. A stream's first release
-after the restart waits for its own drain, so with more than about 430
-drain jobs of all streams ahead of it, its first release comes late.
+A seek from a floor or a walk drain emits its jobs in symbol order, one
+per visit and one per stream slot, and the tree pops one every 8 cycles.
+With all 48 streams that can be enabled (the streams of numerology code 3
+never are), the 16 symbols and three slot ends of every stream after a
+forward step are 912 jobs, or 7,296 cycles. With the buffer, a skip job of
+an empty context takes the loader 8 cycles from job to job, and each
+descriptor of a context that holds data adds 2, because the buffer gives
+one descriptor every two cycles. The specification's 8,192 cycles
+therefore hold when the sealed contexts hold a few hundred descriptors in
+all, less what the skip jobs up to the restart symbols take. A stream's
+first release after the step waits for its own seals, so with more than
+about 430 jobs of all streams ahead of it, its first release comes late.
 
 The count of a step is limited per stream, so the seek keeps its own count
 in the stream state:
@@ -1269,13 +1263,7 @@ so a passed-over symbol can reach the loader after a seal with a later
 release cycle. The loader then seals it with that later release, because
 the buffer returns seal credits in queue order and would hold its credit
 behind the earlier seal anyway. Seals therefore never go back in time,
-which both bound checkers check, with one exception. An epoch drain seals
-the previous grid's symbols with releases up to a few milliseconds ahead,
-and most of their contexts hold no data, so they queue no credit. A seal
-whose release lies 1,024 cycles or more ahead of the loader's time does
-not raise the release that later skip jobs carry, and the new grid's
-symbols sealed after it keep their own releases. Their credits wait in the
-buffer's queue behind a drained symbol only if it held data.
+which the buffer's credit queue and both bound checkers rely on.
 
 The restart after a step starts from the stream's first symbol not yet
 emitted, so the scheduler alone cannot pass over symbols that were
