@@ -155,8 +155,7 @@ module cqf_rel_sched (
   );
 
   // A backward step during a replay walk starts from the place the walk was heading for.
-  // A forward step or an epoch write keeps the walk position, whose symbols are sealed
-  // first.
+  // A forward step keeps the walk position, whose symbols are sealed first.
   wire walk_back = v0_pend_q && st_rd[REL_ST_REPLAY] && after_step_q && step_neg_q;
   wire [REL_ST_W-1:0] st_rd_place = {
     st_rd[REL_ST_W-1:REL_ST_POSITION_W], st_rd[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]
