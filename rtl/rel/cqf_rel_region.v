@@ -1,8 +1,12 @@
 // Symbols a restart may still have to seal: the slot ends after a stream's floor.
 module cqf_rel_region (
     input  wire        clk,
-    input  wire [ 1:0] region_mu,
-    input  wire [89:0] position,
+    input  wire [ 1:0] read_mu,            // stage 0: the stream read from the state RAM
+    input  wire [ 3:0] read_symbol,
+    input  wire        read_odd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [89:0] position,           // stage 1, whose symbol becomes 13
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [15:0] floor_slot,         // absolute slot of the floor
     input  wire [31:0] pub_air,
     input  wire [15:0] dest_slot,          // slot of the leap end
@@ -23,7 +27,6 @@ module cqf_rel_region (
   /* verilator lint_on UNUSEDPARAM */
 
   // FIELDS
-  wire [ 3:0] symbol = position[REL_ST_SYMBOL_LO+:4];
   wire [ 3:0] slot = position[REL_ST_SLOT_LO+:4];
   wire [ 5:0] pos = position[REL_ST_POS_LO+:6];
   wire [31:0] air = position[REL_ST_AIR_LO+:32];
@@ -33,44 +36,53 @@ module cqf_rel_region (
   // CYCLES TO THE SLOT END
   // Symbol 0 of every slot is long at 30 kHz, of every even slot at 60 kHz, and at
   // 15 kHz the slot holds both long symbols, 0 and 7. The span has seven inputs, so
-  // synthesis reduces it to a table.
-  wire [ 3:0] left = 4'd13 - symbol;
+  // synthesis reduces it to a table. It is taken in stage 0 from the state RAM's
+  // output, ahead of the add. A restart may put the place in stage 1 instead, but the
+  // span is used only by a slot-end jump, which a restart never is.
+  wire [ 3:0] read_left = 4'd13 - read_symbol;
   reg  [19:0] nominal;
   reg  [ 1:0] longs;
 
   always @(*) begin
-    case (region_mu)
+    case (read_mu)
       2'd1: begin
-        nominal = {16'd0, left} * 20'd17536;
-        longs   = {1'b0, symbol == 4'd0};
+        nominal = {16'd0, read_left} * 20'd17536;
+        longs   = {1'b0, read_symbol == 4'd0};
       end
       2'd2: begin
-        nominal = {16'd0, left} * 20'd8768;
-        longs   = {1'b0, (symbol == 4'd0) && !slot[0]};
+        nominal = {16'd0, read_left} * 20'd8768;
+        longs   = {1'b0, (read_symbol == 4'd0) && !read_odd_slot};
       end
       default: begin
-        nominal = {16'd0, left} * 20'd35072;
-        longs   = {1'b0, symbol == 4'd0} + {1'b0, symbol <= 4'd7};
+        nominal = {16'd0, read_left} * 20'd35072;
+        longs   = {1'b0, read_symbol == 4'd0} + {1'b0, read_symbol <= 4'd7};
       end
     endcase
   end
 
-  wire [19:0] span = nominal + {10'd0, longs, 8'd0};
+  reg [19:0] span_q;
+  reg [ 3:0] left_q;
+
+  always @(posedge clk) begin
+    span_q <= nominal + {10'd0, longs, 8'd0};
+    left_q <= read_left;
+  end
+
   wire [15:0] dest_ahead = dest_slot - slot_abs;
 
   // STAGE 1
   always @(posedge clk) begin
     region_tail <= ((slot_abs - floor_slot) & 16'hFFFC) == 16'd0;
     region_end <= {
-      sym_abs + {12'd0, left},
+      sym_abs + {12'd0, left_q},
       slot_abs,
-      rel_add_split(air, {12'd0, span}, 1'b0),
-      pos + {2'd0, left},
+      rel_add_split(air, {12'd0, span_q}, 1'b0),
+      pos + {2'd0, left_q},
       position[REL_ST_SUBF_LO+:12],
       slot,
       4'd13
     };
-    region_jumped <= left;
+    region_jumped <= left_q;
     region_dest_later <= !dest_ahead[15] && (dest_ahead != 16'd0);
     region_pub_past <= !rel_diff_neg(pub_air, place_air);
     region_place_slot <= (place_slot == slot_abs);

@@ -291,7 +291,9 @@ module cqf_rel_sched (
 
   cqf_rel_region u_region (
       .clk              (clk),
-      .region_mu        (v1_mu),
+      .read_mu          (v0_stream_q[1:0]),
+      .read_symbol      (st_rd[REL_ST_SYMBOL_LO+:4]),
+      .read_odd_slot    (st_rd[REL_ST_SLOT_LO]),
       .position         (v1_st_q[REL_ST_POSITION_W-1:0]),
       .floor_slot       (v1_st_q[REL_ST_FLOOR_SLOT_LO+:16]),
       .pub_air          (v1_pub_q[REL_ST_AIR_LO+:32]),
