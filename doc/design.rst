@@ -1114,8 +1114,9 @@ free their contexts. Where it would then pass several symbols at once (a
 leap or a subframe jump), it first moves to symbol 13 of each of the three
 slots after the floor's slot and emits it, so that its row retires, and
 counts the symbols between as passed over. ``cqf_rel_region`` forms the
-position of symbol 13 of the visited slot in stage 1, from a table of the
-span by numerology and symbol and one 32-bit add. The seek then leaps once
+position of symbol 13 of the visited slot: a table gives the span from the
+numerology, the symbol and the slot's parity in stage 0, from the state
+RAM's output, and stage 1 adds it to the air time. The seek then leaps once
 to the origin and emits skip jobs from there to the restart symbol, with
 whole subframes far from the target counted at once. A backward step
 leaves the floor at or after the target, so the seek ends at once, and a
