@@ -84,6 +84,7 @@ static struct {
   uint32_t eaxc_dl[CQM_ENTRIES], eaxc_ul[CQM_ENTRIES];
   uint32_t stream_dl[CQM_STREAMS], latency_dl[CQM_STREAMS];
   uint64_t enabled_at[CQM_STREAMS]; /* first enabled cycle, the one after the enabling write */
+  uint64_t paused_at[CQM_STREAMS], resumed_at[CQM_STREAMS]; /* an epoch write's disable and enable, 0 for none */
   uint32_t counter[CQM_COUNTERS];
   int aligned;
   uint64_t valid_lo, valid_hi;
@@ -303,6 +304,13 @@ static int stream_enabled(int s) {
   uint32_t entry = m.eaxc_dl[s >> 2];
   return (m.stream_dl[s] >> 31) & 1 && (entry >> 16) & 1 && (entry >> (17 + (s & 3))) & 1 && (s & 3) != 3;
 }
+
+/* Enabled at t, counting the time an epoch write holds it disabled */
+static int stream_on(int s, uint64_t t) {
+  int paused = m.resumed_at[s] && (int64_t)(t - m.paused_at[s]) > 0 && (int64_t)(t - m.resumed_at[s]) < 0;
+  return stream_enabled(s) && !paused;
+}
+
 static int stream_prbs(int s) { return m.stream_dl[s] & 0x1FF; }
 int cqm_stream_prbs(int s) { return stream_prbs(s); }
 
@@ -388,7 +396,8 @@ static int eaxc_fields_ok(uint32_t value) {
 }
 
 static void flush_start(const int *stopped, uint64_t t);
-static void epoch_drop(uint64_t t);
+static void epoch_flush(uint64_t t);
+static void epoch_resume(uint64_t t);
 
 /* Streams stopped and started by a write to a STREAM_DL or EAXC_DL register, applied at t */
 static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
@@ -616,12 +625,14 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
     case CQM_REG_EPOCH_HI:
       target = &m.epoch_hi;
       if (write) {
+        /* The flush keeps the symbols of the previous grid, so it comes first */
+        if (timeline_known && m.aligned) epoch_flush(t);
         m.previous_epoch = m.epoch;
         m.epoch = ((uint64_t)data << 32) | m.epoch_lo;
         m.epoch_from = t + EPOCH_APPLY_DELAY;
         m.epoch_written = timeline_known && m.aligned;
         if (m.aligned) cqm_set_valid_from(t);
-        if (m.epoch_written) epoch_drop(t);
+        if (m.epoch_written) epoch_resume(t);
       }
       break;
     case CQM_REG_WIN_CTRL:
@@ -881,7 +892,7 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
   }
 
   /* A stream that is not enabled takes no sections */
-  if (direction ? !stream_enabled(stream) : !cqm_ul_stream_running(stream)) {
+  if (direction ? !stream_on(stream, a) : !cqm_ul_stream_running(stream)) {
     count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
     return;
   }
@@ -1153,7 +1164,7 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
   if (!corrupt && end - p >= 7) {
     uint16_t first_id = be24(p + 4) >> 12;
     for (int candidate = 0; candidate < 3; candidate++) {
-      if (!((mu_mask >> candidate) & 1) || !stream_enabled((entry << 2) | candidate)) continue;
+      if (!((mu_mask >> candidate) & 1) || !stream_on((entry << 2) | candidate, a)) continue;
       resolved_t where = resolve(a, candidate, frame, subframe, slot, symbol);
       if (where.ok && row_lookup((entry << 2) | candidate, &where, first_id, symbol, a)) {
         mu = candidate;
@@ -1475,27 +1486,48 @@ static void flush_start(const int *stopped, uint64_t t) {
   cover(count_stopped > 1 || m.flush_busy ? COVER_FLUSH_SHARED : COVER_FLUSH);
   m.flush_busy = 1;
   m.flush_last = t;
+
+  /* A flush while an epoch write holds streams disabled keeps BUSY set longer, so they are enabled again
+     at the latest its bound allows */
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!m.resumed_at[s] || (int64_t)(m.resumed_at[s] - t) <= 0 || stopped[s]) continue;
+    if ((int64_t)(t + CQM_FLUSH_DONE_BOUND + 1 - m.resumed_at[s]) > 0) m.resumed_at[s] = t + CQM_FLUSH_DONE_BOUND + 1;
+    m.enabled_at[s] = m.resumed_at[s];
+  }
 }
 
-/* A seal taken at once after a step or an epoch write comes up to 8,192 cycles after the timeline is valid
-   again, so symbols sealed meanwhile can be ahead of it, and its credit is then due with theirs */
+/* A seal taken at once after a forward step comes up to 8,192 cycles after the timeline is valid again, so
+   symbols sealed meanwhile can be ahead of it, and its credit is then due with theirs */
 static void seal_at_once(store_t *store, uint64_t valid) {
   store->freed = 1;
   store->late_due = valid + CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_DELAY;
 }
 
-/* An epoch write drops every symbol of the previous grid not yet released, with its own release cycle,
-   and ends every row of the enabled streams */
-static void epoch_drop(uint64_t t) {
+/* An epoch write at t disables every enabled downlink stream as a disabling write does, without a register
+   change, and enables it again at t + 12,289, or in the cycle after DL_FLUSH.BUSY falls if that is later */
+static void epoch_flush(uint64_t t) {
+  int stopped[CQM_STREAMS], any = 0;
   for (int s = 0; s < CQM_STREAMS; s++) {
-    if (!stream_enabled(s)) continue;
-    for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
+    stopped[s] = stream_on(s, t + 1) && (s & 3) != 3;
+    any |= stopped[s];
   }
-  for (int i = 0; i < STORES; i++) {
-    store_t *store = &m.store[i];
-    if (store->used && store->stream >= 0 && !store->freed && stream_enabled(store->stream) &&
-        (int64_t)(store->release - t) >= 0)
-      seal_at_once(store, m.valid_hi);
+  if (!any) return;
+  flush_start(stopped, t);
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!stopped[s]) continue;
+    m.paused_at[s] = t;
+    m.resumed_at[s] = 1;
+  }
+}
+
+/* The streams start on the new grid by the start rule */
+static void epoch_resume(uint64_t t) {
+  uint64_t resume = t + CQM_FLUSH_DONE_BOUND + 1;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (m.paused_at[s] != t || !m.resumed_at[s]) continue;
+    m.resumed_at[s] = resume;
+    m.enabled_at[s] = resume;
+    m.restart_pending[s] = 0;
   }
 }
 
@@ -1656,8 +1688,8 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
 }
 
 /* The peak as the credit order allows it: after a step back a symbol without data may or may not hold a
-   place in the seal order, and a seal taken at once after a step or an epoch write may come behind later
-   ones, so credits fall due from their own release cycles up to the latest their order allows */
+   place in the seal order, and a seal taken at once after a forward step may come behind later ones, so
+   credits fall due from their own release cycles up to the latest their order allows */
 void cqm_buf_peak_range(uint32_t *least, uint32_t *most) {
   *least = m.peak_least;
   *most = m.peak_most > m.peak_blocks ? m.peak_most : m.peak_blocks;

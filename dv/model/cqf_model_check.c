@@ -137,11 +137,11 @@ static void drops(void) {
   cqm_beat_t beat;
   uint32_t low, high;
 
-  /* Symbol h of frame 10 held, then the grid moved back so that h + 112, in the same context and row
-     index, falls 5,000 cycles after h */
+  /* Symbol h of frame 10 held, then an epoch write that moves the grid back so that h + 112, in the same
+     context and row index, falls 15,008 cycles after h */
   configure(epoch);
   uint64_t air = cqm_air_time(1, 10, 0, 3), write = air - 22392;
-  uint64_t shift = cqm_air_time(1, 10, 4, 3) - air - 5000;
+  uint64_t shift = cqm_air_time(1, 10, 4, 3) - air - 15008;
   control(&frame, 0, 10, 0, 0, 3, 11, 5, 60);
   cqm_frame(frame.bytes, frame.length, air - 30000, 1);
   uplane(&frame, 0, 10, 0, 0, 3, 5);
@@ -150,24 +150,36 @@ static void drops(void) {
   EXPECT("epoch: held before the write", low, blocks_per_symbol);
   wr(CQM_REG_EPOCH_LO, (uint32_t)(epoch - shift), write - 20);
   wr(CQM_REG_EPOCH_HI, (uint32_t)((epoch - shift) >> 32), write);
-  EXPECT("epoch: new grid", cqm_air_time(1, 10, 4, 3), air + 5000);
+  EXPECT("epoch: new grid", cqm_air_time(1, 10, 4, 3), air + 15008);
+  EXPECT("epoch: flushing", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, write + 2, 1).value, 1);
   blocks(write + 300, &low, &high);
-  EXPECT("epoch: dropped, own credit not yet due", low, blocks_per_symbol);
-  EXPECT("epoch: dropped, credit may be behind later seals", high, blocks_per_symbol);
+  EXPECT("epoch: flushed, credit not yet due", low, blocks_per_symbol);
+  blocks(write + CQM_FLUSH_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 100, &low, &high);
+  EXPECT("epoch: flush credit back", high, 0);
+
+  /* C-plane while the stream is held disabled counts CORRUPT, and again once it is enabled is stored */
   control(&frame, 1, 10, 4, 0, 3, 11, 5, 61);
-  cqm_frame(frame.bytes, frame.length, air - 14000, 1);
+  cqm_frame(frame.bytes, frame.length, write + 1000, 1);
+  EXPECT("epoch: C-plane while disabled", cqm_counter(dlc + CQM_CORRUPT), 1);
+  EXPECT("epoch: flush done", cqm_apb(CQM_REG_IRQ_STATUS, 0, 0, 0, write + 12300, 1).value >> CQM_IRQ_FLUSH_DONE & 1, 1);
+  control(&frame, 2, 10, 4, 0, 3, 11, 5, 61);
+  cqm_frame(frame.bytes, frame.length, write + 12400, 1);
   uplane(&frame, 1, 10, 4, 0, 3, 5);
-  cqm_frame(frame.bytes, frame.length, air - 8000, 1);
+  cqm_frame(frame.bytes, frame.length, write + 17400, 1);
   EXPECT("epoch: C-plane on time", cqm_counter(dlc + CQM_ONTIME), 2);
   EXPECT("epoch: U-plane on time", cqm_counter(dlu + CQM_ONTIME), 2);
   EXPECT("epoch: previous row not stale", cqm_counter(CQM_GLOBAL(CQM_ROW_STALE)), 0);
   EXPECT("epoch: previous row no overlap", cqm_counter(CQM_GLOBAL(CQM_ROW_OVERLAP)), 0);
   EXPECT("epoch: previous context not busy", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 0);
-  EXPECT("epoch: next symbol", cqm_next_symbol(air - 2001, &symbol), 1);
-  EXPECT("epoch: h + 112 released", symbol.release, air + 3000);
+  EXPECT("epoch: first release", cqm_next_symbol(write + 1, &symbol), 1);
+  EXPECT("epoch: start rule from the enable", symbol.release >= write + CQM_FLUSH_DONE_BOUND + 1 + CQM_FIRST_RELEASE_GAP &&
+                                               symbol.release < write + CQM_FLUSH_DONE_BOUND + 1 + CQM_FIRST_RELEASE_GAP + 17792,
+         1);
+  EXPECT("epoch: next symbol", cqm_next_symbol(air + 15008 - 2001, &symbol), 1);
+  EXPECT("epoch: h + 112 released", symbol.release, air + 13008);
   cqm_symbol_beat(&symbol, 0, &beat);
   EXPECT("epoch: h + 112 beam", beat.beam, 61);
-  blocks(air + 3000 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 100, &low, &high);
+  blocks(air + 13008 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 100, &low, &high);
   EXPECT("epoch: blocks back, low", low, 0);
   EXPECT("epoch: blocks back, high", high, 0);
 
