@@ -28,7 +28,8 @@ static struct {
   uint32_t window_ns[3];
   uint64_t window[3];
   uint32_t latency;
-  int control, data; /* messages queued that must be on time */
+  int control, data;           /* messages queued that must be on time */
+  uint64_t quiet_from, quiet_until; /* downlink messages keep out of this time */
 } dr;
 
 /* SYMBOLS */
@@ -123,6 +124,9 @@ static uint64_t last_end;
 
 static void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
   queued_t *q = &queued[queued_count];
+  if (arrival + 200 > dr.quiet_from && arrival < dr.quiet_until)
+    dpi_error("scenario: a message at %llu, inside %llu to %llu", (unsigned long long)arrival,
+              (unsigned long long)dr.quiet_from, (unsigned long long)dr.quiet_until);
   if (queued_count == MAX_QUEUED) {
     dpi_error("scenario: more than %d frames queued", MAX_QUEUED);
     exit(1);
@@ -191,10 +195,15 @@ static uint64_t step_to(uint64_t pulse_local, uint64_t local) {
   uint64_t pulse = tb_cycle_of(pulse_local);
   if (release_near(pulse_local, PULSE_CLEAR)) dpi_error("scenario: a release near the pulse");
   if (last_end + MESSAGE_MARGIN > pulse_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
-  step_local_time(pulse, (int64_t)(local - local_of(pulse + 1)));
+  int64_t size = (int64_t)(local - local_of(pulse + 1));
+  step_local_time(pulse, size);
   cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
   cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
   last_end = local;
+
+  /* After a forward step a message can meet a symbol passed over until its seal is taken */
+  dr.quiet_from = local;
+  dr.quiet_until = local + (size > 491 ? CQM_DERIVE_CYCLES + CQM_CREDIT_DELAY : MESSAGE_MARGIN);
   return local;
 }
 
@@ -286,7 +295,7 @@ static void test_drop_rows_forward(void) {
   uint64_t local = step_to(pulse, clear_landing(pulse + 1 + step));
 
   /* Slots T to T + 3, one of each row index, with C-plane and every symbol's data */
-  uint64_t t = symbol_at(local + early + 1500);
+  uint64_t t = symbol_at(dr.quiet_until + early);
   while (t % 14) t++;
   for (uint64_t n = t; n < t + 4 * 14; n++) {
     if (n % 14 == 0) queue_control(n, 14, 94 + row_of(n), air_of(n) - early + 2000);
@@ -304,7 +313,8 @@ static void test_drop_rows_forward(void) {
 }
 
 /* TEST: ROWS AND CONTEXTS HELD AT AN EPOCH WRITE, THEN TRAFFIC ON THE NEW GRID */
-/* Seed 1 moves the grid 3 symbols and 3,000 cycles later, seed 2 17 symbols and 4,321 cycles earlier */
+/* Seed 1 moves the grid 3 symbols and 3,000 cycles later, seed 2 17 symbols and 4,321 cycles earlier. The write
+   flushes the stream and enables it again 12,289 cycles later. */
 static void test_drop_epoch(void) {
   static const uint32_t windows[3] = {8000, 100000, 640000};
   const uint64_t length = cqm_symbol_length(MU);
@@ -315,13 +325,13 @@ static void test_drop_epoch(void) {
   uint64_t old_epoch = dr.epoch, new_epoch = old_epoch + (uint64_t)shift;
 
   /* The write 3,000 cycles after slot S + 3's C-plane window opens, with no release of either grid near it
-     and none of the new grid near its first-release edge */
-  uint64_t s = symbol_at(dr.boundary + early + 40000), write;
+     and none of the new grid near its first-release edge after the enable */
+  uint64_t s = symbol_at(dr.boundary + early + 40000), write, resume;
   while (s % 14) s++;
   for (write = air_of(s + 42) - early + 3000;; write += 97) {
+    resume = write + CQM_FLUSH_DONE_BOUND + 1;
     dr.epoch = new_epoch;
-    int clear = !release_near(write, PULSE_CLEAR) &&
-                !release_near(write + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR);
+    int clear = !release_near(write, PULSE_CLEAR) && !release_near(resume + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR);
     dr.epoch = old_epoch;
     if (clear && !release_near(write, PULSE_CLEAR)) break;
   }
@@ -339,25 +349,36 @@ static void test_drop_epoch(void) {
 
   cmd_write(tb_cycle_of(write) - 21, CQM_REG_EPOCH_LO, (uint32_t)new_epoch);
   cmd_write(tb_cycle_of(write) - 1, CQM_REG_EPOCH_HI, (uint32_t)(new_epoch >> 32));
+  cmd_read(tb_cycle_of(write) + 2, CQM_REG_DL_FLUSH);
   dr.epoch = new_epoch;
+  dr.quiet_from = resume - CQM_FIRST_RELEASE_GAP;
+  dr.quiet_until = resume;
 
-  /* No downlink message until 8,192 cycles after the timeline is valid again, then four slots of the new grid */
-  uint64_t quiet_until = write + CQM_DERIVE_CYCLES + CQM_CREDIT_DELAY;
-  uint64_t t = symbol_at(quiet_until + early + 500);
+  /* C-plane on time while the stream is held disabled counts CORRUPT */
+  uint64_t late = dr.window[W_MIN_UP] + dr.window[W_TCP_ADV];
+  uint64_t disabled = symbol_at(write + 4000 + late);
+  queue_control(disabled, 14 - (int)(disabled % 14), 99, write + 2000);
+  dr.control--;
+  if (air_of(disabled) - early > write + 2000) dpi_error("scenario: C-plane while disabled is early");
+
+  /* Four slots of the new grid once the stream is enabled again */
+  uint64_t t = symbol_at(resume + 500 + early);
   while (t % 14) t++;
   for (uint64_t n = t; n < t + 4 * 14; n++) {
     if (n % 14 == 0) queue_control(n, 14, 104 + row_of(n), air_of(n) - early + 2000);
     queue_data(n, air_of(n) - 20000);
   }
   send_queued();
+  cmd_read(tb_cycle_of(resume) + 100, CQM_REG_IRQ_STATUS);
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLC, STREAM, CQM_CORRUPT), 1, 1);
   cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
   cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
   finish_reads(release_of(t + 4 * 14 - 1));
   fprintf(stdout,
           "scenario: epoch moved by %lld cycles at local %llu, rows of slots %llu to %llu and %llu symbols held, "
-          "new-grid slots from %llu\n",
+          "enabled again at %llu, new-grid slots from %llu\n",
           (long long)shift, (unsigned long long)write, (unsigned long long)(s / 14), (unsigned long long)(s / 14 + 3),
-          (unsigned long long)held, (unsigned long long)(t / 14));
+          (unsigned long long)held, (unsigned long long)resume, (unsigned long long)(t / 14));
 }
 
 /* TEST: A SECOND STEP DURING THE REPLAY WALK OF A BACKWARD STEP OF MORE THAN 2^16 SYMBOLS */
