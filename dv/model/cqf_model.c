@@ -85,6 +85,7 @@ static struct {
   uint32_t stream_dl[CQM_STREAMS], latency_dl[CQM_STREAMS];
   uint64_t enabled_at[CQM_STREAMS]; /* first enabled cycle, the one after the enabling write */
   uint64_t paused_at[CQM_STREAMS], resumed_at[CQM_STREAMS]; /* an epoch write's disable and enable, 0 for none */
+  uint64_t resume_at; /* when the streams an epoch write disabled are enabled again, 0 for none */
   uint32_t counter[CQM_COUNTERS];
   int aligned;
   uint64_t valid_lo, valid_hi;
@@ -412,6 +413,13 @@ static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
       m.enabled_at[s] = t + 1;
       m.restart_pending[s] = 0;
       m.flushed[s] = 0;
+
+      /* An enable while an epoch write holds the streams disabled waits for them */
+      if (m.resume_at && (int64_t)(t + 1 - m.resume_at) < 0) {
+        m.paused_at[s] = t;
+        m.resumed_at[s] = m.resume_at;
+        m.enabled_at[s] = m.resume_at;
+      }
     }
   }
   if (any) flush_start(stopped, t);
@@ -625,14 +633,16 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
     case CQM_REG_EPOCH_HI:
       target = &m.epoch_hi;
       if (write) {
-        /* The flush keeps the symbols of the previous grid, so it comes first */
-        if (timeline_known && m.aligned) epoch_flush(t);
+        /* The flush keeps the symbols of the previous grid, so it comes first. Before the timeline is first
+           valid nothing can be stored, and nothing is disabled. */
+        int flushes = timeline_known && m.aligned && (m.first_valid_passed || (int64_t)(t - m.first_valid) >= 0);
+        if (flushes) epoch_flush(t);
         m.previous_epoch = m.epoch;
         m.epoch = ((uint64_t)data << 32) | m.epoch_lo;
         m.epoch_from = t + EPOCH_APPLY_DELAY;
         m.epoch_written = timeline_known && m.aligned;
         if (m.aligned) cqm_set_valid_from(t);
-        if (m.epoch_written) epoch_resume(t);
+        if (flushes) epoch_resume(t);
       }
       break;
     case CQM_REG_WIN_CTRL:
@@ -1489,6 +1499,8 @@ static void flush_start(const int *stopped, uint64_t t) {
 
   /* A flush while an epoch write holds streams disabled keeps BUSY set longer, so they are enabled again
      at the latest its bound allows */
+  if (m.resume_at && (int64_t)(m.resume_at - t) > 0 && (int64_t)(t + CQM_FLUSH_DONE_BOUND + 1 - m.resume_at) > 0)
+    m.resume_at = t + CQM_FLUSH_DONE_BOUND + 1;
   for (int s = 0; s < CQM_STREAMS; s++) {
     if (!m.resumed_at[s] || (int64_t)(m.resumed_at[s] - t) <= 0 || stopped[s]) continue;
     if ((int64_t)(t + CQM_FLUSH_DONE_BOUND + 1 - m.resumed_at[s]) > 0) m.resumed_at[s] = t + CQM_FLUSH_DONE_BOUND + 1;
@@ -1523,6 +1535,8 @@ static void epoch_flush(uint64_t t) {
 /* The streams start on the new grid by the start rule */
 static void epoch_resume(uint64_t t) {
   uint64_t resume = t + CQM_FLUSH_DONE_BOUND + 1;
+  if (!m.flush_busy || m.flush_last != t) return;
+  m.resume_at = resume;
   for (int s = 0; s < CQM_STREAMS; s++) {
     if (m.paused_at[s] != t || !m.resumed_at[s]) continue;
     m.resumed_at[s] = resume;
