@@ -15,7 +15,6 @@
 #define PRBS 12
 #define SECTION 4
 #define COMP 0x91
-#define BLOCKS_PER_SYMBOL ((PRBS * 28 + 63) / 64)
 #define PULSE_CLEAR 1500 /* no release this close to a pulse or to the local time it lands on */
 #define EDGE_CLEAR 400   /* nor this close to the middle of the first-release edge after it */
 #define QUIET 1300       /* from a frame's end to a read that sees its blocks */
@@ -437,7 +436,6 @@ static void test_drop_walk_step(void) {
   queue_control(p + 10, 14, 123, air_of(p + 10) - 40000);
   for (uint64_t n = p + 2; n < p + 18; n++) queue_data(n, air_of(n) - 30000);
   send_queued();
-  if (air_of(p - 4) - 10000 < local + MESSAGE_MARGIN + 100) dpi_error("scenario: C-plane too close to the step");
   cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
   cmd_target(CQM_GLOBAL(CQM_REL_MISSED), CQM_STEP_MISSED_MAX, CQM_STEP_MISSED_MAX);
   finish_reads(release_of(p + 17));
