@@ -1516,7 +1516,7 @@ static void seal_at_once(store_t *store, uint64_t valid) {
 }
 
 /* An epoch write at t disables every enabled downlink stream as a disabling write does, without a register
-   change, and enables it again at t + 12,289, or in the cycle after DL_FLUSH.BUSY falls if that is later */
+   change, and enables it again at t + 12,289, or in the first cycle with DL_FLUSH.BUSY clear if that is later */
 static void epoch_flush(uint64_t t) {
   int stopped[CQM_STREAMS], any = 0;
   for (int s = 0; s < CQM_STREAMS; s++) {
