@@ -4,7 +4,6 @@ module cqf_rel_chk (
     input logic [ 63:0] time_now,
     input logic         time_valid,
     input logic         time_step_stb,
-    input logic [ 63:0] cfg_stream_dl_en,
     input logic [ 47:0] time_sym_abs,
     input logic [ 47:0] time_sym_aslot,
     input logic [ 11:0] time_sym_symbol,
@@ -140,23 +139,14 @@ module cqf_rel_chk (
   assert property (bf_tvalid && bf_tlast |-> beat_q == 2'd2);
 
   // NO SYMBOL RELEASED TWICE
-  // A stream enabled again starts afresh. After an epoch write that moves the grid later,
-  // which disables and enables every stream, its first symbol can carry the ids of the
-  // last one it released on the previous grid.
   logic [19:0] last_id_q[64];
   logic [63:0] seen_q;
-  logic [63:0] en_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_q <= '0;
-      en_q   <= '0;
-    end else begin
-      en_q   <= cfg_stream_dl_en;
-      seen_q <= seen_q & ~(cfg_stream_dl_en & ~en_q);
-      if (bf_tvalid && bf_tready && bf_first) begin
-        seen_q[bf_stream]    <= 1'b1;
-        last_id_q[bf_stream] <= {bf_frame, bf_subframe, bf_slot, bf_symbol};
-      end
+    end else if (bf_tvalid && bf_tready && bf_first) begin
+      seen_q[bf_stream]    <= 1'b1;
+      last_id_q[bf_stream] <= {bf_frame, bf_subframe, bf_slot, bf_symbol};
     end
   end
   a_no_repeat :
@@ -219,7 +209,6 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .time_now        (time_now),
     .time_valid      (time_valid),
     .time_step_stb   (time_step_stb),
-    .cfg_stream_dl_en(cfg_stream_dl_en),
     .time_sym_abs    (time_sym_abs),
     .time_sym_aslot  (time_sym_aslot),
     .time_sym_symbol (time_sym_symbol),
