@@ -154,7 +154,9 @@ module cqf_rel_chk (
       last_id_q[bf_stream] != {bf_frame, bf_subframe, bf_slot, bf_symbol});
 
   // SEALS IN RELEASE ORDER
-  // The buffer returns seal credits in queue order, so a seal never goes back in time.
+  // The buffer returns seal credits in queue order, so a seal never goes back in time,
+  // except by 2^28 cycles or more: a symbol dropped at a step back of 2^29 cycles or
+  // more carries the release that the step gives it.
   logic [31:0] seal_last;
   logic        seal_seen;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,7 +170,8 @@ module cqf_rel_chk (
   end
   a_seal_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_seal_valid && seal_seen |-> $signed(rd_seal_release - seal_last) >= 0);
+      rd_seal_valid && seal_seen |-> $signed(rd_seal_release - seal_last) >= 0
+      || $signed(rd_seal_release - seal_last) < -32'sh1000_0000);
 
   // CONTEXTS SEALED ONCE, FREED ONCE
   logic [1023:0] sealed_q;
@@ -339,8 +342,10 @@ module cqf_rel_sched_chk (
     input logic        near_floor,
     input logic        replay,
     input logic        drain,
+    input logic        drop,
     input logic        pub_ahead,
-    input logic        pub_past
+    input logic        pub_past,
+    input logic        key_now
 );
 
   localparam logic [3:0] ActNone = 4'd0;
@@ -377,7 +382,16 @@ module cqf_rel_sched_chk (
       drain |-> !(action inside {ActRelease, ActLeap, ActFound}));
   a_rejoin_between :
   assert property (@(posedge clk) disable iff (!rst_n)
-      action == ActRejoin |-> replay && drain && pub_ahead && !pub_past);
+      action == ActRejoin && !drop |-> replay && drain && pub_ahead && !pub_past);
+
+  // A drop drain seals the 16 symbols from the place and the slot ends after them, keyed
+  // to leave at once, and then walks.
+  a_drop_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActSkip && drop && drain |-> key_now);
+  a_drop_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop && !(action inside {ActNone, ActOff, ActStart}) |-> replay);
 
   c_leap :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActLeap);
@@ -389,6 +403,8 @@ module cqf_rel_sched_chk (
   cover property (@(posedge clk) disable iff (!rst_n) action == ActRejoin);
   c_drain_resume :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActResume && drain);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActSkip && drop && drain);
 
   c_step_count_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -411,6 +427,8 @@ bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
     .near_floor (near_floor),
     .replay     (st_replay),
     .drain      (st_drain),
+    .drop       (st_drop),
     .pub_ahead  (pub_ahead),
-    .pub_past   (region_pub_past)
+    .pub_past   (region_pub_past),
+    .key_now    (key_now)
 );

@@ -12,6 +12,9 @@ localparam [31:0]  REL_QUIET_CYC    = 32'd2048;    // unreleased symbols from he
 localparam [31:0]  REL_WITHDRAW_CYC = 32'd32;      // least seal lead of a job withdrawn at a restart
 localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the restart, over a symbol
 localparam integer REL_FAR_STEP_BIT = 30;          // a step of 2^30 cycles or more either way is far
+localparam integer REL_DROP_STEP_BIT = 29;         // a step back of 2^29 or more drops the held data
+localparam [31:0]  REL_DROP_DUE_CYC = 32'd16384;   // credit of a dropped symbol after the step's 1PPS
+localparam [31:0]  REL_SEAL_BACK_CYC = 32'h1000_0000;  // a seal this far behind the last is a drop
 localparam [15:0]  REL_STEP_MISS_MAX = 16'd65535;  // symbols a step counts per stream at most
 
 // SCHEDULER ACTIONS, one per visit
@@ -61,7 +64,8 @@ localparam integer REL_ST_REPLAY    = 307;         // walking up to the place he
 localparam integer REL_ST_FLOOR_SLOT_LO = 308;     // [323:308] absolute slot of the floor
 localparam integer REL_ST_DRAIN     = 324;         // sealing the walk's symbols that may hold data
 localparam integer REL_ST_REGION    = 325;         // the floor may hold data, so the seek seals the slot ends
-localparam integer REL_ST_W         = 326;
+localparam integer REL_ST_DROP      = 326;         // the drain drops the place's data at a far backward step
+localparam integer REL_ST_W         = 327;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]

@@ -19,7 +19,9 @@ module cqf_rel_edges (
     output wire        step_huge,
     output wire        step_back,
     output wire        step_neg,
-    output wire [31:0] step_low
+    output wire        step_drop,
+    output wire [31:0] step_low,
+    output wire [31:0] drop_release
 );
 
   // Shared constant files hold more than this module uses.
@@ -41,14 +43,22 @@ module cqf_rel_edges (
   reg step_huge_q;  // the last step was very far forward
   reg step_back_q;  // the last step was far backward
   reg step_neg_q;  // the last step was backward
+  reg step_drop_q;  // the last step was backward by 2^29 cycles or more
+  reg [31:0] drop_release_q;  // release of a symbol dropped at that step
   reg [31:0] valid_last_q;  // local time of the last valid cycle
   reg [31:0] step_low_q;  // symbols up to here count as released at a step
 
   // Step classes: forward by 2^30 cycles or more, forward by 3 * 2^30 or more, and
-  // backward by 2^30 or more.
+  // backward by 2^30 or more, and by 2^29 or more.
   wire step_fwd_far = !step_size[63] && (|step_size[62:REL_FAR_STEP_BIT]);
   wire step_fwd_huge = !step_size[63] && ((|step_size[62:32]) || (&step_size[31:30]));
   wire step_back_far = step_size[63] && !(&step_size[62:REL_FAR_STEP_BIT]);
+  wire step_back_drop = step_size[63] && !(&step_size[62:REL_DROP_STEP_BIT]);
+
+  // The local time loaded at the 1PPS is the last valid one plus one plus the step, and
+  // the credit of a dropped symbol is due 16,384 cycles after it, so its release is
+  // 8,192 cycles earlier. The last valid time holds from the fall of the timeline on.
+  wire [31:0] drop_at = valid_last_q + step_size[31:0] + (32'd1 + REL_DROP_DUE_CYC - CQF_CREDIT_CYC);
 
   wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
   wire valid_rise = time_valid && !time_valid_q;
@@ -66,6 +76,7 @@ module cqf_rel_edges (
       step_huge_q  <= 1'b0;
       step_back_q  <= 1'b0;
       step_neg_q   <= 1'b0;
+      step_drop_q  <= 1'b0;
       valid_last_q <= 32'd0;
       step_low_q   <= 32'd0;
       for (s = 0; s < NS; s = s + 1) begin
@@ -85,6 +96,7 @@ module cqf_rel_edges (
         step_huge_q <= step_fwd_huge;
         step_back_q <= step_back_far;
         step_neg_q  <= step_size[63];
+        step_drop_q <= step_back_drop;
       end
       if (time_valid) begin
         valid_last_q <= sched_now;
@@ -106,6 +118,12 @@ module cqf_rel_edges (
     end
   end
 
+  always @(posedge clk) begin
+    if (time_step_stb) begin
+      drop_release_q <= drop_at;
+    end
+  end
+
   assign edge_en    = en_q;
   assign edge_pend  = pend_q;
   assign edge_fresh = pend_fresh_q;
@@ -116,5 +134,7 @@ module cqf_rel_edges (
   assign step_back  = step_back_q;
   assign step_neg   = step_neg_q;
   assign step_low   = step_low_q;
+  assign step_drop  = step_drop_q;
+  assign drop_release = drop_release_q;
 
 endmodule

@@ -98,6 +98,9 @@ module cqf_rel_fetch (
   // After a step, a passed-over symbol can reach the loader behind one with a later
   // release. Its seal carries the later release instead, because the buffer returns
   // seal credits in queue order, so its credit leaves no later than it would anyway.
+  // A symbol dropped at a step back of 2^29 cycles or more keeps the release that the
+  // step gives it, 2^28 cycles or more behind the seals of the old timeline, and the
+  // seals after it are ordered from there.
   reg [31:0] seal_last_q;  // release of the last seal taken
   reg seal_seen_q;
   reg [31:0] ld_seal_release_q;
@@ -105,6 +108,7 @@ module cqf_rel_fetch (
   reg ld_held_q;  // a skipped symbol whose context a release still reads
   wire job_ctx_held;
   wire job_behind = seal_seen_q && rel_diff_neg(job_release, seal_last_q);
+  wire job_far_behind = rel_sum3_neg(job_release, ~seal_last_q, REL_SEAL_BACK_CYC, 1'b1, 1'b0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,7 +125,7 @@ module cqf_rel_fetch (
   always @(posedge clk) begin
     if (ld_state_q == LD_IDLE) begin
       ld_seal_release_q <= job_release;
-      ld_behind_q       <= job_hopeless && job_behind;
+      ld_behind_q       <= job_hopeless && job_behind && !job_far_behind;
     end
   end
 

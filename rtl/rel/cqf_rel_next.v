@@ -2,7 +2,7 @@
 module cqf_rel_next (
     input  wire [  3:0] next_action,
     input  wire [  1:0] next_mu,
-    input  wire [325:0] state,
+    input  wire [326:0] state,
     input  wire [ 89:0] pub_here,
     input  wire [ 89:0] place_here,      // position, or the symbol before it when withdrawn
     input  wire [ 89:0] region_end,      // symbol 13 of the position's slot
@@ -19,12 +19,13 @@ module cqf_rel_next (
     input  wire         held,
     input  wire         walk_forward,
     input  wire         replay_start,
+    input  wire         drop_start,
     input  wire         back_one,
     input  wire         prev_counted,
     input  wire         prev_after_low,
     input  wire         place_ahead,
     input  wire         quiet,
-    output reg  [325:0] state_next
+    output reg  [326:0] state_next
 );
 
   // Shared constant files hold more than this module uses.
@@ -65,8 +66,12 @@ module cqf_rel_next (
           state_next[REL_ST_NEXT_TARGET_LO+:32] = target;
           state_next[REL_ST_NEXT_FLAGS_LO+:3]   = step_flags;
         end else begin
-          if (!keep_floor || replay_start) begin
+          // A drop starts at the place, which is the symbol before the position when a
+          // queued release was withdrawn.
+          if (!keep_floor || (replay_start && !drop_start)) begin
             state_next[REL_ST_POSITION_W-1:0] = pub_here;
+          end else if (drop_start) begin
+            state_next[REL_ST_POSITION_W-1:0] = place_here;
           end
           if (!held) begin
             state_next[REL_ST_NEXT_TARGET_LO+:32] = target;
@@ -89,7 +94,8 @@ module cqf_rel_next (
             state_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
             state_next[REL_ST_REPLAY] = replay_start;
           end
-          state_next[REL_ST_DRAIN] = walk_forward;
+          state_next[REL_ST_DRAIN] = walk_forward || drop_start;
+          state_next[REL_ST_DROP] = drop_start;
           state_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted && !back_one};
           state_next[REL_ST_LEAP_LO+:17] = 17'd0;
           state_next[REL_ST_FAR] = step_flags[0];
@@ -137,6 +143,7 @@ module cqf_rel_next (
         state_next[REL_ST_FLOOR_LO+:16] = place_kept[REL_ST_ABS_LO+:16];
         state_next[REL_ST_FLOOR_SLOT_LO+:16] = place_kept[REL_ST_SLOTABS_LO+:16];
         state_next[REL_ST_DRAIN] = 1'b0;
+        state_next[REL_ST_DROP] = 1'b0;
         if (st_drain) begin
           state_next[REL_ST_ORIGIN_OK] = 1'b0;
         end

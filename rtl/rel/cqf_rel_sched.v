@@ -48,7 +48,9 @@ module cqf_rel_sched (
   wire                   step_huge_q;  // the last step was very far forward
   wire                   step_back_q;  // the last step was far backward
   wire                   step_neg_q;  // the last step was backward
+  wire                   step_drop_q;  // the last step was backward by 2^29 cycles or more
   wire [           31:0] step_low_q;  // symbols up to here count as released at a step
+  wire [           31:0] drop_release;  // release carried by a symbol dropped at that step
 
   cqf_rel_edges u_edges (
       .clk             (clk),
@@ -68,7 +70,9 @@ module cqf_rel_sched (
       .step_huge       (step_huge_q),
       .step_back       (step_back_q),
       .step_neg        (step_neg_q),
-      .step_low        (step_low_q)
+      .step_drop       (step_drop_q),
+      .step_low        (step_low_q),
+      .drop_release    (drop_release)
   );
 
   // VISIT, SCAN
@@ -375,6 +379,7 @@ module cqf_rel_sched (
   wire st_back = v2_st_q[REL_ST_BACK];
   wire st_replay = v2_st_q[REL_ST_REPLAY];
   wire st_drain = v2_st_q[REL_ST_DRAIN];
+  wire st_drop = v2_st_q[REL_ST_DROP];
   wire last_symbol = (st_symbol == 4'd13);
   wire [15:0] subframe_syms = 16'd14 << v2_mu;
 
@@ -453,6 +458,14 @@ module cqf_rel_sched (
         action = REL_ACT_START;
       end else if (!v2_active_q) begin
         action = REL_ACT_NONE;
+      end else if (st_replay && st_drop && st_drain) begin
+        if (near_floor || (region_tail && last_symbol)) begin
+          action = REL_ACT_SKIP;
+        end else if (region_tail) begin
+          action = REL_ACT_TAIL;
+        end else begin
+          action = REL_ACT_REJOIN;
+        end
       end else if (st_replay) begin
         if (!st_pass && v2_target_met_q && !st_drain) begin
           action = REL_ACT_FOUND;
@@ -476,7 +489,7 @@ module cqf_rel_sched (
           end else begin
             action = REL_ACT_UNDRAIN;
           end
-        end else if (!quiet_skip) begin
+        end else if (!quiet_skip && !(st_drop && v2_quiet_ok_q)) begin
           action = REL_ACT_STEP;
         end else if (v2_seal_due_q) begin
           action = REL_ACT_SKIP;
@@ -515,6 +528,12 @@ module cqf_rel_sched (
   // those that can hold data before it goes on from its place. Skip jobs of a walk or
   // of a start are not counted missed.
   wire replay_start = keep_floor && step_neg_q && v2_place_ahead_q;
+
+  // A walk of 2^16 symbols or more would meet the absolute numbers of the place's data
+  // again, so a step back of 2^29 cycles or more first drops the 16 symbols from the
+  // place and the slot ends after them, at once and with the step's own release, and
+  // then walks from the symbol published at the drain's end.
+  wire drop_start = replay_start && step_drop_q;
   wire quiet = st_replay || !st_pass;
 
   // A job still in its slot at a backward step has not been sealed, so it is withdrawn
@@ -557,6 +576,7 @@ module cqf_rel_sched (
       .held          (held),
       .walk_forward  (walk_forward),
       .replay_start  (replay_start),
+      .drop_start    (drop_start),
       .back_one      (back_one),
       .prev_counted  (prev_counted),
       .prev_after_low(prev_after_low),
@@ -576,7 +596,7 @@ module cqf_rel_sched (
     st_slot,
     st_subframe,
     st_frame,
-    v2_release_q,
+    st_drop && st_drain ? drop_release : v2_release_q,
     st_slotabs,
     st2_abs,
     v2_stream_q
@@ -584,7 +604,7 @@ module cqf_rel_sched (
 
   // A skip job whose seal has passed is keyed now, so that it leaves at once and the
   // bound it leaves in its slot holds no other job.
-  wire key_now = (action == REL_ACT_SKIP) && v2_seal_past_q;
+  wire key_now = (action == REL_ACT_SKIP) && (v2_seal_past_q || st_drop);
   wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
 
   assign st_wr_en   = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
