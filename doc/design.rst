@@ -1139,9 +1139,7 @@ flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
   goes back to the seek from the floor, which ends at once or passes over
   the symbols up to the target as before. The walk ends on a compare of
   the 32-bit air times, so a step back of 2^16 symbols or more does not
-  end it at a symbol with the place's 16-bit number. A walk that long seals
-  that symbol too, and with it the context of the place, because the two
-  share their absolute symbol number.
+  end it at a symbol with the place's 16-bit number.
 
 The start that sets this rule is an enable, the first valid timeline, or a
 restart of a stream that was running. A stream that is enabled but not yet
@@ -1195,6 +1193,21 @@ comes after its last read. The loader looks the bit up as it takes a skip
 job and, for a held context, neither seals nor frees it. The release's own
 free then returns the context. A free taken in the cycle of the look-up is
 compared directly, because the bit shows it a cycle later.
+
+A walk of 2^16 symbols or more meets the absolute numbers of the symbols
+from the place again, and their contexts and tags, so a step back of 2^29
+cycles or more (a class that ``cqf_rel_edges`` keeps with the others)
+drops the place's data first. The restart sets the drop and drain flags
+and emits the 16 symbols from the place and symbol 13 of the three slots
+after its slot as quiet skip jobs, keyed to leave at once. Each carries
+the release that ``cqf_rel_edges`` forms at the step, the local time loaded
+at the 1PPS (the last valid time plus one plus the step) plus 8,192, so
+that its credit is due 16,384 cycles after the 1PPS. The walk then starts
+from the symbol published at the drain's end, and while the drop flag
+stays up it seals at once a symbol whose seal has passed if the start's
+rule covers it. The loader lets such a seal go back, because it lies
+2^28 cycles or more behind the seals of the old timeline, and orders the
+seals after it from there.
 
 A restart during a replay walk depends on the sign of the step. A backward
 step starts a new walk from the published symbol up to the same place. A
@@ -1264,7 +1277,8 @@ so a passed-over symbol can reach the loader after a seal with a later
 release cycle. The loader then seals it with that later release, because
 the buffer returns seal credits in queue order and would hold its credit
 behind the earlier seal anyway. Seals therefore never go back in time,
-which the buffer's credit queue and both bound checkers rely on.
+except for a symbol dropped at a step back of 2^29 cycles or more, which
+both bound checkers allow as a step back of 2^28 cycles or more.
 
 The restart after a step starts from the stream's first symbol not yet
 emitted, so the scheduler alone cannot pass over symbols that were
