@@ -1564,6 +1564,8 @@ static void step_back_floor(uint64_t t) {
   }
 }
 
+#define BIG_STEP_BACK (1ull << 29)
+
 /* After a step each running stream restarts by the first-release rule but never before its first
    unreleased symbol, and every symbol in between is discarded as a missed one, counted up to 65,535 per
    step and stream. Symbols up to the pulse's local time on the old timeline count as released. A stream
@@ -1581,6 +1583,20 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     if (store->used && store->stream >= 0 && (int64_t)(store->release - old_local) <= 0) store->freed = 1;
   }
   if ((int64_t)(local_after - (old_local + 1)) < 0) step_back_floor(old_local);
+
+  /* A step back of 2^29 cycles or more drops the data held for the symbols not yet released, because their
+     16-bit absolute symbols would come round again in the walk. Each comes back 16,384 cycles after the
+     pulse. */
+  if ((int64_t)(old_local + 1 - local_after) >= (int64_t)BIG_STEP_BACK) {
+    for (int i = 0; i < STORES; i++) {
+      store_t *store = &m.store[i];
+      if (!store->used || store->stream < 0 || store->freed) continue;
+      store->stream = -1;
+      store->due = local_after - 1 + CQM_FLUSH_CREDIT_DELAY;
+      store->release = store->due - CQM_CREDIT_DELAY;
+      store->late_due = 0;
+    }
+  }
 
   /* A forward step passes over the seals between the two local times, running stream or not */
   if ((int64_t)(local_after - (old_local + 1)) > 0) {

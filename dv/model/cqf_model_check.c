@@ -250,6 +250,26 @@ static void drops(void) {
   EXPECT("back: y is the first unreleased", symbol.air, air);
   cqm_symbol_beat(&symbol, 0, &beat);
   EXPECT("back: y released with data", beat.beam, 64);
+
+  /* A step back of 2^29 cycles and 1,000 drops what y holds, with a credit due 16,384 cycles after the pulse */
+  configure(0);
+  air = cqm_air_time(1, 200, 0, 5);
+  control(&frame, 0, 200, 0, 0, 5, 9, 7, 67);
+  cqm_frame(frame.bytes, frame.length, air - 30000, 1);
+  uplane(&frame, 0, 200, 0, 0, 5, 7);
+  cqm_frame(frame.bytes, frame.length, air - 20000, 1);
+  old_local = air - 2000 - 3000;
+  release_until(old_local - 40000, old_local);
+  step(old_local, -(int64_t)((1u << 29) + 1000));
+  local = old_local + 1 - (1u << 29) - 1000;
+  blocks(local + 100, &low, &high);
+  EXPECT("far back: dropped, credit not yet due", low, blocks_per_symbol);
+  blocks(local + CQM_FLUSH_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 100, &low, &high);
+  EXPECT("far back: credit back", high, 0);
+  EXPECT("far back: next symbol", cqm_next_symbol(local, &symbol), 1);
+  EXPECT("far back: y is the first unreleased", symbol.air, air);
+  cqm_symbol_beat(&symbol, 0, &beat);
+  EXPECT("far back: y released without its data", beat.beam, 0);
 }
 
 int main(void) {
