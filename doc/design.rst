@@ -1200,9 +1200,10 @@ cycles or more (a class that ``cqf_rel_edges`` keeps with the others)
 drops the place's data first. The restart sets the drop and drain flags
 and emits the 16 symbols from the place and symbol 13 of the three slots
 after its slot as quiet skip jobs, keyed to leave at once. Each carries
-the release that ``cqf_rel_edges`` forms at the step, the local time loaded
-at the 1PPS (the last valid time plus one plus the step) plus 8,192, so
-that its credit is due 16,384 cycles after the 1PPS. The walk then starts
+the release that ``cqf_rel_edges`` forms at the step, the 1PPS cycle on
+the new timeline (the last valid time plus the step, one before the local
+time loaded at it) plus 8,192, so that its credit is due 16,384 cycles
+after the 1PPS. The walk then starts
 from the symbol published at the drain's end, and while the drop flag
 stays up it seals at once a symbol whose seal has passed if the start's
 rule covers it. The loader lets such a seal go back, because it lies

@@ -55,10 +55,11 @@ module cqf_rel_edges (
   wire step_back_far = step_size[63] && !(&step_size[62:REL_FAR_STEP_BIT]);
   wire step_back_drop = step_size[63] && !(&step_size[62:REL_DROP_STEP_BIT]);
 
-  // The local time loaded at the 1PPS is the last valid one plus one plus the step, and
-  // the credit of a dropped symbol is due 16,384 cycles after it, so its release is
-  // 8,192 cycles earlier. The last valid time holds from the fall of the timeline on.
-  wire [31:0] drop_at = valid_last_q + step_size[31:0] + (32'd1 + REL_DROP_DUE_CYC - CQF_CREDIT_CYC);
+  // The 1PPS cycle counts on the new timeline as the last valid time plus the step, one
+  // before the local time loaded at it. The credit of a dropped symbol is due 16,384
+  // cycles after it, so its release is 8,192 cycles earlier. The last valid time holds
+  // from the fall of the timeline on.
+  wire [31:0] drop_at = valid_last_q + step_size[31:0] + (REL_DROP_DUE_CYC - CQF_CREDIT_CYC);
 
   wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
   wire valid_rise = time_valid && !time_valid_q;
