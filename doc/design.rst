@@ -1198,8 +1198,10 @@ A walk of 2^16 symbols or more meets the absolute numbers of the symbols
 from the place again, and their contexts and tags, so a step back of 2^29
 cycles or more (a class that ``cqf_rel_edges`` keeps with the others)
 drops the place's data first. The restart sets the drop and drain flags
-and emits the 16 symbols from the place and symbol 13 of the three slots
-after its slot as quiet skip jobs, keyed to leave at once. Each carries
+and emits the 16 symbols from the place as quiet skip jobs, keyed to leave
+at once. Rows keep their 16-bit slot numbers for 2^16 slots, so the rows of
+those slots stay live, and each job carries symbol 0, which in a skip job
+only the loader's retire reads, so that none retires. Each carries
 the release that ``cqf_rel_edges`` forms at the step, the 1PPS cycle on
 the new timeline (the last valid time plus the step, one before the local
 time loaded at it) plus 8,192, so that its credit is due 16,384 cycles

@@ -459,13 +459,7 @@ module cqf_rel_sched (
       end else if (!v2_active_q) begin
         action = REL_ACT_NONE;
       end else if (st_replay && st_drop && st_drain) begin
-        if (near_floor || (region_tail && last_symbol)) begin
-          action = REL_ACT_SKIP;
-        end else if (region_tail) begin
-          action = REL_ACT_TAIL;
-        end else begin
-          action = REL_ACT_REJOIN;
-        end
+        action = near_floor ? REL_ACT_SKIP : REL_ACT_REJOIN;
       end else if (st_replay) begin
         if (!st_pass && v2_target_met_q && !st_drain) begin
           action = REL_ACT_FOUND;
@@ -531,8 +525,8 @@ module cqf_rel_sched (
 
   // A walk of 2^16 symbols or more would meet the absolute numbers of the place's data
   // again, so a step back of 2^29 cycles or more first drops the 16 symbols from the
-  // place and the slot ends after them, at once and with the step's own release, and
-  // then walks from the symbol published at the drain's end.
+  // place, at once and with the step's own release, and then walks from the symbol
+  // published at the drain's end.
   wire drop_start = replay_start && step_drop_q;
   wire quiet = st_replay || !st_pass;
 
@@ -589,14 +583,19 @@ module cqf_rel_sched (
   wire slot_busy;  // the stream's slot still holds a job
   wire emit = ((action == REL_ACT_RELEASE) || (action == REL_ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
 
+  // A dropped symbol keeps the row of its slot live, because the slot comes again after
+  // the walk and rows do not meet their 16-bit numbers again. Its job carries symbol 0,
+  // which only the loader's retire reads in a skip job, so that no row retires.
+  wire drop_job = st_drop && st_drain;
+
   wire [REL_JOB_W-1:0] new_job = {
     action == REL_ACT_SKIP,
     (action == REL_ACT_SKIP) && quiet,
-    st_symbol,
+    drop_job ? 4'd0 : st_symbol,
     st_slot,
     st_subframe,
     st_frame,
-    st_drop && st_drain ? drop_release : v2_release_q,
+    drop_job ? drop_release : v2_release_q,
     st_slotabs,
     st2_abs,
     v2_stream_q
