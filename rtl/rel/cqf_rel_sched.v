@@ -603,7 +603,7 @@ module cqf_rel_sched (
 
   // A skip job whose seal has passed is keyed now, so that it leaves at once and the
   // bound it leaves in its slot holds no other job.
-  wire key_now = (action == REL_ACT_SKIP) && (v2_seal_past_q || st_drop);
+  wire key_now = (action == REL_ACT_SKIP) && (v2_seal_past_q || drop_job);
   wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
 
   assign st_wr_en   = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
