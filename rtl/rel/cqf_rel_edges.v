@@ -58,8 +58,10 @@ module cqf_rel_edges (
   // The 1PPS cycle counts on the new timeline as the last valid time plus the step, one
   // before the local time loaded at it. The credit of a dropped symbol is due 16,384
   // cycles after it, so its release is 8,192 cycles earlier. The last valid time holds
-  // from the fall of the timeline on.
-  wire [31:0] drop_at = valid_last_q + step_size[31:0] + (REL_DROP_DUE_CYC - CQF_CREDIT_CYC);
+  // from the fall of the timeline on, so the release is summed over two cycles, the
+  // second one after the step is reported, long before the timeline is valid again.
+  reg [31:0] drop_base_q;
+  reg drop_sum_q;
 
   wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
   wire valid_rise = time_valid && !time_valid_q;
@@ -119,9 +121,18 @@ module cqf_rel_edges (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_sum_q <= 1'b0;
+    end else begin
+      drop_sum_q <= time_step_stb;
+    end
+  end
+
   always @(posedge clk) begin
-    if (time_step_stb) begin
-      drop_release_q <= drop_at;
+    drop_base_q <= valid_last_q + (REL_DROP_DUE_CYC - CQF_CREDIT_CYC);
+    if (drop_sum_q) begin
+      drop_release_q <= drop_base_q + step_size[31:0];
     end
   end
 
