@@ -380,10 +380,12 @@ static void test_drop_epoch(void) {
           (unsigned long long)held, (unsigned long long)resume, (unsigned long long)(t / 14));
 }
 
-/* TEST: A SECOND STEP DURING THE REPLAY WALK OF A BACKWARD STEP OF MORE THAN 2^16 SYMBOLS */
+/* TEST: A SECOND STEP DURING THE REPLAY WALK OF A BACKWARD STEP */
 /* P and P + 1 hold data at a step back. Seed 1 steps back 65,536 symbols and a few more, so that symbol A, with
-   the same 16-bit number as P, is reached before the second step. Seed 2 steps back two seconds. Symbols x to
-   x + 3 of the walk hold data when a forward step lands six symbols before P. */
+   the same 16-bit number as P, is reached before the second step, and seed 2 steps back two seconds. Both are
+   steps of 2^29 cycles or more, which drop the data of P and P + 1. Seed 3 steps back half a second, and P and
+   P + 1 keep their data. Symbols x to x + 3 of the walk hold data when a forward step lands six symbols before
+   P. */
 static void test_drop_walk_step(void) {
   static const uint32_t windows[3] = {8000, 100000, 611};
   plan(1000, windows);
@@ -395,19 +397,23 @@ static void test_drop_walk_step(void) {
   while (release_near(early_pulse, PULSE_CLEAR)) early_pulse += 300;
   uint64_t local = step_to(early_pulse, clear_landing(early_pulse + 1 + 5 * CQM_CYCLES_PER_SECOND / 2));
 
-  /* P and P + 1, symbols 4 and 5 of their slot */
+  /* P and P + 1, symbols 4 and 5 of their slot, with C-plane for these two alone because the rows of a step
+     back that drops the data may or may not stay live */
+  int variant = (sc.seed - 1) % 3;
   uint64_t p = released_from(local + 200000);
   while (p % 14 != 4) p++;
   uint64_t pulse = release_of(p) - 5000;
-  queue_control(p, 10, 120, air_of(p) - 40000);
+  queue_control(p, 2, 120, air_of(p) - 40000);
   queue_data(p, air_of(p) - 30000);
   queue_data(p + 1, air_of(p + 1) - 30000);
   send_queued();
   read_blocks_after_frames();
 
-  /* Back past A = P - 65,536, or two seconds */
+  /* Back past A = P - 65,536, two seconds or half a second */
   uint64_t a = p - 65536;
-  local = clear_landing(sc.seed % 2 ? release_of(a) - 33000 : pulse + 1 - 2 * CQM_CYCLES_PER_SECOND);
+  local = clear_landing(variant == 0   ? release_of(a) - 33000
+                        : variant == 1 ? pulse + 1 - 2 * CQM_CYCLES_PER_SECOND
+                                       : pulse + 1 - CQM_CYCLES_PER_SECOND / 2);
   uint64_t back = pulse + 1 - local;
   local = step_to(pulse, local);
 
@@ -424,7 +430,7 @@ static void test_drop_walk_step(void) {
   send_queued();
   uint64_t second = release_of(x) - 6000;
   cmd_read(tb_cycle_of(second) - 1000, CQM_REG_BUF_STATUS);
-  if (sc.seed % 2 && (release_of(a) <= local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP || release_of(a) >= second))
+  if (variant == 0 && (release_of(a) <= local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP || release_of(a) >= second))
     dpi_error("scenario: A is not reached between the steps");
 
   /* Forward to six symbols before P */
@@ -433,17 +439,18 @@ static void test_drop_walk_step(void) {
   /* P - 4 to P - 1 again, then P + 2 to P + 17 */
   queue_control(p - 4, 4, 122, air_of(p - 4) - 10000);
   for (uint64_t n = p - 4; n < p; n++) queue_data(n, air_of(n) - 8000);
-  queue_control(p + 10, 14, 123, air_of(p + 10) - 40000);
+  queue_control(p + 2, 8, 123, air_of(p + 2) - 40000);
+  queue_control(p + 10, 14, 124, air_of(p + 10) - 40000);
   for (uint64_t n = p + 2; n < p + 18; n++) queue_data(n, air_of(n) - 30000);
   send_queued();
   cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
   cmd_target(CQM_GLOBAL(CQM_REL_MISSED), CQM_STEP_MISSED_MAX, CQM_STEP_MISSED_MAX);
   finish_reads(release_of(p + 17));
   fprintf(stdout,
-          "scenario: P %llu (context %d, row %d), A %llu, step back of %llu cycles at local %llu, x %llu (contexts %d "
-          "to %d, row %d), second step at %llu to %llu\n",
+          "scenario: P %llu (context %d, row %d), A %llu, step back of %llu cycles at local %llu%s, x %llu (contexts "
+          "%d to %d, row %d), second step at %llu to %llu\n",
           (unsigned long long)p, context_of(p), row_of(p), (unsigned long long)a, (unsigned long long)back,
-          (unsigned long long)pulse, (unsigned long long)x, context_of(x), context_of(x + 3), row_of(x),
+          (unsigned long long)pulse, back >= 1ull << 29 ? " (drops the data of P and P + 1)" : "", (unsigned long long)x, context_of(x), context_of(x + 3), row_of(x),
           (unsigned long long)second, (unsigned long long)local);
 }
 
