@@ -58,9 +58,10 @@ module cqf_rel_edges (
   // The 1PPS cycle counts on the new timeline as the last valid time plus the step, one
   // before the local time loaded at it. The credit of a dropped symbol is due 16,384
   // cycles after it, so its release is 8,192 cycles earlier. The last valid time holds
-  // from the fall of the timeline on, so the release is summed over two cycles, the
-  // second one after the step is reported, long before the timeline is valid again.
+  // from the fall of the timeline on, so the release is summed from registers in the
+  // cycle after the step is reported, long before the timeline is valid again.
   reg [31:0] drop_base_q;
+  reg [31:0] drop_step_q;  // the step, low word
   reg drop_sum_q;
 
   wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
@@ -131,8 +132,11 @@ module cqf_rel_edges (
 
   always @(posedge clk) begin
     drop_base_q <= valid_last_q + (REL_DROP_DUE_CYC - CQF_CREDIT_CYC);
+    if (time_step_stb) begin
+      drop_step_q <= step_size[31:0];
+    end
     if (drop_sum_q) begin
-      drop_release_q <= drop_base_q + step_size[31:0];
+      drop_release_q <= rel_add_split(drop_base_q, drop_step_q, 1'b0);
     end
   end
 
