@@ -811,13 +811,21 @@ released before a backward step are not counted.
 
 Data can be held only for the 16 symbols from a stream's first unreleased
 symbol on and, during the walk after a backward step, for the 16 symbols
-from the walk's next symbol. Rows can be live only for the slots of those
-symbols and the three slots after each. A forward step passes over the
+from the walk's next symbol. For a stream that has not released its first
+symbol yet, and for the walk, these are the first symbols whose release
+cycles are after local time at the step. Rows can be live only for the
+slot of each of these two first symbols and the three slots after it. A
+forward step passes over the
 seals of some of these symbols. Those seals are taken at once, in symbol
 order, within 8,192 cycles after the timeline is valid again, each with the
 symbol's release cycle on the new timeline, and every row of a slot passed
 over stops being live by then. This holds for a stream that has not
-released its first symbol yet as well. Until then a downlink message can
+released its first symbol yet as well. A backward step of 2^29 cycles or
+more drops the data held for the 16 symbols from the first unreleased
+symbol, because absolute symbols are 16 bits and a walk of 2^16 symbols or
+more would meet them again. They are sealed in the same way and time, each
+with a credit due 16,384 cycles after the step's 1PPS, and the rows of their
+slots stay live. Until then a downlink message can
 meet a context or a row of a symbol passed over (``CTX_BUSY``,
 ``ROW_STALE``), so after a forward step of more than 491 cycles tests keep
 the downlink messages of enabled streams out of that time.
@@ -826,11 +834,19 @@ A write of ``EPOCH_HI`` whose access phase is at ``W`` disables every
 enabled downlink stream as a write that disables it at ``W`` does (see
 Disabling a stream), without changing ``STREAM_DL`` or ``EAXC_DL``. What the
 stream held for the previous grid is flushed. The stream is enabled again
-at ``W + 12,289``, or in the cycle after ``DL_FLUSH.BUSY`` falls if that is
-later, and then starts on the new grid by the start rule. A downlink message
+at ``W + 12,289``, or in the first cycle in which ``DL_FLUSH.BUSY`` reads
+clear if that is later, and then starts on the new grid by the start rule. An epoch write
+before the timeline is first valid after reset disables nothing, because
+nothing can be stored before then. While the streams are disabled this way,
+a write that enables a stream is refused while ``DL_FLUSH.BUSY`` is set, as
+always, and one accepted after ``BUSY`` falls leaves the stream disabled
+until they are all enabled again. A downlink message
 that arrives in the 4,096 cycles before that cycle can be handled either as
-for a disabled stream or as usual, so tests keep downlink messages out of
-that time.
+for a disabled stream or as usual. A symbol whose release cycle falls
+while the counters are derived after the write can be released or not,
+because nothing is released while the timeline is invalid. Tests keep
+downlink messages out of the first time and release cycles out of the
+1,024 cycles after ``W``.
 
 Latencies must be set so that releases do not overlap: each release cycle is
 no earlier than the previous release cycle plus the previous symbol's beat
