@@ -263,6 +263,8 @@ module tb_rel;
     bit              tracked;    // may hold data when a step or epoch write passes its seal
     longint unsigned deadline;   // local time by which a tracked symbol is sealed, 0 for none
     bit              late_seen;
+    bit              dropped;    // data dropped at a far backward step, sealed and freed only
+    bit [31:0]       drop_field;  // release field its seal carries
   } sym_t;
 
   sym_t                   syms        [ $];
@@ -359,7 +361,8 @@ module tb_rel;
 
   function automatic int find_by_rel(int stream, longint unsigned rel_cycle);
     for (int k = syms.size() - 1; k >= 0; k--)
-      if (syms[k].stream == stream && syms[k].rel_cycle == rel_cycle) return k;
+      if (syms[k].stream == stream && syms[k].rel_cycle == rel_cycle && !syms[k].dropped)
+        return k;
     return -1;
   endfunction
 
@@ -411,6 +414,7 @@ module tb_rel;
     e.tracked = 0;
     e.deadline = 0;
     e.late_seen = 0;
+    e.dropped = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     return syms.size() - 1;
@@ -490,6 +494,57 @@ module tb_rel;
       end
       pos_next(mu, sfc, n);
     end
+  endfunction
+
+  // FAR BACKWARD STEP
+  // A backward step of DROP_STEP cycles or more drops the data held for the 16 symbols from
+  // each stream's first unreleased symbol. They are sealed at once, in symbol order, by
+  // SEAL_BOUND after the valid edge, with no retire. The credit is due DROP_CREDIT cycles
+  // after the 1PPS, which is the cycle before the one local time is loaded in, so its
+  // local time on the new timeline is one less than the loaded value. The seal carries the
+  // release cycle whose credit falls due then.
+  localparam longint DROP_STEP = 64'd1 << 29;
+  localparam longint unsigned DROP_CREDIT = 16384;
+  localparam longint unsigned CREDIT_LAG = 8192;  // a credit is due this long after its release
+  int drop_q[64][$];  // listed drops of each stream not yet sealed, in symbol order
+  int drops_listed = 0;
+
+  function automatic void drop_set(int s, longint unsigned t, longint unsigned loaded,
+                                   longint unsigned valid_at);
+    longint unsigned sfc;
+    int n;
+    int mu = s % 4;
+    first_after(s, t, sfc, n);
+    for (int j = 0; j < HELD_SYMBOLS; j++) begin
+      automatic int si = find_by_rel(s, pos_release(s, sfc, n));
+      // A symbol already sealed for its release at the step is left to that release.
+      if (si < 0 || syms[si].seals == 0) begin
+        si = add_quiet(s, sfc, n);
+        void'(sym_keys[key_of(s, syms[si].abs_sym)].pop_back());
+        if (sym_keys[key_of(s, syms[si].abs_sym)].size() == 0)
+          sym_keys.delete(key_of(s, syms[si].abs_sym));
+        syms[si].dropped    = 1;
+        syms[si].seals_lo   = 1;
+        syms[si].deadline   = valid_at + SEAL_BOUND;
+        syms[si].drop_field = 32'(loaded - 1 + DROP_CREDIT - CREDIT_LAG);
+        drop_q[s].push_back(si);
+        track_q.push_back(si);
+        drops_listed++;
+      end
+      pos_next(mu, sfc, n);
+    end
+  endfunction
+
+  // Past its bound, only a seal with the drop's release field is taken for a drop, so the
+  // seal of the symbol's own release is still matched to its listed symbol.
+  function automatic int drop_find(int s, bit [15:0] tag, bit [31:0] seal_release);
+    foreach (drop_q[s][j]) begin
+      automatic int si = drop_q[s][j];
+      if (syms[si].abs_sym == tag
+          && (time_now - seal_wait <= syms[si].deadline || seal_release == syms[si].drop_field))
+        return si;
+    end
+    return -1;
   endfunction
 
   // The enable is driven in mid cycle, so the DUT first sees it with this cycle's time.
@@ -593,6 +648,7 @@ module tb_rel;
     e.tracked = 0;
     e.deadline = 0;
     e.late_seen = 0;
+    e.dropped = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     apply_req(syms.size() - 1);
@@ -636,6 +692,7 @@ module tb_rel;
     e.tracked = 0;
     e.deadline = 0;
     e.late_seen = 0;
+    e.dropped = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
   endfunction
@@ -827,7 +884,9 @@ module tb_rel;
       // seal
       if (rd_seal_valid && rd_seal_ready) begin
         automatic int ctx = rd_seal_ctx;
-        automatic int si = find_sym(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
+        automatic int si = drop_find(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
+        automatic bit drop = (si >= 0);
+        if (!drop) si = find_sym(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
         if (si < 0 && stepped_back) begin
           list_replayed(rd_seal_ctx[9:4], rd_seal_tag);
           si = find_sym(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
@@ -836,6 +895,32 @@ module tb_rel;
           fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
         end else begin
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
+          // A drop seal comes by its bound, in symbol order, with the release of its credit.
+          if (drop) begin
+            if (rd_seal_release != syms[si].drop_field)
+              fail($sformatf(
+                   "stream %0d symbol %0d dropped with release %0d, expected %0d",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   rd_seal_release,
+                   syms[si].drop_field
+                   ));
+            if (time_now - seal_wait > syms[si].deadline)
+              fail($sformatf(
+                   "stream %0d symbol %0d dropped %0d cycles after its bound",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   time_now - seal_wait - syms[si].deadline
+                   ));
+            if (drop_q[syms[si].stream][0] != si)
+              fail($sformatf(
+                   "stream %0d symbol %0d dropped out of symbol order", syms[si].stream, rd_seal_tag));
+            foreach (drop_q[syms[si].stream][j])
+              if (drop_q[syms[si].stream][j] == si) begin
+                drop_q[syms[si].stream].delete(j);
+                break;
+              end
+          end
           // A tracked seal carries its own release cycle, or the later one of a seal before
           // it, and comes by its bound in symbol order.
           if (syms[si].tracked && strict_seals) begin
@@ -863,18 +948,18 @@ module tb_rel;
           end
           // A symbol passed over by a step may carry the later release of the seal before it,
           // and so may one not released or sealed again after a backward step.
-          if ((syms[si].passed || syms[si].quiet || syms[si].seals != 0)
-              ? $signed(rd_seal_release - syms[si].rel_cycle[31:0]) < 0
-                              : rd_seal_release != syms[si].rel_cycle[31:0])
+          if (!drop && ((syms[si].passed || syms[si].quiet || syms[si].seals != 0)
+                        ? $signed(rd_seal_release - syms[si].rel_cycle[31:0]) < 0
+                        : rd_seal_release != syms[si].rel_cycle[31:0]))
             fail("seal release cycle wrong");
           // A job popped before a backward step may be sealed after it, and is passed over.
-          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed)
+          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed && !drop)
             fail("seal earlier than release - LEAD");
           // The seal is presented LEAD cycles ahead unless a stall has put the unit behind,
           // or its cycle fell while a forward step left the timeline invalid.
           // In short_run the late symbols wait for a match bank, so their seals lag too,
           // as do those behind the stalls of stall_sweep and stall_span.
-          if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
+          if (!drop && time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
           if (stall_len == 0 && test_name != "short_run" && test_name.substr(0, 10) != "short_limit"
               && test_name != "step_queued" && test_name.substr(0, 4) != "stall"
@@ -901,7 +986,8 @@ module tb_rel;
           ctx_sealed[ctx] = 1'b1;
           ctx_sym[ctx] = si;
           fill_context(si, ctx);
-          if (syms[si].n % 14 == 13) begin
+          // the rows of a dropped symbol's slot stay live
+          if (syms[si].n % 14 == 13 && !drop) begin
             retire_due = 1;
             retire_stream = syms[si].stream;
             retire_slot = syms[si].abs_slot;
@@ -1196,7 +1282,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[34] = '{
+  localparam string TESTS[36] = '{
       "single",
       "mixed",
       "b2b",
@@ -1230,7 +1316,9 @@ module tb_rel;
       "epoch_drop",
       "epoch_drop_back",
       "walk_step",
-      "walk_step_past"
+      "walk_step_past",
+      "far_back_drop",
+      "far_back_keep"
   };
 
   task automatic setup_test();
@@ -1283,7 +1371,7 @@ module tb_rel;
       "epoch_drop", "epoch_drop_back": begin
         run_cycles = 200000;
       end
-      "walk_step", "walk_step_past": begin
+      "walk_step", "walk_step_past", "far_back_drop", "far_back_keep": begin
         // local time goes back by the step and runs the walk again on the clock
         strict_seals   = 1;
         run_cycles     = 200000;
@@ -1419,7 +1507,9 @@ module tb_rel;
     // is sealed again, and must be when data can reach it after the step.
     if (delta < 0) stepped_back = 1;
     foreach (syms[k]) begin
-      if (syms[k].seals != 0) begin
+      if (syms[k].dropped) begin
+        continue;
+      end else if (syms[k].seals != 0) begin
         syms[k].seals_hi = syms[k].seals;
         syms[k].seals_lo = syms[k].seals;
         syms[k].free_open = (syms[k].frees < syms[k].seals);
@@ -1439,6 +1529,20 @@ module tb_rel;
         if (!syms[k].passed) step_count[syms[k].stream]++;
         syms[k].passed = 1;
         if (syms[k].seals != 0) queued_passed++;
+      end
+    end
+    // The first unreleased symbol is found as for a forward step, or from local time at the
+    // step for a stream that is not running.
+    if (delta <= -DROP_STEP) begin
+      for (int s = 0; s < 64; s++) begin
+        if (st_on[s]) begin
+          automatic longint unsigned upto = step_at;
+          if (running[s]) begin
+            if (st_upto[s] > upto) upto = st_upto[s];
+            if (st_restart[s] > upto + 1) upto = st_restart[s] - 1;
+          end
+          drop_set(s, upto, pass_new, valid_at);
+        end
       end
     end
     // A forward step passes over the seals of the set of each stream. A stream not yet
@@ -1513,7 +1617,7 @@ module tb_rel;
     bit was_on[64];
     $display("%0t: epoch moved by %0d cycles at local time %0d", $time, delta, write_at);
     foreach (syms[k]) begin
-      if (syms[k].rel_cycle > write_at + LEAD + 2 && syms[k].seals == 0) begin
+      if (syms[k].rel_cycle > write_at + LEAD + 2 && syms[k].seals == 0 && !syms[k].dropped) begin
         if (!syms[k].resolved) syms[k].passed = 0;
         syms[k].resolved = 1;
         syms[k].quiet = 1;
@@ -1647,7 +1751,8 @@ module tb_rel;
     st_first[stream] = epoch + sfc * SUBFRAME + sym_offset(mu, n) - st_lat[stream];
     do_step(delta);
     foreach (syms[k]) begin
-      if (syms[k].stream == stream && syms[k].rel_cycle < st_first[stream]) begin
+      if (syms[k].stream == stream && syms[k].rel_cycle < st_first[stream] && !syms[k].dropped)
+      begin
         if (syms[k].passed) step_count[stream]--;
         syms[k].passed = 0;
         syms[k].quiet = 1;
@@ -1695,7 +1800,7 @@ module tb_rel;
   // Every symbol of the replay walk from T_PROC after its start on must be sealed once,
   // also past the one whose 16-bit absolute number is the place's.
   function automatic void check_replays(int s, longint unsigned lo, longint unsigned hi,
-                                        bit [15:0] place);
+                                        bit [15:0] place, bit alias_needed);
     longint unsigned sfc;
     int n;
     int checked = 0;
@@ -1715,26 +1820,27 @@ module tb_rel;
     end
     $display("%0t: %0d symbols of the replay walk checked, %0d from the place's number on", $time,
              checked, after_alias);
-    if (after_alias < 2) fail("test setup: the replay walk did not pass the place's number");
+    if (alias_needed && after_alias < 2)
+      fail("test setup: the replay walk did not pass the place's number");
   endfunction
 
-  // Steps stream 2 back more than 2^16 symbols, lets the replay walk run past the symbol
-  // whose 16-bit absolute number is that of the place (its first unreleased symbol), then
-  // steps forward to land the given cycles from the place's release cycle.
+  // Steps stream 2 back by the given cycles, lets the replay walk run, then steps forward to
+  // land the given cycles from the place's release cycle (its first unreleased symbol).
+  // After WALK_BACK the walk runs past the symbol whose 16-bit absolute number is the place's.
   localparam longint WALK_BACK = 64'd1171 * SUBFRAME;  // 65,576 symbols at 60 kHz
   localparam int WALK_CYCLES = 400000;  // 45 symbols, past the 40th
   longint unsigned walk_place;
-  task automatic walk_then_step(longint signed land);
+  task automatic walk_then_step(longint signed land, longint signed back = WALK_BACK);
     longint unsigned sfc;
     int n;
     longint unsigned back_valid;
-    step_time(4, -WALK_BACK);
+    step_time(4, -back);
     back_valid = time_now;
     first_after(6'd2, st_upto[2], sfc, n);
     walk_place = pos_release(6'd2, sfc, n);
     repeat (WALK_CYCLES) @(negedge clk);
     check_replays(6'd2, back_valid + T_PROC, time_now - 600,
-                  16'(abs_slot_of(sfc, 2, n) * 14 + n % 14));
+                  16'(abs_slot_of(sfc, 2, n) * 14 + n % 14), back == WALK_BACK);
     do_step(longint'(walk_place) + land - longint'(time_now));
   endtask
 
@@ -1845,6 +1951,16 @@ module tb_rel;
         // lands 3 symbols and 1,000 cycles after the place
         enable_stream(6'd2, 2000, 40);
         walk_then_step(3 * (SYM_MU0 >> 2) + 1000);
+      end
+      "far_back_drop": begin
+        // The walk cannot reach a place 2^29 cycles ahead in simulation, so a forward step
+        // lands 4 symbols and 1,000 cycles before it, as in walk_step.
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP + 1);
+      end
+      "far_back_keep": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP - 1);
       end
       "step": begin
         enable_stream(6'd2, 2000, 60);
@@ -2005,6 +2121,8 @@ module tb_rel;
     end
     req_due.delete();
     track_q.delete();
+    foreach (drop_q[s]) drop_q[s].delete();
+    drops_listed = 0;
     retire_q.delete();
     seal_rels.delete();
     for (int k = 0; k < 1024; k++) begin
@@ -2154,7 +2272,8 @@ module tb_rel;
       automatic int held = 0;
       foreach (syms[k]) begin
         if (held_skip(k)) held++;
-        if (syms[k].quiet && syms[k].seals_lo != 0 && syms[k].seals == 1) unreleased++;
+        if (syms[k].quiet && syms[k].seals_lo != 0 && syms[k].seals == 1 && !syms[k].dropped)
+          unreleased++;
         if (!syms[k].quiet && syms[k].seals == 2) resealed++;
       end
       if ((test_name == "step_early_forward" || test_name == "step_early_back") && unreleased < 1)
@@ -2166,19 +2285,24 @@ module tb_rel;
       if (test_name == "step_back_held" && held < 1)
         fail("no symbol came again while its context was still sealed");
       if ((test_name == "step_back_replay" || test_name == "step_back_queued"
-           || test_name == "walk_step") && resealed < 2)
+           || test_name == "walk_step" || test_name.substr(0, 7) == "far_back") && resealed < 2)
         fail($sformatf("%0d symbols resealed after the backward step, expected 2 or more",
                        resealed));
     end
     if (strict_seals && test_name != "walk_step" && track_q.size() == 0)
       fail("test setup: no seal of a symbol that can hold data was passed over");
+    if (test_name == "far_back_drop" && drops_listed != HELD_SYMBOLS)
+      fail($sformatf("test setup: %0d symbols dropped, expected %0d", drops_listed, HELD_SYMBOLS));
     if (test_name == "rows_forward" && retire_q.size() < 6)
       fail($sformatf("test setup: %0d retires bounded, expected 6 or more", retire_q.size()));
     for (int s = 0; s < 64; s++) begin
       automatic longint unsigned expect_first = 0;
       if (test_name.substr(0, 3) == "held" || test_name.substr(0, 4) == "epoch") expect_first = st_first[s];
-      if (test_name == "rows_forward" || test_name.substr(0, 3) == "walk") expect_first = st_restart[s];
-      if (test_name == "walk_step" && s == 2 && walk_place != st_restart[s])
+      if (test_name == "rows_forward" || test_name.substr(0, 3) == "walk"
+          || test_name.substr(0, 7) == "far_back")
+        expect_first = st_restart[s];
+      if ((test_name == "walk_step" || test_name.substr(0, 7) == "far_back") && s == 2
+          && walk_place != st_restart[s])
         fail("test setup: the walk did not land before the place");
       if (st_on[s] && expect_first != 0 && (port_wait[s] || port_first[s] != expect_first))
         fail($sformatf(
@@ -2203,8 +2327,8 @@ module tb_rel;
       fail("the run of short symbols was not late");
     if (test_name == "short_limit" && exp_late != 0) fail("a symbol of the on-time run was late");
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d seal_lag_max=%0d errors=%0d",
-        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, seal_lag_max,
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d seal_lag_max=%0d errors=%0d",
+        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, seal_lag_max,
         errors - errors_before);
   endtask
 
