@@ -104,7 +104,7 @@ static struct {
   uint64_t commit_at;
   int committed;
   uint32_t peak_blocks;
-  uint32_t peak_least, peak_most; /* peak with every credit at its own due time, and at its latest */
+  uint32_t peak_most; /* peak with every credit at the latest its seal order allows */
   uint64_t last_judged; /* arrival of the last fragment judged for admission */
   int bad_frames;
   int internal_errors;
@@ -1095,14 +1095,13 @@ static void orphan_add(int stream, int blocks) {
 
 static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   int blocks = (bytes + 63) / 64;
-  int blocks_used = 0, descriptors_used = 0, blocks_least = 0, blocks_most = 0;
+  int blocks_used = 0, descriptors_used = 0, blocks_most = 0;
   store_t *own = store_find(stream, air, 0, a);
   if (!dry) m.last_judged = a;
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
     if (!s->used) continue;
     uint64_t latest = s->late_due && (int64_t)(s->late_due - s->due) > 0 ? s->late_due : s->due;
-    if ((int64_t)(a - (s->release + CQM_CREDIT_DELAY)) < 0) blocks_least += s->blocks;
     if ((int64_t)(a - latest) < 0) blocks_most += s->blocks;
     if ((int64_t)(a - s->due) >= 0) {
       if (s->blocks && (int64_t)(a - s->due) < 100000) cover(COVER_CREDIT_RETURNED);
@@ -1143,7 +1142,6 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   own->blocks += blocks;
   own->descriptors += 1;
   if ((uint32_t)(blocks_used + blocks) > m.peak_blocks) m.peak_blocks = (uint32_t)(blocks_used + blocks);
-  if ((uint32_t)(blocks_least + blocks) > m.peak_least) m.peak_least = (uint32_t)(blocks_least + blocks);
   if ((uint32_t)(blocks_most + blocks) > m.peak_most) m.peak_most = (uint32_t)(blocks_most + blocks);
   return 1;
 }
@@ -1545,21 +1543,18 @@ static void epoch_resume(uint64_t t) {
   }
 }
 
-/* Due time of the last credit sealed by local time t, over the streams that release or drop their symbols */
+/* Due time of the last credit sealed by local time t that is not yet returned. A symbol whose context held no
+   data at its seal has no credit, so it holds back none sealed after the step. */
 static void step_back_floor(uint64_t t) {
-  for (int s = 0; s < CQM_STREAMS; s++) {
-    cqm_symbol_t next;
-    uint64_t last = 0;
-    int found = 0;
-    if (!stream_enabled(s) || !m.aligned || (int64_t)(t - m.valid_hi) < 0) continue;
-    for (stream_next(s, t - 2 * CQM_SYMBOL_BASE, &next); (int64_t)(next.release - (t + CQM_LEAD)) <= 0;
-         stream_next(s, next.release + 1, &next)) {
-      last = next.release;
-      found = 1;
-    }
-    if (!found || (int64_t)(last - CQM_LEAD - m.enabled_at[s]) < 0) continue;
-    uint64_t due = last + CQM_CREDIT_DELAY;
-    if (!m.credit_floor_valid || (int64_t)(due - m.credit_floor) > 0) m.credit_floor = due;
+  for (int i = 0; i < STORES; i++) {
+    const store_t *s = &m.store[i];
+    if (!s->used || s->stream < 0 || !s->blocks || (int64_t)(s->release - CQM_LEAD - t) > 0) continue;
+
+    /* Taken by a fragment judged at or after its due time, or by the timeout */
+    int judged = m.last_judged && (int64_t)(m.last_judged - t) <= 0 && (int64_t)(m.last_judged - s->due) >= 0;
+    int timed_out = (int64_t)(int32_t)((uint32_t)t - (uint32_t)s->due) >= (int64_t)CQM_CREDIT_TIMEOUT;
+    if (judged || timed_out) continue;
+    if (!m.credit_floor_valid || (int64_t)(s->due - m.credit_floor) > 0) m.credit_floor = s->due;
     m.credit_floor_valid = 1;
   }
 }
@@ -1685,11 +1680,9 @@ void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
   }
 }
 
-/* Blocks in use at t lie between the stores whose credit is not yet due at t by its own release cycle and
-   those whose credit neither a fragment judged at or after its due time in seal order nor the 65,536-cycle
-   timeout has taken back, each with slack cycles allowed. The low bound takes the own release cycle
-   because symbols without data may or may not hold a place in the seal order after a step back. The
-   timeout compares the low words of local time as a signed difference. The peak is exact only while no
+/* Blocks in use at t lie between the stores whose credit is not yet due at t and those whose credit neither
+   a fragment judged at or after its due time in seal order nor the 65,536-cycle timeout has taken back,
+   each with slack cycles allowed. The timeout compares the low words of local time as a signed difference. The peak is exact only while no
    frame ended bad, because an aborted message may hold blocks for a while. */
 void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak,
                     int *peak_exact) {
@@ -1699,10 +1692,10 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   for (int i = 0; i < STORES; i++) {
     const store_t *s = &m.store[i];
     if (!s->used) continue;
-    uint64_t own_due = s->release + CQM_CREDIT_DELAY, due = s->due;
+    uint64_t due = s->due;
+    if ((int64_t)(t - due) < 0) *low += (uint32_t)s->blocks;
     if (s->late_due && (int64_t)(s->late_due - due) > 0) due = s->late_due;
     int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)due);
-    if ((int64_t)(t - own_due) < 0) *low += (uint32_t)s->blocks;
     if ((int64_t)(judged_by - due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
       *high += (uint32_t)s->blocks;
   }
@@ -1717,11 +1710,12 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   *peak_exact = m.bad_frames == 0;
 }
 
-/* The peak as the credit order allows it: after a step back a symbol without data may or may not hold a
-   place in the seal order, and a seal taken at once after a forward step may come behind later ones, so
-   credits fall due from their own release cycles up to the latest their order allows */
+/* The peak as the credit order allows it. It is exact but for the seals that a forward step passes over:
+   these are taken "at once, in symbol order, within 8,192 cycles after the timeline is valid again", so
+   symbols sealed meanwhile can be ahead of them, and their credits fall due from their own due times up to
+   the latest that order allows. */
 void cqm_buf_peak_range(uint32_t *least, uint32_t *most) {
-  *least = m.peak_least;
+  *least = m.peak_blocks;
   *most = m.peak_most > m.peak_blocks ? m.peak_most : m.peak_blocks;
 }
 

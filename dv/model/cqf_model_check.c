@@ -236,20 +236,56 @@ static void drops(void) {
   EXPECT("back: y - 15 taken", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 1);
   EXPECT("back: U-plane on time", cqm_counter(dlu + CQM_ONTIME), 3);
 
-  /* y - 1 comes again before the credit of the last symbol sealed ahead of the step, which had no data, so the
-     credit of y - 15 may be due with it or at its own time */
+  /* y - 1 comes again before the due time of the last symbol sealed ahead of the step, which had no data, so
+     the credit of y - 15 is due at its own time */
   uint32_t least, most;
   control(&frame, 2, 10, 0, 0, 4, 1, 7, 66);
   cqm_frame(frame.bytes, frame.length, air - 17792 - 30000, 1);
   uplane(&frame, 3, 10, 0, 0, 4, 7);
   cqm_frame(frame.bytes, frame.length, air - 17792 - 20000, 1);
   cqm_buf_peak_range(&least, &most);
-  EXPECT("back: peak with own credit times", least, 2 * blocks_per_symbol);
-  EXPECT("back: peak with the seal order", most, 3 * blocks_per_symbol);
+  EXPECT("back: peak, least", least, 2 * blocks_per_symbol);
+  EXPECT("back: peak, most", most, 2 * blocks_per_symbol);
   EXPECT("back: next symbol", cqm_next_symbol(earlier - 20000, &symbol), 1);
   EXPECT("back: y is the first unreleased", symbol.air, air);
   cqm_symbol_beat(&symbol, 0, &beat);
   EXPECT("back: y released with data", beat.beam, 64);
+
+  /* The same with data for y - 1, released before the step with its credit not yet taken, so the credits of
+     y - 15 and of y - 2, which comes again, wait for it */
+  configure(0);
+  air = cqm_air_time(1, 10, 0, 5);
+  control(&frame, 0, 10, 0, 0, 4, 1, 7, 64);
+  cqm_frame(frame.bytes, frame.length, air - 17792 - 30000, 1);
+  control(&frame, 1, 10, 0, 0, 5, 9, 7, 64);
+  cqm_frame(frame.bytes, frame.length, air - 30000, 1);
+  uplane(&frame, 0, 10, 0, 0, 4, 7);
+  cqm_frame(frame.bytes, frame.length, air - 17792 - 20000, 1);
+  uplane(&frame, 1, 10, 0, 0, 5, 7);
+  cqm_frame(frame.bytes, frame.length, air - 20000, 1);
+  old_local = air - 2000 - 3000;
+  release_until(old_local - 60000, old_local);
+  blocks(old_local, &low, &high);
+  EXPECT("back after data: y - 1 due", low, blocks_per_symbol);
+  EXPECT("back after data: y - 1 not taken", high, 2 * blocks_per_symbol);
+  step(old_local, -400000);
+  control(&frame, 2, 9, 9, 1, 2, 12, 7, 65);
+  cqm_frame(frame.bytes, frame.length, earlier - 30000 - 17536, 1);
+  uplane(&frame, 2, 9, 9, 1, 4, 7);
+  cqm_frame(frame.bytes, frame.length, earlier + 17536 - 20000, 1);
+  control(&frame, 3, 10, 0, 0, 3, 1, 7, 66);
+  cqm_frame(frame.bytes, frame.length, air - 2 * 17792 - 30000, 1);
+  uplane(&frame, 3, 10, 0, 0, 3, 7);
+  cqm_frame(frame.bytes, frame.length, air - 2 * 17792 - 20000, 1);
+  EXPECT("back after data: U-plane on time", cqm_counter(dlu + CQM_ONTIME), 4);
+  cqm_buf_peak_range(&least, &most);
+  EXPECT("back after data: peak, least", least, 4 * blocks_per_symbol);
+  EXPECT("back after data: peak, most", most, 4 * blocks_per_symbol);
+  uint64_t before = cqm_air_time(1, 10, 0, 4) - 2000 + CQM_CREDIT_DELAY;
+  blocks(before - 1, &low, &high);
+  EXPECT("back after data: y - 15 and y - 2 held back", low, 4 * blocks_per_symbol);
+  blocks(before, &low, &high);
+  EXPECT("back after data: due with y - 1", low, blocks_per_symbol);
 
   /* A step back of 2^29 cycles and 1,000 drops what y holds, with a credit due 16,384 cycles after the pulse */
   configure(0);
