@@ -1282,7 +1282,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[36] = '{
+  localparam string TESTS[37] = '{
       "single",
       "mixed",
       "b2b",
@@ -1318,6 +1318,7 @@ module tb_rel;
       "walk_step",
       "walk_step_past",
       "far_back_drop",
+      "far_back_edge",
       "far_back_keep"
   };
 
@@ -1371,7 +1372,7 @@ module tb_rel;
       "epoch_drop", "epoch_drop_back": begin
         run_cycles = 200000;
       end
-      "walk_step", "walk_step_past", "far_back_drop", "far_back_keep": begin
+      "walk_step", "walk_step_past", "far_back_drop", "far_back_edge", "far_back_keep": begin
         // local time goes back by the step and runs the walk again on the clock
         strict_seals   = 1;
         run_cycles     = 200000;
@@ -1958,6 +1959,10 @@ module tb_rel;
         enable_stream(6'd2, 2000, 40);
         walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP + 1);
       end
+      "far_back_edge": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP);
+      end
       "far_back_keep": begin
         enable_stream(6'd2, 2000, 40);
         walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP - 1);
@@ -2291,7 +2296,8 @@ module tb_rel;
     end
     if (strict_seals && test_name != "walk_step" && track_q.size() == 0)
       fail("test setup: no seal of a symbol that can hold data was passed over");
-    if (test_name == "far_back_drop" && drops_listed != HELD_SYMBOLS)
+    if ((test_name == "far_back_drop" || test_name == "far_back_edge")
+        && drops_listed != HELD_SYMBOLS)
       fail($sformatf("test setup: %0d symbols dropped, expected %0d", drops_listed, HELD_SYMBOLS));
     if (test_name == "rows_forward" && retire_q.size() < 6)
       fail($sformatf("test setup: %0d retires bounded, expected 6 or more", retire_q.size()));
