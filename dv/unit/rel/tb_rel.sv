@@ -265,6 +265,10 @@ module tb_rel;
     bit              late_seen;
     bit              dropped;    // data dropped at a far backward step, sealed and freed only
     bit [31:0]       drop_field;  // release field its seal carries
+    bit              drop_need;   // a drop whose seal is required
+    bit              any_field;   // a drop that may carry its own release cycle instead
+    int              seals_prev;  // seals at the last step
+    int              seals_base;  // seals before the one its deadline bounds
   } sym_t;
 
   sym_t                   syms        [ $];
@@ -293,7 +297,8 @@ module tb_rel;
   // strict_seals and require them. The older tests only list them.
   localparam int HELD_SYMBOLS = 16;
   localparam int ROW_SLOTS = 3;
-  localparam longint unsigned SEAL_BOUND = 8192;
+  localparam longint unsigned SEAL_BOUND = 12288;
+  localparam longint unsigned SEAL_BOUND_WALK = 20480;  // the step ends a walk
   bit                     strict_seals = 0;
   longint unsigned        req_due     [longint];
   longint unsigned        track_last  [64];  // release cycle of the last symbol of the set
@@ -320,6 +325,8 @@ module tb_rel;
 
   // step_sealed: cycle by which each symbol passed over must be counted missed
   localparam longint unsigned COUNT_DELAY = 201 + 65536;
+  longint unsigned        count_bound = 0;  // disable_count: every symbol counted by here
+  int                     disabled_count = 0;  // symbols of the disabled stream passed over
   longint unsigned        miss_due[$];
 
   function automatic longint unsigned count_due(longint unsigned rel_cycle);
@@ -415,6 +422,10 @@ module tb_rel;
     e.deadline = 0;
     e.late_seen = 0;
     e.dropped = 0;
+    e.drop_need = 0;
+    e.any_field = 0;
+    e.seals_prev = 0;
+    e.seals_base = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     return syms.size() - 1;
@@ -445,8 +456,9 @@ module tb_rel;
 
   // Lists the set of a stream from its first unreleased symbol, the one after local time t.
   // Seals that come before the timeline is valid again at valid_at are passed over and
-  // are due by valid_at + SEAL_BOUND.
-  function automatic void track_set(int s, longint unsigned t, longint unsigned valid_at);
+  // are due by valid_at + bound.
+  function automatic void track_set(int s, longint unsigned t, longint unsigned valid_at,
+                                    longint unsigned bound);
     longint unsigned sfc;
     int n;
     int mu = s % 4;
@@ -461,7 +473,7 @@ module tb_rel;
       if (j < HELD_SYMBOLS || n % 14 == 13) begin
         automatic int si;
         rel_cycle = pos_release(s, sfc, n);
-        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + SEAL_BOUND : 0;
+        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + bound : 0;
         track_last[s] = rel_cycle;
         si = find_by_rel(s, rel_cycle);
         if (si >= 0) apply_req(si);
@@ -470,15 +482,17 @@ module tb_rel;
     end
   endfunction
 
-  // During the replay walk after a backward step, the 16 symbols from the walk's next one
-  // and the last symbol of each of the three slots after its slot can hold data too, up to
-  // the place. Their seals came before the step, so they are listed as not released.
-  function automatic void track_walk(int s, longint unsigned t, longint unsigned valid_at);
+  // During the replay walk after a backward step, the 16 symbols from the walk's next one,
+  // the first released after local time t, and the last symbol of each of the three slots
+  // after its slot can hold data too, up to the place. Their seals came before the step, so
+  // they are listed as not released. Only the seals the step passes over are taken at once.
+  function automatic void track_walk(int s, longint unsigned t, longint unsigned valid_at,
+                                     longint unsigned bound);
     longint unsigned sfc;
     int n;
     int mu = s % 4;
     longint unsigned slot0;
-    first_after(s, t + LEAD, sfc, n);
+    first_after(s, t, sfc, n);
     slot0 = abs_slot_of(sfc, mu, n);
     for (int j = 0;
          abs_slot_of(sfc, mu, n) <= slot0 + ROW_SLOTS && pos_release(s, sfc, n) < st_place[s];
@@ -487,7 +501,15 @@ module tb_rel;
         automatic longint unsigned rel_cycle = pos_release(s, sfc, n);
         automatic int si = find_by_rel(s, rel_cycle);
         if (si < 0) si = add_quiet(s, sfc, n);
-        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + SEAL_BOUND : 0;
+        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + bound : 0;
+        // A symbol whose walk seal has not come yet and that the step passes over needs
+        // one more seal, taken at once.
+        if (req_due[req_key(s, rel_cycle)] != 0 && rel_cycle - LEAD > t
+            && syms[si].seals == syms[si].seals_prev) begin
+          syms[si].seals_base = syms[si].seals;
+          syms[si].seals_lo   = syms[si].seals + 1;
+          syms[si].seals_hi   = syms[si].seals + 1;
+        end
         // a seal taken at once is not on its cycle, also where it is not required
         syms[si].deadline = req_due[req_key(s, rel_cycle)];
         apply_req(si);
@@ -497,41 +519,105 @@ module tb_rel;
   endfunction
 
   // FAR BACKWARD STEP
-  // A backward step of DROP_STEP cycles or more drops the data held for the 16 symbols from
-  // each stream's first unreleased symbol. They are sealed at once, in symbol order, by
-  // SEAL_BOUND after the valid edge, with no retire. The credit is due DROP_CREDIT cycles
-  // after the 1PPS, which is the cycle before the one local time is loaded in, so its
-  // local time on the new timeline is one less than the loaded value. The seal carries the
-  // release cycle whose credit falls due then.
+  // A backward step of DROP_STEP cycles or more drops all the data a stream can hold: the 16
+  // symbols from its first unreleased symbol and, during a walk, the 16 from the walk's next
+  // symbol. They are sealed at once, in symbol order, by the bound after the valid edge. The
+  // credit is due at the local time loaded at the step plus DROP_CREDIT - 1, so the seal
+  // carries the release cycle whose credit falls due then. The rows of their slots and of
+  // the three slots after each end, so symbol 13 of each of those slots is sealed in the same
+  // order and retired. Those beyond the dropped symbols hold no data, and their release
+  // field is not given, so their own release cycle is taken as well.
+  // A symbol sealed since the last step is dropped too: its context must be freed by the
+  // bound, and a seal with the drop's field may follow.
   localparam longint DROP_STEP = 64'd1 << 29;
   localparam longint unsigned DROP_CREDIT = 16384;
   localparam longint unsigned CREDIT_LAG = 8192;  // a credit is due this long after its release
+  localparam int DROP_HELD = 1;
+  localparam int DROP_ROW = 2;
   int drop_q[64][$];  // listed drops of each stream not yet sealed, in symbol order
-  int drops_listed = 0;
+  int drops_listed = 0;  // dropped symbols, sealed before the step or not
+  int drop_rows = 0;  // symbols 13 beyond them sealed to end their rows
+  bit drop_order_seen[64];  // reported once per stream and step
 
-  function automatic void drop_set(int s, longint unsigned t, longint unsigned loaded,
-                                   longint unsigned valid_at);
+  typedef struct {
+    int              si;
+    int              need;  // frees needed by the bound
+    longint unsigned due;
+    bit              seen;
+  } free_exp_t;
+  free_exp_t free_q[$];
+
+  function automatic void drop_set(int s, longint unsigned t, bit walking,
+                                   longint unsigned walk_t, longint unsigned loaded,
+                                   longint unsigned valid_at, longint unsigned bound);
     longint unsigned sfc;
     int n;
     int mu = s % 4;
-    first_after(s, t, sfc, n);
-    for (int j = 0; j < HELD_SYMBOLS; j++) begin
-      automatic int si = find_by_rel(s, pos_release(s, sfc, n));
-      // A symbol already sealed for its release at the step is left to that release.
-      if (si < 0 || syms[si].seals == 0) begin
-        si = add_quiet(s, sfc, n);
-        void'(sym_keys[key_of(s, syms[si].abs_sym)].pop_back());
-        if (sym_keys[key_of(s, syms[si].abs_sym)].size() == 0)
-          sym_keys.delete(key_of(s, syms[si].abs_sym));
-        syms[si].dropped    = 1;
-        syms[si].seals_lo   = 1;
-        syms[si].deadline   = valid_at + SEAL_BOUND;
-        syms[si].drop_field = 32'(loaded - 1 + DROP_CREDIT - CREDIT_LAG);
-        drop_q[s].push_back(si);
-        track_q.push_back(si);
-        drops_listed++;
+    int kind[longint unsigned];  // by release cycle
+    drop_order_seen[s] = 0;
+    longint unsigned at_sfc[longint unsigned];
+    int at_n[longint unsigned];
+    longint unsigned held[$];
+
+    // dropped symbols of both regions
+    for (int region = 0; region < (walking ? 2 : 1); region++) begin
+      first_after(s, (region == 0) ? t : walk_t, sfc, n);
+      for (int j = 0; j < HELD_SYMBOLS; j++) begin
+        automatic longint unsigned rel_cycle = pos_release(s, sfc, n);
+        kind[rel_cycle]   = DROP_HELD;
+        at_sfc[rel_cycle] = sfc;
+        at_n[rel_cycle]   = n;
+        pos_next(mu, sfc, n);
       end
-      pos_next(mu, sfc, n);
+    end
+
+    // symbol 13 of their slots and of the three slots after each
+    foreach (kind[r]) held.push_back(r);
+    foreach (held[h]) begin
+      begin
+        automatic longint unsigned r = held[h];
+        automatic longint unsigned slot = abs_slot_of(at_sfc[r], mu, at_n[r]);
+        for (longint unsigned k = slot; k <= slot + ROW_SLOTS; k++) begin
+          automatic longint unsigned row_sfc = k >> mu;
+          automatic int row_n = int'(k % (64'd1 << mu)) * 14 + 13;
+          automatic longint unsigned rel_cycle = pos_release(s, row_sfc, row_n);
+          if (!kind.exists(rel_cycle)) begin
+            kind[rel_cycle]   = DROP_ROW;
+            at_sfc[rel_cycle] = row_sfc;
+            at_n[rel_cycle]   = row_n;
+          end
+        end
+      end
+    end
+
+    foreach (kind[r]) begin
+      automatic int listed = find_by_rel(s, r);
+      automatic bit sealed = listed >= 0 && syms[listed].seals > syms[listed].seals_prev;
+      automatic int si = add_quiet(s, at_sfc[r], at_n[r]);
+      void'(sym_keys[key_of(s, syms[si].abs_sym)].pop_back());
+      if (sym_keys[key_of(s, syms[si].abs_sym)].size() == 0)
+        sym_keys.delete(key_of(s, syms[si].abs_sym));
+      syms[si].dropped    = 1;
+      syms[si].drop_need  = !sealed;
+      syms[si].any_field  = (kind[r] == DROP_ROW);
+      syms[si].seals_lo   = sealed ? 0 : 1;
+      syms[si].deadline   = valid_at + bound;
+      syms[si].drop_field = 32'(loaded + DROP_CREDIT - 1 - CREDIT_LAG);
+      drop_q[s].push_back(si);
+      if (!sealed) begin
+        track_q.push_back(si);
+        if (at_n[r] % 14 == 13) expect_retire(si);
+      end
+      if (sealed && syms[listed].frees < syms[listed].seals) begin
+        free_exp_t f;
+        f.si   = listed;
+        f.need = syms[listed].seals;
+        f.due  = valid_at + bound;
+        f.seen = 0;
+        free_q.push_back(f);
+      end
+      if (kind[r] == DROP_HELD) drops_listed++;
+      else if (!sealed) drop_rows++;
     end
   endfunction
 
@@ -649,6 +735,10 @@ module tb_rel;
     e.deadline = 0;
     e.late_seen = 0;
     e.dropped = 0;
+    e.drop_need = 0;
+    e.any_field = 0;
+    e.seals_prev = 0;
+    e.seals_base = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     apply_req(syms.size() - 1);
@@ -693,6 +783,10 @@ module tb_rel;
     e.deadline = 0;
     e.late_seen = 0;
     e.dropped = 0;
+    e.drop_need = 0;
+    e.any_field = 0;
+    e.seals_prev = 0;
+    e.seals_base = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
   endfunction
@@ -857,7 +951,7 @@ module tb_rel;
       // bounds of the tracked seals and their retires
       foreach (track_q[j]) begin
         automatic int si = track_q[j];
-        if (syms[si].deadline != 0 && syms[si].seals == 0 && !syms[si].late_seen
+        if (syms[si].deadline != 0 && syms[si].seals <= syms[si].seals_base && !syms[si].late_seen
             && time_now > syms[si].deadline) begin
           syms[si].late_seen = 1;
           fail($sformatf(
@@ -866,6 +960,19 @@ module tb_rel;
                syms[si].abs_sym,
                syms[si].rel_cycle,
                syms[si].deadline
+               ));
+        end
+      end
+      foreach (free_q[j]) begin
+        automatic int si = free_q[j].si;
+        if (!free_q[j].seen && syms[si].frees < free_q[j].need && time_now > free_q[j].due) begin
+          free_q[j].seen = 1;
+          fail($sformatf(
+               "stream %0d symbol %0d (release %0d), sealed before the far step, not freed by %0d",
+               syms[si].stream,
+               syms[si].abs_sym,
+               syms[si].rel_cycle,
+               free_q[j].due
                ));
         end
       end
@@ -897,7 +1004,10 @@ module tb_rel;
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
           // A drop seal comes by its bound, in symbol order, with the release of its credit.
           if (drop) begin
-            if (rd_seal_release != syms[si].drop_field)
+            automatic int at = 0;
+            automatic bit order_bad = 0;
+            if (rd_seal_release != syms[si].drop_field
+                && !(syms[si].any_field && rd_seal_release == syms[si].rel_cycle[31:0]))
               fail($sformatf(
                    "stream %0d symbol %0d dropped with release %0d, expected %0d",
                    syms[si].stream,
@@ -912,14 +1022,24 @@ module tb_rel;
                    rd_seal_tag,
                    time_now - seal_wait - syms[si].deadline
                    ));
-            if (drop_q[syms[si].stream][0] != si)
-              fail($sformatf(
-                   "stream %0d symbol %0d dropped out of symbol order", syms[si].stream, rd_seal_tag));
-            foreach (drop_q[syms[si].stream][j])
-              if (drop_q[syms[si].stream][j] == si) begin
-                drop_q[syms[si].stream].delete(j);
-                break;
+            // the optional ones before it are left behind
+            while (drop_q[syms[si].stream][at] != si) begin
+              if (syms[drop_q[syms[si].stream][at]].drop_need) begin
+                if (!order_bad && !drop_order_seen[syms[si].stream])
+                  fail($sformatf(
+                       "stream %0d symbol %0d dropped before symbol %0d",
+                       syms[si].stream,
+                       rd_seal_tag,
+                       syms[drop_q[syms[si].stream][at]].abs_sym
+                       ));
+                order_bad = 1;
+                drop_order_seen[syms[si].stream] = 1;
+                at++;
+              end else begin
+                drop_q[syms[si].stream].delete(at);
               end
+            end
+            drop_q[syms[si].stream].delete(at);
           end
           // A tracked seal carries its own release cycle, or the later one of a seal before
           // it, and comes by its bound in symbol order.
@@ -986,8 +1106,7 @@ module tb_rel;
           ctx_sealed[ctx] = 1'b1;
           ctx_sym[ctx] = si;
           fill_context(si, ctx);
-          // the rows of a dropped symbol's slot stay live
-          if (syms[si].n % 14 == 13 && !drop) begin
+          if (syms[si].n % 14 == 13) begin
             retire_due = 1;
             retire_stream = syms[si].stream;
             retire_slot = syms[si].abs_slot;
@@ -1259,6 +1378,15 @@ module tb_rel;
 
   // MISSED COUNT BOUND
   always @(posedge clk) begin
+    if (rst_n && count_bound != 0 && time_now > count_bound) begin
+      automatic int seen = ev_missed;
+      if (rel_ev_valid && rel_ev_id == REL_MISSED_ID) seen += rel_ev_inc;
+      if (seen < exp_missed)
+        fail($sformatf(
+             "REL_MISSED %0d at %0d, but the step's count of %0d was due", seen, time_now, exp_missed
+             ));
+      count_bound = 0;
+    end
     if (rst_n && miss_due.size() > 0) begin
       automatic int due = 0;
       automatic int seen = ev_missed;
@@ -1282,7 +1410,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[37] = '{
+  localparam string TESTS[41] = '{
       "single",
       "mixed",
       "b2b",
@@ -1319,7 +1447,11 @@ module tb_rel;
       "walk_step_past",
       "far_back_drop",
       "far_back_edge",
-      "far_back_keep"
+      "far_back_keep",
+      "far_back_sealed",
+      "far_back_walk",
+      "walk_forward_partial",
+      "disable_count"
   };
 
   task automatic setup_test();
@@ -1372,11 +1504,20 @@ module tb_rel;
       "epoch_drop", "epoch_drop_back": begin
         run_cycles = 200000;
       end
-      "walk_step", "walk_step_past", "far_back_drop", "far_back_edge", "far_back_keep": begin
+      "walk_step", "walk_step_past", "far_back_drop", "far_back_edge", "far_back_keep",
+      "far_back_sealed", "far_back_walk": begin
         // local time goes back by the step and runs the walk again on the clock
         strict_seals   = 1;
         run_cycles     = 200000;
         watchdog_extra = WALK_CYCLES + 200000;
+      end
+      "walk_forward_partial": begin
+        strict_seals   = 1;
+        run_cycles     = 250000;
+        watchdog_extra = 100000;
+      end
+      "disable_count": begin
+        run_cycles = 64'd491520000 + 64'd150000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1493,6 +1634,7 @@ module tb_rel;
     longint unsigned step_at = time_now;
     longint unsigned valid_at = step_at + 64'(delta) + 201;
     bit running[64];
+    bit walking[64];
     $display("%0t: step of %0d cycles at local time %0d", $time, delta, step_at);
     close_step_counts();
     for (int s = 0; s < 64; s++) running[s] = st_on[s] && (st_first[s] <= step_at || st_stepped[s]);
@@ -1502,8 +1644,10 @@ module tb_rel;
     // Due cycles still open move with local time, so they keep their distance in clock cycles.
     foreach (miss_due[k]) miss_due[k] = miss_due[k] + 64'(delta);
     foreach (track_q[j])
-      if (syms[track_q[j]].seals == 0) syms[track_q[j]].deadline += 64'(delta);
+      if (syms[track_q[j]].seals <= syms[track_q[j]].seals_base)
+        syms[track_q[j]].deadline += 64'(delta);
     foreach (retire_q[j]) if (!retire_q[j].seen) retire_q[j].due += 64'(delta);
+    foreach (free_q[j]) if (!free_q[j].seen) free_q[j].due += 64'(delta);
     // A symbol sealed before the step whose seal comes again after the timeline is valid
     // is sealed again, and must be when data can reach it after the step.
     if (delta < 0) stepped_back = 1;
@@ -1534,6 +1678,16 @@ module tb_rel;
     end
     // The first unreleased symbol is found as for a forward step, or from local time at the
     // step for a stream that is not running.
+    // A stream walks while its place is still ahead of the walk's next symbol.
+    for (int s = 0; s < 64; s++) begin
+      automatic longint unsigned sfc;
+      automatic int n;
+      walking[s] = 0;
+      if (st_on[s] && st_walk[s]) begin
+        first_after(s, step_at, sfc, n);
+        walking[s] = pos_release(s, sfc, n) < st_place[s];
+      end
+    end
     if (delta <= -DROP_STEP) begin
       for (int s = 0; s < 64; s++) begin
         if (st_on[s]) begin
@@ -1542,24 +1696,28 @@ module tb_rel;
             if (st_upto[s] > upto) upto = st_upto[s];
             if (st_restart[s] > upto + 1) upto = st_restart[s] - 1;
           end
-          drop_set(s, upto, pass_new, valid_at);
+          drop_set(s, upto, walking[s], step_at, pass_new, valid_at,
+                   walking[s] ? SEAL_BOUND_WALK : SEAL_BOUND);
         end
       end
     end
     // A forward step passes over the seals of the set of each stream. A stream not yet
-    // running starts again by the start rule from the valid edge.
+    // running starts again by the start rule from the valid edge. A step that lands where
+    // the stream no longer waits for its place ends the walk.
     for (int s = 0; s < 64; s++) begin
       if (st_on[s] && delta > 0) begin
+        automatic longint unsigned bound =
+            (walking[s] && st_place[s] < valid_at + START_GAP) ? SEAL_BOUND_WALK : SEAL_BOUND;
         track_order[s] = 0;
         if (strict_seals && !running[s]) begin
           restart_first(s, valid_at);
-          track_set(s, step_at, valid_at);
+          track_set(s, step_at, valid_at, bound);
         end else begin
           // the symbols an earlier step passed over do not count as unreleased
           automatic longint unsigned upto = (st_upto[s] > step_at) ? st_upto[s] : step_at;
           if (st_restart[s] > upto + 1) upto = st_restart[s] - 1;
-          if (st_walk[s]) track_walk(s, step_at, valid_at);
-          track_set(s, upto, valid_at);
+          if (walking[s]) track_walk(s, step_at, valid_at, bound);
+          track_set(s, upto, valid_at, bound);
         end
       end
       if (running[s] && st_upto[s] < step_at) st_upto[s] = step_at;
@@ -1595,6 +1753,7 @@ module tb_rel;
         end
       end
     end
+    foreach (syms[k]) syms[k].seals_prev = syms[k].seals;
     foreach (port_wait[s]) port_wait[s] = st_on[s];
     time_valid = 1'b0;
     time_now = time_now + 64'(delta);
@@ -1606,36 +1765,61 @@ module tb_rel;
     time_valid = 1'b1;
   endtask
 
-  // Writes the epoch delta cycles later with the access phase at local time W. The write
-  // disables every enabled stream from W + 1 as a disabling write does, the timeline is
-  // invalid for 200 cycles while the counters are derived, and each stream is enabled again
-  // at W + 12,289, from where it starts on the new grid by the start rule. Symbols released
-  // by W + LEAD + 2 are released in full, and no later symbol of the previous grid is
-  // released or counted.
-  localparam longint unsigned EPOCH_ENABLE = 12289;
-  task automatic do_epoch(longint signed delta);
-    longint unsigned write_at = time_now;
-    bit was_on[64];
-    $display("%0t: epoch moved by %0d cycles at local time %0d", $time, delta, write_at);
+  // A stream disabled at W releases the symbols released by W + LEAD + 2 in full, and no
+  // later one is released or counted. The symbols an earlier step passed over are still
+  // counted. The flush frees the contexts of the rest, so their seals may come or not.
+  function automatic void disable_marks(int s, longint unsigned write_at);
     foreach (syms[k]) begin
-      if (syms[k].rel_cycle > write_at + LEAD + 2 && syms[k].seals == 0 && !syms[k].dropped) begin
-        if (!syms[k].resolved) syms[k].passed = 0;
-        syms[k].resolved = 1;
-        syms[k].quiet = 1;
-        syms[k].seals_lo = 0;
+      if (syms[k].stream == s && syms[k].rel_cycle > write_at + LEAD + 2 && !syms[k].dropped)
+      begin
+        if (syms[k].seals_lo > syms[k].seals) syms[k].seals_lo = syms[k].seals;
+        if (!syms[k].passed) begin
+          syms[k].resolved = 1;
+          syms[k].quiet    = 1;
+        end
       end
     end
+  endfunction
+
+  // A write at W that clears the enable of the stream.
+  task automatic disable_stream(int s);
+    longint unsigned write_at;
+    @(negedge clk);
+    write_at = time_now;
+    $display("%0t: stream %0d disabled at local time %0d", $time, s, write_at);
+    st_on[s] = 1'b0;
+    disable_marks(s, write_at);
+    @(negedge clk);
+    cfg_stream_dl_en[s] = 1'b0;
+  endtask
+
+  // Writes the epoch delta cycles later with the access phase at local time W. The streams
+  // of entry e are disabled as by a disabling write at W + e, the timeline is invalid for
+  // 200 cycles while the counters are derived, and every stream is enabled again 12,304
+  // clock cycles after W, from where it starts on the new grid by the start rule.
+  localparam longint unsigned EPOCH_ENABLE = 12304;
+  localparam int ENTRIES = 16;
+  task automatic do_epoch(longint signed delta);
+    longint unsigned write_at = time_now;
+    longint unsigned write_cycle = bench_cycle;
+    bit was_on[64];
+    $display("%0t: epoch moved by %0d cycles at local time %0d", $time, delta, write_at);
     for (int s = 0; s < 64; s++) begin
       was_on[s] = st_on[s];
       st_on[s]  = 1'b0;
+      if (was_on[s]) disable_marks(s, write_at + 64'(s / 4));
     end
-    @(negedge clk);
-    for (int s = 0; s < 64; s++) if (was_on[s]) cfg_stream_dl_en[s] = 1'b0;
-    epoch = epoch + 64'(delta);
-    time_valid = 1'b0;
-    repeat (200) @(negedge clk);
+    for (int e = 0; e < ENTRIES; e++) begin
+      @(negedge clk);
+      if (e == 0) begin
+        epoch = epoch + 64'(delta);
+        time_valid = 1'b0;
+      end
+      for (int mu = 0; mu < 4; mu++) if (was_on[e*4+mu]) cfg_stream_dl_en[e*4+mu] = 1'b0;
+    end
+    repeat (200 - (ENTRIES - 1)) @(negedge clk);
     time_valid = 1'b1;
-    while (time_now < write_at + EPOCH_ENABLE) @(negedge clk);
+    while (bench_cycle < write_cycle + EPOCH_ENABLE) @(negedge clk);
     for (int s = 0; s < 64; s++) begin
       if (was_on[s]) begin
         enable_stream(s, st_lat[s], st_nprb[s], 0, 0, 1);
@@ -1773,6 +1957,58 @@ module tb_rel;
     do_step(delta);
   endtask
 
+  // Steps once four symbols of the stream have been sent, lead cycles before the release of
+  // a symbol that is already sealed.
+  int sealed_at_step = -1;
+  task automatic step_sealed_symbol(int stream, int lead, longint signed delta);
+    int seen = 0;
+    while (seen < 4) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'(stream)) seen++;
+    end
+    while (sealed_at_step < 0) begin
+      @(negedge clk);
+      foreach (syms[k])
+        if (!syms[k].resolved && syms[k].stream == stream
+            && syms[k].rel_cycle == time_now + 64'(lead))
+          sealed_at_step = k;
+    end
+    if (syms[sealed_at_step].seals == 0) fail("test setup: the symbol is not sealed at the step");
+    do_step(delta);
+  endtask
+
+  // Steps back 34,000 cycles, then forward by a few thousand cycles 100 cycles before the
+  // seal of a symbol of the walk, so its seal is passed over and the next one's is not.
+  int partial_passed = -1;
+  int partial_ahead = -1;
+  task automatic walk_forward_small(longint signed forward);
+    longint unsigned sfc;
+    int n;
+    longint unsigned passed_rel;
+    step_time(4, -34000);
+    first_after(6'd2, time_now + 3000 + LEAD, sfc, n);
+    passed_rel = pos_release(6'd2, sfc, n);
+    if (!st_walk[2] || passed_rel + 2 * 64'(SYM_MU0 >> 2) + START_GAP > st_place[2])
+      fail("test setup: the forward step does not fall early in the walk");
+    while (time_now < passed_rel - LEAD - 100) @(negedge clk);
+    do_step(forward);
+    partial_passed = find_by_rel(6'd2, passed_rel);
+    pos_next(2, sfc, n);
+    partial_ahead = find_by_rel(6'd2, pos_release(6'd2, sfc, n));
+  endtask
+
+  // Steps forward by a second and disables the stream 2,000 cycles after the step, while
+  // its restart is still ahead. Every symbol the step passed over must still be counted
+  // by the bound of a step's count.
+  task automatic disable_after_step(int stream, longint signed delta);
+    step_time(4, delta);
+    count_bound = pass_new + COUNT_DELAY + MISS_SLACK;
+    repeat (2000 - 201 - 1) @(negedge clk);
+    disabled_count = step_count[stream];
+    disable_stream(stream);
+    $display("%0t: REL_MISSED %0d of %0d at the disable", $time, ev_missed, exp_missed);
+  endtask
+
   // After four symbols of stream 2, the epoch is written 50 cycles before the next seal of
   // stream 2, while its job waits in its slot, and 2,000 cycles after stream 9 is enabled
   // with its first symbol 3,500 cycles after the enable.
@@ -1831,11 +2067,27 @@ module tb_rel;
   localparam longint WALK_BACK = 64'd1171 * SUBFRAME;  // 65,576 symbols at 60 kHz
   localparam int WALK_CYCLES = 400000;  // 45 symbols, past the 40th
   longint unsigned walk_place;
-  task automatic walk_then_step(longint signed land, longint signed back = WALK_BACK);
+  localparam int BACK_PLAIN = 0;  // 1,000 cycles after a symbol of the stream ends
+  localparam int BACK_SEALED = 1;  // 300 cycles before the release of a sealed symbol
+  localparam int BACK_WALKING = 2;  // 1,000 cycles after a release of a walk 200,000 cycles back
+  localparam longint FIRST_BACK = 200000;  // about 23 symbols at 60 kHz
+  task automatic walk_then_step(longint signed land, longint signed back = WALK_BACK,
+                                int how = BACK_PLAIN);
     longint unsigned sfc;
     int n;
     longint unsigned back_valid;
-    step_time(4, -back);
+    if (how == BACK_PLAIN) begin
+      step_time(4, -back);
+    end else if (how == BACK_SEALED) begin
+      step_sealed_symbol(6'd2, 300, -back);
+    end else begin
+      step_time(4, -FIRST_BACK);
+      first_after(6'd2, time_now + 10000, sfc, n);
+      while (time_now < pos_release(6'd2, sfc, n) + 1000) @(negedge clk);
+      if (!st_walk[2] || pos_release(6'd2, sfc, n) + 20 * 64'(SYM_MU0 >> 2) > st_place[2])
+        fail("test setup: the far step does not come early in the walk");
+      do_step(-back);
+    end
     back_valid = time_now;
     first_after(6'd2, st_upto[2], sfc, n);
     walk_place = pos_release(6'd2, sfc, n);
@@ -1966,6 +2218,23 @@ module tb_rel;
       "far_back_keep": begin
         enable_stream(6'd2, 2000, 40);
         walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP - 1);
+      end
+      "far_back_sealed": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP + 1, BACK_SEALED);
+      end
+      "far_back_walk": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP + 1, BACK_WALKING);
+      end
+      "walk_forward_partial": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_forward_small(3000);
+      end
+      "disable_count": begin
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd9, 2600, 50);
+        disable_after_step(2, 491520000);
       end
       "step": begin
         enable_stream(6'd2, 2000, 60);
@@ -2128,6 +2397,13 @@ module tb_rel;
     track_q.delete();
     foreach (drop_q[s]) drop_q[s].delete();
     drops_listed = 0;
+    drop_rows = 0;
+    free_q.delete();
+    count_bound = 0;
+    disabled_count = 0;
+    sealed_at_step = -1;
+    partial_passed = -1;
+    partial_ahead = -1;
     retire_q.delete();
     seal_rels.delete();
     for (int k = 0; k < 1024; k++) begin
@@ -2296,9 +2572,20 @@ module tb_rel;
     end
     if (strict_seals && test_name != "walk_step" && track_q.size() == 0)
       fail("test setup: no seal of a symbol that can hold data was passed over");
-    if ((test_name == "far_back_drop" || test_name == "far_back_edge")
-        && drops_listed != HELD_SYMBOLS)
+    if ((test_name == "far_back_drop" || test_name == "far_back_edge"
+         || test_name == "far_back_sealed") && drops_listed != HELD_SYMBOLS)
       fail($sformatf("test setup: %0d symbols dropped, expected %0d", drops_listed, HELD_SYMBOLS));
+    if (test_name == "far_back_walk" && drops_listed != 2 * HELD_SYMBOLS)
+      fail($sformatf(
+           "test setup: %0d symbols dropped, expected %0d", drops_listed, 2 * HELD_SYMBOLS));
+    if (test_name == "far_back_sealed" && (free_q.size() == 0 || free_q[0].si != sealed_at_step))
+      fail("test setup: the symbol sealed at the far step was not among the dropped ones");
+    if (test_name == "walk_forward_partial"
+        && (partial_passed < 0 || partial_ahead < 0 || syms[partial_passed].deadline == 0
+            || !syms[partial_ahead].tracked || syms[partial_ahead].deadline != 0))
+      fail("test setup: the forward step did not pass over one walk seal and keep the next");
+    if (test_name == "disable_count" && (disabled_count == 0 || count_bound != 0))
+      fail("test setup: no count of the disabled stream was bounded");
     if (test_name == "rows_forward" && retire_q.size() < 6)
       fail($sformatf("test setup: %0d retires bounded, expected 6 or more", retire_q.size()));
     for (int s = 0; s < 64; s++) begin
