@@ -4,6 +4,7 @@ module cqf_rel_chk (
     input logic [ 63:0] time_now,
     input logic         time_valid,
     input logic         time_step_stb,
+    input logic [ 63:0] time_step_size,
     input logic [ 47:0] time_sym_abs,
     input logic [ 47:0] time_sym_aslot,
     input logic [ 11:0] time_sym_symbol,
@@ -121,6 +122,36 @@ module cqf_rel_chk (
   assert property (bf_tvalid && bf_first && window_q |->
       !($signed(head_release - window_low_q) > 0 && $signed(head_release - window_cut_q) < 0));
 
+  // NOTHING SEALED BEFORE A FAR BACKWARD STEP
+  // A step back of 2^29 cycles or more drops the data of a symbol sealed before it, so
+  // no symbol due in the start gap after the old timeline starts before local time has
+  // passed the old timeline again.
+  logic drop_step_q;
+  logic drop_window_q;
+  wire  drop_step_now = time_step_size[63] && !(&time_step_size[62:29]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_step_q   <= 1'b0;
+      drop_window_q <= 1'b0;
+    end else begin
+      if (time_step_stb) drop_step_q <= drop_step_now;
+      if (was_valid_q && !time_valid) begin
+        drop_window_q <= 1'b0;
+      end else if (time_valid && !was_valid_q) begin
+        drop_window_q <= (step_pending_q || time_step_stb) && valid_seen_q
+            && (time_step_stb ? drop_step_now : drop_step_q);
+      end else if (time_valid && $signed(time_now[31:0] - window_low_q) >= 0) begin
+        drop_window_q <= 1'b0;
+      end
+    end
+  end
+  a_far_drop :
+  assert property (bf_tvalid && bf_first && drop_window_q |->
+      !($signed(head_release - window_low_q) > 0
+        && $signed(head_release - window_low_q) <= 32'sd4096));
+  c_far_drop :
+  cover property (drop_window_q && time_valid);
+
   // PRB ORDER WITHIN A SYMBOL
   logic [8:0] next_prb_q;
   logic [1:0] beat_q;
@@ -212,6 +243,7 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .time_now        (time_now),
     .time_valid      (time_valid),
     .time_step_stb   (time_step_stb),
+    .time_step_size  (time_step_size),
     .time_sym_abs    (time_sym_abs),
     .time_sym_aslot  (time_sym_aslot),
     .time_sym_symbol (time_sym_symbol),
@@ -335,10 +367,13 @@ module cqf_rel_sched_chk (
     input logic        dest_early,
     input logic        step_far,
     input logic        pass,
+    input logic        active,
+    input logic        pass_drop,
     input logic [15:0] count,
     input logic [15:0] found_count,
     input logic        last_symbol,
     input logic        region_tail,
+    input logic        region_drop_tail,
     input logic        near_floor,
     input logic        replay,
     input logic        drain,
@@ -366,11 +401,15 @@ module cqf_rel_sched_chk (
   a_step_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       action == ActFound && pass |-> {1'b0, count} + {1'b0, found_count} <= 17'd65535);
+  a_off_count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActOff && active && pass |-> {1'b0, count} + {1'b0, found_count} <= 17'd65535);
 
   // A slot-end jump stays in its slot, past the symbols that can hold data.
   a_tail_in_region :
   assert property (@(posedge clk) disable iff (!rst_n)
-      action == ActTail |-> !last_symbol && region_tail && !near_floor);
+      action == ActTail |-> !last_symbol && !near_floor
+      && (region_tail || (drop && drain && region_drop_tail)));
 
   // A drain belongs to a replay walk cut by a forward step. It releases nothing, and
   // goes on from the published symbol only if that lies between the walk and its place.
@@ -388,7 +427,13 @@ module cqf_rel_sched_chk (
   // to leave at once, and then walks.
   a_drop_now :
   assert property (@(posedge clk) disable iff (!rst_n)
-      action == ActSkip && drop && drain |-> key_now);
+      action == ActSkip && (drop && drain || pass_drop) |-> key_now);
+  a_drop_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActSkip && drop && drain |-> near_floor || (region_drop_tail && last_symbol));
+  a_pass_drop_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_drop |-> !(action inside {ActRelease, ActResume, ActRejoin}));
   a_drop_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop && !(action inside {ActNone, ActOff, ActStart}) |-> replay);
@@ -405,6 +450,13 @@ module cqf_rel_sched_chk (
   cover property (@(posedge clk) disable iff (!rst_n) action == ActResume && drain);
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActSkip && drop && drain);
+  c_drop_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && drop && drain);
+  c_pass_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActSkip && pass_drop);
+  c_off_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      action == ActOff && active && pass && found_count != 16'd0);
 
   c_step_count_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -420,10 +472,13 @@ bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
     .dest_early (v2_dest_early_q),
     .step_far   (st_far),
     .pass       (st_pass),
+    .active     (v2_active_q),
+    .pass_drop  (pass_drop),
     .count      (v2_st_q[REL_ST_COUNT_LO+:16]),
     .found_count(v2_found_count_q),
     .last_symbol(last_symbol),
     .region_tail(region_tail),
+    .region_drop_tail(region_drop_tail),
     .near_floor (near_floor),
     .replay     (st_replay),
     .drain      (st_drain),

@@ -31,6 +31,7 @@ localparam [3:0]   REL_ACT_RESUME   = 4'd9;
 localparam [3:0]   REL_ACT_TAIL     = 4'd10;
 localparam [3:0]   REL_ACT_REJOIN   = 4'd11;
 localparam [3:0]   REL_ACT_UNDRAIN  = 4'd12;
+localparam [3:0]   REL_ACT_PLACE    = 4'd13;
 
 // STREAM STATE, LSB first
 localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]
@@ -65,7 +66,10 @@ localparam integer REL_ST_FLOOR_SLOT_LO = 308;     // [323:308] absolute slot of
 localparam integer REL_ST_DRAIN     = 324;         // sealing the walk's symbols that may hold data
 localparam integer REL_ST_REGION    = 325;         // the floor may hold data, so the seek seals the slot ends
 localparam integer REL_ST_DROP      = 326;         // the drain drops the place's data at a far backward step
-localparam integer REL_ST_W         = 327;
+localparam integer REL_ST_NEXT_DROP = 327;         // the later step is backward by 2^29 cycles or more
+localparam integer REL_ST_DROP_WALK = 328;         // the drop drain takes the walk's symbols before the place's
+localparam integer REL_ST_FLOOR_END = 329;         // the floor is symbol 13 of its slot
+localparam integer REL_ST_W         = 330;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]

@@ -104,6 +104,7 @@ module cqf_rel (
   wire [REL_SEQ_W-1:0] walk_tag;
   wire                 out_late;
   wire                 out_missed;
+  wire                 step_drop;
 
   cqf_rel_sched u_sched (
       .clk              (clk),
@@ -127,7 +128,8 @@ module cqf_rel (
       .job_data         (job_data),
       .skip_valid       (skip_valid),
       .skip_count       (skip_count),
-      .sched_stream_busy(rel_stream_busy)
+      .sched_stream_busy(rel_stream_busy),
+      .sched_step_drop  (step_drop)
   );
 
   // LANES
@@ -188,6 +190,7 @@ module cqf_rel (
       .dec_now       (now),
       .time_valid    (time_valid),
       .time_step_stb (time_step_stb),
+      .step_drop     (step_drop),
       .blk_push      (rd_blk_valid && rd_blk_ready),
       .blk_data      (rd_blk_data),
       .blk_seq       (blk_seq),

@@ -5,6 +5,7 @@ module cqf_rel_dec (
     input  wire [ 31:0] dec_now,
     input  wire         time_valid,
     input  wire         time_step_stb,
+    input  wire         step_drop,        // the step is backward by 2^29 cycles or more
     input  wire         blk_push,
     input  wire [511:0] blk_data,
     input  wire [  5:0] blk_seq,
@@ -122,19 +123,23 @@ module cqf_rel_dec (
   // cycle of the old timeline and before the restart point is dropped as missed.
   // The restart point is taken in the same cycle as the scheduler's, when the timeline
   // becomes valid again, so a symbol due after the old timeline is held until the
-  // window flags are registered.
+  // window flags are registered. A step back of 2^29 cycles or more drops the data of
+  // a symbol sealed before it, so its window ends a start gap after the old timeline
+  // instead, and what it drops is not counted.
   reg step_valid_q;  // time_valid a cycle ago
   reg step_seen_q;  // a step since the timeline fell
   reg step_wait_q;  // a step whose window is not yet known
   reg step_settle_q;
   reg step_armed_q;
+  reg step_quiet_q;  // the window drops the data of a step back of 2^29 cycles or more
+  reg [31:0] step_open_q;  // restart point, from which the window closes
   reg [31:0] step_last_q;  // local time of the last valid cycle
   reg [31:0] step_low_q;  // released up to here on the old timeline
   reg [31:0] step_cut_q;  // first release cycle of the restart
   wire step_fall = step_valid_q && !time_valid;
   wire step_rise = time_valid && !step_valid_q;
   wire step_arm = step_rise && (step_seen_q || time_step_stb);
-  wire [31:0] step_age = dec_now - step_cut_q;
+  wire [31:0] step_age = dec_now - step_open_q;
   // Release cycles are compared modulo 2^32, so the window is closed once every symbol
   // in it is past its own window anyway.
   wire step_expired = $signed(step_age) >= $signed(REL_STEP_OPEN_CYC);
@@ -147,6 +152,7 @@ module cqf_rel_dec (
       step_wait_q   <= 1'b0;
       step_settle_q <= 1'b0;
       step_armed_q  <= 1'b0;
+      step_quiet_q  <= 1'b0;
     end else begin
       step_valid_q  <= time_valid;
       step_settle_q <= step_arm;
@@ -161,8 +167,10 @@ module cqf_rel_dec (
       end
       if (step_arm) begin
         step_armed_q <= 1'b1;
+        step_quiet_q <= step_drop;
       end else if (step_fall || step_expired) begin
         step_armed_q <= 1'b0;
+        step_quiet_q <= 1'b0;
       end
     end
   end
@@ -175,7 +183,8 @@ module cqf_rel_dec (
       step_low_q <= step_last_q;
     end
     if (step_arm) begin
-      step_cut_q <= dec_now + REL_START_GAP_CYC;
+      step_open_q <= dec_now + REL_START_GAP_CYC;
+      step_cut_q  <= step_drop ? step_low_q + REL_START_GAP_CYC : dec_now + REL_START_GAP_CYC;
     end
   end
 
@@ -314,6 +323,7 @@ module cqf_rel_dec (
   wire step_first = step_passed(step_armed_q, step_low_q, step_cut_q, first_release);
   wire step_second = step_passed(step_armed_q, step_low_q, step_cut_q, second_release);
   wire step_incoming = step_passed(step_armed_q, step_low_q, step_cut_q, incoming_release);
+  wire port_quiet = step_quiet_q && (missed_now ? step_first : step_second);
   wire held_first = step_held(step_holding, step_low_q, first_release);
   wire held_second = step_held(step_holding, step_low_q, second_release);
   wire held_incoming = step_held(step_holding, step_low_q, incoming_release);
@@ -403,7 +413,7 @@ module cqf_rel_dec (
         left_q <= left_q - 11'd1;
       end
       out_late   <= first_ok && !head_exact;
-      out_missed <= port_drop || drop_start;
+      out_missed <= (port_drop && !port_quiet) || drop_start;
     end
   end
 

@@ -10,6 +10,7 @@ module cqf_rel_jobq (
     input  wire [91:0] emit_job,
     input  wire [31:0] emit_seal,
     input  wire        withdraw,          // drop the job of the visited slot
+    input  wire        rekey,             // key the job of the visited slot with emit_seal
     input  wire [ 5:0] probe_stream,      // stream two cycles ahead of the visit
     output wire        slot_busy,
     output wire        slot_far,
@@ -36,6 +37,7 @@ module cqf_rel_jobq (
   // decision, and the pop hold below covers that cycle.
   reg [NS-1:0] slot_valid_q;
   reg [NS-1:0] slot_pend_q;
+  reg [NS-1:0] slot_counted_q;  // a skip job counted missed, which a flush keeps
   reg [31:0] slot_key_q[0:NS-1];
   wire pop;
   wire [5:0] pop_idx;
@@ -47,12 +49,14 @@ module cqf_rel_jobq (
 
   reg visit_free_q;
   reg withdraw_q;
+  reg rekey_q;
   reg emit_ok_q;
   reg [5:0] emit_stream_q;
   reg [31:0] emit_seal_q;
   reg [REL_JOB_W-1:0] emit_job_q;
   reg pop_q;
   reg [5:0] pop_idx_q;
+  wire emit_counted;
   reg [31:0] pop_bound_q;
   integer i;
 
@@ -60,11 +64,13 @@ module cqf_rel_jobq (
     if (!rst_n) begin
       visit_free_q <= 1'b0;
       withdraw_q   <= 1'b0;
+      rekey_q      <= 1'b0;
       emit_ok_q    <= 1'b0;
       pop_q        <= 1'b0;
     end else begin
       visit_free_q <= visit_free;
       withdraw_q   <= withdraw && slot_busy;
+      rekey_q      <= rekey && slot_busy;
       emit_ok_q    <= emit_ok;
       pop_q        <= pop;
     end
@@ -78,12 +84,18 @@ module cqf_rel_jobq (
     pop_bound_q   <= pop_bound;
   end
 
+  assign emit_counted = emit_job_q[REL_JOB_SKIP] && !emit_job_q[REL_JOB_QUIET];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= {NS{1'b0}};
-      slot_pend_q  <= {NS{1'b0}};
+      slot_valid_q   <= {NS{1'b0}};
+      slot_pend_q    <= {NS{1'b0}};
+      slot_counted_q <= {NS{1'b0}};
     end else begin
       for (i = 0; i < NS; i = i + 1) begin
+        if (emit_ok_q && (emit_stream_q == i[5:0])) begin
+          slot_counted_q[i] <= emit_counted;
+        end
         if ((visit_free_q || withdraw_q) && (emit_stream_q == i[5:0])) begin
           slot_valid_q[i] <= emit_ok_q;
           slot_pend_q[i]  <= 1'b0;
@@ -98,7 +110,7 @@ module cqf_rel_jobq (
 
   always @(posedge clk) begin
     for (i = 0; i < NS; i = i + 1) begin
-      if (emit_ok_q && (emit_stream_q == i[5:0])) begin
+      if ((emit_ok_q || (rekey_q && slot_valid_q[i])) && (emit_stream_q == i[5:0])) begin
         slot_key_q[i] <= emit_seal_q;
       end
       if (pop_q && (pop_idx_q == i[5:0])) begin
@@ -256,6 +268,8 @@ module cqf_rel_jobq (
   // FLUSH
   // A disabled stream keeps the job in its slot only if the job was already due, so
   // exactly the symbols sealed by then are released. Each slot counts down to its key.
+  // A skip job of a step's pass is kept as well, because the disable does not cancel
+  // the count of the step.
   reg [6:0] slot_wait_q[0:NS-1];
   reg [NS-1:0] slot_drop_q;
   wire [31:0] emit_ahead = rel_add_split(emit_seal_q, ~queue_now, 1'b0);  // seal - now - 1
@@ -268,8 +282,8 @@ module cqf_rel_jobq (
   always @(*) begin
     for (f = 0; f < NS; f = f + 1) begin
       slot_late[f] = en_fall[f] && ((slot_valid_q[f] && (slot_wait_q[f] != 7'd0)
-          && !(pop_q && (pop_idx_q == f[5:0])))
-          || (emit_ok_q && (emit_stream_q == f[5:0]) && (emit_wait != 7'd0)));
+          && !slot_counted_q[f] && !(pop_q && (pop_idx_q == f[5:0])))
+          || (emit_ok_q && (emit_stream_q == f[5:0]) && (emit_wait != 7'd0) && !emit_counted));
     end
   end
 
@@ -283,7 +297,7 @@ module cqf_rel_jobq (
       end
     end else begin
       for (f = 0; f < NS; f = f + 1) begin
-        if (emit_ok_q && (emit_stream_q == f[5:0])) begin
+        if ((emit_ok_q || rekey_q) && (emit_stream_q == f[5:0])) begin
           slot_wait_q[f] <= emit_wait;
         end else if (slot_wait_q[f] != 7'd0) begin
           slot_wait_q[f] <= slot_wait_q[f] - 7'd1;

@@ -2,7 +2,7 @@
 module cqf_rel_next (
     input  wire [  3:0] next_action,
     input  wire [  1:0] next_mu,
-    input  wire [326:0] state,
+    input  wire [329:0] state,
     input  wire [ 89:0] pub_here,
     input  wire [ 89:0] place_here,      // position, or the symbol before it when withdrawn
     input  wire [ 89:0] region_end,      // symbol 13 of the position's slot
@@ -13,6 +13,7 @@ module cqf_rel_next (
     input  wire [ 31:0] air_step,
     input  wire [ 31:0] air_jump,
     input  wire [  2:0] step_flags,      // BACK, HUGE and FAR of the last step
+    input  wire         step_drop,       // the last step was backward by 2^29 cycles or more
     input  wire         keep_place,
     input  wire         keep_floor,
     input  wire         stepping,
@@ -25,7 +26,7 @@ module cqf_rel_next (
     input  wire         prev_after_low,
     input  wire         place_ahead,
     input  wire         quiet,
-    output reg  [326:0] state_next
+    output reg  [329:0] state_next
 );
 
   // Shared constant files hold more than this module uses.
@@ -65,6 +66,7 @@ module cqf_rel_next (
           state_next[REL_ST_NEXT]               = 1'b1;
           state_next[REL_ST_NEXT_TARGET_LO+:32] = target;
           state_next[REL_ST_NEXT_FLAGS_LO+:3]   = step_flags;
+          state_next[REL_ST_NEXT_DROP]          = step_drop;
         end else begin
           // A drop starts at the place, which is the symbol before the position when a
           // queued release was withdrawn.
@@ -88,20 +90,24 @@ module cqf_rel_next (
               pub_here[REL_ST_ABS_LO+:16];
           state_next[REL_ST_FLOOR_SLOT_LO+:16] = keep_floor ? place_here[REL_ST_SLOTABS_LO+:16] :
               pub_here[REL_ST_SLOTABS_LO+:16];
+          state_next[REL_ST_FLOOR_END] = place_here[REL_ST_SYMBOL_LO+:4] == 4'd13;
           state_next[REL_ST_ORIGIN_OK] = 1'b1;
-          // A forward step during a walk keeps the walk's place, and drains first.
-          if (!walk_forward) begin
+          // A forward step during a walk keeps the walk's place, and drains first. So
+          // does a drop, which drains the walk's symbols before the place's.
+          if (!walk_forward && !(drop_start && state[REL_ST_REPLAY])) begin
             state_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
             state_next[REL_ST_REPLAY] = replay_start;
           end
           state_next[REL_ST_DRAIN] = walk_forward || drop_start;
           state_next[REL_ST_DROP] = drop_start;
+          state_next[REL_ST_DROP_WALK] = drop_start && state[REL_ST_REPLAY];
           state_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted && !back_one};
           state_next[REL_ST_LEAP_LO+:17] = 17'd0;
           state_next[REL_ST_FAR] = step_flags[0];
           state_next[REL_ST_HUGE] = step_flags[1];
           state_next[REL_ST_BACK] = step_flags[2];
           state_next[REL_ST_NEXT] = 1'b0;
+          state_next[REL_ST_NEXT_DROP] = 1'b0;
           state_next[REL_ST_STEPPED] = keep_place;
           // A released symbol still waiting behind the scheduler may be counted at a
           // later step, unless this one counts it.
@@ -110,7 +116,8 @@ module cqf_rel_next (
         end
       end
       // At the end of a pass a later step takes over from the same place, with no
-      // origin of its own.
+      // origin of its own. A later step back of 2^29 cycles or more first drops the
+      // data held from there, as at its own restart.
       REL_ACT_FOUND: begin
         state_next[REL_ST_LEAP_LO+:17] = 17'd0;
         if (st_pass && st_next_step) begin
@@ -118,12 +125,21 @@ module cqf_rel_next (
           {state_next[REL_ST_BACK], state_next[REL_ST_HUGE], state_next[REL_ST_FAR]} =
               state[REL_ST_NEXT_FLAGS_LO+:3];
           state_next[REL_ST_NEXT] = 1'b0;
+          state_next[REL_ST_NEXT_DROP] = 1'b0;
           state_next[REL_ST_LEAPT] = 1'b0;
           state_next[REL_ST_ORIGIN_OK] = 1'b0;
           state_next[REL_ST_FLOOR_LO+:16] = st_abs;
           state_next[REL_ST_FLOOR_SLOT_LO+:16] = st_slotabs;
           state_next[REL_ST_COUNT_LO+:16] = 16'd0;
-          if (place_ahead) begin
+          if (state[REL_ST_NEXT_DROP]) begin
+            state_next[REL_ST_FLOOR_END] = last_symbol;
+            state_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = state[REL_ST_POSITION_W-1:0];
+            state_next[REL_ST_ORIGIN_OK] = 1'b1;
+            state_next[REL_ST_REPLAY] = 1'b1;
+            state_next[REL_ST_REGION] = 1'b1;
+            state_next[REL_ST_DRAIN] = 1'b1;
+            state_next[REL_ST_DROP] = 1'b1;
+          end else if (place_ahead) begin
             state_next[REL_ST_POSITION_W-1:0] = pub_here;
             state_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = state[REL_ST_POSITION_W-1:0];
             state_next[REL_ST_ORIGIN_OK] = 1'b1;
@@ -147,6 +163,13 @@ module cqf_rel_next (
         if (st_drain) begin
           state_next[REL_ST_ORIGIN_OK] = 1'b0;
         end
+      end
+      REL_ACT_PLACE: begin
+        state_next[REL_ST_POSITION_W-1:0] = place_kept;
+        state_next[REL_ST_FLOOR_LO+:16] = place_kept[REL_ST_ABS_LO+:16];
+        state_next[REL_ST_FLOOR_SLOT_LO+:16] = place_kept[REL_ST_SLOTABS_LO+:16];
+        state_next[REL_ST_FLOOR_END] = place_kept[REL_ST_SYMBOL_LO+:4] == 4'd13;
+        state_next[REL_ST_DROP_WALK] = 1'b0;
       end
       REL_ACT_REJOIN: begin
         state_next[REL_ST_POSITION_W-1:0] = pub_here;

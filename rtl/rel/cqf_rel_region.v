@@ -8,11 +8,13 @@ module cqf_rel_region (
     input  wire [89:0] position,           // stage 1, whose symbol becomes 13
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [15:0] floor_slot,         // absolute slot of the floor
+    input  wire        floor_end,          // the floor is symbol 13 of its slot
     input  wire [31:0] pub_air,
     input  wire [15:0] dest_slot,          // slot of the leap end
     input  wire [31:0] place_air,
     input  wire [15:0] place_slot,
     output reg         region_tail,        // in one of the three slots after the floor's
+    output reg         region_drop_tail,   // in the three slots after that of the 16th symbol
     output reg  [89:0] region_end,         // symbol 13 of the position's slot
     output reg  [ 3:0] region_jumped,      // symbols from the position up to that one
     output reg         region_dest_later,  // the leap ends in a later slot
@@ -70,9 +72,14 @@ module cqf_rel_region (
 
   wire [15:0] dest_ahead = dest_slot - slot_abs;
 
+  // The 16 symbols from the floor end in the next slot, or in the one after it when the
+  // floor is symbol 13.
+  wire [15:0] floor_ahead = slot_abs - floor_slot;
+
   // STAGE 1
   always @(posedge clk) begin
-    region_tail <= ((slot_abs - floor_slot) & 16'hFFFC) == 16'd0;
+    region_tail <= (floor_ahead & 16'hFFFC) == 16'd0;
+    region_drop_tail <= (floor_ahead < (floor_end ? 16'd6 : 16'd5));
     region_end <= {
       sym_abs + {12'd0, left_q},
       slot_abs,

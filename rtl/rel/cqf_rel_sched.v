@@ -21,7 +21,8 @@ module cqf_rel_sched (
     output wire [  91:0] job_data,
     output reg           skip_valid,
     output reg  [  15:0] skip_count,
-    output wire [  63:0] sched_stream_busy
+    output wire [  63:0] sched_stream_busy,
+    output wire          sched_step_drop      // the last step was backward by 2^29 cycles or more
 );
 
   // Shared constant files hold more than this module uses.
@@ -71,6 +72,7 @@ module cqf_rel_sched (
       .step_back       (step_back_q),
       .step_neg        (step_neg_q),
       .step_drop       (step_drop_q),
+      .step_drop_now   (sched_step_drop),
       .step_low        (step_low_q),
       .drop_release    (drop_release)
   );
@@ -159,8 +161,9 @@ module cqf_rel_sched (
   );
 
   // A backward step during a replay walk starts from the place the walk was heading for.
-  // A forward step keeps the walk position, whose symbols are sealed first.
-  wire walk_back = v0_pend_q && st_rd[REL_ST_REPLAY] && after_step_q && step_neg_q;
+  // A forward step keeps the walk position, whose symbols are sealed first, and so does
+  // a step back of 2^29 cycles or more, which drops them.
+  wire walk_back = v0_pend_q && st_rd[REL_ST_REPLAY] && after_step_q && step_neg_q && !step_drop_q;
   wire [REL_ST_W-1:0] st_rd_place = {
     st_rd[REL_ST_W-1:REL_ST_POSITION_W], st_rd[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]
   };
@@ -287,6 +290,7 @@ module cqf_rel_sched (
 
   // Slot ends of the region that a restart seals.
   wire region_tail;
+  wire region_drop_tail;
   wire [REL_ST_POSITION_W-1:0] region_end;
   wire [3:0] region_jumped;
   wire region_dest_later;
@@ -300,11 +304,13 @@ module cqf_rel_sched (
       .read_odd_slot    (st_rd[REL_ST_SLOT_LO]),
       .position         (v1_st_q[REL_ST_POSITION_W-1:0]),
       .floor_slot       (v1_st_q[REL_ST_FLOOR_SLOT_LO+:16]),
+      .floor_end        (v1_st_q[REL_ST_FLOOR_END]),
       .pub_air          (v1_pub_q[REL_ST_AIR_LO+:32]),
       .dest_slot        (dest[REL_ST_SLOTABS_LO+:16]),
       .place_air        (place_air),
       .place_slot       (v1_st_q[REL_ST_ORIGIN_LO+REL_ST_SLOTABS_LO+:16]),
       .region_tail      (region_tail),
+      .region_drop_tail (region_drop_tail),
       .region_end       (region_end),
       .region_jumped    (region_jumped),
       .region_dest_later(region_dest_later),
@@ -388,6 +394,10 @@ module cqf_rel_sched (
   // passing over the symbols of an earlier step takes the new step after that pass.
   wire after_step = after_step_q && !v2_fresh_q;
   wire stepping = st_seek && st_pass && !st_replay;
+
+  // A step back of 2^29 cycles or more that waits for a pass puts the seals the pass
+  // still takes that far ahead, so the pass keys them now.
+  wire pass_drop = stepping && v2_st_q[REL_ST_NEXT] && v2_st_q[REL_ST_NEXT_DROP];
   wire running = v2_active_q && !(st_seek && !st_pass)
       && (v2_st_q[REL_ST_RUN] || v2_st_q[REL_ST_STEPPED] || v2_started_q);
   wire keep_place = after_step && running;
@@ -450,7 +460,7 @@ module cqf_rel_sched (
   always @(*) begin
     action = REL_ACT_NONE;
     if (v2_valid_q) begin
-      if (!v2_en_q) begin
+      if (!v2_en_q && !(v2_active_q && stepping)) begin
         action = REL_ACT_OFF;
       end else if (!v2_tvalid_q) begin
         action = REL_ACT_NONE;
@@ -459,7 +469,17 @@ module cqf_rel_sched (
       end else if (!v2_active_q) begin
         action = REL_ACT_NONE;
       end else if (st_replay && st_drop && st_drain) begin
-        action = near_floor ? REL_ACT_SKIP : REL_ACT_REJOIN;
+        if (v2_st_q[REL_ST_DROP_WALK] && (v2_at_place_q || (region_place_slot && !near_floor))) begin
+          action = REL_ACT_PLACE;
+        end else if (near_floor || (region_drop_tail && last_symbol)) begin
+          action = REL_ACT_SKIP;
+        end else if (region_drop_tail) begin
+          action = REL_ACT_TAIL;
+        end else if (v2_st_q[REL_ST_DROP_WALK]) begin
+          action = REL_ACT_PLACE;
+        end else begin
+          action = REL_ACT_REJOIN;
+        end
       end else if (st_replay) begin
         if (!st_pass && v2_target_met_q && !st_drain) begin
           action = REL_ACT_FOUND;
@@ -536,7 +556,10 @@ module cqf_rel_sched (
   wire slot_far;
   wire withdraw = (action == REL_ACT_START) && !(keep_place && stepping) && replay_start && slot_far
       && (st_replay || v2_st_q[REL_ST_LAST_REL] || held);
-  wire back_one = withdraw && !st_replay;
+  // A release popped just before a step back of 2^29 cycles or more is dropped by the
+  // decoder, so the place goes back to it as well, and it is released when it comes again.
+  wire drop_prev = drop_start && !st_replay && v2_st_q[REL_ST_LAST_REL] && prev_after_low;
+  wire back_one = (withdraw && (!st_replay || drop_start)) || drop_prev;
   wire [REL_ST_POSITION_W-1:0] prev_here;
 
   cqf_rel_prev u_prev (
@@ -564,6 +587,7 @@ module cqf_rel_sched (
       .air_step      (v2_air_step_q),
       .air_jump      (v2_air_jump_q),
       .step_flags    ({step_back_q, step_huge_q, step_far_q}),
+      .step_drop     (step_drop_q),
       .keep_place    (keep_place),
       .keep_floor    (keep_floor),
       .stepping      (stepping),
@@ -583,15 +607,16 @@ module cqf_rel_sched (
   wire slot_busy;  // the stream's slot still holds a job
   wire emit = ((action == REL_ACT_RELEASE) || (action == REL_ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
 
-  // A dropped symbol keeps the row of its slot live, because the slot comes again after
-  // the walk and rows do not meet their 16-bit numbers again. Its job carries symbol 0,
-  // which only the loader's retire reads in a skip job, so that no row retires.
+  // A disable does not cancel the count of a step, so a stream disabled during a pass
+  // goes on with it to its end and counts the skips it can no longer emit.
+  wire skip_lost = (action == REL_ACT_SKIP) && !cfg_stream_dl_en[v2_stream_q] && !quiet;
+
   wire drop_job = st_drop && st_drain;
 
   wire [REL_JOB_W-1:0] new_job = {
     action == REL_ACT_SKIP,
     (action == REL_ACT_SKIP) && quiet,
-    drop_job ? 4'd0 : st_symbol,
+    st_symbol,
     st_slot,
     st_subframe,
     st_frame,
@@ -602,8 +627,10 @@ module cqf_rel_sched (
   };
 
   // A skip job whose seal has passed is keyed now, so that it leaves at once and the
-  // bound it leaves in its slot holds no other job.
-  wire key_now = (action == REL_ACT_SKIP) && (v2_seal_past_q || drop_job);
+  // bound it leaves in its slot holds no other job. A step back of 2^29 cycles or more
+  // that waits for a pass also keys the pass's job still in its slot now.
+  wire rekey = (action == REL_ACT_START) && keep_place && stepping && step_drop_q;
+  wire key_now = ((action == REL_ACT_SKIP) && (v2_seal_past_q || drop_job || pass_drop)) || rekey;
   wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
 
   assign st_wr_en   = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
@@ -635,6 +662,10 @@ module cqf_rel_sched (
         skip_valid <= (v2_found_count_q != 16'd0);
         skip_count <= v2_found_count_q;
       end
+      if (skip_lost) begin
+        skip_valid <= 1'b1;
+        skip_count <= 16'd1;
+      end
     end
   end
 
@@ -649,6 +680,7 @@ module cqf_rel_sched (
       .emit_job         (new_job),
       .emit_seal        (emit_key),
       .withdraw         (withdraw),
+      .rekey            (rekey),
       .probe_stream     (v0_stream_q),
       .slot_busy        (slot_busy),
       .slot_far         (slot_far),
