@@ -464,7 +464,7 @@ module cqf_rel_sched (
         action = REL_ACT_OFF;
       end else if (!v2_tvalid_q) begin
         action = REL_ACT_NONE;
-      end else if (v2_pend_q) begin
+      end else if (v2_pend_q && v2_en_q) begin
         action = REL_ACT_START;
       end else if (!v2_active_q) begin
         action = REL_ACT_NONE;
@@ -608,7 +608,9 @@ module cqf_rel_sched (
   wire emit = ((action == REL_ACT_RELEASE) || (action == REL_ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
 
   // A disable does not cancel the count of a step, so a stream disabled during a pass
-  // goes on with it to its end and counts the skips it can no longer emit.
+  // goes on with it to its end and counts the skips it can no longer emit. A restart
+  // meanwhile, after an epoch write or a later step, is not taken, since the stream is
+  // disabled.
   wire skip_lost = (action == REL_ACT_SKIP) && !cfg_stream_dl_en[v2_stream_q] && !quiet;
 
   wire drop_job = st_drop && st_drain;
