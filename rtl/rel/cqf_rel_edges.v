@@ -50,11 +50,13 @@ module cqf_rel_edges (
   reg [31:0] step_low_q;  // symbols up to here count as released at a step
 
   // Step classes: forward by 2^30 cycles or more, forward by 3 * 2^30 or more, and
-  // backward by 2^30 or more, and by 2^29 or more.
+  // backward by 2^30 or more, and by 2^29 or more. A step of exactly -2^29 has ones
+  // from bit 29 up and zeros below, and drops.
   wire step_fwd_far = !step_size[63] && (|step_size[62:REL_FAR_STEP_BIT]);
   wire step_fwd_huge = !step_size[63] && ((|step_size[62:32]) || (&step_size[31:30]));
   wire step_back_far = step_size[63] && !(&step_size[62:REL_FAR_STEP_BIT]);
-  wire step_back_drop = step_size[63] && !(&step_size[62:REL_DROP_STEP_BIT]);
+  wire step_back_drop = step_size[63]
+      && !((&step_size[62:REL_DROP_STEP_BIT]) && (|step_size[REL_DROP_STEP_BIT-1:0]));
 
   // The 1PPS cycle counts on the new timeline as the last valid time plus the step, one
   // before the local time loaded at it. The credit of a dropped symbol is due 16,384
