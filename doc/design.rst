@@ -1196,38 +1196,80 @@ compared directly, because the bit shows it a cycle later.
 
 A walk of 2^16 symbols or more meets the absolute numbers of the symbols
 from the place again, and their contexts and tags, so a step back of 2^29
-cycles or more (a class that ``cqf_rel_edges`` keeps with the others)
-drops the place's data first. The restart sets the drop and drain flags
+cycles or more (a class that ``cqf_rel_edges`` keeps with the others, with
+exactly 2^29 among it) drops the place's data first. The restart sets the drop and drain flags
 and emits the 16 symbols from the place as quiet skip jobs, keyed to leave
-at once. Rows keep their 16-bit slot numbers for 2^16 slots, so the rows of
-those slots stay live, and each job carries symbol 0, which in a skip job
-only the loader's retire reads, so that none retires. Each carries
+at once, and then symbol 13 of each slot up to the third after the slot of
+the 16th symbol, with the slot-end jumps of a seek. ``cqf_rel_region``
+tells that range from the floor's slot and a state bit that marks a floor
+at symbol 13, whose 16 symbols reach two slots on. Each of these jobs
+carries its own symbol, so the loader retires every row of the slots of the
+16 symbols and of the three slots after each. Each carries
 the release that ``cqf_rel_edges`` forms at the step, the 1PPS cycle on
 the new timeline (the last valid time plus the step, one before the local
-time loaded at it) plus 8,192, so that its credit is due 16,384 cycles
-after the 1PPS. The walk then starts
+time loaded at it) plus 8,192, so that its credit is due at the loaded
+time plus 16,383. The walk then starts
 from the symbol published at the drain's end, and while the drop flag
 stays up it seals at once a symbol whose seal has passed if the start's
 rule covers it. The loader lets such a seal go back, because it lies
 2^28 cycles or more behind the seals of the old timeline, and orders the
 seals after it from there.
 
+A release is popped 513 cycles before its release cycle, so at the step
+each stream can have one release sealed and on its way to the port whose
+release cycle now lies 2^29 cycles or more ahead. Its data is dropped with
+the others:
+
+- The scheduler sees it as the released symbol before the position whose
+  release cycle falls after the step's local time. The place goes back to
+  it, as for a job withdrawn from its slot, so the walk releases it again
+  when it gets there. The drain's skip job finds its context held and
+  leaves it to the release.
+- The decoder drops it at the port, not counted, through the step window
+  below, and the block reader frees its context when the walk of its
+  blocks ends.
+
+A step back of 2^29 cycles or more during a replay walk drops the data of
+the walk's symbols as well, because the new walk would meet them in the
+same way. The drain then starts at the walk position (a walk job withdrawn
+from its slot included) with the place kept, seals the walk's 16 symbols
+and slot ends in the same way, and moves to the place when it has done so,
+reaches the place or enters its slot. It then drains the place's set
+before the new walk starts, so every seal stays in symbol order.
+
+Such a step that comes while a stream still passes over the symbols of an
+earlier forward step waits for that pass, as any later step does, and the
+state keeps its drop class with its target. The pass's seals now lie 2^29
+cycles or more ahead, so the job still in the stream's slot is keyed again
+with local time, and every skip job left in the pass is keyed at once. They
+keep their own release cycles and are counted, since the earlier step
+passed them over. At the end of the pass the drop drain starts from the
+restart symbol of that step, which is its first unreleased symbol.
+
 A restart during a replay walk depends on the sign of the step. A backward
 step starts a new walk from the published symbol up to the same place. A
 forward step keeps the walk position and drains it first: the 16 symbols
-from the walk position are emitted as quiet skip jobs, whatever their
-seals, and the slot ends after them whose seals the step passed over are
-emitted as well. A walk symbol whose seal is still ahead can still receive
-data, so the drain ends at the first such symbol after the 16 and the walk
-goes on from there. Otherwise the drain ends past the third slot end, and
+from the walk position are emitted as quiet skip jobs, and the slot ends
+after them whose seals the step passed over are emitted as well. Only the
+jobs whose seals the step passed over are keyed with local time and leave
+at once. A job whose seal is still ahead keeps its seal as its key and
+waits in the stream's slot, so the context is sealed on its cycle and
+on-time data for it is admitted until then. A walk symbol whose seal is
+still ahead can still receive data, so the drain ends at the first such
+symbol after the 16 and the walk goes on from there. Otherwise the drain
+ends past the third slot end, and
 the walk goes on from the symbol published then, or, when that symbol is
 at or past the place, the stream goes to the place and seeks from it as
 after any forward step, with the leap to the symbol published then.
 
 An epoch write reaches the unit as a flush of every enabled stream (see
-Downlink flush). The timeline falls and rises while the streams are
-disabled, and each stream starts again at its enable by the start rule, so
-the scheduler keeps nothing of the previous grid.
+Downlink flush), those of entry ``e`` disabled one cycle after those of
+entry ``e - 1``. The timeline falls and rises while the streams are
+disabled, which restarts none of them, and each stream starts again at its
+enable 12,304 cycles after the write by the start rule. The scheduler
+therefore keeps nothing of the previous grid but the pass of a step that
+is still open, which ends while the stream is disabled and sends its
+count.
 
 A seek from a floor or a walk drain emits its jobs in symbol order, one
 per visit and one per stream slot, and the tree pops one every 8 cycles.
@@ -1236,11 +1278,34 @@ never are), the 16 symbols and three slot ends of every stream after a
 forward step are 912 jobs, or 7,296 cycles. With the buffer, a skip job of
 an empty context takes the loader 8 cycles from job to job, and each
 descriptor of a context that holds data adds 2, because the buffer gives
-one descriptor every two cycles. The specification's 8,192 cycles
-therefore hold when the sealed contexts hold a few hundred descriptors in
-all, less what the skip jobs up to the restart symbols take. A stream's
-first release after the step waits for its own seals, so with more than
-about 430 jobs of all streams ahead of it, its first release comes late.
+one descriptor every two cycles. The specification's 12,288 cycles
+(20,480 after a walk, whose drain adds a second set) therefore hold while
+the sealed contexts hold fewer than about 2,400 descriptors, and the
+buffer has 2,048.
+
+A stream's first release after the step waits for its own seals, and the
+drains of all streams share the tree in turn, so each stream's last seal
+comes near the end of the 7,296 cycles. The first restart symbols are
+sealed from 3,584 cycles after the timeline is valid again, so at full load
+they come late or are missed. We measured this in the release unit bench
+with 48 streams (one of 273 PRBs, 47 of 3 PRBs, as in ``short_limit``) and
+a forward step of 1 s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Cycles after the timeline is valid again
+   * - last seal passed over by the step
+     - 7,576
+   * - last skip job of the restarts
+     - 7,994
+   * - first seal of a restart symbol
+     - 7,584
+
+The restart symbols of 19 streams were not sent and 3 were sent late.
+Releases would have to go ahead of the seals to meet both, which needs a
+second position per stream, and the unit does not do that.
 
 The count of a step is limited per stream, so the seek keeps its own count
 in the stream state:
@@ -1250,6 +1315,15 @@ in the stream state:
   release cycle falls after the step's local time);
 - the leap's count, held back until the seek ends and then sent limited to
   65,535 less the count above.
+
+A disable does not cancel the count of a step. A stream disabled during its
+pass is still visited as enabled until the pass ends, with the same
+actions, but emits no job and takes no restart. Each skip it would have
+emitted is counted at once through the skip count, and the held count is
+sent when the pass ends, one visit per action, so the whole count leaves
+within a few thousand cycles. A skip job of the pass still in its slot is
+kept by the flush, since a skip job releases nothing, and is counted when
+the loader takes it.
 
 A leap's count is the difference of two 16-bit absolute symbols, which is
 exact below 2^16 symbols. The leap's 32-bit air difference decides the rest.
@@ -1279,9 +1353,13 @@ Skip jobs of streams of different numerologies interleave in the sweep,
 so a passed-over symbol can reach the loader after a seal with a later
 release cycle. The loader then seals it with that later release, because
 the buffer returns seal credits in queue order and would hold its credit
-behind the earlier seal anyway. Seals therefore never go back in time,
-except for a symbol dropped at a step back of 2^29 cycles or more, which
-both bound checkers allow as a step back of 2^28 cycles or more.
+behind the earlier seal anyway. A seal of a context that holds no data has
+no credit and holds back none, so the loader takes the release that later
+seals keep to only from a seal whose context returns a descriptor. It
+keeps the release of each seal until the descriptors answer. Seals
+therefore never go back behind the last seal that found data, except for a
+symbol dropped at a step back of 2^29 cycles or more, which both bound
+checkers allow as a step back of 2^28 cycles or more.
 
 The restart after a step starts from the stream's first symbol not yet
 emitted, so the scheduler alone cannot pass over symbols that were
@@ -1296,6 +1374,21 @@ the port, and the decoder drops them. It keeps a step window:
 - a symbol whose release cycle lies strictly between them is flagged like
   one too late to start, as the head or as the entry behind it, and
   dropped and counted ``REL_MISSED``.
+
+After a step back of 2^29 cycles or more the high end is instead the low
+end plus 4,096, so the window holds exactly the releases popped before the
+step. Their data is what the step drops and the walk releases them again,
+so the port drops them without a count. The window closes 65,536 cycles
+after local time plus 4,096 at the valid edge, as any other.
+
+A backward step of less than 2^29 cycles that is longer than the window
+leaves a release popped before the step waiting at the head of the port
+for its release cycle on the new timeline, which is the first unreleased
+symbol's own cycle, so it is released on time with its data. If its stream
+is disabled meanwhile, the decoder does not drop it, because dropping the
+head by stream would add a stream enable and a compare to the entry flags,
+whose paths are close to the clock period. The symbol is then released
+after the disable, and the flush of its context waits for that release.
 
 Every job is emitted less than 610 cycles before its release cycle, so
 after any forward step, and any backward step of less than about 3,600
