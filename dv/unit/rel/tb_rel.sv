@@ -554,10 +554,10 @@ module tb_rel;
     int n;
     int mu = s % 4;
     int kind[longint unsigned];  // by release cycle
-    drop_order_seen[s] = 0;
     longint unsigned at_sfc[longint unsigned];
     int at_n[longint unsigned];
     longint unsigned held[$];
+    drop_order_seen[s] = 0;
 
     // dropped symbols of both regions
     for (int region = 0; region < (walking ? 2 : 1); region++) begin
@@ -574,18 +574,15 @@ module tb_rel;
     // symbol 13 of their slots and of the three slots after each
     foreach (kind[r]) held.push_back(r);
     foreach (held[h]) begin
-      begin
-        automatic longint unsigned r = held[h];
-        automatic longint unsigned slot = abs_slot_of(at_sfc[r], mu, at_n[r]);
-        for (longint unsigned k = slot; k <= slot + ROW_SLOTS; k++) begin
-          automatic longint unsigned row_sfc = k >> mu;
-          automatic int row_n = int'(k % (64'd1 << mu)) * 14 + 13;
-          automatic longint unsigned rel_cycle = pos_release(s, row_sfc, row_n);
-          if (!kind.exists(rel_cycle)) begin
-            kind[rel_cycle]   = DROP_ROW;
-            at_sfc[rel_cycle] = row_sfc;
-            at_n[rel_cycle]   = row_n;
-          end
+      automatic longint unsigned slot = abs_slot_of(at_sfc[held[h]], mu, at_n[held[h]]);
+      for (longint unsigned k = slot; k <= slot + ROW_SLOTS; k++) begin
+        automatic longint unsigned row_sfc = k >> mu;
+        automatic int row_n = int'(k % (64'd1 << mu)) * 14 + 13;
+        automatic longint unsigned rel_cycle = pos_release(s, row_sfc, row_n);
+        if (!kind.exists(rel_cycle)) begin
+          kind[rel_cycle]   = DROP_ROW;
+          at_sfc[rel_cycle] = row_sfc;
+          at_n[rel_cycle]   = row_n;
         end
       end
     end
