@@ -239,6 +239,8 @@ static void settle_irq(uint64_t t) {
   }
 }
 
+static void epoch_hold_step(uint64_t old_local, int64_t step);
+
 /* The step is reported 3 cycles after the pulse, whose cycle is one before local_after */
 void cqm_time_step(int64_t step, uint64_t local_after) {
   uint64_t old_local = local_after - 1 - (uint64_t)step;
@@ -250,6 +252,7 @@ void cqm_time_step(int64_t step, uint64_t local_after) {
     m.flush_certain_until += (uint64_t)step;
     m.flush_last += (uint64_t)step;
   }
+  epoch_hold_step(old_local, step);
   m.time_step = step;
   count(CQM_GLOBAL(CQM_TIME_STEP));
   raise_irq_at(CQM_IRQ_TIME_STEP, local_after + 2);
@@ -397,6 +400,7 @@ static int eaxc_fields_ok(uint32_t value) {
 }
 
 static void flush_start(const int *stopped, uint64_t t);
+static int epoch_holding(uint64_t t);
 static void epoch_flush(uint64_t t);
 static void epoch_resume(uint64_t t);
 
@@ -422,7 +426,10 @@ static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
       }
     }
   }
-  if (any) flush_start(stopped, t);
+
+  /* A stream whose enable is cleared while the streams are held stays disabled, and nothing is flushed
+     again, because the hold's own flush took what it held */
+  if (any && !epoch_holding(t)) flush_start(stopped, t);
 }
 
 /* Passed-over symbols are counted at the latest on their release cycles or 65,536 cycles after the
@@ -643,6 +650,7 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
         m.epoch_written = timeline_known && m.aligned;
         if (m.aligned) cqm_set_valid_from(t);
         if (flushes) epoch_resume(t);
+        cqm_ul_epoch_write(t);
       }
       break;
     case CQM_REG_WIN_CTRL:
@@ -1495,15 +1503,6 @@ static void flush_start(const int *stopped, uint64_t t) {
   m.flush_busy = 1;
   m.flush_last = t;
 
-  /* A flush while an epoch write holds streams disabled keeps BUSY set longer, so they are enabled again
-     at the latest its bound allows */
-  if (m.resume_at && (int64_t)(m.resume_at - t) > 0 && (int64_t)(t + CQM_FLUSH_DONE_BOUND + 1 - m.resume_at) > 0)
-    m.resume_at = t + CQM_FLUSH_DONE_BOUND + 1;
-  for (int s = 0; s < CQM_STREAMS; s++) {
-    if (!m.resumed_at[s] || (int64_t)(m.resumed_at[s] - t) <= 0 || stopped[s]) continue;
-    if ((int64_t)(t + CQM_FLUSH_DONE_BOUND + 1 - m.resumed_at[s]) > 0) m.resumed_at[s] = t + CQM_FLUSH_DONE_BOUND + 1;
-    m.enabled_at[s] = m.resumed_at[s];
-  }
 }
 
 /* A seal taken at once after a forward step comes up to 8,192 cycles after the timeline is valid again, so
@@ -1513,34 +1512,59 @@ static void seal_at_once(store_t *store, uint64_t valid) {
   store->late_due = valid + CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_DELAY;
 }
 
-/* An epoch write at t disables every enabled downlink stream as a disabling write does, without a register
-   change, and enables it again at t + 12,289, or in the first cycle with DL_FLUSH.BUSY clear if that is later */
+/* EPOCH HOLD */
+static int epoch_holding(uint64_t t) { return m.resume_at && (int64_t)(t - m.resume_at) < 0; }
+
+/* An epoch write at t disables the enabled downlink streams of entry e as a disabling write at t + e does,
+   without a register change. A write while the streams are held starts no flush. */
 static void epoch_flush(uint64_t t) {
   int stopped[CQM_STREAMS], any = 0;
-  for (int s = 0; s < CQM_STREAMS; s++) {
-    stopped[s] = stream_on(s, t + 1) && (s & 3) != 3;
-    any |= stopped[s];
+  if (epoch_holding(t)) return;
+  m.resume_at = 0;
+  for (int e = 0; e < CQM_ENTRIES; e++) {
+    int entry_any = 0;
+    for (int s = 0; s < CQM_STREAMS; s++) {
+      stopped[s] = s >> 2 == e && stream_on(s, t + 1) && (s & 3) != 3;
+      entry_any |= stopped[s];
+    }
+    if (!entry_any) continue;
+    any = 1;
+    flush_start(stopped, t + (uint64_t)e);
+    for (int s = 4 * e; s < 4 * e + 4; s++) {
+      if (!stopped[s]) continue;
+      m.paused_at[s] = t;
+      m.resumed_at[s] = 1;
+    }
   }
-  if (!any) return;
-  flush_start(stopped, t);
-  for (int s = 0; s < CQM_STREAMS; s++) {
-    if (!stopped[s]) continue;
-    m.paused_at[s] = t;
-    m.resumed_at[s] = 1;
-  }
+  if (any) m.resume_at = 1;
 }
 
-/* The streams start on the new grid by the start rule */
+/* The held streams are enabled again together 12,304 cycles after the last epoch write, or once BUSY is
+   clear if that is later, and start on the new grid by the start rule */
 static void epoch_resume(uint64_t t) {
-  uint64_t resume = t + CQM_FLUSH_DONE_BOUND + 1;
-  if (!m.flush_busy || m.flush_last != t) return;
+  uint64_t held_until = m.resume_at, resume = t + CQM_EPOCH_HOLD;
+  if (!held_until) return;
+  if (m.flush_busy && (int64_t)(m.flush_last + CQM_FLUSH_DONE_BOUND + 1 - resume) > 0)
+    resume = m.flush_last + CQM_FLUSH_DONE_BOUND + 1;
   m.resume_at = resume;
   for (int s = 0; s < CQM_STREAMS; s++) {
-    if (m.paused_at[s] != t || !m.resumed_at[s]) continue;
+    if (!m.resumed_at[s] || m.resumed_at[s] != held_until) continue;
     m.resumed_at[s] = resume;
     m.enabled_at[s] = resume;
     m.restart_pending[s] = 0;
   }
+}
+
+/* The hold counts cycles, so a step moves its end in local time with it */
+static void epoch_hold_step(uint64_t old_local, int64_t step) {
+  if (!epoch_holding(old_local)) return;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (m.resumed_at[s] != m.resume_at) continue;
+    m.paused_at[s] += (uint64_t)step;
+    m.resumed_at[s] += (uint64_t)step;
+    m.enabled_at[s] += (uint64_t)step;
+  }
+  m.resume_at += (uint64_t)step;
 }
 
 /* Due time of the last credit sealed by local time t that is not yet returned. A symbol whose context held no
@@ -1580,8 +1604,9 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
   if ((int64_t)(local_after - (old_local + 1)) < 0) step_back_floor(old_local);
 
   /* A step back of 2^29 cycles or more drops the data held for the symbols not yet released, because their
-     16-bit absolute symbols would come round again in the walk. Each comes back 16,384 cycles after the
-     pulse. */
+     16-bit absolute symbols would come round again in the walk. Each comes back at the local time loaded
+     plus 16,383. Rows can be live only for the slot of the first unreleased symbol and the three after it,
+     and all of these stop being live, so no row of any stream is live after it. */
   if ((int64_t)(old_local + 1 - local_after) >= (int64_t)BIG_STEP_BACK) {
     for (int i = 0; i < STORES; i++) {
       store_t *store = &m.store[i];
@@ -1591,6 +1616,8 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
       store->release = store->due - CQM_CREDIT_DELAY;
       store->late_due = 0;
     }
+    for (int s = 0; s < CQM_STREAMS; s++)
+      for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
   }
 
   /* A forward step passes over the seals between the two local times, running stream or not */

@@ -26,6 +26,7 @@ extern "C" {
 #define CQM_FLUSH_KEEP 514u          /* symbols released up to W + LEAD + 2 */
 #define CQM_FLUSH_CREDIT_DELAY 16384u
 #define CQM_FLUSH_DONE_BOUND 12288u
+#define CQM_EPOCH_HOLD 12304u       /* cycles from an epoch write to the held streams' enable */
 #define CQM_FLUSH_MARGIN 1024u       /* messages of a flushed stream ending this close to W may count either way */
 
 /* SIZES */
@@ -264,6 +265,7 @@ int cqm_ul_apb(uint32_t address, int write, uint32_t data, uint64_t t, cqm_acces
 int cqm_ul_enable_refused(uint32_t *reg, uint32_t value, uint64_t t);
 int cqm_ul_stream_running(int stream);
 void cqm_ul_forget_disabled(void); /* after a STREAM_UL or EAXC_UL write */
+void cqm_ul_epoch_write(uint64_t t);
 void cqm_raise_irq(int bit);
 void cqm_ul_time_seen(uint64_t local);
 extern int (*cqm_ul_cmd_held)(uint64_t local); /* the section command port is held at this time */

@@ -172,8 +172,8 @@ static void drops(void) {
   EXPECT("epoch: previous row no overlap", cqm_counter(CQM_GLOBAL(CQM_ROW_OVERLAP)), 0);
   EXPECT("epoch: previous context not busy", cqm_counter(CQM_GLOBAL(CQM_CTX_BUSY)), 0);
   EXPECT("epoch: first release", cqm_next_symbol(write + 1, &symbol), 1);
-  EXPECT("epoch: start rule from the enable", symbol.release >= write + CQM_FLUSH_DONE_BOUND + 1 + CQM_FIRST_RELEASE_GAP &&
-                                               symbol.release < write + CQM_FLUSH_DONE_BOUND + 1 + CQM_FIRST_RELEASE_GAP + 17792,
+  EXPECT("epoch: start rule from the enable", symbol.release >= write + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP &&
+                                               symbol.release < write + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP + 17792,
          1);
   EXPECT("epoch: next symbol", cqm_next_symbol(air + 15008 - 2001, &symbol), 1);
   EXPECT("epoch: h + 112 released", symbol.release, air + 13008);
@@ -306,6 +306,43 @@ static void drops(void) {
   EXPECT("far back: y is the first unreleased", symbol.air, air);
   cqm_symbol_beat(&symbol, 0, &beat);
   EXPECT("far back: y released without its data", beat.beam, 0);
+
+  /* y's row stops being live, so C-plane for a slot of the walk with its row index is stored */
+  uint64_t walk = cqm_air_time(1, 91, 0, 3);
+  control(&frame, 1, 91, 0, 0, 3, 2, 8, 68);
+  cqm_frame(frame.bytes, frame.length, walk - 30000, 1);
+  EXPECT("far back: walk's C-plane on time", cqm_counter(dlc + CQM_ONTIME), 2);
+  EXPECT("far back: row not stale", cqm_counter(CQM_GLOBAL(CQM_ROW_STALE)), 0);
+}
+
+/* The hold of an epoch write: one flush per entry, the end moved by a second write, and an enable cleared
+   during it */
+static void hold(void) {
+  const int first = 1, second = 4 * 3 + 1;
+  const uint64_t write = 60000000;
+  cqm_symbol_t symbol;
+  configure(0);
+  wr(CQM_REG_EAXC_DL + 4 * 3, 0x0033 | 1u << 16 | 2u << 17 | 1u << 20, 0);
+  wr(CQM_REG_LATENCY_DL + 4 * second, 2100, 0);
+  wr(CQM_REG_STREAM_DL + 4 * second, 24 | 1u << 31, 0);
+  wr(CQM_REG_EPOCH_LO, 1000, write - 20);
+  wr(CQM_REG_EPOCH_HI, 0, write);
+  EXPECT("hold: busy", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, write + 100, 1).value, 1);
+  EXPECT("hold: busy until the last entry's bound", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, write + 3 + CQM_FLUSH_DONE_BOUND + 1, 1).value, 0);
+  EXPECT("hold: flush done", cqm_apb(CQM_REG_IRQ_STATUS, 0, 0, 0, write + 12294, 1).value >> CQM_IRQ_FLUSH_DONE & 1, 1);
+  cqm_apb(CQM_REG_IRQ_STATUS, 1, 1u << CQM_IRQ_FLUSH_DONE, 0xF, write + 12295, 1);
+
+  /* A second write and a cleared enable start no flush */
+  wr(CQM_REG_EPOCH_HI, 0, write + 12296);
+  wr(CQM_REG_STREAM_DL + 4 * second, 24, write + 12298);
+  EXPECT("hold: no busy", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, write + 12300, 1).value, 0);
+  EXPECT("hold: no second flush done", cqm_apb(CQM_REG_IRQ_STATUS, 0, 0, 0, write + 30000, 1).value >> CQM_IRQ_FLUSH_DONE & 1, 0);
+  EXPECT("hold: first release", cqm_next_symbol(write + 1000, &symbol), 1);
+  EXPECT("hold: stream kept", symbol.stream, first);
+  EXPECT("hold: start rule from the second write", symbol.release >= write + 12296 + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP &&
+                                                    symbol.release < write + 12296 + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP + 17792,
+         1);
+  EXPECT("hold: cleared stream not released", cqm_next_symbol(symbol.release + 1, &symbol) == 1 && symbol.stream == second, 0);
 }
 
 int main(void) {
@@ -501,6 +538,7 @@ int main(void) {
   }
 
   drops();
+  hold();
 
   printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures != 0;

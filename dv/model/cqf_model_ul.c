@@ -164,6 +164,20 @@ void cqm_ul_forget_disabled(void) {
   }
 }
 
+/* Rows hold slots of the previous grid, so an epoch write at t ends every row at t + 1 */
+void cqm_ul_epoch_write(uint64_t t) {
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    for (int r = 0; r < CQM_ROWS; r++) {
+      ul_row_t *row = &ul.row[s][r];
+      if (row->live && (int64_t)(row->end - (t + 1)) > 0) row->end = t + 1;
+      for (int k = 0; k < RETIRED; k++) {
+        row = &ul.retired[s][r][k];
+        if (row->live && (int64_t)(row->end - (t + 1)) > 0) row->end = t + 1;
+      }
+    }
+  }
+}
+
 /* Enabled by STREAM_UL, the entry's enable and its MU_MASK bit, as for downlink */
 int cqm_ul_stream_running(int stream) {
   uint32_t entry = cqm_eaxc_ul(stream >> 2);

@@ -313,7 +313,7 @@ static void test_drop_rows_forward(void) {
 
 /* TEST: ROWS AND CONTEXTS HELD AT AN EPOCH WRITE, THEN TRAFFIC ON THE NEW GRID */
 /* Seed 1 moves the grid 3 symbols and 3,000 cycles later, seed 2 17 symbols and 4,321 cycles earlier. The write
-   flushes the stream and enables it again 12,289 cycles later. */
+   flushes the stream and enables it again 12,304 cycles later. */
 static void test_drop_epoch(void) {
   static const uint32_t windows[3] = {8000, 100000, 640000};
   const uint64_t length = cqm_symbol_length(MU);
@@ -328,7 +328,7 @@ static void test_drop_epoch(void) {
   uint64_t s = symbol_at(dr.boundary + early + 40000), write, resume;
   while (s % 14) s++;
   for (write = air_of(s + 42) - early + 3000;; write += 97) {
-    resume = write + CQM_FLUSH_DONE_BOUND + 1;
+    resume = write + CQM_EPOCH_HOLD;
     dr.epoch = new_epoch;
     int clear = !release_near(write, PULSE_CLEAR) && !release_near(resume + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR);
     dr.epoch = old_epoch;
