@@ -1468,7 +1468,7 @@ static void flush_start(const int *stopped, uint64_t t) {
     due = m.flush_due;
   m.flush_due = due;
   m.flush_due_valid = 1;
-  if (!m.flush_busy) m.flush_certain_until = t + 1;
+  if (!m.flush_busy || (int64_t)(t + 1 - m.flush_certain_until) > 0) m.flush_certain_until = t + 1;
   for (int s = 0; s < CQM_STREAMS; s++) {
     if (!stopped[s]) continue;
     count_stopped++;
