@@ -224,6 +224,21 @@ static void read_blocks(uint64_t local) {
   cmd_read(tb_cycle_of(local), CQM_REG_BUF_STATUS);
 }
 
+/* A step at the pulse to the given local time, planned on from then on. No downlink message comes until the
+   seals the step takes are done. */
+static uint64_t step_to(uint64_t pulse_local, uint64_t local) {
+  uint64_t pulse = tb_cycle_of(pulse_local);
+  if (release_near(pulse_local, PULSE_CLEAR)) dpi_error("scenario: a release near the pulse");
+  if (last_end + MESSAGE_MARGIN > pulse_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
+  step_local_time(pulse, (int64_t)(local - local_of(pulse + 1)));
+  cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+  cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
+  last_end = local;
+  ep.quiet_from = local;
+  ep.quiet_until = local + CQM_DERIVE_CYCLES + SEAL_TIME + MESSAGE_MARGIN;
+  return local;
+}
+
 /* EPOCH_LO, then EPOCH_HI with its access phase at local time w */
 static void write_epoch_at(uint64_t w, uint64_t value) {
   cmd_write(tb_cycle_of(w) - 21, CQM_REG_EPOCH_LO, (uint32_t)value);
@@ -367,8 +382,14 @@ static void test_drop_far_rows(void) {
   start();
   uint64_t early = ep.window[W_MAX_UP] + ep.window[W_TCP_ADV];
 
+  /* A step of 2.5 s first, because a message stamped before the window set took effect is judged by the set
+     before it */
+  uint64_t early_pulse = ep.boundary + 60000;
+  while (release_near(early_pulse, PULSE_CLEAR)) early_pulse += 300;
+  uint64_t local = step_to(early_pulse, clear_landing(early_pulse + 1 + 5 * CQM_CYCLES_PER_SECOND / 2));
+
   /* C-plane for slots S to S + 3 at their early edges */
-  uint64_t s = slot_start(symbol_at(ep.boundary + early + 40000));
+  uint64_t s = slot_start(symbol_at(ep.quiet_until + early + 40000));
   for (uint64_t k = 0; k < 4; k++) queue_control(0, s + 14 * k, 14, 90 + (int)k, air_of(s + 14 * k) - early + 100 + k);
   uint64_t pulse = air_of(s + 42) - early + 1700;
   while (release_near(pulse, PULSE_CLEAR)) pulse += 300;
@@ -380,16 +401,9 @@ static void test_drop_far_rows(void) {
   send_queued();
   read_blocks(last_end + QUIET);
   if (floor / 14 != s / 14 || held == 0) dpi_error("scenario: the floor is not in slot S or holds no data");
-  if (last_end + MESSAGE_MARGIN > pulse) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
 
   /* The step, then no message until its seals are taken */
-  uint64_t local = clear_landing(pulse + 1 - back);
-  step_local_time(tb_cycle_of(pulse), (int64_t)(local - local_of(tb_cycle_of(pulse) + 1)));
-  cmd_read(tb_cycle_of(pulse) + 300, CQM_REG_TIME_STEP_LO);
-  cmd_read(tb_cycle_of(pulse) + 303, CQM_REG_TIME_STEP_HI);
-  last_end = local;
-  ep.quiet_from = local;
-  ep.quiet_until = local + CQM_DERIVE_CYCLES + SEAL_TIME + MESSAGE_MARGIN;
+  local = step_to(pulse, clear_landing(pulse + 1 - back));
   read_blocks(local + CQM_FLUSH_CREDIT_DELAY - 400);
 
   /* Slots T to T + 3 of the walk, with C-plane and every symbol's data */
@@ -415,7 +429,7 @@ static void test_drop_far_rows(void) {
 #define UL_MU 1
 #define UL_PRBS 48
 #define CAPTURE_DELAY 1000
-#define CPLANE_LEAD 450000
+#define CPLANE_LEAD 430000 /* inside the 900 us UL C-plane window */
 
 typedef struct {
   uint64_t frame_count;
