@@ -746,9 +746,12 @@ module tb_rel;
     end
   endfunction
 
-  // After a backward step a symbol before the stream's first listed one comes again and
-  // can be sealed when it can hold data. It must be a symbol of the stream whose seal is
-  // now, and it is listed as not released.
+  // After a backward step a symbol before the stream's first listed one, or one in the
+  // subframes a forward step passed over in bulk, comes again and can be sealed when it can
+  // hold data. It must be a symbol of the stream whose seal is now, and it is listed as not
+  // released.
+  longint unsigned bulk_lo[64][$];  // release cycles of the symbols passed over in bulk
+  longint unsigned bulk_hi[64][$];
   function automatic void list_replayed(int s, bit [15:0] tag);
     sym_t e;
     longint unsigned sfc;
@@ -767,7 +770,13 @@ module tb_rel;
     e.window = SYM_MU0 >> mu;
     e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
     e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
-    if (e.abs_sym != tag || e.rel_cycle >= st_moment[s] + LEAD) return;
+    if (e.abs_sym != tag) return;
+    if (e.rel_cycle >= st_moment[s] + LEAD) begin
+      automatic bit skipped = 0;
+      foreach (bulk_lo[s][j])
+        if (e.rel_cycle >= bulk_lo[s][j] && e.rel_cycle < bulk_hi[s][j]) skipped = 1;
+      if (!skipped) return;
+    end
     e.nprb = st_nprb[s];
     e.seals = 0;
     e.frees = 0;
@@ -997,6 +1006,12 @@ module tb_rel;
         end
         if (si < 0) begin
           fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
+          // answered as an empty context, so the unit does not wait for it
+          if (!ctx_sealed[ctx]) begin
+            ctx_sealed[ctx] = 1'b1;
+            ctx_sym[ctx] = -1;
+            desc_q.push_back({1'b1, 1'b1, 80'(rand32())});
+          end
         end else begin
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
           // A drop seal comes by its bound, in symbol order, with the release of its credit.
@@ -1160,8 +1175,10 @@ module tb_rel;
         if (!ctx_sealed[ctx]) begin
           fail($sformatf("free of context %0d that is not sealed", ctx));
         end else begin
-          syms[ctx_sym[ctx]].frees++;
-          syms[ctx_sym[ctx]].freed_at = time_now;
+          if (ctx_sym[ctx] >= 0) begin
+            syms[ctx_sym[ctx]].frees++;
+            syms[ctx_sym[ctx]].freed_at = time_now;
+          end
           ctx_sealed[ctx] = 1'b0;
           for (int k = 0; k < ctx_blocks[ctx].size(); k++) begin
             blk_used[ctx_blocks[ctx][k]] = 1'b0;
@@ -1739,6 +1756,7 @@ module tb_rel;
           for (int k = 0; next_release(s) < pass_hi && (k < 20 || next_release(s) <= track_last[s]);
                k++)
             list_next(s);
+        bulk_lo[s].push_back(next_release(s));
         while (epoch + (st_sfc[s] + 2) * SUBFRAME + sym_offset(mu, st_n[s]) - st_lat[s] + 20000
                < pass_hi) begin
           st_sfc[s]++;
@@ -1748,6 +1766,7 @@ module tb_rel;
             step_count[s] += 14 << mu;
           end
         end
+        bulk_hi[s].push_back(next_release(s));
       end
     end
     foreach (syms[k]) syms[k].seals_prev = syms[k].seals;
@@ -2396,6 +2415,8 @@ module tb_rel;
     drops_listed = 0;
     drop_rows = 0;
     free_q.delete();
+    foreach (bulk_lo[s]) bulk_lo[s].delete();
+    foreach (bulk_hi[s]) bulk_hi[s].delete();
     count_bound = 0;
     disabled_count = 0;
     sealed_at_step = -1;
