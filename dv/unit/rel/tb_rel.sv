@@ -2637,10 +2637,16 @@ module tb_rel;
     if (test_name == "short_limit_late" && exp_late < 47)
       fail("the run of short symbols was not late");
     if (test_name == "short_limit" && exp_late != 0) fail("a symbol of the on-time run was late");
+    if (free_q.size() != 0) begin
+      automatic int again = 0;
+      foreach (syms[k]) if (syms[k].dropped && !syms[k].drop_need && syms[k].seals != 0) again++;
+      $display("%0t: %0d dropped symbols sealed before the step, %0d seals taken again for the drop",
+               $time, free_q.size(), again);
+    end
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d seal_lag_max=%0d errors=%0d",
-        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, seal_lag_max,
-        errors - errors_before);
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seal_lag_max=%0d errors=%0d",
+        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, drop_rows,
+        free_q.size(), seal_lag_max, errors - errors_before);
   endtask
 
   initial begin
