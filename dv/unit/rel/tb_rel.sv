@@ -923,6 +923,7 @@ module tb_rel;
   bit retire_due = 0;
   int retire_stream;
   longint unsigned seal_lag_max = 0;
+  longint unsigned seal_slack_min = 0;  // least margin of a bounded seal to its bound
   longint unsigned seal_wait = 0;
   bit [15:0] retire_slot;
   int retires_below = 0;  // 60 kHz retires with absolute slot bit 15 clear and set
@@ -1027,6 +1028,9 @@ module tb_rel;
                    rd_seal_release,
                    syms[si].drop_field
                    ));
+            if (time_now - seal_wait <= syms[si].deadline
+                && syms[si].deadline - (time_now - seal_wait) < seal_slack_min)
+              seal_slack_min = syms[si].deadline - (time_now - seal_wait);
             if (time_now - seal_wait > syms[si].deadline)
               fail($sformatf(
                    "stream %0d symbol %0d dropped %0d cycles after its bound",
@@ -1066,6 +1070,9 @@ module tb_rel;
                    rd_seal_release,
                    syms[si].rel_cycle[31:0]
                    ));
+            if (syms[si].deadline != 0 && time_now - seal_wait <= syms[si].deadline
+                && syms[si].deadline - (time_now - seal_wait) < seal_slack_min)
+              seal_slack_min = syms[si].deadline - (time_now - seal_wait);
             if (syms[si].deadline != 0 && time_now - seal_wait > syms[si].deadline)
               fail($sformatf(
                    "stream %0d symbol %0d sealed %0d cycles after its bound",
@@ -2436,6 +2443,7 @@ module tb_rel;
     retires_below = 0;
     retires_above = 0;
     seal_lag_max  = 0;
+    seal_slack_min = 64'd1 << 40;
     seal_wait     = 0;
     released      = 0;
     exp_late      = 0;
@@ -2644,9 +2652,10 @@ module tb_rel;
                $time, free_q.size(), again);
     end
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seal_lag_max=%0d errors=%0d",
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seal_lag_max=%0d bound_slack=%0d errors=%0d",
         test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, drop_rows,
-        free_q.size(), seal_lag_max, errors - errors_before);
+        free_q.size(), seal_lag_max, (seal_slack_min == 64'd1 << 40) ? -1 : longint'(seal_slack_min),
+        errors - errors_before);
   endtask
 
   initial begin
