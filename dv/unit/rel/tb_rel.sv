@@ -746,9 +746,12 @@ module tb_rel;
     end
   endfunction
 
-  // After a backward step a symbol before the stream's first listed one comes again and
-  // can be sealed when it can hold data. It must be a symbol of the stream whose seal is
-  // now, and it is listed as not released.
+  // After a backward step a symbol before the stream's first listed one, or one in the
+  // subframes a forward step passed over in bulk, comes again and can be sealed when it can
+  // hold data. It must be a symbol of the stream whose seal is now, and it is listed as not
+  // released.
+  longint unsigned bulk_lo[64][$];  // release cycles of the symbols passed over in bulk
+  longint unsigned bulk_hi[64][$];
   function automatic void list_replayed(int s, bit [15:0] tag);
     sym_t e;
     longint unsigned sfc;
@@ -767,7 +770,13 @@ module tb_rel;
     e.window = SYM_MU0 >> mu;
     e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
     e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
-    if (e.abs_sym != tag || e.rel_cycle >= st_moment[s] + LEAD) return;
+    if (e.abs_sym != tag) return;
+    if (e.rel_cycle >= st_moment[s] + LEAD) begin
+      automatic bit skipped = 0;
+      foreach (bulk_lo[s][j])
+        if (e.rel_cycle >= bulk_lo[s][j] && e.rel_cycle < bulk_hi[s][j]) skipped = 1;
+      if (!skipped) return;
+    end
     e.nprb = st_nprb[s];
     e.seals = 0;
     e.frees = 0;
@@ -914,6 +923,7 @@ module tb_rel;
   bit retire_due = 0;
   int retire_stream;
   longint unsigned seal_lag_max = 0;
+  longint unsigned seal_slack_min = 0;  // least margin of a bounded seal to its bound
   longint unsigned seal_wait = 0;
   bit [15:0] retire_slot;
   int retires_below = 0;  // 60 kHz retires with absolute slot bit 15 clear and set
@@ -997,6 +1007,12 @@ module tb_rel;
         end
         if (si < 0) begin
           fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
+          // answered as an empty context, so the unit does not wait for it
+          if (!ctx_sealed[ctx]) begin
+            ctx_sealed[ctx] = 1'b1;
+            ctx_sym[ctx] = -1;
+            desc_q.push_back({1'b1, 1'b1, 80'(rand32())});
+          end
         end else begin
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
           // A drop seal comes by its bound, in symbol order, with the release of its credit.
@@ -1012,6 +1028,9 @@ module tb_rel;
                    rd_seal_release,
                    syms[si].drop_field
                    ));
+            if (time_now - seal_wait <= syms[si].deadline
+                && syms[si].deadline - (time_now - seal_wait) < seal_slack_min)
+              seal_slack_min = syms[si].deadline - (time_now - seal_wait);
             if (time_now - seal_wait > syms[si].deadline)
               fail($sformatf(
                    "stream %0d symbol %0d dropped %0d cycles after its bound",
@@ -1051,6 +1070,9 @@ module tb_rel;
                    rd_seal_release,
                    syms[si].rel_cycle[31:0]
                    ));
+            if (syms[si].deadline != 0 && time_now - seal_wait <= syms[si].deadline
+                && syms[si].deadline - (time_now - seal_wait) < seal_slack_min)
+              seal_slack_min = syms[si].deadline - (time_now - seal_wait);
             if (syms[si].deadline != 0 && time_now - seal_wait > syms[si].deadline)
               fail($sformatf(
                    "stream %0d symbol %0d sealed %0d cycles after its bound",
@@ -1160,8 +1182,10 @@ module tb_rel;
         if (!ctx_sealed[ctx]) begin
           fail($sformatf("free of context %0d that is not sealed", ctx));
         end else begin
-          syms[ctx_sym[ctx]].frees++;
-          syms[ctx_sym[ctx]].freed_at = time_now;
+          if (ctx_sym[ctx] >= 0) begin
+            syms[ctx_sym[ctx]].frees++;
+            syms[ctx_sym[ctx]].freed_at = time_now;
+          end
           ctx_sealed[ctx] = 1'b0;
           for (int k = 0; k < ctx_blocks[ctx].size(); k++) begin
             blk_used[ctx_blocks[ctx][k]] = 1'b0;
@@ -1739,6 +1763,7 @@ module tb_rel;
           for (int k = 0; next_release(s) < pass_hi && (k < 20 || next_release(s) <= track_last[s]);
                k++)
             list_next(s);
+        bulk_lo[s].push_back(next_release(s));
         while (epoch + (st_sfc[s] + 2) * SUBFRAME + sym_offset(mu, st_n[s]) - st_lat[s] + 20000
                < pass_hi) begin
           st_sfc[s]++;
@@ -1748,6 +1773,7 @@ module tb_rel;
             step_count[s] += 14 << mu;
           end
         end
+        bulk_hi[s].push_back(next_release(s));
       end
     end
     foreach (syms[k]) syms[k].seals_prev = syms[k].seals;
@@ -2396,6 +2422,8 @@ module tb_rel;
     drops_listed = 0;
     drop_rows = 0;
     free_q.delete();
+    foreach (bulk_lo[s]) bulk_lo[s].delete();
+    foreach (bulk_hi[s]) bulk_hi[s].delete();
     count_bound = 0;
     disabled_count = 0;
     sealed_at_step = -1;
@@ -2415,6 +2443,7 @@ module tb_rel;
     retires_below = 0;
     retires_above = 0;
     seal_lag_max  = 0;
+    seal_slack_min = 64'd1 << 40;
     seal_wait     = 0;
     released      = 0;
     exp_late      = 0;
@@ -2616,9 +2645,16 @@ module tb_rel;
     if (test_name == "short_limit_late" && exp_late < 47)
       fail("the run of short symbols was not late");
     if (test_name == "short_limit" && exp_late != 0) fail("a symbol of the on-time run was late");
+    if (free_q.size() != 0) begin
+      automatic int again = 0;
+      foreach (syms[k]) if (syms[k].dropped && !syms[k].drop_need && syms[k].seals != 0) again++;
+      $display("%0t: %0d dropped symbols sealed before the step, %0d seals taken again for the drop",
+               $time, free_q.size(), again);
+    end
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d seal_lag_max=%0d errors=%0d",
-        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, seal_lag_max,
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seal_lag_max=%0d bound_slack=%0d errors=%0d",
+        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, drop_rows,
+        free_q.size(), seal_lag_max, (seal_slack_min == 64'd1 << 40) ? -1 : longint'(seal_slack_min),
         errors - errors_before);
   endtask
 
