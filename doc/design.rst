@@ -1353,12 +1353,13 @@ Skip jobs of streams of different numerologies interleave in the sweep,
 so a passed-over symbol can reach the loader after a seal with a later
 release cycle. The loader then seals it with that later release, because
 the buffer returns seal credits in queue order and would hold its credit
-behind the earlier seal anyway. Seals therefore never go back in time,
-except for a symbol dropped at a step back of 2^29 cycles or more, which
-both bound checkers allow as a step back of 2^28 cycles or more. This also
-orders a seal behind one of a context that held no data, which has no
-credit, so after a backward step a seal can carry a later release than its
-credit needs.
+behind the earlier seal anyway. A seal of a context that holds no data has
+no credit and holds back none, so the loader takes the release that later
+seals keep to only from a seal whose context returns a descriptor. It
+keeps the release of each seal until the descriptors answer. Seals
+therefore never go back behind the last seal that found data, except for a
+symbol dropped at a step back of 2^29 cycles or more, which both bound
+checkers allow as a step back of 2^28 cycles or more.
 
 The restart after a step starts from the stream's first symbol not yet
 emitted, so the scheduler alone cannot pass over symbols that were

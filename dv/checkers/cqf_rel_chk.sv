@@ -28,6 +28,7 @@ module cqf_rel_chk (
     input logic [ 31:0] rd_seal_release,
     input logic         rd_desc_valid,
     input logic         rd_desc_ready,
+    input logic         rd_desc_empty,
     input logic         rd_blk_req_valid,
     input logic         rd_blk_req_ready,
     input logic [ 12:0] rd_blk_req_addr,
@@ -185,18 +186,24 @@ module cqf_rel_chk (
       last_id_q[bf_stream] != {bf_frame, bf_subframe, bf_slot, bf_symbol});
 
   // SEALS IN RELEASE ORDER
-  // The buffer returns seal credits in queue order, so a seal never goes back in time,
-  // except by 2^28 cycles or more: a symbol dropped at a step back of 2^29 cycles or
-  // more carries the release that the step gives it.
+  // The buffer returns seal credits in queue order, so a seal never goes back behind
+  // the last seal that found data, except by 2^28 cycles or more: a symbol dropped at a
+  // step back of 2^29 cycles or more carries the release that the step gives it. A seal
+  // of an empty context has no credit and holds back none.
   logic [31:0] seal_last;
+  logic [31:0] seal_taken;
   logic        seal_seen;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seal_seen <= 1'b0;
-      seal_last <= '0;
-    end else if (rd_seal_valid && rd_seal_ready) begin
-      seal_seen <= 1'b1;
-      seal_last <= rd_seal_release;
+      seal_seen  <= 1'b0;
+      seal_last  <= '0;
+      seal_taken <= '0;
+    end else begin
+      if (rd_seal_valid && rd_seal_ready) seal_taken <= rd_seal_release;
+      if (rd_desc_valid && rd_desc_ready && !rd_desc_empty) begin
+        seal_seen <= 1'b1;
+        seal_last <= seal_taken;
+      end
     end
   end
   a_seal_order :
@@ -267,6 +274,7 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .rd_seal_release (rd_seal_release),
     .rd_desc_valid   (rd_desc_valid),
     .rd_desc_ready   (rd_desc_ready),
+    .rd_desc_empty   (rd_desc_empty),
     .rd_blk_req_valid(rd_blk_req_valid),
     .rd_blk_req_ready(rd_blk_req_ready),
     .rd_blk_req_addr (rd_blk_req_addr),

@@ -100,8 +100,10 @@ module cqf_rel_fetch (
   // seal credits in queue order, so its credit leaves no later than it would anyway.
   // A symbol dropped at a step back of 2^29 cycles or more keeps the release that the
   // step gives it, 2^28 cycles or more behind the seals of the old timeline, and the
-  // seals after it are ordered from there.
-  reg [31:0] seal_last_q;  // release of the last seal taken
+  // seals after it are ordered from there. A seal of an empty context has no credit,
+  // so only a seal that finds a descriptor sets the release the next ones keep to.
+  reg [31:0] seal_last_q;  // release of the last seal that found data
+  reg [31:0] seal_taken_q;  // release of the seal whose descriptors are being read
   reg seal_seen_q;
   reg [31:0] ld_seal_release_q;
   reg ld_behind_q;  // the seal carries the release of the seal before it
@@ -114,9 +116,15 @@ module cqf_rel_fetch (
     if (!rst_n) begin
       seal_seen_q <= 1'b0;
       seal_last_q <= 32'd0;
-    end else if (rd_seal_valid && rd_seal_ready) begin
+    end else if ((ld_state_q == LD_DESC) && rd_desc_valid && !rd_desc_empty) begin
       seal_seen_q <= 1'b1;
-      seal_last_q <= rd_seal_release;
+      seal_last_q <= seal_taken_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_seal_valid && rd_seal_ready) begin
+      seal_taken_q <= rd_seal_release;
     end
   end
 
