@@ -28,6 +28,8 @@ module cqf_buf_chk #(
     input logic [  9:0] rd_seal_ctx,
     input logic [ 15:0] rd_seal_tag,
     input logic [ 31:0] rd_seal_release,
+    input logic         push_credit,
+    input logic [ 31:0] push_due,
     input logic         rd_desc_valid,
     input logic         rd_desc_ready,
     input logic [ 79:0] rd_desc_data,
@@ -256,23 +258,43 @@ module cqf_buf_chk #(
   a_open_in_margin :
   assert property (at_open |-> !late_by(time_now_lo, cmd_time, MARGIN));
 
-  // Seals must come in release order, or credits leave the queue out of order. A symbol
-  // that the release unit drops at a step back of 2^29 cycles or more goes back by 2^28
-  // cycles or more, with the release that the step gives it.
+  // Credits must be queued in due order, since only the head is compared. Downlink
+  // seals of empty contexts queue no credit and may come out of order. A symbol that the
+  // release unit drops at a step back of 2^29 cycles or more goes back by 2^28 cycles
+  // or more, with the release that the step gives it.
+  function automatic bit order_kept(logic [31:0] later, logic [31:0] earlier);
+    logic [31:0] diff = later - earlier;
+    return !(diff >= 32'h8000_0000) || (diff < 32'hF000_0000);
+  endfunction
+
   logic [31:0] last_release;
   logic        seen_release;
+  logic [31:0] last_due;
+  logic        seen_due;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_release <= 1'b0;
       last_release <= '0;
-    end else if (rd_seal_valid && rd_seal_ready) begin
-      seen_release <= 1'b1;
-      last_release <= rd_seal_release;
+      seen_due     <= 1'b0;
+      last_due     <= '0;
+    end else begin
+      if (rd_seal_valid && rd_seal_ready) begin
+        seen_release <= 1'b1;
+        last_release <= rd_seal_release;
+      end
+      if (push_credit) begin
+        seen_due <= 1'b1;
+        last_due <= push_due;
+      end
     end
   end
-  a_release_order :
-  assert property (rd_seal_valid && seen_release |-> !(rd_seal_release - last_release >= 32'h8000_0000)
-      || (rd_seal_release - last_release >= 32'h8000_0000 && rd_seal_release - last_release < 32'hF000_0000));
+  if (END_CREDIT != 0) begin : g_seal_order
+    a_release_order :
+    assert property (rd_seal_valid && seen_release |-> order_kept(rd_seal_release, last_release));
+  end else begin : g_credit_order
+    a_credit_order :
+    assert property (push_credit && seen_due |-> order_kept(push_due, last_due));
+  end
 
   // Beats of a fragment match its byte count and its blocks its reservation.
   int adm_bytes[$];
@@ -546,6 +568,8 @@ bind cqf_buf cqf_buf_chk #(
     .rd_seal_ctx     (rd_seal_ctx),
     .rd_seal_tag     (rd_seal_tag),
     .rd_seal_release (rd_seal_release),
+    .push_credit     (u_admit.credit_push_q),
+    .push_due        (u_admit.credit_new_q[31:0]),
     .rd_desc_valid   (rd_desc_valid),
     .rd_desc_ready   (rd_desc_ready),
     .rd_desc_data    (rd_desc_data),
