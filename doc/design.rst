@@ -1051,8 +1051,11 @@ stages are built as two lanes:
    * - ``cqf_rel_sched``
      - the stream timelines and their sweep, with ``cqf_rel_edges`` (the
        enable and timeline edges and the class of the last step),
-       ``cqf_rel_pub`` (the published symbol of the stream's numerology)
-       and ``cqf_rel_prev`` (the position of the symbol before a position)
+       ``cqf_rel_pub`` (the published symbol of the stream's numerology),
+       ``cqf_rel_prev`` (the position of the symbol before a position),
+       ``cqf_rel_region`` (the slot ends after a floor and the compares of
+       a walk drain) and ``cqf_rel_next`` (the next state of a visited
+       timeline)
    * - ``cqf_rel_jobq``
      - the job slots, the job RAM, the earliest-slot tree and the flush
        countdowns
@@ -1091,57 +1094,70 @@ job slot, so we never hold more than 64 jobs:
   every pop. This keeps seals in release order when the loader has been
   held up for a long time.
 
-The bound is dropped when a stream restarts. A symbol passed over after
-the restart is emitted with a seal in the past, and it is sealed after
-any job with a later seal that left the tree before the visit that
-emitted it.
+The bound is dropped when a stream restarts. A skip job whose seal has
+passed is keyed with the local time of its visit instead of its seal, so
+it leaves at once and the bound it leaves behind holds no other job. It is
+sealed after any job with a later seal that left the tree before it. Only
+a release that is due at once holds the next pop for the tree's latency,
+because a skip job carries the release of a later seal anyway (see below).
+The tree then pops one job every 8 cycles, which sets the rate of every
+drain described below.
 
 After a step, a stream that was running keeps its place and seeks from its
 first symbol not yet emitted (the floor), whichever the sign of the step.
 The step takes the published symbol of the restart visit as the seek's
-origin. Only the 16 symbols from the floor on can hold data, because data
-arrives at most ``14 * S`` before air time, so the seek emits them as skip
-jobs, which seal and free their contexts. It then leaps once to the origin,
-and emits skip jobs from there to the restart symbol, with whole subframes
-far from the target counted at once. A backward step leaves the floor at or
-after the target, so the seek ends at once, and a step back of 2^30 cycles
-or more ends it without the compare, which could wrap. An epoch write, an
-enable and the first valid timeline start from the published symbol.
+origin. Data arrives at most ``14 * S`` before air time and C-plane rows
+are kept for four slots, so only the 16 symbols from the floor on can hold
+data and only the rows of the floor's slot and the three slots after it
+can be live. The seek emits the 16 symbols as skip jobs, which seal and
+free their contexts. Where it would then pass several symbols at once (a
+leap or a subframe jump), it first moves to symbol 13 of each of the three
+slots after the floor's slot and emits it, so that its row retires, and
+counts the symbols between as passed over. ``cqf_rel_region`` forms the
+position of symbol 13 of the visited slot: a table gives the span from the
+numerology, the symbol and the slot's parity in stage 0, from the state
+RAM's output, and stage 1 adds it to the air time. The seek then leaps once
+to the origin and emits skip jobs from there to the restart symbol, with
+whole subframes far from the target counted at once. A backward step
+leaves the floor at or after the target, so the seek ends at once, and a
+step back of 2^30 cycles or more ends it without the compare, which could
+wrap. An enable and the first valid timeline start from the published
+symbol.
 
 A symbol that a stream does not release still gets a skip job if data can
 reach it, so that its context is sealed and freed. The job carries a quiet
 flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
 
 - A seek that starts from the published symbol (enable, first valid
-  timeline, epoch write) steps over the symbols before the target and emits
-  a skip job for each whose release cycle is at least 2,048 cycles after the
-  start. Data for an earlier one arrives no later than ``T_proc`` before
-  its release cycle, so before the start.
+  timeline) steps over the symbols before the target and emits a skip job
+  for each whose release cycle is at least 2,048 cycles after the start. Data for an earlier one arrives no later
+  than ``T_proc`` before its release cycle, so before the start.
 - After a backward step the symbols from the published one up to the floor
   were emitted before the step and come again. The restart keeps the floor
-  in the origin field, sets the replay flag and walks from the published
-  symbol with the same rule. When the walk reaches the floor it goes back to
-  the seek from the floor, which ends at once or passes over the symbols up
-  to the target as before. A restart during the walk starts from the floor.
+  in the origin field (the place), sets the replay flag and walks from the
+  published symbol with the same rule. When the walk reaches the place it
+  goes back to the seek from the floor, which ends at once or passes over
+  the symbols up to the target as before. The walk ends on a compare of
+  the 32-bit air times, so a step back of 2^16 symbols or more does not
+  end it at a symbol with the place's 16-bit number.
 
 The start that sets this rule is an enable, the first valid timeline, or a
 restart of a stream that was running. A stream that is enabled but not yet
 running can already hold data from its start on, so a later restart keeps
 the rule of that start. The start's target stays in the state field that a
-pass uses for the target of a later step. The first released symbol is still the first one at least 4,096
-cycles after the restart. At a step such a stream also keeps its floor:
+pass uses for the target of a later step. The first released symbol is
+still the first one at least 4,096 cycles after the restart. At every step
+such a stream also keeps its floor:
 
-- After a forward step that leaves the published symbol less than a
-  subframe past the floor, it seeks from the floor.
-  Among the 16 symbols from the floor on, one whose seal the step passed
-  over gets its skip job at once.
+- After a forward step it seeks from the floor. Among the 16 symbols from
+  the floor on, one whose seal the step passed over gets its skip job at
+  once, and so does symbol 13 of each of the three slots after the floor's
+  slot. It then leaps to the published symbol as a running stream does,
+  with nothing counted.
 - After a backward step it walks from the published symbol up to the floor
   as a running stream does, and a job of the stream still in its slot is
   withdrawn with the same rule. The walk ends early when it reaches the
   target, and the symbols from there on are released.
-- After a longer forward step, or an epoch write, it seeks from the
-  published symbol. The floor is then too far behind for the seek
-  to reach the target in time.
 
 Every skip job of these cases is emitted only while its seal is less
 than 96 cycles ahead, as for a release, so the stream still emits one job
@@ -1178,6 +1194,119 @@ job and, for a held context, neither seals nor frees it. The release's own
 free then returns the context. A free taken in the cycle of the look-up is
 compared directly, because the bit shows it a cycle later.
 
+A walk of 2^16 symbols or more meets the absolute numbers of the symbols
+from the place again, and their contexts and tags, so a step back of 2^29
+cycles or more (a class that ``cqf_rel_edges`` keeps with the others, with
+exactly 2^29 among it) drops the place's data first. The restart sets the drop and drain flags
+and emits the 16 symbols from the place as quiet skip jobs, keyed to leave
+at once, and then symbol 13 of each slot up to the third after the slot of
+the 16th symbol, with the slot-end jumps of a seek. ``cqf_rel_region``
+tells that range from the floor's slot and a state bit that marks a floor
+at symbol 13, whose 16 symbols reach two slots on. Each of these jobs
+carries its own symbol, so the loader retires every row of the slots of the
+16 symbols and of the three slots after each. Each carries
+the release that ``cqf_rel_edges`` forms at the step, the 1PPS cycle on
+the new timeline (the last valid time plus the step, one before the local
+time loaded at it) plus 8,192, so that its credit is due at the loaded
+time plus 16,383. The walk then starts
+from the symbol published at the drain's end, and while the drop flag
+stays up it seals at once a symbol whose seal has passed if the start's
+rule covers it. The loader lets such a seal go back, because it lies
+2^28 cycles or more behind the seals of the old timeline, and orders the
+seals after it from there.
+
+A release is popped 513 cycles before its release cycle, so at the step
+each stream can have one release sealed and on its way to the port whose
+release cycle now lies 2^29 cycles or more ahead. Its data is dropped with
+the others:
+
+- The scheduler sees it as the released symbol before the position whose
+  release cycle falls after the step's local time. The place goes back to
+  it, as for a job withdrawn from its slot, so the walk releases it again
+  when it gets there. The drain's skip job finds its context held and
+  leaves it to the release.
+- The decoder drops it at the port, not counted, through the step window
+  below, and the block reader frees its context when the walk of its
+  blocks ends.
+
+A step back of 2^29 cycles or more during a replay walk drops the data of
+the walk's symbols as well, because the new walk would meet them in the
+same way. The drain then starts at the walk position (a walk job withdrawn
+from its slot included) with the place kept, seals the walk's 16 symbols
+and slot ends in the same way, and moves to the place when it has done so,
+reaches the place or enters its slot. It then drains the place's set
+before the new walk starts, so every seal stays in symbol order.
+
+Such a step that comes while a stream still passes over the symbols of an
+earlier forward step waits for that pass, as any later step does, and the
+state keeps its drop class with its target. The pass's seals now lie 2^29
+cycles or more ahead, so the job still in the stream's slot is keyed again
+with local time, and every skip job left in the pass is keyed at once. They
+keep their own release cycles and are counted, since the earlier step
+passed them over. At the end of the pass the drop drain starts from the
+restart symbol of that step, which is its first unreleased symbol.
+
+A restart during a replay walk depends on the sign of the step. A backward
+step starts a new walk from the published symbol up to the same place. A
+forward step keeps the walk position and drains it first: the 16 symbols
+from the walk position are emitted as quiet skip jobs, and the slot ends
+after them whose seals the step passed over are emitted as well. Only the
+jobs whose seals the step passed over are keyed with local time and leave
+at once. A job whose seal is still ahead keeps its seal as its key and
+waits in the stream's slot, so the context is sealed on its cycle and
+on-time data for it is admitted until then. A walk symbol whose seal is
+still ahead can still receive data, so the drain ends at the first such
+symbol after the 16 and the walk goes on from there. Otherwise the drain
+ends past the third slot end, and
+the walk goes on from the symbol published then, or, when that symbol is
+at or past the place, the stream goes to the place and seeks from it as
+after any forward step, with the leap to the symbol published then.
+
+An epoch write reaches the unit as a flush of every enabled stream (see
+Downlink flush), those of entry ``e`` disabled one cycle after those of
+entry ``e - 1``. The timeline falls and rises while the streams are
+disabled, which restarts none of them, and each stream starts again at its
+enable 12,304 cycles after the write by the start rule. The scheduler
+therefore keeps nothing of the previous grid but the pass of a step that
+is still open, which ends while the stream is disabled and sends its
+count.
+
+A seek from a floor or a walk drain emits its jobs in symbol order, one
+per visit and one per stream slot, and the tree pops one every 8 cycles.
+With all 48 streams that can be enabled (the streams of numerology code 3
+never are), the 16 symbols and three slot ends of every stream after a
+forward step are 912 jobs, or 7,296 cycles. With the buffer, a skip job of
+an empty context takes the loader 8 cycles from job to job, and each
+descriptor of a context that holds data adds 2, because the buffer gives
+one descriptor every two cycles. The specification's 12,288 cycles
+(20,480 after a walk, whose drain adds a second set) therefore hold while
+the sealed contexts hold fewer than about 2,400 descriptors, and the
+buffer has 2,048.
+
+A stream's first release after the step waits for its own seals, and the
+drains of all streams share the tree in turn, so each stream's last seal
+comes near the end of the 7,296 cycles. The first restart symbols are
+sealed from 3,584 cycles after the timeline is valid again, so at full load
+they come late or are missed. We measured this in the release unit bench
+with 48 streams (one of 273 PRBs, 47 of 3 PRBs, as in ``short_limit``) and
+a forward step of 1 s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Cycles after the timeline is valid again
+   * - last seal passed over by the step
+     - 7,576
+   * - last skip job of the restarts
+     - 7,994
+   * - first seal of a restart symbol
+     - 7,584
+
+The restart symbols of 19 streams were not sent and 3 were sent late.
+Releases would have to go ahead of the seals to meet both, which needs a
+second position per stream, and the unit does not do that.
+
 The count of a step is limited per stream, so the seek keeps its own count
 in the stream state:
 
@@ -1186,6 +1315,15 @@ in the stream state:
   release cycle falls after the step's local time);
 - the leap's count, held back until the seek ends and then sent limited to
   65,535 less the count above.
+
+A disable does not cancel the count of a step. A stream disabled during its
+pass is still visited as enabled until the pass ends, with the same
+actions, but emits no job and takes no restart. Each skip it would have
+emitted is counted at once through the skip count, and the held count is
+sent when the pass ends, one visit per action, so the whole count leaves
+within a few thousand cycles. A skip job of the pass still in its slot is
+kept by the flush, since a skip job releases nothing, and is counted when
+the loader takes it.
 
 A leap's count is the difference of two 16-bit absolute symbols, which is
 exact below 2^16 symbols. The leap's 32-bit air difference decides the rest.
@@ -1215,8 +1353,13 @@ Skip jobs of streams of different numerologies interleave in the sweep,
 so a passed-over symbol can reach the loader after a seal with a later
 release cycle. The loader then seals it with that later release, because
 the buffer returns seal credits in queue order and would hold its credit
-behind the earlier seal anyway. Seals therefore never go back in time,
-which the buffer's credit queue and both bound checkers rely on.
+behind the earlier seal anyway. A seal of a context that holds no data has
+no credit and holds back none, so the loader takes the release that later
+seals keep to only from a seal whose context returns a descriptor. It
+keeps the release of each seal until the descriptors answer. Seals
+therefore never go back behind the last seal that found data, except for a
+symbol dropped at a step back of 2^29 cycles or more, which both bound
+checkers allow as a step back of 2^28 cycles or more.
 
 The restart after a step starts from the stream's first symbol not yet
 emitted, so the scheduler alone cannot pass over symbols that were
@@ -1231,6 +1374,21 @@ the port, and the decoder drops them. It keeps a step window:
 - a symbol whose release cycle lies strictly between them is flagged like
   one too late to start, as the head or as the entry behind it, and
   dropped and counted ``REL_MISSED``.
+
+After a step back of 2^29 cycles or more the high end is instead the low
+end plus 4,096, so the window holds exactly the releases popped before the
+step. Their data is what the step drops and the walk releases them again,
+so the port drops them without a count. The window closes 65,536 cycles
+after local time plus 4,096 at the valid edge, as any other.
+
+A backward step of less than 2^29 cycles that is longer than the window
+leaves a release popped before the step waiting at the head of the port
+for its release cycle on the new timeline, which is the first unreleased
+symbol's own cycle, so it is released on time with its data. If its stream
+is disabled meanwhile, the decoder does not drop it, because dropping the
+head by stream would add a stream enable and a compare to the entry flags,
+whose paths are close to the clock period. The symbol is then released
+after the disable, and the flush of its context waits for that release.
 
 Every job is emitted less than 610 cycles before its release cycle, so
 after any forward step, and any backward step of less than about 3,600

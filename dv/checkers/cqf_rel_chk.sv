@@ -4,6 +4,7 @@ module cqf_rel_chk (
     input logic [ 63:0] time_now,
     input logic         time_valid,
     input logic         time_step_stb,
+    input logic [ 63:0] time_step_size,
     input logic [ 47:0] time_sym_abs,
     input logic [ 47:0] time_sym_aslot,
     input logic [ 11:0] time_sym_symbol,
@@ -27,6 +28,7 @@ module cqf_rel_chk (
     input logic [ 31:0] rd_seal_release,
     input logic         rd_desc_valid,
     input logic         rd_desc_ready,
+    input logic         rd_desc_empty,
     input logic         rd_blk_req_valid,
     input logic         rd_blk_req_ready,
     input logic [ 12:0] rd_blk_req_addr,
@@ -121,6 +123,36 @@ module cqf_rel_chk (
   assert property (bf_tvalid && bf_first && window_q |->
       !($signed(head_release - window_low_q) > 0 && $signed(head_release - window_cut_q) < 0));
 
+  // NOTHING SEALED BEFORE A FAR BACKWARD STEP
+  // A step back of 2^29 cycles or more drops the data of a symbol sealed before it, so
+  // no symbol due in the start gap after the old timeline starts before local time has
+  // passed the old timeline again.
+  logic drop_step_q;
+  logic drop_window_q;
+  wire  drop_step_now = $signed(time_step_size) <= -64'sd536870912;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_step_q   <= 1'b0;
+      drop_window_q <= 1'b0;
+    end else begin
+      if (time_step_stb) drop_step_q <= drop_step_now;
+      if (was_valid_q && !time_valid) begin
+        drop_window_q <= 1'b0;
+      end else if (time_valid && !was_valid_q) begin
+        drop_window_q <= (step_pending_q || time_step_stb) && valid_seen_q
+            && (time_step_stb ? drop_step_now : drop_step_q);
+      end else if (time_valid && $signed(time_now[31:0] - window_low_q) >= 0) begin
+        drop_window_q <= 1'b0;
+      end
+    end
+  end
+  a_far_drop :
+  assert property (bf_tvalid && bf_first && drop_window_q |->
+      !($signed(head_release - window_low_q) > 0
+        && $signed(head_release - window_low_q) <= 32'sd4096));
+  c_far_drop :
+  cover property (drop_window_q && time_valid);
+
   // PRB ORDER WITHIN A SYMBOL
   logic [8:0] next_prb_q;
   logic [1:0] beat_q;
@@ -154,21 +186,30 @@ module cqf_rel_chk (
       last_id_q[bf_stream] != {bf_frame, bf_subframe, bf_slot, bf_symbol});
 
   // SEALS IN RELEASE ORDER
-  // The buffer returns seal credits in queue order, so a seal never goes back in time.
+  // The buffer returns seal credits in queue order, so a seal never goes back behind
+  // the last seal that found data, except by 2^28 cycles or more: a symbol dropped at a
+  // step back of 2^29 cycles or more carries the release that the step gives it. A seal
+  // of an empty context has no credit and holds back none.
   logic [31:0] seal_last;
+  logic [31:0] seal_taken;
   logic        seal_seen;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seal_seen <= 1'b0;
-      seal_last <= '0;
-    end else if (rd_seal_valid && rd_seal_ready) begin
-      seal_seen <= 1'b1;
-      seal_last <= rd_seal_release;
+      seal_seen  <= 1'b0;
+      seal_last  <= '0;
+      seal_taken <= '0;
+    end else begin
+      if (rd_seal_valid && rd_seal_ready) seal_taken <= rd_seal_release;
+      if (rd_desc_valid && rd_desc_ready && !rd_desc_empty) begin
+        seal_seen <= 1'b1;
+        seal_last <= seal_taken;
+      end
     end
   end
   a_seal_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_seal_valid && seal_seen |-> $signed(rd_seal_release - seal_last) >= 0);
+      rd_seal_valid && seal_seen |-> $signed(rd_seal_release - seal_last) >= 0
+      || $signed(rd_seal_release - seal_last) < -32'sh1000_0000);
 
   // CONTEXTS SEALED ONCE, FREED ONCE
   logic [1023:0] sealed_q;
@@ -209,6 +250,7 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .time_now        (time_now),
     .time_valid      (time_valid),
     .time_step_stb   (time_step_stb),
+    .time_step_size  (time_step_size),
     .time_sym_abs    (time_sym_abs),
     .time_sym_aslot  (time_sym_aslot),
     .time_sym_symbol (time_sym_symbol),
@@ -232,6 +274,7 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .rd_seal_release (rd_seal_release),
     .rd_desc_valid   (rd_desc_valid),
     .rd_desc_ready   (rd_desc_ready),
+    .rd_desc_empty   (rd_desc_empty),
     .rd_blk_req_valid(rd_blk_req_valid),
     .rd_blk_req_ready(rd_blk_req_ready),
     .rd_blk_req_addr (rd_blk_req_addr),
@@ -321,8 +364,9 @@ bind cqf_rel_unpack cqf_rel_lane_chk u_rel_lane_chk (
     .drop_middle(drop_middle)
 );
 
-// A leap of the restart seek only moves a stream forward, and a step counts at most
-// 65,535 symbols of a stream.
+// A leap of the restart seek only moves a stream forward, a step counts at most
+// 65,535 symbols of a stream, and a walk drain seals the walk's symbols before the
+// stream goes on.
 module cqf_rel_sched_chk (
     input logic        clk,
     input logic        rst_n,
@@ -331,12 +375,32 @@ module cqf_rel_sched_chk (
     input logic        dest_early,
     input logic        step_far,
     input logic        pass,
+    input logic        active,
+    input logic        pass_drop,
     input logic [15:0] count,
-    input logic [15:0] found_count
+    input logic [15:0] found_count,
+    input logic        last_symbol,
+    input logic        region_tail,
+    input logic        region_drop_tail,
+    input logic        near_floor,
+    input logic        replay,
+    input logic        drain,
+    input logic        drop,
+    input logic        pub_ahead,
+    input logic        pub_past,
+    input logic        key_now
 );
 
+  localparam logic [3:0] ActNone = 4'd0;
+  localparam logic [3:0] ActOff = 4'd1;
+  localparam logic [3:0] ActStart = 4'd2;
   localparam logic [3:0] ActFound = 4'd3;
+  localparam logic [3:0] ActRelease = 4'd6;
+  localparam logic [3:0] ActSkip = 4'd7;
   localparam logic [3:0] ActLeap = 4'd8;
+  localparam logic [3:0] ActResume = 4'd9;
+  localparam logic [3:0] ActTail = 4'd10;
+  localparam logic [3:0] ActRejoin = 4'd11;
 
   a_leap_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -345,9 +409,62 @@ module cqf_rel_sched_chk (
   a_step_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       action == ActFound && pass |-> {1'b0, count} + {1'b0, found_count} <= 17'd65535);
+  a_off_count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActOff && active && pass |-> {1'b0, count} + {1'b0, found_count} <= 17'd65535);
+
+  // A slot-end jump stays in its slot, past the symbols that can hold data.
+  a_tail_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActTail |-> !last_symbol && !near_floor
+      && (region_tail || (drop && drain && region_drop_tail)));
+
+  // A drain belongs to a replay walk cut by a forward step. It releases nothing, and
+  // goes on from the published symbol only if that lies between the walk and its place.
+  a_drain_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain && !(action inside {ActNone, ActOff, ActStart}) |-> replay);
+  a_drain_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain |-> !(action inside {ActRelease, ActLeap, ActFound}));
+  a_rejoin_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActRejoin && !drop |-> replay && drain && pub_ahead && !pub_past);
+
+  // A drop drain seals the 16 symbols from the place and the slot ends after them, keyed
+  // to leave at once, and then walks.
+  a_drop_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActSkip && (drop && drain || pass_drop) |-> key_now);
+  a_drop_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action == ActSkip && drop && drain |-> near_floor || (region_drop_tail && last_symbol));
+  a_pass_drop_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_drop |-> !(action inside {ActRelease, ActResume, ActRejoin}));
+  a_drop_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop && !(action inside {ActNone, ActOff, ActStart}) |-> replay);
 
   c_leap :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActLeap);
+  c_tail_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && pass && !drain);
+  c_tail_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && drain);
+  c_rejoin :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActRejoin);
+  c_drain_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActResume && drain);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActSkip && drop && drain);
+  c_drop_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && drop && drain);
+  c_pass_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActSkip && pass_drop);
+  c_off_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      action == ActOff && active && pass && found_count != 16'd0);
 
   c_step_count_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -363,6 +480,18 @@ bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
     .dest_early (v2_dest_early_q),
     .step_far   (st_far),
     .pass       (st_pass),
-    .count      (st2_count),
-    .found_count(v2_found_count_q)
+    .active     (v2_active_q),
+    .pass_drop  (pass_drop),
+    .count      (v2_st_q[REL_ST_COUNT_LO+:16]),
+    .found_count(v2_found_count_q),
+    .last_symbol(last_symbol),
+    .region_tail(region_tail),
+    .region_drop_tail(region_drop_tail),
+    .near_floor (near_floor),
+    .replay     (st_replay),
+    .drain      (st_drain),
+    .drop       (st_drop),
+    .pub_ahead  (pub_ahead),
+    .pub_past   (region_pub_past),
+    .key_now    (key_now)
 );

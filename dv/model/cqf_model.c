@@ -40,6 +40,7 @@ typedef struct {
   uint64_t air;
   uint64_t release;
   uint64_t due;   /* credit due time, never before that of a credit sealed ahead of it */
+  uint64_t late_due; /* latest due time that the seal order allows, 0 for none */
   int freed;      /* read out or dropped before a step, so data that comes again opens a new store */
   int context;
   int blocks;
@@ -83,6 +84,8 @@ static struct {
   uint32_t eaxc_dl[CQM_ENTRIES], eaxc_ul[CQM_ENTRIES];
   uint32_t stream_dl[CQM_STREAMS], latency_dl[CQM_STREAMS];
   uint64_t enabled_at[CQM_STREAMS]; /* first enabled cycle, the one after the enabling write */
+  uint64_t paused_at[CQM_STREAMS], resumed_at[CQM_STREAMS]; /* an epoch write's disable and enable, 0 for none */
+  uint64_t resume_at; /* when the streams an epoch write disabled are enabled again, 0 for none */
   uint32_t counter[CQM_COUNTERS];
   int aligned;
   uint64_t valid_lo, valid_hi;
@@ -101,6 +104,7 @@ static struct {
   uint64_t commit_at;
   int committed;
   uint32_t peak_blocks;
+  uint32_t peak_most; /* peak with every credit at the latest its seal order allows */
   uint64_t last_judged; /* arrival of the last fragment judged for admission */
   int bad_frames;
   int internal_errors;
@@ -235,6 +239,8 @@ static void settle_irq(uint64_t t) {
   }
 }
 
+static void epoch_hold_step(uint64_t old_local, int64_t step);
+
 /* The step is reported 3 cycles after the pulse, whose cycle is one before local_after */
 void cqm_time_step(int64_t step, uint64_t local_after) {
   uint64_t old_local = local_after - 1 - (uint64_t)step;
@@ -246,6 +252,7 @@ void cqm_time_step(int64_t step, uint64_t local_after) {
     m.flush_certain_until += (uint64_t)step;
     m.flush_last += (uint64_t)step;
   }
+  epoch_hold_step(old_local, step);
   m.time_step = step;
   count(CQM_GLOBAL(CQM_TIME_STEP));
   raise_irq_at(CQM_IRQ_TIME_STEP, local_after + 2);
@@ -301,6 +308,13 @@ static int stream_enabled(int s) {
   uint32_t entry = m.eaxc_dl[s >> 2];
   return (m.stream_dl[s] >> 31) & 1 && (entry >> 16) & 1 && (entry >> (17 + (s & 3))) & 1 && (s & 3) != 3;
 }
+
+/* Enabled at t, counting the time an epoch write holds it disabled */
+static int stream_on(int s, uint64_t t) {
+  int paused = m.resumed_at[s] && (int64_t)(t - m.paused_at[s]) > 0 && (int64_t)(t - m.resumed_at[s]) < 0;
+  return stream_enabled(s) && !paused;
+}
+
 static int stream_prbs(int s) { return m.stream_dl[s] & 0x1FF; }
 int cqm_stream_prbs(int s) { return stream_prbs(s); }
 
@@ -386,6 +400,9 @@ static int eaxc_fields_ok(uint32_t value) {
 }
 
 static void flush_start(const int *stopped, uint64_t t);
+static int epoch_holding(uint64_t t);
+static void epoch_flush(uint64_t t);
+static void epoch_resume(uint64_t t);
 
 /* Streams stopped and started by a write to a STREAM_DL or EAXC_DL register, applied at t */
 static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
@@ -400,9 +417,19 @@ static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
       m.enabled_at[s] = t + 1;
       m.restart_pending[s] = 0;
       m.flushed[s] = 0;
+
+      /* An enable while an epoch write holds the streams disabled waits for them */
+      if (m.resume_at && (int64_t)(t + 1 - m.resume_at) < 0) {
+        m.paused_at[s] = t;
+        m.resumed_at[s] = m.resume_at;
+        m.enabled_at[s] = m.resume_at;
+      }
     }
   }
-  if (any) flush_start(stopped, t);
+
+  /* A stream whose enable is cleared while the streams are held stays disabled, and nothing is flushed
+     again, because the hold's own flush took what it held */
+  if (any && !epoch_holding(t)) flush_start(stopped, t);
 }
 
 /* Passed-over symbols are counted at the latest on their release cycles or 65,536 cycles after the
@@ -613,11 +640,17 @@ cqm_access_t cqm_apb(uint32_t address, int write, uint32_t data, uint32_t strobe
     case CQM_REG_EPOCH_HI:
       target = &m.epoch_hi;
       if (write) {
+        /* The flush keeps the symbols of the previous grid, so it comes first. Before the timeline is first
+           valid nothing can be stored, and nothing is disabled. */
+        int flushes = timeline_known && m.aligned && (m.first_valid_passed || (int64_t)(t - m.first_valid) >= 0);
+        if (flushes) epoch_flush(t);
         m.previous_epoch = m.epoch;
         m.epoch = ((uint64_t)data << 32) | m.epoch_lo;
         m.epoch_from = t + EPOCH_APPLY_DELAY;
         m.epoch_written = timeline_known && m.aligned;
         if (m.aligned) cqm_set_valid_from(t);
+        if (flushes) epoch_resume(t);
+        cqm_ul_epoch_write(t);
       }
       break;
     case CQM_REG_WIN_CTRL:
@@ -877,7 +910,7 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
   }
 
   /* A stream that is not enabled takes no sections */
-  if (direction ? !stream_enabled(stream) : !cqm_ul_stream_running(stream)) {
+  if (direction ? !stream_on(stream, a) : !cqm_ul_stream_running(stream)) {
     count(CQM_COUNTER(plane, stream, CQM_CORRUPT));
     return;
   }
@@ -1070,12 +1103,14 @@ static void orphan_add(int stream, int blocks) {
 
 static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   int blocks = (bytes + 63) / 64;
-  int blocks_used = 0, descriptors_used = 0;
+  int blocks_used = 0, descriptors_used = 0, blocks_most = 0;
   store_t *own = store_find(stream, air, 0, a);
   if (!dry) m.last_judged = a;
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
     if (!s->used) continue;
+    uint64_t latest = s->late_due && (int64_t)(s->late_due - s->due) > 0 ? s->late_due : s->due;
+    if ((int64_t)(a - latest) < 0) blocks_most += s->blocks;
     if ((int64_t)(a - s->due) >= 0) {
       if (s->blocks && (int64_t)(a - s->due) < 100000) cover(COVER_CREDIT_RETURNED);
       continue;
@@ -1115,6 +1150,7 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
   own->blocks += blocks;
   own->descriptors += 1;
   if ((uint32_t)(blocks_used + blocks) > m.peak_blocks) m.peak_blocks = (uint32_t)(blocks_used + blocks);
+  if ((uint32_t)(blocks_most + blocks) > m.peak_most) m.peak_most = (uint32_t)(blocks_most + blocks);
   return 1;
 }
 
@@ -1144,7 +1180,7 @@ static void uplane(const uint8_t *p, const uint8_t *end, int entry, uint64_t a) 
   if (!corrupt && end - p >= 7) {
     uint16_t first_id = be24(p + 4) >> 12;
     for (int candidate = 0; candidate < 3; candidate++) {
-      if (!((mu_mask >> candidate) & 1) || !stream_enabled((entry << 2) | candidate)) continue;
+      if (!((mu_mask >> candidate) & 1) || !stream_on((entry << 2) | candidate, a)) continue;
       resolved_t where = resolve(a, candidate, frame, subframe, slot, symbol);
       if (where.ok && row_lookup((entry << 2) | candidate, &where, first_id, symbol, a)) {
         mu = candidate;
@@ -1432,7 +1468,7 @@ static void flush_start(const int *stopped, uint64_t t) {
     due = m.flush_due;
   m.flush_due = due;
   m.flush_due_valid = 1;
-  if (!m.flush_busy) m.flush_certain_until = t + 1;
+  if (!m.flush_busy || (int64_t)(t + 1 - m.flush_certain_until) > 0) m.flush_certain_until = t + 1;
   for (int s = 0; s < CQM_STREAMS; s++) {
     if (!stopped[s]) continue;
     count_stopped++;
@@ -1466,26 +1502,88 @@ static void flush_start(const int *stopped, uint64_t t) {
   cover(count_stopped > 1 || m.flush_busy ? COVER_FLUSH_SHARED : COVER_FLUSH);
   m.flush_busy = 1;
   m.flush_last = t;
+
 }
 
-/* Due time of the last credit sealed by local time t, over the streams that release or drop their symbols */
-static void step_back_floor(uint64_t t) {
-  for (int s = 0; s < CQM_STREAMS; s++) {
-    cqm_symbol_t next;
-    uint64_t last = 0;
-    int found = 0;
-    if (!stream_enabled(s) || !m.aligned || (int64_t)(t - m.valid_hi) < 0) continue;
-    for (stream_next(s, t - 2 * CQM_SYMBOL_BASE, &next); (int64_t)(next.release - (t + CQM_LEAD)) <= 0;
-         stream_next(s, next.release + 1, &next)) {
-      last = next.release;
-      found = 1;
+/* A seal taken at once after a forward step comes up to 8,192 cycles after the timeline is valid again, so
+   symbols sealed meanwhile can be ahead of it, and its credit is then due with theirs */
+static void seal_at_once(store_t *store, uint64_t valid) {
+  store->freed = 1;
+  store->late_due = valid + CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_DELAY;
+}
+
+/* EPOCH HOLD */
+static int epoch_holding(uint64_t t) { return m.resume_at && (int64_t)(t - m.resume_at) < 0; }
+
+/* An epoch write at t disables the enabled downlink streams of entry e as a disabling write at t + e does,
+   without a register change. A write while the streams are held starts no flush. */
+static void epoch_flush(uint64_t t) {
+  int stopped[CQM_STREAMS], any = 0;
+  if (epoch_holding(t)) return;
+  m.resume_at = 0;
+  for (int e = 0; e < CQM_ENTRIES; e++) {
+    int entry_any = 0;
+    for (int s = 0; s < CQM_STREAMS; s++) {
+      stopped[s] = s >> 2 == e && stream_on(s, t + 1) && (s & 3) != 3;
+      entry_any |= stopped[s];
     }
-    if (!found || (int64_t)(last - CQM_LEAD - m.enabled_at[s]) < 0) continue;
-    uint64_t due = last + CQM_CREDIT_DELAY;
-    if (!m.credit_floor_valid || (int64_t)(due - m.credit_floor) > 0) m.credit_floor = due;
+    if (!entry_any) continue;
+    any = 1;
+    flush_start(stopped, t + (uint64_t)e);
+    for (int s = 4 * e; s < 4 * e + 4; s++) {
+      if (!stopped[s]) continue;
+      m.paused_at[s] = t;
+      m.resumed_at[s] = 1;
+    }
+  }
+  if (any) m.resume_at = 1;
+}
+
+/* The held streams are enabled again together 12,304 cycles after the last epoch write, or once BUSY is
+   clear if that is later, and start on the new grid by the start rule */
+static void epoch_resume(uint64_t t) {
+  uint64_t held_until = m.resume_at, resume = t + CQM_EPOCH_HOLD;
+  if (!held_until) return;
+  if (m.flush_busy && (int64_t)(m.flush_last + CQM_FLUSH_DONE_BOUND + 1 - resume) > 0)
+    resume = m.flush_last + CQM_FLUSH_DONE_BOUND + 1;
+  m.resume_at = resume;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (!m.resumed_at[s] || m.resumed_at[s] != held_until) continue;
+    m.resumed_at[s] = resume;
+    m.enabled_at[s] = resume;
+    m.restart_pending[s] = 0;
+  }
+}
+
+/* The hold counts cycles, so a step moves its end in local time with it */
+static void epoch_hold_step(uint64_t old_local, int64_t step) {
+  if (!epoch_holding(old_local)) return;
+  for (int s = 0; s < CQM_STREAMS; s++) {
+    if (m.resumed_at[s] != m.resume_at) continue;
+    m.paused_at[s] += (uint64_t)step;
+    m.resumed_at[s] += (uint64_t)step;
+    m.enabled_at[s] += (uint64_t)step;
+  }
+  m.resume_at += (uint64_t)step;
+}
+
+/* Due time of the last credit sealed by local time t that is not yet returned. A symbol whose context held no
+   data at its seal has no credit, so it holds back none sealed after the step. */
+static void step_back_floor(uint64_t t) {
+  for (int i = 0; i < STORES; i++) {
+    const store_t *s = &m.store[i];
+    if (!s->used || s->stream < 0 || !s->blocks || (int64_t)(s->release - CQM_LEAD - t) > 0) continue;
+
+    /* Taken by a fragment judged at or after its due time, or by the timeout */
+    int judged = m.last_judged && (int64_t)(m.last_judged - t) <= 0 && (int64_t)(m.last_judged - s->due) >= 0;
+    int timed_out = (int64_t)(int32_t)((uint32_t)t - (uint32_t)s->due) >= (int64_t)CQM_CREDIT_TIMEOUT;
+    if (judged || timed_out) continue;
+    if (!m.credit_floor_valid || (int64_t)(s->due - m.credit_floor) > 0) m.credit_floor = s->due;
     m.credit_floor_valid = 1;
   }
 }
+
+#define BIG_STEP_BACK (1ull << 29)
 
 /* After a step each running stream restarts by the first-release rule but never before its first
    unreleased symbol, and every symbol in between is discarded as a missed one, counted up to 65,535 per
@@ -1504,6 +1602,34 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     if (store->used && store->stream >= 0 && (int64_t)(store->release - old_local) <= 0) store->freed = 1;
   }
   if ((int64_t)(local_after - (old_local + 1)) < 0) step_back_floor(old_local);
+
+  /* A step back of 2^29 cycles or more drops the data held for the symbols not yet released, because their
+     16-bit absolute symbols would come round again in the walk. Each comes back at the local time loaded
+     plus 16,383. Rows can be live only for the slot of the first unreleased symbol and the three after it,
+     and all of these stop being live, so no row of any stream is live after it. */
+  if ((int64_t)(old_local + 1 - local_after) >= (int64_t)BIG_STEP_BACK) {
+    for (int i = 0; i < STORES; i++) {
+      store_t *store = &m.store[i];
+      if (!store->used || store->stream < 0 || store->freed) continue;
+      store->stream = -1;
+      store->due = local_after - 1 + CQM_FLUSH_CREDIT_DELAY;
+      store->release = store->due - CQM_CREDIT_DELAY;
+      store->late_due = 0;
+    }
+    for (int s = 0; s < CQM_STREAMS; s++)
+      for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
+  }
+
+  /* A forward step passes over the seals between the two local times, running stream or not */
+  if ((int64_t)(local_after - (old_local + 1)) > 0) {
+    for (int i = 0; i < STORES; i++) {
+      store_t *store = &m.store[i];
+      uint64_t seal = store->release - CQM_LEAD;
+      if (store->used && store->stream >= 0 && !store->freed && (int64_t)(seal - old_local) > 0 &&
+          (int64_t)(seal - local_after) <= 0)
+        seal_at_once(store, valid);
+    }
+  }
 
   /* A count still open at the step is not cancelled, and its bound runs from this step */
   if (open) {
@@ -1581,11 +1707,9 @@ void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
   }
 }
 
-/* Blocks in use at t lie between the stores whose credit is not yet due at t by its own release cycle and
-   those whose credit neither a fragment judged at or after its due time in seal order nor the 65,536-cycle
-   timeout has taken back, each with slack cycles allowed. The low bound takes the own release cycle
-   because symbols without data may or may not hold a place in the seal order after a step back. The
-   timeout compares the low words of local time as a signed difference. The peak is exact only while no
+/* Blocks in use at t lie between the stores whose credit is not yet due at t and those whose credit neither
+   a fragment judged at or after its due time in seal order nor the 65,536-cycle timeout has taken back,
+   each with slack cycles allowed. The timeout compares the low words of local time as a signed difference. The peak is exact only while no
    frame ended bad, because an aborted message may hold blocks for a while. */
 void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, uint32_t *peak,
                     int *peak_exact) {
@@ -1595,10 +1719,11 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   for (int i = 0; i < STORES; i++) {
     const store_t *s = &m.store[i];
     if (!s->used) continue;
-    uint64_t own_due = s->release + CQM_CREDIT_DELAY;
-    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)s->due);
-    if ((int64_t)(t - own_due) < 0) *low += (uint32_t)s->blocks;
-    if ((int64_t)(judged_by - s->due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
+    uint64_t due = s->due;
+    if ((int64_t)(t - due) < 0) *low += (uint32_t)s->blocks;
+    if (s->late_due && (int64_t)(s->late_due - due) > 0) due = s->late_due;
+    int32_t overdue = (int32_t)((uint32_t)t - (uint32_t)due);
+    if ((int64_t)(judged_by - due) < 0 && (int64_t)overdue < (int64_t)CQM_CREDIT_TIMEOUT + slack)
       *high += (uint32_t)s->blocks;
   }
   for (int i = 0; i < ORPHANS; i++) {
@@ -1610,6 +1735,15 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   }
   *peak = m.peak_blocks;
   *peak_exact = m.bad_frames == 0;
+}
+
+/* The peak as the credit order allows it. It is exact but for the seals that a forward step passes over:
+   these are taken "at once, in symbol order, within 8,192 cycles after the timeline is valid again", so
+   symbols sealed meanwhile can be ahead of them, and their credits fall due from their own due times up to
+   the latest that order allows. */
+void cqm_buf_peak_range(uint32_t *least, uint32_t *most) {
+  *least = m.peak_blocks;
+  *most = m.peak_most > m.peak_blocks ? m.peak_most : m.peak_blocks;
 }
 
 /* The beat as it would be had a refused fragment been stored, or 0 if none was offered */

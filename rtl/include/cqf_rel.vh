@@ -12,7 +12,26 @@ localparam [31:0]  REL_QUIET_CYC    = 32'd2048;    // unreleased symbols from he
 localparam [31:0]  REL_WITHDRAW_CYC = 32'd32;      // least seal lead of a job withdrawn at a restart
 localparam [31:0]  REL_STEP_OPEN_CYC = 32'd65536;  // step window kept past the restart, over a symbol
 localparam integer REL_FAR_STEP_BIT = 30;          // a step of 2^30 cycles or more either way is far
+localparam integer REL_DROP_STEP_BIT = 29;         // a step back of 2^29 or more drops the held data
+localparam [31:0]  REL_DROP_DUE_CYC = 32'd16384;   // credit of a dropped symbol after the step's 1PPS
+localparam [31:0]  REL_SEAL_BACK_CYC = 32'h1000_0000;  // a seal this far behind the last is a drop
 localparam [15:0]  REL_STEP_MISS_MAX = 16'd65535;  // symbols a step counts per stream at most
+
+// SCHEDULER ACTIONS, one per visit
+localparam [3:0]   REL_ACT_NONE     = 4'd0;
+localparam [3:0]   REL_ACT_OFF      = 4'd1;
+localparam [3:0]   REL_ACT_START    = 4'd2;
+localparam [3:0]   REL_ACT_FOUND    = 4'd3;
+localparam [3:0]   REL_ACT_JUMP     = 4'd4;
+localparam [3:0]   REL_ACT_STEP     = 4'd5;
+localparam [3:0]   REL_ACT_RELEASE  = 4'd6;
+localparam [3:0]   REL_ACT_SKIP     = 4'd7;
+localparam [3:0]   REL_ACT_LEAP     = 4'd8;
+localparam [3:0]   REL_ACT_RESUME   = 4'd9;
+localparam [3:0]   REL_ACT_TAIL     = 4'd10;
+localparam [3:0]   REL_ACT_REJOIN   = 4'd11;
+localparam [3:0]   REL_ACT_UNDRAIN  = 4'd12;
+localparam [3:0]   REL_ACT_PLACE    = 4'd13;
 
 // STREAM STATE, LSB first
 localparam integer REL_ST_SYMBOL_LO = 0;           // [3:0]
@@ -43,7 +62,14 @@ localparam integer REL_ST_RUN       = 304;         // a symbol was released sinc
 localparam integer REL_ST_STEPPED   = 305;         // restarted by a step since the start
 localparam integer REL_ST_LAST_REL  = 306;         // the symbol before the position was released
 localparam integer REL_ST_REPLAY    = 307;         // walking up to the place held in the origin
-localparam integer REL_ST_W         = 308;
+localparam integer REL_ST_FLOOR_SLOT_LO = 308;     // [323:308] absolute slot of the floor
+localparam integer REL_ST_DRAIN     = 324;         // sealing the walk's symbols that may hold data
+localparam integer REL_ST_REGION    = 325;         // the floor may hold data, so the seek seals the slot ends
+localparam integer REL_ST_DROP      = 326;         // the drain drops the place's data at a far backward step
+localparam integer REL_ST_NEXT_DROP = 327;         // the later step is backward by 2^29 cycles or more
+localparam integer REL_ST_DROP_WALK = 328;         // the drop drain takes the walk's symbols before the place's
+localparam integer REL_ST_FLOOR_END = 329;         // the floor is symbol 13 of its slot
+localparam integer REL_ST_W         = 330;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]

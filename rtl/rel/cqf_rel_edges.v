@@ -19,7 +19,10 @@ module cqf_rel_edges (
     output wire        step_huge,
     output wire        step_back,
     output wire        step_neg,
-    output wire [31:0] step_low
+    output wire        step_drop,
+    output wire        step_drop_now,     // as step_drop, with a step reported this cycle
+    output wire [31:0] step_low,
+    output wire [31:0] drop_release
 );
 
   // Shared constant files hold more than this module uses.
@@ -41,14 +44,28 @@ module cqf_rel_edges (
   reg step_huge_q;  // the last step was very far forward
   reg step_back_q;  // the last step was far backward
   reg step_neg_q;  // the last step was backward
+  reg step_drop_q;  // the last step was backward by 2^29 cycles or more
+  reg [31:0] drop_release_q;  // release of a symbol dropped at that step
   reg [31:0] valid_last_q;  // local time of the last valid cycle
   reg [31:0] step_low_q;  // symbols up to here count as released at a step
 
   // Step classes: forward by 2^30 cycles or more, forward by 3 * 2^30 or more, and
-  // backward by 2^30 or more.
+  // backward by 2^30 or more, and by 2^29 or more. A step of exactly -2^29 has ones
+  // from bit 29 up and zeros below, and drops.
   wire step_fwd_far = !step_size[63] && (|step_size[62:REL_FAR_STEP_BIT]);
   wire step_fwd_huge = !step_size[63] && ((|step_size[62:32]) || (&step_size[31:30]));
   wire step_back_far = step_size[63] && !(&step_size[62:REL_FAR_STEP_BIT]);
+  wire step_back_drop = step_size[63]
+      && !((&step_size[62:REL_DROP_STEP_BIT]) && (|step_size[REL_DROP_STEP_BIT-1:0]));
+
+  // The 1PPS cycle counts on the new timeline as the last valid time plus the step, one
+  // before the local time loaded at it. The credit of a dropped symbol is due 16,384
+  // cycles after it, so its release is 8,192 cycles earlier. The last valid time holds
+  // from the fall of the timeline on, so the release is summed from registers in the
+  // cycle after the step is reported, long before the timeline is valid again.
+  reg [31:0] drop_base_q;
+  reg [31:0] drop_step_q;  // the step, low word
+  reg drop_sum_q;
 
   wire [NS-1:0] en_rise = cfg_stream_dl_en & ~en_q;
   wire valid_rise = time_valid && !time_valid_q;
@@ -66,6 +83,7 @@ module cqf_rel_edges (
       step_huge_q  <= 1'b0;
       step_back_q  <= 1'b0;
       step_neg_q   <= 1'b0;
+      step_drop_q  <= 1'b0;
       valid_last_q <= 32'd0;
       step_low_q   <= 32'd0;
       for (s = 0; s < NS; s = s + 1) begin
@@ -85,6 +103,7 @@ module cqf_rel_edges (
         step_huge_q <= step_fwd_huge;
         step_back_q <= step_back_far;
         step_neg_q  <= step_size[63];
+        step_drop_q <= step_back_drop;
       end
       if (time_valid) begin
         valid_last_q <= sched_now;
@@ -106,6 +125,24 @@ module cqf_rel_edges (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_sum_q <= 1'b0;
+    end else begin
+      drop_sum_q <= time_step_stb;
+    end
+  end
+
+  always @(posedge clk) begin
+    drop_base_q <= valid_last_q + (REL_DROP_DUE_CYC - CQF_CREDIT_CYC);
+    if (time_step_stb) begin
+      drop_step_q <= step_size[31:0];
+    end
+    if (drop_sum_q) begin
+      drop_release_q <= rel_add_split(drop_base_q, drop_step_q, 1'b0);
+    end
+  end
+
   assign edge_en    = en_q;
   assign edge_pend  = pend_q;
   assign edge_fresh = pend_fresh_q;
@@ -116,5 +153,8 @@ module cqf_rel_edges (
   assign step_back  = step_back_q;
   assign step_neg   = step_neg_q;
   assign step_low   = step_low_q;
+  assign step_drop  = step_drop_q;
+  assign step_drop_now = time_step_stb ? step_back_drop : step_drop_q;
+  assign drop_release = drop_release_q;
 
 endmodule

@@ -21,7 +21,8 @@ module cqf_rel_sched (
     output wire [  91:0] job_data,
     output reg           skip_valid,
     output reg  [  15:0] skip_count,
-    output wire [  63:0] sched_stream_busy
+    output wire [  63:0] sched_stream_busy,
+    output wire          sched_step_drop      // the last step was backward by 2^29 cycles or more
 );
 
   // Shared constant files hold more than this module uses.
@@ -48,7 +49,9 @@ module cqf_rel_sched (
   wire                   step_huge_q;  // the last step was very far forward
   wire                   step_back_q;  // the last step was far backward
   wire                   step_neg_q;  // the last step was backward
+  wire                   step_drop_q;  // the last step was backward by 2^29 cycles or more
   wire [           31:0] step_low_q;  // symbols up to here count as released at a step
+  wire [           31:0] drop_release;  // release carried by a symbol dropped at that step
 
   cqf_rel_edges u_edges (
       .clk             (clk),
@@ -68,7 +71,10 @@ module cqf_rel_sched (
       .step_huge       (step_huge_q),
       .step_back       (step_back_q),
       .step_neg        (step_neg_q),
-      .step_low        (step_low_q)
+      .step_drop       (step_drop_q),
+      .step_drop_now   (sched_step_drop),
+      .step_low        (step_low_q),
+      .drop_release    (drop_release)
   );
 
   // VISIT, SCAN
@@ -154,7 +160,10 @@ module cqf_rel_sched (
       .ram_rd_data(st_rd)
   );
 
-  // A restart during a replay walk starts from the place the walk was heading for.
+  // A backward step during a replay walk starts from the place the walk was heading for.
+  // A forward step keeps the walk position, whose symbols are sealed first, and so does
+  // a step back of 2^29 cycles or more, which drops them.
+  wire walk_back = v0_pend_q && st_rd[REL_ST_REPLAY] && after_step_q && step_neg_q && !step_drop_q;
   wire [REL_ST_W-1:0] st_rd_place = {
     st_rd[REL_ST_W-1:REL_ST_POSITION_W], st_rd[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]
   };
@@ -208,7 +217,7 @@ module cqf_rel_sched (
     // Jobs leave the queue a cycle ahead, so the seal is presented on its cycle.
     v1_latlead_q <= CQF_LEAD_CYC + 32'd1 + {12'd0, v0_latency_q};
     v1_latency_q <= v0_latency_q;
-    v1_st_q <= (v0_pend_q && st_rd[REL_ST_REPLAY]) ? st_rd_place : st_rd;
+    v1_st_q <= walk_back ? st_rd_place : st_rd;
     v1_pub_q <= v0_pub_q;
   end
 
@@ -255,10 +264,10 @@ module cqf_rel_sched (
   reg v2_tvalid_q;
   reg [REL_ST_W-1:0] v2_st_q;
   reg v2_seal_past_q;
+  reg v2_slot_past_q;  // the seals up to a subframe after the position have passed
   reg v2_quiet_ok_q;  // a symbol not released here may hold data
   reg v2_at_place_q;  // the replay walk has reached its place
   reg v2_place_ahead_q;  // the position starts after the published symbol
-  reg v2_pub_near_q;  // the published symbol is less than a subframe after the position
   reg [31:0] v2_air_step_q;
   reg [31:0] v2_air_jump_q;
   reg [31:0] v2_release_q;
@@ -279,6 +288,36 @@ module cqf_rel_sched (
   reg [15:0] v2_found_count_q;
   reg [REL_ST_POSITION_W-1:0] v2_pub_q;
 
+  // Slot ends of the region that a restart seals.
+  wire region_tail;
+  wire region_drop_tail;
+  wire [REL_ST_POSITION_W-1:0] region_end;
+  wire [3:0] region_jumped;
+  wire region_dest_later;
+  wire region_pub_past;
+  wire region_place_slot;
+
+  cqf_rel_region u_region (
+      .clk              (clk),
+      .read_mu          (v0_stream_q[1:0]),
+      .read_symbol      (st_rd[REL_ST_SYMBOL_LO+:4]),
+      .read_odd_slot    (st_rd[REL_ST_SLOT_LO]),
+      .position         (v1_st_q[REL_ST_POSITION_W-1:0]),
+      .floor_slot       (v1_st_q[REL_ST_FLOOR_SLOT_LO+:16]),
+      .floor_end        (v1_st_q[REL_ST_FLOOR_END]),
+      .pub_air          (v1_pub_q[REL_ST_AIR_LO+:32]),
+      .dest_slot        (dest[REL_ST_SLOTABS_LO+:16]),
+      .place_air        (place_air),
+      .place_slot       (v1_st_q[REL_ST_ORIGIN_LO+REL_ST_SLOTABS_LO+:16]),
+      .region_tail      (region_tail),
+      .region_drop_tail (region_drop_tail),
+      .region_end       (region_end),
+      .region_jumped    (region_jumped),
+      .region_dest_later(region_dest_later),
+      .region_pub_past  (region_pub_past),
+      .region_place_slot(region_place_slot)
+  );
+
   wire [31:0] seal_diff = rel_add_split(st_air, ~v1_bias_q, 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
@@ -298,15 +337,13 @@ module cqf_rel_sched (
     v2_tvalid_q <= v1_tvalid_q;
     v2_st_q <= v1_st_q;
     v2_seal_past_q <= seal_diff[31];
+    v2_slot_past_q <= rel_sum3_neg(st_air, ~v1_bias_q, CQF_SUBFRAME_CYC, 1'b1, 1'b0);
     // air - (start target - gap + quiet) >= 0
     v2_quiet_ok_q <= !rel_sum3_neg(
         st_air, ~st_quiet_target, REL_START_GAP_CYC - REL_QUIET_CYC, 1'b1, 1'b0
     );
     v2_at_place_q <= (st_air == place_air);
     v2_place_ahead_q <= rel_diff_neg(v1_pub_q[REL_ST_AIR_LO+:32], st_air);
-    v2_pub_near_q <= rel_sum3_neg(
-        v1_pub_q[REL_ST_AIR_LO+:32], ~st_air, 32'd0 - CQF_SUBFRAME_CYC, 1'b1, 1'b0
-    );
     v2_air_step_q <= st_air + sym_len;
     v2_air_jump_q <= st_air + CQF_SUBFRAME_CYC;
     v2_release_q <= st_air - {12'd0, v1_latency_q};
@@ -338,24 +375,18 @@ module cqf_rel_sched (
   wire [3:0] st_slot = v2_st_q[REL_ST_SLOT_LO+:4];
   wire [3:0] st_subframe = v2_st_q[REL_ST_SUBF_LO+:4];
   wire [7:0] st_frame = v2_st_q[REL_ST_FRAME_LO+:8];
-  wire [5:0] st2_pos = v2_st_q[REL_ST_POS_LO+:6];
   wire [15:0] st_slotabs = v2_st_q[REL_ST_SLOTABS_LO+:16];
   wire [15:0] st2_abs = v2_st_q[REL_ST_ABS_LO+:16];
-  wire [15:0] st2_count = v2_st_q[REL_ST_COUNT_LO+:16];
   wire st_pass = v2_st_q[REL_ST_PASS];
   wire st_seek = v2_st_q[REL_ST_SEEK];
   wire st_leapt = v2_st_q[REL_ST_LEAPT];
   wire st_far = v2_st_q[REL_ST_FAR];
   wire st_huge = v2_st_q[REL_ST_HUGE];
   wire st_back = v2_st_q[REL_ST_BACK];
-  wire st_next_step = v2_st_q[REL_ST_NEXT];
   wire st_replay = v2_st_q[REL_ST_REPLAY];
-  wire [5:0] last_pos = (6'd14 << v2_mu) - 6'd1;
-  wire pos_wrap = (st2_pos == last_pos);
+  wire st_drain = v2_st_q[REL_ST_DRAIN];
+  wire st_drop = v2_st_q[REL_ST_DROP];
   wire last_symbol = (st_symbol == 4'd13);
-  wire last_subframe = (st_subframe == 4'd9);
-  wire [3:0] next_subframe = last_subframe ? 4'd0 : st_subframe + 4'd1;
-  wire [7:0] next_frame = last_subframe ? st_frame + 8'd1 : st_frame;
   wire [15:0] subframe_syms = 16'd14 << v2_mu;
 
   // A restart after a step keeps the place of a stream that was running, which the
@@ -363,16 +394,22 @@ module cqf_rel_sched (
   // passing over the symbols of an earlier step takes the new step after that pass.
   wire after_step = after_step_q && !v2_fresh_q;
   wire stepping = st_seek && st_pass && !st_replay;
+
+  // A step back of 2^29 cycles or more that waits for a pass puts the seals the pass
+  // still takes that far ahead, so the pass keys them now.
+  wire pass_drop = stepping && v2_st_q[REL_ST_NEXT] && v2_st_q[REL_ST_NEXT_DROP];
   wire running = v2_active_q && !(st_seek && !st_pass)
       && (v2_st_q[REL_ST_RUN] || v2_st_q[REL_ST_STEPPED] || v2_started_q);
   wire keep_place = after_step && running;
 
   // A stream enabled but not yet running can hold data from its start on, so a restart
-  // keeps the start's quiet rule, and a step seeks from its floor. With the published
-  // symbol a subframe or more past the floor the seek starts from the published symbol,
-  // because it could not reach the target in time.
+  // keeps the start's quiet rule, and a step seeks from its floor.
   wire held = v2_active_q && !running && !v2_fresh_q;
-  wire keep_floor = keep_place || (after_step && held && v2_pub_near_q && !step_far_q);
+  wire keep_floor = keep_place || (after_step && held);
+
+  // A forward step during a replay walk first seals the symbols from the walk position
+  // that can hold data, because the restart passes them.
+  wire walk_forward = keep_floor && st_replay && !step_neg_q;
 
   // The symbol before the position was released and its release cycle falls after
   // the step's local time, so it is dropped behind the scheduler and counted there,
@@ -388,13 +425,26 @@ module cqf_rel_sched (
   // until it ends. Whole subframes far from the target are counted at once.
   wire near_floor = (v2_floor_diff_q < REL_FLUSH_SYMS);
   wire seek_done = v2_target_met_q || (st_pass && st_back);
-  wire leap = st_pass && !near_floor && !st_leapt && (v2_dest_ahead_q || st_far) && v2_dest_early_q;
+  wire leap = !near_floor && !st_leapt && v2_dest_early_q && (v2_dest_ahead_q || (st_far && st_pass));
   wire pass_skip = st_pass && (near_floor || !v2_target_jump_ok_q);
   wire quiet_skip = v2_quiet_ok_q && !v2_seal_past_q;
 
   // A held seek from the floor seals the first symbols whose seal a forward step passed
   // over, since data can have been admitted to them before the step.
-  wire floor_skip = !st_pass && near_floor && v2_quiet_ok_q && v2_seal_past_q;
+  wire floor_skip = !st_pass && near_floor && !st_leapt && v2_quiet_ok_q && v2_seal_past_q;
+
+  // Rows can be live up to the third slot after the floor's, so a seek that would pass
+  // several symbols there at once moves to each slot end instead and seals it.
+  wire in_tail = !near_floor && region_tail && v2_st_q[REL_ST_REGION] && !st_leapt;
+  wire tail_skip = in_tail && last_symbol && (st_pass || v2_seal_past_q);
+  wire tail_jump = in_tail && !last_symbol && (v2_target_jump_ok_q || (leap && region_dest_later));
+
+  // A walk drain takes the 16 symbols from the walk position and the slot ends after
+  // them. It jumps to a slot end only when the seals up to it have passed, since a later
+  // symbol can still receive data, and steps over the others one by one.
+  wire drain_tail_jump = region_tail && v2_slot_past_q && !region_place_slot;
+  wire drain_tail_step = region_tail && v2_seal_past_q;
+  wire pub_ahead = !v2_place_ahead_q && (v2_pub_q[REL_ST_AIR_LO+:32] != v2_st_q[REL_ST_AIR_LO+:32]);
 
   // The leap count is exact below 2^16 symbols. A leap of 2^16 symbols or more spans
   // at least 2^16 symbol lengths, and one of fewer spans less than 1.5 times that,
@@ -406,57 +456,80 @@ module cqf_rel_sched (
   wire leap_full = st_huge || leap_over_wrap || (leap_over_span && !v2_leap_syms_q[15]);
   wire [16:0] leap_count = leap_full ? 17'h10000 : {1'b0, v2_leap_syms_q};
 
-  localparam [3:0] ACT_NONE = 4'd0;
-  localparam [3:0] ACT_OFF = 4'd1;
-  localparam [3:0] ACT_START = 4'd2;
-  localparam [3:0] ACT_FOUND = 4'd3;
-  localparam [3:0] ACT_JUMP = 4'd4;
-  localparam [3:0] ACT_STEP = 4'd5;
-  localparam [3:0] ACT_RELEASE = 4'd6;
-  localparam [3:0] ACT_SKIP = 4'd7;
-  localparam [3:0] ACT_LEAP = 4'd8;
-  localparam [3:0] ACT_RESUME = 4'd9;
-
   reg [3:0] action;
   always @(*) begin
-    action = ACT_NONE;
+    action = REL_ACT_NONE;
     if (v2_valid_q) begin
-      if (!v2_en_q) begin
-        action = ACT_OFF;
+      if (!v2_en_q && !(v2_active_q && stepping)) begin
+        action = REL_ACT_OFF;
       end else if (!v2_tvalid_q) begin
-        action = ACT_NONE;
-      end else if (v2_pend_q) begin
-        action = ACT_START;
+        action = REL_ACT_NONE;
+      end else if (v2_pend_q && v2_en_q) begin
+        action = REL_ACT_START;
       end else if (!v2_active_q) begin
-        action = ACT_NONE;
+        action = REL_ACT_NONE;
+      end else if (st_replay && st_drop && st_drain) begin
+        if (v2_st_q[REL_ST_DROP_WALK] && (v2_at_place_q || (region_place_slot && !near_floor))) begin
+          action = REL_ACT_PLACE;
+        end else if (near_floor || (region_drop_tail && last_symbol)) begin
+          action = REL_ACT_SKIP;
+        end else if (region_drop_tail) begin
+          action = REL_ACT_TAIL;
+        end else if (v2_st_q[REL_ST_DROP_WALK]) begin
+          action = REL_ACT_PLACE;
+        end else begin
+          action = REL_ACT_REJOIN;
+        end
       end else if (st_replay) begin
-        if (!st_pass && v2_target_met_q) begin
-          action = ACT_FOUND;
+        if (!st_pass && v2_target_met_q && !st_drain) begin
+          action = REL_ACT_FOUND;
         end else if (v2_at_place_q) begin
-          action = ACT_RESUME;
-        end else if (!quiet_skip) begin
-          action = ACT_STEP;
+          action = REL_ACT_RESUME;
+        end else if (st_drain) begin
+          if (near_floor) begin
+            action = REL_ACT_SKIP;
+          end else if (region_tail && last_symbol && v2_seal_past_q) begin
+            action = REL_ACT_SKIP;
+          end else if (drain_tail_jump) begin
+            action = REL_ACT_TAIL;
+          end else if (drain_tail_step) begin
+            action = REL_ACT_STEP;
+          end else if (region_tail) begin
+            action = REL_ACT_UNDRAIN;
+          end else if (region_pub_past) begin
+            action = REL_ACT_RESUME;
+          end else if (pub_ahead) begin
+            action = REL_ACT_REJOIN;
+          end else begin
+            action = REL_ACT_UNDRAIN;
+          end
+        end else if (!quiet_skip && !(st_drop && v2_quiet_ok_q)) begin
+          action = REL_ACT_STEP;
         end else if (v2_seal_due_q) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end
       end else if (st_seek) begin
         if (seek_done) begin
-          action = ACT_FOUND;
-        end else if (leap) begin
-          action = ACT_LEAP;
+          action = REL_ACT_FOUND;
+        end else if (tail_skip) begin
+          action = REL_ACT_SKIP;
+        end else if (tail_jump) begin
+          action = REL_ACT_TAIL;
+        end else if (leap && !in_tail) begin
+          action = REL_ACT_LEAP;
         end else if (pass_skip) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end else if (floor_skip) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end else if (v2_target_jump_ok_q) begin
-          action = ACT_JUMP;
+          action = REL_ACT_JUMP;
         end else if (!quiet_skip) begin
-          action = ACT_STEP;
+          action = REL_ACT_STEP;
         end else if (v2_seal_due_q) begin
-          action = ACT_SKIP;
+          action = REL_ACT_SKIP;
         end
       end else if (v2_seal_due_q) begin
-        action = ACT_RELEASE;
+        action = REL_ACT_RELEASE;
       end
     end
   end
@@ -469,15 +542,24 @@ module cqf_rel_sched (
   // those that can hold data before it goes on from its place. Skip jobs of a walk or
   // of a start are not counted missed.
   wire replay_start = keep_floor && step_neg_q && v2_place_ahead_q;
+
+  // A walk of 2^16 symbols or more would meet the absolute numbers of the place's data
+  // again, so a step back of 2^29 cycles or more first drops the 16 symbols from the
+  // place, at once and with the step's own release, and then walks from the symbol
+  // published at the drain's end.
+  wire drop_start = replay_start && step_drop_q;
   wire quiet = st_replay || !st_pass;
 
   // A job still in its slot at a backward step has not been sealed, so it is withdrawn
   // and the walk starts at once. A released symbol before the position then becomes
   // the place, and the walk emits it again when it gets there.
   wire slot_far;
-  wire withdraw = (action == ACT_START) && !(keep_place && stepping) && replay_start && slot_far
+  wire withdraw = (action == REL_ACT_START) && !(keep_place && stepping) && replay_start && slot_far
       && (st_replay || v2_st_q[REL_ST_LAST_REL] || held);
-  wire back_one = withdraw && !st_replay;
+  // A release popped just before a step back of 2^29 cycles or more is dropped by the
+  // decoder, so the place goes back to it as well, and it is released when it comes again.
+  wire drop_prev = drop_start && !st_replay && v2_st_q[REL_ST_LAST_REL] && prev_after_low;
+  wire back_one = (withdraw && (!st_replay || drop_start)) || drop_prev;
   wire [REL_ST_POSITION_W-1:0] prev_here;
 
   cqf_rel_prev u_prev (
@@ -489,132 +571,71 @@ module cqf_rel_sched (
 
   wire [REL_ST_POSITION_W-1:0] place_here = back_one ? prev_here : v2_st_q[REL_ST_POSITION_W-1:0];
 
-  reg [REL_ST_W-1:0] st_next;
-  always @(*) begin
-    st_next = v2_st_q;
-    case (action)
-      ACT_START: begin
-        if (keep_place && stepping) begin
-          st_next[REL_ST_NEXT]               = 1'b1;
-          st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
-          st_next[REL_ST_NEXT_FLAGS_LO+:3]   = {step_back_q, step_huge_q, step_far_q};
-        end else begin
-          if (!keep_floor || replay_start) begin
-            st_next[REL_ST_POSITION_W-1:0] = pub_here;
-          end
-          if (!held) begin
-            st_next[REL_ST_NEXT_TARGET_LO+:32] = v2_target_q;
-          end
-          if (!keep_place) begin
-            st_next[REL_ST_RUN] = 1'b0;
-          end
-          st_next[REL_ST_TARGET_LO+:32] = v2_target_q;
-          st_next[REL_ST_SEEK] = 1'b1;
-          st_next[REL_ST_PASS] = keep_place;
-          st_next[REL_ST_LEAPT] = 1'b0;
-          st_next[REL_ST_FLOOR_LO+:16] = keep_floor ? place_here[REL_ST_ABS_LO+:16] :
-              pub_here[REL_ST_ABS_LO+:16];
-          st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
-          st_next[REL_ST_ORIGIN_OK] = 1'b1;
-          st_next[REL_ST_REPLAY] = replay_start;
-          st_next[REL_ST_COUNT_LO+:16] = {15'd0, keep_place && prev_counted && !back_one};
-          st_next[REL_ST_LEAP_LO+:17] = 17'd0;
-          st_next[REL_ST_FAR] = step_far_q;
-          st_next[REL_ST_HUGE] = step_huge_q;
-          st_next[REL_ST_BACK] = step_back_q;
-          st_next[REL_ST_NEXT] = 1'b0;
-          st_next[REL_ST_STEPPED] = keep_place;
-          // A released symbol still waiting behind the scheduler may be counted at a
-          // later step, unless this one counts it.
-          st_next[REL_ST_LAST_REL] = keep_place && prev_after_low && !prev_counted && !back_one
-              && v2_st_q[REL_ST_LAST_REL];
-        end
-      end
-      // At the end of a pass a later step takes over from the same place, with no
-      // origin of its own.
-      ACT_FOUND: begin
-        st_next[REL_ST_LEAP_LO+:17] = 17'd0;
-        if (st_pass && st_next_step) begin
-          st_next[REL_ST_TARGET_LO+:32] = v2_st_q[REL_ST_NEXT_TARGET_LO+:32];
-          {st_next[REL_ST_BACK], st_next[REL_ST_HUGE], st_next[REL_ST_FAR]} =
-              v2_st_q[REL_ST_NEXT_FLAGS_LO+:3];
-          st_next[REL_ST_NEXT] = 1'b0;
-          st_next[REL_ST_LEAPT] = 1'b0;
-          st_next[REL_ST_ORIGIN_OK] = 1'b0;
-          st_next[REL_ST_FLOOR_LO+:16] = st2_abs;
-          st_next[REL_ST_COUNT_LO+:16] = 16'd0;
-          if (v2_place_ahead_q) begin
-            st_next[REL_ST_POSITION_W-1:0] = pub_here;
-            st_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = v2_st_q[REL_ST_POSITION_W-1:0];
-            st_next[REL_ST_ORIGIN_OK] = 1'b1;
-            st_next[REL_ST_REPLAY] = 1'b1;
-          end
-        end else begin
-          st_next[REL_ST_SEEK]   = 1'b0;
-          st_next[REL_ST_PASS]   = 1'b0;
-          st_next[REL_ST_REPLAY] = 1'b0;
-        end
-      end
-      ACT_RESUME: begin
-        st_next[REL_ST_POSITION_W-1:0] = v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W];
-        st_next[REL_ST_REPLAY] = 1'b0;
-      end
-      // The leap end becomes the floor, so it and the symbols after it are sealed.
-      ACT_LEAP: begin
-        st_next[REL_ST_POSITION_W-1:0] = v2_dest_q;
-        st_next[REL_ST_FLOOR_LO+:16]   = v2_dest_q[REL_ST_ABS_LO+:16];
-        st_next[REL_ST_LEAPT]          = 1'b1;
-        st_next[REL_ST_LEAP_LO+:17]    = leap_count;
-      end
-      ACT_JUMP: begin
-        st_next[REL_ST_AIR_LO+:32]     = v2_air_jump_q;
-        st_next[REL_ST_ABS_LO+:16]     = st2_abs + subframe_syms;
-        st_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + (16'd1 << v2_mu);
-        st_next[REL_ST_SUBF_LO+:4]     = next_subframe;
-        st_next[REL_ST_FRAME_LO+:8]    = next_frame;
-        st_next[REL_ST_COUNT_LO+:16]   = st2_count + (st_pass ? subframe_syms : 16'd0);
-      end
-      ACT_STEP, ACT_RELEASE, ACT_SKIP: begin
-        st_next[REL_ST_AIR_LO+:32] = v2_air_step_q;
-        st_next[REL_ST_ABS_LO+:16] = st2_abs + 16'd1;
-        st_next[REL_ST_POS_LO+:6] = pos_wrap ? 6'd0 : st2_pos + 6'd1;
-        st_next[REL_ST_SYMBOL_LO+:4] = last_symbol ? 4'd0 : st_symbol + 4'd1;
-        if (last_symbol) begin
-          st_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + 16'd1;
-          st_next[REL_ST_SLOT_LO+:4]     = pos_wrap ? 4'd0 : st_slot + 4'd1;
-        end
-        if (pos_wrap) begin
-          st_next[REL_ST_SUBF_LO+:4]  = next_subframe;
-          st_next[REL_ST_FRAME_LO+:8] = next_frame;
-        end
-        st_next[REL_ST_RUN]      = v2_st_q[REL_ST_RUN] || (action == ACT_RELEASE);
-        st_next[REL_ST_LAST_REL] = (action == ACT_RELEASE);
-        if ((action == ACT_SKIP) && !quiet) begin
-          st_next[REL_ST_COUNT_LO+:16] = st2_count + 16'd1;
-        end
-      end
-      default: ;
-    endcase
-  end
+  wire [REL_ST_W-1:0] st_next;
+
+  cqf_rel_next u_next (
+      .next_action   (action),
+      .next_mu       (v2_mu),
+      .state         (v2_st_q),
+      .pub_here      (pub_here),
+      .place_here    (place_here),
+      .region_end    (region_end),
+      .region_jumped (region_jumped),
+      .target        (v2_target_q),
+      .dest          (v2_dest_q),
+      .leap_count    (leap_count),
+      .air_step      (v2_air_step_q),
+      .air_jump      (v2_air_jump_q),
+      .step_flags    ({step_back_q, step_huge_q, step_far_q}),
+      .step_drop     (step_drop_q),
+      .keep_place    (keep_place),
+      .keep_floor    (keep_floor),
+      .stepping      (stepping),
+      .held          (held),
+      .walk_forward  (walk_forward),
+      .replay_start  (replay_start),
+      .drop_start    (drop_start),
+      .back_one      (back_one),
+      .prev_counted  (prev_counted),
+      .prev_after_low(prev_after_low),
+      .place_ahead   (v2_place_ahead_q),
+      .quiet         (quiet),
+      .state_next    (st_next)
+  );
 
   // JOB QUEUE
   wire slot_busy;  // the stream's slot still holds a job
-  wire emit = ((action == ACT_RELEASE) || (action == ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
+  wire emit = ((action == REL_ACT_RELEASE) || (action == REL_ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
+
+  // A disable does not cancel the count of a step, so a stream disabled during a pass
+  // goes on with it to its end and counts the skips it can no longer emit. A restart
+  // meanwhile, after an epoch write or a later step, is not taken, since the stream is
+  // disabled.
+  wire skip_lost = (action == REL_ACT_SKIP) && !cfg_stream_dl_en[v2_stream_q] && !quiet;
+
+  wire drop_job = st_drop && st_drain;
 
   wire [REL_JOB_W-1:0] new_job = {
-    action == ACT_SKIP,
-    (action == ACT_SKIP) && quiet,
+    action == REL_ACT_SKIP,
+    (action == REL_ACT_SKIP) && quiet,
     st_symbol,
     st_slot,
     st_subframe,
     st_frame,
-    v2_release_q,
+    drop_job ? drop_release : v2_release_q,
     st_slotabs,
     st2_abs,
     v2_stream_q
   };
 
-  assign st_wr_en   = (action != ACT_NONE) && (action != ACT_OFF) && !(emit && slot_busy);
+  // A skip job whose seal has passed is keyed now, so that it leaves at once and the
+  // bound it leaves in its slot holds no other job. A step back of 2^29 cycles or more
+  // that waits for a pass also keys the pass's job still in its slot now.
+  wire rekey = (action == REL_ACT_START) && keep_place && stepping && step_drop_q;
+  wire key_now = ((action == REL_ACT_SKIP) && (v2_seal_past_q || drop_job || pass_drop)) || rekey;
+  wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
+
+  assign st_wr_en   = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
   assign st_wr_addr = v2_stream_q;
   assign st_wr_data = st_next;
 
@@ -625,19 +646,27 @@ module cqf_rel_sched (
       skip_count <= 16'd0;
     end else begin
       skip_valid <= 1'b0;
-      if (action == ACT_OFF) begin
+      if (action == REL_ACT_OFF) begin
         active_q[v2_stream_q] <= 1'b0;
       end
-      if (action == ACT_START) begin
+      if (action == REL_ACT_START) begin
         active_q[v2_stream_q] <= 1'b1;
       end
-      if (action == ACT_JUMP && st_pass) begin
+      if (action == REL_ACT_JUMP && st_pass) begin
         skip_valid <= 1'b1;
         skip_count <= subframe_syms;
       end
-      if (action == ACT_FOUND && st_pass) begin
+      if (action == REL_ACT_TAIL && !quiet) begin
+        skip_valid <= 1'b1;
+        skip_count <= {12'd0, region_jumped};
+      end
+      if (action == REL_ACT_FOUND && st_pass) begin
         skip_valid <= (v2_found_count_q != 16'd0);
         skip_count <= v2_found_count_q;
+      end
+      if (skip_lost) begin
+        skip_valid <= 1'b1;
+        skip_count <= 16'd1;
       end
     end
   end
@@ -651,8 +680,9 @@ module cqf_rel_sched (
       .visit_stream     (v2_stream_q),
       .emit             (emit),
       .emit_job         (new_job),
-      .emit_seal        (v2_seal_q),
+      .emit_seal        (emit_key),
       .withdraw         (withdraw),
+      .rekey            (rekey),
       .probe_stream     (v0_stream_q),
       .slot_busy        (slot_busy),
       .slot_far         (slot_far),

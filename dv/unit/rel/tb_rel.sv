@@ -260,10 +260,19 @@ module tb_rel;
     int              seals_hi;
     bit              free_open;  // sealed and not yet freed at the last backward step
     longint unsigned freed_at;   // local time of the last free
+    bit              tracked;    // may hold data when a step or epoch write passes its seal
+    longint unsigned deadline;   // local time by which a tracked symbol is sealed, 0 for none
+    bit              late_seen;
+    bit              dropped;    // data dropped at a far backward step, sealed and freed only
+    bit [31:0]       drop_field;  // release field its seal carries
+    bit              drop_need;   // a drop whose seal is required
+    bit              any_field;   // a drop that may carry its own release cycle instead
+    int              seals_prev;  // seals at the last step
+    int              seals_base;  // seals before the one its deadline bounds
   } sym_t;
 
   sym_t                   syms        [ $];
-  int                     sym_by_key  [int];
+  int                     sym_keys    [int] [$];  // a tag can recur after 2^16 symbols or a new grid
   bit              [31:0] exp_re      [int] [];
   bit              [14:0] exp_beam    [int] [];
 
@@ -275,7 +284,39 @@ module tb_rel;
   int                     st_n        [64];
   longint unsigned        st_moment   [64];  // enable, or the valid edge it waited for
   longint unsigned        st_first    [64];  // first release cycle after the start
+  longint unsigned        st_upto     [64];  // symbols released up to here count as released
+  bit                     st_stepped  [64];  // running, and restarted by a step since
+  bit                     st_walk     [64];  // walking up to the place after a backward step
+  longint unsigned        st_place    [64];  // release cycle of the place, its first unreleased symbol
   bit                     stepped_back = 0;
+
+  // Symbols that can hold data when a step or an epoch write passes over their seals: the 16
+  // from a stream's first unreleased symbol and the last symbol of each of the three slots
+  // after its slot. Keyed by stream and release cycle, with the local time by which each
+  // must be sealed (0 when its seal is not passed over). The tests from held_forward on set
+  // strict_seals and require them. The older tests only list them.
+  localparam int HELD_SYMBOLS = 16;
+  localparam int ROW_SLOTS = 3;
+  localparam longint unsigned SEAL_BOUND = 12288;
+  localparam longint unsigned SEAL_BOUND_WALK = 20480;  // the step ends a walk
+  bit                     strict_seals = 0;
+  longint unsigned        req_due     [longint];
+  longint unsigned        track_last  [64];  // release cycle of the last symbol of the set
+  longint unsigned        st_restart  [64];  // first release after the last forward step
+  longint unsigned        track_order [64];  // release cycle of the last tracked seal
+  int                     track_q     [$];
+  longint unsigned        port_first  [64];  // release cycle of the first symbol sent after an event
+  bit                     port_wait   [64];
+  bit                     seal_rels   [bit [31:0]];  // release cycles of the seals so far
+
+  // retires that must come by a bound
+  typedef struct {
+    int              stream;
+    bit [15:0]       slot;
+    longint unsigned due;
+    bit              seen;
+  } retire_exp_t;
+  retire_exp_t            retire_q    [$];
 
   // symbols released in this window are passed over after the last time step
   longint unsigned        pass_lo = 0;
@@ -284,6 +325,8 @@ module tb_rel;
 
   // step_sealed: cycle by which each symbol passed over must be counted missed
   localparam longint unsigned COUNT_DELAY = 201 + 65536;
+  longint unsigned        count_bound = 0;  // disable_count: every symbol counted by here
+  int                     disabled_count = 0;  // symbols of the disabled stream passed over
   longint unsigned        miss_due[$];
 
   function automatic longint unsigned count_due(longint unsigned rel_cycle);
@@ -292,6 +335,299 @@ module tb_rel;
 
   function automatic int key_of(int stream, bit [15:0] abs_sym);
     return stream * 65536 + abs_sym;
+  endfunction
+
+  function automatic void add_key(int stream, bit [15:0] abs_sym, int si);
+    sym_keys[key_of(stream, abs_sym)].push_back(si);
+  endfunction
+
+  // The listed symbol a seal stands for. A seal is never presented before release - LEAD
+  // unless a step passed its symbol over, which rules out a symbol 2^16 symbols away. Among the rest, one whose release cycle the seal carries
+  // and one not yet sealed as often as it may be come first.
+  function automatic int find_sym(int stream, bit [15:0] tag, bit [31:0] seal_release);
+    int k = key_of(stream, tag);
+    int best = -1;
+    int best_score = 0;
+    if (!sym_keys.exists(k)) return -1;
+    foreach (sym_keys[k][j]) begin
+      automatic int si = sym_keys[k][j];
+      automatic int score = 0;
+      if (time_now + LEAD < syms[si].rel_cycle && !syms[si].passed) continue;
+      if (syms[si].rel_cycle[31:0] == seal_release) score += 2;
+      if (syms[si].seals < syms[si].seals_hi) score += 1;
+      if (best < 0 || score > best_score
+          || (score == best_score && syms[si].rel_cycle > syms[best].rel_cycle)) begin
+        best = si;
+        best_score = score;
+      end
+    end
+    // keeps the check of an early seal where nothing else can explain it
+    if (best < 0 && !stepped_back) best = sym_keys[k][sym_keys[k].size()-1];
+    return best;
+  endfunction
+
+  function automatic int find_by_rel(int stream, longint unsigned rel_cycle);
+    for (int k = syms.size() - 1; k >= 0; k--)
+      if (syms[k].stream == stream && syms[k].rel_cycle == rel_cycle && !syms[k].dropped)
+        return k;
+    return -1;
+  endfunction
+
+  function automatic longint req_key(int stream, longint unsigned rel_cycle);
+    return (longint'(stream) << 40) | longint'(rel_cycle[39:0]);
+  endfunction
+
+  // positions on the grid of the current epoch
+  function automatic void pos_next(int mu, inout longint unsigned sfc, inout int n);
+    n++;
+    if (n == (14 << mu)) begin
+      n = 0;
+      sfc++;
+    end
+  endfunction
+
+  function automatic longint unsigned pos_release(int s, longint unsigned sfc, int n);
+    return epoch + sfc * SUBFRAME + sym_offset(s % 4, n) - st_lat[s];
+  endfunction
+
+  // first symbol of the stream whose release cycle is after t
+  function automatic void first_after(int s, longint unsigned t, output longint unsigned sfc,
+                                      output int n);
+    sym_at(t + st_lat[s], s % 4, sfc, n);
+    if (pos_release(s, sfc, n) <= t) pos_next(s % 4, sfc, n);
+  endfunction
+
+  // Lists a symbol that is not released, which may be sealed once.
+  function automatic int add_quiet(int s, longint unsigned sfc, int n);
+    sym_t e;
+    int mu = s % 4;
+    e.stream = s;
+    e.mu = mu;
+    e.sfc = sfc;
+    e.n = n;
+    e.air = epoch + sfc * SUBFRAME + sym_offset(mu, n);
+    e.rel_cycle = e.air - st_lat[s];
+    e.window = SYM_MU0 >> mu;
+    e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
+    e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
+    e.nprb = st_nprb[s];
+    e.seals = 0;
+    e.frees = 0;
+    e.resolved = 1;
+    e.passed = 0;
+    e.quiet = 1;
+    e.seals_lo = 0;
+    e.seals_hi = 1;
+    e.tracked = 0;
+    e.deadline = 0;
+    e.late_seen = 0;
+    e.dropped = 0;
+    e.drop_need = 0;
+    e.any_field = 0;
+    e.seals_prev = 0;
+    e.seals_base = 0;
+    add_key(s, e.abs_sym, syms.size());
+    syms.push_back(e);
+    return syms.size() - 1;
+  endfunction
+
+  // A listed symbol of the set must be sealed, by its bound if it has one.
+  function automatic void apply_req(int si);
+    longint k = req_key(syms[si].stream, syms[si].rel_cycle);
+    if (!strict_seals || !req_due.exists(k) || syms[si].tracked) return;
+    syms[si].tracked  = 1;
+    syms[si].deadline = req_due[k];
+    if (syms[si].seals_lo < 1) syms[si].seals_lo = 1;
+    if (syms[si].seals_hi < 1) syms[si].seals_hi = 1;
+    if (syms[si].deadline != 0) begin
+      track_q.push_back(si);
+      if (syms[si].n % 14 == 13) expect_retire(si);
+    end
+  endfunction
+
+  function automatic void expect_retire(int si);
+    retire_exp_t r;
+    r.stream = syms[si].stream;
+    r.slot = syms[si].abs_slot;
+    r.due = syms[si].deadline + 1;
+    r.seen = 0;
+    retire_q.push_back(r);
+  endfunction
+
+  // Lists the set of a stream from its first unreleased symbol, the one after local time t.
+  // Seals that come before the timeline is valid again at valid_at are passed over and
+  // are due by valid_at + bound.
+  function automatic void track_set(int s, longint unsigned t, longint unsigned valid_at,
+                                    longint unsigned bound);
+    longint unsigned sfc;
+    int n;
+    int mu = s % 4;
+    longint unsigned slot0;
+    longint unsigned rel_cycle;
+    first_after(s, valid_at + START_GAP - 1, sfc, n);
+    st_restart[s] = pos_release(s, sfc, n);
+    first_after(s, t, sfc, n);
+    if (pos_release(s, sfc, n) > st_restart[s]) st_restart[s] = pos_release(s, sfc, n);
+    slot0 = abs_slot_of(sfc, mu, n);
+    for (int j = 0; abs_slot_of(sfc, mu, n) <= slot0 + ROW_SLOTS; j++) begin
+      if (j < HELD_SYMBOLS || n % 14 == 13) begin
+        automatic int si;
+        rel_cycle = pos_release(s, sfc, n);
+        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + bound : 0;
+        track_last[s] = rel_cycle;
+        si = find_by_rel(s, rel_cycle);
+        if (si >= 0) apply_req(si);
+      end
+      pos_next(mu, sfc, n);
+    end
+  endfunction
+
+  // During the replay walk after a backward step, the 16 symbols from the walk's next one,
+  // the first released after local time t, and the last symbol of each of the three slots
+  // after its slot can hold data too, up to the place. Their seals came before the step, so
+  // they are listed as not released. Only the seals the step passes over are taken at once.
+  function automatic void track_walk(int s, longint unsigned t, longint unsigned valid_at,
+                                     longint unsigned bound);
+    longint unsigned sfc;
+    int n;
+    int mu = s % 4;
+    longint unsigned slot0;
+    first_after(s, t, sfc, n);
+    slot0 = abs_slot_of(sfc, mu, n);
+    for (int j = 0;
+         abs_slot_of(sfc, mu, n) <= slot0 + ROW_SLOTS && pos_release(s, sfc, n) < st_place[s];
+         j++) begin
+      if (j < HELD_SYMBOLS || n % 14 == 13) begin
+        automatic longint unsigned rel_cycle = pos_release(s, sfc, n);
+        automatic int si = find_by_rel(s, rel_cycle);
+        if (si < 0) si = add_quiet(s, sfc, n);
+        req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + bound : 0;
+        // A symbol whose walk seal has not come yet and that the step passes over needs
+        // one more seal, taken at once.
+        if (req_due[req_key(s, rel_cycle)] != 0 && rel_cycle - LEAD > t
+            && syms[si].seals == syms[si].seals_prev) begin
+          syms[si].seals_base = syms[si].seals;
+          syms[si].seals_lo   = syms[si].seals + 1;
+          syms[si].seals_hi   = syms[si].seals + 1;
+        end
+        // a seal taken at once is not on its cycle, also where it is not required
+        syms[si].deadline = req_due[req_key(s, rel_cycle)];
+        apply_req(si);
+      end
+      pos_next(mu, sfc, n);
+    end
+  endfunction
+
+  // FAR BACKWARD STEP
+  // A backward step of DROP_STEP cycles or more drops all the data a stream can hold: the 16
+  // symbols from its first unreleased symbol and, during a walk, the 16 from the walk's next
+  // symbol. They are sealed at once, in symbol order, by the bound after the valid edge. The
+  // credit is due at the local time loaded at the step plus DROP_CREDIT - 1, so the seal
+  // carries the release cycle whose credit falls due then. The rows of their slots and of
+  // the three slots after each end, so symbol 13 of each of those slots is sealed in the same
+  // order and retired. Those beyond the dropped symbols hold no data, and their release
+  // field is not given, so their own release cycle is taken as well.
+  // A symbol sealed since the last step is dropped too: its context must be freed by the
+  // bound, and a seal with the drop's field may follow.
+  localparam longint DROP_STEP = 64'd1 << 29;
+  localparam longint unsigned DROP_CREDIT = 16384;
+  localparam longint unsigned CREDIT_LAG = 8192;  // a credit is due this long after its release
+  localparam int DROP_HELD = 1;
+  localparam int DROP_ROW = 2;
+  int drop_q[64][$];  // listed drops of each stream not yet sealed, in symbol order
+  int drops_listed = 0;  // dropped symbols, sealed before the step or not
+  int drop_rows = 0;  // symbols 13 beyond them sealed to end their rows
+  bit drop_order_seen[64];  // reported once per stream and step
+
+  typedef struct {
+    int              si;
+    int              need;  // frees needed by the bound
+    longint unsigned due;
+    bit              seen;
+  } free_exp_t;
+  free_exp_t free_q[$];
+
+  function automatic void drop_set(int s, longint unsigned t, bit walking,
+                                   longint unsigned walk_t, longint unsigned loaded,
+                                   longint unsigned valid_at, longint unsigned bound);
+    longint unsigned sfc;
+    int n;
+    int mu = s % 4;
+    int kind[longint unsigned];  // by release cycle
+    longint unsigned at_sfc[longint unsigned];
+    int at_n[longint unsigned];
+    longint unsigned held[$];
+    drop_order_seen[s] = 0;
+
+    // dropped symbols of both regions
+    for (int region = 0; region < (walking ? 2 : 1); region++) begin
+      first_after(s, (region == 0) ? t : walk_t, sfc, n);
+      for (int j = 0; j < HELD_SYMBOLS; j++) begin
+        automatic longint unsigned rel_cycle = pos_release(s, sfc, n);
+        kind[rel_cycle]   = DROP_HELD;
+        at_sfc[rel_cycle] = sfc;
+        at_n[rel_cycle]   = n;
+        pos_next(mu, sfc, n);
+      end
+    end
+
+    // symbol 13 of their slots and of the three slots after each
+    foreach (kind[r]) held.push_back(r);
+    foreach (held[h]) begin
+      automatic longint unsigned slot = abs_slot_of(at_sfc[held[h]], mu, at_n[held[h]]);
+      for (longint unsigned k = slot; k <= slot + ROW_SLOTS; k++) begin
+        automatic longint unsigned row_sfc = k >> mu;
+        automatic int row_n = int'(k % (64'd1 << mu)) * 14 + 13;
+        automatic longint unsigned rel_cycle = pos_release(s, row_sfc, row_n);
+        if (!kind.exists(rel_cycle)) begin
+          kind[rel_cycle]   = DROP_ROW;
+          at_sfc[rel_cycle] = row_sfc;
+          at_n[rel_cycle]   = row_n;
+        end
+      end
+    end
+
+    foreach (kind[r]) begin
+      automatic int listed = find_by_rel(s, r);
+      automatic bit sealed = listed >= 0 && syms[listed].seals > syms[listed].seals_prev;
+      automatic int si = add_quiet(s, at_sfc[r], at_n[r]);
+      void'(sym_keys[key_of(s, syms[si].abs_sym)].pop_back());
+      if (sym_keys[key_of(s, syms[si].abs_sym)].size() == 0)
+        sym_keys.delete(key_of(s, syms[si].abs_sym));
+      syms[si].dropped    = 1;
+      syms[si].drop_need  = !sealed;
+      syms[si].any_field  = (kind[r] == DROP_ROW);
+      syms[si].seals_lo   = sealed ? 0 : 1;
+      syms[si].deadline   = valid_at + bound;
+      syms[si].drop_field = 32'(loaded + DROP_CREDIT - 1 - CREDIT_LAG);
+      drop_q[s].push_back(si);
+      if (!sealed) begin
+        track_q.push_back(si);
+        if (at_n[r] % 14 == 13) expect_retire(si);
+      end
+      if (sealed && syms[listed].frees < syms[listed].seals) begin
+        free_exp_t f;
+        f.si   = listed;
+        f.need = syms[listed].seals;
+        f.due  = valid_at + bound;
+        f.seen = 0;
+        free_q.push_back(f);
+      end
+      if (kind[r] == DROP_HELD) drops_listed++;
+      else if (!sealed) drop_rows++;
+    end
+  endfunction
+
+  // Past its bound, only a seal with the drop's release field is taken for a drop, so the
+  // seal of the symbol's own release is still matched to its listed symbol.
+  function automatic int drop_find(int s, bit [15:0] tag, bit [31:0] seal_release);
+    foreach (drop_q[s][j]) begin
+      automatic int si = drop_q[s][j];
+      if (syms[si].abs_sym == tag
+          && (time_now - seal_wait <= syms[si].deadline || seal_release == syms[si].drop_field))
+        return si;
+    end
+    return -1;
   endfunction
 
   // The enable is driven in mid cycle, so the DUT first sees it with this cycle's time.
@@ -392,8 +728,17 @@ module tb_rel;
     if (syms.size() > 0 && syms[$].rel_cycle >= e.rel_cycle && !e.passed && !e.quiet
         && !syms[$].quiet)
       fail("test setup: releases overlap");
-    sym_by_key[key_of(s, e.abs_sym)] = syms.size();
+    e.tracked = 0;
+    e.deadline = 0;
+    e.late_seen = 0;
+    e.dropped = 0;
+    e.drop_need = 0;
+    e.any_field = 0;
+    e.seals_prev = 0;
+    e.seals_base = 0;
+    add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
+    apply_req(syms.size() - 1);
     st_n[s]++;
     if (st_n[s] == (14 << mu)) begin
       st_n[s] = 0;
@@ -401,9 +746,12 @@ module tb_rel;
     end
   endfunction
 
-  // After a backward step a symbol before the stream's first listed one comes again and
-  // can be sealed when it can hold data. It must be a symbol of the stream whose seal is
-  // now, and it is listed as not released.
+  // After a backward step a symbol before the stream's first listed one, or one in the
+  // subframes a forward step passed over in bulk, comes again and can be sealed when it can
+  // hold data. It must be a symbol of the stream whose seal is now, and it is listed as not
+  // released.
+  longint unsigned bulk_lo[64][$];  // release cycles of the symbols passed over in bulk
+  longint unsigned bulk_hi[64][$];
   function automatic void list_replayed(int s, bit [15:0] tag);
     sym_t e;
     longint unsigned sfc;
@@ -422,7 +770,13 @@ module tb_rel;
     e.window = SYM_MU0 >> mu;
     e.abs_slot = 16'(abs_slot_of(sfc, mu, n));
     e.abs_sym = 16'(abs_slot_of(sfc, mu, n) * 14 + n % 14);
-    if (e.abs_sym != tag || e.rel_cycle >= st_moment[s] + LEAD) return;
+    if (e.abs_sym != tag) return;
+    if (e.rel_cycle >= st_moment[s] + LEAD) begin
+      automatic bit skipped = 0;
+      foreach (bulk_lo[s][j])
+        if (e.rel_cycle >= bulk_lo[s][j] && e.rel_cycle < bulk_hi[s][j]) skipped = 1;
+      if (!skipped) return;
+    end
     e.nprb = st_nprb[s];
     e.seals = 0;
     e.frees = 0;
@@ -431,7 +785,15 @@ module tb_rel;
     e.quiet = 1;
     e.seals_lo = 0;
     e.seals_hi = 1;
-    sym_by_key[key_of(s, e.abs_sym)] = syms.size();
+    e.tracked = 0;
+    e.deadline = 0;
+    e.late_seen = 0;
+    e.dropped = 0;
+    e.drop_need = 0;
+    e.any_field = 0;
+    e.seals_prev = 0;
+    e.seals_base = 0;
+    add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
   endfunction
 
@@ -561,6 +923,7 @@ module tb_rel;
   bit retire_due = 0;
   int retire_stream;
   longint unsigned seal_lag_max = 0;
+  longint unsigned seal_slack_min = 0;  // least margin of a bounded seal to its bound
   longint unsigned seal_wait = 0;
   bit [15:0] retire_slot;
   int retires_below = 0;  // 60 kHz retires with absolute slot bit 15 clear and set
@@ -587,34 +950,160 @@ module tb_rel;
       end else if (rel_retire_valid) begin
         fail("retire without a sealed symbol 13");
       end
+      if (rel_retire_valid)
+        foreach (retire_q[j])
+          if (retire_q[j].stream == rel_retire_stream && retire_q[j].slot == rel_retire_slot)
+            retire_q[j].seen = 1;
+
+      // bounds of the tracked seals and their retires
+      foreach (track_q[j]) begin
+        automatic int si = track_q[j];
+        if (syms[si].deadline != 0 && syms[si].seals <= syms[si].seals_base && !syms[si].late_seen
+            && time_now > syms[si].deadline) begin
+          syms[si].late_seen = 1;
+          fail($sformatf(
+               "stream %0d symbol %0d (release %0d) not sealed by %0d",
+               syms[si].stream,
+               syms[si].abs_sym,
+               syms[si].rel_cycle,
+               syms[si].deadline
+               ));
+        end
+      end
+      foreach (free_q[j]) begin
+        automatic int si = free_q[j].si;
+        if (!free_q[j].seen && syms[si].frees < free_q[j].need && time_now > free_q[j].due) begin
+          free_q[j].seen = 1;
+          fail($sformatf(
+               "stream %0d symbol %0d (release %0d), sealed before the far step, not freed by %0d",
+               syms[si].stream,
+               syms[si].abs_sym,
+               syms[si].rel_cycle,
+               free_q[j].due
+               ));
+        end
+      end
+      foreach (retire_q[j]) begin
+        if (!retire_q[j].seen && time_now > retire_q[j].due) begin
+          retire_q[j].seen = 1;
+          fail($sformatf(
+               "no retire of stream %0d slot %0d by %0d",
+               retire_q[j].stream,
+               retire_q[j].slot,
+               retire_q[j].due
+               ));
+        end
+      end
 
       // seal
       if (rd_seal_valid && rd_seal_ready) begin
         automatic int ctx = rd_seal_ctx;
-        automatic int k = key_of(rd_seal_ctx[9:4], rd_seal_tag);
-        if (!sym_by_key.exists(k) && stepped_back) list_replayed(rd_seal_ctx[9:4], rd_seal_tag);
-        if (!sym_by_key.exists(k)) begin
+        automatic int si = drop_find(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
+        automatic bit drop = (si >= 0);
+        if (!drop) si = find_sym(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
+        if (si < 0 && stepped_back) begin
+          list_replayed(rd_seal_ctx[9:4], rd_seal_tag);
+          si = find_sym(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
+        end
+        if (si < 0) begin
           fail($sformatf("seal of an unexpected symbol: ctx %0d tag %0d", ctx, rd_seal_tag));
+          // answered as an empty context, so the unit does not wait for it
+          if (!ctx_sealed[ctx]) begin
+            ctx_sealed[ctx] = 1'b1;
+            ctx_sym[ctx] = -1;
+            desc_q.push_back({1'b1, 1'b1, 80'(rand32())});
+          end
         end else begin
-          automatic int si = sym_by_key[k];
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
+          // A drop seal comes by its bound, in symbol order, with the release of its credit.
+          if (drop) begin
+            automatic int at = 0;
+            automatic bit order_bad = 0;
+            if (rd_seal_release != syms[si].drop_field
+                && !(syms[si].any_field && rd_seal_release == syms[si].rel_cycle[31:0]))
+              fail($sformatf(
+                   "stream %0d symbol %0d dropped with release %0d, expected %0d",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   rd_seal_release,
+                   syms[si].drop_field
+                   ));
+            if (time_now - seal_wait <= syms[si].deadline
+                && syms[si].deadline - (time_now - seal_wait) < seal_slack_min)
+              seal_slack_min = syms[si].deadline - (time_now - seal_wait);
+            if (time_now - seal_wait > syms[si].deadline)
+              fail($sformatf(
+                   "stream %0d symbol %0d dropped %0d cycles after its bound",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   time_now - seal_wait - syms[si].deadline
+                   ));
+            // the optional ones before it are left behind
+            while (drop_q[syms[si].stream][at] != si) begin
+              if (syms[drop_q[syms[si].stream][at]].drop_need) begin
+                if (!order_bad && !drop_order_seen[syms[si].stream])
+                  fail($sformatf(
+                       "stream %0d symbol %0d dropped before symbol %0d",
+                       syms[si].stream,
+                       rd_seal_tag,
+                       syms[drop_q[syms[si].stream][at]].abs_sym
+                       ));
+                order_bad = 1;
+                drop_order_seen[syms[si].stream] = 1;
+                at++;
+              end else begin
+                drop_q[syms[si].stream].delete(at);
+              end
+            end
+            drop_q[syms[si].stream].delete(at);
+          end
+          // A tracked seal carries its own release cycle, or the later one of a seal before
+          // it, and comes by its bound in symbol order.
+          if (syms[si].tracked && strict_seals) begin
+            if (rd_seal_release != syms[si].rel_cycle[31:0]
+                && !(seal_rels.exists(rd_seal_release)
+                     && $signed(rd_seal_release - syms[si].rel_cycle[31:0]) > 0))
+              fail($sformatf(
+                   "stream %0d symbol %0d sealed with release %0d, expected %0d",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   rd_seal_release,
+                   syms[si].rel_cycle[31:0]
+                   ));
+            if (syms[si].deadline != 0 && time_now - seal_wait <= syms[si].deadline
+                && syms[si].deadline - (time_now - seal_wait) < seal_slack_min)
+              seal_slack_min = syms[si].deadline - (time_now - seal_wait);
+            if (syms[si].deadline != 0 && time_now - seal_wait > syms[si].deadline)
+              fail($sformatf(
+                   "stream %0d symbol %0d sealed %0d cycles after its bound",
+                   syms[si].stream,
+                   rd_seal_tag,
+                   time_now - seal_wait - syms[si].deadline
+                   ));
+            if (syms[si].rel_cycle < track_order[syms[si].stream])
+              fail($sformatf(
+                   "stream %0d symbol %0d sealed out of symbol order", syms[si].stream, rd_seal_tag));
+            track_order[syms[si].stream] = syms[si].rel_cycle;
+          end
           // A symbol passed over by a step may carry the later release of the seal before it,
           // and so may one not released or sealed again after a backward step.
-          if ((syms[si].passed || syms[si].quiet || syms[si].seals != 0)
-              ? $signed(rd_seal_release - syms[si].rel_cycle[31:0]) < 0
-                              : rd_seal_release != syms[si].rel_cycle[31:0])
+          if (!drop && ((syms[si].passed || syms[si].quiet || syms[si].seals != 0)
+                        ? $signed(rd_seal_release - syms[si].rel_cycle[31:0]) < 0
+                        : rd_seal_release != syms[si].rel_cycle[31:0]))
             fail("seal release cycle wrong");
           // A job popped before a backward step may be sealed after it, and is passed over.
-          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed)
+          if (time_now < syms[si].rel_cycle - LEAD && !syms[si].passed && !drop)
             fail("seal earlier than release - LEAD");
-          // The seal is presented LEAD cycles ahead unless a stall has put the unit behind.
+          // The seal is presented LEAD cycles ahead unless a stall has put the unit behind,
+          // or its cycle fell while a forward step left the timeline invalid.
           // In short_run the late symbols wait for a match bank, so their seals lag too,
           // as do those behind the stalls of stall_sweep and stall_span.
-          if (time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
+          if (!drop && time_now - seal_wait - (syms[si].rel_cycle - LEAD) > seal_lag_max)
             seal_lag_max = time_now - seal_wait - (syms[si].rel_cycle - LEAD);
           if (stall_len == 0 && test_name != "short_run" && test_name.substr(0, 10) != "short_limit"
               && test_name != "step_queued" && test_name.substr(0, 4) != "stall"
-              && !syms[si].passed
+              && !syms[si].passed && syms[si].deadline == 0
+              && !(syms[si].rel_cycle - LEAD > pass_lo && syms[si].rel_cycle - LEAD <= pass_new + 200)
               && time_now - seal_wait != syms[si].rel_cycle - LEAD)
             fail($sformatf(
                  "seal of stream %0d symbol %0d presented %0d cycles after release - LEAD",
@@ -622,7 +1111,15 @@ module tb_rel;
                  rd_seal_tag,
                  time_now - seal_wait - (syms[si].rel_cycle - LEAD)
                  ));
-          if (syms[si].seals >= syms[si].seals_hi) fail("symbol sealed twice");
+          if (syms[si].seals >= syms[si].seals_hi)
+            fail($sformatf(
+                 "stream %0d symbol %0d (release %0d) sealed %0d times, at most %0d expected",
+                 syms[si].stream,
+                 rd_seal_tag,
+                 syms[si].rel_cycle,
+                 syms[si].seals + 1,
+                 syms[si].seals_hi
+                 ));
           if (ctx_sealed[ctx]) fail("context sealed while still sealed");
           syms[si].seals++;
           ctx_sealed[ctx] = 1'b1;
@@ -635,6 +1132,7 @@ module tb_rel;
           end
         end
       end
+      if (rd_seal_valid && rd_seal_ready) seal_rels[rd_seal_release] = 1'b1;
       if (rd_seal_valid && rd_seal_ready) seal_wait = 0;
       else if (rd_seal_valid) seal_wait++;
       rd_seal_ready <= (rand_range(0, 3) != 0);
@@ -684,8 +1182,10 @@ module tb_rel;
         if (!ctx_sealed[ctx]) begin
           fail($sformatf("free of context %0d that is not sealed", ctx));
         end else begin
-          syms[ctx_sym[ctx]].frees++;
-          syms[ctx_sym[ctx]].freed_at = time_now;
+          if (ctx_sym[ctx] >= 0) begin
+            syms[ctx_sym[ctx]].frees++;
+            syms[ctx_sym[ctx]].freed_at = time_now;
+          end
           ctx_sealed[ctx] = 1'b0;
           for (int k = 0; k < ctx_blocks[ctx].size(); k++) begin
             blk_used[ctx_blocks[ctx][k]] = 1'b0;
@@ -809,6 +1309,10 @@ module tb_rel;
           if (expect_at - syms[found].rel_cycle > syms[found].window)
             fail("symbol presented that could not start within its window");
           if (syms[found].passed) fail("symbol presented that a time step passed over");
+          if (port_wait[bf_stream]) begin
+            port_wait[bf_stream]  = 0;
+            port_first[bf_stream] = syms[found].rel_cycle;
+          end
           if (time_now > syms[found].rel_cycle) exp_late++;
         end
         cur = found;
@@ -895,6 +1399,15 @@ module tb_rel;
 
   // MISSED COUNT BOUND
   always @(posedge clk) begin
+    if (rst_n && count_bound != 0 && time_now > count_bound) begin
+      automatic int seen = ev_missed;
+      if (rel_ev_valid && rel_ev_id == REL_MISSED_ID) seen += rel_ev_inc;
+      if (seen < exp_missed)
+        fail($sformatf(
+             "REL_MISSED %0d at %0d, but the step's count of %0d was due", seen, time_now, exp_missed
+             ));
+      count_bound = 0;
+    end
     if (rst_n && miss_due.size() > 0) begin
       automatic int due = 0;
       automatic int seen = ev_missed;
@@ -918,7 +1431,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[27] = '{
+  localparam string TESTS[41] = '{
       "single",
       "mixed",
       "b2b",
@@ -945,7 +1458,21 @@ module tb_rel;
       "step_back_queued",
       "step_back_held",
       "step_early_forward",
-      "step_early_back"
+      "step_early_back",
+      "held_forward",
+      "held_forward_far",
+      "rows_forward",
+      "epoch_drop",
+      "epoch_drop_back",
+      "walk_step",
+      "walk_step_past",
+      "far_back_drop",
+      "far_back_edge",
+      "far_back_keep",
+      "far_back_sealed",
+      "far_back_walk",
+      "walk_forward_partial",
+      "disable_count"
   };
 
   task automatic setup_test();
@@ -954,6 +1481,8 @@ module tb_rel;
     stall_len = 0;
     uncompressed_only = 0;
     run_cycles = 200000;
+    watchdog_extra = 0;
+    strict_seals = 0;
     case (test_name)
       "single": begin
         uncompressed_only = 1;
@@ -984,6 +1513,32 @@ module tb_rel;
       end
       "step_early_forward", "step_early_back": begin
         run_cycles = 100000;
+      end
+      "held_forward": begin
+        strict_seals = 1;
+        run_cycles   = SUBFRAME + 64'd4000 + 64'd100000;
+      end
+      "held_forward_far", "rows_forward": begin
+        strict_seals = 1;
+        run_cycles   = 64'd1000 * SUBFRAME + 64'd4000 + 64'd150000;
+      end
+      "epoch_drop", "epoch_drop_back": begin
+        run_cycles = 200000;
+      end
+      "walk_step", "walk_step_past", "far_back_drop", "far_back_edge", "far_back_keep",
+      "far_back_sealed", "far_back_walk": begin
+        // local time goes back by the step and runs the walk again on the clock
+        strict_seals   = 1;
+        run_cycles     = 200000;
+        watchdog_extra = WALK_CYCLES + 200000;
+      end
+      "walk_forward_partial": begin
+        strict_seals   = 1;
+        run_cycles     = 250000;
+        watchdog_extra = 100000;
+      end
+      "disable_count": begin
+        run_cycles = 64'd491520000 + 64'd150000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1055,6 +1610,16 @@ module tb_rel;
     endcase
   endtask
 
+  // The first release by the start rule from a start at local time moment, with the
+  // symbols before it not released. Those from T_PROC after the start on must be sealed.
+  function automatic void restart_first(int s, longint unsigned moment);
+    longint unsigned sfc;
+    int n;
+    first_after(s, moment + START_GAP - 1, sfc, n);
+    st_first[s]  = pos_release(s, sfc, n);
+    st_moment[s] = moment;
+  endfunction
+
   // Waits for the given number of stream 2 symbols, then loads local time with a step
   // of delta cycles and holds the timeline invalid for 200 cycles, as a re-derivation does.
   // Nothing released may be released again, and the symbols after the step keep their
@@ -1088,23 +1653,39 @@ module tb_rel;
 
   task automatic do_step(longint signed delta);
     longint unsigned step_at = time_now;
+    longint unsigned valid_at = step_at + 64'(delta) + 201;
+    bit running[64];
+    bit walking[64];
     $display("%0t: step of %0d cycles at local time %0d", $time, delta, step_at);
     close_step_counts();
+    for (int s = 0; s < 64; s++) running[s] = st_on[s] && (st_first[s] <= step_at || st_stepped[s]);
     pass_lo  = step_at;
     pass_hi  = step_at + 64'(delta) + 201 + START_GAP;
     pass_new = step_at + 64'(delta);
     // Due cycles still open move with local time, so they keep their distance in clock cycles.
     foreach (miss_due[k]) miss_due[k] = miss_due[k] + 64'(delta);
+    foreach (track_q[j])
+      if (syms[track_q[j]].seals <= syms[track_q[j]].seals_base)
+        syms[track_q[j]].deadline += 64'(delta);
+    foreach (retire_q[j]) if (!retire_q[j].seen) retire_q[j].due += 64'(delta);
+    foreach (free_q[j]) if (!free_q[j].seen) free_q[j].due += 64'(delta);
     // A symbol sealed before the step whose seal comes again after the timeline is valid
     // is sealed again, and must be when data can reach it after the step.
     if (delta < 0) stepped_back = 1;
     foreach (syms[k]) begin
-      if (syms[k].seals != 0) begin
+      if (syms[k].dropped) begin
+        continue;
+      end else if (syms[k].seals != 0) begin
         syms[k].seals_hi = syms[k].seals;
         syms[k].seals_lo = syms[k].seals;
         syms[k].free_open = (syms[k].frees < syms[k].seals);
         if (syms[k].rel_cycle >= pass_new + 200 + LEAD) syms[k].seals_hi++;
         if (syms[k].rel_cycle >= pass_new + T_PROC) syms[k].seals_lo++;
+      end else if (delta < 0 && syms[k].rel_cycle - LEAD <= step_at
+                   && syms[k].rel_cycle >= pass_new + 200 + LEAD) begin
+        // Its job left before the step and can still be sealed late, so its seal
+        // cycle coming again may seal it once more.
+        syms[k].seals_hi++;
       end
     end
     foreach (syms[k]) begin
@@ -1116,23 +1697,87 @@ module tb_rel;
         if (syms[k].seals != 0) queued_passed++;
       end
     end
+    // The first unreleased symbol is found as for a forward step, or from local time at the
+    // step for a stream that is not running.
+    // A stream walks while its place is still ahead of the walk's next symbol.
+    for (int s = 0; s < 64; s++) begin
+      automatic longint unsigned sfc;
+      automatic int n;
+      walking[s] = 0;
+      if (st_on[s] && st_walk[s]) begin
+        first_after(s, step_at, sfc, n);
+        walking[s] = pos_release(s, sfc, n) < st_place[s];
+      end
+    end
+    if (delta <= -DROP_STEP) begin
+      for (int s = 0; s < 64; s++) begin
+        if (st_on[s]) begin
+          automatic longint unsigned upto = step_at;
+          if (running[s]) begin
+            if (st_upto[s] > upto) upto = st_upto[s];
+            if (st_restart[s] > upto + 1) upto = st_restart[s] - 1;
+          end
+          drop_set(s, upto, walking[s], step_at, pass_new, valid_at,
+                   walking[s] ? SEAL_BOUND_WALK : SEAL_BOUND);
+        end
+      end
+    end
+    // A forward step passes over the seals of the set of each stream. A stream not yet
+    // running starts again by the start rule from the valid edge. A step that lands where
+    // the stream no longer waits for its place ends the walk.
+    for (int s = 0; s < 64; s++) begin
+      if (st_on[s] && delta > 0) begin
+        automatic longint unsigned bound =
+            (walking[s] && st_place[s] < valid_at + START_GAP) ? SEAL_BOUND_WALK : SEAL_BOUND;
+        track_order[s] = 0;
+        if (strict_seals && !running[s]) begin
+          restart_first(s, valid_at);
+          track_set(s, step_at, valid_at, bound);
+        end else begin
+          // the symbols an earlier step passed over do not count as unreleased
+          automatic longint unsigned upto = (st_upto[s] > step_at) ? st_upto[s] : step_at;
+          if (st_restart[s] > upto + 1) upto = st_restart[s] - 1;
+          if (walking[s]) track_walk(s, step_at, valid_at, bound);
+          track_set(s, upto, valid_at, bound);
+        end
+      end
+      if (running[s] && st_upto[s] < step_at) st_upto[s] = step_at;
+      st_stepped[s] = running[s];
+      // a backward step that leaves the place ahead starts a walk up to it
+      if (running[s]) begin
+        automatic longint unsigned sfc;
+        automatic int n;
+        first_after(s, st_upto[s], sfc, n);
+        st_place[s] = pos_release(s, sfc, n);
+        st_walk[s]  = pos_release(s, sfc, n) > valid_at + START_GAP;
+      end
+    end
     // Whole subframes far from both ends are passed over in bulk, so the list need
-    // not walk a long step one symbol per cycle. The 20 symbols after the list's end,
-    // which may hold data, and the last subframe before the restart are listed.
+    // not walk a long step one symbol per cycle. The 20 symbols after the list's end
+    // and the set up to the last symbol of its fourth slot, which may hold data, and the
+    // last subframe before the restart are listed.
     for (int s = 0; s < 64; s++) begin
       if (st_on[s]) begin
         automatic int mu = s % 4;
         if (delta > longint'(2 * SUBFRAME))
-          for (int k = 0; k < 20 && next_release(s) < pass_hi; k++) list_next(s);
+          for (int k = 0; next_release(s) < pass_hi && (k < 20 || next_release(s) <= track_last[s]);
+               k++)
+            list_next(s);
+        bulk_lo[s].push_back(next_release(s));
         while (epoch + (st_sfc[s] + 2) * SUBFRAME + sym_offset(mu, st_n[s]) - st_lat[s] + 20000
                < pass_hi) begin
           st_sfc[s]++;
-          exp_missed += 14 << mu;
-          exp_passed += 14 << mu;
-          step_count[s] += 14 << mu;
+          if (running[s] || !strict_seals) begin
+            exp_missed += 14 << mu;
+            exp_passed += 14 << mu;
+            step_count[s] += 14 << mu;
+          end
         end
+        bulk_hi[s].push_back(next_release(s));
       end
     end
+    foreach (syms[k]) syms[k].seals_prev = syms[k].seals;
+    foreach (port_wait[s]) port_wait[s] = st_on[s];
     time_valid = 1'b0;
     time_now = time_now + 64'(delta);
     time_step_size = 64'(delta);
@@ -1141,6 +1786,71 @@ module tb_rel;
     time_step_stb = 1'b0;
     repeat (200) @(negedge clk);
     time_valid = 1'b1;
+  endtask
+
+  // A stream disabled at W releases the symbols released by W + LEAD + 2 in full, and no
+  // later one is released or counted. The symbols an earlier step passed over are still
+  // counted. The flush frees the contexts of the rest, so their seals may come or not.
+  function automatic void disable_marks(int s, longint unsigned write_at);
+    foreach (syms[k]) begin
+      if (syms[k].stream == s && syms[k].rel_cycle > write_at + LEAD + 2 && !syms[k].dropped)
+      begin
+        if (syms[k].seals_lo > syms[k].seals) syms[k].seals_lo = syms[k].seals;
+        if (!syms[k].passed) begin
+          syms[k].resolved = 1;
+          syms[k].quiet    = 1;
+        end
+      end
+    end
+  endfunction
+
+  // A write at W that clears the enable of the stream.
+  task automatic disable_stream(int s);
+    longint unsigned write_at;
+    @(negedge clk);
+    write_at = time_now;
+    $display("%0t: stream %0d disabled at local time %0d", $time, s, write_at);
+    st_on[s] = 1'b0;
+    disable_marks(s, write_at);
+    @(negedge clk);
+    cfg_stream_dl_en[s] = 1'b0;
+  endtask
+
+  // Writes the epoch delta cycles later with the access phase at local time W. The streams
+  // of entry e are disabled as by a disabling write at W + e, the timeline is invalid for
+  // 200 cycles while the counters are derived, and every stream is enabled again 12,304
+  // clock cycles after W, from where it starts on the new grid by the start rule.
+  localparam longint unsigned EPOCH_ENABLE = 12304;
+  localparam int ENTRIES = 16;
+  task automatic do_epoch(longint signed delta);
+    longint unsigned write_at = time_now;
+    longint unsigned write_cycle = bench_cycle;
+    bit was_on[64];
+    $display("%0t: epoch moved by %0d cycles at local time %0d", $time, delta, write_at);
+    for (int s = 0; s < 64; s++) begin
+      was_on[s] = st_on[s];
+      st_on[s]  = 1'b0;
+      if (was_on[s]) disable_marks(s, write_at + 64'(s / 4));
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      @(negedge clk);
+      if (e == 0) begin
+        epoch = epoch + 64'(delta);
+        time_valid = 1'b0;
+      end
+      for (int mu = 0; mu < 4; mu++) if (was_on[e*4+mu]) cfg_stream_dl_en[e*4+mu] = 1'b0;
+    end
+    repeat (200 - (ENTRIES - 1)) @(negedge clk);
+    time_valid = 1'b1;
+    while (bench_cycle < write_cycle + EPOCH_ENABLE) @(negedge clk);
+    for (int s = 0; s < 64; s++) begin
+      if (was_on[s]) begin
+        enable_stream(s, st_lat[s], st_nprb[s], 0, 0, 1);
+        st_stepped[s] = 1'b0;
+        st_walk[s]    = 1'b0;
+        port_wait[s]  = 1'b1;
+      end
+    end
   endtask
 
   // Steps while a sealed symbol of the stream waits lead cycles before its release.
@@ -1249,7 +1959,8 @@ module tb_rel;
     st_first[stream] = epoch + sfc * SUBFRAME + sym_offset(mu, n) - st_lat[stream];
     do_step(delta);
     foreach (syms[k]) begin
-      if (syms[k].stream == stream && syms[k].rel_cycle < st_first[stream]) begin
+      if (syms[k].stream == stream && syms[k].rel_cycle < st_first[stream] && !syms[k].dropped)
+      begin
         if (syms[k].passed) step_count[stream]--;
         syms[k].passed = 0;
         syms[k].quiet = 1;
@@ -1260,6 +1971,153 @@ module tb_rel;
         end
       end
     end
+  endtask
+
+  // Steps 2,000 cycles after the stream's enable, while its first release is still ahead
+  // and no symbol after the enable has been sealed.
+  task automatic step_held_start(int stream, longint signed delta);
+    while (time_now < st_moment[stream] + 2000) @(negedge clk);
+    do_step(delta);
+  endtask
+
+  // Steps once four symbols of the stream have been sent, lead cycles before the release of
+  // a symbol that is already sealed.
+  int sealed_at_step = -1;
+  task automatic step_sealed_symbol(int stream, int lead, longint signed delta);
+    int seen = 0;
+    while (seen < 4) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'(stream)) seen++;
+    end
+    while (sealed_at_step < 0) begin
+      @(negedge clk);
+      foreach (syms[k])
+        if (!syms[k].resolved && syms[k].stream == stream
+            && syms[k].rel_cycle == time_now + 64'(lead))
+          sealed_at_step = k;
+    end
+    if (syms[sealed_at_step].seals == 0) fail("test setup: the symbol is not sealed at the step");
+    do_step(delta);
+  endtask
+
+  // Steps back 34,000 cycles, then forward by a few thousand cycles 100 cycles before the
+  // seal of a symbol of the walk, so its seal is passed over and the next one's is not.
+  int partial_passed = -1;
+  int partial_ahead = -1;
+  task automatic walk_forward_small(longint signed forward);
+    longint unsigned sfc;
+    int n;
+    longint unsigned passed_rel;
+    step_time(4, -34000);
+    first_after(6'd2, time_now + 3000 + LEAD, sfc, n);
+    passed_rel = pos_release(6'd2, sfc, n);
+    if (!st_walk[2] || passed_rel + 2 * 64'(SYM_MU0 >> 2) + START_GAP > st_place[2])
+      fail("test setup: the forward step does not fall early in the walk");
+    while (time_now < passed_rel - LEAD - 100) @(negedge clk);
+    do_step(forward);
+    partial_passed = find_by_rel(6'd2, passed_rel);
+    pos_next(2, sfc, n);
+    partial_ahead = find_by_rel(6'd2, pos_release(6'd2, sfc, n));
+  endtask
+
+  // Steps forward by a second and disables the stream 2,000 cycles after the step, while
+  // its restart is still ahead. Every symbol the step passed over must still be counted
+  // by the bound of a step's count.
+  task automatic disable_after_step(int stream, longint signed delta);
+    step_time(4, delta);
+    count_bound = pass_new + COUNT_DELAY + MISS_SLACK;
+    repeat (2000 - 201 - 1) @(negedge clk);
+    disabled_count = step_count[stream];
+    disable_stream(stream);
+    $display("%0t: REL_MISSED %0d of %0d at the disable", $time, ev_missed, exp_missed);
+  endtask
+
+  // After four symbols of stream 2, the epoch is written 50 cycles before the next seal of
+  // stream 2, while its job waits in its slot, and 2,000 cycles after stream 9 is enabled
+  // with its first symbol 3,500 cycles after the enable.
+  task automatic epoch_under_traffic(longint signed delta);
+    int seen = 0;
+    longint unsigned write_at;
+    longint unsigned enable_at;
+    longint unsigned first_rel;
+    longint unsigned sfc;
+    int n;
+    while (seen < 4) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'd2) seen++;
+    end
+    first_after(6'd2, syms[cur].rel_cycle, sfc, n);
+    write_at  = pos_release(6'd2, sfc, n) - LEAD - 50;
+    enable_at = write_at - 2000;
+    first_rel = enable_at + 3500;
+    sym_at(first_rel + 1500, 1, sfc, n);
+    if (epoch + sfc * SUBFRAME + sym_offset(1, n) < first_rel + 1500) pos_next(1, sfc, n);
+    enable_stream(6'd9, int'(epoch + sfc * SUBFRAME + sym_offset(1, n) - first_rel), 24, enable_at);
+    while (time_now < write_at) @(negedge clk);
+    do_epoch(delta);
+  endtask
+
+  // Every symbol of the replay walk from T_PROC after its start on must be sealed once,
+  // also past the one whose 16-bit absolute number is the place's.
+  function automatic void check_replays(int s, longint unsigned lo, longint unsigned hi,
+                                        bit [15:0] place, bit alias_needed);
+    longint unsigned sfc;
+    int n;
+    int checked = 0;
+    int after_alias = 0;
+    first_after(s, lo - 1, sfc, n);
+    while (pos_release(s, sfc, n) <= hi) begin
+      automatic int si = find_by_rel(s, pos_release(s, sfc, n));
+      if (si < 0 || syms[si].seals != 1)
+        fail($sformatf(
+             "stream %0d symbol at release %0d not sealed once in the replay walk",
+             s,
+             pos_release(s, sfc, n)
+             ));
+      if (after_alias > 0 || 16'(abs_slot_of(sfc, s % 4, n) * 14 + n % 14) == place) after_alias++;
+      checked++;
+      pos_next(s % 4, sfc, n);
+    end
+    $display("%0t: %0d symbols of the replay walk checked, %0d from the place's number on", $time,
+             checked, after_alias);
+    if (alias_needed && after_alias < 2)
+      fail("test setup: the replay walk did not pass the place's number");
+  endfunction
+
+  // Steps stream 2 back by the given cycles, lets the replay walk run, then steps forward to
+  // land the given cycles from the place's release cycle (its first unreleased symbol).
+  // After WALK_BACK the walk runs past the symbol whose 16-bit absolute number is the place's.
+  localparam longint WALK_BACK = 64'd1171 * SUBFRAME;  // 65,576 symbols at 60 kHz
+  localparam int WALK_CYCLES = 400000;  // 45 symbols, past the 40th
+  longint unsigned walk_place;
+  localparam int BACK_PLAIN = 0;  // 1,000 cycles after a symbol of the stream ends
+  localparam int BACK_SEALED = 1;  // 300 cycles before the release of a sealed symbol
+  localparam int BACK_WALKING = 2;  // 1,000 cycles after a release of a walk 200,000 cycles back
+  localparam longint FIRST_BACK = 200000;  // about 23 symbols at 60 kHz
+  task automatic walk_then_step(longint signed land, longint signed back = WALK_BACK,
+                                int how = BACK_PLAIN);
+    longint unsigned sfc;
+    int n;
+    longint unsigned back_valid;
+    if (how == BACK_PLAIN) begin
+      step_time(4, -back);
+    end else if (how == BACK_SEALED) begin
+      step_sealed_symbol(6'd2, 300, -back);
+    end else begin
+      step_time(4, -FIRST_BACK);
+      first_after(6'd2, time_now + 10000, sfc, n);
+      while (time_now < pos_release(6'd2, sfc, n) + 1000) @(negedge clk);
+      if (!st_walk[2] || pos_release(6'd2, sfc, n) + 20 * 64'(SYM_MU0 >> 2) > st_place[2])
+        fail("test setup: the far step does not come early in the walk");
+      do_step(-back);
+    end
+    back_valid = time_now;
+    first_after(6'd2, st_upto[2], sfc, n);
+    walk_place = pos_release(6'd2, sfc, n);
+    repeat (WALK_CYCLES) @(negedge clk);
+    check_replays(6'd2, back_valid + T_PROC, time_now - 600,
+                  16'(abs_slot_of(sfc, 2, n) * 14 + n % 14), back == WALK_BACK);
+    do_step(longint'(walk_place) + land - longint'(time_now));
   endtask
 
   // Enables a stream the given cycles before the release of its symbol about ahead cycles on.
@@ -1335,6 +2193,71 @@ module tb_rel;
         // a symbol released 3,000 cycles after the enable, before the start gap ends
         enable_before(6'd2, 1000, 24, 20000, 3000);
         step_before_start(6'd2, -492);
+      end
+      "held_forward": begin
+        // first symbol 3,500 cycles after the enable, stepped over by a subframe and 4,000
+        // cycles before its seal, so the seals of the set all fall before the valid edge
+        enable_before(6'd2, 1000, 24, 20000, 3500);
+        step_held_start(6'd2, longint'(SUBFRAME) + 4000);
+      end
+      "held_forward_far": begin
+        enable_before(6'd2, 1000, 24, 20000, 3500);
+        step_held_start(6'd2, 64'd1000 * SUBFRAME + 4000);
+      end
+      "rows_forward": begin
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd9, 2600, 50);
+        enable_stream(6'd12, 3300, 40);
+        step_time(4, 64'd1000 * SUBFRAME);
+      end
+      "epoch_drop": begin
+        enable_stream(6'd2, 2000, 40);
+        epoch_under_traffic(3000);
+      end
+      "epoch_drop_back": begin
+        enable_stream(6'd2, 2000, 40);
+        epoch_under_traffic(-2000);
+      end
+      "walk_step": begin
+        // lands 4 symbols and 1,000 cycles before the place
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000));
+      end
+      "walk_step_past": begin
+        // lands 3 symbols and 1,000 cycles after the place
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(3 * (SYM_MU0 >> 2) + 1000);
+      end
+      "far_back_drop": begin
+        // The walk cannot reach a place 2^29 cycles ahead in simulation, so a forward step
+        // lands 4 symbols and 1,000 cycles before it, as in walk_step.
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP + 1);
+      end
+      "far_back_edge": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP);
+      end
+      "far_back_keep": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP - 1);
+      end
+      "far_back_sealed": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP + 1, BACK_SEALED);
+      end
+      "far_back_walk": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_then_step(-(4 * (SYM_MU0 >> 2) + 1000), DROP_STEP + 1, BACK_WALKING);
+      end
+      "walk_forward_partial": begin
+        enable_stream(6'd2, 2000, 40);
+        walk_forward_small(3000);
+      end
+      "disable_count": begin
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd9, 2600, 50);
+        disable_after_step(2, 491520000);
       end
       "step": begin
         enable_stream(6'd2, 2000, 60);
@@ -1466,21 +2389,48 @@ module tb_rel;
 
   // WATCHDOG
   longint unsigned test_cycles = 0;
+  longint unsigned watchdog_extra = 0;  // clock cycles spent again after a backward step
   always @(posedge clk) begin
     test_cycles++;
-    if (test_cycles > run_cycles + 100000)
+    if (test_cycles > run_cycles + 100000 + watchdog_extra)
       $fatal(1, "watchdog: %s ran past its cycle limit", test_name);
   end
 
   // Clears the models and the scoreboard while the unit is held in reset.
   task automatic clear_bench();
     syms.delete();
-    sym_by_key.delete();
+    sym_keys.delete();
     exp_re.delete();
     exp_beam.delete();
     desc_q.delete();
     rets.delete();
-    for (int k = 0; k < 64; k++) st_on[k] = 1'b0;
+    for (int k = 0; k < 64; k++) begin
+      st_on[k]       = 1'b0;
+      st_upto[k]     = 0;
+      st_stepped[k]  = 0;
+      st_walk[k]     = 0;
+      st_place[k]    = 0;
+      st_restart[k]  = 0;
+      track_last[k]  = 0;
+      track_order[k] = 0;
+      port_first[k]  = 0;
+      port_wait[k]   = 0;
+    end
+    req_due.delete();
+    track_q.delete();
+    foreach (drop_q[s]) drop_q[s].delete();
+    drops_listed = 0;
+    drop_rows = 0;
+    free_q.delete();
+    foreach (bulk_lo[s]) bulk_lo[s].delete();
+    foreach (bulk_hi[s]) bulk_hi[s].delete();
+    count_bound = 0;
+    disabled_count = 0;
+    sealed_at_step = -1;
+    partial_passed = -1;
+    partial_ahead = -1;
+    retire_q.delete();
+    seal_rels.delete();
     for (int k = 0; k < 1024; k++) begin
       ctx_sealed[k] = 1'b0;
       ctx_blocks[k].delete();
@@ -1493,6 +2443,7 @@ module tb_rel;
     retires_below = 0;
     retires_above = 0;
     seal_lag_max  = 0;
+    seal_slack_min = 64'd1 << 40;
     seal_wait     = 0;
     released      = 0;
     exp_late      = 0;
@@ -1579,7 +2530,7 @@ module tb_rel;
     ready_pct   = 100;
     repeat (40000) @(posedge clk);
     foreach (syms[k]) begin
-      if (syms[k].rel_cycle + syms[k].window + 1000 < time_now) begin
+      if (syms[k].rel_cycle + syms[k].window + 1000 < time_now || syms[k].deadline != 0) begin
         if (!syms[k].resolved)
           fail($sformatf("symbol %0d of stream %0d never resolved", syms[k].abs_sym, syms[k].stream
                ));
@@ -1587,7 +2538,7 @@ module tb_rel;
         // context is still sealed by its release before a backward step when its seal
         // comes again is not sealed again, because that release may still be reading it.
         if ((syms[k].seals < syms[k].seals_lo || syms[k].seals > syms[k].seals_hi)
-            && !(syms[k].passed && syms[k].seals == 0) && !held_skip(k))
+            && !(syms[k].passed && syms[k].seals == 0 && !syms[k].tracked) && !held_skip(k))
           fail($sformatf(
                "symbol %0d of stream %0d sealed %0d times",
                syms[k].abs_sym,
@@ -1628,7 +2579,8 @@ module tb_rel;
       automatic int held = 0;
       foreach (syms[k]) begin
         if (held_skip(k)) held++;
-        if (syms[k].quiet && syms[k].seals_lo != 0 && syms[k].seals == 1) unreleased++;
+        if (syms[k].quiet && syms[k].seals_lo != 0 && syms[k].seals == 1 && !syms[k].dropped)
+          unreleased++;
         if (!syms[k].quiet && syms[k].seals == 2) resealed++;
       end
       if ((test_name == "step_early_forward" || test_name == "step_early_back") && unreleased < 1)
@@ -1639,9 +2591,45 @@ module tb_rel;
                        unreleased));
       if (test_name == "step_back_held" && held < 1)
         fail("no symbol came again while its context was still sealed");
-      if ((test_name == "step_back_replay" || test_name == "step_back_queued") && resealed < 2)
+      if ((test_name == "step_back_replay" || test_name == "step_back_queued"
+           || test_name == "walk_step" || test_name.substr(0, 7) == "far_back") && resealed < 2)
         fail($sformatf("%0d symbols resealed after the backward step, expected 2 or more",
                        resealed));
+    end
+    if (strict_seals && test_name != "walk_step" && track_q.size() == 0)
+      fail("test setup: no seal of a symbol that can hold data was passed over");
+    if ((test_name == "far_back_drop" || test_name == "far_back_edge"
+         || test_name == "far_back_sealed") && drops_listed != HELD_SYMBOLS)
+      fail($sformatf("test setup: %0d symbols dropped, expected %0d", drops_listed, HELD_SYMBOLS));
+    if (test_name == "far_back_walk" && drops_listed != 2 * HELD_SYMBOLS)
+      fail($sformatf(
+           "test setup: %0d symbols dropped, expected %0d", drops_listed, 2 * HELD_SYMBOLS));
+    if (test_name == "far_back_sealed" && (free_q.size() == 0 || free_q[0].si != sealed_at_step))
+      fail("test setup: the symbol sealed at the far step was not among the dropped ones");
+    if (test_name == "walk_forward_partial"
+        && (partial_passed < 0 || partial_ahead < 0 || syms[partial_passed].deadline == 0
+            || !syms[partial_ahead].tracked || syms[partial_ahead].deadline != 0))
+      fail("test setup: the forward step did not pass over one walk seal and keep the next");
+    if (test_name == "disable_count" && (disabled_count == 0 || count_bound != 0))
+      fail("test setup: no count of the disabled stream was bounded");
+    if (test_name == "rows_forward" && retire_q.size() < 6)
+      fail($sformatf("test setup: %0d retires bounded, expected 6 or more", retire_q.size()));
+    for (int s = 0; s < 64; s++) begin
+      automatic longint unsigned expect_first = 0;
+      if (test_name.substr(0, 3) == "held" || test_name.substr(0, 4) == "epoch") expect_first = st_first[s];
+      if (test_name == "rows_forward" || test_name.substr(0, 3) == "walk"
+          || test_name.substr(0, 7) == "far_back")
+        expect_first = st_restart[s];
+      if ((test_name == "walk_step" || test_name.substr(0, 7) == "far_back") && s == 2
+          && walk_place != st_restart[s])
+        fail("test setup: the walk did not land before the place");
+      if (st_on[s] && expect_first != 0 && (port_wait[s] || port_first[s] != expect_first))
+        fail($sformatf(
+             "stream %0d: first symbol sent after the event released at %0d, expected %0d",
+             s,
+             port_wait[s] ? 0 : port_first[s],
+             expect_first
+             ));
     end
     if (test_name == "step_queued" && queued_passed < 4)
       fail($sformatf("only %0d queued symbols passed over", queued_passed));
@@ -1657,9 +2645,16 @@ module tb_rel;
     if (test_name == "short_limit_late" && exp_late < 47)
       fail("the run of short symbols was not late");
     if (test_name == "short_limit" && exp_late != 0) fail("a symbol of the on-time run was late");
+    if (free_q.size() != 0) begin
+      automatic int again = 0;
+      foreach (syms[k]) if (syms[k].dropped && !syms[k].drop_need && syms[k].seals != 0) again++;
+      $display("%0t: %0d dropped symbols sealed before the step, %0d seals taken again for the drop",
+               $time, free_q.size(), again);
+    end
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d seal_lag_max=%0d errors=%0d",
-        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, seal_lag_max,
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seal_lag_max=%0d bound_slack=%0d errors=%0d",
+        test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, drop_rows,
+        free_q.size(), seal_lag_max, (seal_slack_min == 64'd1 << 40) ? -1 : longint'(seal_slack_min),
         errors - errors_before);
   endtask
 
