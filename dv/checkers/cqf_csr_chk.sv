@@ -20,7 +20,11 @@ module cqf_csr_chk (
     input logic        irq,
     input logic        epoch_stb,
     input logic        dm_start_valid,
-    input logic        dm_req_valid
+    input logic        dm_req_valid,
+    input logic        hold_start,
+    input logic        epoch_hold,
+    input logic        flush_busy,
+    input logic [63:0] stream_dl_en
 );
 
   default clocking cb @(posedge clk);
@@ -77,6 +81,29 @@ module cqf_csr_chk (
   // INTERRUPTS
   a_irq_level :
   assert property (irq == $past(|(irq_status & irq_enable)));
+
+  // EPOCH HOLD
+  // Cycles from the last write that started a hold, 1 in the cycle after it, saturated
+  logic [14:0] since_hold_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_hold_start <= '1;
+    end else if (hold_start) begin
+      since_hold_start <= 15'd1;
+    end else if (since_hold_start != '1) begin
+      since_hold_start <= since_hold_start + 15'd1;
+    end
+  end
+
+  a_hold_masks :
+  assert property (epoch_hold |-> stream_dl_en == 64'd0);
+  a_hold_from_write :
+  assert property (since_hold_start <= 15'd12288 |-> epoch_hold);
+  a_hold_lifts :
+  assert property (since_hold_start > 15'd12288 && !flush_busy |-> !epoch_hold);
+  a_hold_lifts_idle :
+  assert property ($fell(epoch_hold) |-> !flush_busy);
 
   // QUIET IN RESET
   // Checked from the second edge in reset, because the state is arbitrary until the first edge has applied it
@@ -140,7 +167,11 @@ bind cqf_csr cqf_csr_chk u_csr_chk (
     .irq(irq),
     .epoch_stb(cfg_epoch_stb),
     .dm_start_valid(csr_dm_start_valid),
-    .dm_req_valid(csr_dm_req_valid)
+    .dm_req_valid(csr_dm_req_valid),
+    .hold_start(hold_start),
+    .epoch_hold(epoch_hold_q),
+    .flush_busy(flush_busy),
+    .stream_dl_en(cfg_stream_dl_en)
 );
 
 bind cqf_csr_wset cqf_csr_wset_chk u_wset_chk (

@@ -455,6 +455,46 @@ module cqf_csr (
 
   // ACCESS PHASE: WRITES
   wire wset_commit = wr_single_q && (acc_word == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
+
+  // EPOCH HOLD
+  // An EPOCH_HI write masks every downlink enable while the registers keep their
+  // values, so the units flush the streams as for a disabling write. The mask is
+  // lifted in the first cycle at least 12,289 after the write in which BUSY reads
+  // clear. A write before the timeline is first valid, or one that finds no stream
+  // on and no hold running, has nothing to flush and starts no hold.
+  wire [CQF_NUM_STREAM-1:0] tab_stream_dl_en;
+  wire epoch_write = wr_single_q && (acc_word == CQF_REG_EPOCH_HI);
+  reg time_seen_q;
+  reg epoch_hold_q;
+  reg dl_any_on_q;
+  reg [CSR_EPOCH_HOLD_W-1:0] hold_left_q;
+  wire hold_start = epoch_write && time_seen_q && (epoch_hold_q || dl_any_on_q);
+  wire busy_clears = !flush_busy || flush_done;  // BUSY reads clear in the next cycle
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_seen_q  <= 1'b0;
+      dl_any_on_q  <= 1'b0;
+      epoch_hold_q <= 1'b0;
+      hold_left_q  <= {CSR_EPOCH_HOLD_W{1'b0}};
+    end else begin
+      time_seen_q <= time_seen_q || time_valid;
+      dl_any_on_q <= |tab_stream_dl_en;
+      if (hold_start) begin
+        epoch_hold_q <= 1'b1;
+        hold_left_q  <= CSR_EPOCH_HOLD;
+      end else begin
+        if (hold_left_q != {CSR_EPOCH_HOLD_W{1'b0}}) begin
+          hold_left_q <= hold_left_q - 1'b1;
+        end else if (busy_clears) begin
+          epoch_hold_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cfg_stream_dl_en = tab_stream_dl_en & {CQF_NUM_STREAM{!epoch_hold_q}};
+
   // DELAY MEASUREMENT
   // A result access is passed to owd in the cycle after its setup phase and
   // completes when owd answers. A write to the count word clears the id.
@@ -573,7 +613,7 @@ module cqf_csr (
       .tab_value         (tab_value),
       .cfg_eaxc_dl       (cfg_eaxc_dl),
       .cfg_eaxc_ul       (cfg_eaxc_ul),
-      .cfg_stream_dl_en  (cfg_stream_dl_en),
+      .tab_stream_dl_en  (tab_stream_dl_en),
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
       .cfg_latency_dl    (cfg_latency_dl),
       .cfg_stream_ul_en  (cfg_stream_ul_en),
@@ -586,7 +626,7 @@ module cqf_csr (
       .rst_n            (rst_n),
       .wset_commit      (wset_commit),
       .wset_shadow_ns   (wset_shadow_ns),
-      .wset_stream_en   (cfg_stream_dl_en),
+      .wset_stream_en   (tab_stream_dl_en),
       .wset_stream_ul_en(cfg_stream_ul_en),
       .wset_latency     (cfg_latency_dl),
       .time_frame_stb   (time_frame_stb),

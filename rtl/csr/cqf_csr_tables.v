@@ -34,7 +34,7 @@ module cqf_csr_tables (
     // configuration
     output wire [ 511:0] cfg_eaxc_dl,
     output wire [ 511:0] cfg_eaxc_ul,
-    output wire [  63:0] cfg_stream_dl_en,
+    output wire [  63:0] tab_stream_dl_en,    // as the registers enable them
     output wire [ 575:0] cfg_stream_dl_nprb,
     output wire [1279:0] cfg_latency_dl,
     output wire [  63:0] cfg_stream_ul_en,
@@ -74,7 +74,7 @@ module cqf_csr_tables (
   wire [3:0] stream_eaxc_ul_mask = {1'b0, stream_eaxc_ul[CQF_EAXC_F_MUMASK_LO+:3]};
   wire [2:0] stream_mu_onehot = 3'b001 << stream_mu;
   wire stream_turns_on = pwdata[CQF_STREAM_F_EN] && stream_eaxc[CQF_EAXC_F_EN] &&
-      stream_eaxc_mask[stream_mu] && !cfg_stream_dl_en[stream_index];
+      stream_eaxc_mask[stream_mu] && !tab_stream_dl_en[stream_index];
   wire ul_stream_turns_on = pwdata[CQF_STREAM_F_EN] && stream_eaxc_ul[CQF_EAXC_F_EN] &&
       stream_eaxc_ul_mask[stream_mu] && !cfg_stream_ul_en[stream_index];
 
@@ -85,7 +85,7 @@ module cqf_csr_tables (
   always @(*) begin
     for (m = 0; m < 3; m = m + 1) begin
       eaxc_turns_on[m] = pwdata[CQF_EAXC_F_EN] && pwdata[CQF_EAXC_F_MUMASK_LO+m] &&
-          stream_en_q[{entry_index, m[1:0]}] && !cfg_stream_dl_en[{entry_index, m[1:0]}];
+          stream_en_q[{entry_index, m[1:0]}] && !tab_stream_dl_en[{entry_index, m[1:0]}];
       ul_eaxc_turns_on[m] = pwdata[CQF_EAXC_F_EN] && pwdata[CQF_EAXC_F_MUMASK_LO+m] &&
           stream_ul_en_q[{entry_index, m[1:0]}] && !cfg_stream_ul_en[{entry_index, m[1:0]}];
     end
@@ -115,7 +115,7 @@ module cqf_csr_tables (
       guard_dl_on_q   <= pwrite ? dl_turns_on : 3'b000;
       guard_ul_on_q   <= pwrite ? ul_turns_on : 3'b000;
       guard_nprb_q    <= pwrite && nprb_change;
-      guard_enabled_q <= cfg_stream_dl_en[stream_index];
+      guard_enabled_q <= tab_stream_dl_en[stream_index];
       guard_locked_q  <= pwrite && tab_in_latency && stream_en_q[stream_index];
     end
   end
@@ -227,10 +227,10 @@ module cqf_csr_tables (
     end
     for (g = 0; g < CQF_NUM_STREAM; g = g + 1) begin : g_stream
       if ((g % 4) == 3) begin : g_reserved
-        assign cfg_stream_dl_en[g] = 1'b0;
+        assign tab_stream_dl_en[g] = 1'b0;
         assign cfg_stream_ul_en[g] = 1'b0;
       end else begin : g_used
-        assign cfg_stream_dl_en[g] = stream_en_q[g] && eaxc_dl_q[g/4][CQF_EAXC_F_EN] &&
+        assign tab_stream_dl_en[g] = stream_en_q[g] && eaxc_dl_q[g/4][CQF_EAXC_F_EN] &&
             eaxc_dl_q[g/4][CQF_EAXC_F_MUMASK_LO+(g%4)];
         assign cfg_stream_ul_en[g] = stream_ul_en_q[g] && eaxc_ul_q[g/4][CQF_EAXC_F_EN] &&
             eaxc_ul_q[g/4][CQF_EAXC_F_MUMASK_LO+(g%4)];

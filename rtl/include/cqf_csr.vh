@@ -16,6 +16,10 @@ localparam integer CSR_NUM_IRQ   = 9;
 // DOWNLINK FLUSH
 localparam [1:0]   CSR_FLUSH_SETTLE = 2'd3;  // cycles before the units' busy flags are trusted
 
+// EPOCH HOLD
+localparam integer CSR_EPOCH_HOLD_W = 14;
+localparam [13:0]  CSR_EPOCH_HOLD   = 14'd12287;  // zero at W + 12,288, enabled again from W + 12,289
+
 // WRITABLE FIELDS AND RESET VALUES
 localparam [31:0] CSR_EAXC_MASK       = 32'hFF7F_FFFF;
 localparam [31:0] CSR_VLAN_CTRL_RESET = 32'h0000_0001;
