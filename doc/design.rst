@@ -229,7 +229,7 @@ access phase.
      - the 16 ``EAXC_*`` registers, entry ``n`` at ``[32n +: 32]``
    * - ``cfg_stream_dl_en[63:0]``
      - stream enabled: ``STREAM_DL`` enable, entry enable and ``MU_MASK``
-       bit all set
+       bit all set, and no epoch hold (see Downlink flush)
    * - ``cfg_stream_dl_nprb[575:0]``
      - ``NUM_PRB`` of stream ``s`` at ``[9s +: 9]``
    * - ``cfg_latency_dl[1279:0]``
@@ -1512,6 +1512,55 @@ already sees ``BUSY``. ``BUSY`` is held for three more cycles before the
 units' busy flags are trusted, because they are registered one cycle after
 the fall.
 
+An ``EPOCH_HI`` write flushes the downlink streams through the same bus.
+``cqf_csr_tables`` gives the enables as the registers set them
+(``tab_stream_dl_en``), and csr masks all of them with an epoch hold flag
+to form ``cfg_stream_dl_en``. The flag is set by the write in its access
+phase ``W``, so the units see every enabled stream fall at ``W + 1``, as
+after a disabling write at ``W``, and the fall sets ``BUSY``. The
+registers are not written, so ``STREAM_DL`` and ``EAXC_DL`` read back as
+written.
+
+The hold is a 14-bit down counter and the flag. The write loads the counter
+with 12,287, so it reaches zero at ``W + 12,288``. The flag is cleared at
+the end of a cycle in which the counter is zero and ``BUSY`` is either low
+or falls at that edge (the flush is done in that cycle). The first cycle
+enabled again is therefore ``W + 12,289``, or, if ``BUSY`` is still set
+then, the first cycle in which it reads clear. The units see an ordinary
+rise, so the release unit starts each stream on the new grid by the start
+rule.
+
+We settled these cases:
+
+- A write before the timeline is first valid after reset starts no hold,
+  because no stream can hold data for a grid that was never valid. Neither
+  does a write that finds no downlink stream enabled in the registers and
+  no hold running. Streams enabled after such a write start at once, as
+  after any enable. The enables are ORed and registered for this, which is
+  exact because no other write can complete in the cycle before ``W``.
+- A second write during the hold reloads the counter, so the hold lasts
+  until ``W2 + 12,289`` at least. It causes no fall and no new flush,
+  because the streams are already masked.
+- A write that enables a stream during the hold is refused while ``BUSY``
+  is set, as before. Once ``BUSY`` is clear it is taken, and the stream
+  waits for the end of the hold with the others. The mask covers every
+  stream, not only those enabled at ``W``.
+- A write that disables a stream during the hold clears its register, so
+  the stream stays off when the hold ends. It starts no flush of its own,
+  because the enable that the units see does not fall.
+
+The hold never waits for a flush that was not started. The flag waits for
+``BUSY`` to be clear, not for it to fall, so a hold whose last write
+flushed nothing ends on the counter alone.
+
+Every check against the enabled streams uses the register view: the test
+for an enabling write and the ``NUM_PRB`` guard in ``cqf_csr_tables``, and
+the stream scan of a window commit in ``cqf_csr_wset``. A stream held by an
+epoch write therefore still counts for the window-set limits, and a
+``STREAM_DL`` write that keeps its enable set is not an enabling write. The
+flush detection in csr and the downlink units (cpl, upl, buf and rel) use
+``cfg_stream_dl_en``, so they see the hold as a disable.
+
 Every write waits one cycle. The range checks, which depend only on the
 address and data, are made in the setup phase. The guards on
 ``STREAM_DL``, ``LATENCY_DL``, ``EAXC_DL``, ``STREAM_UL``, ``EAXC_UL`` and
@@ -1523,8 +1572,9 @@ queue change on their own and are used as they stand in the wait cycle.
 The write strobes are registered in the wait cycle, one per register
 group, so no strobe to the tables comes from the APB ports.
 
-A write enables a stream when the stream's effective enable is low and
-the written value, with the other two enable bits as they stand, sets it.
+A write enables a stream when the stream's enable in the registers is low
+and the written value, with the other two enable bits as they stand, sets
+it.
 A ``STREAM_DL`` write checks its own stream and an ``EAXC_DL`` write the
 three streams of its entry. Such a write is refused while ``BUSY`` is set
 or when the window sets do not take the stream. ``cqf_csr_wset`` gives
@@ -2470,8 +2520,8 @@ event ports of every unit, interrupt pulses, ``irq``.
    * - Module
      - Contents
    * - ``cqf_csr``
-     - APB protocol, address decode and range checks, the flush flag,
-       interrupts and the request path to owd
+     - APB protocol, address decode and range checks, the flush flag, the
+       epoch hold, interrupts and the request path to owd
    * - ``cqf_csr_regs``
      - single-word registers, VLAN ids and the shadow window set
    * - ``cqf_csr_tables``
