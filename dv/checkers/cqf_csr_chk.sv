@@ -24,7 +24,8 @@ module cqf_csr_chk (
     input logic        hold_start,
     input logic        epoch_hold,
     input logic        flush_busy,
-    input logic [63:0] stream_dl_en
+    input logic [63:0] stream_dl_en,
+    input logic [63:0] tab_stream_dl_en
 );
 
   default clocking cb @(posedge clk);
@@ -82,26 +83,78 @@ module cqf_csr_chk (
   a_irq_level :
   assert property (irq == $past(|(irq_status & irq_enable)));
 
+  // DOWNLINK ENABLES
+  // The buffer takes the streams of one entry per cycle in which enables fall.
+  logic [63:0] dl_en_q;
+  logic [15:0] entry_fall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_en_q <= '0;
+    end else begin
+      dl_en_q <= stream_dl_en;
+    end
+  end
+
+  always_comb for (int e = 0; e < 16; e++) entry_fall[e] = |(dl_en_q[4*e+:4] & ~stream_dl_en[4*e+:4]);
+
+  a_one_entry_falls :
+  assert property ($onehot0(entry_fall));
+
   // EPOCH HOLD
-  // Cycles from the last write that started a hold, 1 in the cycle after it, saturated
+  // Cycles from the last write that started or moved a hold, and from the write that
+  // started it, each 1 in the cycle after the write and saturated
   logic [14:0] since_hold_start;
+  logic [14:0] since_hold_first;
+  logic        hold_fell_q;  // an entry has fallen since the hold started
+  wire         hold_first = hold_start && !epoch_hold;
+  wire         staggering = epoch_hold && (since_hold_first <= 15'd16);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_hold_start <= '1;
-    end else if (hold_start) begin
-      since_hold_start <= 15'd1;
-    end else if (since_hold_start != '1) begin
-      since_hold_start <= since_hold_start + 15'd1;
+      since_hold_first <= '1;
+      hold_fell_q      <= 1'b0;
+    end else begin
+      if (hold_start) begin
+        since_hold_start <= 15'd1;
+      end else if (since_hold_start != '1) begin
+        since_hold_start <= since_hold_start + 15'd1;
+      end
+      if (hold_first) begin
+        since_hold_first <= 15'd1;
+        hold_fell_q      <= 1'b0;
+      end else begin
+        if (since_hold_first != '1) begin
+          since_hold_first <= since_hold_first + 15'd1;
+        end
+        if (staggering && (entry_fall != 16'd0)) begin
+          hold_fell_q <= 1'b1;
+        end
+      end
     end
   end
 
+  // Entry e is disabled from W + e + 1 and keeps its enables until then
+  for (genvar e = 0; e < 16; e++) begin : g_entry
+    a_hold_entry_off :
+    assert property (epoch_hold && (since_hold_first > e) |-> stream_dl_en[4*e+:4] == 4'd0);
+    a_hold_entry_kept :
+    assert property (epoch_hold && (since_hold_first <= e) |-> stream_dl_en[4*e+:4] == dl_en_q[4*e+:4]);
+  end
+
   a_hold_masks :
-  assert property (epoch_hold |-> stream_dl_en == 64'd0);
+  assert property (epoch_hold && (since_hold_first >= 15'd16) |-> stream_dl_en == 64'd0);
+  a_hold_no_rise :
+  assert property (epoch_hold |-> (stream_dl_en & ~dl_en_q) == 64'd0);
+  a_registers_outside_hold :
+  assert property (!epoch_hold |-> stream_dl_en == tab_stream_dl_en);
+  a_hold_busy_through :
+  assert property (staggering && (hold_fell_q || (entry_fall != 16'd0)) |-> flush_busy);
   a_hold_from_write :
-  assert property (since_hold_start <= 15'd12288 |-> epoch_hold);
+  assert property (since_hold_start <= 15'd12303 |-> epoch_hold);
   a_hold_lifts :
-  assert property (since_hold_start > 15'd12288 && !flush_busy |-> !epoch_hold);
+  assert property (since_hold_start > 15'd12303 && !flush_busy |-> !epoch_hold);
   a_hold_lifts_idle :
   assert property ($fell(epoch_hold) |-> !flush_busy);
 
@@ -171,7 +224,8 @@ bind cqf_csr cqf_csr_chk u_csr_chk (
     .hold_start(hold_start),
     .epoch_hold(epoch_hold_q),
     .flush_busy(flush_busy),
-    .stream_dl_en(cfg_stream_dl_en)
+    .stream_dl_en(cfg_stream_dl_en),
+    .tab_stream_dl_en(tab_stream_dl_en)
 );
 
 bind cqf_csr_wset cqf_csr_wset_chk u_wset_chk (

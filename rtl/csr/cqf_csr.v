@@ -457,17 +457,19 @@ module cqf_csr (
   wire wset_commit = wr_single_q && (acc_word == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
 
   // EPOCH HOLD
-  // An EPOCH_HI write masks every downlink enable while the registers keep their
-  // values, so the units flush the streams as for a disabling write. The mask is
-  // lifted in the first cycle at least 12,289 after the write in which BUSY reads
-  // clear. A write before the timeline is first valid, or one that finds no stream
-  // on and no hold running, has nothing to flush and starts no hold.
+  // An EPOCH_HI write disables the downlink streams while the registers keep their
+  // values, entry e in the cycle after W + e, so that the buffer sees the streams of
+  // one entry fall per cycle. They are enabled again together in the first cycle at
+  // least 12,304 after the write in which BUSY reads clear. A write before the timeline
+  // is first valid, or one that finds no stream on and no hold running, has nothing to
+  // flush and starts no hold.
   wire [CQF_NUM_STREAM-1:0] tab_stream_dl_en;
   wire epoch_write = wr_single_q && (acc_word == CQF_REG_EPOCH_HI);
   reg time_seen_q;
   reg epoch_hold_q;
   reg dl_any_on_q;
   reg [CSR_EPOCH_HOLD_W-1:0] hold_left_q;
+  reg [CQF_NUM_EAXC-1:0] hold_off_q;  // entries disabled so far
   wire hold_start = epoch_write && time_seen_q && (epoch_hold_q || dl_any_on_q);
   wire busy_clears = !flush_busy || flush_done;  // BUSY reads clear in the next cycle
 
@@ -477,9 +479,13 @@ module cqf_csr (
       dl_any_on_q  <= 1'b0;
       epoch_hold_q <= 1'b0;
       hold_left_q  <= {CSR_EPOCH_HOLD_W{1'b0}};
+      hold_off_q   <= {CQF_NUM_EAXC{1'b0}};
     end else begin
       time_seen_q <= time_seen_q || time_valid;
       dl_any_on_q <= |tab_stream_dl_en;
+      if (hold_start || epoch_hold_q) begin
+        hold_off_q <= {hold_off_q[CQF_NUM_EAXC-2:0], 1'b1};
+      end
       if (hold_start) begin
         epoch_hold_q <= 1'b1;
         hold_left_q  <= CSR_EPOCH_HOLD;
@@ -488,12 +494,22 @@ module cqf_csr (
           hold_left_q <= hold_left_q - 1'b1;
         end else if (busy_clears) begin
           epoch_hold_q <= 1'b0;
+          hold_off_q   <= {CQF_NUM_EAXC{1'b0}};
         end
       end
     end
   end
 
-  assign cfg_stream_dl_en = tab_stream_dl_en & {CQF_NUM_STREAM{!epoch_hold_q}};
+  // An entry not yet reached keeps the enables that the units saw in the cycle before,
+  // so a register write to it can neither enable a stream nor make it fall in the
+  // same cycle as another entry.
+  genvar g;
+  generate
+    for (g = 0; g < CQF_NUM_STREAM; g = g + 1) begin : g_dl_en
+      assign cfg_stream_dl_en[g] = epoch_hold_q ? (dl_en_q[g] && !hold_off_q[g/4]) :
+          tab_stream_dl_en[g];
+    end
+  endgenerate
 
   // DELAY MEASUREMENT
   // A result access is passed to owd in the cycle after its setup phase and
