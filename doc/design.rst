@@ -229,7 +229,8 @@ access phase.
      - the 16 ``EAXC_*`` registers, entry ``n`` at ``[32n +: 32]``
    * - ``cfg_stream_dl_en[63:0]``
      - stream enabled: ``STREAM_DL`` enable, entry enable and ``MU_MASK``
-       bit all set, and no epoch hold (see Downlink flush)
+       bit all set, and not yet disabled by an epoch hold (see Downlink
+       flush)
    * - ``cfg_stream_dl_nprb[575:0]``
      - ``NUM_PRB`` of stream ``s`` at ``[9s +: 9]``
    * - ``cfg_latency_dl[1279:0]``
@@ -1514,21 +1515,41 @@ the fall.
 
 An ``EPOCH_HI`` write flushes the downlink streams through the same bus.
 ``cqf_csr_tables`` gives the enables as the registers set them
-(``tab_stream_dl_en``), and csr masks all of them with an epoch hold flag
-to form ``cfg_stream_dl_en``. The flag is set by the write in its access
-phase ``W``, so the units see every enabled stream fall at ``W + 1``, as
-after a disabling write at ``W``, and the fall sets ``BUSY``. The
-registers are not written, so ``STREAM_DL`` and ``EAXC_DL`` read back as
-written.
+(``tab_stream_dl_en``), and csr forms ``cfg_stream_dl_en`` from them with
+an epoch hold flag. The registers are not written, so ``STREAM_DL`` and
+``EAXC_DL`` read back as written.
+
+The buffer's flush queue takes one event per cycle in which enables fall,
+for one entry, so the hold disables the entries in turn, one per cycle. A
+16-bit thermometer register marks the entries already disabled. The write
+in its access phase ``W`` sets the flag and the first bit, and each later
+cycle of the hold sets one more. Entry ``e`` is therefore disabled from
+``W + e + 1``, as after a disabling write at ``W + e``, and every entry is
+disabled from ``W + 16``. The first fall sets ``BUSY``. The flush of an
+entry takes at least 48 cycles (16 pass operations per stream, each at
+least three cycles), so ``BUSY`` stays set across the 15 cycles between
+the first and last falls and falls once, with one ``IRQ_FLUSH_DONE``.
+Each entry with open contexts makes its own flush credit, due at
+``W + e + 16,384`` as for a disabling write at ``W + e``.
+
+While the flag is set, an entry not yet reached shows the enables that the
+units saw in the cycle before (the registered copy used for the flush
+detection), not the registers. Without this, a disabling write that
+completes at ``W + 3``, ``W + 6``, ... to an entry not yet reached would
+make its streams fall in the same cycle as those of the entry whose turn
+it is, and the buffer would flush only one of the two. Such a write starts
+no flush of its own, and the entry's streams are flushed at its turn. An
+enabling write to such an entry does not show either.
 
 The hold is a 14-bit down counter and the flag. The write loads the counter
-with 12,287, so it reaches zero at ``W + 12,288``. The flag is cleared at
-the end of a cycle in which the counter is zero and ``BUSY`` is either low
-or falls at that edge (the flush is done in that cycle). The first cycle
-enabled again is therefore ``W + 12,289``, or, if ``BUSY`` is still set
-then, the first cycle in which it reads clear. The units see an ordinary
-rise, so the release unit starts each stream on the new grid by the start
-rule.
+with 12,302, so it reaches zero at ``W + 12,303``. The flag and the
+thermometer are cleared at the end of a cycle in which the counter is zero
+and ``BUSY`` is either low or falls at that edge (the flush is done in that
+cycle). The first cycle enabled again is therefore ``W + 12,304``, or, if
+``BUSY`` is still set then, the first cycle in which it reads clear. The
+count is of ``clk_radio`` cycles, so a step of local time does not move
+it. Every stream whose registers enable it rises in that cycle, and the
+release unit starts each on the new grid by the start rule.
 
 We settled these cases:
 
@@ -1539,19 +1560,31 @@ We settled these cases:
   after any enable. The enables are ORed and registered for this, which is
   exact because no other write can complete in the cycle before ``W``.
 - A second write during the hold reloads the counter, so the hold lasts
-  until ``W2 + 12,289`` at least. It causes no fall and no new flush,
-  because the streams are already masked.
+  until ``W2 + 12,304`` at least. It causes no fall and no new flush,
+  because the streams are already disabled or keep their turn, and it does
+  not restart the stagger.
 - A write that enables a stream during the hold is refused while ``BUSY``
   is set, as before. Once ``BUSY`` is clear it is taken, and the stream
-  waits for the end of the hold with the others. The mask covers every
+  waits for the end of the hold with the others. The flag covers every
   stream, not only those enabled at ``W``.
 - A write that disables a stream during the hold clears its register, so
   the stream stays off when the hold ends. It starts no flush of its own,
-  because the enable that the units see does not fall.
+  because the enable that the units see does not fall then.
 
 The hold never waits for a flush that was not started. The flag waits for
 ``BUSY`` to be clear, not for it to fall, so a hold whose last write
 flushed nothing ends on the counter alone.
+
+The buffer holds at most 64 flush credits. An epoch write that finds data
+in the open contexts of every entry makes 16 of them, so at most four such
+writes can have credits outstanding at once. A credit leaves when a
+fragment is judged after its due time, or 65,536 cycles after it is due.
+Under downlink traffic the credits of a write leave soon after
+``W + 16,399``, so at most two writes have credits outstanding. Without
+traffic they stay until about ``W + 81,935``, while the next write that
+flushes can come at ``W + 12,304``, so writes at every end of the hold
+with data in every entry would pass the limit at the fifth write. The
+flush queue then waits and ``BUSY`` stays set until a credit leaves.
 
 Every check against the enabled streams uses the register view: the test
 for an enabling write and the ``NUM_PRB`` guard in ``cqf_csr_tables``, and
