@@ -1519,23 +1519,24 @@ An ``EPOCH_HI`` write flushes the downlink streams through the same bus.
 an epoch hold flag. The registers are not written, so ``STREAM_DL`` and
 ``EAXC_DL`` read back as written.
 
-The buffer's flush queue takes one event per cycle in which enables fall,
-for one entry, so the hold disables the entries in turn, one per cycle. A
-16-bit thermometer register marks the entries already disabled. The write
-in its access phase ``W`` sets the flag and the first bit, and each later
-cycle of the hold sets one more. Entry ``e`` is therefore disabled from
-``W + e + 1``, as after a disabling write at ``W + e``, and every entry is
-disabled from ``W + 16``. The first fall sets ``BUSY``. The flush of an
-entry takes at least 48 cycles (16 pass operations per stream, each at
-least three cycles), so ``BUSY`` stays set across the 15 cycles between
-the first and last falls and falls once, with one ``IRQ_FLUSH_DONE``.
-Each entry with open contexts makes its own flush credit, due at
-``W + e + 16,384`` as for a disabling write at ``W + e``.
+The buffer's flush queue takes the streams of one entry per fall, and
+its due-time compare expects falls at least three cycles apart, as APB
+writes come. So the hold disables the entries in turn, one every three
+cycles. A 16-bit thermometer register marks the entries already disabled,
+and a 2-bit count paces it. The write in its access phase ``W`` sets the
+flag and the first bit, and every third cycle of the hold sets one more.
+Entry ``e`` is therefore disabled from ``W + 3e + 1``, as after a disabling
+write at ``W + 3e``, and every entry is disabled from ``W + 46``. The first
+fall sets ``BUSY``. The flush of an entry takes at least 48 cycles (16 pass
+operations per stream, each at least three cycles), which outlasts the 45
+cycles from the first fall to the last, so ``BUSY`` falls once, with one
+``IRQ_FLUSH_DONE``. Each entry with open contexts makes its own flush
+credit, due at ``W + 3e + 16,384`` as for a disabling write at ``W + 3e``.
 
 While the flag is set, an entry not yet reached shows the enables that the
 units saw in the cycle before (the registered copy used for the flush
 detection), not the registers. Without this, a disabling write that
-completes at ``W + 3``, ``W + 6``, ... to an entry not yet reached would
+completes at ``W + 2``, ``W + 5``, ... to an entry not yet reached would
 make its streams fall in the same cycle as those of the entry whose turn
 it is, and the buffer would flush only one of the two. Such a write starts
 no flush of its own, and the entry's streams are flushed at its turn. An

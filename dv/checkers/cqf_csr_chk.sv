@@ -84,7 +84,7 @@ module cqf_csr_chk (
   assert property (irq == $past(|(irq_status & irq_enable)));
 
   // DOWNLINK ENABLES
-  // The buffer takes the streams of one entry per cycle in which enables fall.
+  // The buffer takes the streams of one entry per fall, and falls three cycles apart.
   logic [63:0] dl_en_q;
   logic [15:0] entry_fall;
 
@@ -100,6 +100,8 @@ module cqf_csr_chk (
 
   a_one_entry_falls :
   assert property ($onehot0(entry_fall));
+  a_hold_falls_apart :
+  assert property (epoch_hold && (entry_fall != 16'd0) |=> (entry_fall == 16'd0) [* 2]);
 
   // EPOCH HOLD
   // Cycles from the last write that started or moved a hold, and from the write that
@@ -108,7 +110,7 @@ module cqf_csr_chk (
   logic [14:0] since_hold_first;
   logic        hold_fell_q;  // an entry has fallen since the hold started
   wire         hold_first = hold_start && !epoch_hold;
-  wire         staggering = epoch_hold && (since_hold_first <= 15'd16);
+  wire         staggering = epoch_hold && (since_hold_first <= 15'd48);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,16 +137,17 @@ module cqf_csr_chk (
     end
   end
 
-  // Entry e is disabled from W + e + 1 and keeps its enables until then
+  // Entry e is disabled from W + 3e + 1 and keeps its enables until then
   for (genvar e = 0; e < 16; e++) begin : g_entry
     a_hold_entry_off :
-    assert property (epoch_hold && (since_hold_first > e) |-> stream_dl_en[4*e+:4] == 4'd0);
+    assert property (epoch_hold && (since_hold_first > 3 * e) |-> stream_dl_en[4*e+:4] == 4'd0);
     a_hold_entry_kept :
-    assert property (epoch_hold && (since_hold_first <= e) |-> stream_dl_en[4*e+:4] == dl_en_q[4*e+:4]);
+    assert property (epoch_hold && (since_hold_first <= 3 * e) |->
+        stream_dl_en[4*e+:4] == dl_en_q[4*e+:4]);
   end
 
   a_hold_masks :
-  assert property (epoch_hold && (since_hold_first >= 15'd16) |-> stream_dl_en == 64'd0);
+  assert property (epoch_hold && (since_hold_first >= 15'd46) |-> stream_dl_en == 64'd0);
   a_hold_no_rise :
   assert property (epoch_hold |-> (stream_dl_en & ~dl_en_q) == 64'd0);
   a_registers_outside_hold :

@@ -458,8 +458,8 @@ module cqf_csr (
 
   // EPOCH HOLD
   // An EPOCH_HI write disables the downlink streams while the registers keep their
-  // values, entry e in the cycle after W + e, so that the buffer sees the streams of
-  // one entry fall per cycle. They are enabled again together in the first cycle at
+  // values, entry e in the cycle after W + 3e, so that the buffer sees the streams of
+  // one entry fall at a time, as after separate APB writes. They are enabled again together in the first cycle at
   // least 12,304 after the write in which BUSY reads clear. A write before the timeline
   // is first valid, or one that finds no stream on and no hold running, has nothing to
   // flush and starts no hold.
@@ -470,6 +470,7 @@ module cqf_csr (
   reg dl_any_on_q;
   reg [CSR_EPOCH_HOLD_W-1:0] hold_left_q;
   reg [CQF_NUM_EAXC-1:0] hold_off_q;  // entries disabled so far
+  reg [1:0] stagger_q;  // cycles since the last entry was disabled
   wire hold_start = epoch_write && time_seen_q && (epoch_hold_q || dl_any_on_q);
   wire busy_clears = !flush_busy || flush_done;  // BUSY reads clear in the next cycle
 
@@ -480,11 +481,18 @@ module cqf_csr (
       epoch_hold_q <= 1'b0;
       hold_left_q  <= {CSR_EPOCH_HOLD_W{1'b0}};
       hold_off_q   <= {CQF_NUM_EAXC{1'b0}};
+      stagger_q    <= 2'd0;
     end else begin
       time_seen_q <= time_seen_q || time_valid;
       dl_any_on_q <= |tab_stream_dl_en;
-      if (hold_start || epoch_hold_q) begin
-        hold_off_q <= {hold_off_q[CQF_NUM_EAXC-2:0], 1'b1};
+      if (hold_start && !epoch_hold_q) begin
+        hold_off_q <= {{(CQF_NUM_EAXC - 1) {1'b0}}, 1'b1};
+        stagger_q  <= 2'd0;
+      end else if (epoch_hold_q) begin
+        stagger_q <= (stagger_q == 2'd2) ? 2'd0 : stagger_q + 2'd1;
+        if (stagger_q == 2'd2) begin
+          hold_off_q <= {hold_off_q[CQF_NUM_EAXC-2:0], 1'b1};
+        end
       end
       if (hold_start) begin
         epoch_hold_q <= 1'b1;
