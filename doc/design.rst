@@ -1543,14 +1543,17 @@ no flush of its own, and the entry's streams are flushed at its turn. An
 enabling write to such an entry does not show either.
 
 The hold is a 14-bit down counter and the flag. The write loads the counter
-with 12,302, so it reaches zero at ``W + 12,303``. The flag and the
+with 12,334, so it reaches zero at ``W + 12,335``. The flag and the
 thermometer are cleared at the end of a cycle in which the counter is zero
 and ``BUSY`` is either low or falls at that edge (the flush is done in that
-cycle). The first cycle enabled again is therefore ``W + 12,304``, or, if
+cycle). The first cycle enabled again is therefore ``W + 12,336``, or, if
 ``BUSY`` is still set then, the first cycle in which it reads clear. The
 count is of ``clk_radio`` cycles, so a step of local time does not move
-it. Every stream whose registers enable it rises in that cycle, and the
-release unit starts each on the new grid by the start rule.
+it. The count covers the last entry's disable at ``W + 45`` and the
+12,288 cycles within which the specification has ``BUSY`` fall after it,
+so within the beamformer limit the streams come back at ``W + 12,336``
+exactly. Every stream whose registers enable it rises in that cycle, and
+the release unit starts each on the new grid by the start rule.
 
 We settled these cases:
 
@@ -1561,7 +1564,7 @@ We settled these cases:
   after any enable. The enables are ORed and registered for this, which is
   exact because no other write can complete in the cycle before ``W``.
 - A second write during the hold reloads the counter, so the hold lasts
-  until ``W2 + 12,304`` at least. It causes no fall and no new flush,
+  until ``W2 + 12,336`` at least. It causes no fall and no new flush,
   because the streams are already disabled or keep their turn, and it does
   not restart the stagger.
 - A write that enables a stream during the hold is refused while ``BUSY``
@@ -1583,7 +1586,7 @@ fragment is judged after its due time, or 65,536 cycles after it is due.
 Under downlink traffic the credits of a write leave soon after
 ``W + 16,399``, so at most two writes have credits outstanding. Without
 traffic they stay until about ``W + 81,935``, while the next write that
-flushes can come at ``W + 12,304``, so writes at every end of the hold
+flushes can come at ``W + 12,336``, so writes at every end of the hold
 with data in every entry would pass the limit at the fifth write. The
 flush queue then waits and ``BUSY`` stays set until a credit leaves.
 

@@ -155,9 +155,9 @@ module cqf_csr_chk (
   a_hold_busy_through :
   assert property (staggering && (hold_fell_q || (entry_fall != 16'd0)) |-> flush_busy);
   a_hold_from_write :
-  assert property (since_hold_start <= 15'd12303 |-> epoch_hold);
+  assert property (since_hold_start <= 15'd12335 |-> epoch_hold);
   a_hold_lifts :
-  assert property (since_hold_start > 15'd12303 && !flush_busy |-> !epoch_hold);
+  assert property (since_hold_start > 15'd12335 && !flush_busy |-> !epoch_hold);
   a_hold_lifts_idle :
   assert property ($fell(epoch_hold) |-> !flush_busy);
 

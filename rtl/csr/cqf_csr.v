@@ -460,7 +460,7 @@ module cqf_csr (
   // An EPOCH_HI write disables the downlink streams while the registers keep their
   // values, entry e in the cycle after W + 3e, so that the buffer sees the streams of
   // one entry fall at a time, as after separate APB writes. They are enabled again together in the first cycle at
-  // least 12,304 after the write in which BUSY reads clear. A write before the timeline
+  // least 12,336 after the write in which BUSY reads clear. A write before the timeline
   // is first valid, or one that finds no stream on and no hold running, has nothing to
   // flush and starts no hold.
   wire [CQF_NUM_STREAM-1:0] tab_stream_dl_en;

@@ -18,7 +18,7 @@ localparam [1:0]   CSR_FLUSH_SETTLE = 2'd3;  // cycles before the units' busy fl
 
 // EPOCH HOLD
 localparam integer CSR_EPOCH_HOLD_W = 14;
-localparam [13:0]  CSR_EPOCH_HOLD   = 14'd12302;  // zero at W + 12,303, enabled again from W + 12,304
+localparam [13:0]  CSR_EPOCH_HOLD   = 14'd12334;  // zero at W + 12,335, enabled again from W + 12,336
 
 // WRITABLE FIELDS AND RESET VALUES
 localparam [31:0] CSR_EAXC_MASK       = 32'hFF7F_FFFF;
