@@ -229,7 +229,8 @@ access phase.
      - the 16 ``EAXC_*`` registers, entry ``n`` at ``[32n +: 32]``
    * - ``cfg_stream_dl_en[63:0]``
      - stream enabled: ``STREAM_DL`` enable, entry enable and ``MU_MASK``
-       bit all set
+       bit all set, and not yet disabled by an epoch hold (see Downlink
+       flush)
    * - ``cfg_stream_dl_nprb[575:0]``
      - ``NUM_PRB`` of stream ``s`` at ``[9s +: 9]``
    * - ``cfg_latency_dl[1279:0]``
@@ -1670,6 +1671,91 @@ already sees ``BUSY``. ``BUSY`` is held for three more cycles before the
 units' busy flags are trusted, because they are registered one cycle after
 the fall.
 
+An ``EPOCH_HI`` write flushes the downlink streams through the same bus.
+``cqf_csr_tables`` gives the enables as the registers set them
+(``tab_stream_dl_en``), and csr forms ``cfg_stream_dl_en`` from them with
+an epoch hold flag. The registers are not written, so ``STREAM_DL`` and
+``EAXC_DL`` read back as written.
+
+The buffer's flush queue takes the streams of one entry per fall, and
+its due-time compare expects falls at least three cycles apart, as APB
+writes come. So the hold disables the entries in turn, one every three
+cycles. A 16-bit thermometer register marks the entries already disabled,
+and a 2-bit count paces it. The write in its access phase ``W`` sets the
+flag and the first bit, and every third cycle of the hold sets one more.
+Entry ``e`` is therefore disabled from ``W + 3e + 1``, as after a disabling
+write at ``W + 3e``, and every entry is disabled from ``W + 46``. The first
+fall sets ``BUSY``. The flush of an entry takes at least 48 cycles (16 pass
+operations per stream, each at least three cycles), which outlasts the 45
+cycles from the first fall to the last, so ``BUSY`` falls once, with one
+``IRQ_FLUSH_DONE``. Each entry with open contexts makes its own flush
+credit, due at ``W + 3e + 16,384`` as for a disabling write at ``W + 3e``.
+
+While the flag is set, an entry not yet reached shows the enables that the
+units saw in the cycle before (the registered copy used for the flush
+detection), not the registers. Without this, a disabling write that
+completes at ``W + 2``, ``W + 5``, ... to an entry not yet reached would
+make its streams fall in the same cycle as those of the entry whose turn
+it is, and the buffer would flush only one of the two. Such a write starts
+no flush of its own, and the entry's streams are flushed at its turn. An
+enabling write to such an entry does not show either.
+
+The hold is a 14-bit down counter and the flag. The write loads the counter
+with 12,334, so it reaches zero at ``W + 12,335``. The flag and the
+thermometer are cleared at the end of a cycle in which the counter is zero
+and ``BUSY`` is either low or falls at that edge (the flush is done in that
+cycle). The first cycle enabled again is therefore ``W + 12,336``, or, if
+``BUSY`` is still set then, the first cycle in which it reads clear. The
+count is of ``clk_radio`` cycles, so a step of local time does not move
+it. The count covers the last entry's disable at ``W + 45`` and the
+12,288 cycles within which the specification has ``BUSY`` fall after it,
+so within the beamformer limit the streams come back at ``W + 12,336``
+exactly. Every stream whose registers enable it rises in that cycle, and
+the release unit starts each on the new grid by the start rule.
+
+We settled these cases:
+
+- A write before the timeline is first valid after reset starts no hold,
+  because no stream can hold data for a grid that was never valid. Neither
+  does a write that finds no downlink stream enabled in the registers and
+  no hold running. Streams enabled after such a write start at once, as
+  after any enable. The enables are ORed and registered for this, which is
+  exact because no other write can complete in the cycle before ``W``.
+- A second write during the hold reloads the counter, so the hold lasts
+  until ``W2 + 12,336`` at least. It causes no fall and no new flush,
+  because the streams are already disabled or keep their turn, and it does
+  not restart the stagger.
+- A write that enables a stream during the hold is refused while ``BUSY``
+  is set, as before. Once ``BUSY`` is clear it is taken, and the stream
+  waits for the end of the hold with the others. The flag covers every
+  stream, not only those enabled at ``W``.
+- A write that disables a stream during the hold clears its register, so
+  the stream stays off when the hold ends. It starts no flush of its own,
+  because the enable that the units see does not fall then.
+
+The hold never waits for a flush that was not started. The flag waits for
+``BUSY`` to be clear, not for it to fall, so a hold whose last write
+flushed nothing ends on the counter alone.
+
+The buffer holds at most 64 flush credits. An epoch write that finds data
+in the open contexts of every entry makes 16 of them, so at most four such
+writes can have credits outstanding at once. A credit leaves when a
+fragment is judged after its due time, or 65,536 cycles after it is due.
+Under downlink traffic the credits of a write leave soon after
+``W + 16,399``, so at most two writes have credits outstanding. Without
+traffic they stay until about ``W + 81,935``, while the next write that
+flushes can come at ``W + 12,336``, so writes at every end of the hold
+with data in every entry would pass the limit at the fifth write. The
+flush queue then waits and ``BUSY`` stays set until a credit leaves.
+
+Every check against the enabled streams uses the register view: the test
+for an enabling write and the ``NUM_PRB`` guard in ``cqf_csr_tables``, and
+the stream scan of a window commit in ``cqf_csr_wset``. A stream held by an
+epoch write therefore still counts for the window-set limits, and a
+``STREAM_DL`` write that keeps its enable set is not an enabling write. The
+flush detection in csr and the downlink units (cpl, upl, buf and rel) use
+``cfg_stream_dl_en``, so they see the hold as a disable.
+
 Every write waits one cycle. The range checks, which depend only on the
 address and data, are made in the setup phase. The guards on
 ``STREAM_DL``, ``LATENCY_DL``, ``EAXC_DL``, ``STREAM_UL``, ``EAXC_UL`` and
@@ -1681,8 +1767,9 @@ queue change on their own and are used as they stand in the wait cycle.
 The write strobes are registered in the wait cycle, one per register
 group, so no strobe to the tables comes from the APB ports.
 
-A write enables a stream when the stream's effective enable is low and
-the written value, with the other two enable bits as they stand, sets it.
+A write enables a stream when the stream's enable in the registers is low
+and the written value, with the other two enable bits as they stand, sets
+it.
 A ``STREAM_DL`` write checks its own stream and an ``EAXC_DL`` write the
 three streams of its entry. Such a write is refused while ``BUSY`` is set
 or when the window sets do not take the stream. ``cqf_csr_wset`` gives
@@ -2628,8 +2715,8 @@ event ports of every unit, interrupt pulses, ``irq``.
    * - Module
      - Contents
    * - ``cqf_csr``
-     - APB protocol, address decode and range checks, the flush flag,
-       interrupts and the request path to owd
+     - APB protocol, address decode and range checks, the flush flag, the
+       epoch hold, interrupts and the request path to owd
    * - ``cqf_csr_regs``
      - single-word registers, VLAN ids and the shadow window set
    * - ``cqf_csr_tables``

@@ -455,6 +455,70 @@ module cqf_csr (
 
   // ACCESS PHASE: WRITES
   wire wset_commit = wr_single_q && (acc_word == CQF_REG_WIN_CTRL) && pwdata[CSR_WIN_CTRL_COMMIT];
+
+  // EPOCH HOLD
+  // An EPOCH_HI write disables the downlink streams while the registers keep their
+  // values, entry e in the cycle after W + 3e, so that the buffer sees the streams of
+  // one entry fall at a time, as after separate APB writes. They are enabled again together in the first cycle at
+  // least 12,336 after the write in which BUSY reads clear. A write before the timeline
+  // is first valid, or one that finds no stream on and no hold running, has nothing to
+  // flush and starts no hold.
+  wire [CQF_NUM_STREAM-1:0] tab_stream_dl_en;
+  wire epoch_write = wr_single_q && (acc_word == CQF_REG_EPOCH_HI);
+  reg time_seen_q;
+  reg epoch_hold_q;
+  reg dl_any_on_q;
+  reg [CSR_EPOCH_HOLD_W-1:0] hold_left_q;
+  reg [CQF_NUM_EAXC-1:0] hold_off_q;  // entries disabled so far
+  reg [1:0] stagger_q;  // cycles since the last entry was disabled
+  wire hold_start = epoch_write && time_seen_q && (epoch_hold_q || dl_any_on_q);
+  wire busy_clears = !flush_busy || flush_done;  // BUSY reads clear in the next cycle
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_seen_q  <= 1'b0;
+      dl_any_on_q  <= 1'b0;
+      epoch_hold_q <= 1'b0;
+      hold_left_q  <= {CSR_EPOCH_HOLD_W{1'b0}};
+      hold_off_q   <= {CQF_NUM_EAXC{1'b0}};
+      stagger_q    <= 2'd0;
+    end else begin
+      time_seen_q <= time_seen_q || time_valid;
+      dl_any_on_q <= |tab_stream_dl_en;
+      if (hold_start && !epoch_hold_q) begin
+        hold_off_q <= {{(CQF_NUM_EAXC - 1) {1'b0}}, 1'b1};
+        stagger_q  <= 2'd0;
+      end else if (epoch_hold_q) begin
+        stagger_q <= (stagger_q == 2'd2) ? 2'd0 : stagger_q + 2'd1;
+        if (stagger_q == 2'd2) begin
+          hold_off_q <= {hold_off_q[CQF_NUM_EAXC-2:0], 1'b1};
+        end
+      end
+      if (hold_start) begin
+        epoch_hold_q <= 1'b1;
+        hold_left_q  <= CSR_EPOCH_HOLD;
+      end else begin
+        if (hold_left_q != {CSR_EPOCH_HOLD_W{1'b0}}) begin
+          hold_left_q <= hold_left_q - 1'b1;
+        end else if (busy_clears) begin
+          epoch_hold_q <= 1'b0;
+          hold_off_q   <= {CQF_NUM_EAXC{1'b0}};
+        end
+      end
+    end
+  end
+
+  // An entry not yet reached keeps the enables that the units saw in the cycle before,
+  // so a register write to it can neither enable a stream nor make it fall in the
+  // same cycle as another entry.
+  genvar g;
+  generate
+    for (g = 0; g < CQF_NUM_STREAM; g = g + 1) begin : g_dl_en
+      assign cfg_stream_dl_en[g] = epoch_hold_q ? (dl_en_q[g] && !hold_off_q[g/4]) :
+          tab_stream_dl_en[g];
+    end
+  endgenerate
+
   // DELAY MEASUREMENT
   // A result access is passed to owd in the cycle after its setup phase and
   // completes when owd answers. A write to the count word clears the id.
@@ -573,7 +637,7 @@ module cqf_csr (
       .tab_value         (tab_value),
       .cfg_eaxc_dl       (cfg_eaxc_dl),
       .cfg_eaxc_ul       (cfg_eaxc_ul),
-      .cfg_stream_dl_en  (cfg_stream_dl_en),
+      .tab_stream_dl_en  (tab_stream_dl_en),
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
       .cfg_latency_dl    (cfg_latency_dl),
       .cfg_stream_ul_en  (cfg_stream_ul_en),
@@ -586,7 +650,7 @@ module cqf_csr (
       .rst_n            (rst_n),
       .wset_commit      (wset_commit),
       .wset_shadow_ns   (wset_shadow_ns),
-      .wset_stream_en   (cfg_stream_dl_en),
+      .wset_stream_en   (tab_stream_dl_en),
       .wset_stream_ul_en(cfg_stream_ul_en),
       .wset_latency     (cfg_latency_dl),
       .time_frame_stb   (time_frame_stb),
