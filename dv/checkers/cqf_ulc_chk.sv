@@ -11,6 +11,7 @@ module cqf_ulc_chk (
     input logic [   3:0] cpl_ul_subframe,
     input logic [   3:0] cpl_ul_slot,
     input logic [ 165:0] cpl_ul_sec,
+    input logic          epoch_stb,
     input logic          cap_lk_valid,
     input logic          cap_lk_ready,
     input logic [   5:0] cap_lk_stream,
@@ -42,7 +43,11 @@ module cqf_ulc_chk (
     input logic [   7:0] cnt_store,
     input logic          r_valid,
     input logic          x_valid,
-    input logic [   4:0] msg_ext
+    input logic [   4:0] msg_ext,
+    input logic [   7:0] msg_row,
+    input logic          msg_stale,
+    input logic [ 255:0] row_valid,
+    input logic          rows_off
 );
 
   `include "cqf_defs.vh"
@@ -171,6 +176,45 @@ module cqf_ulc_chk (
         && work_slast[4*e+:4] == work_entry[FW*e+ULC_EN_SSYM_LO+:4] + work_entry[FW*e+ULC_EN_NSYM_LO+:4] - 4'd1);
   end
 
+  // EPOCH WRITE
+  // The strobe is high in the cycle after the write's access phase, W + 1,
+  // and no row is live in it: a lookup then finds no entry, a message loaded
+  // then starts from an empty row and is not stale, and every row flag is
+  // clear in the next cycle.
+  a_epoch_lookup :
+  assert property (epoch_stb && cap_lk_valid && cap_lk_ready |-> ##(ULC_LK_LAT)
+      !rst_n || ulc_lk_rsp_mask == '0);
+  a_epoch_load :
+  assert property (epoch_stb && state == ULC_TS_LOAD |=> work_valid == '0 && !msg_stale);
+  a_epoch_rows :
+  assert property (epoch_stb |=> row_valid == '0);
+
+  // The rows stay ended for ULC_EPOCH_HOLD cycles from the strobe, and then
+  // only a row write can make a row valid.
+  a_epoch_hold_start :
+  assert property (epoch_stb |-> rows_off [* ULC_EPOCH_HOLD]);
+  a_epoch_hold_end :
+  assert property (epoch_stb ##1 !epoch_stb [* ULC_EPOCH_HOLD - 1] |=> !rows_off || epoch_stb);
+  a_epoch_hold_rows :
+  assert property (rows_off |=> row_valid == '0);
+  a_epoch_hold_lookup :
+  assert property (rows_off && cap_lk_valid && cap_lk_ready |-> ##(ULC_LK_LAT)
+      !rst_n || ulc_lk_rsp_mask == '0);
+
+  // A message whose insert met the hold, from its row read to its row
+  // write, leaves its row ended.
+  logic met_hold_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) met_hold_q <= 1'b0;
+    else if (state == ULC_TS_READ) met_hold_q <= rows_off;
+    else if (rows_off) met_hold_q <= 1'b1;
+  end
+
+  a_epoch_hold_write :
+  assert property (ram_we && (met_hold_q || rows_off) |=> !row_valid[$past(msg_row)]);
+  a_row_valid_source :
+  assert property (!$past(ram_we) && $past(rst_n) |-> (row_valid & ~$past(row_valid)) == '0);
+
   // RESET
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -188,6 +232,12 @@ module cqf_ulc_chk (
   cover property (ulcmd_tvalid && !ulcmd_tready);
   c_drop :
   cover property (cpl_ul_valid && cpl_ul_ready && cpl_ul_end && !cpl_ul_commit);
+  c_epoch_lookup :
+  cover property (epoch_stb && cap_lk_valid && cap_lk_ready);
+  c_epoch_open_message :
+  cover property (epoch_stb && state != ULC_TS_IDLE);
+  c_epoch_hold_write :
+  cover property (ram_we && (met_hold_q || rows_off));
 
 endmodule
 
@@ -204,6 +254,7 @@ bind cqf_ulc cqf_ulc_chk u_ulc_chk (
     .cpl_ul_subframe   (cpl_ul_subframe),
     .cpl_ul_slot       (cpl_ul_slot),
     .cpl_ul_sec        (cpl_ul_sec),
+    .epoch_stb         (cfg_epoch_stb),
     .cap_lk_valid      (cap_lk_valid),
     .cap_lk_ready      (cap_lk_ready),
     .cap_lk_stream     (cap_lk_stream),
@@ -276,5 +327,9 @@ bind cqf_ulc cqf_ulc_chk u_ulc_chk (
     .cnt_store         (cnt_store_q),
     .r_valid           (r_valid_q),
     .x_valid           (x_valid_q),
-    .msg_ext           (msg_ext_q)
+    .msg_ext           (msg_ext_q),
+    .msg_row           (msg_row),
+    .msg_stale         (msg_stale_q),
+    .row_valid         (u_rows.row_valid_q),
+    .rows_off          (u_rows.rows_off)
 );

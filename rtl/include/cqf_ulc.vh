@@ -62,4 +62,8 @@ localparam integer ULC_SLOT_SAMPLES = 30720;       // slot at mu 0
 localparam integer ULC_CNT_W        = 8;           // per message, up to 255 sections
 localparam integer ULC_LK_LAT       = 2;           // lookup request to response, cycles
 
+// EPOCH WRITE
+localparam integer ULC_EPOCH_HOLD   = 1024;        // cycles with no live row, strobe included
+localparam integer ULC_HOLD_W       = 10;
+
 /* verilator lint_on UNUSEDPARAM */

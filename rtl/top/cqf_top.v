@@ -769,6 +769,7 @@ module cqf_top (
       .time_valid           (time_valid),
       .time_sym_aslot       (time_sym_aslot),
       .cfg_stream_ul_en     (cfg_stream_ul_en),
+      .cfg_epoch_stb        (cfg_epoch_stb),
       .cap_lk_valid         (cap_lk_valid),
       .cap_lk_ready         (cap_lk_ready),
       .cap_lk_stream        (cap_lk_stream),

@@ -5,6 +5,7 @@ module cqf_ulc_rows (
     input  wire          time_valid,
     input  wire [  47:0] time_sym_aslot,
     input  wire [  63:0] cfg_stream_ul_en,
+    input  wire          cfg_epoch_stb,
     // the message's row, read and written by the insert
     input  wire [   7:0] msg_row,
     input  wire [   5:0] msg_stream,
@@ -97,6 +98,46 @@ module cqf_ulc_rows (
     end
   endfunction
 
+  // EPOCH HOLD
+  // An epoch write ends every row from the strobe on, as a disable ends the
+  // rows of its stream, and keeps them all ended for ULC_EPOCH_HOLD cycles.
+  // A message judged on the old grid can still reach the table in that time
+  // with a slot of the old grid, so its row write must not bring a row back.
+  // The strobe and the last cycle of the flag are not counted down.
+  localparam integer HoldCount = ULC_EPOCH_HOLD - 2;
+
+  reg epoch_hold_q;
+  reg [ULC_HOLD_W-1:0] epoch_left_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_hold_q <= 1'b0;
+      epoch_left_q <= {ULC_HOLD_W{1'b0}};
+    end else if (cfg_epoch_stb) begin
+      epoch_hold_q <= 1'b1;
+      epoch_left_q <= HoldCount[ULC_HOLD_W-1:0];
+    end else if (epoch_hold_q) begin
+      epoch_hold_q <= (epoch_left_q != {ULC_HOLD_W{1'b0}});
+      epoch_left_q <= epoch_left_q - 1'b1;
+    end
+  end
+
+  wire rows_off = cfg_epoch_stb || epoch_hold_q;
+  wire [CQF_NUM_STREAM-1:0] row_stream_en = cfg_stream_ul_en & {CQF_NUM_STREAM{!rows_off}};
+
+  // A message whose insert meets the hold writes its row as ended.
+  reg msg_off_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_off_q <= 1'b0;
+    end else if (row_read) begin
+      msg_off_q <= rows_off;
+    end else if (rows_off) begin
+      msg_off_q <= 1'b1;
+    end
+  end
+
   // LOAD: liveness and slot tag of the message's row, read with the row
   // The tag is taken in the read cycle. Only a row write changes it, and this
   // insert owns the only one.
@@ -118,7 +159,7 @@ module cqf_ulc_rows (
       row_valid_q[msg_row],
       load_tag_q,
       load_span_q,
-      cfg_stream_ul_en,
+      row_stream_en,
       time_valid,
       time_sym_aslot
   );
@@ -140,7 +181,7 @@ module cqf_ulc_rows (
       1'b1,
       sw1_tag_q,
       sw1_span_q,
-      cfg_stream_ul_en,
+      row_stream_en,
       time_valid,
       time_sym_aslot
   );
@@ -170,12 +211,12 @@ module cqf_ulc_rows (
       end
       // A disabled stream's rows die at once, so none comes back when it is enabled again.
       for (i = 0; i < CQF_NUM_ROW; i = i + 1) begin
-        if (!cfg_stream_ul_en[i>>2]) begin
+        if (!row_stream_en[i>>2]) begin
           row_valid_q[i] <= 1'b0;
         end
       end
       if (row_write) begin
-        row_valid_q[msg_row] <= 1'b1;
+        row_valid_q[msg_row] <= !rows_off && !msg_off_q;
         row_tag_q[msg_row]   <= msg_aslot;
         row_filter_q[msg_row] <= msg_filter;
         row_span_q[msg_row]   <= {1'b0, msg_ext} + ULC_SPAN_BASE;
@@ -203,7 +244,7 @@ module cqf_ulc_rows (
       row_valid_q[lk_row],
       cap_lk_aslot,
       lk_span,
-      cfg_stream_ul_en,
+      row_stream_en,
       time_valid,
       time_sym_aslot
   ) && (row_tag_q[lk_row] == cap_lk_aslot);
