@@ -1652,6 +1652,29 @@ and the counter events in ``cqf_ulc_event``.
   it. The liveness test subtracts the tag from the current slot as before
   and compares the distance with the life, so the lookup still needs only
   the row's flags through its mux, not a sum.
+- Epoch write: ``cfg_epoch_stb`` of the registers is high in the cycle
+  after the access phase of an ``EPOCH_HI`` write, ``W + 1``, which is also
+  the first cycle in which a disabling write's enable is low. The rows take
+  it as a disable of every stream: the strobe and a hold flag behind it
+  mask ``cfg_stream_ul_en`` for liveness and for the clear of disabled
+  rows, so no row is live from ``W + 1`` to ``W + 1,024``
+  (``ULC_EPOCH_HOLD``) and every valid flag is clear from ``W + 2``.
+  ``STREAM_UL`` and ``EAXC_UL`` are not touched. The hold is there because
+  a message that arrived before ``W + 256`` is judged on the previous
+  epoch and can reach the table after the strobe with a slot of the old
+  grid. An insert whose row read, row write or any cycle between falls in
+  the hold writes its row with the valid flag clear. Its RAM word, tag and
+  life are written as usual, its sections count ``UL_SECTION`` and its
+  commands are queued, as for a message whose stream is disabled while it
+  is in the table.
+- Work in flight at an epoch write: a lookup taken up to ``W`` is answered
+  from the row as it was, and one taken in the hold gets an empty mask and
+  offset 0, so its packet keeps no PRB and counts nothing, as when the
+  stream is disabled between the first beat and the lookup. Answers already
+  given, and the fragments and jobs built from them, are not touched.
+  Commands already queued are presented as usual. Tests keep uplink C-plane
+  messages and capture packets 1,024 cycles clear of the write, so none of
+  this is seen by them.
 - Extension: each section item of a type 3 message gets two partial sums
   in the input stage, ``timeOffset + cpLength`` and ``numSymbol * N``
   (a shift and at most one add, because ``N`` is a power of two or three
