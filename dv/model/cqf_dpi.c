@@ -487,7 +487,11 @@ static void check_bounded(uint32_t address, uint32_t rdata, uint64_t t, long lon
             in_use, low, high, peak_read, least, most);
     if (in_use < low || in_use > high)
       report("BUF_STATUS blocks in use %u at cycle %lld, expected %u to %u", in_use, cycle, low, high);
-    if (peak_read < least || (peak_exact && peak_read > most))
+    /* Fragments that may be admitted or refused leave the peak open between the blocks in use and the pool */
+    if (sc.peak_open) {
+      if (peak_read < in_use || peak_read > CQM_BLOCKS)
+        report("BUF_STATUS peak %u at cycle %lld, expected %u to %u", peak_read, cycle, in_use, CQM_BLOCKS);
+    } else if (peak_read < least || (peak_exact && peak_read > most))
       report("BUF_STATUS peak %u at cycle %lld, expected %u to %u", peak_read, cycle, least,
              peak_exact ? most : CQM_BLOCKS);
     if ((rdata & 0xE000E000u) != 0) report("BUF_STATUS reserved bits 0x%08x", rdata);

@@ -56,6 +56,7 @@ typedef struct {
   uint64_t watchdog;
   int overflow_possible; /* ingress may cut frames, see cqf_finish */
   int stamp_late;        /* stamp frames with the last nanosecond of their arrival cycle */
+  int peak_open;         /* fragments whose admission is left open set the BUF_STATUS peak */
   uint32_t bf_bound;     /* cycles from a release cycle to its last beat, 0 for no bound */
   char dissector_prefs[512]; /* key:value lines for the U-plane dissector */
 } scenario_t;

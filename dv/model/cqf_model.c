@@ -86,6 +86,7 @@ static struct {
   uint64_t enabled_at[CQM_STREAMS]; /* first enabled cycle, the one after the enabling write */
   uint64_t paused_at[CQM_STREAMS], resumed_at[CQM_STREAMS]; /* an epoch write's disable and enable, 0 for none */
   uint64_t resume_at; /* when the streams an epoch write disabled are enabled again, 0 for none */
+  uint64_t walk_until; /* release cycle of the latest first unreleased symbol at the last step back */
   uint32_t counter[CQM_COUNTERS];
   int aligned;
   uint64_t valid_lo, valid_hi;
@@ -1505,11 +1506,12 @@ static void flush_start(const int *stopped, uint64_t t) {
 
 }
 
-/* A seal taken at once after a forward step comes up to 8,192 cycles after the timeline is valid again, so
-   symbols sealed meanwhile can be ahead of it, and its credit is then due with theirs */
-static void seal_at_once(store_t *store, uint64_t valid) {
+/* A seal taken at once after a forward step comes up to 12,288 cycles after the timeline is valid again, or
+   20,480 when the step ends a walk, so symbols sealed meanwhile can be ahead of it, and its credit is then
+   due with theirs */
+static void seal_at_once(store_t *store, uint64_t valid, uint64_t bound) {
   store->freed = 1;
-  store->late_due = valid + CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_DELAY;
+  store->late_due = valid + bound + CQM_LEAD + CQM_CREDIT_DELAY;
 }
 
 /* EPOCH HOLD */
@@ -1601,7 +1603,10 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     store_t *store = &m.store[i];
     if (store->used && store->stream >= 0 && (int64_t)(store->release - old_local) <= 0) store->freed = 1;
   }
-  if ((int64_t)(local_after - (old_local + 1)) < 0) step_back_floor(old_local);
+  if ((int64_t)(local_after - (old_local + 1)) < 0) {
+    step_back_floor(old_local);
+    m.walk_until = 0;
+  }
 
   /* A step back of 2^29 cycles or more drops the data held for the symbols not yet released, because their
      16-bit absolute symbols would come round again in the walk. Each comes back at the local time loaded
@@ -1620,15 +1625,18 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
       for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
   }
 
-  /* A forward step passes over the seals between the two local times, running stream or not */
+  /* A forward step passes over the seals between the two local times, running stream or not. It ends a walk
+     if it comes before the place of the last step back. */
+  int ends_walk = m.walk_until && (int64_t)(m.walk_until - old_local) > 0;
   if ((int64_t)(local_after - (old_local + 1)) > 0) {
     for (int i = 0; i < STORES; i++) {
       store_t *store = &m.store[i];
       uint64_t seal = store->release - CQM_LEAD;
       if (store->used && store->stream >= 0 && !store->freed && (int64_t)(seal - old_local) > 0 &&
           (int64_t)(seal - local_after) <= 0)
-        seal_at_once(store, valid);
+        seal_at_once(store, valid, ends_walk ? CQM_SEAL_BOUND_WALK : CQM_SEAL_BOUND);
     }
+    m.walk_until = 0;
   }
 
   /* A count still open at the step is not cancelled, and its bound runs from this step */
@@ -1645,6 +1653,8 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     if (m.done_air[s] && (int64_t)(m.done_air[s] + 1 - m.latency_dl[s] - from) > 0)
       from = m.done_air[s] + 1 - m.latency_dl[s];
     stream_next(s, from, &next);
+    if ((int64_t)(local_after - (old_local + 1)) < 0 && (int64_t)(next.release - m.walk_until) > 0)
+      m.walk_until = next.release;
     stream_next(s, first_release(s, valid), &restart);
     m.restart_pending[s] = 1;
     while ((int64_t)(next.release - restart.release) < 0) {

@@ -27,6 +27,8 @@ extern "C" {
 #define CQM_FLUSH_CREDIT_DELAY 16384u
 #define CQM_FLUSH_DONE_BOUND 12288u
 #define CQM_EPOCH_HOLD 12304u       /* cycles from an epoch write to the held streams' enable */
+#define CQM_SEAL_BOUND 12288u       /* a forward step's seals, after the timeline is valid */
+#define CQM_SEAL_BOUND_WALK 20480u  /* the same when the step ends a walk */
 #define CQM_FLUSH_MARGIN 1024u       /* messages of a flushed stream ending this close to W may count either way */
 
 /* SIZES */

@@ -200,7 +200,8 @@ static void drops(void) {
   blocks(local + 1000, &low, &high);
   EXPECT("forward: own credit due", low, 0);
   EXPECT("forward: credit may be behind later seals", high, blocks_per_symbol);
-  blocks(local + CQM_DERIVE_CYCLES + 2 * CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_TIMEOUT + 100, &low, &high);
+  blocks(local + CQM_DERIVE_CYCLES + CQM_SEAL_BOUND + CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_TIMEOUT + 100, &low,
+         &high);
   EXPECT("forward: blocks back", high, 0);
   air = cqm_air_time(1, 10, 2, 12);
   control(&frame, 1, 10, 2, 0, 12, 2, 6, 63);
