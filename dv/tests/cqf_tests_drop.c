@@ -29,6 +29,7 @@ static struct {
   uint32_t latency;
   int control, data;           /* messages queued that must be on time */
   uint64_t quiet_from, quiet_until; /* downlink messages keep out of this time */
+  int walking;                      /* a step back has left the stream walking to its place */
 } dr;
 
 /* SYMBOLS */
@@ -165,6 +166,35 @@ static void queue_data(uint64_t n, uint64_t arrival) {
   dr.data++;
 }
 
+/* One section of num_prb PRBs for symbol n alone */
+static void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, int beam, uint64_t arrival) {
+  odu_frame_t frame;
+  odu_cplane_t c;
+  odu_header_t h = ecpri_header(2, EAXC);
+  cplane_begin(&c, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
+               (int)(n % 14), 1);
+  c.comp_hdr = COMP;
+  cplane_add(&c, id, start_prb, num_prb, 1, beam);
+  cplane_message(&frame, &h, &c);
+  queue_frame(arrival, &frame);
+  dr.control++;
+}
+
+/* U-plane for num_prb PRBs of symbol n from start_prb at 9-bit BFP */
+static void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t arrival) {
+  static uint8_t payload[PRBS * 28];
+  odu_frame_t frame;
+  odu_uplane_t u;
+  odu_header_t h = ecpri_header(0, EAXC);
+  uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
+               (int)(n % 14));
+  uplane_add(&u, id, start_prb, num_prb, 1, COMP, payload);
+  odu_fill_prbs(payload, num_prb, COMP, &sc.random);
+  uplane_message(&frame, &h, &u);
+  queue_frame(arrival, &frame);
+  dr.data++;
+}
+
 static int by_arrival(const void *x, const void *y) {
   const queued_t *a = (const queued_t *)x, *b = (const queued_t *)y;
   if (a->arrival != b->arrival) return a->arrival < b->arrival ? -1 : 1;
@@ -200,9 +230,13 @@ static uint64_t step_to(uint64_t pulse_local, uint64_t local) {
   cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
   last_end = local;
 
-  /* After a forward step a message can meet a symbol passed over until its seal is taken */
+  /* After a forward step, or a step back that drops the held data, a message can meet a symbol passed over
+     until its seal is taken */
+  uint64_t seals = dr.walking ? CQM_SEAL_BOUND_WALK : CQM_SEAL_BOUND;
   dr.quiet_from = local;
-  dr.quiet_until = local + (size > 491 ? CQM_DERIVE_CYCLES + CQM_CREDIT_DELAY : MESSAGE_MARGIN);
+  dr.quiet_until = local + MESSAGE_MARGIN;
+  if (size > 491 || -size >= (int64_t)(1ull << 29)) dr.quiet_until = local + CQM_DERIVE_CYCLES + seals;
+  dr.walking = size < -(int64_t)CQM_CYCLES_PER_SUBFRAME || (dr.walking && size < 0);
   return local;
 }
 
@@ -248,7 +282,7 @@ static void test_drop_held_forward(void) {
   uint64_t local = step_to(pulse, clear_landing(pulse + 1 + step));
 
   /* Four slots from the first after the restart, every symbol with data */
-  uint64_t first = released_from(local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP + 20000);
+  uint64_t first = released_from(local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP + 28000);
   while (first % 14) first++;
   for (uint64_t n = first; n < first + 4 * 14; n++) {
     if (n % 14 == 0) queue_control(n, 14, 80 + row_of(n), air_of(n) - 15000);
@@ -384,8 +418,8 @@ static void test_drop_epoch(void) {
 /* P and P + 1 hold data at a step back. Seed 1 steps back 65,536 symbols and a few more, so that symbol A, with
    the same 16-bit number as P, is reached before the second step, and seed 2 steps back two seconds. Both are
    steps of 2^29 cycles or more, which drop the data of P and P + 1. Seed 3 steps back half a second, and P and
-   P + 1 keep their data. Symbols x to x + 3 of the walk hold data when a forward step lands six symbols before
-   P. */
+   P + 1 keep their data. Symbols x to x + 3 of the walk hold data when a forward step lands eight symbols
+   before P. */
 static void test_drop_walk_step(void) {
   static const uint32_t windows[3] = {8000, 100000, 611};
   plan(1000, windows);
@@ -418,7 +452,7 @@ static void test_drop_walk_step(void) {
   local = step_to(pulse, local);
 
   /* x: four symbols of one slot whose row is not P's and whose contexts are not those of P and P + 1 */
-  uint64_t x = symbol_at(local + 49000);
+  uint64_t x = symbol_at(local + 61000);
   for (;; x++) {
     int fits = x % 14 <= 10 && row_of(x) != row_of(p);
     for (uint64_t i = 0; i < 4; i++)
@@ -433,8 +467,8 @@ static void test_drop_walk_step(void) {
   if (variant == 0 && (release_of(a) <= local + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP || release_of(a) >= second))
     dpi_error("scenario: A is not reached between the steps");
 
-  /* Forward to six symbols before P */
-  local = step_to(second, clear_landing(release_of(p - 6) - 2000));
+  /* Forward to eight symbols before P, so that the messages of P - 4 on come after the seals it passes over */
+  local = step_to(second, clear_landing(release_of(p - 8) - 2000));
 
   /* P - 4 to P - 1 again, then P + 2 to P + 17 */
   queue_control(p - 4, 4, 122, air_of(p - 4) - 10000);
@@ -492,6 +526,192 @@ static void test_drop_ctx_busy(void) {
           (unsigned long long)y, context_of(y), (unsigned long long)local, (unsigned long long)back);
 }
 
+/* TEST: MESSAGES IN FLIGHT ACROSS AN EPOCH WRITE */
+/* C- and U-plane messages for twelve symbols of the previous grid arrive from 3,000 cycles before the write to
+   3,000 after it, about one every 36 cycles, in symbol order on seed 1 and in reverse on seed 2. How those
+   ending within 1,024 cycles before the write are counted is open, so their counters and the BUF_STATUS peak
+   are not checked. Seed 1 moves the grid 3 symbols and 3,000 cycles later, which brings the symbols they name
+   back after the enable, with C-plane alone, and seed 2 moves it 17 symbols and 4,321 cycles earlier. */
+#define FLIGHT_SYMBOLS 12
+#define FLIGHT_MESSAGES (FLIGHT_SYMBOLS * (2 + PRBS))
+
+static void test_drop_epoch_flight(void) {
+  static const uint32_t windows[3] = {8000, 240000, 611};
+  const uint64_t length = cqm_symbol_length(MU);
+  int64_t shift = sc.seed % 2 ? (int64_t)(3 * length + 3000) : -(int64_t)(17 * length + 4321);
+  plan(1000, windows);
+  start(1);
+  sc.peak_open = 1;
+  uint64_t early = dr.window[W_MAX_UP] + dr.window[W_TCP_ADV], late = dr.window[W_MIN_UP] + dr.window[W_TCP_ADV];
+  uint64_t old_epoch = dr.epoch, new_epoch = old_epoch + (uint64_t)shift;
+
+  /* The write clear of the releases of the previous grid, and the new grid clear of its first-release edge */
+  uint64_t write, resume;
+  for (write = dr.boundary + 150000;; write += 97) {
+    resume = write + CQM_EPOCH_HOLD;
+    dr.epoch = new_epoch;
+    int clear = !release_near(resume + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR);
+    dr.epoch = old_epoch;
+    if (clear && !release_near(write, PULSE_CLEAR)) break;
+  }
+  dr.quiet_from = resume - CQM_FIRST_RELEASE_GAP;
+  dr.quiet_until = resume;
+
+  /* Two C-plane sections of 6 PRBs per symbol, then U-plane for each PRB on its own */
+  uint64_t first = symbol_at(write + 8000);
+  for (int i = 0; i < FLIGHT_MESSAGES; i++) {
+    int k = i / (2 + PRBS), part = i % (2 + PRBS);
+    uint64_t n = first + (uint64_t)(sc.seed % 2 ? k : FLIGHT_SYMBOLS - 1 - k);
+    uint64_t a = write - 3000 + (uint64_t)i * 6000 / FLIGHT_MESSAGES + (uint64_t)(i * 7 % 11);
+    int id = 1 + 2 * (int)(n - first);
+    uint64_t lead = air_of(n) - a;
+    if (part < 2) {
+      if (lead < late + 100 || lead > early - 100) dpi_error("scenario: C-plane in flight off time");
+      queue_control_part(n, id + part, 6 * part, 6, 140 + id + part, a);
+    } else {
+      if (lead < dr.window[W_MIN_UP] + 100 || lead > dr.window[W_MAX_UP] - 100)
+        dpi_error("scenario: U-plane in flight off time");
+      queue_data_part(n, id + (part - 2) / 6, part - 2, 1, a);
+    }
+  }
+  if (release_of(first) < write + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP)
+    dpi_error("scenario: a symbol in flight released near the write");
+
+  cmd_write(tb_cycle_of(write) - 21, CQM_REG_EPOCH_LO, (uint32_t)new_epoch);
+  cmd_write(tb_cycle_of(write) - 1, CQM_REG_EPOCH_HI, (uint32_t)(new_epoch >> 32));
+  cmd_apb(tb_cycle_of(write) + 2, CQM_REG_DL_FLUSH, 0, 0, 1, APB_BITS_SET);
+  cmd_apb(tb_cycle_of(write) + CQM_FLUSH_DONE_BOUND + 20, CQM_REG_DL_FLUSH, 0, 0, 1, APB_BITS_CLEAR);
+  dr.epoch = new_epoch;
+
+  /* Nothing of the flight is left once the flush credit has timed out with no fragment judged after it */
+  uint64_t empty = write + CQM_FLUSH_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  cmd_apb(tb_cycle_of(empty), CQM_REG_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
+
+  /* On seed 1 the symbols named in flight are released on the new grid, with C-plane for the same sections */
+  uint64_t after = resume + 300;
+  if (shift > 0) {
+    for (uint64_t k = 0; k < FLIGHT_SYMBOLS; k++) {
+      uint64_t n = first + k, a = air_of(n) - early + 500;
+      if (release_of(n) < resume + CQM_FIRST_RELEASE_GAP + EDGE_CLEAR) dpi_error("scenario: a symbol in flight not released");
+      if (a < after) a = after;
+      if (air_of(n) - a < late + 100) dpi_error("scenario: C-plane again off time");
+      for (int part = 0; part < 2; part++)
+        queue_control_part(n, 1 + 2 * (int)k + part, 6 * part, 6, 170 + 2 * (int)k + part, a + 40 * (uint64_t)part);
+      after = a + 100;
+    }
+  }
+
+  /* Four slots of the new grid with every symbol's data, the first U-plane after the empty read */
+  uint64_t t = symbol_at(empty + 600 + 20000);
+  if (shift > 0 && t < first + FLIGHT_SYMBOLS) t = first + FLIGHT_SYMBOLS;
+  while (t % 14) t++;
+  for (uint64_t n = t; n < t + 4 * 14; n++) {
+    if (n % 14 == 0) {
+      uint64_t a = air_of(n) - early + 2000;
+      queue_control(n, 14, 180 + row_of(n), a < after ? after : a);
+    }
+    queue_data(n, air_of(n) - 20000);
+  }
+  send_queued();
+  cmd_read(tb_cycle_of(air_of(t) - 20000 + QUIET), CQM_REG_BUF_STATUS);
+
+  /* None of the counts a flight left behind would cause */
+  static const int zero[6] = {CQM_CTX_BUSY, CQM_ROW_STALE, CQM_ROW_OVERLAP, CQM_UP_DUP_PRB, CQM_REL_MISSED,
+                              CQM_REL_LATE};
+  uint64_t end = tb_cycle_of(release_of(t + 4 * 14 - 1) + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300);
+  for (int i = 0; i < 6; i++) {
+    cmd_target(CQM_GLOBAL(zero[i]), 0, 0);
+    cmd_apb(end + (uint64_t)i, CQM_REG_COUNTER + 4 * CQM_GLOBAL(zero[i]), 0, 0, 0xFFFFFFFFu, APB_BITS_CLEAR);
+  }
+  cmd_apb(end + 6, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
+  fprintf(stdout,
+          "scenario: epoch moved by %lld cycles at local %llu, %d messages in flight for symbols %llu to %llu, "
+          "enabled again at %llu, new-grid slots from %llu\n",
+          (long long)shift, (unsigned long long)write, FLIGHT_MESSAGES, (unsigned long long)first,
+          (unsigned long long)(first + FLIGHT_SYMBOLS - 1), (unsigned long long)resume, (unsigned long long)(t / 14));
+}
+
+/* TEST: A STEP BACK OF ABOUT 2^29 CYCLES WITH DATA HELD AT THE PLACE */
+/* P to P + 2 hold data in PRBs 0 to 5 at the step. Seeds 1 and 2 step back just over 2^29 cycles, which drops
+   that data with a credit due at the local time loaded plus 16,383 and ends the rows of P's slot and the three
+   after it. Seed 3 steps back just under 2^29 cycles, and the data stays. U-plane for two symbols of the walk
+   comes 1,600 cycles before and 12 after that due time, with BUF_STATUS read after each. A forward step then lands eight symbols before P, PRBs 6 to 11 of P to
+   P + 2 come, and P + 3 to P + 15 come whole. On seeds 1 and 2 the C-plane of P's slot comes again as well. */
+static void test_drop_far_back(void) {
+  static const uint32_t windows[3] = {8000, 100000, 611};
+  int keeps = sc.seed == 3;
+  uint64_t back = keeps ? (1ull << 29) - 4321 : sc.seed == 1 ? (1ull << 29) + 41234 : (1ull << 29) + 98765;
+  plan(1000, windows);
+  start(1);
+
+  /* A step of 2.5 s first, as in drop_walk_step */
+  uint64_t early_pulse = dr.boundary + 60000;
+  while (release_near(early_pulse, PULSE_CLEAR)) early_pulse += 300;
+  uint64_t local = step_to(early_pulse, clear_landing(early_pulse + 1 + 5 * CQM_CYCLES_PER_SECOND / 2));
+
+  /* P to P + 2, symbols 4 to 6 of their slot */
+  uint64_t p = released_from(local + 200000);
+  while (p % 14 != 4) p++;
+  uint64_t pulse = release_of(p) - 5000;
+  queue_control(p, 3, 150, air_of(p) - 40000);
+  for (uint64_t i = 0; i < 3; i++) queue_data_part(p + i, SECTION, 0, 6, air_of(p + i) - 30000);
+  send_queued();
+  read_blocks_after_frames();
+
+  /* The step back, moved by a slot until walk symbols w1 and w2 near the due time, clear of the contexts of P to
+     P + 2, lie in slots whose row index is not P's, because the row of P's slot stays live on seed 3 */
+  const uint64_t slot = 14 * cqm_symbol_length(MU);
+  uint64_t landing = 0, due = 0, w[2] = {0, 0};
+  for (int tries = 0;; tries++, back = keeps ? back - slot : back + slot) {
+    landing = clear_landing(pulse + 1 - back);
+    due = landing + CQM_FLUSH_CREDIT_DELAY - 1;
+    uint64_t n = symbol_at(due + 5000);
+    for (int i = 0; i < 2; i++, n++) {
+      while ((uint64_t)(context_of(n) - context_of(p) + 16) % 16 < 3) n++;
+      w[i] = n;
+    }
+    if (row_of(w[0]) != row_of(p) && row_of(w[1]) != row_of(p)) break;
+    if (tries == 8) dpi_error("scenario: no walk symbols clear of P's row");
+  }
+  local = step_to(pulse, landing);
+  back = pulse + 1 - local;
+  if ((back >= 1ull << 29) == keeps) dpi_error("scenario: a step back of %llu cycles", (unsigned long long)back);
+  static const int64_t offset[2] = {-1600, 12};
+  for (int i = 0; i < 2; i++) {
+    uint64_t a = due + (uint64_t)offset[i];
+    if (air_of(w[i]) - a > dr.window[W_MAX_UP] - 100 || air_of(w[i]) - a < dr.window[W_MIN_UP] + 400)
+      dpi_error("scenario: walk data off time");
+    queue_control(w[i], 1, 152 + i, a - 200);
+    queue_data(w[i], a);
+    send_queued();
+    read_blocks_after_frames();
+  }
+
+  /* Forward to eight symbols before P once the walk symbols' credits are back and their rows have ended */
+  uint64_t second = release_of(w[1]) + CQM_CREDIT_DELAY + 2000;
+  if (second < release_of(w[1] - w[1] % 14 + 13) + 2000) second = release_of(w[1] - w[1] % 14 + 13) + 2000;
+  while (release_near(second, PULSE_CLEAR)) second += 300;
+  cmd_read(tb_cycle_of(second - 200), CQM_REG_BUF_STATUS);
+  local = step_to(second, clear_landing(release_of(p - 8) - 2000));
+
+  /* The rest of P to P + 2, then P + 3 to P + 15 */
+  if (!keeps) queue_control(p, 3, 154, air_of(p) - 40000);
+  queue_control(p + 3, 7, 155, air_of(p + 3) - 40000);
+  queue_control(p + 10, 14, 156, air_of(p + 10) - 40000);
+  for (uint64_t i = 0; i < 3; i++) queue_data_part(p + i, SECTION, 6, 6, air_of(p + i) - 30000);
+  for (uint64_t m = p + 3; m < p + 16; m++) queue_data(m, air_of(m) - 30000);
+  send_queued();
+  cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), CQM_STEP_MISSED_MAX, CQM_STEP_MISSED_MAX);
+  finish_reads(release_of(p + 15));
+  fprintf(stdout,
+          "scenario: P %llu (context %d, row %d), step back of %llu cycles at local %llu%s, credit due %llu, walk "
+          "symbols %llu and %llu, forward step at %llu to %llu\n",
+          (unsigned long long)p, context_of(p), row_of(p), (unsigned long long)back, (unsigned long long)pulse,
+          keeps ? "" : " (drops the data of P to P + 2)", (unsigned long long)due, (unsigned long long)w[0],
+          (unsigned long long)w[1], (unsigned long long)second, (unsigned long long)local);
+}
+
 /* TEST LIST */
 static const test_case_t drop_tests[] = {
     {"drop_held_forward", test_drop_held_forward},
@@ -499,6 +719,8 @@ static const test_case_t drop_tests[] = {
     {"drop_epoch", test_drop_epoch},
     {"drop_walk_step", test_drop_walk_step},
     {"drop_ctx_busy", test_drop_ctx_busy},
+    {"drop_epoch_flight", test_drop_epoch_flight},
+    {"drop_far_back", test_drop_far_back},
 };
 
 int run_scenario_drop(const char *name) {
