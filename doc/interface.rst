@@ -833,17 +833,21 @@ again. They are sealed in the same way and time, each with a credit due at
 the local time loaded at the step plus 16,383, and every row of their slots
 and of the three slots after each stops being live. Until then a downlink message can
 meet a context or a row of a symbol passed over (``CTX_BUSY``,
-``ROW_STALE``), so after a forward step of more than 491 cycles tests keep
-the downlink messages of enabled streams out of that time. A disabling
+``ROW_STALE``), so after a forward step of more than 491 cycles, and after
+a backward step of 2^29 cycles or more, tests keep the downlink messages of
+enabled streams out of that time. A disabling
 write or an epoch write does not cancel the count of an earlier step.
 
 A write of ``EPOCH_HI`` whose access phase is at ``W`` disables the enabled
 downlink streams of every eAxC entry, those of entry ``e`` as a write that
 disables them at ``W + 3e`` does (see Disabling a stream), without changing
 ``STREAM_DL`` or ``EAXC_DL``. What the streams held for the previous grid
-is flushed. They are enabled again together 12,304 cycles of ``clk_radio``
-after ``W``, whatever a step does to local time meanwhile, or in the first
-cycle in which ``DL_FLUSH.BUSY`` reads clear if that is later, and then
+is flushed. Each entry's flush makes its own credit. The streams are
+enabled again together, the first cycle enabled being 12,336 cycles of
+``clk_radio`` after ``W``, whatever a step does to local time meanwhile, or
+the first cycle in which ``DL_FLUSH.BUSY`` reads clear if that is later
+(which happens only beyond the beamformer limit of Disabling a stream), and
+then
 start on the new grid by the start rule. An epoch write before the timeline
 is first valid after reset disables nothing, because nothing can be stored
 before then.
@@ -853,7 +857,7 @@ refused while ``DL_FLUSH.BUSY`` is set, as always, and one accepted after
 ``BUSY`` falls leaves the stream disabled until they are all enabled again.
 A second ``EPOCH_HI`` write, or a write that clears an enable, starts no
 flush, sets no ``BUSY`` and raises no ``IRQ_FLUSH_DONE``. The second write
-moves the end of the hold to 12,304 cycles after it, and a stream whose
+moves the end of the hold to 12,336 cycles after it, and a stream whose
 enable was cleared stays disabled after the hold.
 
 A downlink message that arrives in the 4,096 cycles before the streams are
@@ -987,8 +991,11 @@ from its insert until its row ends. No row of a disabled stream is live.
 Disabling a stream ends all its rows, so none of them is live again when
 the stream is enabled. A write of ``EPOCH_HI`` whose access phase is at
 ``W`` ends every uplink row at ``W + 1``, without changing ``STREAM_UL`` or
-``EAXC_UL``, because the rows hold slots of the previous grid. Tests keep
-uplink C-plane messages 1,024 cycles clear of the write. Every stored section counts ``UL_SECTION`` once and
+``EAXC_UL``, because the rows hold slots of the previous grid, and no row
+is live from then until ``W + 1,024``. A message whose sections are stored
+in that time counts them and queues their commands, but leaves its row not
+live, and a capture lookup in that time finds no section. Tests keep uplink
+C-plane messages and capture packets 1,024 cycles clear of the write. Every stored section counts ``UL_SECTION`` once and
 is queued for the section command port once the message has ended good, in
 message order (see Section commands). A stored section is seen by capture packets whose first beat
 is taken at least 1,024 cycles after the message's last beat; for a packet
