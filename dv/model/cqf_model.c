@@ -1517,8 +1517,9 @@ static void seal_at_once(store_t *store, uint64_t valid, uint64_t bound) {
 /* EPOCH HOLD */
 static int epoch_holding(uint64_t t) { return m.resume_at && (int64_t)(t - m.resume_at) < 0; }
 
-/* An epoch write at t disables the enabled downlink streams of entry e as a disabling write at t + e does,
-   without a register change. A write while the streams are held starts no flush. */
+/* An epoch write at t disables the enabled downlink streams of entry e as a disabling write at t + 3e does,
+   without a register change, and each entry's flush makes its own credit. A write while the streams are held
+   starts no flush. */
 static void epoch_flush(uint64_t t) {
   int stopped[CQM_STREAMS], any = 0;
   if (epoch_holding(t)) return;
@@ -1531,18 +1532,19 @@ static void epoch_flush(uint64_t t) {
     }
     if (!entry_any) continue;
     any = 1;
-    flush_start(stopped, t + (uint64_t)e);
+    uint64_t at = t + CQM_EPOCH_ENTRY_GAP * (uint64_t)e;
+    flush_start(stopped, at);
     for (int s = 4 * e; s < 4 * e + 4; s++) {
       if (!stopped[s]) continue;
-      m.paused_at[s] = t;
+      m.paused_at[s] = at;
       m.resumed_at[s] = 1;
     }
   }
   if (any) m.resume_at = 1;
 }
 
-/* The held streams are enabled again together 12,304 cycles after the last epoch write, or once BUSY is
-   clear if that is later, and start on the new grid by the start rule */
+/* The held streams are enabled again together, the first enabled cycle 12,336 after the last epoch write, or
+   once BUSY is clear if that is later, and start on the new grid by the start rule */
 static void epoch_resume(uint64_t t) {
   uint64_t held_until = m.resume_at, resume = t + CQM_EPOCH_HOLD;
   if (!held_until) return;
@@ -1606,12 +1608,18 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
   if ((int64_t)(local_after - (old_local + 1)) < 0) {
     step_back_floor(old_local);
     m.walk_until = 0;
+
+    /* A row sealed before a step back stays ended, although local time comes to its seal cycle again */
+    for (int s = 0; s < CQM_STREAMS; s++)
+      for (int r = 0; r < CQM_ROWS; r++)
+        if (m.row[s][r].live && (int64_t)(m.row[s][r].seal_at - old_local) <= 0) m.row[s][r].live = 0;
   }
 
-  /* A step back of 2^29 cycles or more drops the data held for the symbols not yet released, because their
-     16-bit absolute symbols would come round again in the walk. Each comes back at the local time loaded
-     plus 16,383. Rows can be live only for the slot of the first unreleased symbol and the three after it,
-     and all of these stop being live, so no row of any stream is live after it. */
+  /* A step back of 2^29 cycles or more drops all the data held for symbols not yet released, a walk's among
+     them, because their 16-bit absolute symbols would come round again in the walk. Their seals are taken as
+     a forward step's are, and each credit is due at the local time loaded plus 16,383, which is after the
+     latest seal, so the seal bound does not move it. Rows can be live only for the slots of these symbols and
+     the three after each, and all of these stop being live, so no row of any stream is live after it. */
   if ((int64_t)(old_local + 1 - local_after) >= (int64_t)BIG_STEP_BACK) {
     for (int i = 0; i < STORES; i++) {
       store_t *store = &m.store[i];
@@ -1625,8 +1633,9 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
       for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
   }
 
-  /* A forward step passes over the seals between the two local times, running stream or not. It ends a walk
-     if it comes before the place of the last step back. */
+  /* A forward step passes over the seals between the two local times, running stream or not. It is taken to
+     end a walk when it comes before the place of the last step back, that is before the release cycle of the
+     first symbol some stream had not released at that step, whether or not the walk has data. */
   int ends_walk = m.walk_until && (int64_t)(m.walk_until - old_local) > 0;
   if ((int64_t)(local_after - (old_local + 1)) > 0) {
     for (int i = 0; i < STORES; i++) {
@@ -1748,7 +1757,8 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
 }
 
 /* The peak as the credit order allows it. It is exact but for the seals that a forward step passes over:
-   these are taken "at once, in symbol order, within 8,192 cycles after the timeline is valid again", so
+   these are taken at once, in symbol order, within 12,288 cycles after the timeline is valid again (20,480
+   when the step ends a walk), so
    symbols sealed meanwhile can be ahead of them, and their credits fall due from their own due times up to
    the latest that order allows. */
 void cqm_buf_peak_range(uint32_t *least, uint32_t *most) {

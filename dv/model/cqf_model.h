@@ -26,7 +26,8 @@ extern "C" {
 #define CQM_FLUSH_KEEP 514u          /* symbols released up to W + LEAD + 2 */
 #define CQM_FLUSH_CREDIT_DELAY 16384u
 #define CQM_FLUSH_DONE_BOUND 12288u
-#define CQM_EPOCH_HOLD 12304u       /* cycles from an epoch write to the held streams' enable */
+#define CQM_EPOCH_HOLD 12336u       /* cycles from an epoch write to the held streams' first enabled cycle */
+#define CQM_EPOCH_ENTRY_GAP 3u      /* between the disables of consecutive eAxC entries at an epoch write */
 #define CQM_SEAL_BOUND 12288u       /* a forward step's seals, after the timeline is valid */
 #define CQM_SEAL_BOUND_WALK 20480u  /* the same when the step ends a walk */
 #define CQM_FLUSH_MARGIN 1024u       /* messages of a flushed stream ending this close to W may count either way */

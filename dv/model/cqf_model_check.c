@@ -288,6 +288,21 @@ static void drops(void) {
   blocks(before, &low, &high);
   EXPECT("back after data: due with y - 1", low, blocks_per_symbol);
 
+  /* Slot A's row sealed, then a step back of 1,500,000 cycles. C-plane for slot A - 4, which has A's row index
+     and arrives before A's seal cycle comes round again, finds no live row. */
+  configure(0);
+  air = cqm_air_time(1, 10, 0, 13);
+  control(&frame, 0, 10, 0, 0, 12, 2, 9, 69);
+  cqm_frame(frame.bytes, frame.length, cqm_air_time(1, 10, 0, 12) - 30000, 1);
+  old_local = air + 10000;
+  release_until(old_local - 60000, old_local);
+  step(old_local, -1500000);
+  earlier = cqm_air_time(1, 9, 8, 2);
+  control(&frame, 1, 9, 8, 0, 2, 2, 9, 70);
+  cqm_frame(frame.bytes, frame.length, earlier - 30000, 1);
+  EXPECT("back rows: C-plane on time", cqm_counter(dlc + CQM_ONTIME), 2);
+  EXPECT("back rows: sealed row not live again", cqm_counter(CQM_GLOBAL(CQM_ROW_STALE)), 0);
+
   /* A step back of 2^29 cycles and 1,000 drops what y holds, with a credit due 16,384 cycles after the pulse */
   configure(0);
   air = cqm_air_time(1, 200, 0, 5);
@@ -328,20 +343,21 @@ static void hold(void) {
   wr(CQM_REG_STREAM_DL + 4 * second, 24 | 1u << 31, 0);
   wr(CQM_REG_EPOCH_LO, 1000, write - 20);
   wr(CQM_REG_EPOCH_HI, 0, write);
+  const uint64_t bound = write + 3 * 3 + CQM_FLUSH_DONE_BOUND, again = bound + 8;
   EXPECT("hold: busy", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, write + 100, 1).value, 1);
-  EXPECT("hold: busy until the last entry's bound", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, write + 3 + CQM_FLUSH_DONE_BOUND + 1, 1).value, 0);
-  EXPECT("hold: flush done", cqm_apb(CQM_REG_IRQ_STATUS, 0, 0, 0, write + 12294, 1).value >> CQM_IRQ_FLUSH_DONE & 1, 1);
-  cqm_apb(CQM_REG_IRQ_STATUS, 1, 1u << CQM_IRQ_FLUSH_DONE, 0xF, write + 12295, 1);
+  EXPECT("hold: busy until the last entry's bound", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, bound + 1, 1).value, 0);
+  EXPECT("hold: flush done", cqm_apb(CQM_REG_IRQ_STATUS, 0, 0, 0, bound + 3, 1).value >> CQM_IRQ_FLUSH_DONE & 1, 1);
+  cqm_apb(CQM_REG_IRQ_STATUS, 1, 1u << CQM_IRQ_FLUSH_DONE, 0xF, bound + 4, 1);
 
   /* A second write and a cleared enable start no flush */
-  wr(CQM_REG_EPOCH_HI, 0, write + 12296);
-  wr(CQM_REG_STREAM_DL + 4 * second, 24, write + 12298);
-  EXPECT("hold: no busy", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, write + 12300, 1).value, 0);
+  wr(CQM_REG_EPOCH_HI, 0, again);
+  wr(CQM_REG_STREAM_DL + 4 * second, 24, again + 2);
+  EXPECT("hold: no busy", cqm_apb(CQM_REG_DL_FLUSH, 0, 0, 0, again + 4, 1).value, 0);
   EXPECT("hold: no second flush done", cqm_apb(CQM_REG_IRQ_STATUS, 0, 0, 0, write + 30000, 1).value >> CQM_IRQ_FLUSH_DONE & 1, 0);
   EXPECT("hold: first release", cqm_next_symbol(write + 1000, &symbol), 1);
   EXPECT("hold: stream kept", symbol.stream, first);
-  EXPECT("hold: start rule from the second write", symbol.release >= write + 12296 + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP &&
-                                                    symbol.release < write + 12296 + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP + 17792,
+  EXPECT("hold: start rule from the second write", symbol.release >= again + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP &&
+                                                    symbol.release < again + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP + 17792,
          1);
   EXPECT("hold: cleared stream not released", cqm_next_symbol(symbol.release + 1, &symbol) == 1 && symbol.stream == second, 0);
 }

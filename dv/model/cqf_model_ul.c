@@ -116,6 +116,7 @@ static struct {
   int command_head, command_tail;
   uint64_t command_leaves[COMMANDS]; /* when each kept command is taken, as the port holds predict */
   uint64_t last_leave;
+  uint64_t epoch_write; /* access phase of the last EPOCH_HI write, 0 for none */
   int last_valid[CQM_STREAMS];
   uint64_t last_air[CQM_STREAMS];
   job_t job[JOBS];
@@ -164,8 +165,17 @@ void cqm_ul_forget_disabled(void) {
   }
 }
 
-/* Rows hold slots of the previous grid, so an epoch write at t ends every row at t + 1 */
+/* Rows hold slots of the previous grid, so an epoch write at t ends every row at t + 1, and no row is live
+   from then until t + 1,024 */
+#define EPOCH_ROWS_DEAD 1024u
+
+static int epoch_rows_dead(uint64_t t) {
+  return ul.epoch_write && (int64_t)(t - (ul.epoch_write + 1)) >= 0 &&
+         (int64_t)(t - (ul.epoch_write + EPOCH_ROWS_DEAD)) < 0;
+}
+
 void cqm_ul_epoch_write(uint64_t t) {
+  ul.epoch_write = t;
   for (int s = 0; s < CQM_STREAMS; s++) {
     for (int r = 0; r < CQM_ROWS; r++) {
       ul_row_t *row = &ul.row[s][r];
@@ -279,7 +289,7 @@ static int occasion_extension(const cqm_ul_message_t *message, const cqm_ul_sect
 void cqm_ul_store(int stream, const cqm_resolved_t *where, const cqm_ul_message_t *message,
                   const cqm_ul_section_t *sections, int count, uint64_t a) {
   int mu = stream & 3;
-  int stored = 0, extension = 0;
+  int stored = 0, extension = 0, dead = epoch_rows_dead(a);
   ul_row_t *row = &ul.row[stream][where->abs_slot & 3];
   for (int s = 0; s < count; s++) {
     const cqm_ul_section_t *c = &sections[s];
@@ -375,6 +385,9 @@ void cqm_ul_store(int stream, const cqm_resolved_t *where, const cqm_ul_message_
       row->end = slot_start_after(where, mu, 2 + extension);
     }
   }
+
+  /* Just after an epoch write the sections count and queue their commands, but the row is not live */
+  if (dead) row->live = 0;
 }
 
 int cqm_ulcmd_pending(void) { return ul.command_tail - ul.command_head; }
@@ -514,7 +527,7 @@ int cqm_ul_capture_start(const cqm_capture_t *capture, uint64_t t) {
   const ul_row_t *row = &ul.row[stream][where.abs_slot & 3];
   for (int k = 0; k < RETIRED && row->slot_air != where.slot_air; k++)
     row = &ul.retired[stream][where.abs_slot & 3][k];
-  int live = row->live && (int64_t)(t - row->end) < 0 && row->slot_air == where.slot_air;
+  int live = row->live && (int64_t)(t - row->end) < 0 && row->slot_air == where.slot_air && !epoch_rows_dead(t);
   int carrier = cqm_ul_stream_prbs(stream);
   static job_t scratch;
   static fragment_t candidate[CQM_MAX_PRB];

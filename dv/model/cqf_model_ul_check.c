@@ -95,7 +95,7 @@ static void cplane(int symbol, uint8_t comp, int id, int start_prb, int num_prb)
   cplane_lead(symbol, comp, id, start_prb, num_prb, 15000);
 }
 
-static void capture(int symbol, int first, int count, int skip_from, int skip_count) {
+static int capture_job(int symbol, int first, int count, int skip_from, int skip_count) {
   static cqm_capture_t c;
   uint32_t state = 99u + (uint32_t)symbol;
   memset(&c, 0, sizeof(c));
@@ -111,6 +111,11 @@ static void capture(int symbol, int first, int count, int skip_from, int skip_co
   }
   int job = cqm_ul_capture_start(&c, air_of(symbol) + 1000);
   cqm_ul_capture_end(job, air_of(symbol) + 2000);
+  return job;
+}
+
+static void capture(int symbol, int first, int count, int skip_from, int skip_count) {
+  capture_job(symbol, first, count, skip_from, skip_count);
 }
 
 /* Takes every packet of the stream's head job, checks the section sizes and writes them to the pcap */
@@ -344,6 +349,19 @@ int main(int argc, char **argv) {
   EXPECT("UL_MTU kept", cqm_apb(CQM_REG_UL_MTU, 0, 0, 0, START, 1).value, 9000);
   EXPECT("UL_MTU 1500", wr(CQM_REG_UL_MTU, 1500), 0);
   EXPECT("UL_MTU taken", cqm_apb(CQM_REG_UL_MTU, 0, 0, 0, START, 1).value, 1500);
+
+  /* C-plane stored in the 1,024 cycles after an epoch write counts and queues its command, but leaves its
+     row not live, so the capture finds no section. The same slot's C-plane after that time makes it live. */
+  configure(0, 1500);
+  uint64_t write = air_of(9) - 6300;
+  cqm_apb(CQM_REG_EPOCH_LO, 1, (uint32_t)epoch, 0xF, write - 20, 1);
+  cqm_apb(CQM_REG_EPOCH_HI, 1, (uint32_t)(epoch >> 32), 0xF, write, 1);
+  cplane_lead(9, 0x91, 8, 0, 12, 6000);
+  cplane_lead(10, 0x91, 9, 0, 12, air_of(10) - (write + 1500));
+  EXPECT("epoch: sections counted", cqm_counter(CQM_GLOBAL(CQM_UL_SECTION)), 2);
+  EXPECT("epoch: commands queued", cqm_ulcmd_pending(), 2);
+  EXPECT("epoch: row stored just after the write not live", capture_job(9, 0, 12, 0, 0), -1);
+  EXPECT("epoch: row stored later live", capture_job(10, 0, 12, 0, 0) >= 0, 1);
   check_capture_buffer();
 
   fclose(pcap);
