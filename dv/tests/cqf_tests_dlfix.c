@@ -1456,7 +1456,7 @@ static void test_epoch_sweep(void) {
 #define UNREL_STREAM 2 /* entry 0 at 60 kHz */
 #define UNREL_SECTION 4
 #define UNREL_COMP 0x91
-#define UNREL_EPOCH_LEAD 3500 /* from the epoch write to the release cycle of its unreleased symbol */
+#define UNREL_EPOCH_LEAD 3500 /* from the end of an epoch write's hold to the release cycle of its unreleased symbol */
 
 static const int unrel_enable_leads[5] = {3500, 3900, 3000, 3250, 3750};
 
@@ -1501,8 +1501,9 @@ static uint64_t queue_unrel_next(symbol_t y, int beam) {
 }
 
 /* The enabling write 3,000 to 3,900 cycles before the release cycle of j over the seeds, and an epoch write
-   3,500 cycles before that of a symbol k on the new grid. Neither j nor k is released, and their blocks
-   must come back so that j + 16 and k + 16 are released with their data. */
+   whose hold ends 3,500 cycles before that of a symbol k on the new grid, with k's messages after it. Neither
+   j nor k is released, and their blocks must come back so that j + 16 and k + 16 are released with their
+   data. */
 static void test_dl_unrel_enable(void) {
   const int s = UNREL_STREAM;
   uint64_t lead = (uint64_t)unrel_enable_leads[(sc.seed - 1) % 5];
@@ -1532,19 +1533,19 @@ static void test_dl_unrel_enable(void) {
     fx.epoch = epoch;
     k = unrel_symbol(from);
     rk = unrel_release(k);
-    e = rk - UNREL_EPOCH_LEAD;
+    e = rk - UNREL_EPOCH_LEAD - CQM_EPOCH_HOLD;
     fx.epoch = old_epoch;
     if (!release_between(s, e - 1000, e + 1000)) break;
   }
   cmd_write(tb_cycle_of(e) - 21, CQM_REG_EPOCH_LO, (uint32_t)epoch);
   cmd_write(tb_cycle_of(e) - 1, CQM_REG_EPOCH_HI, (uint32_t)(epoch >> 32));
   fx.epoch = epoch;
-  uint64_t restart = e + CQM_FIRST_RELEASE_GAP;
+  uint64_t resume = e + CQM_EPOCH_HOLD, restart = resume + CQM_FIRST_RELEASE_GAP;
   if (release_between(s, restart - 300, restart + CQM_DERIVE_CYCLES + 300))
     dpi_error("scenario: a release near the first-release edge after the epoch write");
 
-  /* k's messages on the new epoch, then k + 16 */
-  queue_unrel_data(k, e + 300, e + 480, fx.prbs[s], 46);
+  /* k's messages on the new epoch once the stream is enabled again, then k + 16 */
+  queue_unrel_data(k, resume + 300, resume + 480, fx.prbs[s], 46);
   read_after_timeout(rk);
   uint64_t rk16 = queue_unrel_next(k, 47);
   read_counters_at(rk16 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300);

@@ -231,7 +231,10 @@ static uint64_t step_to(uint64_t pulse_local, uint64_t local) {
   last_end = local;
 
   /* After a forward step, or a step back that drops the held data, a message can meet a symbol passed over
-     until its seal is taken */
+     until its seal is taken. A step is taken to end a walk when it comes while the stream may still be
+     walking to the place of a step back, before the release cycle of its first symbol not released at that
+     step. The scenarios do not track that cycle, so every step after a step back of more than a subframe,
+     with only steps back between, keeps the wider bound. */
   uint64_t seals = dr.walking ? CQM_SEAL_BOUND_WALK : CQM_SEAL_BOUND;
   dr.quiet_from = local;
   dr.quiet_until = local + MESSAGE_MARGIN;
@@ -347,7 +350,7 @@ static void test_drop_rows_forward(void) {
 
 /* TEST: ROWS AND CONTEXTS HELD AT AN EPOCH WRITE, THEN TRAFFIC ON THE NEW GRID */
 /* Seed 1 moves the grid 3 symbols and 3,000 cycles later, seed 2 17 symbols and 4,321 cycles earlier. The write
-   flushes the stream and enables it again 12,304 cycles later. */
+   flushes the stream, whose first enabled cycle after it is 12,336 cycles later. */
 static void test_drop_epoch(void) {
   static const uint32_t windows[3] = {8000, 100000, 640000};
   const uint64_t length = cqm_symbol_length(MU);

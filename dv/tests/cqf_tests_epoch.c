@@ -266,12 +266,13 @@ static void finish_reads(uint64_t last_release) {
 
 /* TEST: AN EPOCH WRITE WITH DATA HELD IN FOUR EAXC ENTRIES */
 /* Entries 0, 5, 10 and 15 each have one 30 kHz stream, with latencies 100 cycles apart, and hold data for two
-   or three symbols of the previous grid at the write W. Entry e is flushed as by a disabling write at W + e,
-   so its credit is due at W + e + 16,384, and the streams are enabled again at W + 12,304. Seed 1 places the
-   first symbol of stream 0 on the new grid at exactly W + 12,304 + 4,096, so it must be released, and judges
-   one fragment at W + 16,386, after the credit of entry 0 is due and before that of entry 5. Seed 2 writes
-   EPOCH_HI again 5,000 cycles after W, which moves the end of the hold to 12,304 cycles after that write,
-   and places stream 0's symbol one cycle before the new edge, so it must not be released. It also clears
+   or three symbols of the previous grid at the write W. Entry e is flushed as by a disabling write at W + 3e,
+   so its own credit is due at W + 3e + 16,384, and the first cycle the streams are enabled again is
+   W + 12,336. Seed 1 places the first symbol of stream 0 on the new grid at exactly W + 12,336 + 4,096, so it
+   must be released, and judges one fragment at W + 16,386, after the credit of entry 0 is due and before
+   that of entry 5. Seed 2 writes EPOCH_HI again 5,000 cycles after W, which moves the end of the hold to
+   12,336 cycles after that write, and places stream 0's symbol one cycle before the new edge, so it must not
+   be released. It also clears
    the enable of entry 15's stream after DL_FLUSH.BUSY has fallen, which starts no flush, sets no BUSY and
    raises no IRQ_FLUSH_DONE, and the stream stays disabled after the hold. */
 static void test_drop_epoch_entries(void) {
@@ -285,7 +286,7 @@ static void test_drop_epoch_entries(void) {
   const int64_t second_shift = (int64_t)(length + 777);
   const uint64_t second_gap = 5000;
 
-  /* The last write Wl places stream 0's symbol n at Wl + 16,400 (seed 1) or Wl + 16,399 (seed 2). The shift
+  /* The last write Wl places stream 0's symbol n at Wl + 16,432 (seed 1) or Wl + 16,431 (seed 2). The shift
      moves on until no release of the previous grid falls near the first write W. */
   uint64_t w = 0, wl = 0, new_epoch = 0, final_epoch = 0, n = 0;
   for (int tries = 0;; tries++, shift += 97) {
@@ -319,15 +320,17 @@ static void test_drop_epoch_entries(void) {
   ep.quiet_until = resume + 100;
 
   /* The write, DL_FLUSH.BUSY until the bound after entry 15's flush, and IRQ_FLUSH_DONE */
+  const uint64_t last_bound = w + CQM_EPOCH_ENTRY_GAP * (uint64_t)last_entry + CQM_FLUSH_DONE_BOUND;
   write_epoch_at(w, new_epoch);
   cmd_read(tb_cycle_of(w) + 10, CQM_REG_DL_FLUSH);
-  cmd_read(tb_cycle_of(w + (uint64_t)last_entry + CQM_FLUSH_DONE_BOUND) + 3, CQM_REG_DL_FLUSH);
-  cmd_read(tb_cycle_of(w + 12320), CQM_REG_IRQ_STATUS);
+  cmd_read(tb_cycle_of(last_bound) + 3, CQM_REG_DL_FLUSH);
+  cmd_read(tb_cycle_of(last_bound) + 10, CQM_REG_IRQ_STATUS);
   if (again) {
     write_epoch_at(wl, final_epoch);
-    cmd_write(tb_cycle_of(w + 12330), CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_FLUSH_DONE);
-    cmd_apb(tb_cycle_of(w + 12400) - 1, CQM_REG_STREAM_DL + 4 * (uint32_t)stream_of(3), 1, PRBS, 0xF, APB_TAKEN);
-    cmd_read(tb_cycle_of(w + 12410), CQM_REG_DL_FLUSH);
+    cmd_write(tb_cycle_of(last_bound) + 20, CQM_REG_IRQ_STATUS, 1u << CQM_IRQ_FLUSH_DONE);
+    cmd_apb(tb_cycle_of(last_bound + 100) - 1, CQM_REG_STREAM_DL + 4 * (uint32_t)stream_of(3), 1, PRBS, 0xF,
+            APB_TAKEN);
+    cmd_read(tb_cycle_of(last_bound + 110), CQM_REG_DL_FLUSH);
     cmd_read(tb_cycle_of(w + 16000), CQM_REG_IRQ_STATUS);
   }
   read_blocks(w + 16300);
