@@ -1458,6 +1458,10 @@ static void test_epoch_sweep(void) {
 #define UNREL_COMP 0x91
 #define UNREL_EPOCH_LEAD 3500 /* from the end of an epoch write's hold to the release cycle of its unreleased symbol */
 
+/* The grid moves back this far, which puts the epoch write between two releases of the previous grid, 4,300
+   cycles after one */
+#define UNREL_EPOCH_SHIFT 6000
+
 static const int unrel_enable_leads[5] = {3500, 3900, 3000, 3250, 3750};
 
 /* A symbol from t on that is not the last two of its slot, so the slot's rows end with a released symbol */
@@ -1527,9 +1531,14 @@ static void test_dl_unrel_enable(void) {
   read_after_timeout(r16);
 
   /* Epoch write clear of any release on the old grid */
-  uint64_t old_epoch = fx.epoch, epoch = fx.epoch - EPOCH_SHIFT, e, rk;
+  uint64_t old_epoch = fx.epoch, epoch = fx.epoch - UNREL_EPOCH_SHIFT, e, rk;
   symbol_t k;
+  int tries = 0;
   for (uint64_t from = r16 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 20000;; from += cqm_symbol_length(s & 3)) {
+    if (++tries == 100) {
+      dpi_error("scenario: no epoch write clear of the releases");
+      break;
+    }
     fx.epoch = epoch;
     k = unrel_symbol(from);
     rk = unrel_release(k);

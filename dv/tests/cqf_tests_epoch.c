@@ -290,7 +290,10 @@ static void test_drop_epoch_entries(void) {
      moves on until no release of the previous grid falls near the first write W. */
   uint64_t w = 0, wl = 0, new_epoch = 0, final_epoch = 0, n = 0;
   for (int tries = 0;; tries++, shift += 97) {
-    if (tries == 200) dpi_error("scenario: no epoch write clear of the releases");
+    if (tries == 200) {
+      dpi_error("scenario: no epoch write clear of the releases");
+      break;
+    }
     new_epoch = old_epoch + (uint64_t)shift;
     final_epoch = again ? new_epoch + (uint64_t)second_shift : new_epoch;
     ep.epoch = final_epoch;
