@@ -5,6 +5,7 @@ module cqf_rel_chk (
     input logic         time_valid,
     input logic         time_step_stb,
     input logic [ 63:0] time_step_size,
+    input logic [ 63:0] stream_en,
     input logic [ 47:0] time_sym_abs,
     input logic [ 47:0] time_sym_aslot,
     input logic [ 11:0] time_sym_symbol,
@@ -171,14 +172,20 @@ module cqf_rel_chk (
   assert property (bf_tvalid && bf_tlast |-> beat_q == 2'd2);
 
   // NO SYMBOL RELEASED TWICE
+  // A stream enabled again starts afresh, and after an epoch write its ids can repeat.
   logic [19:0] last_id_q[64];
   logic [63:0] seen_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_q <= '0;
-    end else if (bf_tvalid && bf_tready && bf_first) begin
-      seen_q[bf_stream]    <= 1'b1;
-      last_id_q[bf_stream] <= {bf_frame, bf_subframe, bf_slot, bf_symbol};
+    end else begin
+      if (bf_tvalid && bf_tready && bf_first) begin
+        seen_q[bf_stream]    <= 1'b1;
+        last_id_q[bf_stream] <= {bf_frame, bf_subframe, bf_slot, bf_symbol};
+      end
+      for (int s = 0; s < 64; s++) begin
+        if (!stream_en[s] && !(bf_tvalid && bf_first && bf_stream == s[5:0])) seen_q[s] <= 1'b0;
+      end
     end
   end
   a_no_repeat :
@@ -251,6 +258,7 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .time_valid      (time_valid),
     .time_step_stb   (time_step_stb),
     .time_step_size  (time_step_size),
+    .stream_en       (cfg_stream_dl_en),
     .time_sym_abs    (time_sym_abs),
     .time_sym_aslot  (time_sym_aslot),
     .time_sym_symbol (time_sym_symbol),
