@@ -860,8 +860,11 @@ time, the release budgets and the quiet skip jobs after an enable held.
        a later slot finds them (``ROW_OVERLAP``, ``UP_DUP_PRB``), or, with
        the epoch moved the other way, rows stay live and blocks stay held.
      - high
-     - None yet. Listed in the known issues.
-     - not covered
+     - An epoch write disables and flushes every downlink stream and
+       enables it again 12,336 cycles later (see the release rule review
+       below).
+     - ``drop_epoch``, ``drop_epoch_flight``, ``drop_epoch_entries``, which
+       failed on the design before
    * - A ToD step comes after an enable and before the stream's first
        release, whose data has already arrived. The restart from the
        published symbol seals only symbols 2,048 cycles after it, so that
@@ -871,11 +874,11 @@ time, the release budgets and the quiet skip jobs after an enable held.
        the quiet rule of its start at a step. After a forward step it seeks
        from the floor, with quiet skip jobs for the symbols whose seal the
        step passed, and after a backward step it walks from the published
-       symbol as a running stream does. A forward step of a subframe or
-       more and an epoch write still start it from the published symbol
-       (see the epoch row below).
+       symbol as a running stream does, whatever the size of the step.
      - ``step_early_forward`` and ``step_early_back`` in the release-unit
-       bench, which failed before the fix
+       bench, and ``held_forward``, ``held_forward_far`` there and
+       ``drop_held_forward`` at the top for steps of a subframe or more,
+       each of which failed before the fix
    * - A backward step comes while a job waits in its slot 50 cycles
        before its seal. The replay walk waits behind it and steps over the
        symbols that come again, which hold on-time data, without a seal.
@@ -900,24 +903,215 @@ time, the release budgets and the quiet skip jobs after an enable held.
        the target, the seek ends at once, and the symbols left in the walk
        are never sealed.
      - high
-     - None yet. Listed in the known issues.
-     - not covered
+     - A forward step during a walk seals the walk's symbols whose seals it
+       passed, and the walk goes on from the published symbol or, past the
+       place, the seek from the place.
+     - ``walk_step``, ``walk_step_past`` and ``walk_forward_partial`` in
+       the release-unit bench, ``drop_walk_step`` seed 2 at the top, which
+       failed before the fix
    * - After a forward step of 1 s, the seek seals the 16 symbols from the
        floor, but C-plane rows reach three slots ahead, so symbol 13 of
        those slots is never sealed and three rows stay live
        (``ROW_STALE``).
      - high
-     - None yet. Listed in the known issues.
-     - not covered
+     - The seek also seals symbol 13 of the three slots after the floor's
+       slot.
+     - ``rows_forward`` in the release-unit bench, ``drop_rows_forward``
+       at the top, which failed before the fix
    * - Buffer admission says that ``CTX_BUSY`` cannot happen within the
        window limits, but after a backward step data held for symbols
        sealed before the step can meet symbols that come again.
      - low
-     - None yet. Listed in the known issues.
-     - not covered
+     - The sentence now names the backward step as its exception.
+     - ``drop_ctx_busy``
    * - A backward step of 2^16 symbols or more (1.17 s at 60 kHz) leaves
        open how the replay walk tells that it has reached the floor, and
        a 16-bit compare would end it early.
      - low
+     - The walk ends on a 32-bit air time compare, which ``design.rst``
+       states. A step back of 2^29 cycles or more drops the data held, so
+       that no 16-bit symbol of a walk meets it.
+     - ``walk_step`` in the release-unit bench (a walk past the place's
+       16-bit number), ``far_back_drop``, ``far_back_edge``,
+       ``far_back_keep``
+Release rule review
+-------------------
+
+The rules for data that a stream never releases (the seals a forward step
+passes over, the epoch write, far backward steps) were reviewed twice from
+the requirements, ``interface.rst`` and ``design.rst`` alone, first as
+proposed and then as changed after the first pass. The reviews worked
+epoch writes while a stream waits for its first release, during a replay
+walk, near a disable and twice in a row; steps during the seals of an
+earlier step; every numerology against the largest windows; the credit
+order across steps; 48 streams against the loader; and the flush, the hold
+and the uplink rows at an epoch write. The 16 symbols and the three slots
+after the first unreleased one held at every numerology, as did the
+514-cycle rule, the hold's cycle count, the 491-cycle step limit, the
+2^29-cycle threshold and the frame length that a seal cannot cut.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The first proposal sealed the previous grid's symbols at an epoch
+       write with their own release cycles. Credits leave in seal order, so
+       a symbol three slots ahead held every later credit for up to 1.9
+       million cycles, and at full load every fragment after the write was
+       refused as ``DL_EXHAUST`` for about 1 ms.
+     - high
+     - An epoch write disables every downlink stream as a disabling write
+       does, flushes what it holds with one credit per entry, and enables
+       it again 12,336 cycles later, when the start rule applies.
+     - ``drop_epoch``, ``drop_epoch_flight``, ``drop_epoch_entries``
+   * - Data held for the symbols of a replay walk is outside the 16 symbols
+       from the first unreleased one, so an epoch write or a forward step
+       during the walk left those contexts and rows held.
+     - high
+     - The data that a stream can hold now includes the 16 symbols from
+       the walk's next symbol, and an epoch write flushes every context.
+     - ``walk_step``, ``walk_step_past``, ``far_back_walk`` in the
+       release-unit bench, ``drop_walk_step`` seed 2
+   * - A U-plane message stamped before a forward step of more than 2,048
+       cycles, whose fragments reach the buffer after the step has sealed
+       and freed their context, is admitted into the free context and never
+       freed. A C-plane message in the same position makes a row live again.
+     - high
      - None yet. Listed in the known issues.
      - not covered
+   * - After a forward step, on-time messages meet the contexts and rows of
+       symbols passed over until their seals are taken (``CTX_BUSY``,
+       ``ROW_STALE``), which the ``CTX_BUSY`` sentence said cannot happen.
+     - high
+     - The sentence names the exception, and tests keep downlink messages
+       out of that time after a forward step of more than 491 cycles.
+     - not covered (specification only)
+   * - A message that arrives before the write that enables its stream and
+       is parsed after it, under a window set whose early edge reaches past
+       16 symbols before a switch, stores data for a symbol beyond the 16.
+     - high
+     - None yet. Listed in the known issues.
+     - not covered
+   * - Before the first window set takes effect every window is empty, so a
+       message that arrives exactly at air time is on time after its
+       symbol was released and freed.
+     - high
+     - None yet. Listed in the known issues.
+     - not covered
+   * - A frame over about 12,900 bytes that arrives at its late edge is cut
+       by its seal and counted ``ONTIME``.
+     - high
+     - The specification now gives 9,018 bytes as the length for which a
+       seal cannot cut an on-time frame.
+     - not covered (specification only)
+   * - With 48 streams, the seals after a forward step (19 per stream)
+       took about 7,300 cycles, past the 8,192-cycle bound once descriptors
+       are held, and the first releases after the restart came late or were
+       missed.
+     - medium
+     - The bound is now 12,288 cycles (20,480 when the step ends a walk).
+       The late first releases are listed in the known issues.
+     - the bounds in every step case of the release-unit bench; 48
+       streams were run in a copy of the bench only
+   * - A step or a second epoch write within the seals of an earlier one
+       left open which seals remain and when.
+     - medium
+     - The epoch write is now a flush, whose events queue, and a disabling
+       or epoch write does not cancel the count of an earlier step.
+     - ``drop_epoch_entries`` seed 2, ``disable_count`` in the release-unit
+       bench
+   * - The credits of seals that a forward step passes over depend on when
+       the seals are taken, so ``BUF_STATUS`` and ``DL_EXHAUST`` cannot be
+       predicted in that time.
+     - medium
+     - None yet. Listed in the known issues. The model checks a range
+       there.
+     - not covered
+   * - At an epoch write it was open which symbols of the previous grid
+       are released or counted.
+     - medium
+     - The rule of Disabling a stream decides it, and a symbol whose
+       release falls while the counters are derived can be dropped and
+       counted ``REL_MISSED``, so tests keep releases clear of the write.
+     - ``drop_epoch``
+   * - The buffer's flush queue takes one entry per fall, and an epoch write
+       disabled every entry in one cycle, so only one entry was flushed and
+       the others' contexts stayed held.
+     - high
+     - The hold disables the entries one every three cycles, as separate
+       writes would.
+     - ``drop_epoch_entries``, which failed on the design before, and a
+       checker assertion that falls are three cycles apart
+   * - After a step back of 2^29 cycles or more, the credits queued before
+       the step are due about 2^29 cycles ahead, and they hold back every
+       later credit, so at full load the buffer is exhausted for the size
+       of the step. The same holds, for the step's size, after any backward
+       step of more than about 30,000 cycles at full load.
+     - high
+     - None yet. Listed in the known issues.
+     - not covered
+   * - A step back of 2^29 cycles or more dropped the held data but left
+       the rows live, so C-plane for every slot of the walk counted
+       ``ROW_STALE`` for about a second and stale sections met the place's
+       slots again.
+     - high
+     - The drop also seals symbol 13 of the slots of the dropped symbols
+       and of the three slots after each, which ends their rows.
+     - ``drop_far_rows``, ``far_back_drop`` in the release-unit bench,
+       which failed before
+   * - A symbol sealed within the 513 cycles before a backward step keeps
+       its place in the release path until its release cycle on the new
+       timeline, and after a step of 2^29 cycles or more it then goes out
+       with its data of before the step.
+     - high
+     - At a step of 2^29 cycles or more, the decoder drops it uncounted,
+       its context is freed with the drop, and the walk releases it again.
+       A disable after a smaller backward step still releases it at its
+       own cycle and holds ``BUSY`` until then, which is listed in the
+       known issues.
+     - ``far_back_sealed`` in the release-unit bench
+   * - An epoch write left the uplink rows keyed to the previous grid's
+       slots, so new C-plane met ``ROW_STALE`` for about 11 ms, or captures
+       were built from the previous grid's sections.
+     - high
+     - An epoch write ends every uplink row, and no row is live for 1,024
+       cycles after it.
+     - ``ul_epoch_rows``, which failed on the design before
+   * - The release unit's step window opens at an epoch write too, so a
+       symbol kept by the flush rule whose release falls during the
+       derivation can be dropped and counted ``REL_MISSED``.
+     - medium
+     - The specification says so, and tests keep releases out of the
+       1,024 cycles after the write.
+     - not covered (specification only)
+   * - Whether a stream held by an epoch write counts as enabled was
+       contradictory for a second epoch write and for writes that clear or
+       set an enable during the hold.
+     - medium
+     - The specification gives the register checks the three bits and the
+       data path the hold, and says what such writes do.
+     - ``drop_epoch_entries`` seed 2
+   * - The hold was given in local time, which a ToD step moves.
+     - medium
+     - It is counted in cycles of ``clk_radio``.
+     - not covered
+   * - A forward step during a walk would take at once the seals of walk
+       symbols whose seals were still ahead, refusing their on-time data.
+     - medium
+     - The design already takes only the seals the step passed, and
+       ``design.rst`` now says so.
+     - ``walk_forward_partial`` in the release-unit bench
+   * - A stream disabled while its seek still held back a step's count
+       never sent the count.
+     - medium
+     - The seek goes on without jobs while the stream is disabled and
+       counts each symbol.
+     - ``disable_count`` in the release-unit bench
+   * - The step's 1PPS was not given as a local time for the drop's credit.
+     - low
+     - The credit is due at the local time loaded at the step plus 16,383.
+     - ``far_back_drop`` in the release-unit bench
