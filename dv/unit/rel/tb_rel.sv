@@ -1817,10 +1817,10 @@ module tb_rel;
   endtask
 
   // Writes the epoch delta cycles later with the access phase at local time W. The streams
-  // of entry e are disabled as by a disabling write at W + e, the timeline is invalid for
-  // 200 cycles while the counters are derived, and every stream is enabled again 12,304
+  // of entry e are disabled as by a disabling write at W + 3e, the timeline is invalid for
+  // 200 cycles while the counters are derived, and every stream is enabled again 12,336
   // clock cycles after W, from where it starts on the new grid by the start rule.
-  localparam longint unsigned EPOCH_ENABLE = 12304;
+  localparam longint unsigned EPOCH_ENABLE = 12336;
   localparam int ENTRIES = 16;
   task automatic do_epoch(longint signed delta);
     longint unsigned write_at = time_now;
@@ -1830,17 +1830,17 @@ module tb_rel;
     for (int s = 0; s < 64; s++) begin
       was_on[s] = st_on[s];
       st_on[s]  = 1'b0;
-      if (was_on[s]) disable_marks(s, write_at + 64'(s / 4));
+      if (was_on[s]) disable_marks(s, write_at + 64'(3 * (s / 4)));
     end
     for (int e = 0; e < ENTRIES; e++) begin
-      @(negedge clk);
+      repeat ((e == 0) ? 1 : 3) @(negedge clk);
       if (e == 0) begin
         epoch = epoch + 64'(delta);
         time_valid = 1'b0;
       end
       for (int mu = 0; mu < 4; mu++) if (was_on[e*4+mu]) cfg_stream_dl_en[e*4+mu] = 1'b0;
     end
-    repeat (200 - (ENTRIES - 1)) @(negedge clk);
+    repeat (200 - 3 * (ENTRIES - 1)) @(negedge clk);
     time_valid = 1'b1;
     while (bench_cycle < write_cycle + EPOCH_ENABLE) @(negedge clk);
     for (int s = 0; s < 64; s++) begin
