@@ -1264,10 +1264,10 @@ at or past the place, the stream goes to the place and seeks from it as
 after any forward step, with the leap to the symbol published then.
 
 An epoch write reaches the unit as a flush of every enabled stream (see
-Downlink flush), those of entry ``e`` disabled one cycle after those of
+Downlink flush), those of entry ``e`` disabled three cycles after those of
 entry ``e - 1``. The timeline falls and rises while the streams are
 disabled, which restarts none of them, and each stream starts again at its
-enable 12,304 cycles after the write by the start rule. The scheduler
+enable 12,336 cycles after the write by the start rule. The scheduler
 therefore keeps nothing of the previous grid but the pass of a step that
 is still open, which ends while the stream is disabled and sends its
 count.

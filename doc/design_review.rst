@@ -1115,3 +1115,62 @@ after the first unreleased one held at every numerology, as did the
      - low
      - The credit is due at the local time loaded at the step plus 16,383.
      - ``far_back_drop`` in the release-unit bench
+
+Release change review
+---------------------
+
+The RTL that implements the release rules above (the release unit's
+scheduler, job queue, loader, decoder and step edges, the register unit's
+epoch hold and the uplink rows after an epoch write) was read against
+``interface.rst`` and ``design.rst`` by working cases through it by hand.
+No simulation was run for this review. The unpacker, the block reader and
+the rest of the decoder, the C- and U-plane flush handling and the tests
+were not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A step back of 5 s (any step back whose size plus the floor's lead
+       is 2^31 or more modulo 2^32) looks like a step forward to the
+       scheduler's 32-bit compare. No drop starts, the job left in the slot
+       pops at once as overdue, and the stream then emits one overdue
+       release per visit, about 105,000 ``REL_MISSED`` in 14 ms, before it
+       releases symbols 2^32 cycles ahead with wrong ids, whose seals miss
+       the contexts of current data.
+     - high
+     - None yet. Listed in the known issues with the other steps of 2^31
+       cycles or more. Starting the drop for every step in the drop class
+       and withdrawing the slot jobs at such a step would mend it.
+     - not covered
+   * - A stream enabled just after a step back of 2^29 cycles or more is
+       released on time up to about 3,800 cycles before the drop's seals,
+       whose release is the loaded time plus 8,191, so a seal goes back
+       behind the last seal that found data and the release checker's
+       seal order assertion fails. If that stream held data, its credit
+       would leave behind the drop's, about 3,200 cycles late.
+     - medium
+     - None yet. Listed in the known issues. Letting every job behind the
+       last data seal carry that seal forward would mend it.
+     - not covered
+   * - An epoch write that finds no downlink stream enabled starts no hold,
+       which only ``design.rst`` stated.
+     - low
+     - ``interface.rst`` now states it.
+     - not covered (specification only)
+   * - ``design.rst`` gave the epoch write's stagger as one cycle and its
+       hold as 12,304 cycles.
+     - low
+     - Corrected to three cycles and 12,336, as the RTL and
+       ``interface.rst`` have them.
+     - not applicable
+   * - ``cqf_csr.v`` has 633 lines of logic, four new lines of the
+       register unit and the scheduler run past 100 columns, and the
+       formatter rewrites two new port comments.
+     - low
+     - None yet. Listed in the known issues.
+     - not applicable

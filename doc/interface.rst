@@ -850,7 +850,9 @@ the first cycle in which ``DL_FLUSH.BUSY`` reads clear if that is later
 then
 start on the new grid by the start rule. An epoch write before the timeline
 is first valid after reset disables nothing, because nothing can be stored
-before then.
+before then. Nor does a write that finds no downlink stream enabled and no
+earlier epoch write's hold running, and a stream enabled after it starts at
+once by the start rule.
 
 While the streams are held this way, a write that enables a stream is
 refused while ``DL_FLUSH.BUSY`` is set, as always, and one accepted after
