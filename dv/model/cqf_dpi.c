@@ -45,7 +45,7 @@ static struct {
 static long long radio_released = -1000; /* first cycle after the last radio reset */
 
 /* Model counts the scenario must reach, so that a load or corner test cannot pass on traffic it lost */
-#define MAX_TARGETS 64
+#define MAX_TARGETS 128
 static struct {
   int index;
   uint32_t least, most;
