@@ -1015,8 +1015,8 @@ after the first unreleased one held at every numerology, as did the
      - medium
      - The bound is now 12,288 cycles (20,480 when the step ends a walk).
        The late first releases are listed in the known issues.
-     - the bounds in every step case of the release-unit bench; 48
-       streams were run in a copy of the bench only
+     - the bounds in every step case of the release-unit bench, and
+       ``rel_step_48``, which fails on the late first releases
    * - A step or a second epoch write within the seals of an earlier one
        left open which seals remain and when.
      - medium
