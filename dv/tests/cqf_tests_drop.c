@@ -4,58 +4,38 @@
 
 #include "cqf_dpi.h"
 #include "cqf_tests.h"
+#include "cqf_tests_drop.h"
 
 #define FIRST_FRAME 1000ull
-#define EAXC 0x0600
 #define MAX_QUEUED 256
-#define STREAM 2 /* entry 0 at 60 kHz */
-#define MU 2
-#define SUBFRAME_SYMBOLS 56
-#define FRAME_SYMBOLS 560
-#define PRBS 12
-#define SECTION 4
-#define COMP 0x91
-#define PULSE_CLEAR 1500 /* no release this close to a pulse or to the local time it lands on */
-#define EDGE_CLEAR 400   /* nor this close to the middle of the first-release edge after it */
-#define QUIET 1300       /* from a frame's end to a read that sees its blocks */
-#define MESSAGE_MARGIN 1024 /* messages keep this far from a step and ahead of an epoch write */
+#define QUIET 1300 /* from a frame's end to a read that sees its blocks */
 
-enum { W_MIN_UP, W_MAX_UP, W_TCP_ADV };
-
-static struct {
-  uint64_t t0, epoch, boundary, pps_cycle;
-  uint32_t window_ns[3];
-  uint64_t window[3];
-  uint32_t latency;
-  int control, data;           /* messages queued that must be on time */
-  uint64_t quiet_from, quiet_until; /* downlink messages keep out of this time */
-  int walking;                      /* a step back has left the stream walking to its place */
-} dr;
+drop_plan_t dr;
 
 /* SYMBOLS */
 /* Symbols of the stream are numbered from frame 0 of the epoch in use, 56 to a subframe */
-static uint64_t air_of(uint64_t n) {
+uint64_t air_of(uint64_t n) {
   return dr.epoch + n / SUBFRAME_SYMBOLS * CQM_CYCLES_PER_SUBFRAME + symbol_offset(MU, (int)(n % SUBFRAME_SYMBOLS));
 }
 
-static uint64_t release_of(uint64_t n) { return air_of(n) - dr.latency; }
+uint64_t release_of(uint64_t n) { return air_of(n) - dr.latency; }
 
-static uint64_t symbol_at(uint64_t t) {
+uint64_t symbol_at(uint64_t t) {
   uint64_t n = (t - dr.epoch) / CQM_CYCLES_PER_SUBFRAME * SUBFRAME_SYMBOLS;
   while (air_of(n) < t) n++;
   return n;
 }
 
 /* The first symbol whose release cycle is not before t */
-static uint64_t released_from(uint64_t t) { return symbol_at(t + dr.latency); }
+uint64_t released_from(uint64_t t) { return symbol_at(t + dr.latency); }
 
-static int context_of(uint64_t n) { return (int)(n & 15); }
-static int row_of(uint64_t n) { return (int)(n / 14 & 3); }
+int context_of(uint64_t n) { return (int)(n & 15); }
+int row_of(uint64_t n) { return (int)(n / 14 & 3); }
 
-static int release_near(uint64_t t, uint64_t margin) { return release_of(released_from(t - margin)) <= t + margin; }
+int release_near(uint64_t t, uint64_t margin) { return release_of(released_from(t - margin)) <= t + margin; }
 
 /* A local time to step to, moved on until no release falls near it or near the restart edge after it */
-static uint64_t clear_landing(uint64_t local) {
+uint64_t clear_landing(uint64_t local) {
   for (int tries = 0; tries < 400; tries++, local += 97) {
     uint64_t edge = local + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP;
     if (!release_near(local, PULSE_CLEAR) && !release_near(edge, EDGE_CLEAR)) return local;
@@ -65,10 +45,11 @@ static uint64_t clear_landing(uint64_t local) {
 }
 
 /* PLAN */
-static void plan(uint32_t latency, const uint32_t *ns) {
+void plan(uint32_t latency, const uint32_t *ns) {
   memset(&dr, 0, sizeof(dr));
   fixed_timeline(FIRST_FRAME, &dr.t0, &dr.boundary, &dr.epoch);
   dr.latency = latency;
+  dr.prbs = PRBS;
   for (int i = 0; i < 3; i++) {
     dr.window_ns[i] = ns[i];
     dr.window[i] = cqm_ns_to_cycles(ns[i]);
@@ -76,19 +57,19 @@ static void plan(uint32_t latency, const uint32_t *ns) {
 }
 
 /* The latency moves up until the first release after the first 1PPS is clear of its edge */
-static void clear_first_release(void) {
+void clear_first_release(void) {
   for (int tries = 0; tries < 40; tries++, dr.latency += 37)
     if (!release_near(dr.t0 + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR)) return;
   dpi_error("scenario: no latency clear of the first release");
 }
 
-static void enable_at(uint64_t cycle) {
-  cmd_apb(cycle, CQM_REG_STREAM_DL + 4 * STREAM, 1, PRBS | 1u << 31, 0xF, APB_TAKEN);
+void enable_at(uint64_t cycle) {
+  cmd_apb(cycle, CQM_REG_STREAM_DL + 4 * STREAM, 1, (uint32_t)dr.prbs | 1u << 31, 0xF, APB_TAKEN);
 }
 
 /* Registers, the first 1PPS and the window set, which takes effect at the boundary. The stream is enabled
    here if enabled is set. */
-static void start(int enabled) {
+void start(int enabled) {
   static const uint32_t others[4] = {NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
   uint64_t c = 10, first = c;
   if (enabled) clear_first_release();
@@ -122,7 +103,7 @@ static int queued_count;
 static uint8_t next_sequence[2];
 static uint64_t last_end;
 
-static void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
+void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
   queued_t *q = &queued[queued_count];
   if (arrival + 200 > dr.quiet_from && arrival < dr.quiet_until)
     dpi_error("scenario: a message at %llu, inside %llu to %llu", (unsigned long long)arrival,
@@ -138,36 +119,36 @@ static void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
 }
 
 /* Type 1 C-plane of one section over the carrier, from symbol n over count symbols */
-static void queue_control(uint64_t n, int count, int beam, uint64_t arrival) {
+void queue_control(uint64_t n, int count, int beam, uint64_t arrival) {
   odu_frame_t frame;
   odu_cplane_t c;
   odu_header_t h = ecpri_header(2, EAXC);
   cplane_begin(&c, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14), 1);
   c.comp_hdr = COMP;
-  cplane_add(&c, SECTION, 0, PRBS, count, beam);
+  cplane_add(&c, SECTION, 0, dr.prbs, count, beam);
   cplane_message(&frame, &h, &c);
   queue_frame(arrival, &frame);
   dr.control++;
 }
 
 /* U-plane for the whole carrier of symbol n at 9-bit BFP */
-static void queue_data(uint64_t n, uint64_t arrival) {
-  static uint8_t payload[PRBS * 28];
+void queue_data(uint64_t n, uint64_t arrival) {
+  static uint8_t payload[MAX_PRBS * 28];
   odu_frame_t frame;
   odu_uplane_t u;
   odu_header_t h = ecpri_header(0, EAXC);
   uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14));
-  uplane_add(&u, SECTION, 0, PRBS, 1, COMP, payload);
-  odu_fill_prbs(payload, PRBS, COMP, &sc.random);
+  uplane_add(&u, SECTION, 0, dr.prbs, 1, COMP, payload);
+  odu_fill_prbs(payload, dr.prbs, COMP, &sc.random);
   uplane_message(&frame, &h, &u);
   queue_frame(arrival, &frame);
   dr.data++;
 }
 
 /* One section of num_prb PRBs for symbol n alone */
-static void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, int beam, uint64_t arrival) {
+void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, int beam, uint64_t arrival) {
   odu_frame_t frame;
   odu_cplane_t c;
   odu_header_t h = ecpri_header(2, EAXC);
@@ -181,8 +162,8 @@ static void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, i
 }
 
 /* U-plane for num_prb PRBs of symbol n from start_prb at 9-bit BFP */
-static void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t arrival) {
-  static uint8_t payload[PRBS * 28];
+void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t arrival) {
+  static uint8_t payload[MAX_PRBS * 28];
   odu_frame_t frame;
   odu_uplane_t u;
   odu_header_t h = ecpri_header(0, EAXC);
@@ -202,7 +183,7 @@ static int by_arrival(const void *x, const void *y) {
 }
 
 /* Sends in arrival order on the timeline in force, numbering SEQ_ID per plane in that order */
-static void send_queued(void) {
+void send_queued(void) {
   qsort(queued, (size_t)queued_count, sizeof(queued_t), by_arrival);
   for (int i = 0; i < queued_count; i++) {
     const uint8_t *e = queued[i].frame->bytes + queued[i].frame->ecpri_offset;
@@ -217,13 +198,15 @@ static void send_queued(void) {
 }
 
 /* BUF_STATUS once the blocks of the frames sent so far are reserved */
-static void read_blocks_after_frames(void) { cmd_read(tb_cycle_of(last_end + QUIET), CQM_REG_BUF_STATUS); }
+void read_blocks_after_frames(void) { cmd_read(tb_cycle_of(last_end + QUIET), CQM_REG_BUF_STATUS); }
 
 /* A step at the pulse to the given local time, planned on from then on */
-static uint64_t step_to(uint64_t pulse_local, uint64_t local) {
+uint64_t step_to(uint64_t pulse_local, uint64_t local) {
   uint64_t pulse = tb_cycle_of(pulse_local);
   if (release_near(pulse_local, PULSE_CLEAR)) dpi_error("scenario: a release near the pulse");
-  if (last_end + MESSAGE_MARGIN > pulse_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
+  if (last_end + MESSAGE_MARGIN > pulse_local && !dr.across_step)
+    dpi_error("scenario: a frame within 1,024 cycles of the pulse");
+  dr.across_step = 0;
   int64_t size = (int64_t)(local - local_of(pulse + 1));
   step_local_time(pulse, size);
   cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
@@ -245,7 +228,7 @@ static uint64_t step_to(uint64_t pulse_local, uint64_t local) {
 
 /* Every message on time, none of the counts a held context or row would leave, and the counters and
    BUF_STATUS read once the credit of the last symbol released is past its timeout */
-static void finish_reads(uint64_t last_release) {
+void finish_reads(uint64_t last_release) {
   cmd_target(CQM_COUNTER(CQM_PLANE_DLC, STREAM, CQM_ONTIME), (uint32_t)dr.control, (uint32_t)dr.control);
   cmd_target(CQM_COUNTER(CQM_PLANE_DLU, STREAM, CQM_ONTIME), (uint32_t)dr.data, (uint32_t)dr.data);
   cmd_target(CQM_GLOBAL(CQM_ROW_STALE), 0, 0);
@@ -726,9 +709,13 @@ static const test_case_t drop_tests[] = {
     {"drop_far_back", test_drop_far_back},
 };
 
-int run_scenario_drop(const char *name) {
+void reset_queue(void) {
   memset(next_sequence, 0, sizeof(next_sequence));
   queued_count = 0;
   last_end = 0;
+}
+
+int run_scenario_drop(const char *name) {
+  reset_queue();
   return run_named(drop_tests, sizeof(drop_tests) / sizeof(drop_tests[0]), name);
 }
