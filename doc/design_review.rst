@@ -982,7 +982,9 @@ after the first unreleased one held at every numerology, as did the
        freed. A C-plane message in the same position makes a row live again.
      - high
      - None yet. Listed in the known issues.
-     - not covered
+     - ``leak_step_flight``, which fails on seed 1. Seed 2 sends a C-plane
+       message that arrives 150 cycles before the step and ends about
+       1,150 cycles after it, and passes.
    * - After a forward step, on-time messages meet the contexts and rows of
        symbols passed over until their seals are taken (``CTX_BUSY``,
        ``ROW_STALE``), which the ``CTX_BUSY`` sentence said cannot happen.
@@ -995,13 +997,14 @@ after the first unreleased one held at every numerology, as did the
        16 symbols before a switch, stores data for a symbol beyond the 16.
      - high
      - None yet. Listed in the known issues.
-     - not covered
+     - ``leak_enable_early``, which fails
    * - Before the first window set takes effect every window is empty, so a
        message that arrives exactly at air time is on time after its
        symbol was released and freed.
      - high
      - None yet. Listed in the known issues.
-     - not covered
+     - ``leak_no_window``, which fails for U-plane (seed 1) and C-plane
+       (seed 2)
    * - A frame over about 12,900 bytes that arrives at its late edge is cut
        by its seal and counted ``ONTIME``.
      - high

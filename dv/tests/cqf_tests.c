@@ -2320,5 +2320,6 @@ int run_scenario(const char *name) {
   return run_ul_scenario(name) || run_scenario_dl(name) || run_dm_scenario(name) || run_scenario_cov(name) ||
          run_scenario_load(name) || run_scenario_csr(name) || run_scenario_ulx(name) ||
            run_scenario_ulfix(name) || run_scenario_dlfix(name) ||
-         run_scenario_rate(name) || run_scenario_drop(name) || run_scenario_epoch(name);
+         run_scenario_rate(name) || run_scenario_drop(name) || run_scenario_epoch(name) ||
+         run_scenario_leak(name);
 }
