@@ -2321,5 +2321,6 @@ int run_scenario(const char *name) {
          run_scenario_load(name) || run_scenario_csr(name) || run_scenario_ulx(name) ||
            run_scenario_ulfix(name) || run_scenario_dlfix(name) ||
          run_scenario_rate(name) || run_scenario_drop(name) || run_scenario_epoch(name) ||
-         run_scenario_step48(name) || run_scenario_edge(name);
+         run_scenario_step48(name) || run_scenario_edge(name) ||
+         run_scenario_leak(name);
 }
