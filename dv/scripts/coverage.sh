@@ -72,7 +72,21 @@ expected=$(($(grep -v '^#' "$list" | awk 'NF >= 2' | wc -l) + 4))
   echo "$(wc -l <"$build/results.txt") results for $expected runs"
   status=1
 }
-[ "$(ls "$build"/runs/*.dat "$build"/units/*.dat 2>/dev/null | wc -l)" -eq "$expected" ] || {
+# A known issue that stops early can leave no coverage file, and is named.
+missing=0
+while read -r verdict test seed _; do
+  case $test in
+    unit:*) file="$build/units/${test#unit:}.dat" ;;
+    *) file="$build/runs/$test.$seed.dat" ;;
+  esac
+  [ -f "$file" ] && continue
+  if [ "$verdict" = FAIL ] && grep -q "^$test\b" dv/tests/known_issues.list; then
+    echo "no coverage from $test, a known issue"
+  else
+    missing=1
+  fi
+done <"$build/results.txt"
+[ "$missing" -eq 0 ] || {
   echo "coverage files missing"
   status=1
 }
