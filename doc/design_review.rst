@@ -934,6 +934,7 @@ time, the release budgets and the quiet skip jobs after an enable held.
      - ``walk_step`` in the release-unit bench (a walk past the place's
        16-bit number), ``far_back_drop``, ``far_back_edge``,
        ``far_back_keep``
+
 Release rule review
 -------------------
 
