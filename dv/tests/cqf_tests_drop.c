@@ -200,6 +200,8 @@ void send_queued(void) {
 /* BUF_STATUS once the blocks of the frames sent so far are reserved */
 void read_blocks_after_frames(void) { cmd_read(tb_cycle_of(last_end + QUIET), CQM_REG_BUF_STATUS); }
 
+uint64_t frames_end(void) { return last_end; }
+
 /* A step at the pulse to the given local time, planned on from then on */
 uint64_t step_to(uint64_t pulse_local, uint64_t local) {
   uint64_t pulse = tb_cycle_of(pulse_local);

@@ -60,6 +60,8 @@ void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, int beam
 void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t arrival);
 void send_queued(void);
 void read_blocks_after_frames(void);
+/* End of the last frame sent, as local time when it was sent */
+uint64_t frames_end(void);
 uint64_t step_to(uint64_t pulse_local, uint64_t local);
 void finish_reads(uint64_t last_release);
 

@@ -4,52 +4,13 @@
 
 #include "cqf_dpi.h"
 #include "cqf_tests.h"
+#include "cqf_tests_drop.h"
 
-#define FIRST_FRAME 1000ull
-#define EAXC 0x0600
-#define MAX_QUEUED 128
-#define STREAM 2 /* entry 0 at 60 kHz */
-#define MU 2
-#define SUBFRAME_SYMBOLS 56
-#define FRAME_SYMBOLS 560
-#define PRBS 12
-#define SECTION 4
-#define COMP 0x91
-#define PULSE_CLEAR 1500    /* no release this close to an epoch write or to the local time a step lands on */
-#define EDGE_CLEAR 400      /* nor this close to the middle of a first-release edge */
-#define QUIET 1300          /* from a frame's end to a read that sees its blocks */
-#define MESSAGE_MARGIN 1024 /* messages keep this far from a step */
+#define QUIET 1300 /* from a frame's end to a read that sees its blocks */
 #define CONTROL_LEAD 40000
 #define DATA_LEAD 30000
 #define EPOCH_WRITES 72
 #define EPOCH_SPACING (CQM_EPOCH_HOLD + 100)
-
-enum { W_MIN_UP, W_MAX_UP, W_TCP_ADV };
-
-static struct {
-  uint64_t t0, epoch, boundary, pps_cycle;
-  uint32_t window_ns[3];
-  uint32_t latency;
-  int control, data;                /* messages queued that must be on time */
-  uint64_t quiet_from, quiet_until; /* downlink messages keep out of this time */
-} ed;
-
-/* SYMBOLS */
-static uint64_t air_of(uint64_t n) {
-  return ed.epoch + n / SUBFRAME_SYMBOLS * CQM_CYCLES_PER_SUBFRAME + symbol_offset(MU, (int)(n % SUBFRAME_SYMBOLS));
-}
-
-static uint64_t release_of(uint64_t n) { return air_of(n) - ed.latency; }
-
-static uint64_t symbol_at(uint64_t t) {
-  uint64_t n = (t - ed.epoch) / CQM_CYCLES_PER_SUBFRAME * SUBFRAME_SYMBOLS;
-  while (air_of(n) < t) n++;
-  return n;
-}
-
-static uint64_t released_from(uint64_t t) { return symbol_at(t + ed.latency); }
-
-static int release_near(uint64_t t, uint64_t margin) { return release_of(released_from(t - margin)) <= t + margin; }
 
 static uint64_t slot_start_at(uint64_t t) {
   uint64_t n = symbol_at(t);
@@ -58,137 +19,40 @@ static uint64_t slot_start_at(uint64_t t) {
 }
 
 /* SET-UP */
-static void plan(uint32_t latency) {
+static void plan_edge(void) {
   static const uint32_t windows[3] = {8000, 100000, 611};
-  memset(&ed, 0, sizeof(ed));
-  fixed_timeline(FIRST_FRAME, &ed.t0, &ed.boundary, &ed.epoch);
-  ed.latency = latency;
-  memcpy(ed.window_ns, windows, sizeof(windows));
+  plan(1000, windows);
 }
 
 static void write_enable(uint64_t cycle, int enabled) {
   cmd_apb(cycle, CQM_REG_STREAM_DL + 4 * STREAM, 1, PRBS | (uint32_t)enabled << 31, 0xF, APB_TAKEN);
 }
 
-/* The latency moves up until the first release is clear of the start rule's edge */
-static void start(void) {
-  static const uint32_t others[4] = {NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
-  uint64_t c = 10, first = c;
-  for (int tries = 0; release_near(ed.t0 + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR); tries++) {
-    if (tries == 40) dpi_error("scenario: no latency clear of the first release");
-    ed.latency += 37;
-  }
-  use_timeline(ed.t0, uncompressed_prefs);
-  c = write_addresses(c, 0);
-  cmd_write(c++, CQM_REG_EAXC_DL, EAXC | 1u << 16 | 1u << (17 + MU) | MU << 20 | 1u << 22);
-  cmd_write(c++, CQM_REG_LATENCY_DL + 4 * STREAM, ed.latency);
-  write_enable(c++, 1);
-  cmd_write(c++, CQM_REG_EPOCH_LO, (uint32_t)ed.epoch);
-  cmd_write(c++, CQM_REG_EPOCH_HI, (uint32_t)(ed.epoch >> 32));
-  ed.pps_cycle = first + 4 * (c - first) + 100 + CQM_TOD_LEAD;
-  sc.pps_cycle = ed.pps_cycle;
-  cmd_pps(ed.pps_cycle, TOD_SECONDS, 0);
-
-  c = ed.pps_cycle + 400;
-  for (int i = 0; i < 7; i++) cmd_write(c + i, CQM_REG_T2A_MIN_UP + 4 * i, i < 3 ? ed.window_ns[i] : others[i - 3]);
-  cmd_write(c + 7, CQM_REG_WIN_CTRL, 1);
-  cmd_read(c + 130, CQM_REG_WIN_CTRL);
-}
-
 /* FRAMES */
-typedef struct {
-  uint64_t arrival;
-  odu_frame_t *frame;
-  int order;
-} queued_t;
-
-static queued_t queued[MAX_QUEUED];
-static int queued_count;
-static uint8_t next_sequence[2];
-static uint64_t last_end;
-
-static void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
-  if (arrival + 200 > ed.quiet_from && arrival < ed.quiet_until)
-    dpi_error("scenario: a message at %llu, inside %llu to %llu", (unsigned long long)arrival,
-              (unsigned long long)ed.quiet_from, (unsigned long long)ed.quiet_until);
-  if (queued_count == MAX_QUEUED) {
-    dpi_error("scenario: more than %d frames queued", MAX_QUEUED);
-    exit(1);
-  }
-  queued_t *q = &queued[queued_count];
-  q->arrival = arrival;
-  q->frame = (odu_frame_t *)malloc(sizeof(odu_frame_t));
-  *q->frame = *frame;
-  q->order = queued_count++;
+static void queue_control_early(uint64_t n, int count, int beam) {
+  queue_control(n, count, beam, air_of(n) - CONTROL_LEAD);
 }
 
-/* Type 1 C-plane of one section over the carrier, from symbol n over count symbols */
-static void queue_control(uint64_t n, int count, int beam) {
-  odu_frame_t frame;
-  odu_cplane_t c;
-  odu_header_t h = ecpri_header(2, EAXC);
-  cplane_begin(&c, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
-               (int)(n % 14), 1);
-  c.comp_hdr = COMP;
-  cplane_add(&c, SECTION, 0, PRBS, count, beam);
-  cplane_message(&frame, &h, &c);
-  queue_frame(air_of(n) - CONTROL_LEAD, &frame);
-  ed.control++;
-}
-
-/* U-plane for the whole carrier of symbol n at 9-bit BFP */
-static void queue_data(uint64_t n) {
-  static uint8_t payload[PRBS * 28];
-  odu_frame_t frame;
-  odu_uplane_t u;
-  odu_header_t h = ecpri_header(0, EAXC);
-  uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
-               (int)(n % 14));
-  uplane_add(&u, SECTION, 0, PRBS, 1, COMP, payload);
-  odu_fill_prbs(payload, PRBS, COMP, &sc.random);
-  uplane_message(&frame, &h, &u);
-  queue_frame(air_of(n) - DATA_LEAD, &frame);
-  ed.data++;
-}
-
-static int by_arrival(const void *x, const void *y) {
-  const queued_t *a = (const queued_t *)x, *b = (const queued_t *)y;
-  if (a->arrival != b->arrival) return a->arrival < b->arrival ? -1 : 1;
-  return a->order - b->order;
-}
-
-static void send_queued(void) {
-  qsort(queued, (size_t)queued_count, sizeof(queued_t), by_arrival);
-  for (int i = 0; i < queued_count; i++) {
-    const uint8_t *e = queued[i].frame->bytes + queued[i].frame->ecpri_offset;
-    frame_set_sequence(queued[i].frame, next_sequence[e[1] == 0]++);
-    uint64_t sent = cmd_frame(queued[i].arrival, queued[i].frame, 0, 0);
-    uint64_t end = sent + mac_duration(queued[i].frame->length);
-    if (end > last_end) last_end = end;
-    if (end > last_arrival) last_arrival = end;
-    free(queued[i].frame);
-  }
-  queued_count = 0;
-}
+static void queue_data_early(uint64_t n) { queue_data(n, air_of(n) - DATA_LEAD); }
 
 /* One slot from symbol t with C-plane and every symbol's data */
 static void queue_slot(uint64_t t, int beam) {
-  queue_control(t, 14, beam);
-  for (uint64_t n = t; n < t + 14; n++) queue_data(n);
+  queue_control_early(t, 14, beam);
+  for (uint64_t n = t; n < t + 14; n++) queue_data_early(n);
   send_queued();
-  cmd_read(tb_cycle_of(last_end + QUIET), CQM_REG_BUF_STATUS);
+  read_blocks_after_frames();
 }
 
 /* Every message on time, none of the drops or late releases, and the counters and BUF_STATUS read once the
    credit of the last symbol released is past its timeout */
-static void finish_reads(uint64_t last_release) {
+static void finish_edge_reads(uint64_t last_release) {
   static const int zero[] = {CQM_CTX_BUSY, CQM_CTX_SEALED, CQM_DL_DESC, CQM_DL_EXHAUST, CQM_UP_NOMATCH,
                              CQM_UP_DUP_PRB, CQM_ROW_STALE, CQM_REL_LATE, CQM_REL_MISSED};
-  cmd_target(CQM_COUNTER(CQM_PLANE_DLC, STREAM, CQM_ONTIME), (uint32_t)ed.control, (uint32_t)ed.control);
-  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, STREAM, CQM_ONTIME), (uint32_t)ed.data, (uint32_t)ed.data);
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLC, STREAM, CQM_ONTIME), (uint32_t)dr.control, (uint32_t)dr.control);
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, STREAM, CQM_ONTIME), (uint32_t)dr.data, (uint32_t)dr.data);
   for (unsigned i = 0; i < sizeof(zero) / sizeof(zero[0]); i++) cmd_target(CQM_GLOBAL(zero[i]), 0, 0);
   uint64_t t = last_release + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
-  if (t < last_end + QUIET) t = last_end + QUIET;
+  if (t < frames_end() + QUIET) t = frames_end() + QUIET;
   cmd_read_counters(tb_cycle_of(t));
   cmd_apb(tb_cycle_of(t) + 4000, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
 }
@@ -202,11 +66,11 @@ static void finish_reads(uint64_t last_release) {
    again after P's new release cycle, and a slot with data follows. */
 static void test_rel_disable_after_back(void) {
   uint64_t back = sc.seed % 2 ? 200000 : 60000;
-  plan(1000);
-  start();
+  plan_edge();
+  start(1);
 
   /* P and the landing of the step back between P's seal and its release cycle */
-  uint64_t p = released_from(ed.boundary + 160000 + back);
+  uint64_t p = released_from(dr.boundary + 160000 + back);
   while (p % 14 != 4) p++;
   uint64_t old_local = release_of(p) - 300, landing = old_local + 1 - back;
   for (int tries = 0; release_near(landing, PULSE_CLEAR); tries++, landing -= 97)
@@ -216,24 +80,24 @@ static void test_rel_disable_after_back(void) {
      counts a credit returned before a step back as in use again until local time reaches its due time. */
   uint64_t q = released_from(landing - CQM_CREDIT_DELAY - 3000) - 3;
   while (q % 14 > 11) q--;
-  if (air_of(q) - CONTROL_LEAD < ed.boundary + 10000) dpi_error("scenario: Q before the window set");
-  queue_control(q, 3, 200);
-  queue_control(p, 3, 201);
+  if (air_of(q) - CONTROL_LEAD < dr.boundary + 10000) dpi_error("scenario: Q before the window set");
+  queue_control_early(q, 3, 200);
+  queue_control_early(p, 3, 201);
   for (uint64_t i = 0; i < 3; i++) {
-    queue_data(q + i);
-    queue_data(p + i);
+    queue_data_early(q + i);
+    queue_data_early(p + i);
   }
   send_queued();
-  cmd_read(tb_cycle_of(last_end + QUIET), CQM_REG_BUF_STATUS);
+  read_blocks_after_frames();
 
   /* The step back */
-  if (last_end + MESSAGE_MARGIN > old_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
+  if (frames_end() + MESSAGE_MARGIN > old_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
   uint64_t pulse = tb_cycle_of(old_local);
   step_local_time(pulse, (int64_t)(landing - local_of(pulse + 1)));
   cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
   cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
-  ed.quiet_from = landing;
-  ed.quiet_until = landing + MESSAGE_MARGIN;
+  dr.quiet_from = landing;
+  dr.quiet_until = landing + MESSAGE_MARGIN;
   if (release_of(p) < landing + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP + 20000)
     dpi_error("scenario: P is inside the step's window");
   cmd_read(tb_cycle_of(landing + 5000), CQM_REG_BUF_STATUS);
@@ -263,7 +127,7 @@ static void test_rel_disable_after_back(void) {
   if (enable + CQM_FIRST_RELEASE_GAP > after) after = enable + CQM_FIRST_RELEASE_GAP;
   uint64_t t = slot_start_at(after + 2000 + CONTROL_LEAD);
   queue_slot(t, 210);
-  finish_reads(release_of(t + 13));
+  finish_edge_reads(release_of(t + 13));
   fprintf(stdout,
           "scenario: Q %llu, P %llu released at %llu, step back of %llu cycles at %llu, disabled at %llu, "
           "enabled at %llu, slot from %llu\n",
@@ -278,23 +142,23 @@ static void test_rel_disable_after_back(void) {
    release between writes. Each credit times out 81,920 cycles after its write, so at most seven are unreturned
    at once. Seed 1 writes the same epoch every time, seed 2 moves it a symbol and 1,000 cycles later and back. */
 static void test_epoch_repeat_credits(void) {
-  plan(1000);
-  start();
-  uint64_t base = ed.epoch, moved = base + cqm_symbol_length(MU) + 1000;
+  plan_edge();
+  start(1);
+  uint64_t base = dr.epoch, moved = base + cqm_symbol_length(MU) + 1000;
 
-  uint64_t write = ed.boundary + 60000;
+  uint64_t write = dr.boundary + 60000;
   while (release_near(write, PULSE_CLEAR)) write += 97;
   uint64_t first_write = write;
   for (int i = 0; i < EPOCH_WRITES; i++) {
     if (i == EPOCH_WRITES - 1)
       for (;; write += 97) {
-        ed.epoch = sc.seed % 2 || i % 2 == 0 ? base : moved;
+        dr.epoch = sc.seed % 2 || i % 2 == 0 ? base : moved;
         if (!release_near(write + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR)) break;
       }
-    ed.epoch = sc.seed % 2 || i % 2 == 0 ? base : moved;
+    dr.epoch = sc.seed % 2 || i % 2 == 0 ? base : moved;
     cmd_read(tb_cycle_of(write) - 40, CQM_REG_DL_FLUSH);
-    cmd_write(tb_cycle_of(write) - 21, CQM_REG_EPOCH_LO, (uint32_t)ed.epoch);
-    cmd_write(tb_cycle_of(write) - 1, CQM_REG_EPOCH_HI, (uint32_t)(ed.epoch >> 32));
+    cmd_write(tb_cycle_of(write) - 21, CQM_REG_EPOCH_LO, (uint32_t)dr.epoch);
+    cmd_write(tb_cycle_of(write) - 1, CQM_REG_EPOCH_HI, (uint32_t)(dr.epoch >> 32));
     if (i % 16 == 15) cmd_read(tb_cycle_of(write) + 6000, CQM_REG_BUF_STATUS);
 
     /* IRQ_FLUSH_DONE shows that the write flushed */
@@ -305,13 +169,13 @@ static void test_epoch_repeat_credits(void) {
   }
   uint64_t resume = write + CQM_EPOCH_HOLD;
   cmd_apb(tb_cycle_of(resume) + 100, CQM_REG_DL_FLUSH, 0, 0, 1, APB_BITS_CLEAR);
-  ed.quiet_from = 0;
-  ed.quiet_until = resume + 500;
+  dr.quiet_from = 0;
+  dr.quiet_until = resume + 500;
 
   /* A slot once the stream runs again */
   uint64_t t = slot_start_at(resume + CQM_FIRST_RELEASE_GAP + 2000 + CONTROL_LEAD);
   queue_slot(t, 220);
-  finish_reads(release_of(t + 13));
+  finish_edge_reads(release_of(t + 13));
   fprintf(stdout, "scenario: %d epoch writes from %llu to %llu, enabled again at %llu, slot %llu\n", EPOCH_WRITES,
           (unsigned long long)first_write, (unsigned long long)write, (unsigned long long)resume,
           (unsigned long long)(t / 14));
@@ -324,8 +188,6 @@ static const test_case_t edge_tests[] = {
 };
 
 int run_scenario_edge(const char *name) {
-  memset(next_sequence, 0, sizeof(next_sequence));
-  queued_count = 0;
-  last_end = 0;
+  reset_queue();
   return run_named(edge_tests, sizeof(edge_tests) / sizeof(edge_tests[0]), name);
 }
