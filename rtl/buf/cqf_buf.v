@@ -13,6 +13,7 @@ module cqf_buf #(
     input  wire [ 52:0] wr_open_desc,
     input  wire [ 13:0] wr_open_bytes,
     input  wire [ 31:0] wr_open_sof,
+    input  wire [ 31:0] wr_open_release,
     input  wire [ 31:0] time_next_lo,
     output wire         wr_rsp_valid,
     output wire [  2:0] wr_rsp_code,

@@ -207,6 +207,7 @@ module cqf_top (
   wire [15:0]             upl_lk_slot;
   wire [11:0]             upl_lk_section_id;
   wire [3:0]              upl_lk_symbol;
+  wire [31:0]             upl_lk_arrival;
   wire                    cpl_lk_rsp_valid;
   wire                    cpl_lk_rsp_hit;
   wire [CQF_ENTRY_W-1:0]  cpl_lk_rsp_entry;
@@ -224,6 +225,7 @@ module cqf_top (
   wire [52:0]             upl_wr_open_desc;
   wire [13:0]             upl_wr_open_bytes;
   wire [31:0]             upl_wr_open_sof;
+  wire [31:0]             upl_wr_open_release;
   wire                    upl_wr_rsp_valid;
   wire [2:0]              upl_wr_rsp_code;
   wire                    upl_wr_data_valid;
@@ -555,6 +557,8 @@ module cqf_top (
       .cfg_stream_dl_nprb (cfg_stream_dl_nprb),
       .cfg_eaxc_dl        (cfg_eaxc_dl),
       .cfg_eaxc_ul        (cfg_eaxc_ul),
+      .cfg_latency_dl     (cfg_latency_dl),
+      .time_next          (time_next),
       .cfg_stream_ul_en   (cfg_stream_ul_en),
       .cfg_stream_ul_nprb (cfg_stream_ul_nprb),
       .upl_lk_valid       (upl_lk_valid),
@@ -563,6 +567,7 @@ module cqf_top (
       .upl_lk_slot        (upl_lk_slot),
       .upl_lk_section_id  (upl_lk_section_id),
       .upl_lk_symbol      (upl_lk_symbol),
+      .upl_lk_arrival     (upl_lk_arrival),
       .cpl_lk_rsp_valid   (cpl_lk_rsp_valid),
       .cpl_lk_rsp_hit     (cpl_lk_rsp_hit),
       .cpl_lk_rsp_entry   (cpl_lk_rsp_entry),
@@ -602,12 +607,14 @@ module cqf_top (
       .cfg_stream_dl_en   (cfg_stream_dl_en),
       .cfg_stream_dl_nprb (cfg_stream_dl_nprb),
       .cfg_eaxc_dl        (cfg_eaxc_dl),
+      .cfg_latency_dl     (cfg_latency_dl),
       .upl_lk_valid       (upl_lk_valid),
       .upl_lk_ready       (upl_lk_ready),
       .upl_lk_stream      (upl_lk_stream),
       .upl_lk_slot        (upl_lk_slot),
       .upl_lk_section_id  (upl_lk_section_id),
       .upl_lk_symbol      (upl_lk_symbol),
+      .upl_lk_arrival     (upl_lk_arrival),
       .cpl_lk_rsp_valid   (cpl_lk_rsp_valid),
       .cpl_lk_rsp_hit     (cpl_lk_rsp_hit),
       .cpl_lk_rsp_entry   (cpl_lk_rsp_entry),
@@ -620,6 +627,7 @@ module cqf_top (
       .upl_wr_open_desc   (upl_wr_open_desc),
       .upl_wr_open_bytes  (upl_wr_open_bytes),
       .upl_wr_open_sof    (upl_wr_open_sof),
+      .upl_wr_open_release(upl_wr_open_release),
       .upl_wr_rsp_valid   (upl_wr_rsp_valid),
       .upl_wr_rsp_code    (upl_wr_rsp_code),
       .upl_wr_data_valid  (upl_wr_data_valid),
@@ -649,6 +657,7 @@ module cqf_top (
       .wr_open_desc    (upl_wr_open_desc),
       .wr_open_bytes   (upl_wr_open_bytes),
       .wr_open_sof     (upl_wr_open_sof),
+      .wr_open_release (upl_wr_open_release),
       .time_next_lo    (time_next[31:0]),
       .wr_rsp_valid    (upl_wr_rsp_valid),
       .wr_rsp_code     (upl_wr_rsp_code),
@@ -888,6 +897,7 @@ module cqf_top (
       .wr_open_desc    (cap_wr_open_desc),
       .wr_open_bytes   (cap_wr_open_bytes),
       .wr_open_sof     (cap_wr_open_sof),
+      .wr_open_release (32'd0),
       .time_next_lo    (time_next[31:0]),
       .wr_rsp_valid    (cap_wr_rsp_valid),
       .wr_rsp_code     (cap_wr_rsp_code),

@@ -13,12 +13,14 @@ module cqf_upl (
     input  wire [ 63:0] cfg_stream_dl_en,
     input  wire [575:0] cfg_stream_dl_nprb,
     input  wire [511:0] cfg_eaxc_dl,
+    input  wire [1279:0] cfg_latency_dl,
     output wire         upl_lk_valid,
     input  wire         upl_lk_ready,
     output wire [  5:0] upl_lk_stream,
     output wire [ 15:0] upl_lk_slot,
     output wire [ 11:0] upl_lk_section_id,
     output wire [  3:0] upl_lk_symbol,
+    output wire [ 31:0] upl_lk_arrival,
     input  wire         cpl_lk_rsp_valid,
     input  wire         cpl_lk_rsp_hit,
     input  wire [ 89:0] cpl_lk_rsp_entry,
@@ -31,6 +33,7 @@ module cqf_upl (
     output wire [ 52:0] upl_wr_open_desc,
     output wire [ 13:0] upl_wr_open_bytes,
     output wire [ 31:0] upl_wr_open_sof,
+    output wire [ 31:0] upl_wr_open_release,
     input  wire         upl_wr_rsp_valid,
     input  wire [  2:0] upl_wr_rsp_code,
     output wire         upl_wr_data_valid,
@@ -288,5 +291,9 @@ module cqf_upl (
       .upl_ev_id   (upl_ev_id),
       .upl_ev_inc  (upl_ev_inc)
   );
+
+  // PLACEHOLDER until the U-plane unit drives them
+  assign upl_wr_open_release = 32'd0;
+  assign upl_lk_arrival = 32'd0;
 
 endmodule
