@@ -34,15 +34,18 @@ int row_of(uint64_t n) { return (int)(n / 14 & 3); }
 
 int release_near(uint64_t t, uint64_t margin) { return release_of(released_from(t - margin)) <= t + margin; }
 
-/* A local time to step to, moved on until no release falls near it or near the restart edge after it */
-uint64_t clear_landing(uint64_t local) {
+/* A local time to step to, moved on until no release that near() knows falls near it or near the restart edge
+   after it */
+uint64_t landing_clear_of(uint64_t local, int (*near)(uint64_t t, uint64_t margin)) {
   for (int tries = 0; tries < 400; tries++, local += 97) {
     uint64_t edge = local + CQM_DERIVE_CYCLES / 2 + CQM_FIRST_RELEASE_GAP;
-    if (!release_near(local, PULSE_CLEAR) && !release_near(edge, EDGE_CLEAR)) return local;
+    if (!near(local, PULSE_CLEAR) && !near(edge, EDGE_CLEAR)) return local;
   }
   dpi_error("scenario: no landing clear of the releases");
   return local;
 }
+
+uint64_t clear_landing(uint64_t local) { return landing_clear_of(local, release_near); }
 
 /* PLAN */
 void plan(uint32_t latency, const uint32_t *ns) {
@@ -100,8 +103,29 @@ typedef struct {
 
 static queued_t queued[MAX_QUEUED];
 static int queued_count;
-static uint8_t next_sequence[2];
+static struct {
+  uint16_t eaxc;
+  uint8_t next[2];
+} sequence_of[CQM_ENTRIES];
+static int sequence_count;
 static uint64_t last_end;
+
+/* SEQ_ID counters of an eAxC, per plane */
+static uint8_t *next_sequence(const uint8_t *ecpri) {
+  uint16_t eaxc = (uint16_t)(ecpri[4] << 8 | ecpri[5]);
+  int i = 0;
+  while (i < sequence_count && sequence_of[i].eaxc != eaxc) i++;
+  if (i == CQM_ENTRIES) {
+    dpi_error("scenario: more than %d eAxC IDs", CQM_ENTRIES);
+    exit(1);
+  }
+  if (i == sequence_count) {
+    memset(&sequence_of[i], 0, sizeof(sequence_of[i]));
+    sequence_of[i].eaxc = eaxc;
+    sequence_count++;
+  }
+  return sequence_of[i].next;
+}
 
 void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
   queued_t *q = &queued[queued_count];
@@ -182,12 +206,12 @@ static int by_arrival(const void *x, const void *y) {
   return a->order - b->order;
 }
 
-/* Sends in arrival order on the timeline in force, numbering SEQ_ID per plane in that order */
+/* Sends in arrival order on the timeline in force, numbering SEQ_ID per eAxC and plane in that order */
 void send_queued(void) {
   qsort(queued, (size_t)queued_count, sizeof(queued_t), by_arrival);
   for (int i = 0; i < queued_count; i++) {
     const uint8_t *e = queued[i].frame->bytes + queued[i].frame->ecpri_offset;
-    frame_set_sequence(queued[i].frame, next_sequence[e[1] == 0]++);
+    frame_set_sequence(queued[i].frame, next_sequence(e)[e[1] == 0]++);
     uint64_t sent = cmd_frame(queued[i].arrival, queued[i].frame, 0, 0);
     uint64_t end = sent + mac_duration(queued[i].frame->length);
     if (end > last_end) last_end = end;
@@ -712,7 +736,7 @@ static const test_case_t drop_tests[] = {
 };
 
 void reset_queue(void) {
-  memset(next_sequence, 0, sizeof(next_sequence));
+  sequence_count = 0;
   queued_count = 0;
   last_end = 0;
 }

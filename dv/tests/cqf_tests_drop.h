@@ -42,6 +42,7 @@ uint64_t released_from(uint64_t t);
 int context_of(uint64_t n);
 int row_of(uint64_t n);
 int release_near(uint64_t t, uint64_t margin);
+uint64_t landing_clear_of(uint64_t local, int (*near)(uint64_t t, uint64_t margin));
 uint64_t clear_landing(uint64_t local);
 
 /* SET-UP */
