@@ -245,7 +245,7 @@ static void test_stale_no_reuse(void) {
   start(back);
   uint64_t j = released_from(dr.boundary + 60000);
   while (j % 14 > 10) j++;
-  uint64_t due, credit_from;
+  uint64_t credit_from;
 
   if (!back) {
     uint64_t enable = release_of(j) - 3500;
@@ -256,7 +256,6 @@ static void test_stale_no_reuse(void) {
     read_blocks_after_frames();
     if (release_of(j) >= enable + CQM_FIRST_RELEASE_GAP || release_of(j) - CQM_LEAD <= frames_end())
       dpi_error("scenario: j released, or its data after its seal");
-    due = release_of(j) + CQM_CREDIT_DELAY;
     credit_from = j;
   } else {
     queue_control(j, 3, 42, air_of(j) - 20000);
@@ -273,19 +272,20 @@ static void test_stale_no_reuse(void) {
     send_queued();
     read_blocks_after_frames();
 
-    /* Credits sealed after a step back queue behind the last sealed before it, here j + 2's */
-    due = release_of(j + 2) + CQM_CREDIT_DELAY;
     credit_from = j + 2;
   }
 
-  /* BUF_STATUS once the credit is past its timeout, and j + 16 released after it */
+  /* The data is dropped and its credit queued by the release cycle plus 6,144, behind the credits queued
+     before it, so the credit is due at the latest with the one of credit_from. BUF_STATUS is read once that is
+     past its timeout, and j + 16 is released after it. */
+  uint64_t due = release_of(credit_from) + CQM_DROP_BOUND + CQM_LEAD + CQM_CREDIT_DELAY;
   uint64_t empty = due + CQM_CREDIT_TIMEOUT + CREDIT_SLACK_READ;
   cmd_read(tb_cycle_of(empty), CQM_REG_BUF_STATUS);
   cmd_target(CQM_GLOBAL(CQM_CTX_BUSY), 0, 0);
   cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
   finish_reads(release_of(j + 16));
   fprintf(stdout,
-          "scenario: symbol %llu (context %d) admitted and not released%s, credit due %llu from symbol %llu, "
+          "scenario: symbol %llu (context %d) admitted and not released%s, credit due by %llu with symbol %llu's, "
           "BUF_STATUS read at %llu, symbol %llu released at %llu\n",
           (unsigned long long)j, context_of(j), back ? " again after a step back" : " before the first release",
           (unsigned long long)due, (unsigned long long)credit_from, (unsigned long long)empty,
