@@ -157,12 +157,12 @@ static void lanes_finish(uint64_t last_release) {
 }
 
 /* TEST: ROWS OF SLOTS PASSED OVER BY A FORWARD STEP, THEN ON TIME FOR THE SLOTS FOUR LATER */
-/* Four 30 kHz lanes of 12 PRBs hold C-plane for slots S and S + 1, and data for the symbols of S released before
-   the pulse. On seed 1 the step lands 22,000 cycles or so past the release of symbol 13 of S + 1, where C-plane
-   for S + 4 (from symbol 1) and S + 5 is on time, and it comes from 220 cycles after the landing. On seed 2 the
-   step is 492 cycles and passes the seal of symbol 13 of S + 1 on every lane, with U-plane for slot S + 2
-   arriving just before the pulse and just after the landing, and C-plane for S + 4 and S + 5 from its first
-   on-time cycle. Every symbol of S + 4 and S + 5 then gets its data. */
+/* Four 30 kHz lanes of 12 PRBs hold C-plane for slots S to S + 2, and data for the symbols of S whose messages
+   end before the pulse. On seed 1 the step lands 22,000 cycles or so past the release of symbol 13 of S + 1,
+   where C-plane for S + 4 (from symbol 1) and S + 5 is on time, and it comes from 220 cycles after the landing.
+   On seed 2 the step is 492 cycles and passes the seal of symbol 13 of S + 1 on every lane, with U-plane for
+   slot S + 2 arriving just before the pulse and just after the landing, and C-plane for S + 4 and S + 5 from
+   its first on-time cycle. Every symbol of S + 4 and S + 5 that has a section then gets its data. */
 static void test_step_fwd_rows(void) {
   static const uint32_t windows[3] = {10000, 480000, 1010000};
   int small = sc.seed % 2 == 0;
