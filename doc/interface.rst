@@ -339,6 +339,12 @@ enabled or disabled stream, of either direction, means this, except that
 the downlink streams held by an epoch write (see Release) are disabled for
 everything but the register checks, which still read the three bits.
 
+A downlink message is judged enabled or not at its arrival time ``a`` (see
+Windows). Its stream counts as enabled from the first cycle in which it is
+enabled (``W + 1`` for an enabling write whose access phase is ``W``, and
+the cycle given in Release after an epoch write), so a message that arrives
+before then is handled as for a disabled stream, however late it is parsed.
+
 SEQ_ID
 ~~~~~~
 
@@ -579,10 +585,14 @@ Section table
 ~~~~~~~~~~~~~
 
 Each downlink stream has four rows, one per slot modulo 4, of 32 entries.
-A row is live from its first insert until the release of the last symbol
-of its slot seals it. A message's sections go to the row of its slot. Each
-section is checked against the row as it stands with the message's earlier
-sections added:
+A row is live from its first insert until the seal of symbol 13 of its
+slot, ``LEAD`` cycles before that symbol's release cycle, whether or not the
+symbol is released. Every insert and lookup judges this at the arrival time
+``a`` of its message, so a message that arrives at or after the seal finds
+the row not live, and an insert into a row that is not live starts it
+afresh for the message's slot. A message's sections go to the row of its
+slot. Each section is checked against the row as it stands with the
+message's earlier sections added:
 
 .. list-table::
    :header-rows: 1
@@ -714,23 +724,30 @@ order, each as of its message's arrival time ``a``:
 
 - First, every credit due at or before ``a`` is returned. When a symbol is
   released, the blocks and descriptors of its context come back as a credit
-  due 8,192 cycles after its release cycle. Credits are returned in the
-  order their symbols were sealed. After a step, a symbol passed over can be
-  sealed after one with a later release cycle, and its credit is then due
-  with that one's. A symbol whose context holds no data when it is sealed
-  has no credit and holds back no later one.
+  due 8,192 cycles after its release cycle, and it is queued when the
+  symbol is sealed. A symbol that is not released has a credit due 8,192
+  cycles after its release cycle as well, but it is queued when its data is
+  dropped, at the latest 6,144 cycles after the release cycle (see
+  Release). Credits are returned in the order they were queued, so such a
+  credit can wait behind credits queued before it and is then due with the
+  latest of them. A symbol whose context holds no data when it is sealed or
+  dropped has no credit and holds back no later one.
 - The fragment is then checked in the order below. The first check that
   fails refuses it, and only that one is counted.
 
-  #. The context still holds another symbol (``CTX_BUSY``). Within the
-     window limits this cannot happen, because a context is read out and
-     freed well before the next symbol that maps to it can arrive. A
+  #. The context holds another symbol whose release cycle is after ``a``
+     (``CTX_BUSY``). Only such a context is busy. Within the window
+     limits this cannot happen, because a context is read out and freed
+     well before the next symbol that maps to it can arrive. A backward
      step is the exception. Data held for a symbol that was not released
      before a backward step keeps its context, and data for an earlier
-     symbol that maps to it and comes again is refused. After a forward
-     step, data can meet a symbol passed over for the time given in
-     Release.
-  #. The context is sealed (``CTX_SEALED``).
+     symbol that maps to it and comes again is refused. A context held
+     for a symbol whose release cycle is not after ``a`` is taken over.
+     That symbol's data is dropped, its blocks and descriptors come back
+     as its credit (see Release), and the fragment is judged on as for a
+     free context.
+  #. The fragment's symbol is sealed at ``a``, that is ``a`` is not before
+     its release cycle minus ``LEAD`` (``CTX_SEALED``).
   #. The context already has 64 descriptors (``DL_DESC``).
   #. The blocks in use plus the fragment's exceed 6,144, or all 2,048
      descriptors are in use (``DL_EXHAUST``, which raises
@@ -750,9 +767,10 @@ modulo 2^32 as a signed difference. The blocks in use of ``BUF_STATUS``
 are the blocks reserved, so a credit comes off them when a fragment is
 judged after its due time, or at the latest 65,536 cycles after it is due.
 
-A fragment whose context is sealed while its message is still arriving is
-dropped at the message's end, and its blocks come back with the credit of
-that seal. An on-time frame of up to 9,018 bytes never meets this,
+A fragment whose context is sealed, or taken over by another symbol,
+while its message is still arriving is dropped at the message's end, and its
+blocks come back with the credit of that seal or drop. An on-time frame of
+up to 9,018 bytes never meets this,
 because its late edge is at least ``T_proc`` before the release cycle. A
 longer one that arrives near its late edge can be cut by the seal. The buffer clears its context
 records for 1,024 cycles after a reset of ``clk_radio`` and takes no
@@ -807,10 +825,14 @@ missed ones, the symbols before its first released symbol after it is
 enabled, after the timeline becomes valid or after an epoch write, and after
 a backward step the symbols that were released before the step. U-plane data
 for such a symbol is admitted by the rules of Buffer admission until the
-symbol's seal, ``LEAD`` cycles before its release cycle, and is dropped at
-its release cycle. Its blocks come back as a credit due 8,192 cycles after
-that cycle. The symbols before the first released symbol and those
-released before a backward step are not counted.
+symbol's seal, ``LEAD`` cycles before its release cycle. The data is
+dropped at the latest 6,144 cycles after the release cycle. A context still
+open for such a symbol is dropped by the buffer no earlier than 2,048 cycles
+after the release cycle, unless a fragment of another symbol has taken it
+over (see Buffer admission). Its blocks come back as a credit due 8,192
+cycles after the release cycle, queued when the drop is done, so it can
+wait behind credits queued before it. The symbols before the first released
+symbol and those released before a backward step are not counted.
 
 Data can be held only for the 16 symbols from a stream's first unreleased
 symbol on and, during the walk after a backward step, for the 16 symbols
@@ -818,25 +840,25 @@ from the walk's next symbol. For a stream that has not released its first
 symbol yet, and for the walk, these are the first symbols whose release
 cycles are after local time at the step. Rows can be live only for the
 slot of each of these two first symbols and the three slots after it. A
-forward step passes over the
-seals of some of these symbols. Those seals are taken at once, in symbol
-order, within 12,288 cycles after the timeline is valid again (20,480 when
-the step ends a walk), each with the symbol's own release cycle, and every
-row of a slot passed
-over stops being live by then. This holds for a stream that has not
-released its first symbol yet as well. A backward step of 2^29 cycles or
-more drops all the data that the stream can hold, in the 16 symbols from
-its first unreleased symbol (a symbol sealed before the step among them)
-and, during a walk, in the 16 from the walk's next symbol, because absolute
-symbols are 16 bits and a walk of 2^16 symbols or more would meet them
-again. They are sealed in the same way and time, each with a credit due at
-the local time loaded at the step plus 16,383, and every row of their slots
-and of the three slots after each stops being live. Until then a downlink message can
-meet a context or a row of a symbol passed over (``CTX_BUSY``,
-``ROW_STALE``), so after a forward step of more than 491 cycles, and after
-a backward step of 2^29 cycles or more, tests keep the downlink messages of
-enabled streams out of that time. A disabling
-write or an epoch write does not cancel the count of an earlier step.
+forward step passes over the seals of some of these symbols. They are not
+released, so their data and credits follow the rule above, and a row of a
+slot passed over is not live for any message that arrives after the step,
+because its seal is then past. This holds for a stream that has not
+released its first symbol yet as well.
+
+A backward step of 2^29 cycles or more drops all the data that the stream
+can hold, in the 16 symbols from its first unreleased symbol (a symbol
+sealed before the step among them) and, during a walk, in the 16 from the
+walk's next symbol, because absolute symbols are 16 bits and a walk of
+2^16 symbols or more would meet them again. They are sealed in symbol order
+within 12,288 cycles after the timeline is valid again (20,480 when the
+step ends a walk), each with a credit due at the local time loaded at the
+step plus 16,383, and every row of their slots and of the three slots
+after each stops being live by then. Until then a downlink message can
+meet a context or a row of such a symbol (``CTX_BUSY``, ``ROW_STALE``).
+
+A disabling write or an epoch write does not cancel the count of an
+earlier step.
 
 A write of ``EPOCH_HI`` whose access phase is at ``W`` disables the enabled
 downlink streams of every eAxC entry, those of entry ``e`` as a write that
@@ -898,8 +920,8 @@ nominal symbol length, which also applies to the first symbol of each half
 subframe. If the port is not free by then, the symbol is skipped, its data
 discarded and counted ``REL_MISSED``, raising ``IRQ_REL_MISS``, and the next
 symbol is judged by the same rule.
-When the release of symbol 13 of a slot is sealed, the stream's row for
-that slot stops being live.
+The stream's row for a slot stops being live at the seal of symbol 13 of
+the slot (see Section table).
 
 Disabling a stream
 ~~~~~~~~~~~~~~~~~~
