@@ -40,8 +40,9 @@ typedef struct {
   uint64_t air;
   uint64_t release;
   uint64_t due;   /* credit due time, never before that of a credit sealed ahead of it */
-  uint64_t late_due; /* latest due time that the seal order allows, 0 for none */
+  uint64_t late_due; /* latest due time that the credit order allows, 0 for none */
   int freed;      /* read out or dropped before a step, so data that comes again opens a new store */
+  int passed;     /* its seal passed over by a forward step, so it holds its context until its release cycle */
   int context;
   int blocks;
   int descriptors;
@@ -86,7 +87,6 @@ static struct {
   uint64_t enabled_at[CQM_STREAMS]; /* first enabled cycle, the one after the enabling write */
   uint64_t paused_at[CQM_STREAMS], resumed_at[CQM_STREAMS]; /* an epoch write's disable and enable, 0 for none */
   uint64_t resume_at; /* when the streams an epoch write disabled are enabled again, 0 for none */
-  uint64_t walk_until; /* release cycle of the latest first unreleased symbol at the last step back */
   uint32_t counter[CQM_COUNTERS];
   int aligned;
   uint64_t valid_lo, valid_hi;
@@ -310,10 +310,10 @@ static int stream_enabled(int s) {
   return (m.stream_dl[s] >> 31) & 1 && (entry >> 16) & 1 && (entry >> (17 + (s & 3))) & 1 && (s & 3) != 3;
 }
 
-/* Enabled at t, counting the time an epoch write holds it disabled */
+/* Enabled at t, counting the time an epoch write holds it disabled, from its first enabled cycle on */
 static int stream_on(int s, uint64_t t) {
   int paused = m.resumed_at[s] && (int64_t)(t - m.paused_at[s]) > 0 && (int64_t)(t - m.resumed_at[s]) < 0;
-  return stream_enabled(s) && !paused;
+  return stream_enabled(s) && !paused && (int64_t)(t - m.enabled_at[s]) >= 0;
 }
 
 static int stream_prbs(int s) { return m.stream_dl[s] & 0x1FF; }
@@ -1074,6 +1074,10 @@ static store_t *store_find(int stream, uint64_t air, int create, uint64_t a) {
   free_slot->release = release_of(stream, air);
   free_slot->due = free_slot->release + CQM_CREDIT_DELAY;
 
+  /* A symbol that is not released has its credit queued when its data is dropped, by its release cycle plus
+     6,144, so it can wait behind every credit sealed by then. The bound is taken off when it is released. */
+  free_slot->late_due = free_slot->release + CQM_DROP_BOUND + CQM_LEAD + CQM_CREDIT_DELAY;
+
   /* Credits come back in seal order, so one sealed after a step back waits for those sealed before it */
   if (m.credit_floor_valid && (int64_t)(m.credit_floor - free_slot->due) > 0) free_slot->due = m.credit_floor;
   return free_slot;
@@ -1118,7 +1122,7 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
     }
     blocks_used += s->blocks;
     descriptors_used += s->descriptors;
-    if (s != own && !s->freed && s->stream == stream && s->context == context && s->descriptors &&
+    if (s != own && (!s->freed || s->passed) && s->stream == stream && s->context == context && s->descriptors &&
         (int64_t)(a - s->release) < 0) {
       count(CQM_GLOBAL(CQM_CTX_BUSY));
       return 0;
@@ -1492,6 +1496,7 @@ static void flush_start(const int *stopped, uint64_t t) {
       store->stream = -1;
       store->release = due - CQM_CREDIT_DELAY;
       store->due = due;
+      store->late_due = 0;
     }
     for (int i = 0; i < ORPHANS; i++) {
       orphan_t *o = &m.orphan[i];
@@ -1504,14 +1509,6 @@ static void flush_start(const int *stopped, uint64_t t) {
   m.flush_busy = 1;
   m.flush_last = t;
 
-}
-
-/* A seal taken at once after a forward step comes up to 12,288 cycles after the timeline is valid again, or
-   20,480 when the step ends a walk, so symbols sealed meanwhile can be ahead of it, and its credit is then
-   due with theirs */
-static void seal_at_once(store_t *store, uint64_t valid, uint64_t bound) {
-  store->freed = 1;
-  store->late_due = valid + bound + CQM_LEAD + CQM_CREDIT_DELAY;
 }
 
 /* EPOCH HOLD */
@@ -1607,7 +1604,6 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
   }
   if ((int64_t)(local_after - (old_local + 1)) < 0) {
     step_back_floor(old_local);
-    m.walk_until = 0;
 
     /* A row sealed before a step back stays ended, although local time comes to its seal cycle again */
     for (int s = 0; s < CQM_STREAMS; s++)
@@ -1616,9 +1612,10 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
   }
 
   /* A step back of 2^29 cycles or more drops all the data held for symbols not yet released, a walk's among
-     them, because their 16-bit absolute symbols would come round again in the walk. Their seals are taken as
-     a forward step's are, and each credit is due at the local time loaded plus 16,383, which is after the
-     latest seal, so the seal bound does not move it. Rows can be live only for the slots of these symbols and
+     them, because their 16-bit absolute symbols would come round again in the walk. Their seals are taken in
+     symbol order within 12,288 cycles after the timeline is valid again (20,480 when the step ends a walk),
+     and each credit is due at the local time loaded plus 16,383, which is after the latest seal, so the seal
+     order does not move it. Rows can be live only for the slots of these symbols and
      the three after each, and all of these stop being live, so no row of any stream is live after it. */
   if ((int64_t)(old_local + 1 - local_after) >= (int64_t)BIG_STEP_BACK) {
     for (int i = 0; i < STORES; i++) {
@@ -1633,19 +1630,19 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
       for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
   }
 
-  /* A forward step passes over the seals between the two local times, running stream or not. It is taken to
-     end a walk when it comes before the place of the last step back, that is before the release cycle of the
-     first symbol some stream had not released at that step, whether or not the walk has data. */
-  int ends_walk = m.walk_until && (int64_t)(m.walk_until - old_local) > 0;
+  /* A forward step passes over the seals between the two local times, running stream or not. Those symbols
+     are not released. Each keeps its context against other symbols until its release cycle, and its credit
+     keeps the bound it was given. */
   if ((int64_t)(local_after - (old_local + 1)) > 0) {
     for (int i = 0; i < STORES; i++) {
       store_t *store = &m.store[i];
       uint64_t seal = store->release - CQM_LEAD;
       if (store->used && store->stream >= 0 && !store->freed && (int64_t)(seal - old_local) > 0 &&
-          (int64_t)(seal - local_after) <= 0)
-        seal_at_once(store, valid, ends_walk ? CQM_SEAL_BOUND_WALK : CQM_SEAL_BOUND);
+          (int64_t)(seal - local_after) <= 0) {
+        store->freed = 1;
+        store->passed = 1;
+      }
     }
-    m.walk_until = 0;
   }
 
   /* A count still open at the step is not cancelled, and its bound runs from this step */
@@ -1662,8 +1659,6 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     if (m.done_air[s] && (int64_t)(m.done_air[s] + 1 - m.latency_dl[s] - from) > 0)
       from = m.done_air[s] + 1 - m.latency_dl[s];
     stream_next(s, from, &next);
-    if ((int64_t)(local_after - (old_local + 1)) < 0 && (int64_t)(next.release - m.walk_until) > 0)
-      m.walk_until = next.release;
     stream_next(s, first_release(s, valid), &restart);
     m.restart_pending[s] = 1;
     while ((int64_t)(next.release - restart.release) < 0) {
@@ -1756,11 +1751,9 @@ void cqm_buf_bounds(uint64_t t, uint32_t slack, uint32_t *low, uint32_t *high, u
   *peak_exact = m.bad_frames == 0;
 }
 
-/* The peak as the credit order allows it. It is exact but for the seals that a forward step passes over:
-   these are taken at once, in symbol order, within 12,288 cycles after the timeline is valid again (20,480
-   when the step ends a walk), so
-   symbols sealed meanwhile can be ahead of them, and their credits fall due from their own due times up to
-   the latest that order allows. */
+/* The peak as the credit order allows it. It is exact but for symbols that are not released: their credits
+   are queued up to 6,144 cycles after their release cycles, so symbols sealed meanwhile can be ahead of them,
+   and they fall due from their own due times up to the latest that order allows. */
 void cqm_buf_peak_range(uint32_t *least, uint32_t *most) {
   *least = m.peak_blocks;
   *most = m.peak_most > m.peak_blocks ? m.peak_most : m.peak_blocks;
@@ -1781,12 +1774,22 @@ int cqm_symbol_beat_offered(const cqm_symbol_t *symbol, int beat, cqm_beat_t *ou
   return 0;
 }
 
+/* A symbol that the release unit seals has its credit queued at the seal, so its due time is exact */
+static void sealed_by_release(const cqm_symbol_t *symbol) {
+  for (int i = 0; i < STORES; i++) {
+    store_t *s = &m.store[i];
+    if (s->used && !s->freed && s->stream == symbol->stream && s->air == symbol->air) s->late_due = 0;
+  }
+}
+
 void cqm_symbol_done(const cqm_symbol_t *symbol, int late) {
+  sealed_by_release(symbol);
   m.done_air[symbol->stream] = symbol->air;
   if (late) count(CQM_GLOBAL(CQM_REL_LATE));
 }
 
 void cqm_symbol_missed(const cqm_symbol_t *symbol) {
+  sealed_by_release(symbol);
   m.done_air[symbol->stream] = symbol->air;
   count(CQM_GLOBAL(CQM_REL_MISSED));
   raise_irq(CQM_IRQ_REL_MISS);

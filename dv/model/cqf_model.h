@@ -28,8 +28,9 @@ extern "C" {
 #define CQM_FLUSH_DONE_BOUND 12288u
 #define CQM_EPOCH_HOLD 12336u       /* cycles from an epoch write to the held streams' first enabled cycle */
 #define CQM_EPOCH_ENTRY_GAP 3u      /* between the disables of consecutive eAxC entries at an epoch write */
-#define CQM_SEAL_BOUND 12288u       /* a forward step's seals, after the timeline is valid */
+#define CQM_SEAL_BOUND 12288u       /* seals of a step back of 2^29 cycles or more, after the timeline is valid */
 #define CQM_SEAL_BOUND_WALK 20480u  /* the same when the step ends a walk */
+#define CQM_DROP_BOUND 6144u        /* the credit of a symbol not released is queued by its release cycle plus this */
 #define CQM_FLUSH_MARGIN 1024u       /* messages of a flushed stream ending this close to W may count either way */
 
 /* SIZES */

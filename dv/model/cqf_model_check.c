@@ -179,6 +179,7 @@ static void drops(void) {
   EXPECT("epoch: h + 112 released", symbol.release, air + 13008);
   cqm_symbol_beat(&symbol, 0, &beat);
   EXPECT("epoch: h + 112 beam", beat.beam, 61);
+  cqm_symbol_done(&symbol, 0);
   blocks(air + 13008 + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 100, &low, &high);
   EXPECT("epoch: blocks back, low", low, 0);
   EXPECT("epoch: blocks back, high", high, 0);
@@ -197,12 +198,14 @@ static void drops(void) {
   uint64_t old_local = enable + 1500, local = old_local + 1 + CQM_CYCLES_PER_SUBFRAME + 20000;
   step(old_local, (int64_t)(local - old_local - 1));
   EXPECT("forward: not running, none missed", cqm_counter(CQM_GLOBAL(CQM_REL_MISSED)), 0);
-  blocks(local + 1000, &low, &high);
+  uint64_t held_release = air - 2000;
+  blocks(held_release + CQM_CREDIT_DELAY + 100, &low, &high);
   EXPECT("forward: own credit due", low, 0);
-  EXPECT("forward: credit may be behind later seals", high, blocks_per_symbol);
-  blocks(local + CQM_DERIVE_CYCLES + CQM_SEAL_BOUND + CQM_CREDIT_DELAY + CQM_LEAD + CQM_CREDIT_TIMEOUT + 100, &low,
-         &high);
+  EXPECT("forward: credit may be behind seals up to the drop bound", high, blocks_per_symbol);
+  blocks(held_release + CQM_DROP_BOUND + CQM_LEAD + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 100, &low, &high);
   EXPECT("forward: blocks back", high, 0);
+  blocks(local + 1000, &low, &high);
+  EXPECT("forward: blocks back after the step", high, 0);
   air = cqm_air_time(1, 10, 2, 12);
   control(&frame, 1, 10, 2, 0, 12, 2, 6, 63);
   cqm_frame(frame.bytes, frame.length, air - 30000, 1);
