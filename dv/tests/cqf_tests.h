@@ -51,6 +51,7 @@ int run_scenario_epoch(const char *name);
 int run_scenario_step48(const char *name);
 int run_scenario_edge(const char *name);
 int run_scenario_leak(const char *name);
+int run_scenario_fwd(const char *name);
 /* Local time at the first 1PPS, frame boundary and epoch of a test */
 void set_timeline(void);
 /* Own MAC address, and with a nonzero egress_da the egress source and destination; these return the next cycle */
