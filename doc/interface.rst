@@ -341,9 +341,9 @@ everything but the register checks, which still read the three bits.
 
 A downlink message is judged enabled or not at its arrival time ``a`` (see
 Windows). Its stream counts as enabled from the first cycle in which it is
-enabled (``W + 1`` for an enabling write whose access phase is ``W``, or the
-first cycle after an epoch write's hold), so a message that arrives before
-then is handled as for a disabled stream, however late it is parsed.
+enabled (``W + 1`` for an enabling write whose access phase is ``W``, and
+the cycle given in Release after an epoch write), so a message that arrives
+before then is handled as for a disabled stream, however late it is parsed.
 
 SEQ_ID
 ~~~~~~
