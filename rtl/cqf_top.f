@@ -43,6 +43,7 @@ rtl/upl/cqf_upl_window.v
 rtl/buf/cqf_buf_admit.v
 rtl/buf/cqf_buf_cmd.v
 rtl/buf/cqf_buf_pend.v
+rtl/buf/cqf_buf_stale.v
 rtl/buf/cqf_buf.v
 rtl/buf/cqf_buf_credq.v
 rtl/buf/cqf_buf_flush.v

@@ -634,7 +634,7 @@ bind cqf_buf cqf_buf_chk #(
     .pop_seal        (u_admit.pop_seal),
     .pop_flush       (u_admit.pop_flush),
     .at_open         (at_open),
-    .cmd_time        (cmd_time),
+    .cmd_time        (hd_time),
     .ctx_wr_en       (ctx_wr_en),
     .ctx_wr_addr     (ctx_wr_addr),
     .ctx_wr_data     (ctx_wr_data),

@@ -101,6 +101,7 @@ module cqf_buf #(
   wire [      CTX_W-1:0] cmd_ctx;
   wire [  BUF_TAG_W-1:0] cmd_tag;
   wire [           31:0] cmd_time;
+  wire [           31:0] cmd_release;
   wire [BUF_BYTES_W-1:0] cmd_bytes;
   wire [BUF_FDESC_W-1:0] cmd_desc;
   wire                   cmd_commit;
@@ -142,6 +143,7 @@ module cqf_buf #(
       .wr_open_desc   (wr_open_desc),
       .wr_open_bytes  (wr_open_bytes),
       .wr_open_sof    (wr_open_sof),
+      .wr_open_release(wr_open_release),
       .fl_req_valid   (fl_req_valid),
       .fl_req_ready   (fl_req_ready),
       .fl_req_ctx     (fl_req_ctx),
@@ -152,10 +154,43 @@ module cqf_buf #(
       .cmd_ctx        (cmd_ctx),
       .cmd_tag        (cmd_tag),
       .cmd_time       (cmd_time),
+      .cmd_release    (cmd_release),
       .cmd_bytes      (cmd_bytes),
       .cmd_desc       (cmd_desc),
       .cmd_commit     (cmd_commit)
   );
+
+  // REPLAYED COMMANDS
+  // An open that finds its context open for another symbol goes back to cqf_buf_stale
+  // with the command issued behind it, and both are replayed ahead of the queue.
+  localparam integer RP_W = 2 + 1 + 1 + CTX_W + BUF_TAG_W + 32 + 32 + BUF_BYTES_W + BUF_FDESC_W;
+
+  wire replaying;
+  wire replay_hold;
+  wire [RP_W-1:0] replay_entry;
+
+  wire hd_valid = replaying || (!replay_hold && cmd_valid);
+  wire [RP_W-1:0] cmd_entry = {
+    cmd_kind, cmd_commit, 1'b0, cmd_ctx, cmd_tag, cmd_time, cmd_release, cmd_bytes, cmd_desc
+  };
+  wire [RP_W-1:0] hd_entry = replaying ? replay_entry : cmd_entry;
+  wire [1:0] hd_kind;
+  wire hd_commit;
+  wire hd_judged;
+  wire [CTX_W-1:0] hd_ctx;
+  wire [BUF_TAG_W-1:0] hd_tag;
+  wire [31:0] hd_time;
+  wire [31:0] hd_release;
+  wire [BUF_BYTES_W-1:0] hd_bytes;
+  wire [BUF_FDESC_W-1:0] hd_desc;
+  assign {hd_kind, hd_commit, hd_judged, hd_ctx, hd_tag, hd_time, hd_release, hd_bytes, hd_desc} =
+      hd_entry;
+
+  // An open at or after the seal of its own symbol is refused whatever its context holds.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
+  wire [31:0] hd_seal_age = hd_time - hd_release + CQF_LEAD_CYC;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire hd_late = (END_CREDIT == 0) && !hd_seal_age[31];
 
   // CREDITS
   wire fl_credit_valid;
@@ -183,12 +218,25 @@ module cqf_buf #(
   localparam [2:0] OP_FLUSH = 3'd3;
   localparam [2:0] OP_END = 3'd4;
   localparam [2:0] OP_LINK = 3'd5;
+  localparam [2:0] OP_DROP = 3'd6;
+  localparam [2:0] OP_SWEEP = 3'd7;
 
-  wire at_open = cmd_valid && (cmd_kind == BUF_CMD_OPEN);
-  wire at_end = cmd_valid && (cmd_kind == BUF_CMD_END);
-  wire at_seal = cmd_valid && (cmd_kind == BUF_CMD_SEAL);
-  wire at_free = cmd_valid && (cmd_kind == BUF_CMD_FREE) && !cmd_commit;
-  wire at_flush = cmd_valid && (cmd_kind == BUF_CMD_FREE) && cmd_commit;
+  // Drops of stale contexts, from judged opens and from the sweep
+  wire drop_q;
+  wire [CTX_W-1:0] drop_ctx_q;
+  wire [BUF_GEN_W-1:0] drop_gen_q;
+  wire [31:0] drop_release_q;
+  wire sweep_force_q;  // the sweep has waited its share
+  wire sweep_id_q;
+  wire [CTX_W-1:0] sweep_ctx_q;
+
+  wire at_open = hd_valid && (hd_kind == BUF_CMD_OPEN);
+  wire at_end = hd_valid && (hd_kind == BUF_CMD_END);
+  wire at_seal = hd_valid && (hd_kind == BUF_CMD_SEAL);
+  wire at_free = hd_valid && (hd_kind == BUF_CMD_FREE) && !hd_commit;
+  wire at_flush = hd_valid && (hd_kind == BUF_CMD_FREE) && hd_commit;
+  // The sweep's turn never delays an open, whose answer time the writer sees.
+  wire sweep_turn = sweep_force_q && !drop_q && !at_open;
   wire walk_busy;
   wire wd_link_busy;
 
@@ -203,10 +251,10 @@ module cqf_buf #(
   reg dirty_q;  // the fragments waiting for an end may have become orphans
 
   wire c1_idle = !c1_q;
-  wire c1_credits = c1_q && ((c1_op_q == OP_SEAL) || (c1_op_q == OP_END));
-  wire c1_serial = c1_q && (c1_op_q != OP_OPEN) && (c1_op_q != OP_LINK);
+  wire c1_credits = c1_q && ((c1_op_q == OP_SEAL) || (c1_op_q == OP_END) || (c1_op_q == OP_DROP));
+  wire c1_serial = c1_q && (c1_op_q != OP_OPEN) && (c1_op_q != OP_LINK) && (c1_op_q != OP_SWEEP);
   wire s0_ok = !init_q && !credit_stale_q;
-  wire cmd_ok = s0_ok && cmd_valid && !slow_hold_q;
+  wire cmd_ok = s0_ok && hd_valid && !slow_hold_q && !drop_q && !sweep_turn;
 
   // Credits change the totals in stage 0, so they take a cycle with stage 1 empty.
   // Links hold back while an open waits for its credits, so that stage 1 empties.
@@ -217,12 +265,20 @@ module cqf_buf #(
 
   wire go_open = cmd_ok && at_open && credit_known && !credit_ready && !c1_credits && pend_room;
   wire go_end = cmd_ok && at_end && !c1_serial && mark_room && !wd_link_busy;
+  wire go_drop = s0_ok && drop_q && !slow_hold_q && !c1_serial && !mark_hit && !wd_link_busy &&
+      !credit_judged_wait;
   wire go_seal = cmd_ok && at_seal && !c1_serial && !walk_busy && !mark_hit;
   wire go_free = cmd_ok && at_free && !c1_serial && !wd_link_busy;
   wire go_flush = cmd_ok && at_flush && !c1_serial && !mark_hit && !wd_link_busy;
   wire go_cmd = go_open || go_end || go_seal || go_free || go_flush;
-  wire go_link = s0_ok && bg_valid && !go_cmd && !credit_judged_wait && !wd_link_busy;
-  wire issue = go_cmd || go_link;
+  wire go_link = s0_ok && bg_valid && !go_cmd && !go_drop && !sweep_turn &&
+      !credit_judged_wait && !wd_link_busy;
+  // The sweep reads a record in a cycle that nothing else takes. When it has waited
+  // BUF_SWEEP_SHARE - 1 cycles it goes ahead of links and of every command but an open,
+  // so that linking at line rate cannot starve it.
+  wire go_sweep = (END_CREDIT == 0) && s0_ok && !drop_q && !go_link && !credit_judged_wait &&
+      (sweep_turn || !hd_valid);
+  wire issue = go_cmd || go_link || go_drop || go_sweep;
 
   // An end of a group in one context is settled by the end operation itself: the group
   // is an orphan or not as a whole, so an abort or an orphan returns every block and
@@ -230,14 +286,15 @@ module cqf_buf #(
   // contexts that only commits and that no seal, flush or disable has touched is also
   // linked in the background. Any other end keeps the commands behind it waiting until
   // its fragments are done, with the orphan checks of each.
-  wire end_fast = grp_single || (cmd_commit && !dirty_q);
+  wire end_fast = grp_single || (hd_commit && !dirty_q);
   wire end_slow = go_end && pend_group && !end_fast;
 
   wire [CTX_W-1:0] bg_ctx = bg_rec[BUF_BG_W-1-:CTX_W];
-  wire [CTX_W-1:0] ctx_rd_addr = go_link ? bg_ctx : cmd_ctx;
+  wire [CTX_W-1:0] ctx_rd_addr = go_link ? bg_ctx : (drop_q ? drop_ctx_q :
+      ((hd_valid && !sweep_turn) ? hd_ctx : sweep_ctx_q));
   wire chain_hit = c1_q && (ctx_rd_addr == c1_ctx_q);
 
-  assign cmd_pop = go_cmd;
+  assign cmd_pop = go_cmd && !replaying;
 
   // CONTEXT RAM
   wire ctx_wr_en;
@@ -263,6 +320,11 @@ module cqf_buf #(
   // The command's fields travel with it, because the queue head moves on at the issue.
   reg [BUF_TAG_W-1:0] c1_tag_q;
   reg [31:0] c1_time_q;
+  reg [31:0] c1_release_q;
+  reg c1_late_q;
+  reg c1_judged_q;
+  reg [BUF_GEN_W-1:0] c1_gen_q;  // count of the drop's context when it was judged stale
+  reg c1_sweep_id_q;
   reg [BUF_BYTES_W-1:0] c1_bytes_q;
   reg [BUF_FDESC_W-1:0] c1_desc_q;
   reg c1_commit_q;
@@ -287,6 +349,7 @@ module cqf_buf #(
   wire [BLK_W-1:0] cx_btail = cx_rec[BUF_CX_BTAIL_LO+:BLK_W];
   wire [BLK_W-1:0] cx_chain = cx_live ? cx_rec[BUF_CX_CHAIN_LO+:BLK_W] : {BLK_W{1'b0}};
   wire [BUF_GEN_W-1:0] cx_gen = cx_rec[BUF_CX_GEN_LO+:BUF_GEN_W];
+  wire [31:0] cx_release;
   wire cx_tag_match = (cx_tag == c1_tag_q);
   wire cx_has_desc = (cx_dcnt != {BUF_CCNT_W{1'b0}});
 
@@ -306,6 +369,10 @@ module cqf_buf #(
   wire c1_free = c1_q && (c1_op_q == OP_FREE);
   wire c1_flush = c1_q && (c1_op_q == OP_FLUSH);
   wire c1_endop = c1_q && (c1_op_q == OP_END);
+  wire c1_drop = c1_q && (c1_op_q == OP_DROP);
+  wire c1_sweep = c1_q && (c1_op_q == OP_SWEEP);
+  wire c1_conflict;
+  wire c1_answer = c1_open && !c1_conflict;
   wire admit = c1_open && (open_code == BUF_RSP_OK);
 
   // FRAGMENT BEING LINKED
@@ -333,6 +400,8 @@ module cqf_buf #(
   // mux on the context register.
   reg [CQF_NUM_STREAM-1:0] c1_stream_hot_q;
   wire c1_stream_off = !(|(c1_stream_hot_q & flush_stream_en));
+  assign c1_conflict = (END_CREDIT == 0) && c1_open && !c1_judged_q && !c1_stream_off &&
+      (cx_state == BUF_CTX_OPEN) && !cx_tag_match;
   wire e_orphan = e_slow && ((cx_state != BUF_CTX_OPEN) || (cx_gen != e_gen) || c1_stream_off);
   wire e_link = c1_end && !e_void && !e_orphan && e_commit;
   wire e_return = c1_end && !e_void && (e_orphan || !e_commit);
@@ -389,8 +458,11 @@ module cqf_buf #(
   // A flush frees an open context at once and leaves a sealed one to the release unit.
   wire flush_ok = c1_flush && (cx_state == BUF_CTX_OPEN);
   wire flush_held = c1_flush && (cx_state == BUF_CTX_SEALED);
-  // A free or a flush acts on a live record, so its counts are taken raw, without the live gate.
-  wire free_lists = (free_ok || flush_ok) && (raw_dcnt != {BUF_CCNT_W{1'b0}});
+  // A drop acts only if the context still holds the symbol judged stale, of an enabled
+  // stream. Its credit is queued like a seal's, due after that symbol's release cycle.
+  wire drop_ok = c1_drop && (cx_state == BUF_CTX_OPEN) && (cx_gen == c1_gen_q) && !c1_stream_off;
+  // A free, flush or drop acts on a live record, so its counts are taken raw, without the live gate.
+  wire free_lists = (free_ok || flush_ok || drop_ok) && (raw_dcnt != {BUF_CCNT_W{1'b0}});
 
   // PENDING RING
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
@@ -443,7 +515,7 @@ module cqf_buf #(
       .mark_commit   (c1_commit_q),
       .mark_void     (end_settle),
       .mark_room     (mark_room),
-      .mark_check_ctx(cmd_ctx),
+      .mark_check_ctx(drop_q ? drop_ctx_q : hd_ctx),
       .mark_hit      (mark_hit),
       .marks_idle    (marks_idle),
       .bg_valid      (bg_valid),
@@ -488,16 +560,54 @@ module cqf_buf #(
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_SEALED;
       cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = cx_gen + 1'b1;
     end
-    if (free_ok || flush_ok) begin
+    if (free_ok || flush_ok || drop_ok) begin
       cx_next = {BUF_CX_W{1'b0}};
-      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = flush_ok ? cx_gen + 1'b1 : cx_gen;
+      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = free_ok ? cx_gen : cx_gen + 1'b1;
     end
   end
 
   assign ctx_wr_en   = init_q || admit || e_unres || end_unres || e_link || seal_ok || free_ok ||
-      flush_ok;
+      flush_ok || drop_ok;
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
+
+  // RELEASE CYCLES
+  // The downlink record also keeps the release cycle of the symbol held, from its first
+  // admission. It sits in a RAM of its own, two to a macro row, and is read and bypassed
+  // with the record.
+  wire [31:0] release_next = (c1_open && !cx_live) ? c1_release_q : cx_release;
+
+  generate
+    if (END_CREDIT == 0) begin : g_release
+      wire [31:0] release_rd_data;
+      reg  [31:0] chain_release_q;
+
+      cqf_ram_1r1w #(
+          .DEPTH (CQF_NUM_CTX),
+          .WIDTH (32),
+          .ADDR_W(CTX_W)
+      ) u_release (
+          .clk        (clk),
+          .ram_wr_en  (init_q || admit),
+          .ram_wr_addr(ctx_wr_addr),
+          .ram_wr_data(init_q ? 32'd0 : release_next),
+          .ram_rd_en  (issue),
+          .ram_rd_addr(ctx_rd_addr),
+          .ram_rd_data(release_rd_data)
+      );
+
+      always @(posedge clk) begin
+        chain_release_q <= release_next;
+      end
+
+      assign cx_release = chained_q ? chain_release_q : release_rd_data;
+    end else begin : g_no_release
+      /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer keeps no release cycle
+      wire [31:0] release_unused = release_next;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign cx_release = 32'd0;
+    end
+  endgenerate
 
   // STAGE REGISTERS
   reg [CQF_NUM_STREAM-1:0] en_seen_q;
@@ -514,6 +624,10 @@ module cqf_buf #(
   always @(*) begin
     if (go_link) begin
       op_next = OP_LINK;
+    end else if (go_drop) begin
+      op_next = OP_DROP;
+    end else if (go_sweep) begin
+      op_next = OP_SWEEP;
     end else if (at_end) begin
       op_next = OP_END;
     end else if (at_seal) begin
@@ -537,7 +651,8 @@ module cqf_buf #(
       slow_hold_q     <= 1'b0;
       dirty_q         <= 1'b0;
     end else begin
-      c1_q      <= issue;
+      // The command issued behind an open that goes back to be replayed is cancelled.
+      c1_q      <= issue && !(go_cmd && c1_conflict);
       chained_q <= issue && chain_hit;
       if (issue) begin
         c1_op_q         <= op_next;
@@ -554,7 +669,7 @@ module cqf_buf #(
       if (go_end) begin
         dirty_q <= 1'b0;
       end else if ((|(en_seen_q & ~flush_stream_en)) ||
-                   ((seal_ok || flush_ok) && (raw_cnt != raw_dcnt))) begin
+                   ((seal_ok || flush_ok || drop_ok) && (raw_cnt != raw_dcnt))) begin
         dirty_q <= 1'b1;
       end
     end
@@ -563,18 +678,65 @@ module cqf_buf #(
   always @(posedge clk) begin
     chain_rec_q <= ctx_wr_en ? cx_next : cx_rec;
     if (go_cmd) begin
-      c1_tag_q    <= cmd_tag;
-      c1_time_q   <= cmd_time;
-      c1_bytes_q  <= cmd_bytes;
-      c1_desc_q   <= cmd_desc;
-      c1_commit_q <= cmd_commit;
-      c1_slow_q   <= !end_fast;
-      c1_single_q <= grp_single && pend_group;
+      c1_tag_q     <= hd_tag;
+      c1_time_q    <= hd_time;
+      c1_release_q <= hd_release;
+      c1_late_q    <= hd_late;
+      c1_judged_q  <= hd_judged;
+      c1_bytes_q   <= hd_bytes;
+      c1_desc_q    <= hd_desc;
+      c1_commit_q  <= hd_commit;
+      c1_slow_q    <= !end_fast;
+      c1_single_q  <= grp_single && pend_group;
+    end
+    if (go_drop) begin
+      c1_time_q <= drop_release_q;
+      c1_gen_q  <= drop_gen_q;
+    end
+    if (go_sweep) begin
+      c1_sweep_id_q <= sweep_id_q;
     end
     if (go_link) begin
       e_rec_q <= bg_rec;
     end
   end
+
+  // STALE CONTEXTS
+  wire [RP_W-1:0] conflict_entry = {
+    BUF_CMD_OPEN, 1'b0, 1'b1, c1_ctx_q, c1_tag_q, c1_time_q, c1_release_q, c1_bytes_q, c1_desc_q
+  };
+
+  cqf_buf_stale #(
+      .SWEEP  ((END_CREDIT == 0) ? 1 : 0),
+      .ENTRY_W(RP_W)
+  ) u_stale (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .time_next_lo    (time_next_lo),
+      .stl_conflict    (c1_conflict),
+      .stl_open_entry  (conflict_entry),
+      .stl_behind_entry(hd_entry),
+      .stl_arrival     (c1_time_q),
+      .stl_ctx         (c1_ctx_q),
+      .stl_cx_release  (cx_release),
+      .stl_cx_gen      (cx_gen),
+      .stl_cx_held     ((cx_state == BUF_CTX_OPEN) && !c1_stream_off),
+      .stl_go_cmd      (go_cmd),
+      .stl_go_drop     (go_drop),
+      .stl_go_sweep    (go_sweep),
+      .stl_swept       (c1_sweep),
+      .stl_swept_id    (c1_sweep_id_q),
+      .stl_replaying   (replaying),
+      .stl_hold        (replay_hold),
+      .stl_entry       (replay_entry),
+      .stl_drop        (drop_q),
+      .stl_drop_ctx    (drop_ctx_q),
+      .stl_drop_gen    (drop_gen_q),
+      .stl_drop_release(drop_release_q),
+      .stl_sweep_force (sweep_force_q),
+      .stl_sweep_id    (sweep_id_q),
+      .stl_sweep_ctx   (sweep_ctx_q)
+  );
 
   // ADMISSION AND RESERVATIONS
   cqf_buf_admit #(
@@ -583,8 +745,8 @@ module cqf_buf #(
   ) u_admit (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .adm_cmd_time        (cmd_time),
-      .adm_cmd_bytes       (cmd_bytes),
+      .adm_cmd_time        (hd_time),
+      .adm_cmd_bytes       (hd_bytes),
       .adm_c1_time         (c1_time_q),
       .adm_time_now_lo     (time_now_lo),
       .adm_cx_live         (cx_live),
@@ -593,8 +755,9 @@ module cqf_buf #(
       .adm_cx_cnt          (cx_cnt),
       .adm_cx_res          (cx_res),
       .adm_ring_full       (ring_full),
-      .adm_open            (c1_open),
-      .adm_seal            (seal_ok),
+      .adm_open            (c1_answer),
+      .adm_late            (c1_late_q),
+      .adm_seal            (seal_ok || drop_ok),
       .adm_end_fast        (c1_endop && !c1_slow_q),
       .adm_end_keep        (end_keep),
       .adm_grp_descs       (grp_count),
@@ -655,8 +818,8 @@ module cqf_buf #(
       rsp_valid_q <= 1'b0;
       rsp_code_q  <= BUF_RSP_OK;
     end else begin
-      rsp_valid_q <= c1_open;
-      if (c1_open) begin
+      rsp_valid_q <= c1_answer;
+      if (c1_answer) begin
         rsp_code_q <= open_code;
       end
     end
@@ -668,7 +831,7 @@ module cqf_buf #(
   // STORAGE
   // A return comes from a free, a flush, a settled end or a fragment, never two, so its
   // fields are picked by the operation alone and only the valid waits for the record.
-  wire free_sel = c1_free || c1_flush;
+  wire free_sel = c1_free || c1_flush || c1_drop;
   wire blk_lk_eng = e_link && cx_has_desc;
   wire blk_ret_valid = e_return || free_lists || end_settle;
   wire [BLK_W-1:0] blk_ret_head = free_sel ? cx_bhead : (c1_endop ? grp_first_blk : e_first);
@@ -746,9 +909,9 @@ module cqf_buf #(
       undecided_q <= {(BUF_RING_W + 1) {1'b0}};
     end else begin
       inflight_q <= inflight_q + {{BUF_RING_W{1'b0}}, take_open}
-                    - {{BUF_RING_W{1'b0}}, (c1_open && !admit) || (end_step && !e_void)}
+                    - {{BUF_RING_W{1'b0}}, (c1_answer && !admit) || (end_step && !e_void)}
                     - (end_settle ? {1'b0, grp_count} : {(BUF_RING_W + 1) {1'b0}});
-      undecided_q <= undecided_q + {{BUF_RING_W{1'b0}}, take_open} - {{BUF_RING_W{1'b0}}, c1_open};
+      undecided_q <= undecided_q + {{BUF_RING_W{1'b0}}, take_open} - {{BUF_RING_W{1'b0}}, c1_answer};
     end
   end
 

@@ -16,6 +16,7 @@ module cqf_buf_admit #(
     input  wire [12:0] adm_cx_res,
     input  wire        adm_ring_full,
     input  wire        adm_open,
+    input  wire        adm_late,              // the open arrived at or after its symbol's seal
     input  wire        adm_seal,
     input  wire        adm_end_fast,          // settled or linked in the background
     input  wire        adm_end_keep,          // the group keeps its reservation
@@ -137,7 +138,7 @@ module cqf_buf_admit #(
       adm_code = BUF_RSP_CTX_SEALED;
     end else if (adm_cx_live && !adm_cx_tag_match) begin
       adm_code = BUF_RSP_CTX_BUSY;
-    end else if (adm_cx_state == BUF_CTX_SEALED) begin
+    end else if (adm_late || (adm_cx_state == BUF_CTX_SEALED)) begin
       adm_code = BUF_RSP_CTX_SEALED;
     end else if ((adm_cx_cnt >= CTX_DESC_MAX) || adm_ring_full) begin
       adm_code = BUF_RSP_DESC_LIMIT;

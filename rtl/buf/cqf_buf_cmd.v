@@ -24,6 +24,7 @@ module cqf_buf_cmd (
     input  wire [52:0] wr_open_desc,
     input  wire [13:0] wr_open_bytes,
     input  wire [31:0] wr_open_sof,
+    input  wire [31:0] wr_open_release,
     input  wire        fl_req_valid,
     output wire        fl_req_ready,
     input  wire [ 9:0] fl_req_ctx,
@@ -34,6 +35,7 @@ module cqf_buf_cmd (
     output wire [ 9:0] cmd_ctx,
     output wire [15:0] cmd_tag,
     output wire [31:0] cmd_time,
+    output wire [31:0] cmd_release,
     output wire [13:0] cmd_bytes,
     output wire [52:0] cmd_desc,
     output wire        cmd_commit
@@ -99,6 +101,7 @@ module cqf_buf_cmd (
       cmd_in[BUF_CM_CTX_LO+:CTX_W] = wr_open_ctx;
       cmd_in[BUF_CM_TAG_LO+:BUF_TAG_W] = wr_open_tag;
       cmd_in[BUF_CM_TIME_LO+:32] = wr_open_sof;
+      cmd_in[BUF_CM_REL_LO+:32] = wr_open_release;
       cmd_in[BUF_CM_BYTES_LO+:BUF_BYTES_W] = wr_open_bytes;
       cmd_in[BUF_CM_DESC_LO+:BUF_FDESC_W] = wr_open_desc;
     end
@@ -136,13 +139,14 @@ module cqf_buf_cmd (
   );
 
   // COMMAND FIELDS
-  assign cmd_kind   = cmd_data[BUF_CM_KIND_LO+:2];
-  assign cmd_ctx    = cmd_data[BUF_CM_CTX_LO+:CTX_W];
-  assign cmd_tag    = cmd_data[BUF_CM_TAG_LO+:BUF_TAG_W];
-  assign cmd_time   = cmd_data[BUF_CM_TIME_LO+:32];
-  assign cmd_bytes  = cmd_data[BUF_CM_BYTES_LO+:BUF_BYTES_W];
-  assign cmd_desc   = cmd_data[BUF_CM_DESC_LO+:BUF_FDESC_W];
-  assign cmd_commit = cmd_data[BUF_CM_COMMIT];
+  assign cmd_kind    = cmd_data[BUF_CM_KIND_LO+:2];
+  assign cmd_ctx     = cmd_data[BUF_CM_CTX_LO+:CTX_W];
+  assign cmd_tag     = cmd_data[BUF_CM_TAG_LO+:BUF_TAG_W];
+  assign cmd_time    = cmd_data[BUF_CM_TIME_LO+:32];
+  assign cmd_release = cmd_data[BUF_CM_REL_LO+:32];
+  assign cmd_bytes   = cmd_data[BUF_CM_BYTES_LO+:BUF_BYTES_W];
+  assign cmd_desc    = cmd_data[BUF_CM_DESC_LO+:BUF_FDESC_W];
+  assign cmd_commit  = cmd_data[BUF_CM_COMMIT];
 
 endmodule
 

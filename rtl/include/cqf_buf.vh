@@ -65,6 +65,10 @@ localparam integer BUF_BG_W = BUF_RO_W + BUF_RD_W + BUF_BG_FLAGS;
 // CREDITS
 localparam [31:0] CQF_CREDIT_MARGIN = 32'd65536;  // returned without an open this long after due
 
+// STALE CONTEXTS
+localparam [31:0] BUF_STALE_CYC = 32'd2048;  // an open context this long past its release is dropped
+localparam integer BUF_SWEEP_SHARE = 4;  // the sweep takes at least one engine cycle in four
+
 // FLUSH
 localparam [31:0] BUF_FLUSH_CREDIT_CYC = 32'd16384;  // flush credit due after the disabling write
 localparam integer BUF_EV_MASK_LO = 0;  // [2:0] numerologies disabled
@@ -88,7 +92,8 @@ localparam integer BUF_CM_TIME_LO = 68;  // [99:68] arrival, release or deadline
 localparam integer BUF_CM_TAG_LO = 100;  // [115:100]
 localparam integer BUF_CM_CTX_LO = 116;  // [125:116]
 localparam integer BUF_CM_KIND_LO = 126;  // [127:126]
-localparam integer BUF_CMD_W = 128;
+localparam integer BUF_CM_REL_LO = 128;  // [159:128] open: release cycle of the symbol
+localparam integer BUF_CMD_W = 160;
 
 // CONTEXT RECORD, LSB first
 localparam integer BUF_CX_STATE_LO = 0;  // [1:0]
@@ -101,7 +106,7 @@ localparam integer BUF_CX_DTAIL_LO = 56;  // [66:56]
 localparam integer BUF_CX_BHEAD_LO = 67;  // [79:67]
 localparam integer BUF_CX_BTAIL_LO = 80;  // [92:80]
 localparam integer BUF_CX_CHAIN_LO = 93;  // [105:93] committed blocks
-localparam integer BUF_CX_GEN_LO = 106;  // [116:106] counts seals and flushes of the context
+localparam integer BUF_CX_GEN_LO = 106;  // [116:106] counts seals, flushes and drops of the context
 localparam integer BUF_CX_W = 117;
 // The count must not come back to a fragment's value while the fragment is in the pending
 // ring. Each seal or flush after the first needs another admission to the context, and

@@ -12,6 +12,7 @@ rtl/buf/cqf_buf_flush.v
 rtl/buf/cqf_buf_admit.v
 rtl/buf/cqf_buf_cmd.v
 rtl/buf/cqf_buf_pend.v
+rtl/buf/cqf_buf_stale.v
 rtl/buf/cqf_buf.v
 dv/checkers/cqf_buf_chk.sv
 dv/checkers/cqf_buf_flush_chk.sv

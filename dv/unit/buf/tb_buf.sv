@@ -41,6 +41,7 @@ module tb_buf;
   logic [ 52:0] wr_open_desc = '0;
   logic [ 13:0] wr_open_bytes = 14'd1;
   logic [ 31:0] wr_open_sof = '0;
+  logic [ 31:0] wr_open_release = '0;
   logic [ 31:0] time_now_lo;
   logic         wr_rsp_valid;
   logic [  2:0] wr_rsp_code;
@@ -97,6 +98,7 @@ module tb_buf;
       .wr_open_desc    (wr_open_desc),
       .wr_open_bytes   (wr_open_bytes),
       .wr_open_sof     (wr_open_sof),
+      .wr_open_release (wr_open_release),
       .time_next_lo    (time_now_lo + 32'd1),
       .wr_rsp_valid    (wr_rsp_valid),
       .wr_rsp_code     (wr_rsp_code),
@@ -575,6 +577,8 @@ module tb_buf;
   int ctx_pool[$];
   int ctx_symbol[NUM_CTX];  // symbol the writer currently targets per context
   int base_sof;
+  // A release cycle far ahead of the arrival keeps contexts from being judged stale.
+  logic [31:0] open_release_ahead = 32'h2000_0000;
 
   task automatic send_open(frag_c f, int sof, output bit ok);
     int my_epoch = writer_epoch;
@@ -585,6 +589,7 @@ module tb_buf;
     wr_open_bytes = 14'(f.bytes);
     wr_open_desc = f.desc;
     wr_open_sof = 32'(sof);
+    wr_open_release = 32'(sof) + open_release_ahead;
     wr_open_valid = 1;
     do begin
       @(posedge clk);
