@@ -100,7 +100,15 @@ module cqf_buf_chk #(
     input logic [  9:0] ctx_wr_addr,
     input logic [116:0] ctx_wr_data,
     input logic         chained_q,
-    input logic [116:0] chain_rec_q
+    input logic [116:0] chain_rec_q,
+    // stale contexts
+    input logic [ 63:0] flush_stream_en,
+    input logic         admit_fresh,
+    input logic [ 31:0] admit_release,
+    input logic         drop_ok,
+    input logic [ 31:0] drop_release,
+    input logic [ 31:0] cx_release,
+    input logic [  6:0] cx_cnt
 );
 
   default clocking cb @(posedge clk);
@@ -267,22 +275,30 @@ module cqf_buf_chk #(
     return !(diff >= 32'h8000_0000) || (diff < 32'hF000_0000);
   endfunction
 
+  // The credit of a dropped context is due after its own release cycle and may go back
+  // behind the credits queued before it, which only returns it later. It is left out of
+  // the order.
   logic [31:0] last_release;
   logic        seen_release;
   logic [31:0] last_due;
   logic        seen_due;
+  logic        push_drop;
+  logic [31:0] push_drop_due;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_release <= 1'b0;
       last_release <= '0;
       seen_due     <= 1'b0;
       last_due     <= '0;
+      push_drop    <= 1'b0;
     end else begin
+      push_drop     <= drop_ok;
+      push_drop_due <= cx_release + 32'd8192;
       if (rd_seal_valid && rd_seal_ready) begin
         seen_release <= 1'b1;
         last_release <= rd_seal_release;
       end
-      if (push_credit) begin
+      if (push_credit && !push_drop) begin
         seen_due <= 1'b1;
         last_due <= push_due;
       end
@@ -293,8 +309,78 @@ module cqf_buf_chk #(
     assert property (rd_seal_valid && seen_release |-> order_kept(rd_seal_release, last_release));
   end else begin : g_credit_order
     a_credit_order :
-    assert property (push_credit && seen_due |-> order_kept(push_due, last_due));
+    assert property (push_credit && !push_drop && seen_due |-> order_kept(push_due, last_due));
   end
+
+  // STALE CONTEXTS
+  // A drop takes a context that holds a symbol whose release cycle has passed, and queues
+  // its reservation due 8,192 cycles after that release cycle.
+  a_drop_release :
+  assert property (drop_ok |-> drop_release == cx_release && late_by(time_now_lo, cx_release, 0));
+  a_drop_credit :
+  assert property (drop_ok && cx_cnt != 7'd0 |=> push_credit && push_due == push_drop_due);
+  a_drop_no_credit :
+  assert property (drop_ok && cx_cnt == 7'd0 |=> !push_credit);
+  a_drop_downlink :
+  assert property (drop_ok |-> END_CREDIT == 0);
+
+  // Every context opened for a symbol of an enabled stream is sealed, flushed or dropped
+  // 6,144 cycles after the symbol's release cycle at the latest. The count of seals,
+  // flushes and drops in the record tells whether the context still holds that symbol.
+  // The check counts only where local time has run without a step from the admission,
+  // and the admission was no later than 2,048 cycles after the release cycle.
+  localparam logic [31:0] STALE_BOUND = 32'd6144;
+  int          watch_ctx  [$];
+  logic [31:0] watch_due  [$];
+  logic [10:0] watch_gen  [$];
+  int          watch_steps[$];
+  int          steps;
+  int          stale_checked;
+
+  always @(posedge clk) begin
+    if (time_now_lo != time_prev + 32'd1) steps++;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_ctx.delete();
+      watch_due.delete();
+      watch_gen.delete();
+      watch_steps.delete();
+    end else begin
+      int          at;
+      int          c;
+      int          step_seen;
+      logic [31:0] due;
+      logic [10:0] gen;
+      if (END_CREDIT == 0 && admit_fresh &&
+          late_by(admit_release + STALE_BOUND - 32'd4096, time_now_lo, 0)) begin
+        due = admit_release + STALE_BOUND;
+        at  = watch_due.size();
+        while (at > 0 && !late_by(due, watch_due[at-1], 0)) at--;
+        watch_due.insert(at, due);
+        watch_ctx.insert(at, int'(c1_ctx_q));
+        watch_gen.insert(at, ctx_shadow[c1_ctx_q][116:106]);
+        watch_steps.insert(at, steps);
+      end
+      while (watch_due.size() > 0 && late_by(time_now_lo, watch_due[0], 0)) begin
+        c         = watch_ctx.pop_front();
+        gen       = watch_gen.pop_front();
+        step_seen = watch_steps.pop_front();
+        void'(watch_due.pop_front());
+        if (step_seen == steps) stale_checked++;
+        a_stale_dropped :
+        assert (step_seen != steps || !flush_stream_en[c/16] || ctx_shadow[c][1:0] != 2'd1 ||
+                ctx_shadow[c][116:106] != gen)
+        else $error("context %0d still open 6,144 cycles after its release", c);
+      end
+    end
+  end
+
+  c_drop :
+  cover property (drop_ok);
+  c_drop_orphan :
+  cover property (drop_ok && (cx_cnt != cx_dcnt));
 
   // Beats of a fragment match its byte count and its blocks its reservation.
   int adm_bytes[$];
@@ -639,7 +725,14 @@ bind cqf_buf cqf_buf_chk #(
     .ctx_wr_addr     (ctx_wr_addr),
     .ctx_wr_data     (ctx_wr_data),
     .chained_q       (chained_q),
-    .chain_rec_q     (chain_rec_q)
+    .chain_rec_q     (chain_rec_q),
+    .flush_stream_en (flush_stream_en),
+    .admit_fresh     (admit && !cx_live),
+    .admit_release   (c1_release_q),
+    .drop_ok         (drop_ok),
+    .drop_release    (c1_time_q),
+    .cx_release      (cx_release),
+    .cx_cnt          (cx_cnt)
 );
 
 // Every item of a free list is in exactly one place: never handed out, on the

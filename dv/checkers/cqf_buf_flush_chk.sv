@@ -22,6 +22,7 @@ module cqf_buf_flush_chk #(
     input logic [12:0] grp_blocks,
     input logic        seal_ok,
     input logic        flush_ok,
+    input logic        drop_ok,
     input logic [ 6:0] cx_cnt,
     input logic [12:0] cx_res,
     // reservations and credits
@@ -78,7 +79,7 @@ module cqf_buf_flush_chk #(
 
   // RESERVATIONS
   // Every reserved block and descriptor belongs to one open or sealed context not yet
-  // credited, to a queued seal or flush credit, or to the flush pass being summed.
+  // credited, to a queued seal, drop or flush credit, or to the flush pass being summed.
   // With END_CREDIT a committed end moves its fragment into the group of its packet,
   // which becomes one credit at the packet's last end, and a seal credits nothing.
   logic end_keep;
@@ -133,7 +134,7 @@ module cqf_buf_flush_chk #(
         ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] - int'(grp_blocks);
         ctx_cnt[c1_ctx_q] <= ctx_cnt[c1_ctx_q] - int'(grp_count);
       end
-      if ((END_CREDIT == 0) && (seal_ok || flush_ok)) begin
+      if ((END_CREDIT == 0) && (seal_ok || flush_ok || drop_ok)) begin
         a_ctx_res :
         assert (int'(cx_res) == ctx_res[c1_ctx_q] && int'(cx_cnt) == ctx_cnt[c1_ctx_q])
         else
@@ -151,9 +152,10 @@ module cqf_buf_flush_chk #(
       if (END_CREDIT == 0) begin
         in_ctx_blocks <= in_ctx_blocks + (admit ? int'(open_need) : 0) -
             (e_unres ? int'(e_need_b) : 0) - (end_unres ? int'(grp_blocks) : 0) -
-            ((seal_ok || flush_ok) ? int'(cx_res) : 0);
+            ((seal_ok || flush_ok || drop_ok) ? int'(cx_res) : 0);
         in_ctx_descs <= in_ctx_descs + (admit ? 1 : 0) - (e_unres ? 1 : 0) -
-            (end_unres ? int'(grp_count) : 0) - ((seal_ok || flush_ok) ? int'(cx_cnt) : 0);
+            (end_unres ? int'(grp_count) : 0) -
+            ((seal_ok || flush_ok || drop_ok) ? int'(cx_cnt) : 0);
       end else begin
         // An end settled at once or linked in the background queues its admitted total
         // at once, or gives it back.
@@ -305,6 +307,7 @@ bind cqf_buf cqf_buf_flush_chk #(
     .grp_blocks     (grp_blocks),
     .seal_ok        (seal_ok),
     .flush_ok       (flush_ok),
+    .drop_ok        (drop_ok),
     .cx_cnt         (cx_cnt),
     .cx_res         (cx_res),
     .res_blocks_q   (u_admit.res_blocks_q),

@@ -162,6 +162,7 @@ module tb_buf;
     int          ctx;
     int          tag;
     int          sof;
+    int          release_cyc;
     int          bytes;
     int          need;
     logic [52:0] desc;
@@ -178,6 +179,7 @@ module tb_buf;
   int    m_tag          [   NUM_CTX];
   int    m_count        [   NUM_CTX];
   int    m_res          [   NUM_CTX];
+  int    m_release      [   NUM_CTX];  // release cycle of the symbol held
   frag_c m_list         [   NUM_CTX] [         $];
   frag_c m_pending      [         $];
   int    m_res_blocks;
@@ -199,6 +201,7 @@ module tb_buf;
   int    flush_freed;
   int    flush_refused;
   int    flush_ops;
+  int    stale_drops;
   int    m_last_due;
   bit    m_last_valid;
 
@@ -227,6 +230,7 @@ module tb_buf;
       m_tag[c]   = 0;
       m_count[c] = 0;
       m_res[c]   = 0;
+      m_release[c] = 0;
       m_list[c].delete();
     end
     m_pending.delete();
@@ -255,30 +259,61 @@ module tb_buf;
   // Open as the specification judges it: credits first, then the refusal checks in order.
   frag_c open_q[$];
 
-  function automatic void model_open(frag_c f);
-    int code;
-    while (cq_due.size() > 0 && signed'(32'(f.sof - cq_due[0])) >= 0) begin
+  function automatic void model_credits(int sof);
+    while (cq_due.size() > 0 && signed'(32'(sof - cq_due[0])) >= 0) begin
       m_res_blocks -= cq_blocks[0];
       m_res_descs -= cq_descs[0];
       void'(cq_due.pop_front());
       void'(cq_blocks.pop_front());
       void'(cq_descs.pop_front());
     end
-    while (fq_due.size() > 0 && signed'(32'(f.sof - fq_due[0])) >= 0) begin
+    while (fq_due.size() > 0 && signed'(32'(sof - fq_due[0])) >= 0) begin
       m_res_blocks -= fq_blocks[0];
       m_res_descs -= fq_descs[0];
       void'(fq_due.pop_front());
       void'(fq_blocks.pop_front());
       void'(fq_descs.pop_front());
     end
+  endfunction
+
+  // A downlink context open for a symbol whose release cycle has passed is dropped: its
+  // fragments still arriving become orphans, and its reservation is one credit due
+  // CREDIT_CYC after that release cycle.
+  function automatic void model_drop(int ctx);
+    if (m_state[ctx] != ST_OPEN) return;
+    if (m_count[ctx] != 0) begin
+      cq_due.push_back(m_release[ctx] + CREDIT_CYC);
+      cq_blocks.push_back(m_res[ctx]);
+      cq_descs.push_back(m_count[ctx]);
+    end
+    foreach (m_pending[i]) begin
+      if (m_pending[i].ctx == ctx) m_pending[i].orphan = 1;
+    end
+    m_state[ctx] = ST_FREE;
+    m_count[ctx] = 0;
+    m_res[ctx]   = 0;
+    m_list[ctx].delete();
+    stale_drops++;
+  endfunction
+
+  function automatic void model_open(frag_c f);
+    int code;
+    model_credits(f.sof);
+    if (END_CREDIT == 0 && !m_off[f.ctx/16] && m_state[f.ctx] == ST_OPEN &&
+        m_tag[f.ctx] != f.tag && signed'(32'(f.sof - m_release[f.ctx])) >= 0) begin
+      model_drop(f.ctx);
+      model_credits(f.sof);
+    end
     if (m_off[f.ctx/16]) code = RSP_SEALED;
     else if (m_state[f.ctx] != ST_FREE && m_tag[f.ctx] != f.tag) code = RSP_BUSY;
+    else if (END_CREDIT == 0 && signed'(32'(f.sof - (f.release_cyc - 512))) >= 0) code = RSP_SEALED;
     else if (m_state[f.ctx] == ST_SEALED) code = RSP_SEALED;
     else if (m_count[f.ctx] >= 64 || m_pending.size() >= RING) code = RSP_DESC_LIMIT;
     else if (m_res_blocks + f.need > BLOCKS) code = RSP_EXHAUST;
     else if (m_res_descs + 1 > NUM_DESC) code = RSP_DESC_EMPTY;
     else code = RSP_OK;
     if (code == RSP_OK) begin
+      if (m_state[f.ctx] == ST_FREE) m_release[f.ctx] = f.release_cyc;
       m_state[f.ctx] = ST_OPEN;
       m_tag[f.ctx]   = f.tag;
       m_count[f.ctx] += 1;
@@ -589,7 +624,8 @@ module tb_buf;
     wr_open_bytes = 14'(f.bytes);
     wr_open_desc = f.desc;
     wr_open_sof = 32'(sof);
-    wr_open_release = 32'(sof) + open_release_ahead;
+    f.release_cyc = sof + int'(open_release_ahead);
+    wr_open_release = 32'(f.release_cyc);
     wr_open_valid = 1;
     do begin
       @(posedge clk);
@@ -1510,6 +1546,144 @@ module tb_buf;
     drain_all();
   endtask
 
+  // STALE CONTEXTS
+  task automatic wait_time(int cycle);
+    while (signed'(32'(time_now_lo - 32'(cycle))) < 0) @(negedge clk);
+  endtask
+
+  // One fragment with the given arrival and release cycle; its data follows if admitted.
+  task automatic send_stale_frag(int ctx, int tag, int bytes, int sof, int release_cyc,
+                                 output int code);
+    bit ok;
+    frag_c f = make_frag(ctx, tag, bytes);
+    open_release_ahead = 32'(release_cyc - sof);
+    send_open(f, sof, ok);
+    wait_code(code, ok);
+    if (code == RSP_OK) send_data(f, 0, ok);
+    open_release_ahead = 32'h2000_0000;
+  endtask
+
+  task automatic expect_code(int code, int expected, string when);
+    if (code != expected) begin
+      $error("%s: code %0d, expected %0d", when, code, expected);
+      errors++;
+    end
+  endtask
+
+  // Reset, then a pool of the given contexts for the final reads.
+  task automatic stale_start(int first, int second, int third);
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    ctx_pool.push_back(first);
+    ctx_pool.push_back(second);
+    ctx_pool.push_back(third);
+  endtask
+
+  // Opens a cycle before and at the due cycle of a dropped symbol's credit, on a spare
+  // context. The second must find the blocks in use lower by the symbol's blocks.
+  task automatic expect_drop_credit(int spare, int due, int blocks, string what);
+    bit ok;
+    int code;
+    int used_before;
+    wait_time(due);
+    send_stale_frag(spare, 3, 64, due - 1, due + 30000, code);
+    used_before = int'(buf_used_blocks);
+    send_stale_frag(spare, 3, 64, due, due + 30000, code);
+    if (int'(buf_used_blocks) != used_before + 1 - blocks) begin
+      $error("credit of the %s symbol: %0d blocks in use, expected %0d", what, buf_used_blocks,
+             used_before + 1 - blocks);
+      errors++;
+    end
+    send_end(1, ok);
+  endtask
+
+  // An open for another symbol drops the context once it arrives at or after the held
+  // symbol's release cycle, and an open at or after its own symbol's seal is refused.
+  task automatic run_stale_open();
+    bit ok;
+    int code;
+    int ctx = 5 * 16 + 2;
+    int other = 5 * 16 + 3;
+    int spare = 6 * 16 + 3;
+    int start;
+    int release_cyc;
+    stale_start(ctx, other, spare);
+    start = int'(time_now_lo);
+    release_cyc = start + 1000;
+
+    // symbol 2 held, 5 blocks
+    send_stale_frag(ctx, 2, 300, start, release_cyc, code);
+    expect_code(code, RSP_OK, "open before the seal");
+    send_end(1, ok);
+
+    // seal edge of the open's own symbol
+    send_stale_frag(other, 3, 64, start, start + 512, code);
+    expect_code(code, RSP_SEALED, "open at its seal cycle");
+    send_stale_frag(other, 3, 64, start, start + 513, code);
+    expect_code(code, RSP_OK, "open a cycle before its seal cycle");
+    send_end(1, ok);
+    read_context(other, 3, 0, ok);
+
+    // another symbol, arriving a cycle before and then at the held symbol's release
+    wait_time(release_cyc);
+    send_stale_frag(ctx, 18, 64, release_cyc - 1, release_cyc + 20000, code);
+    expect_code(code, RSP_BUSY, "open for another symbol before the release");
+    send_stale_frag(ctx, 18, 128, release_cyc, release_cyc + 20000, code);
+    expect_code(code, RSP_OK, "open for another symbol at the release");
+    send_end(1, ok);
+
+    // the dropped symbol's credit, due 8,192 cycles after its release
+    expect_drop_credit(spare, release_cyc + CREDIT_CYC, 5, "dropped");
+
+    // the context holds the new symbol alone
+    read_context(ctx, 2, 0, ok);
+    read_context(ctx, 18, 0, ok);
+    read_context(spare, 3, 0, ok);
+  endtask
+
+  // The sweep drops a context of an enabled stream between 2,048 and 6,144 cycles after
+  // the held symbol's release. A fragment of it still waiting for its end is an orphan.
+  task automatic run_stale_sweep();
+    bit ok;
+    int code;
+    int ctx = 9 * 16 + 4;
+    int spare = 10 * 16 + 3;
+    int start;
+    int release_cyc;
+    stale_start(ctx, spare, spare);
+    start = int'(time_now_lo);
+    release_cyc = start + 600;
+
+    // symbol 4: one fragment ended, one waiting for its end, 4 + 2 blocks
+    send_stale_frag(ctx, 4, 200, start, release_cyc, code);
+    expect_code(code, RSP_OK, "first fragment");
+    send_end(1, ok);
+    send_stale_frag(ctx, 4, 100, start, release_cyc, code);
+    expect_code(code, RSP_OK, "fragment left waiting");
+
+    // not yet stale
+    wait_time(release_cyc + 2000);
+    send_stale_frag(ctx, 20, 64, release_cyc - 100, release_cyc + 30000, code);
+    expect_code(code, RSP_BUSY, "open 2,000 cycles after the release");
+
+    // dropped by the bound
+    wait_time(release_cyc + 6144);
+    model_drop(ctx);
+    send_end(1, ok);
+    send_stale_frag(ctx, 20, 64, release_cyc - 100, release_cyc + 30000, code);
+    expect_code(code, RSP_OK, "open 6,144 cycles after the release");
+    send_end(1, ok);
+
+    // credit of the dropped symbol, both fragments
+    expect_drop_credit(spare, release_cyc + CREDIT_CYC, 6, "swept");
+
+    // a seal of the dropped symbol finds nothing
+    read_context(ctx, 4, 0, ok);
+    read_context(ctx, 20, 0, ok);
+    read_context(spare, 3, 0, ok);
+  endtask
+
   // Reset in mid-traffic, then an open presented in the first cycle after reset.
   task automatic run_reset_under_traffic(int when);
     fork
@@ -1863,6 +2037,10 @@ module tb_buf;
     if (test == "all" || test == "idle") begin
       run_idle_credit();
     end
+    if (END_CREDIT == 0 && (test == "all" || test == "stale")) begin
+      run_stale_open();
+      run_stale_sweep();
+    end
     // The capture buffer never flushes (its stream enables are tied high), so the flush
     // cases run only on the downlink configuration.
     if (END_CREDIT == 0 && (test == "all" || test == "flush")) begin
@@ -1907,6 +2085,7 @@ module tb_buf;
              flush_refused, flush_freed);
     $display("ends settled at once %0d, ends held in front of the commands %0d", settled_ends,
              held_ends);
+    if (END_CREDIT == 0) $display("stale contexts dropped %0d", stale_drops);
     if (opens_done == 0 || blocks_checked == 0) begin
       $error("bench checked nothing");
       errors++;
