@@ -12,6 +12,7 @@ module cqf_upl_chk (
     input logic [ 15:0] upl_lk_slot,
     input logic [ 11:0] upl_lk_section_id,
     input logic [  3:0] upl_lk_symbol,
+    input logic [ 31:0] upl_lk_arrival,
     input logic         cpl_lk_rsp_valid,
     input logic         upl_wr_open_valid,
     input logic         upl_wr_open_ready,
@@ -20,6 +21,7 @@ module cqf_upl_chk (
     input logic [ 52:0] upl_wr_open_desc,
     input logic [ 13:0] upl_wr_open_bytes,
     input logic [ 31:0] upl_wr_open_sof,
+    input logic [ 31:0] upl_wr_open_release,
     input logic         upl_wr_rsp_valid,
     input logic [  2:0] upl_wr_rsp_code,
     input logic         upl_wr_data_valid,
@@ -46,16 +48,16 @@ module cqf_upl_chk (
     input logic         beat_in_ready,
     input logic         rec_in_valid,
     input logic         rec_in_ready,
-    input logic [ 63:0] rec_in_data,
+    input logic [ 95:0] rec_in_data,
     input logic         op_in_valid,
     input logic         op_in_ready,
-    input logic [ 76:0] op_in_data,
+    input logic [108:0] op_in_data,
     // parser and mover windows
     input logic [  3:0] parse_state,
     input logic [  5:0] parse_take,
     input logic [  5:0] parse_count,
     input logic         parse_pending,
-    input logic [ 63:0] parse_pend_rec,
+    input logic [ 95:0] parse_pend_rec,
     input logic [  5:0] move_take,
     input logic [  5:0] move_count,
     input logic [  2:0] move_state,
@@ -116,13 +118,14 @@ module cqf_upl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     upl_lk_valid && !upl_lk_ready |=> upl_lk_valid
       && $stable(
-      {upl_lk_stream, upl_lk_slot, upl_lk_section_id, upl_lk_symbol}
+      {upl_lk_stream, upl_lk_slot, upl_lk_section_id, upl_lk_symbol, upl_lk_arrival}
   ));
   a_open_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     upl_wr_open_valid && !upl_wr_open_ready |=> upl_wr_open_valid
       && $stable(
-      {upl_wr_open_ctx, upl_wr_open_tag, upl_wr_open_desc, upl_wr_open_bytes, upl_wr_open_sof}
+      {upl_wr_open_ctx, upl_wr_open_tag, upl_wr_open_desc, upl_wr_open_bytes, upl_wr_open_sof,
+       upl_wr_open_release}
   ));
   a_data_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -25,12 +25,13 @@ localparam integer UPL_MAP_W = 273;  // one bit per PRB of a context
 localparam integer UPL_OCC_W = 16 + 273;  // {tag, map}
 
 // SECTION RECORDS, parse to resolve
-localparam integer UPL_REC_W = 64;
+localparam integer UPL_REC_W = 96;
 localparam integer UPL_REC_TYPE_LO = 62;
 localparam [1:0] UPL_REC_MSG = 2'd0;
 localparam [1:0] UPL_REC_SEC = 2'd1;
 localparam [1:0] UPL_REC_END = 2'd2;
 // message record
+localparam integer UPL_RM_RELEASE_LO = 64;  // [95:64]
 localparam integer UPL_RM_CTX_LO = 52;  // [61:52]
 localparam integer UPL_RM_TAG_LO = 36;  // [51:36]
 localparam integer UPL_RM_SOF_LO = 4;  // [35:4]
@@ -53,7 +54,7 @@ localparam integer UPL_RSP_DEPTH = 8;
 localparam integer UPL_RSP_ADDR_W = 3;
 
 // OPS, resolve to move
-localparam integer UPL_OP_W = 77;
+localparam integer UPL_OP_W = 109;
 localparam integer UPL_OP_TYPE_LO = 75;
 localparam integer UPL_OP_BYTES_LO = 61;  // [74:61]
 localparam integer UPL_OP_LEAD_LO = 53;  // [55:53] header bytes ahead of a fragment
@@ -62,6 +63,7 @@ localparam [1:0] UPL_OP_SKIP = 2'd1;
 localparam [1:0] UPL_OP_FRAG = 2'd2;
 localparam [1:0] UPL_OP_END = 2'd3;
 // begin op
+localparam integer UPL_OB_RELEASE_LO = 77;  // [108:77]
 localparam integer UPL_OB_CTX_LO = 51;  // [60:51]
 localparam integer UPL_OB_TAG_LO = 35;  // [50:35]
 localparam integer UPL_OB_SOF_LO = 3;  // [34:3]

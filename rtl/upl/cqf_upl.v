@@ -125,6 +125,7 @@ module cqf_upl (
       .cfg_stream_dl_en   (cfg_stream_dl_en),
       .cfg_stream_dl_nprb (cfg_stream_dl_nprb),
       .cfg_eaxc_dl        (cfg_eaxc_dl),
+      .cfg_latency_dl     (cfg_latency_dl),
       .cpl_resolved_ticket(cpl_resolved_ticket),
       .upl_looked_up      (upl_looked_up),
       .beat_valid         (beat_in_valid),
@@ -136,6 +137,7 @@ module cqf_upl (
       .upl_lk_slot        (upl_lk_slot),
       .upl_lk_section_id  (upl_lk_section_id),
       .upl_lk_symbol      (upl_lk_symbol),
+      .upl_lk_arrival     (upl_lk_arrival),
       .cpl_lk_rsp_valid   (cpl_lk_rsp_valid),
       .cpl_lk_rsp_hit     (cpl_lk_rsp_hit),
       .cpl_lk_rsp_entry   (cpl_lk_rsp_entry),
@@ -253,6 +255,7 @@ module cqf_upl (
       .upl_wr_open_desc (upl_wr_open_desc),
       .upl_wr_open_bytes(upl_wr_open_bytes),
       .upl_wr_open_sof  (upl_wr_open_sof),
+      .upl_wr_open_release(upl_wr_open_release),
       .upl_wr_rsp_valid (upl_wr_rsp_valid),
       .upl_wr_rsp_code  (upl_wr_rsp_code),
       .upl_wr_data_valid(upl_wr_data_valid),
@@ -291,9 +294,5 @@ module cqf_upl (
       .upl_ev_id   (upl_ev_id),
       .upl_ev_inc  (upl_ev_inc)
   );
-
-  // PLACEHOLDER until the U-plane unit drives them
-  assign upl_wr_open_release = 32'd0;
-  assign upl_lk_arrival = 32'd0;
 
 endmodule

@@ -5,7 +5,7 @@ module cqf_upl_move (
     // ops from the resolver
     input  wire        op_valid,
     output wire        op_ready,
-    input  wire [76:0] op_data,
+    input  wire [108:0] op_data,
     // raw message beats
     input  wire        beat_valid,
     output wire        beat_ready,
@@ -18,6 +18,7 @@ module cqf_upl_move (
     output wire [52:0] upl_wr_open_desc,
     output wire [13:0] upl_wr_open_bytes,
     output wire [31:0] upl_wr_open_sof,
+    output wire [31:0] upl_wr_open_release,
     input  wire        upl_wr_rsp_valid,
     input  wire [ 2:0] upl_wr_rsp_code,
     output wire        upl_wr_data_valid,
@@ -78,6 +79,7 @@ module cqf_upl_move (
   reg [CQF_CTX_W-1:0] open_ctx_q;
   reg [15:0] open_tag_q;
   reg [31:0] open_sof_q;
+  reg [31:0] open_release_q;
   reg [2:0] open_kind_q;
   reg open_par_q;  // toggles with every message
   reg open_opened_q;  // the message opened a fragment
@@ -96,12 +98,14 @@ module cqf_upl_move (
   assign upl_wr_open_desc = op_data[UPL_DESC_W-1:0];
   assign upl_wr_open_bytes = op_bytes;
   assign upl_wr_open_sof = open_sof_q;
+  assign upl_wr_open_release = open_release_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_ctx_q    <= {CQF_CTX_W{1'b0}};
       open_tag_q    <= 16'd0;
       open_sof_q    <= 32'd0;
+      open_release_q <= 32'd0;
       open_kind_q   <= 3'd0;
       open_par_q    <= 1'b0;
       open_opened_q <= 1'b0;
@@ -111,6 +115,7 @@ module cqf_upl_move (
         open_ctx_q    <= op_data[UPL_OB_CTX_LO+:CQF_CTX_W];
         open_tag_q    <= op_data[UPL_OB_TAG_LO+:16];
         open_sof_q    <= op_data[UPL_OB_SOF_LO+:32];
+        open_release_q <= op_data[UPL_OB_RELEASE_LO+:32];
         open_kind_q   <= op_data[UPL_OB_KIND_LO+:3];
         open_par_q    <= !open_par_q;
         open_opened_q <= 1'b0;

@@ -15,6 +15,7 @@ module cqf_upl_parse (
     input  wire [ 63:0] cfg_stream_dl_en,
     input  wire [575:0] cfg_stream_dl_nprb,
     input  wire [511:0] cfg_eaxc_dl,
+    input  wire [1279:0] cfg_latency_dl,
     input  wire [ 15:0] cpl_resolved_ticket,
     output reg  [ 15:0] upl_looked_up,
     // raw beats to the mover
@@ -28,13 +29,14 @@ module cqf_upl_parse (
     output wire [ 15:0] upl_lk_slot,
     output wire [ 11:0] upl_lk_section_id,
     output wire [  3:0] upl_lk_symbol,
+    output wire [ 31:0] upl_lk_arrival,
     input  wire         cpl_lk_rsp_valid,
     input  wire         cpl_lk_rsp_hit,
     input  wire [ 89:0] cpl_lk_rsp_entry,
     // records and lookup responses to the resolver
     output reg          rec_valid,
     input  wire         rec_ready,
-    output reg  [ 63:0] rec_data,
+    output reg  [ 95:0] rec_data,
     output wire         rsp_valid,
     input  wire         rsp_ready,
     output wire [ 90:0] rsp_data,
@@ -105,6 +107,7 @@ module cqf_upl_parse (
   reg     [ 5:0] verdict_q;
   reg     [47:0] abs_sym_q;
   reg     [47:0] abs_slot_q;
+  reg     [95:0] air_q;
   // mu 3 is never used and reads as no verdict
   wire    [ 7:0] verdict_all = {CQF_VERDICT_NONE, verdict_q};
   wire    [63:0] abs_sym_all = {16'd0, abs_sym_q};
@@ -121,6 +124,7 @@ module cqf_upl_parse (
       verdict_q  <= 6'd0;
       abs_sym_q  <= 48'd0;
       abs_slot_q <= 48'd0;
+      air_q      <= 96'd0;
     end else if (win_up_valid && win_up_ready && win_up_first) begin
       entry_q   <= win_up_hdr[CQF_MH_EIDX_LO+:CQF_EAXC_IDX_W];
       mu_mask_q <= win_up_hdr[CQF_MH_MUMASK_LO+:CQF_NUM_MU];
@@ -131,6 +135,7 @@ module cqf_upl_parse (
         verdict_q[2*mu+:2] <= win_up_hdr[CQF_MH_W+CQF_WR_W*mu+CQF_WR_VERDICT_LO+:2];
         abs_sym_q[16*mu+:16] <= win_up_hdr[CQF_MH_W+CQF_WR_W*mu+CQF_WR_ABS_SYM_LO+:16];
         abs_slot_q[16*mu+:16] <= win_up_hdr[CQF_MH_W+CQF_WR_W*mu+CQF_WR_ABS_SLOT_LO+:16];
+        air_q[32*mu+:32] <= win_up_hdr[CQF_MH_W+CQF_WR_W*mu+CQF_WR_AIR_LO+:32];
       end
     end
   end
@@ -151,6 +156,26 @@ module cqf_upl_parse (
     end
   end
 
+  // RELEASE CYCLE PER NUMEROLOGY
+  // The latency is picked from the registered entry and subtracted a cycle later, so the
+  // release is ready two cycles after the first beat. The earliest message record that
+  // carries sections is pushed in the third, from S_COLLECT after S_APP and S_FIRST.
+  reg  [ 59:0] latency_q;
+  reg  [ 95:0] release_q;
+  wire [127:0] release_all = {32'd0, release_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_q <= 60'd0;
+      release_q <= 96'd0;
+    end else begin
+      for (mu = 0; mu < CQF_NUM_MU; mu = mu + 1) begin
+        latency_q[20*mu+:20] <= cfg_latency_dl[20*(4*entry_q+mu)+:20];
+        release_q[32*mu+:32] <= air_q[32*mu+:32] - {12'd0, latency_q[20*mu+:20]};
+      end
+    end
+  end
+
   // PENDING SECTION RECORD
   // The record waits here for its push while the next header is read, and the next size
   // cycle waits for the push.
@@ -163,6 +188,7 @@ module cqf_upl_parse (
   reg  [          5:0] lk_stream_q;
   reg  [         15:0] lk_slot_q;
   reg  [         11:0] lk_section_q;
+  reg  [         31:0] lk_arrival_q;
   reg  [          3:0] sec_outstanding_q;  // section lookups not yet answered
   wire                 lk_free = !lk_valid_q || upl_lk_ready;
   wire                 rsp_is_binding = cpl_lk_rsp_valid && (sec_outstanding_q == 4'd0);
@@ -177,6 +203,7 @@ module cqf_upl_parse (
   assign upl_lk_slot = lk_slot_q;
   assign upl_lk_section_id = lk_section_q;
   assign upl_lk_symbol = symbol_q;
+  assign upl_lk_arrival = lk_arrival_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,11 +211,13 @@ module cqf_upl_parse (
       lk_stream_q  <= 6'd0;
       lk_slot_q    <= 16'd0;
       lk_section_q <= 12'd0;
+      lk_arrival_q <= 32'd0;
     end else if (lk_load) begin
       lk_valid_q   <= 1'b1;
       lk_stream_q  <= {entry_q, lk_load_mu};
       lk_slot_q    <= abs_slot_all[16*lk_load_mu+:16];
       lk_section_q <= lk_load_sec ? pend_id_q : head[63:52];
+      lk_arrival_q <= sof_q;
     end else if (upl_lk_ready) begin
       lk_valid_q <= 1'b0;
     end
@@ -292,7 +321,7 @@ module cqf_upl_parse (
 
   // RECORD PUSH AND STATE
   reg rec_push;
-  reg [63:0] rec_next;
+  reg [UPL_REC_W-1:0] rec_next;
   reg bind_rsp_push;
   wire rec_free = !rec_valid || rec_ready;
   // The end record also waits until the last lookup has been granted, so the count never runs
@@ -325,7 +354,7 @@ module cqf_upl_parse (
     lk_load_sec   = 1'b0;
     lk_load_mu    = next_mu;
     rec_push      = 1'b0;
-    rec_next      = 64'd0;
+    rec_next      = {UPL_REC_W{1'b0}};
     bind_rsp_push = 1'b0;
     case (state_q)
       S_APP: begin
@@ -348,6 +377,7 @@ module cqf_upl_parse (
         rec_next[UPL_RM_CTX_LO+:CQF_CTX_W] = {entry_q, rec_mu, abs_sym_all[16*rec_mu+:4]};
         rec_next[UPL_RM_TAG_LO+:16] = abs_sym_all[16*rec_mu+:16];
         rec_next[UPL_RM_SOF_LO+:32] = sof_q;
+        rec_next[UPL_RM_RELEASE_LO+:32] = release_all[32*rec_mu+:32];
         rec_next[UPL_RM_KIND_LO+:3] = kind;
         rec_next[UPL_RM_ONTIME] = (rec_verdict == CQF_VERDICT_ONTIME);
       end
@@ -391,7 +421,7 @@ module cqf_upl_parse (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid <= 1'b0;
-      rec_data  <= 64'd0;
+      rec_data  <= {UPL_REC_W{1'b0}};
     end else if (rec_push) begin
       rec_valid <= 1'b1;
       rec_data  <= rec_next;

@@ -6,14 +6,14 @@ module cqf_upl_resolve (
     // records and lookup responses from the parser
     input  wire        rec_valid,
     output reg         rec_ready,
-    input  wire [63:0] rec_data,
+    input  wire [95:0] rec_data,
     input  wire        rsp_valid,
     output reg         rsp_ready,
     input  wire [90:0] rsp_data,
     // ops to the mover
     output reg         op_valid,
     input  wire        op_ready,
-    output reg  [76:0] op_data,
+    output reg  [108:0] op_data,
     // fragment answers and message ends from the mover
     input  wire        frag_valid,
     input  wire        frag_admitted,
@@ -52,6 +52,7 @@ module cqf_upl_resolve (
   reg [CQF_CTX_W-1:0] ctx_q;
   reg [15:0] tag_q;
   reg [31:0] sof_q;
+  reg [31:0] release_q;
   reg [2:0] kind_q;
   reg ontime_q;
   reg corrupt_q;
@@ -346,6 +347,7 @@ module cqf_upl_resolve (
         op_data[UPL_OB_CTX_LO+:CQF_CTX_W] = ctx_q;
         op_data[UPL_OB_TAG_LO+:16] = tag_q;
         op_data[UPL_OB_SOF_LO+:32] = sof_q;
+        op_data[UPL_OB_RELEASE_LO+:32] = release_q;
         op_data[UPL_OB_KIND_LO+:3] = kind_q;
       end
       R_DROP: begin
@@ -398,6 +400,7 @@ module cqf_upl_resolve (
       ctx_q       <= {CQF_CTX_W{1'b0}};
       tag_q       <= 16'd0;
       sof_q       <= 32'd0;
+      release_q   <= 32'd0;
       kind_q      <= 3'd0;
       ontime_q    <= 1'b0;
       corrupt_q   <= 1'b0;
@@ -434,6 +437,7 @@ module cqf_upl_resolve (
                 ctx_q    <= rec_data[UPL_RM_CTX_LO+:CQF_CTX_W];
                 tag_q    <= rec_data[UPL_RM_TAG_LO+:16];
                 sof_q    <= rec_data[UPL_RM_SOF_LO+:32];
+                release_q <= rec_data[UPL_RM_RELEASE_LO+:32];
                 kind_q   <= rec_data[UPL_RM_KIND_LO+:3];
                 ontime_q <= rec_data[UPL_RM_ONTIME];
                 state_q  <= R_READ;
