@@ -752,13 +752,18 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
      - fragment length in bytes
    * - ``wr_open_sof[31:0]``
      - arrival cycle of the message, for admission
-   * - ``time_now_lo[31:0]``
-     - low word of local time, for returning overdue credits
+   * - ``wr_open_release[31:0]``
+     - release cycle of the fragment's symbol (tied to 0 on the capture
+       buffer)
+   * - ``time_next_lo[31:0]``
+     - low word of local time one cycle ahead, registered at the boundary,
+       for overdue credits and the sweep
    * - ``wr_rsp_valid``, ``wr_rsp_code[2:0]``
      - one per open, in order: 0 admitted, 1 blocks exhausted, 2
        descriptor pool empty, 3 context descriptor limit or 512 fragments
        waiting for an end, 4 context held by another symbol, 5 context
-       sealed or stream disabled
+       sealed, stream disabled, or the open at or after its own symbol's
+       seal
    * - ``wr_data_valid``, ``wr_data_ready``, ``wr_data[63:0]``, ``wr_data_last``
      - the admitted fragment's bytes, first byte in ``[63:56]``
    * - ``wr_end_valid``, ``wr_end_ready``, ``wr_end_commit``
@@ -813,6 +818,9 @@ of it:
   or two cycles;
 - a credit that falls due for the open, or an overdue one, which costs
   two cycles each;
+- an open that finds its context open for another symbol, which goes back
+  to be judged and costs four cycles, or about eight when the context is
+  dropped;
 - with ``END_CREDIT``, the credit of the end before it, which costs up to
   three cycles when the credit queue was empty.
 
@@ -833,10 +841,16 @@ registered select. Stage 0 takes, in order of priority:
 
 #. an overdue credit, or a credit due for the open at the head, in a
    cycle with stage 1 empty, because credits change the totals in stage 0;
-#. the command at the head. An open does not follow a seal or an end in
-   stage 1, whose credit it may need. A seal, free, flush pass operation
-   or end does not follow another of these;
-#. the next fragment to be linked.
+#. a drop of a stale context (see Stale contexts). No command is taken
+   while a drop waits;
+#. the command at the head, or a command being replayed. An open does not
+   follow a seal, an end or a drop in stage 1, whose credit it may need. A
+   seal, free, flush pass operation, drop or end does not follow another
+   of these;
+#. the next fragment to be linked;
+#. a sweep read, in any cycle that nothing above takes, and ahead of the
+   links and of every command but an open once it has waited three
+   cycles.
 
 Ends do not hold up the next message. The end itself is one engine
 operation, and the committed fragments are linked into their contexts in
@@ -897,6 +911,81 @@ several contexts. A free needs no such wait, because its seal had one. A
 message of the downlink path is for one symbol of one stream, so this
 wait only follows data that arrives just before its seal.
 
+Stale contexts
+~~~~~~~~~~~~~~
+
+The downlink buffer (``END_CREDIT`` = 0) drops a context that is open for
+a symbol whose release cycle has passed. The release unit seals every
+symbol it releases at ``r - 512``, so in normal operation only symbols that
+are never released meet this (before a stream's first release, passed over
+by a step, or released before a backward step). The capture buffer has none
+of it.
+
+The release cycle of the held symbol comes with the symbol's first
+admitted fragment and is kept in a RAM of 1,024 words of 32 bits beside
+the context record, written at each admission to a free context. It is
+read and bypassed with the record. Two words share a macro row, so the RAM
+takes four 128x64 register files, where widening the record from 117 to 149
+bits would have added a third slice to each of its eight banks.
+
+A drop is one engine operation, like a flush pass operation on an open
+context. It checks in stage 1 that the context is still open under the
+count of seals, flushes and drops that it was judged with, and that its
+stream is enabled. It then writes the record free with the count advanced,
+returns the committed chains to the free lists, and queues the context's
+reservation in the seal credit queue, due 8,192 cycles after the held
+symbol's release cycle. Fragments of the symbol still waiting for their end
+find the count changed and become orphans whose reservation is in that
+credit. A drop waits, as a seal does, while an end that is still linking
+may link into its context. Its credit can be due before credits already
+queued and then waits behind them, which returns it later and never early.
+
+Drops come from two places:
+
+- Admission. An open whose context is open for another symbol is not
+  answered in its stage 1. It goes to ``cqf_buf_stale`` with the command
+  issued behind it, which is cancelled in stage 1. One cycle later the
+  open's arrival is compared with the held release cycle, because the
+  record arrives in stage 1 and the 32-bit compare needs a stage of its
+  own. If ``a - r_t >= 0`` the context is dropped. The open is then
+  replayed ahead of the command queue, marked as judged, so that it is
+  answered from whatever it finds (``CTX_BUSY`` if the context is still
+  held), and the cancelled command follows it. No other command is taken
+  meanwhile, so the answers stay in order.
+- Sweep. ``cqf_buf_stale`` reads the 768 contexts of the stream codes in use
+  (numerology 3 is skipped) in turn. The record's state, stream enable and
+  release cycle are registered in stage 2, where the release cycle is
+  compared with local time less 2,048 (a register loaded from
+  ``time_next_lo``). A stale hit loads the drop register. A hit while the
+  register is busy sends the sweep back to that context and cancels the
+  reads behind it by a one-bit pass id.
+
+An open at or after its own symbol's seal (``a - (r_s - 512) >= 0``) is
+refused with code 5 whatever its context holds. This compare is made in
+stage 0 on the head command and carried to stage 1 in a register.
+
+The sweep takes every free engine cycle and, after three cycles without a
+read, one cycle ahead of links and of every command but an open, so
+opens are never delayed by it. A pass therefore takes at most 3,072
+cycles while the engine is otherwise busy. A context that goes stale is
+read within one pass, and the drop issues within a few cycles unless an end
+still links into the context, which the downlink writer's messages never
+do by then. The drop is thus done by ``r_t`` + 2,048 + 3,072 + about 12
+cycles, about 1,000 cycles inside the bound of ``r_t`` + 6,144, and its
+credit enters the queue two cycles later. Contexts that go stale together
+cost about four cycles each on an idle engine, because the sweep goes back
+after each drop. After a forward step that makes all 768 stale at once,
+the last one is dropped about 3,100 cycles after the step when the engine
+is idle, and later under full load.
+
+The bound checker asserts that every context opened for a symbol of an
+enabled stream is sealed, flushed or dropped by ``r_t`` + 6,144 while local
+time runs without a step (``a_stale_dropped``), that a drop acts only after
+the held release cycle and queues its credit due 8,192 cycles after it, and
+it counts drops in the reservation totals. The unit testbench drops a
+context at admission and by the sweep, with a fragment left waiting for its
+end, and checks both credits at their due cycle.
+
 Pending ring
 ~~~~~~~~~~~~
 
@@ -922,15 +1011,15 @@ A mark stays live until its last record has been linked, and seals and
 flushes compare their context with the live marks. The mark of a settled
 end has nothing to link and is fetched as one record, which moves the
 ring past the whole group. The ring also keeps the group's context, its
-count of seals and flushes, its block total and the two ends of its
+count of seals, flushes and drops, its block total and the two ends of its
 chains.
 
-An orphan is a fragment whose context was sealed or flushed after its
-admission, or whose stream is disabled at its end. The context record
-counts the seals and flushes of the context in 11 bits, which the ring
-keeps with each fragment, so an end finds an orphan by a changed state or
-count, without searching the ring. The count cannot come back to a
-fragment's value while the fragment is in the ring. A seal or flush
+An orphan is a fragment whose context was sealed, flushed or dropped after
+its admission, or whose stream is disabled at its end. The context record
+counts the seals, flushes and drops of the context in 11 bits, which the
+ring keeps with each fragment, so an end finds an orphan by a changed state
+or count, without searching the ring. The count cannot come back to a
+fragment's value while the fragment is in the ring. A seal, flush or drop
 leaves the context sealed or free, so every count after the first needs
 another admission to the context, and the ring holds at most 1,024
 fragments.
@@ -953,7 +1042,7 @@ The prefetch queue of each list writes the next free item in place at
 its write pointer in every cycle it has room, from registers, so the pop
 decision only moves the pointer and the count. The credit queues of
 ``cqf_buf_admit`` show their head from a register loaded a cycle after the
-RAM read, and a seal credit is registered before it enters its queue.
+RAM read, and a seal or drop credit is registered before it enters its queue.
 
 Admission is kept apart from the context table in ``cqf_buf_admit``. It
 holds the block and descriptor reservation totals, the peak, and the
