@@ -588,6 +588,20 @@ section thus costs the parser 9 cycles plus one per candidate stream,
 from the cycle its first beat is in the window to the cycle the next
 one's is.
 
+Every message record carries the release cycle of the message's symbol
+at its bound stream, which the mover passes to the buffer with each open
+(``wr_open_release``). The parser registers the air time of the symbol at
+each numerology with the message header. The next cycle picks each
+numerology's ``LATENCY_DL`` of the message's entry (16 to 1 per
+numerology, the 64 to 1 stream mux split by the entry register), and the
+cycle after subtracts it, so the three release cycles are ready two cycles
+after the first beat. The record push then picks the bound numerology's
+release as it does the symbol. The earliest record of a message that has
+sections is pushed in the third cycle (``S_APP``, ``S_FIRST``, then
+``S_COLLECT``), so the release is always in time. A message without
+sections may push its record earlier with a stale release, which no open
+uses.
+
 The parser counts a message into ``upl_looked_up`` when it pushes the
 message's end record and no lookup request is left waiting for the port.
 Every message passes that point once, whether it was on time or not, so
@@ -599,7 +613,10 @@ Lookups
 Lookups are pipelined through cpl's table. The parser loads its lookup
 register with a section's request when it pushes the section's record, one
 per cycle at most, and cpl answers each granted request two cycles later,
-in order and without backpressure. Up to 8 lookups are in flight or
+in order and without backpressure. Every request carries the message's
+arrival (``upl_lk_arrival``, the low 32 bits, the same value as
+``wr_open_sof``), which the lookup register loads with the request and cpl
+uses to judge the row's liveness. Up to 8 lookups are in flight or
 answered and not yet used, the room of the answer queue, which the parser
 counts before it issues. The resolver pops a section record together with
 its answer, so records and answers pair by order alone. The first section
@@ -632,7 +649,14 @@ each walk step emits the run up to the lowest start left, so no step reads
 the occupancy map at a moving position. Each run costs two cycles.
 
 The occupancy map of a message's context is read when its message record
-is taken and written when the mover has ended the message. Fragment
+is taken and written when the mover has ended the message. Each entry is
+keyed by the low 32 bits of the release cycle of the symbol it records, and
+a read whose key differs gives an empty map. A 16-bit absolute symbol would
+not do as the key, because after a step back of just over 2^16 symbols the
+entry of a held symbol would be taken for a new one with the same number.
+Two symbols of one context with the same key are 2^32 cycles (8.7 s)
+apart. The reset sweep writes key 0 with an empty map, which reads as
+empty for any key. Fragment
 answers and message ends from the mover are registered before they are
 applied to the pending and stored maps, because the answer queue's read
 mux and the PRB mask decode do not fit one cycle. Both are delayed by the
@@ -649,7 +673,7 @@ is taken as follows:
 
 - Another context: its map is read from the RAM as usual. The open
   message writes a different row.
-- The same context and symbol: the RAM does not hold the open message's
+- The same context and symbol (the same release key): the RAM does not hold the open message's
   PRBs yet, so the next message goes on from the live maps, which keep
   following the open message's answers. The PRBs that the open message
   opened are held, and a section that covers one waits until that message
@@ -1654,7 +1678,7 @@ stays set until a flush credit has been returned.
 U-plane records
 ~~~~~~~~~~~~~~~
 
-upl keeps a stale flag per context, 256 flops beside the occupancy RAM.
+upl keeps a stale flag per context, 1,024 flops beside the occupancy RAM.
 The flags of a stream are set in the cycle its enable falls, and the flag
 of a context is cleared by the next message end that writes its entry. A
 read of a stale entry gives an empty map, so the record is cleared without

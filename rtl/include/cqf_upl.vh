@@ -22,7 +22,7 @@ localparam integer UPL_SEC_NUM_W = 8;  // numPrbu field
 
 // OCCUPANCY MAP
 localparam integer UPL_MAP_W = 273;  // one bit per PRB of a context
-localparam integer UPL_OCC_W = 16 + 273;  // {tag, map}
+localparam integer UPL_OCC_W = 32 + 273;  // {release, map}
 
 // SECTION RECORDS, parse to resolve
 localparam integer UPL_REC_W = 96;

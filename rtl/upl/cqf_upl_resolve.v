@@ -52,7 +52,7 @@ module cqf_upl_resolve (
   reg [CQF_CTX_W-1:0] ctx_q;
   reg [15:0] tag_q;
   reg [31:0] sof_q;
-  reg [31:0] release_q;
+  reg [31:0] release_q;  // keys the occupancy map
   reg [2:0] kind_q;
   reg ontime_q;
   reg corrupt_q;
@@ -149,7 +149,7 @@ module cqf_upl_resolve (
   reg prev_open_q;
   reg prev_par_q;
   reg [CQF_CTX_W-1:0] prev_ctx_q;
-  reg [15:0] prev_tag_q;
+  reg [31:0] prev_release_q;
   reg prev_ontime_q;
   reg prev_fell_q;
   reg [UPL_MAP_W-1:0] prev_map_q;
@@ -172,7 +172,7 @@ module cqf_upl_resolve (
   wire [CQF_STREAM_W-1:0] msg_stream = ctx_q[CQF_CTX_W-1:CQF_SYM_W];
   wire [CQF_STREAM_W-1:0] prev_stream = prev_ctx_q[CQF_CTX_W-1:CQF_SYM_W];
   wire rec_same_ctx = prev_open_q && (rec_ctx == prev_ctx_q);
-  wire rec_forward = rec_same_ctx && (rec_data[UPL_RM_TAG_LO+:16] == prev_tag_q);
+  wire rec_forward = rec_same_ctx && (rec_data[UPL_RM_RELEASE_LO+:32] == prev_release_q);
   wire msg_take = (state_q == R_IDLE) && rec_valid && rec_ready && (rec_type == UPL_REC_MSG);
   wire map_write = done_q && commit_q && prev_ontime_q && !prev_fell_q && stream_en[prev_stream];
   integer c;
@@ -232,7 +232,7 @@ module cqf_upl_resolve (
   always @(*) begin
     ram_wr_en   = 1'b0;
     ram_wr_addr = prev_ctx_q;
-    ram_wr_data = {prev_tag_q, prev_map_q};
+    ram_wr_data = {prev_release_q, prev_map_q};
     if (sweeping_q) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_q;
@@ -548,7 +548,7 @@ module cqf_upl_resolve (
       prev_open_q     <= 1'b0;
       prev_par_q      <= 1'b0;
       prev_ctx_q      <= {CQF_CTX_W{1'b0}};
-      prev_tag_q      <= 16'd0;
+      prev_release_q  <= 32'd0;
       prev_ontime_q   <= 1'b0;
       share_q         <= 1'b0;
       forward_q       <= 1'b0;
@@ -563,7 +563,7 @@ module cqf_upl_resolve (
         prev_open_q   <= 1'b1;
         prev_par_q    <= par_q;
         prev_ctx_q    <= ctx_q;
-        prev_tag_q    <= tag_q;
+        prev_release_q <= release_q;
         prev_ontime_q <= ontime_q;
         share_q       <= 1'b1;
       end else if (done_q) begin
@@ -605,7 +605,7 @@ module cqf_upl_resolve (
     taken_next   = taken_q;
     pending_next = pending_q;
     if ((state_q == R_READ) && !forward_q) begin
-      taken_next = ((ram_rd_data[UPL_MAP_W+:16] == tag_q) && !stale_q[ctx_q]) ?
+      taken_next = ((ram_rd_data[UPL_MAP_W+:32] == release_q) && !stale_q[ctx_q]) ?
           ram_rd_data[UPL_MAP_W-1:0] : {UPL_MAP_W{1'b0}};
       pending_next = {UPL_MAP_W{1'b0}};
     end else begin

@@ -64,7 +64,7 @@ module cqf_ram_map_tb;
 
   cqf_ram_sp_check #(
       .DEPTH (1024),
-      .WIDTH (289),
+      .WIDTH (305),
       .ADDR_W(10)
   ) u_sp_occupancy (
       .clk     (clk),
