@@ -649,19 +649,21 @@ each walk step emits the run up to the lowest start left, so no step reads
 the occupancy map at a moving position. Each run costs two cycles.
 
 The occupancy map of a message's context is read when its message record
-is taken and written when the mover has ended the message. Each entry is
-keyed by the low 32 bits of the release cycle of the symbol it records, and
-a read whose key differs gives an empty map. A 16-bit absolute symbol would
-not do as the key, because after a step back of just over 2^16 symbols the
-entry of a held symbol would be taken for a new one with the same number.
-Two symbols of one context with the same key are 2^32 cycles (8.7 s)
-apart. The reset sweep writes key 0 with an empty map, which reads as
-empty for any key. Fragment
+is taken and written when the mover has ended the message. Fragment
 answers and message ends from the mover are registered before they are
 applied to the pending and stored maps, because the answer queue's read
 mux and the PRB mask decode do not fit one cycle. Both are delayed by the
 same cycle, so every answer still lands before its message's end writes
 the map.
+
+Each entry of the occupancy RAM is keyed by the low 32 bits of the
+release cycle of the symbol it records, and a read whose key differs gives
+an empty map. The 16-bit absolute symbol is not used as the key, because
+after a step back of just over 2^16 symbols the entry of a held symbol
+would be taken for a new one with the same number. Two symbols of one
+context with the same key are a multiple of 2^32 cycles (8.7 s) apart.
+The reset sweep writes key 0 with an empty map, which reads as empty for
+any key.
 
 A message leaves the resolver with its end op but stays open until the
 mover has ended it, and the resolver takes the next message meanwhile. The
@@ -673,14 +675,14 @@ is taken as follows:
 
 - Another context: its map is read from the RAM as usual. The open
   message writes a different row.
-- The same context and symbol (the same release key): the RAM does not hold the open message's
-  PRBs yet, so the next message goes on from the live maps, which keep
-  following the open message's answers. The PRBs that the open message
+- The same context and release key: the RAM does not hold the open
+  message's PRBs yet, so the next message goes on from the live maps,
+  which keep following the open message's answers. The PRBs that the open message
   opened are held, and a section that covers one waits until that message
   has ended. If it ends without storing (aborted, or its stream fell),
   the held PRBs are taken out of the stored map, as a read of the RAM
   after its end would have given.
-- The same context and another symbol: the message waits for the open
+- The same context and another key: the message waits for the open
   one to end, because the RAM row is about to change symbol.
 
 A message whose stream fell before the take starts from an empty map, as
