@@ -745,9 +745,11 @@ is both pending and stored. Inside the unit it checks that both windows
 are never taken past their count, that the parser window and the beat
 queue take the same beats, that the record and op queues and the pending
 record hold until taken, the limit of 8 fragments in flight, that a lead
-is skipped only with a fragment's first beat, that no open of a message
-is sent while the end of the one before is owed, and that a section never
-leaves while it covers a PRB held for the open message.
+is skipped only with a fragment's first beat, that a message record with
+a section is pushed no earlier than the third cycle after its first beat
+(when its release is ready), that no open of a message is sent while the
+end of the one before is owed, and that a section never leaves while it
+covers a PRB held for the open message.
 
 The checker also counts the cycles in which win offers a beat that the
 unit does not take, and prints them at the end of the run by cause: a

@@ -4,6 +4,7 @@ module cqf_upl_chk (
     input logic         rst_n,
     input logic         win_up_valid,
     input logic         win_up_ready,
+    input logic         win_up_first,
     input logic         win_up_last,
     input logic [ 63:0] win_up_data,
     input logic         upl_lk_valid,
@@ -68,7 +69,8 @@ module cqf_upl_chk (
     input logic         move_head_frag,
     input logic         move_head_answered,
     input logic         move_end_op,
-    input logic         move_open_opened
+    input logic         move_open_opened,
+    input logic         parse_msg_push  // a message record with a section
 );
 
   // OUTSTANDING REQUESTS
@@ -228,6 +230,26 @@ module cqf_upl_chk (
     parse_pending && !(rec_in_valid && rec_in_ready) |=> $stable(
       parse_pend_rec
   ));
+  // RELEASE READY
+  // The release is registered two cycles after the first beat is taken, so a message
+  // record with a section must not be pushed before the third cycle.
+  int since_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_first <= 0;
+    end else if (win_up_valid && win_up_ready && win_up_first) begin
+      since_first <= 1;
+    end else if (since_first < 4) begin
+      since_first <= since_first + 1;
+    end
+  end
+
+  a_release_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) parse_msg_push |-> since_first >= 3);
+  c_release_tight :
+  cover property (@(posedge clk) disable iff (!rst_n) parse_msg_push && since_first == 3);
+
   a_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) move_flight <= 4'd8);
   // A lead is skipped only with a fragment's first beat, and then cleared.
@@ -330,5 +352,7 @@ bind cqf_upl cqf_upl_chk u_upl_chk (
     .move_flight       (u_move.flight_q),
     .move_head_frag    (u_move.state_q == 3'd3),
     .move_head_answered(u_move.verdict_take),
+    .parse_msg_push    (u_parse.rec_push && !u_parse.sec_pending_q
+        && (u_parse.rec_next[62+:2] == 2'd0) && u_parse.has_first_q),
     .*
 );
