@@ -588,6 +588,20 @@ section thus costs the parser 9 cycles plus one per candidate stream,
 from the cycle its first beat is in the window to the cycle the next
 one's is.
 
+Every message record carries the release cycle of the message's symbol
+at its bound stream, which the mover passes to the buffer with each open
+(``wr_open_release``). The parser registers the air time of the symbol at
+each numerology with the message header. The next cycle picks each
+numerology's ``LATENCY_DL`` of the message's entry (16 to 1 per
+numerology, the 64 to 1 stream mux split by the entry register), and the
+cycle after subtracts it, so the three release cycles are ready two cycles
+after the first beat. The record push then picks the bound numerology's
+release as it does the symbol. The earliest record of a message that has
+sections is pushed in the third cycle (``S_APP``, ``S_FIRST``, then
+``S_COLLECT``), so the release is always in time. A message without
+sections may push its record earlier with a stale release, which no open
+uses.
+
 The parser counts a message into ``upl_looked_up`` when it pushes the
 message's end record and no lookup request is left waiting for the port.
 Every message passes that point once, whether it was on time or not, so
@@ -599,7 +613,10 @@ Lookups
 Lookups are pipelined through cpl's table. The parser loads its lookup
 register with a section's request when it pushes the section's record, one
 per cycle at most, and cpl answers each granted request two cycles later,
-in order and without backpressure. Up to 8 lookups are in flight or
+in order and without backpressure. Every request carries the message's
+arrival (``upl_lk_arrival``, the low 32 bits, the same value as
+``wr_open_sof``), which the lookup register loads with the request and cpl
+uses to judge the row's liveness. Up to 8 lookups are in flight or
 answered and not yet used, the room of the answer queue, which the parser
 counts before it issues. The resolver pops a section record together with
 its answer, so records and answers pair by order alone. The first section
@@ -639,6 +656,15 @@ mux and the PRB mask decode do not fit one cycle. Both are delayed by the
 same cycle, so every answer still lands before its message's end writes
 the map.
 
+Each entry of the occupancy RAM is keyed by the low 32 bits of the
+release cycle of the symbol it records, and a read whose key differs gives
+an empty map. The 16-bit absolute symbol is not used as the key, because
+after a step back of just over 2^16 symbols the entry of a held symbol
+would be taken for a new one with the same number. Two symbols of one
+context with the same key are a multiple of 2^32 cycles (8.7 s) apart.
+The reset sweep writes key 0 with an empty map, which reads as empty for
+any key.
+
 A message leaves the resolver with its end op but stays open until the
 mover has ended it, and the resolver takes the next message meanwhile. The
 open message's context, symbol and map move to a second set of registers
@@ -649,14 +675,14 @@ is taken as follows:
 
 - Another context: its map is read from the RAM as usual. The open
   message writes a different row.
-- The same context and symbol: the RAM does not hold the open message's
-  PRBs yet, so the next message goes on from the live maps, which keep
-  following the open message's answers. The PRBs that the open message
+- The same context and release key: the RAM does not hold the open
+  message's PRBs yet, so the next message goes on from the live maps,
+  which keep following the open message's answers. The PRBs that the open message
   opened are held, and a section that covers one waits until that message
   has ended. If it ends without storing (aborted, or its stream fell),
   the held PRBs are taken out of the stored map, as a read of the RAM
   after its end would have given.
-- The same context and another symbol: the message waits for the open
+- The same context and another key: the message waits for the open
   one to end, because the RAM row is about to change symbol.
 
 A message whose stream fell before the take starts from an empty map, as
@@ -719,9 +745,11 @@ is both pending and stored. Inside the unit it checks that both windows
 are never taken past their count, that the parser window and the beat
 queue take the same beats, that the record and op queues and the pending
 record hold until taken, the limit of 8 fragments in flight, that a lead
-is skipped only with a fragment's first beat, that no open of a message
-is sent while the end of the one before is owed, and that a section never
-leaves while it covers a PRB held for the open message.
+is skipped only with a fragment's first beat, that a message record with
+a section is pushed no earlier than the third cycle after its first beat
+(when its release is ready), that no open of a message is sent while the
+end of the one before is owed, and that a section never leaves while it
+covers a PRB held for the open message.
 
 The checker also counts the cycles in which win offers a beat that the
 unit does not take, and prints them at the end of the run by cause: a
@@ -1743,7 +1771,7 @@ stays set until a flush credit has been returned.
 U-plane records
 ~~~~~~~~~~~~~~~
 
-upl keeps a stale flag per context, 256 flops beside the occupancy RAM.
+upl keeps a stale flag per context, 1,024 flops beside the occupancy RAM.
 The flags of a stream are set in the cycle its enable falls, and the flag
 of a context is cleared by the next message end that writes its entry. A
 read of a stale entry gives an empty map, so the record is cleared without
