@@ -425,13 +425,66 @@ result is taken.
 C-plane (``cqf_cpl``)
 ---------------------
 
-Ports: ``win_cp_*`` in, configuration, the lookup port, the retire port,
-``cpl_resolved_ticket[15:0]``, ``upl_looked_up[15:0]`` in, ``cpl_ev_*``.
+Ports: ``win_cp_*`` in, configuration (``cfg_latency_dl`` included), the
+lookup port, the retire port, ``cpl_resolved_ticket[15:0]``,
+``upl_looked_up[15:0]`` in, ``time_next[63:0]`` in, ``cpl_ev_*``.
+``time_next`` is registered at the unit's boundary, so the unit sees the
+local time of the current cycle, and only its low 32 bits are used.
 
 The parser picks a message's stream, verdict, slot and size from the window
 header before its input skid (``cqf_cpl_start``), and the skid carries that
 decision with the beat, so the two word steps behind it start from flops. The stream
 configuration is therefore sampled when the first beat enters the skid.
+
+Ahead of the skid the start also picks the air time of the reference
+symbol (startSymbolId) at the chosen numerology, and a 22-bit signed offset:
+the span from the reference symbol to symbol 13 of the same slot, less the
+lead of 512 cycles and the stream's ``LATENCY_DL``. The span comes from a
+constant table written out per numerology and startSymbolId:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Numerology
+     - Span in cycles (``s`` = startSymbolId, ``L = 35,072 / 2^mu``)
+   * - 0
+     - ``(13 - s) * L + 256 * ([s = 0] + [s <= 7])``
+   * - 1
+     - ``(13 - s) * L + 256 * [s = 0]``
+   * - 2, slotId even
+     - ``(13 - s) * L + 256 * [s = 0]``
+   * - 2, slotId odd
+     - ``(13 - s) * L``
+
+The first beat of every message then waits one cycle behind the skid, in
+which two registers are loaded: the row's seal cycle, ``air + offset`` on
+32 bits, and the enable check below. Each is one 32-bit add or compare. The
+wait costs one cycle per message, which the parser has to spare at line
+rate.
+
+Enable stamps
+~~~~~~~~~~~~~
+
+Each downlink stream keeps a stamp, the low 32 bits of local time of the
+cycle in which its bit of ``cfg_stream_dl_en`` rose. A downlink message whose
+arrival is before the stamp of its stream (``a - stamp`` negative as a signed
+32-bit number) is taken as for a disabled stream: it counts ``CORRUPT`` and
+stores nothing. An enable held off by an epoch write rises on the bus only
+when the hold ends, so its stamp is the first cycle after the hold, as the
+model has it. A message that meets the skid in the very cycle of a rise is
+taken as disabled, because its stamp is written only at the end of that
+cycle and the message arrived before it.
+
+The stamp is compared only while the stream's fresh flag is set. The flag
+rises with the stamp, and a scan that visits one stream per cycle clears it
+once the stamp is 2^30 cycles old, so the signed difference never wraps for
+a stream that has been enabled for a long time.
+
+The U-plane binding needs no such rule. A U-plane message that arrived
+before the enable sees only the C-plane messages before it in ticket order,
+which arrived before the enable too and stored nothing, and the rows of
+the stream were cleared when it was last disabled, so every lookup on that
+stream misses as if the stream had been skipped.
 
 An item register that holds an uplink section waits for the uplink queue's
 ready even when the section fails its checks and is not sent. The section
@@ -452,17 +505,46 @@ Lookup port (upl to cpl):
      - stream and absolute slot; the row is ``{stream, slot[1:0]}``
    * - ``upl_lk_section_id[11:0]``, ``upl_lk_symbol[3:0]``
      - the section's sectionId and the U-plane symbolId
+   * - ``upl_lk_arrival[31:0]``
+     - the U-plane message's arrival, low 32 bits of local time
    * - ``cpl_lk_rsp_valid``
      - one response per request, in request order, no backpressure
    * - ``cpl_lk_rsp_hit``
-     - an entry of a live row with this slot tag has the sectionId and
-       covers the symbol
+     - the row is live for this arrival and has this slot tag, and an
+       entry has the sectionId and covers the symbol
    * - ``cpl_lk_rsp_entry[89:0]``
      - the entry (``CQF_EN_*``)
 
 Retire port (rel to cpl): ``rel_retire_valid``, ``rel_retire_stream[5:0]``,
 ``rel_retire_slot[15:0]``, no backpressure. The row's live flag is
 cleared if its tag equals the slot.
+
+Row liveness
+~~~~~~~~~~~~
+
+A row word in the RAM holds the 32 entries and, above them, the row's seal
+cycle: the release cycle of symbol 13 of its slot minus 512, low 32 bits.
+Beside the RAM every row keeps a live flag and a 16-bit slot tag in flops.
+A row is live for a message of arrival ``a`` when its flag is set and
+``a - seal`` is negative as a signed 32-bit number. An insert arrives with
+the arrival from its own header, a lookup with ``upl_lk_arrival``.
+
+- An insert into a row that is not live starts it afresh: its entries are
+  dropped and it takes the message's seal and slot.
+- An insert into a row that is live for another slot counts ``ROW_STALE``
+  for each section.
+- A lookup hits only in a row that is live and has the slot's tag.
+
+The seal compare of a lookup runs beside the entry match, in the cycle after
+the RAM read, so the answer still comes two cycles after the grant.
+
+The retire port and the flush of a disabled stream still clear the flag,
+at the same time as the seal would end the row. The flag matters for rows
+that nothing retires, because their seal compare turns after 2^31 cycles.
+A sweep visits one row per cycle and clears the flag once the top 8 bits of
+the seal, kept in flops, show it between 2^30 and 2^31 cycles past, so such a
+row is cleared long before it could look live again. A row written in the
+cycle of its visit keeps its flag.
 
 The table registers every parser item before it acts on it. A section
 then passes two stages: a compare cycle builds the clash vector against the
@@ -485,16 +567,20 @@ decision and slot from the working row of the reduce cycle. The end item of
 a message pops in the cycle of its last section's reduce, and the write
 decision takes that section's store into account.
 
-A downlink message costs one cycle per section plus six while the RAM port
-is free: the start item, the row read and load, the end item, the write
-and the summary. When the working row already holds the message's row,
-the read and load are skipped, and a write that waits for U-plane lookups
-(below) adds its wait. A message starts only once the previous one has
+A downlink message costs one cycle per section plus seven while the RAM
+port is free: the start item, the row read, load and check, the end item,
+the write and the summary. The load registers the liveness compare of the
+seal read from the RAM, and the check cycle then clears the working row
+and takes the message's seal if the row is not live, so the compare has a
+stage of its own. When the working row already holds the message's row,
+the read and load are skipped and the start compares the arrival with the
+held row's seal, and a write that waits for U-plane lookups (below) adds
+its wait. A message starts only once the previous one has
 finished, its write included, so its first compare finds no reduce in
 flight and its row read never meets a pending write. A type 1 message of ``n`` sections takes at least
 ``74 + 8n`` bytes of line time with preamble and gap, which is
 11.6 + 1.26 n cycles at 25 Gb/s, so the table keeps up with the wire for
-every section count. A message of 32 sections takes 38 cycles against
+every section count. A message of 32 sections takes 39 cycles against
 about 52 on the wire.
 
 ``cpl_resolved_ticket`` is the number of C-plane messages whose fate is

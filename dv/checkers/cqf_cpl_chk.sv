@@ -224,7 +224,7 @@ module cqf_cpl_chk (
     upl_lk_valid && !upl_lk_ready && table_state == CPL_TS_WRITE);
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
-    table_state == CPL_TS_IDLE && held_valid ##1 table_state == CPL_TS_RUN);
+    table_state == CPL_TS_IDLE && held_valid ##1 table_state == CPL_TS_CHECK);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) sec_move && ins2_valid);
   c_bypass_clash :

@@ -18,7 +18,9 @@ module cqf_cpl (
     input  wire [511:0] cfg_eaxc_dl,
     input  wire [511:0] cfg_eaxc_ul,
     input  wire [1279:0] cfg_latency_dl,
-    input  wire [ 63:0] time_next,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 63:0] time_next,  // only the low word is compared
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         upl_lk_valid,
     output wire         upl_lk_ready,
     input  wire [  5:0] upl_lk_stream,
@@ -55,9 +57,19 @@ module cqf_cpl (
   `include "cqf_ul.vh"
 
   localparam integer ITEM_W = 3 + 32 + CQF_STREAM_W + CQF_ABS_W + 2 + CQF_ENTRY_W + CQF_PRB_W
-      + CQF_SYM_W + 2 + 3 + CPL_EXTCNT_W + CPL_NSEC_W;
+      + CQF_SYM_W + 2 + 3 + CPL_EXTCNT_W + CPL_NSEC_W + 2 * CPL_TIME_W;
   localparam integer UL_W = 2 + CQF_STREAM_W + CQF_ABS_W + 8 + 4 + 4 + CQF_UI_W;
 
+  // LOCAL TIME
+  reg [CPL_TIME_W-1:0] time_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_q <= {CPL_TIME_W{1'b0}};
+    end else begin
+      time_now_q <= time_next[CPL_TIME_W-1:0];
+    end
+  end
 
   // PARSER
   wire                    pi_valid;
@@ -79,6 +91,8 @@ module cqf_cpl (
   wire [             2:0] pi_kind;
   wire [CPL_EXTCNT_W-1:0] pi_ext;
   wire [  CPL_NSEC_W-1:0] pi_ul_sec;
+  wire [  CPL_TIME_W-1:0] pi_seal;
+  wire [  CPL_TIME_W-1:0] pi_arrival;
   wire                    pu_valid;
   wire                    pu_ready;
   wire                    pu_end;
@@ -107,6 +121,8 @@ module cqf_cpl (
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
       .cfg_stream_ul_en  (cfg_stream_ul_en),
       .cfg_stream_ul_nprb(cfg_stream_ul_nprb),
+      .cfg_latency_dl    (cfg_latency_dl),
+      .time_now          (time_now_q),
       .item_valid        (pi_valid),
       .item_ready        (pi_ready),
       .item_start        (pi_start),
@@ -126,6 +142,8 @@ module cqf_cpl (
       .item_kind         (pi_kind),
       .item_ext          (pi_ext),
       .item_ul_sec       (pi_ul_sec),
+      .item_seal         (pi_seal),
+      .item_arrival      (pi_arrival),
       .ul_valid          (pu_valid),
       .ul_ready          (pu_ready),
       .ul_end            (pu_end),
@@ -204,7 +222,9 @@ module cqf_cpl (
         pi_commit,
         pi_kind,
         pi_ext,
-        pi_ul_sec
+        pi_ul_sec,
+        pi_seal,
+        pi_arrival
       }),
       .fifo_out_valid(iq_valid),
       .fifo_out_ready(iq_ready),
@@ -229,9 +249,11 @@ module cqf_cpl (
   wire [             2:0] tq_kind;
   wire [CPL_EXTCNT_W-1:0] tq_ext;
   wire [  CPL_NSEC_W-1:0] tq_ul_sec;
+  wire [  CPL_TIME_W-1:0] tq_seal;
+  wire [  CPL_TIME_W-1:0] tq_arrival;
 
   assign {tq_start, tq_sec, tq_end, tq_ticket, tq_uticket, tq_stream, tq_slot, tq_dir, tq_store, tq_entry,
-          tq_prb_last, tq_sym_last, tq_ok, tq_commit, tq_kind, tq_ext, tq_ul_sec} = iq_data;
+          tq_prb_last, tq_sym_last, tq_ok, tq_commit, tq_kind, tq_ext, tq_ul_sec, tq_seal, tq_arrival} = iq_data;
 
   // TABLE
   wire                    sum_valid;
@@ -267,12 +289,15 @@ module cqf_cpl (
       .item_kind          (tq_kind),
       .item_ext           (tq_ext),
       .item_ul_sec        (tq_ul_sec),
+      .item_seal          (tq_seal),
+      .item_arrival       (tq_arrival),
       .upl_lk_valid       (upl_lk_valid),
       .upl_lk_ready       (upl_lk_ready),
       .upl_lk_stream      (upl_lk_stream),
       .upl_lk_slot        (upl_lk_slot),
       .upl_lk_section_id  (upl_lk_section_id),
       .upl_lk_symbol      (upl_lk_symbol),
+      .upl_lk_arrival     (upl_lk_arrival),
       .cpl_lk_rsp_valid   (cpl_lk_rsp_valid),
       .cpl_lk_rsp_hit     (cpl_lk_rsp_hit),
       .cpl_lk_rsp_entry   (cpl_lk_rsp_entry),
@@ -291,7 +316,8 @@ module cqf_cpl (
       .sum_full           (sum_full),
       .sum_overlap        (sum_overlap),
       .sum_ul_sec         (sum_ul_sec),
-      .cfg_stream_dl_en   (cfg_stream_dl_en)
+      .cfg_stream_dl_en   (cfg_stream_dl_en),
+      .time_top           (time_now_q[CPL_TIME_W-1-:CPL_SEAL_TOP_W])
   );
 
   // EVENTS

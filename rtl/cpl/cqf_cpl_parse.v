@@ -18,6 +18,8 @@ module cqf_cpl_parse (
     input  wire [575:0] cfg_stream_dl_nprb,
     input  wire [ 63:0] cfg_stream_ul_en,
     input  wire [575:0] cfg_stream_ul_nprb,
+    input  wire [1279:0] cfg_latency_dl,
+    input  wire [ 31:0] time_now,
     output wire         item_valid,
     input  wire         item_ready,
     output wire         item_start,
@@ -37,6 +39,8 @@ module cqf_cpl_parse (
     output wire [  2:0] item_kind,
     output wire [ 15:0] item_ext,
     output wire [  7:0] item_ul_sec,
+    output wire [ 31:0] item_seal,
+    output wire [ 31:0] item_arrival,
     output wire         ul_valid,
     input  wire         ul_ready,
     output wire         ul_end,
@@ -67,6 +71,8 @@ module cqf_cpl_parse (
   wire [ CQF_STREAM_W-1:0] start_stream;
   wire [    CQF_ABS_W-1:0] start_slot;
   wire [CQF_NUM_PRB_W-1:0] start_nprb;
+  wire [   CPL_TIME_W-1:0] start_seal;
+  wire [   CPL_TIME_W-1:0] start_arrival;
 
   cqf_cpl_start u_start (
       .clk               (clk),
@@ -85,6 +91,8 @@ module cqf_cpl_parse (
       .cfg_stream_dl_nprb(cfg_stream_dl_nprb),
       .cfg_stream_ul_en  (cfg_stream_ul_en),
       .cfg_stream_ul_nprb(cfg_stream_ul_nprb),
+      .cfg_latency_dl    (cfg_latency_dl),
+      .time_now          (time_now),
       .cp_valid          (cp_valid),
       .cp_ready          (cp_ready),
       .cp_data           (cp_data),
@@ -96,7 +104,9 @@ module cqf_cpl_parse (
       .cp_kind           (start_kind),
       .cp_stream         (start_stream),
       .cp_slot           (start_slot),
-      .cp_nprb           (start_nprb)
+      .cp_nprb           (start_nprb),
+      .cp_seal           (start_seal),
+      .cp_arrival        (start_arrival)
   );
 
   // MESSAGE HEADER FIELDS
@@ -379,6 +389,8 @@ module cqf_cpl_parse (
   reg [    CQF_ABS_W-1:0] s1_slot_q;
   reg [             15:0] s1_ticket_q;
   reg [             15:0] s1_uticket_q;  // read with start items only
+  reg [   CPL_TIME_W-1:0] s1_seal_q;  // read with start items only
+  reg [   CPL_TIME_W-1:0] s1_arrival_q;  // read with start items only
   reg                     s1_dir_q;
   reg                     s1_store_q;
   reg                     s1_check_q;
@@ -433,6 +445,8 @@ module cqf_cpl_parse (
       s1_slot_q    <= first ? start_slot : msg_slot_q;
       s1_ticket_q  <= first ? hdr_ticket : msg_ticket_q;
       s1_uticket_q <= hdr_uticket;
+      s1_seal_q    <= start_seal;
+      s1_arrival_q <= start_arrival;
       s1_dir_q     <= first ? hdr_dir : msg_dir_q;
       s1_store_q   <= first ? start_store : msg_store_q;
       s1_check_q   <= first ? start_check : msg_check_q;
@@ -554,6 +568,8 @@ module cqf_cpl_parse (
   assign item_end = s1_end_q;
   assign item_ticket = s1_ticket_q;
   assign item_uticket = s1_uticket_q;
+  assign item_seal = s1_seal_q;
+  assign item_arrival = s1_arrival_q;
   assign item_stream = s1_stream_q;
   assign item_slot = s1_slot_q;
   assign item_dir = s1_dir_q;

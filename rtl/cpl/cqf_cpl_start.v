@@ -16,6 +16,8 @@ module cqf_cpl_start (
     input  wire [575:0] cfg_stream_dl_nprb,
     input  wire [ 63:0] cfg_stream_ul_en,
     input  wire [575:0] cfg_stream_ul_nprb,
+    input  wire [1279:0] cfg_latency_dl,
+    input  wire [ 31:0] time_now,
     output wire         cp_valid,
     input  wire         cp_ready,
     output wire [ 63:0] cp_data,
@@ -27,7 +29,9 @@ module cqf_cpl_start (
     output wire [  2:0] cp_kind,
     output wire [  5:0] cp_stream,
     output wire [ 15:0] cp_slot,
-    output wire [  8:0] cp_nprb
+    output wire [  8:0] cp_nprb,
+    output wire [ 31:0] cp_seal,
+    output wire [ 31:0] cp_arrival
 );
 
   // Shared constant files hold more than this module uses.
@@ -56,6 +60,7 @@ module cqf_cpl_start (
   reg [CQF_MU_W-1:0] sel_mu;
   reg [1:0] sel_verdict;
   reg [CQF_ABS_W-1:0] sel_slot;
+  reg [CPL_TIME_W-1:0] sel_air;
 
   always @(*) begin
     if (win_mu_mask[0]) begin
@@ -71,14 +76,17 @@ module cqf_cpl_start (
       2'd1: begin
         sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_VERDICT_LO+:2];
         sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_air     = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_AIR_LO+:CPL_TIME_W];
       end
       2'd2: begin
         sel_verdict = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_VERDICT_LO+:2];
         sel_slot    = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_air     = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_AIR_LO+:CPL_TIME_W];
       end
       default: begin
         sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_VERDICT_LO+:2];
         sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_air     = win_cp_hdr[CQF_MH_W+CQF_WR_AIR_LO+:CPL_TIME_W];
       end
     endcase
   end
@@ -89,9 +97,117 @@ module cqf_cpl_start (
       cfg_stream_dl_nprb[win_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W] :
       cfg_stream_ul_nprb[win_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
 
+  // ENABLE STAMPS
+  // A downlink message that arrived before its stream's enable rose is taken as
+  // for a disabled stream. The stamp is compared only while the enable is fresh,
+  // because the signed 32-bit difference turns after 2^31 cycles. A scan of one
+  // stream per cycle retires the fresh flag 2^30 cycles after the rise.
+  reg [CQF_NUM_STREAM-1:0] dl_en_q;
+  reg [CQF_NUM_STREAM-1:0] fresh_q;
+  reg [CPL_TIME_W-1:0] enabled_at_q[0:CQF_NUM_STREAM-1];
+  reg [CQF_STREAM_W-1:0] scan_q;
+  reg [CQF_STREAM_W-1:0] scan_stream_q;
+  reg scan_valid_q;
+  reg [CPL_TIME_W-1:0] scan_at_q;
+  wire [CQF_NUM_STREAM-1:0] en_rise = cfg_stream_dl_en & ~dl_en_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CPL_TIME_W-1:0] scan_age = time_now - scan_at_q;  // only the top two bits are read
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire scan_old = scan_valid_q && (scan_age[CPL_TIME_W-1:CPL_TIME_W-2] == 2'b01);
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_en_q       <= {CQF_NUM_STREAM{1'b0}};
+      fresh_q       <= {CQF_NUM_STREAM{1'b0}};
+      scan_q        <= {CQF_STREAM_W{1'b0}};
+      scan_stream_q <= {CQF_STREAM_W{1'b0}};
+      scan_valid_q  <= 1'b0;
+      scan_at_q     <= {CPL_TIME_W{1'b0}};
+      for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
+        enabled_at_q[s] <= {CPL_TIME_W{1'b0}};
+      end
+    end else begin
+      dl_en_q       <= cfg_stream_dl_en;
+      scan_q        <= scan_q + 1'b1;
+      scan_stream_q <= scan_q;
+      scan_valid_q  <= !en_rise[scan_q];
+      scan_at_q     <= enabled_at_q[scan_q];
+      if (scan_old) begin
+        fresh_q[scan_stream_q] <= 1'b0;
+      end
+      for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
+        if (en_rise[s]) begin
+          enabled_at_q[s] <= time_now;
+          fresh_q[s]      <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // SEAL OFFSET
+  // Span from the reference symbol to symbol 13 of its slot, less the lead.
+  // Symbol 0 of a slot that opens a half subframe carries the longer prefix.
+  wire [CQF_SYM_W-1:0] win_start_sym = win_cp_hdr[CQF_MH_SYM_LO+:CQF_SYM_W];
+  wire win_slot_odd = win_cp_hdr[CQF_MH_SLOT_LO];
+  reg [CPL_SPAN_W-1:0] win_span;
+
+  always @(*) begin
+    case ({sel_mu, win_start_sym})
+      {2'd0, 4'd0}:  win_span = 20'sd455936;
+      {2'd0, 4'd1}:  win_span = 20'sd420608;
+      {2'd0, 4'd2}:  win_span = 20'sd385536;
+      {2'd0, 4'd3}:  win_span = 20'sd350464;
+      {2'd0, 4'd4}:  win_span = 20'sd315392;
+      {2'd0, 4'd5}:  win_span = 20'sd280320;
+      {2'd0, 4'd6}:  win_span = 20'sd245248;
+      {2'd0, 4'd7}:  win_span = 20'sd210176;
+      {2'd0, 4'd8}:  win_span = 20'sd174848;
+      {2'd0, 4'd9}:  win_span = 20'sd139776;
+      {2'd0, 4'd10}: win_span = 20'sd104704;
+      {2'd0, 4'd11}: win_span = 20'sd69632;
+      {2'd0, 4'd12}: win_span = 20'sd34560;
+      {2'd1, 4'd0}:  win_span = 20'sd227712;
+      {2'd1, 4'd1}:  win_span = 20'sd209920;
+      {2'd1, 4'd2}:  win_span = 20'sd192384;
+      {2'd1, 4'd3}:  win_span = 20'sd174848;
+      {2'd1, 4'd4}:  win_span = 20'sd157312;
+      {2'd1, 4'd5}:  win_span = 20'sd139776;
+      {2'd1, 4'd6}:  win_span = 20'sd122240;
+      {2'd1, 4'd7}:  win_span = 20'sd104704;
+      {2'd1, 4'd8}:  win_span = 20'sd87168;
+      {2'd1, 4'd9}:  win_span = 20'sd69632;
+      {2'd1, 4'd10}: win_span = 20'sd52096;
+      {2'd1, 4'd11}: win_span = 20'sd34560;
+      {2'd1, 4'd12}: win_span = 20'sd17024;
+      {2'd2, 4'd0}:  win_span = win_slot_odd ? 20'sd113472 : 20'sd113728;
+      {2'd2, 4'd1}:  win_span = 20'sd104704;
+      {2'd2, 4'd2}:  win_span = 20'sd95936;
+      {2'd2, 4'd3}:  win_span = 20'sd87168;
+      {2'd2, 4'd4}:  win_span = 20'sd78400;
+      {2'd2, 4'd5}:  win_span = 20'sd69632;
+      {2'd2, 4'd6}:  win_span = 20'sd60864;
+      {2'd2, 4'd7}:  win_span = 20'sd52096;
+      {2'd2, 4'd8}:  win_span = 20'sd43328;
+      {2'd2, 4'd9}:  win_span = 20'sd34560;
+      {2'd2, 4'd10}: win_span = 20'sd25792;
+      {2'd2, 4'd11}: win_span = 20'sd17024;
+      {2'd2, 4'd12}: win_span = 20'sd8256;
+      default:       win_span = -20'sd512;
+    endcase
+  end
+
+  wire [CPL_LAT_W-1:0] win_latency = cfg_latency_dl[win_stream*CPL_LAT_W+:CPL_LAT_W];
+  wire [CPL_OFFSET_W-1:0] win_offset = {{(CPL_OFFSET_W - CPL_SPAN_W) {win_span[CPL_SPAN_W-1]}}, win_span}
+      - {{(CPL_OFFSET_W - CPL_LAT_W) {1'b0}}, win_latency};
+  wire win_fresh = win_dir && fresh_q[win_stream];
+
   // A downlink row of a disabled stream would never retire, so its sections
   // are not taken; an uplink message of a disabled stream is refused alike.
-  wire win_enabled = win_dir ? cfg_stream_dl_en[win_stream] : cfg_stream_ul_en[win_stream];
+  // In the cycle of the rise the stamp is not yet written, and any message
+  // then at the skid arrived before it.
+  wire win_dl_enabled = cfg_stream_dl_en[win_stream] && dl_en_q[win_stream];
+  wire win_enabled = win_dir ? win_dl_enabled : cfg_stream_ul_en[win_stream];
 
   reg [2:0] win_kind;
   always @(*) begin
@@ -108,8 +224,18 @@ module cqf_cpl_start (
   // the word stage, because the window FIFO's read mux and both word steps do
   // not fit one cycle. Header bits that the parser does not read are trimmed by
   // synthesis.
-  localparam integer StartW = 3 + CQF_STREAM_W + CQF_ABS_W + CQF_NUM_PRB_W;
+  localparam integer StartW = 3 + CQF_STREAM_W + CQF_ABS_W + CQF_NUM_PRB_W + 2 * CPL_TIME_W
+      + CPL_OFFSET_W + 1;
   localparam integer SkidW = StartW + CQF_WH_W + 64 + 8 + 3;
+
+  wire raw_valid;
+  wire raw_ready;
+  wire raw_first;
+  wire [2:0] raw_kind;
+  wire [CPL_TIME_W-1:0] raw_air;
+  wire [CPL_TIME_W-1:0] raw_enabled_at;
+  wire [CPL_OFFSET_W-1:0] raw_offset;
+  wire raw_fresh;
 
   cqf_skid #(
       .WIDTH(SkidW)
@@ -123,6 +249,10 @@ module cqf_cpl_start (
         win_stream,
         sel_slot,
         win_nprb,
+        sel_air,
+        enabled_at_q[win_stream],
+        win_offset,
+        win_fresh,
         win_cp_hdr[CQF_WH_W-1:0],
         win_cp_data,
         win_cp_keep,
@@ -130,11 +260,63 @@ module cqf_cpl_start (
         win_cp_last,
         win_cp_ok
       }),
-      .skid_out_valid(cp_valid),
-      .skid_out_ready(cp_ready),
+      .skid_out_valid(raw_valid),
+      .skid_out_ready(raw_ready),
       .skid_out_data({
-        cp_kind, cp_stream, cp_slot, cp_nprb, cp_hdr, cp_data, cp_keep, cp_first, cp_last, cp_ok
+        raw_kind,
+        cp_stream,
+        cp_slot,
+        cp_nprb,
+        raw_air,
+        raw_enabled_at,
+        raw_offset,
+        raw_fresh,
+        cp_hdr,
+        cp_data,
+        cp_keep,
+        raw_first,
+        cp_last,
+        cp_ok
       })
   );
+
+  // START CHECK
+  // The first beat of a message waits one cycle behind the skid while its seal
+  // and its enable compare are registered, so each takes a stage of its own.
+  reg check_done_q;
+  reg [2:0] kind_q;
+  reg [CPL_TIME_W-1:0] seal_q;
+  reg [CPL_TIME_W-1:0] arrival_q;
+  wire [CPL_TIME_W-1:0] raw_arrival = cp_hdr[CQF_MH_ARRIVAL_LO+:CPL_TIME_W];
+  wire [CPL_TIME_W-1:0] enable_lead = raw_arrival - raw_enabled_at;
+  wire hold = raw_first && !check_done_q;
+  wire check = raw_valid && hold;
+
+  assign cp_valid = raw_valid && !hold;
+  assign raw_ready = cp_ready && !hold;
+  assign cp_first = raw_first;
+  assign cp_kind = kind_q;
+  assign cp_seal = seal_q;
+  assign cp_arrival = arrival_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_done_q <= 1'b0;
+      kind_q       <= CQF_CK_CORRUPT;
+    end else if (check) begin
+      check_done_q <= 1'b1;
+      kind_q       <= ((raw_kind == CQF_CK_ONTIME) && raw_fresh && enable_lead[CPL_TIME_W-1]) ?
+          CQF_CK_CORRUPT : raw_kind;
+    end else if (cp_valid && cp_ready && raw_first) begin
+      check_done_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check) begin
+      seal_q    <= raw_air + {{(CPL_TIME_W - CPL_OFFSET_W) {raw_offset[CPL_OFFSET_W-1]}}, raw_offset};
+      arrival_q <= raw_arrival;
+    end
+  end
 
 endmodule

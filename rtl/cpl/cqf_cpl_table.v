@@ -21,12 +21,15 @@ module cqf_cpl_table (
     input  wire [ 2:0] item_kind,
     input  wire [15:0] item_ext,
     input  wire [ 7:0] item_ul_sec,
+    input  wire [31:0] item_seal,
+    input  wire [31:0] item_arrival,
     input  wire        upl_lk_valid,
     output wire        upl_lk_ready,
     input  wire [ 5:0] upl_lk_stream,
     input  wire [15:0] upl_lk_slot,
     input  wire [11:0] upl_lk_section_id,
     input  wire [ 3:0] upl_lk_symbol,
+    input  wire [31:0] upl_lk_arrival,
     output wire        cpl_lk_rsp_valid,
     output wire        cpl_lk_rsp_hit,
     output wire [89:0] cpl_lk_rsp_entry,
@@ -45,7 +48,8 @@ module cqf_cpl_table (
     output wire [ 7:0] sum_full,
     output wire [ 7:0] sum_overlap,
     output wire [ 7:0] sum_ul_sec,
-    input  wire [63:0] cfg_stream_dl_en
+    input  wire [63:0] cfg_stream_dl_en,
+    input  wire [ 7:0] time_top
 );
 
   `include "cqf_defs.vh"
@@ -59,6 +63,8 @@ module cqf_cpl_table (
   // ROW FLAGS
   reg [CQF_ABS_W-1:0] row_tag_q[0:CQF_NUM_ROW-1];
   reg [CQF_NUM_ROW-1:0] row_live_q;
+  reg [CPL_SEAL_TOP_W-1:0] row_seal_top_q[0:CQF_NUM_ROW-1];  // top bits of the row's seal
+  reg [CQF_ROW_IDX_W-1:0] sweep_q;
 
   // MESSAGE CONTEXT
   reg [CPL_TS_W-1:0] state_q;
@@ -69,6 +75,7 @@ module cqf_cpl_table (
   reg msg_dir_q;
   reg msg_store_q;
   reg msg_row_live_q;
+  reg msg_dead_q;
   reg msg_stale_q;
   reg msg_retired_q;
   reg msg_stored_q;
@@ -77,6 +84,8 @@ module cqf_cpl_table (
   reg [2:0] msg_kind_q;
   reg [CPL_EXTCNT_W-1:0] msg_ext_q;
   reg [CPL_NSEC_W-1:0] msg_ul_sec_q;
+  reg [CPL_TIME_W-1:0] msg_seal_q;
+  reg [CPL_TIME_W-1:0] msg_arrival_q;
   reg [CPL_NSEC_W-1:0] cnt_stale_q;
   reg [CPL_NSEC_W-1:0] cnt_full_q;
   reg [CPL_NSEC_W-1:0] cnt_overlap_q;
@@ -90,27 +99,30 @@ module cqf_cpl_table (
   reg [EW-1:0] work_entry_q[0:N-1];
   reg [CQF_PRB_W-1:0] work_prb_last_q[0:N-1];
   reg [CQF_SYM_W-1:0] work_sym_last_q[0:N-1];
+  reg [CPL_TIME_W-1:0] work_seal_q;
   reg held_valid_q;
   reg [CQF_ROW_IDX_W-1:0] held_row_q;
 
   // RAM PORT
+  // A row word holds the 32 entries and the row's seal cycle on top.
   wire ram_en;
   wire ram_we;
   wire [CQF_ROW_IDX_W-1:0] ram_addr;
   reg [CPL_ROW_W-1:0] ram_wdata;
   wire [CPL_ROW_W-1:0] ram_rdata;
+  wire [CPL_TIME_W-1:0] ram_rseal;
 
   cqf_ram_sp #(
       .DEPTH (CQF_NUM_ROW),
-      .WIDTH (CPL_ROW_W),
+      .WIDTH (CPL_ROW_W + CPL_TIME_W),
       .ADDR_W(CQF_ROW_IDX_W)
   ) u_row_ram (
       .clk      (clk),
       .ram_en   (ram_en),
       .ram_we   (ram_we),
       .ram_addr (ram_addr),
-      .ram_wdata(ram_wdata),
-      .ram_rdata(ram_rdata)
+      .ram_wdata({work_seal_q, ram_wdata}),
+      .ram_rdata({ram_rseal, ram_rdata})
   );
 
   // U-PLANE LOOKUPS AHEAD
@@ -186,6 +198,8 @@ module cqf_cpl_table (
   reg [2:0] item1_kind_q;
   reg [CPL_EXTCNT_W-1:0] item1_ext_q;
   reg [CPL_NSEC_W-1:0] item1_ul_sec_q;
+  reg [CPL_TIME_W-1:0] item1_seal_q;
+  reg [CPL_TIME_W-1:0] item1_arrival_q;
 
   reg ins2_valid_q;
 
@@ -239,6 +253,8 @@ module cqf_cpl_table (
       item1_kind_q     <= item_kind;
       item1_ext_q      <= item_ext;
       item1_ul_sec_q   <= item_ul_sec;
+      item1_seal_q     <= item_seal;
+      item1_arrival_q  <= item_arrival;
     end
   end
 
@@ -331,6 +347,13 @@ module cqf_cpl_table (
   wire retire_at_start = (rel_retire_valid && ({rel_retire_stream, rel_retire_slot[1:0]} == start_row)
       && (rel_retire_slot == item1_slot_q)) || (item1_dir_q && !cfg_stream_dl_en[item1_stream_q]);
   wire finish = (state_q == CPL_TS_FIN) && (!msg_ok_q || sum_ready);
+
+  // ROW SEAL
+  // A row is dead for a message that arrived at or after its seal. The held row's
+  // seal is compared at the start, a row read from the RAM in its load cycle.
+  wire [CPL_TIME_W-1:0] held_lead = item1_arrival_q - work_seal_q;
+  wire [CPL_TIME_W-1:0] read_lead = msg_arrival_q - ram_rseal;
+  wire row_fresh = !msg_row_live_q || msg_dead_q;
   wire write_done = (state_q == CPL_TS_WRITE) && (msg_retired_q || ins_grant);
 
   always @(posedge clk or negedge rst_n) begin
@@ -343,6 +366,7 @@ module cqf_cpl_table (
       msg_dir_q      <= 1'b0;
       msg_store_q    <= 1'b0;
       msg_row_live_q <= 1'b0;
+      msg_dead_q     <= 1'b0;
       msg_stale_q    <= 1'b0;
       msg_retired_q  <= 1'b0;
       msg_stored_q   <= 1'b0;
@@ -351,6 +375,8 @@ module cqf_cpl_table (
       msg_kind_q     <= 3'd0;
       msg_ext_q      <= {CPL_EXTCNT_W{1'b0}};
       msg_ul_sec_q   <= {CPL_NSEC_W{1'b0}};
+      msg_seal_q     <= {CPL_TIME_W{1'b0}};
+      msg_arrival_q  <= {CPL_TIME_W{1'b0}};
       cnt_stale_q    <= {CPL_NSEC_W{1'b0}};
       cnt_full_q     <= {CPL_NSEC_W{1'b0}};
       cnt_overlap_q  <= {CPL_NSEC_W{1'b0}};
@@ -371,6 +397,10 @@ module cqf_cpl_table (
             msg_slot_q    <= item1_slot_q;
             msg_dir_q     <= item1_dir_q;
             msg_store_q   <= item1_store_q;
+            msg_seal_q    <= item1_seal_q;
+            msg_arrival_q <= item1_arrival_q;
+            msg_row_live_q <= row_live_q[start_row];
+            msg_dead_q    <= !held_lead[CPL_TIME_W-1];
             msg_retired_q <= retire_at_start;
             msg_stored_q  <= 1'b0;
             cnt_stale_q   <= {CPL_NSEC_W{1'b0}};
@@ -386,6 +416,8 @@ module cqf_cpl_table (
               state_q      <= CPL_TS_FIN;
             end else if (item1_store_q && !bypass) begin
               state_q <= CPL_TS_READ;
+            end else if (item1_store_q) begin
+              state_q <= CPL_TS_CHECK;
             end else begin
               state_q <= CPL_TS_RUN;
             end
@@ -401,9 +433,15 @@ module cqf_cpl_table (
         end
 
         CPL_TS_LOAD: begin
+          msg_dead_q   <= !read_lead[CPL_TIME_W-1];
           held_valid_q <= 1'b1;
           held_row_q   <= msg_row;
-          state_q      <= CPL_TS_RUN;
+          state_q      <= CPL_TS_CHECK;
+        end
+
+        CPL_TS_CHECK: begin
+          msg_stale_q <= msg_stale_q && !msg_dead_q;
+          state_q     <= CPL_TS_RUN;
         end
 
         CPL_TS_RUN: begin
@@ -454,20 +492,22 @@ module cqf_cpl_table (
 
   // WORKING ROW UPDATE
   always @(posedge clk) begin
-    if (pop_start && item1_store_q && bypass && !row_live_q[start_row]) begin
-      for (i = 0; i < N; i = i + 1) begin
-        work_entry_q[i][CQF_EN_VALID] <= 1'b0;
-      end
-    end
-
     if (state_q == CPL_TS_LOAD) begin
+      work_seal_q <= ram_rseal;
       for (i = 0; i < N; i = i + 1) begin
         work_entry_q[i] <= ram_rdata[i*EW+:EW];
-        work_entry_q[i][CQF_EN_VALID] <= ram_rdata[i*EW+CQF_EN_VALID] && msg_row_live_q;
         work_prb_last_q[i] <= ram_rdata[i*EW+CQF_EN_START_LO+:CQF_PRB_W]
             + ram_rdata[i*EW+CQF_EN_NUM_LO+:CQF_NUM_PRB_W] - 9'd1;
         work_sym_last_q[i] <= ram_rdata[i*EW+CQF_EN_SSYM_LO+:CQF_SYM_W]
             + ram_rdata[i*EW+CQF_EN_NSYM_LO+:CQF_SYM_W] - 4'd1;
+      end
+    end
+
+    // A row that is not live starts afresh with the message's seal.
+    if ((state_q == CPL_TS_CHECK) && row_fresh) begin
+      work_seal_q <= msg_seal_q;
+      for (i = 0; i < N; i = i + 1) begin
+        work_entry_q[i][CQF_EN_VALID] <= 1'b0;
       end
     end
 
@@ -486,16 +526,32 @@ module cqf_cpl_table (
   wire [CQF_ROW_IDX_W-1:0] retire_row = {rel_retire_stream, rel_retire_slot[1:0]};
   wire row_write = ram_we;
 
+  // A row that nothing retires keeps its flag, and 2^31 cycles after its seal
+  // the signed compare would find it live again. The sweep clears the flag of
+  // a row once its seal is between 2^30 and 2^31 cycles past, judged on the
+  // top bits alone, and visits every row within 256 cycles.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CPL_SEAL_TOP_W-1:0] sweep_age = time_top - row_seal_top_q[sweep_q];  // only the top two bits are read
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sweep_dead = (sweep_age[CPL_SEAL_TOP_W-1-:2] == 2'b01) && !(row_write && (msg_row == sweep_q));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_live_q <= {CQF_NUM_ROW{1'b0}};
+      sweep_q    <= {CQF_ROW_IDX_W{1'b0}};
       for (i = 0; i < CQF_NUM_ROW; i = i + 1) begin
-        row_tag_q[i] <= {CQF_ABS_W{1'b0}};
+        row_tag_q[i]      <= {CQF_ABS_W{1'b0}};
+        row_seal_top_q[i] <= {CPL_SEAL_TOP_W{1'b0}};
       end
     end else begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_dead) begin
+        row_live_q[sweep_q] <= 1'b0;
+      end
       if (row_write) begin
-        row_live_q[msg_row] <= 1'b1;
-        row_tag_q[msg_row]  <= msg_slot_q;
+        row_live_q[msg_row]     <= 1'b1;
+        row_tag_q[msg_row]      <= msg_slot_q;
+        row_seal_top_q[msg_row] <= work_seal_q[CPL_TIME_W-1-:CPL_SEAL_TOP_W];
       end
       // A retire in the cycle of a write for the same slot wins, so a sealed slot never stays live.
       if (rel_retire_valid && (row_tag_q[retire_row] == rel_retire_slot)) begin
@@ -519,6 +575,7 @@ module cqf_cpl_table (
   reg lk1_tag_ok_q;
   reg [CQF_SECTION_ID_W-1:0] lk1_id_q;
   reg [CQF_SYM_W-1:0] lk1_sym_q;
+  reg [CPL_TIME_W-1:0] lk1_arrival_q;
   reg rsp_valid_q;
   reg rsp_hit_q;
   reg [EW-1:0] rsp_entry_q;
@@ -526,6 +583,9 @@ module cqf_cpl_table (
   reg [N-1:0] lk_match;
   reg [EW-1:0] lk_entry;
   reg [CQF_SYM_W:0] lk_sym_end;
+  // The seal compare runs beside the entry match, so the answer keeps its two cycles.
+  wire [CPL_TIME_W-1:0] lk_lead = lk1_arrival_q - ram_rseal;
+  wire lk_live = lk1_tag_ok_q && lk_lead[CPL_TIME_W-1];
 
   always @(*) begin
     lk_entry = {EW{1'b0}};
@@ -546,6 +606,7 @@ module cqf_cpl_table (
       lk1_tag_ok_q <= 1'b0;
       lk1_id_q     <= {CQF_SECTION_ID_W{1'b0}};
       lk1_sym_q    <= {CQF_SYM_W{1'b0}};
+      lk1_arrival_q <= {CPL_TIME_W{1'b0}};
       rsp_valid_q  <= 1'b0;
       rsp_hit_q    <= 1'b0;
       rsp_entry_q  <= {EW{1'b0}};
@@ -555,11 +616,12 @@ module cqf_cpl_table (
         lk1_tag_ok_q <= row_live_q[lk_row] && (row_tag_q[lk_row] == upl_lk_slot);
         lk1_id_q     <= upl_lk_section_id;
         lk1_sym_q    <= upl_lk_symbol;
+        lk1_arrival_q <= upl_lk_arrival;
       end
       rsp_valid_q <= lk1_valid_q;
       if (lk1_valid_q) begin
-        rsp_hit_q   <= lk1_tag_ok_q && (|lk_match);
-        rsp_entry_q <= lk1_tag_ok_q ? lk_entry : {EW{1'b0}};
+        rsp_hit_q   <= lk_live && (|lk_match);
+        rsp_entry_q <= lk_live ? lk_entry : {EW{1'b0}};
       end
     end
   end

@@ -45,6 +45,13 @@ localparam integer CPL_SKIP_W = 16;
 localparam integer CPL_SSYM_W = 5;  // running start symbol, saturates at 31
 localparam [4:0] CPL_LAST_SYM = 5'd13;
 
+// ROW SEAL
+localparam integer CPL_TIME_W = 32;  // low word of local time
+localparam integer CPL_LAT_W = 20;  // LATENCY_DL
+localparam integer CPL_SPAN_W = 20;  // signed, reference symbol to symbol 13 less the lead
+localparam integer CPL_OFFSET_W = 22;  // signed, span less lead and latency
+localparam integer CPL_SEAL_TOP_W = 8;  // seal bits kept in flops for the row sweep
+
 // ITEM QUEUE (parser to table)
 localparam integer CPL_ITEM_DEPTH = 8;
 localparam integer CPL_ITEM_ADDR_W = 3;
@@ -71,6 +78,7 @@ localparam [2:0] CPL_TS_LOAD = 3'd2;
 localparam [2:0] CPL_TS_RUN = 3'd3;
 localparam [2:0] CPL_TS_WRITE = 3'd4;
 localparam [2:0] CPL_TS_FIN = 3'd5;
+localparam [2:0] CPL_TS_CHECK = 3'd6;
 
 localparam integer CPL_ROW_W = CQF_ROW_SECTIONS * CQF_ENTRY_W;
 localparam integer CPL_EV_INC_MAX = 255;
