@@ -436,6 +436,12 @@ header before its input skid (``cqf_cpl_start``), and the skid carries that
 decision with the beat, so the two word steps behind it start from flops. The stream
 configuration is therefore sampled when the first beat enters the skid.
 
+An item register that holds an uplink section waits for the uplink queue's
+ready even when the section fails its checks and is not sent. The section
+checks then stay out of the item register's pop and load enable, which they
+would not fit in one cycle. A failed section that ends its message costs one
+extra cycle before the end item goes out.
+
 Ahead of the skid the start also picks the air time of the reference
 symbol (startSymbolId) at the chosen numerology, and a 22-bit signed offset:
 the span from the reference symbol to symbol 13 of the same slot, less the
@@ -470,8 +476,8 @@ cycle in which its bit of ``cfg_stream_dl_en`` rose. A downlink message whose
 arrival is before the stamp of its stream (``a - stamp`` negative as a signed
 32-bit number) is taken as for a disabled stream: it counts ``CORRUPT`` and
 stores nothing. An enable held off by an epoch write rises on the bus only
-when the hold ends, so its stamp is the first cycle after the hold, as the
-model has it. A message that meets the skid in the very cycle of a rise is
+when the hold ends, so its stamp is the first cycle after the hold, which
+is the stream's first enabled cycle. A message that meets the skid in the very cycle of a rise is
 taken as disabled, because its stamp is written only at the end of that
 cycle and the message arrived before it.
 
@@ -485,12 +491,6 @@ before the enable sees only the C-plane messages before it in ticket order,
 which arrived before the enable too and stored nothing, and the rows of
 the stream were cleared when it was last disabled, so every lookup on that
 stream misses as if the stream had been skipped.
-
-An item register that holds an uplink section waits for the uplink queue's
-ready even when the section fails its checks and is not sent. The section
-checks then stay out of the item register's pop and load enable, which they
-would not fit in one cycle. A failed section that ends its message costs one
-extra cycle before the end item goes out.
 
 Lookup port (upl to cpl):
 
@@ -538,12 +538,14 @@ the arrival from its own header, a lookup with ``upl_lk_arrival``.
 The seal compare of a lookup runs beside the entry match, in the cycle after
 the RAM read, so the answer still comes two cycles after the grant.
 
-The retire port and the flush of a disabled stream still clear the flag,
-at the same time as the seal would end the row. The flag matters for rows
+The retire port still clears the flag when the release unit seals the
+last symbol of the slot, which is the seal cycle itself, and a disabled
+stream still has the flags of its rows cleared. The flag matters for rows
 that nothing retires, because their seal compare turns after 2^31 cycles.
 A sweep visits one row per cycle and clears the flag once the top 8 bits of
-the seal, kept in flops, show it between 2^30 and 2^31 cycles past, so such a
-row is cleared long before it could look live again. A row written in the
+local time less the top 8 bits of the seal, kept in flops, are 64 to 127.
+The seal is then between about 2^30 and 2^31 cycles past, so such a row is
+cleared long before it could look live again. A row written in the
 cycle of its visit keeps its flag.
 
 The table registers every parser item before it acts on it. A section
