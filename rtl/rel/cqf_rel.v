@@ -188,6 +188,7 @@ module cqf_rel (
       .clk           (clk),
       .rst_n         (rst_n),
       .dec_now       (now),
+      .cfg_stream_dl_en(cfg_stream_dl_en),
       .time_valid    (time_valid),
       .time_step_stb (time_step_stb),
       .step_drop     (step_drop),

@@ -3,6 +3,7 @@ module cqf_rel_dec (
     input  wire         clk,
     input  wire         rst_n,
     input  wire [ 31:0] dec_now,
+    input  wire [ 63:0] cfg_stream_dl_en,
     input  wire         time_valid,
     input  wire         time_step_stb,
     input  wire         step_drop,        // the step is backward by 2^29 cycles or more
@@ -258,8 +259,8 @@ module cqf_rel_dec (
   assign ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
   wire ent1_dropped = ent_valid_q[1] && dropped_q[ent1_seq];
   wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
-  wire first_ok = waiting && time_valid && head_open && !head_too_late;
-  wire missed_now = waiting && head_too_late;
+  wire first_ok = waiting && time_valid && head_open && !head_too_late && !kill_head_q;
+  wire missed_now = waiting && (head_too_late || kill_head_q);
   // The entry behind one still on the port is missed once its window has passed.
   wire missed_next = ent_valid_q[1] && !ent1_dropped && late1_q && !missed_now;
   assign bf_tvalid = (started_q && out_valid) || first_ok;
@@ -298,6 +299,49 @@ module cqf_rel_dec (
     end
   end
 
+  // DISABLED HEAD
+  // A release popped before a backward step can wait at the head for its cycle on the
+  // new timeline. If its stream is disabled by a write at W and its release cycle is
+  // after W + 514, it is dropped without a count. The stream enable falls at W + 1, so
+  // a head seen disabled from W + 2 on whose release cycle is more than LEAD cycles
+  // ahead is that late. Any other head of a disabled stream was popped by W + 1 and is
+  // due by W + 514. The release cycle lies far ahead, so the check takes three
+  // registered steps and stays valid while the same entry is the head.
+  reg [63:0] stream_off_q;
+  reg kill_probe_q;  // the head waits for its first beat
+  reg [REL_SEQ_W-1:0] kill_seq_q;
+  reg kill_off_q;
+  reg kill_ahead_q;
+  reg kill_head_q;
+  wire [31:0] head_release = ent_q[0][REL_JOB_REL_LO+:32];
+  wire kill_set = kill_probe_q && kill_off_q && kill_ahead_q && ent_valid_q[0] && !started_q
+      && (ent0_seq == kill_seq_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_off_q <= 64'd0;
+      kill_probe_q <= 1'b0;
+      kill_off_q   <= 1'b0;
+      kill_ahead_q <= 1'b0;
+      kill_head_q  <= 1'b0;
+    end else begin
+      stream_off_q <= ~cfg_stream_dl_en;
+      kill_probe_q <= ent_valid_q[0] && !started_q;
+      kill_off_q   <= stream_off_q[ent_q[0][REL_JOB_STREAM_LO+:6]];
+      // release - now - LEAD - 1 >= 0
+      kill_ahead_q <= !rel_sum3_neg(head_release, ~dec_now, ~CQF_LEAD_CYC, 1'b1, 1'b0);
+      if (remove0) begin
+        kill_head_q <= 1'b0;
+      end else if (kill_set) begin
+        kill_head_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    kill_seq_q <= ent0_seq;
+  end
+
   // HEAD RELEASE FLAGS
   // The flags are registered for every entry that can become the head, and the
   // pick is registered beside them, because the pick waits for the port handshake
@@ -323,7 +367,8 @@ module cqf_rel_dec (
   wire step_first = step_passed(step_armed_q, step_low_q, step_cut_q, first_release);
   wire step_second = step_passed(step_armed_q, step_low_q, step_cut_q, second_release);
   wire step_incoming = step_passed(step_armed_q, step_low_q, step_cut_q, incoming_release);
-  wire port_quiet = step_quiet_q && (missed_now ? step_first : step_second);
+  wire port_quiet = missed_now ? (kill_head_q || (step_quiet_q && step_first))
+      : (step_quiet_q && step_second);
   wire held_first = step_held(step_holding, step_low_q, first_release);
   wire held_second = step_held(step_holding, step_low_q, second_release);
   wire held_incoming = step_held(step_holding, step_low_q, incoming_release);

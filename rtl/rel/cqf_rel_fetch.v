@@ -95,9 +95,11 @@ module cqf_rel_fetch (
   wire skip_free_ready;
 
   // SEAL ORDER
-  // After a step, a passed-over symbol can reach the loader behind one with a later
-  // release. Its seal carries the later release instead, because the buffer returns
-  // seal credits in queue order, so its credit leaves no later than it would anyway.
+  // After a step, a symbol can reach the loader behind a seal with a later release. It
+  // is a passed-over symbol, or a release of a stream enabled just after a step back of
+  // 2^29 cycles or more, which comes behind the seals of the drop. Its seal carries the
+  // later release instead, because the buffer returns seal credits in queue order, so
+  // its credit leaves no later than it would anyway.
   // A symbol dropped at a step back of 2^29 cycles or more keeps the release that the
   // step gives it, 2^28 cycles or more behind the seals of the old timeline, and the
   // seals after it are ordered from there. A seal of an empty context has no credit,
@@ -133,7 +135,7 @@ module cqf_rel_fetch (
   always @(posedge clk) begin
     if (ld_state_q == LD_IDLE) begin
       ld_seal_release_q <= job_release;
-      ld_behind_q       <= job_hopeless && job_behind && !job_far_behind;
+      ld_behind_q       <= job_behind && !job_far_behind;
     end
   end
 

@@ -605,15 +605,21 @@ module cqf_rel_sched (
 
   // JOB QUEUE
   wire slot_busy;  // the stream's slot still holds a job
-  wire emit = ((action == REL_ACT_RELEASE) || (action == REL_ACT_SKIP)) && cfg_stream_dl_en[v2_stream_q];
+  wire drop_job = st_drop && st_drain;
+
+  // A symbol whose seal has passed needs no skip job, since the buffer and the section
+  // table drop its data and rows by time. Only the seals of a step back of 2^29 cycles
+  // or more are still taken, because they carry the step's own release.
+  wire skip_dead = (action == REL_ACT_SKIP) && v2_seal_past_q && !st_drop && !pass_drop;
+  wire emit = ((action == REL_ACT_RELEASE) || ((action == REL_ACT_SKIP) && !skip_dead))
+      && cfg_stream_dl_en[v2_stream_q];
 
   // A disable does not cancel the count of a step, so a stream disabled during a pass
   // goes on with it to its end and counts the skips it can no longer emit. A restart
   // meanwhile, after an epoch write or a later step, is not taken, since the stream is
-  // disabled.
-  wire skip_lost = (action == REL_ACT_SKIP) && !cfg_stream_dl_en[v2_stream_q] && !quiet;
-
-  wire drop_job = st_drop && st_drain;
+  // disabled. A skip that needs no job is counted the same way.
+  wire skip_lost = (action == REL_ACT_SKIP) && !quiet
+      && (!cfg_stream_dl_en[v2_stream_q] || skip_dead);
 
   wire [REL_JOB_W-1:0] new_job = {
     action == REL_ACT_SKIP,
