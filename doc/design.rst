@@ -1095,9 +1095,9 @@ job slot, so we never hold more than 64 jobs:
   every pop. This keeps seals in release order when the loader has been
   held up for a long time.
 
-The bound is dropped when a stream restarts. A skip job whose seal has
-passed is keyed with the local time of its visit instead of its seal, so
-it leaves at once and the bound it leaves behind holds no other job. It is
+The bound is dropped when a stream restarts. A skip job of a drop (see
+below) is keyed with the local time of its visit instead of its seal, so it
+leaves at once and the bound it leaves behind holds no other job. It is
 sealed after any job with a later seal that left the tree before it. Only
 a release that is due at once holds the next pop for the tree's latency,
 because a skip job carries the release of a later seal anyway (see below).
@@ -1110,12 +1110,12 @@ The step takes the published symbol of the restart visit as the seek's
 origin. Data arrives at most ``14 * S`` before air time and C-plane rows
 are kept for four slots, so only the 16 symbols from the floor on can hold
 data and only the rows of the floor's slot and the three slots after it
-can be live. The seek emits the 16 symbols as skip jobs, which seal and
-free their contexts. Where it would then pass several symbols at once (a
-leap or a subframe jump), it first moves to symbol 13 of each of the three
-slots after the floor's slot and emits it, so that its row retires, and
-counts the symbols between as passed over. ``cqf_rel_region`` forms the
-position of symbol 13 of the visited slot: a table gives the span from the
+can be live. The seek emits a skip job for each of the 16 symbols whose
+seal is still ahead, which seals and frees its context. Where it would
+then pass several symbols at once (a leap or a subframe jump), it first
+moves to symbol 13 of each of the three slots after the floor's slot and
+emits it in the same way, so that its row retires, and counts the symbols
+between as passed over. ``cqf_rel_region`` forms the position of symbol 13 of the visited slot: a table gives the span from the
 numerology, the symbol and the slot's parity in stage 0, from the state
 RAM's output, and stage 1 adds it to the air time. The seek then leaps once
 to the origin and emits skip jobs from there to the restart symbol, with
@@ -1125,8 +1125,17 @@ step back of 2^30 cycles or more ends it without the compare, which could
 wrap. An enable and the first valid timeline start from the published
 symbol.
 
+A symbol or slot end whose seal the step has passed gets no skip job. The
+buffer drops the data of such a symbol by its release cycle, and the
+section table ends its rows at the seal of symbol 13, both by time, so a
+seal would only hold the tree and the loader. The symbol is counted in
+``REL_MISSED`` at once through the skip count, one visit each, unless it is
+quiet. The seals that a step back of 2^29 cycles or more drops (below) are
+the exception, because they carry the step's own release.
+
 A symbol that a stream does not release still gets a skip job if data can
-reach it, so that its context is sealed and freed. The job carries a quiet
+reach it and its seal is still ahead, so that its context is sealed and
+freed. The job carries a quiet
 flag, and the loader counts no ``REL_MISSED`` for it. There are two cases:
 
 - A seek that starts from the published symbol (enable, first valid
@@ -1150,11 +1159,11 @@ pass uses for the target of a later step. The first released symbol is
 still the first one at least 4,096 cycles after the restart. At every step
 such a stream also keeps its floor:
 
-- After a forward step it seeks from the floor. Among the 16 symbols from
-  the floor on, one whose seal the step passed over gets its skip job at
-  once, and so does symbol 13 of each of the three slots after the floor's
-  slot. It then leaps to the published symbol as a running stream does,
-  with nothing counted.
+- After a forward step it seeks from the floor. The 16 symbols from the
+  floor on and symbol 13 of each of the three slots after the floor's slot
+  get a quiet skip job only if their seals are still ahead, which the step
+  has passed for most of them. It then leaps to the published symbol as a
+  running stream does, with nothing counted.
 - After a backward step it walks from the published symbol up to the floor
   as a running stream does, and a job of the stream still in its slot is
   withdrawn with the same rule. The walk ends early when it reaches the
@@ -1250,11 +1259,10 @@ restart symbol of that step, which is its first unreleased symbol.
 A restart during a replay walk depends on the sign of the step. A backward
 step starts a new walk from the published symbol up to the same place. A
 forward step keeps the walk position and drains it first: the 16 symbols
-from the walk position are emitted as quiet skip jobs, and the slot ends
-after them whose seals the step passed over are emitted as well. Only the
-jobs whose seals the step passed over are keyed with local time and leave
-at once. A job whose seal is still ahead keeps its seal as its key and
-waits in the stream's slot, so the context is sealed on its cycle and
+from the walk position and the slot ends after them are visited in turn.
+One whose seal the step passed over gets no job, as in a seek. One whose
+seal is still ahead gets a quiet skip job, which keeps its seal as its key
+and waits in the stream's slot, so the context is sealed on its cycle and
 on-time data for it is admitted until then. A walk symbol whose seal is
 still ahead can still receive data, so the drain ends at the first such
 symbol after the 16 and the walk goes on from there. Otherwise the drain
@@ -1272,41 +1280,24 @@ therefore keeps nothing of the previous grid but the pass of a step that
 is still open, which ends while the stream is disabled and sends its
 count.
 
-A seek from a floor or a walk drain emits its jobs in symbol order, one
-per visit and one per stream slot, and the tree pops one every 8 cycles.
-With all 48 streams that can be enabled (the streams of numerology code 3
-never are), the 16 symbols and three slot ends of every stream after a
-forward step are 912 jobs, or 7,296 cycles. With the buffer, a skip job of
-an empty context takes the loader 8 cycles from job to job, and each
-descriptor of a context that holds data adds 2, because the buffer gives
-one descriptor every two cycles. The specification's 12,288 cycles
-(20,480 after a walk, whose drain adds a second set) therefore hold while
-the sealed contexts hold fewer than about 2,400 descriptors, and the
-buffer has 2,048.
+A seek from a floor or a walk drain visits its symbols in symbol order,
+one per visit, and the sweep comes back to a stream every 64 cycles. After
+a forward step the 16 symbols, the slot jumps and the three slot ends of a
+stream take about 25 visits, or 1,600 cycles, with no job where the step
+passed the seal. The skip jobs that are left have seals ahead, and the tree
+takes them in seal order with the releases, so the first restart symbol of
+each of the 48 streams that can be enabled (the streams of numerology code
+3 never are) is sealed on its cycle, at least 3,584 cycles after the
+timeline is valid again.
 
-A stream's first release after the step waits for its own seals, and the
-drains of all streams share the tree in turn, so each stream's last seal
-comes near the end of the 7,296 cycles. The first restart symbols are
-sealed from 3,584 cycles after the timeline is valid again, so at full load
-they come late or are missed. We measured this in the release unit bench
-with 48 streams (one of 273 PRBs, 47 of 3 PRBs, as in ``short_limit``) and
-a forward step of 1 s:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Cycles after the timeline is valid again
-   * - last seal passed over by the step
-     - 7,576
-   * - last skip job of the restarts
-     - 7,994
-   * - first seal of a restart symbol
-     - 7,584
-
-The restart symbols of 19 streams were not sent and 3 were sent late.
-Releases would have to go ahead of the seals to meet both, which needs a
-second position per stream, and the unit does not do that.
+A drop after a step back of 2^29 cycles or more still keys its 16 symbols
+and slot ends at once, and the tree pops one every 8 cycles. With all 48
+streams these are 912 jobs, or 7,296 cycles. A skip job of an empty context
+takes the loader 8 cycles from job to job, and each descriptor of a context
+that holds data adds 2, because the buffer gives one descriptor every two
+cycles. The specification's 12,288 cycles (20,480 after a walk, whose drain
+adds a second set) therefore hold while the sealed contexts hold fewer than
+about 2,400 descriptors, and the buffer has 2,048.
 
 The count of a step is limited per stream, so the seek keeps its own count
 in the stream state:
@@ -1320,8 +1311,8 @@ in the stream state:
 A disable does not cancel the count of a step. A stream disabled during its
 pass is still visited as enabled until the pass ends, with the same
 actions, but emits no job and takes no restart. Each skip it would have
-emitted is counted at once through the skip count, and the held count is
-sent when the pass ends, one visit per action, so the whole count leaves
+emitted is counted at once through the skip count, as a skip whose seal
+has passed is, and the held count is sent when the pass ends, one visit per action, so the whole count leaves
 within a few thousand cycles. A skip job of the pass still in its slot is
 kept by the flush, since a skip job releases nothing, and is counted when
 the loader takes it.
@@ -1352,8 +1343,11 @@ never reaches the sums.
 
 Skip jobs of streams of different numerologies interleave in the sweep,
 so a passed-over symbol can reach the loader after a seal with a later
-release cycle. The loader then seals it with that later release, because
-the buffer returns seal credits in queue order and would hold its credit
+release cycle. A stream enabled just after a step back of 2^29 cycles or
+more is released up to about 3,800 cycles before the drop's seals, whose
+release is the loaded time plus 8,191, so its releases can come behind them
+as well. The loader then seals such a job, skip or release, with that later
+release, because the buffer returns seal credits in queue order and would hold its credit
 behind the earlier seal anyway. A seal of a context that holds no data has
 no credit and holds back none, so the loader takes the release that later
 seals keep to only from a seal whose context returns a descriptor. It
@@ -1386,10 +1380,25 @@ A backward step of less than 2^29 cycles that is longer than the window
 leaves a release popped before the step waiting at the head of the port
 for its release cycle on the new timeline, which is the first unreleased
 symbol's own cycle, so it is released on time with its data. If its stream
-is disabled meanwhile, the decoder does not drop it, because dropping the
-head by stream would add a stream enable and a compare to the entry flags,
-whose paths are close to the clock period. The symbol is then released
-after the disable, and the flush of its context waits for that release.
+is disabled meanwhile by a write at ``W``, the symbol is not released when
+its release cycle is after ``W + 514``. The entry flags have no room for a
+stream enable and a compare, because their paths are close to the clock
+period, so the decoder judges the head on its own over three cycles:
+
+- the stream enables are registered;
+- the head's enable, its sequence number and the compare of its release
+  cycle with local time plus ``LEAD`` are registered a cycle later;
+- if the same entry is still the head a cycle after that, has not started,
+  and is disabled with its release cycle more than ``LEAD`` cycles ahead,
+  it is marked, and the mark drops it at the port like a late head, with
+  no count.
+
+The enable falls at ``W + 1``, so a head seen disabled at ``W + 2`` is
+judged against ``W + 514`` exactly. Every other head of a disabled stream
+was popped by ``W + 1`` and is due by ``W + 514``, so it is never marked.
+The block reader frees the dropped symbol's context when the walk of its
+blocks ends, as for any dropped symbol, and the flush that waits for that
+context is done then.
 
 Every job is emitted less than 610 cycles before its release cycle, so
 after any forward step, and any backward step of less than about 3,600

@@ -308,7 +308,7 @@ module cqf_rel_dec (
   // due by W + 514. The release cycle lies far ahead, so the check takes three
   // registered steps and stays valid while the same entry is the head.
   reg [63:0] stream_off_q;
-  reg kill_probe_q;  // the head waits for its first beat
+  reg kill_probe_q;  // the head has not started
   reg [REL_SEQ_W-1:0] kill_seq_q;
   reg kill_off_q;
   reg kill_ahead_q;
