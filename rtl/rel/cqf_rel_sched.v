@@ -607,10 +607,11 @@ module cqf_rel_sched (
   wire slot_busy;  // the stream's slot still holds a job
   wire drop_job = st_drop && st_drain;
 
-  // A symbol whose seal has passed needs no skip job, since the buffer and the section
-  // table drop its data and rows by time. Only the seals of a step back of 2^29 cycles
-  // or more are still taken, because they carry the step's own release.
-  wire skip_dead = (action == REL_ACT_SKIP) && v2_seal_past_q && !st_drop && !pass_drop;
+  // After a forward step a symbol whose seal has passed needs no skip job, since the
+  // buffer and the section table drop its data and rows by time. The seals of a step
+  // back of 2^29 cycles or more are still taken, because they carry the step's release.
+  wire skip_dead = (action == REL_ACT_SKIP) && v2_seal_past_q && !step_neg_q && !st_drop
+      && !pass_drop;
   wire emit = ((action == REL_ACT_RELEASE) || ((action == REL_ACT_SKIP) && !skip_dead))
       && cfg_stream_dl_en[v2_stream_q];
 
