@@ -1095,43 +1095,45 @@ job slot, so we never hold more than 64 jobs:
   every pop. This keeps seals in release order when the loader has been
   held up for a long time.
 
-The bound is dropped when a stream restarts. A skip job of a drop (see
-below) is keyed with the local time of its visit instead of its seal, so it
-leaves at once and the bound it leaves behind holds no other job. It is
-sealed after any job with a later seal that left the tree before it. Only
-a release that is due at once holds the next pop for the tree's latency,
-because a skip job carries the release of a later seal anyway (see below).
-The tree then pops one job every 8 cycles, which sets the rate of every
-drain described below.
+The bound is dropped when a stream restarts. A skip job of a drop or of a
+backward step whose seal has passed is keyed with the local time of its
+visit instead of its seal, so it leaves at once and the bound it leaves
+behind holds no other job. It is sealed after any job with a later seal
+that left the tree before it. Only a release that is due at once holds the
+next pop for the tree's latency, because a skip job carries the release of
+a later seal anyway (see below). The tree then pops one job every 8 cycles,
+which sets the rate of every drain described below.
 
 After a step, a stream that was running keeps its place and seeks from its
 first symbol not yet emitted (the floor), whichever the sign of the step.
 The step takes the published symbol of the restart visit as the seek's
 origin. Data arrives at most ``14 * S`` before air time and C-plane rows
 are kept for four slots, so only the 16 symbols from the floor on can hold
-data and only the rows of the floor's slot and the three slots after it
-can be live. The seek emits a skip job for each of the 16 symbols whose
-seal is still ahead, which seals and frees its context. Where it would
-then pass several symbols at once (a leap or a subframe jump), it first
-moves to symbol 13 of each of the three slots after the floor's slot and
-emits it in the same way, so that its row retires, and counts the symbols
-between as passed over. ``cqf_rel_region`` forms the position of symbol 13 of the visited slot: a table gives the span from the
-numerology, the symbol and the slot's parity in stage 0, from the state
-RAM's output, and stage 1 adds it to the air time. The seek then leaps once
-to the origin and emits skip jobs from there to the restart symbol, with
-whole subframes far from the target counted at once. A backward step
-leaves the floor at or after the target, so the seek ends at once, and a
-step back of 2^30 cycles or more ends it without the compare, which could
-wrap. An enable and the first valid timeline start from the published
-symbol.
+data and only the rows of the floor's slot and the three slots after it can
+be live. The seek emits a skip job for each of the 16 symbols whose seal is
+still ahead, which seals and frees its context. Where it would then pass
+several symbols at once (a leap or a subframe jump), it first moves to
+symbol 13 of each of the three slots after the floor's slot and emits it in
+the same way, so that its row retires, and counts the symbols between as
+passed over. ``cqf_rel_region`` forms the position of symbol 13 of the
+visited slot: a table gives the span from the numerology, the symbol and
+the slot's parity in stage 0, from the state RAM's output, and stage 1 adds
+it to the air time. The seek then leaps once to the origin and emits skip
+jobs from there to the restart symbol, with whole subframes far from the
+target counted at once. A backward step leaves the floor at or after the
+target, so the seek ends at once, and a step back of 2^30 cycles or more
+ends it without the compare, which could wrap. An enable and the first
+valid timeline start from the published symbol.
 
-A symbol or slot end whose seal the step has passed gets no skip job. The
-buffer drops the data of such a symbol by its release cycle, and the
+A symbol or slot end whose seal a forward step has passed gets no skip job.
+The buffer drops the data of such a symbol by its release cycle, and the
 section table ends its rows at the seal of symbol 13, both by time, so a
 seal would only hold the tree and the loader. The symbol is counted in
 ``REL_MISSED`` at once through the skip count, one visit each, unless it is
-quiet. The seals that a step back of 2^29 cycles or more drops (below) are
-the exception, because they carry the step's own release.
+quiet. After a backward step the few symbols passed over keep their skip
+jobs, keyed at once if their seals have passed, and the seals that a step
+back of 2^29 cycles or more drops (below) are taken as well, because they
+carry the step's own release.
 
 A symbol that a stream does not release still gets a skip job if data can
 reach it and its seal is still ahead, so that its context is sealed and
