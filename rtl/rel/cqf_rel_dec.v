@@ -248,6 +248,7 @@ module cqf_rel_dec (
   wire head_too_late;
   reg late1_q;  // the second entry can no longer start within its window, or a step passed it over
   reg started_q;
+  reg kill_head_q;  // the head is dropped, its stream disabled before it was due
   reg [10:0] left_q;  // beats of the started symbol not yet taken
 
   assign ent0_seq = ent_q[0][REL_SYM_SEQ_LO+:REL_SEQ_W];
@@ -312,7 +313,6 @@ module cqf_rel_dec (
   reg [REL_SEQ_W-1:0] kill_seq_q;
   reg kill_off_q;
   reg kill_ahead_q;
-  reg kill_head_q;
   wire [31:0] head_release = ent_q[0][REL_JOB_REL_LO+:32];
   wire kill_set = kill_probe_q && kill_off_q && kill_ahead_q && ent_valid_q[0] && !started_q
       && (ent0_seq == kill_seq_q);
