@@ -484,7 +484,11 @@ cycle and the message arrived before it.
 The stamp is compared only while the stream's fresh flag is set. The flag
 rises with the stamp, and a scan that visits one stream per cycle clears it
 once the stamp is 2^30 cycles old, so the signed difference never wraps for
-a stream that has been enabled for a long time.
+a stream that has been enabled for a long time. Every flag is cleared in
+the cycle after local time moves by anything but one (a step, or the first
+alignment after reset), because the stamps then lie on the old count. A
+message that arrived before its stream's enable and reaches the check after
+such a jump is therefore taken as enabled, which the model does not do.
 
 The U-plane binding needs no such rule. A U-plane message that arrived
 before the enable sees only the C-plane messages before it in ticket order,

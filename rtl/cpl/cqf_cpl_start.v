@@ -116,6 +116,21 @@ module cqf_cpl_start (
   wire scan_old = scan_valid_q && (scan_age[CPL_TIME_W-1:CPL_TIME_W-2] == 2'b01);
   integer s;
 
+  // A step of local time, or its first alignment, leaves every stamp on the old
+  // count, so every stream enabled before it is taken as enabled long ago.
+  reg [CPL_TIME_W-1:0] time_expect_q;
+  reg time_jump_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_expect_q <= {CPL_TIME_W{1'b0}};
+      time_jump_q   <= 1'b0;
+    end else begin
+      time_expect_q <= time_now + 1'b1;
+      time_jump_q   <= (time_now != time_expect_q);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dl_en_q       <= {CQF_NUM_STREAM{1'b0}};
@@ -133,7 +148,9 @@ module cqf_cpl_start (
       scan_stream_q <= scan_q;
       scan_valid_q  <= !en_rise[scan_q];
       scan_at_q     <= enabled_at_q[scan_q];
-      if (scan_old) begin
+      if (time_jump_q) begin
+        fresh_q <= {CQF_NUM_STREAM{1'b0}};
+      end else if (scan_old) begin
         fresh_q[scan_stream_q] <= 1'b0;
       end
       for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
