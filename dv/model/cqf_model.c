@@ -810,8 +810,11 @@ static int comp_supported(uint8_t comp) { return cqf_bfp_width(comp) >= 0; }
 /* ROWS */
 static uint64_t release_of(int stream, uint64_t air) { return air - m.latency_dl[stream]; }
 
-static uint64_t row_seal(int stream, int mu, uint64_t slot_air) {
-  return release_of(stream, slot_air + symbol_start(mu, 13) - symbol_start(mu, 0)) - CQM_LEAD;
+/* The long cyclic prefix falls in the even slots of a 60 kHz subframe only, so the span is taken
+   within the slot's own place in its subframe */
+static uint64_t row_seal(int stream, int mu, uint64_t slot_air, uint32_t abs_slot) {
+  int first = 14 * (int)(abs_slot & ((1u << mu) - 1u));
+  return release_of(stream, slot_air + symbol_start(mu, first + 13) - symbol_start(mu, first)) - CQM_LEAD;
 }
 
 static int row_live(const row_t *row, uint64_t a) { return row->live && a < row->seal_at; }
@@ -1010,7 +1013,7 @@ static void cplane(const uint8_t *p, const uint8_t *end, int direction, int entr
       memset(row, 0, sizeof(*row));
       row->live = 1;
       row->slot_air = where.slot_air;
-      row->seal_at = row_seal(stream, mu, where.slot_air);
+      row->seal_at = row_seal(stream, mu, where.slot_air, where.abs_slot);
     }
     if (row->count == CQM_ROW_ENTRIES) {
       count(CQM_GLOBAL(CQM_ROW_FULL));
