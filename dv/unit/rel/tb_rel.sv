@@ -268,7 +268,7 @@ module tb_rel;
     bit              drop_need;   // a drop whose seal is required
     bit              any_field;   // a drop that may carry its own release cycle instead
     int              seals_prev;  // seals at the last step
-    int              seals_base;  // seals before the one its deadline bounds
+    bit              gone;        // its seal passed by a forward step, so never sealed for it
   } sym_t;
 
   sym_t                   syms        [ $];
@@ -294,7 +294,8 @@ module tb_rel;
   // from a stream's first unreleased symbol and the last symbol of each of the three slots
   // after its slot. Keyed by stream and release cycle, with the local time by which each
   // must be sealed (0 when its seal is not passed over). The tests from held_forward on set
-  // strict_seals and require them. The older tests only list them.
+  // strict_seals and require those whose seals a forward step has not passed. The older
+  // tests only list them.
   localparam int HELD_SYMBOLS = 16;
   localparam int ROW_SLOTS = 3;
   localparam longint unsigned SEAL_BOUND = 12288;
@@ -308,6 +309,16 @@ module tb_rel;
   longint unsigned        port_first  [64];  // release cycle of the first symbol sent after an event
   bit                     port_wait   [64];
   bit                     seal_rels   [bit [31:0]];  // release cycles of the seals so far
+
+  // A forward step passes over the seals that fall from its step cycle to its valid edge.
+  // Such a symbol gets no job from the restart and must never be sealed for it. A job
+  // emitted before the step is less than JOB_AHEAD cycles ahead of its seal, so a seal in
+  // the first JOB_AHEAD cycles may still come from it.
+  localparam longint unsigned JOB_AHEAD = 96;
+  longint unsigned        gone_from = 0;
+  longint unsigned        gone_to = 0;
+  int                     seals_gone = 0;  // symbols whose seals a forward step passed
+  int                     rows_gone = 0;  // symbols 13 among them
 
   // retires that must come by a bound
   typedef struct {
@@ -425,16 +436,29 @@ module tb_rel;
     e.drop_need = 0;
     e.any_field = 0;
     e.seals_prev = 0;
-    e.seals_base = 0;
+    e.gone = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     return syms.size() - 1;
   endfunction
 
-  // A listed symbol of the set must be sealed, by its bound if it has one.
+  function automatic void mark_gone(int si);
+    longint unsigned seal_at = syms[si].rel_cycle - LEAD;
+    if (syms[si].dropped || syms[si].gone || seal_at <= gone_from || seal_at >= gone_to) return;
+    syms[si].seals_lo = syms[si].seals;
+    syms[si].seals_hi = syms[si].seals + ((seal_at <= gone_from + JOB_AHEAD) ? 1 : 0);
+    if (seal_at <= gone_from + JOB_AHEAD) return;
+    syms[si].gone = 1;
+    seals_gone++;
+    if (syms[si].n % 14 == 13) rows_gone++;
+  endfunction
+
+  // A listed symbol of the set must be sealed, by its bound if it has one, unless the
+  // step passed its seal.
   function automatic void apply_req(int si);
     longint k = req_key(syms[si].stream, syms[si].rel_cycle);
-    if (!strict_seals || !req_due.exists(k) || syms[si].tracked) return;
+    mark_gone(si);
+    if (!strict_seals || !req_due.exists(k) || syms[si].tracked || syms[si].gone) return;
     syms[si].tracked  = 1;
     syms[si].deadline = req_due[k];
     if (syms[si].seals_lo < 1) syms[si].seals_lo = 1;
@@ -485,7 +509,7 @@ module tb_rel;
   // During the replay walk after a backward step, the 16 symbols from the walk's next one,
   // the first released after local time t, and the last symbol of each of the three slots
   // after its slot can hold data too, up to the place. Their seals came before the step, so
-  // they are listed as not released. Only the seals the step passes over are taken at once.
+  // they are listed as not released. The seals the step passes over are not taken again.
   function automatic void track_walk(int s, longint unsigned t, longint unsigned valid_at,
                                      longint unsigned bound);
     longint unsigned sfc;
@@ -502,14 +526,6 @@ module tb_rel;
         automatic int si = find_by_rel(s, rel_cycle);
         if (si < 0) si = add_quiet(s, sfc, n);
         req_due[req_key(s, rel_cycle)] = (rel_cycle - LEAD < valid_at) ? valid_at + bound : 0;
-        // A symbol whose walk seal has not come yet and that the step passes over needs
-        // one more seal, taken at once.
-        if (req_due[req_key(s, rel_cycle)] != 0 && rel_cycle - LEAD > t
-            && syms[si].seals == syms[si].seals_prev) begin
-          syms[si].seals_base = syms[si].seals;
-          syms[si].seals_lo   = syms[si].seals + 1;
-          syms[si].seals_hi   = syms[si].seals + 1;
-        end
         // a seal taken at once is not on its cycle, also where it is not required
         syms[si].deadline = req_due[req_key(s, rel_cycle)];
         apply_req(si);
@@ -735,7 +751,7 @@ module tb_rel;
     e.drop_need = 0;
     e.any_field = 0;
     e.seals_prev = 0;
-    e.seals_base = 0;
+    e.gone = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     apply_req(syms.size() - 1);
@@ -792,7 +808,7 @@ module tb_rel;
     e.drop_need = 0;
     e.any_field = 0;
     e.seals_prev = 0;
-    e.seals_base = 0;
+    e.gone = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
   endfunction
@@ -958,7 +974,7 @@ module tb_rel;
       // bounds of the tracked seals and their retires
       foreach (track_q[j]) begin
         automatic int si = track_q[j];
-        if (syms[si].deadline != 0 && syms[si].seals <= syms[si].seals_base && !syms[si].late_seen
+        if (syms[si].deadline != 0 && syms[si].seals == 0 && !syms[si].late_seen
             && time_now > syms[si].deadline) begin
           syms[si].late_seen = 1;
           fail($sformatf(
@@ -1665,7 +1681,7 @@ module tb_rel;
     // Due cycles still open move with local time, so they keep their distance in clock cycles.
     foreach (miss_due[k]) miss_due[k] = miss_due[k] + 64'(delta);
     foreach (track_q[j])
-      if (syms[track_q[j]].seals <= syms[track_q[j]].seals_base)
+      if (syms[track_q[j]].seals == 0)
         syms[track_q[j]].deadline += 64'(delta);
     foreach (retire_q[j]) if (!retire_q[j].seen) retire_q[j].due += 64'(delta);
     foreach (free_q[j]) if (!free_q[j].seen) free_q[j].due += 64'(delta);
@@ -1697,6 +1713,9 @@ module tb_rel;
         if (syms[k].seals != 0) queued_passed++;
       end
     end
+    gone_from = (delta > 0) ? step_at : 0;
+    gone_to   = (delta > 0) ? valid_at : 0;
+    foreach (syms[k]) mark_gone(k);
     // The first unreleased symbol is found as for a forward step, or from local time at the
     // step for a stream that is not running.
     // A stream walks while its place is still ahead of the walk's next symbol.
@@ -1853,8 +1872,9 @@ module tb_rel;
     end
   endtask
 
-  // Steps while a sealed symbol of the stream waits lead cycles before its release.
-  task automatic step_ahead(int stream, int lead, longint signed delta);
+  // Steps while a sealed symbol of the stream waits lead cycles before its release, or with
+  // gone set, one whose seal the last step passed, so it must not have been sealed.
+  task automatic step_ahead(int stream, int lead, longint signed delta, bit gone = 0);
     int queued = -1;
     while (queued < 0) begin
       @(negedge clk);
@@ -1864,9 +1884,12 @@ module tb_rel;
           queued = k;
       end
     end
-    if (syms[queued].seals == 0) fail("test setup: the symbol is not sealed at the step");
+    if (gone && !syms[queued].gone)
+      fail("test setup: the last step did not pass the symbol's seal");
+    if (gone && syms[queued].seals != 0) fail("symbol sealed after a step passed its seal");
+    if (!gone && syms[queued].seals == 0) fail("test setup: the symbol is not sealed at the step");
     do_step(delta);
-    if (!syms[queued].passed) fail("test setup: the sealed symbol is not passed over");
+    if (!syms[queued].passed) fail("test setup: the symbol is not passed over");
   endtask
 
   // A symbol of the stream is held from its first beat. The beats of the stall's
@@ -2293,7 +2316,7 @@ module tb_rel;
         step_ahead(6, 120, 150);
         step_ahead(2, 450, -3500);
         step_ahead(9, 200, 491);
-        step_ahead(6, 60, 20000);
+        step_ahead(6, 60, 20000, 1);
       end
       "step_sizes": begin
         // forward steps of 1 us, 1 ms and 1 s, one stream at each numerology
@@ -2431,6 +2454,10 @@ module tb_rel;
     partial_ahead = -1;
     retire_q.delete();
     seal_rels.delete();
+    gone_from = 0;
+    gone_to = 0;
+    seals_gone = 0;
+    rows_gone = 0;
     for (int k = 0; k < 1024; k++) begin
       ctx_sealed[k] = 1'b0;
       ctx_blocks[k].delete();
@@ -2596,7 +2623,7 @@ module tb_rel;
         fail($sformatf("%0d symbols resealed after the backward step, expected 2 or more",
                        resealed));
     end
-    if (strict_seals && test_name != "walk_step" && track_q.size() == 0)
+    if (strict_seals && test_name != "walk_step" && track_q.size() == 0 && seals_gone == 0)
       fail("test setup: no seal of a symbol that can hold data was passed over");
     if ((test_name == "far_back_drop" || test_name == "far_back_edge"
          || test_name == "far_back_sealed") && drops_listed != HELD_SYMBOLS)
@@ -2607,13 +2634,13 @@ module tb_rel;
     if (test_name == "far_back_sealed" && (free_q.size() == 0 || free_q[0].si != sealed_at_step))
       fail("test setup: the symbol sealed at the far step was not among the dropped ones");
     if (test_name == "walk_forward_partial"
-        && (partial_passed < 0 || partial_ahead < 0 || syms[partial_passed].deadline == 0
+        && (partial_passed < 0 || partial_ahead < 0 || !syms[partial_passed].gone
             || !syms[partial_ahead].tracked || syms[partial_ahead].deadline != 0))
       fail("test setup: the forward step did not pass over one walk seal and keep the next");
     if (test_name == "disable_count" && (disabled_count == 0 || count_bound != 0))
       fail("test setup: no count of the disabled stream was bounded");
-    if (test_name == "rows_forward" && retire_q.size() < 6)
-      fail($sformatf("test setup: %0d retires bounded, expected 6 or more", retire_q.size()));
+    if (test_name == "rows_forward" && rows_gone < 6)
+      fail($sformatf("test setup: %0d slot ends passed over, expected 6 or more", rows_gone));
     for (int s = 0; s < 64; s++) begin
       automatic longint unsigned expect_first = 0;
       if (test_name.substr(0, 3) == "held" || test_name.substr(0, 4) == "epoch") expect_first = st_first[s];
@@ -2652,9 +2679,9 @@ module tb_rel;
                $time, free_q.size(), again);
     end
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seal_lag_max=%0d bound_slack=%0d errors=%0d",
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seals_gone=%0d seal_lag_max=%0d bound_slack=%0d errors=%0d",
         test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, drop_rows,
-        free_q.size(), seal_lag_max, (seal_slack_min == 64'd1 << 40) ? -1 : longint'(seal_slack_min),
+        free_q.size(), seals_gone, seal_lag_max, (seal_slack_min == 64'd1 << 40) ? -1 : longint'(seal_slack_min),
         errors - errors_before);
   endtask
 
