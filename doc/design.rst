@@ -1334,12 +1334,19 @@ target, so the seek ends at once, and a step back of 2^30 cycles or more
 ends it without the compare, which could wrap. An enable and the first
 valid timeline start from the published symbol.
 
+The restarts of a valid edge are pending from the cycle after the edge. The
+stream visited in the edge's own cycle is therefore taken as having no
+valid timeline and restarts at its next visit. Otherwise it would release
+its floor on the new timeline, although the step may have passed its seal.
+
 A symbol or slot end whose seal a forward step has passed gets no skip job.
 The buffer drops the data of such a symbol by its release cycle, and the
 section table ends its rows at the seal of symbol 13, both by time, so a
 seal would only hold the tree and the loader. The symbol is counted in
 ``REL_MISSED`` at once through the skip count, one visit each, unless it is
-quiet. After a backward step the few symbols passed over keep their skip
+quiet. The stream state keeps the sign of the step whose pass runs, so this
+holds up to the end of the pass even when a later backward step waits for
+it. After a backward step the few symbols passed over keep their skip
 jobs, keyed at once if their seals have passed, and the seals that a step
 back of 2^29 cycles or more drops (below) are taken as well, because they
 carry the step's own release.
@@ -1539,7 +1546,7 @@ symbols at every numerology, and one of 2^30 or more always allows the leap,
 whose 32-bit compare would wrap.
 
 A step that comes while a stream still passes over the symbols of an
-earlier step is kept in the stream state (its target and class) until that
+earlier step is kept in the stream state (its target, class and sign) until that
 pass reaches its own target. The earlier step's count is then sent, and the
 later step's pass begins there, with the symbol published at that visit as
 its origin. A third step before then replaces the second, so the two share

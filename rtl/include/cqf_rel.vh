@@ -69,7 +69,9 @@ localparam integer REL_ST_DROP      = 326;         // the drain drops the place'
 localparam integer REL_ST_NEXT_DROP = 327;         // the later step is backward by 2^29 cycles or more
 localparam integer REL_ST_DROP_WALK = 328;         // the drop drain takes the walk's symbols before the place's
 localparam integer REL_ST_FLOOR_END = 329;         // the floor is symbol 13 of its slot
-localparam integer REL_ST_W         = 330;
+localparam integer REL_ST_NEG       = 330;         // the step of the pass is backward
+localparam integer REL_ST_NEXT_NEG  = 331;         // the later step is backward
+localparam integer REL_ST_W         = 332;
 
 // JOB AND SYMBOL RECORD, LSB first
 localparam integer REL_JOB_STREAM_LO = 0;          // [5:0]

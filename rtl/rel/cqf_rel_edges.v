@@ -10,6 +10,7 @@ module cqf_rel_edges (
     input  wire [63:0] step_size,         // only its sign and size class are used
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 5:0] scan_stream,
+    output wire        valid_held,        // the timeline was valid in the cycle before as well
     output wire [63:0] edge_en,
     output wire [63:0] edge_pend,
     output wire [63:0] edge_fresh,
@@ -143,6 +144,9 @@ module cqf_rel_edges (
     end
   end
 
+  // The restarts of a valid edge are pending from the cycle after it, so the stream
+  // scanned in the edge's own cycle is taken as invalid and restarts at its next visit.
+  assign valid_held = time_valid && time_valid_q;
   assign edge_en    = en_q;
   assign edge_pend  = pend_q;
   assign edge_fresh = pend_fresh_q;

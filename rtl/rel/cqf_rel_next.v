@@ -2,7 +2,7 @@
 module cqf_rel_next (
     input  wire [  3:0] next_action,
     input  wire [  1:0] next_mu,
-    input  wire [329:0] state,
+    input  wire [331:0] state,
     input  wire [ 89:0] pub_here,
     input  wire [ 89:0] place_here,      // position, or the symbol before it when withdrawn
     input  wire [ 89:0] region_end,      // symbol 13 of the position's slot
@@ -13,6 +13,7 @@ module cqf_rel_next (
     input  wire [ 31:0] air_step,
     input  wire [ 31:0] air_jump,
     input  wire [  2:0] step_flags,      // BACK, HUGE and FAR of the last step
+    input  wire         step_neg,        // the last step was backward
     input  wire         step_drop,       // the last step was backward by 2^29 cycles or more
     input  wire         keep_place,
     input  wire         keep_floor,
@@ -26,7 +27,7 @@ module cqf_rel_next (
     input  wire         prev_after_low,
     input  wire         place_ahead,
     input  wire         quiet,
-    output reg  [329:0] state_next
+    output reg  [331:0] state_next
 );
 
   // Shared constant files hold more than this module uses.
@@ -67,6 +68,7 @@ module cqf_rel_next (
           state_next[REL_ST_NEXT_TARGET_LO+:32] = target;
           state_next[REL_ST_NEXT_FLAGS_LO+:3]   = step_flags;
           state_next[REL_ST_NEXT_DROP]          = step_drop;
+          state_next[REL_ST_NEXT_NEG]           = step_neg;
         end else begin
           // A drop starts at the place, which is the symbol before the position when a
           // queued release was withdrawn.
@@ -106,8 +108,10 @@ module cqf_rel_next (
           state_next[REL_ST_FAR] = step_flags[0];
           state_next[REL_ST_HUGE] = step_flags[1];
           state_next[REL_ST_BACK] = step_flags[2];
+          state_next[REL_ST_NEG] = step_neg;
           state_next[REL_ST_NEXT] = 1'b0;
           state_next[REL_ST_NEXT_DROP] = 1'b0;
+          state_next[REL_ST_NEXT_NEG] = 1'b0;
           state_next[REL_ST_STEPPED] = keep_place;
           // A released symbol still waiting behind the scheduler may be counted at a
           // later step, unless this one counts it.
@@ -124,8 +128,10 @@ module cqf_rel_next (
           state_next[REL_ST_TARGET_LO+:32] = state[REL_ST_NEXT_TARGET_LO+:32];
           {state_next[REL_ST_BACK], state_next[REL_ST_HUGE], state_next[REL_ST_FAR]} =
               state[REL_ST_NEXT_FLAGS_LO+:3];
+          state_next[REL_ST_NEG] = state[REL_ST_NEXT_NEG];
           state_next[REL_ST_NEXT] = 1'b0;
           state_next[REL_ST_NEXT_DROP] = 1'b0;
+          state_next[REL_ST_NEXT_NEG] = 1'b0;
           state_next[REL_ST_LEAPT] = 1'b0;
           state_next[REL_ST_ORIGIN_OK] = 1'b0;
           state_next[REL_ST_FLOOR_LO+:16] = st_abs;

@@ -48,6 +48,7 @@ module cqf_rel_sched (
   wire                   step_far_q;  // the last step was far forward
   wire                   step_huge_q;  // the last step was very far forward
   wire                   step_back_q;  // the last step was far backward
+  wire                   valid_held_q;  // the timeline was valid in the cycle before as well
   wire                   step_neg_q;  // the last step was backward
   wire                   step_drop_q;  // the last step was backward by 2^29 cycles or more
   wire [           31:0] step_low_q;  // symbols up to here count as released at a step
@@ -62,6 +63,7 @@ module cqf_rel_sched (
       .time_step_stb   (time_step_stb),
       .step_size       (step_size),
       .scan_stream     (scan_q),
+      .valid_held      (valid_held_q),
       .edge_en         (en_q),
       .edge_pend       (pend_q),
       .edge_fresh      (pend_fresh_q),
@@ -128,7 +130,7 @@ module cqf_rel_sched (
       v0_pend_q   <= pend_q[scan_q];
       v0_fresh_q  <= pend_fresh_q[scan_q];
       v0_active_q <= active_q[scan_q];
-      v0_tvalid_q <= time_valid;
+      v0_tvalid_q <= valid_held_q;
     end
   end
 
@@ -587,6 +589,7 @@ module cqf_rel_sched (
       .air_step      (v2_air_step_q),
       .air_jump      (v2_air_jump_q),
       .step_flags    ({step_back_q, step_huge_q, step_far_q}),
+      .step_neg      (step_neg_q),
       .step_drop     (step_drop_q),
       .keep_place    (keep_place),
       .keep_floor    (keep_floor),
@@ -608,9 +611,11 @@ module cqf_rel_sched (
   wire drop_job = st_drop && st_drain;
 
   // After a forward step a symbol whose seal has passed needs no skip job, since the
-  // buffer and the section table drop its data and rows by time. The seals of a step
-  // back of 2^29 cycles or more are still taken, because they carry the step's release.
-  wire skip_dead = (action == REL_ACT_SKIP) && v2_seal_past_q && !step_neg_q && !st_drop
+  // buffer and the section table drop its data and rows by time. The sign is that of
+  // the step whose pass runs, because a later step waits for the pass to end. The seals
+  // of a step back of 2^29 cycles or more are still taken, because they carry the
+  // step's release.
+  wire skip_dead = (action == REL_ACT_SKIP) && v2_seal_past_q && !v2_st_q[REL_ST_NEG] && !st_drop
       && !pass_drop;
   wire emit = ((action == REL_ACT_RELEASE) || ((action == REL_ACT_SKIP) && !skip_dead))
       && cfg_stream_dl_en[v2_stream_q];
