@@ -287,6 +287,31 @@ and checks every released beat with the model, as above.
      - a released symbol whose data comes again on time, 12 PRBs of it new,
        after a step back of 34,000 cycles, then the symbol 16 after, with the
        checks of ``dl_unrel_enable``
+   * - ``step_fwd_busy``
+     - 16 streams at 60 kHz hold on-time data for symbol p, a forward step
+       passes p's release (about 56,000 cycles on seed 1, and on seed 2 a
+       pulse placed so that the step passes p's release or seal on 12
+       streams), then C- and U-plane for p + 16 come back to back from 300
+       cycles after the step; ``CTX_BUSY`` 0, p + 16 released with its
+       data and p's blocks back, against the model
+   * - ``step_fwd_rows``
+     - four 30 kHz streams hold rows for three slots, a forward step passes
+       the last seals of two of them (seed 1: about 396,000 cycles, seed 2:
+       492 cycles with traffic around it), then C- and U-plane for the
+       slots four later; no ``ROW_STALE`` or ``UP_NOMATCH`` and every
+       symbol released with its data
+   * - ``stale_no_reuse``
+     - data admitted for a symbol that the stream does not release (enabled
+       3,500 cycles before its release cycle on seed 1, released before a
+       step back of about five symbols on seed 2) and no later data for its
+       context; ``BUF_STATUS`` back to 0 once the latest due time of its
+       credit is past the timeout, and the symbol 16 later released as
+       zeros with no ``CTX_BUSY``
+   * - ``step_small_traffic``
+     - four 51-PRB streams at 9-bit BFP with U-plane back to back across a
+       forward step of 492 (seed 1) or 983 (seed 2) cycles that passes a
+       symbol's seal; every on-time PRB released once, no ``CTX_BUSY`` or
+       ``ROW_STALE``, and ``REL_MISSED`` as the model counts
 
 Registers, interrupts and the flush
 -----------------------------------
