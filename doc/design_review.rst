@@ -1158,9 +1158,9 @@ were not read.
        seal order assertion fails. If that stream held data, its credit
        would leave behind the drop's, about 3,200 cycles late.
      - medium
-     - None yet. Listed in the known issues. Letting every job behind the
-       last data seal carry that seal forward would mend it.
-     - not covered
+     - Every job behind the last data seal now carries that seal forward
+       (``cqf_rel_fetch.v``), as a passed-over symbol's seal already did.
+     - not covered by a test
    * - An epoch write that finds no downlink stream enabled starts no hold,
        which only ``design.rst`` stated.
      - low
