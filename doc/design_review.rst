@@ -982,30 +982,41 @@ after the first unreleased one held at every numerology, as did the
        and freed their context, is admitted into the free context and never
        freed. A C-plane message in the same position makes a row live again.
      - high
-     - None yet. Listed in the known issues.
-     - ``leak_step_flight``, which fails on seed 1. Seed 2 sends a C-plane
-       message that arrives 150 cycles before the step and ends about
-       1,150 cycles after it, and passes.
+     - The buffer keeps the release cycle of each context's symbol and
+       drops an open context once its release cycle is 2,048 cycles past,
+       with a credit due 8,192 cycles after it, and the C-plane table judges
+       a row live by the message's arrival against the seal of its slot's
+       symbol 13.
+     - ``leak_step_flight``, which failed on seed 1 before the mend. Seed 2
+       sends a C-plane message that arrives 150 cycles before the step and
+       ends about 1,150 cycles after it, and passed before as well.
    * - After a forward step, on-time messages meet the contexts and rows of
        symbols passed over until their seals are taken (``CTX_BUSY``,
        ``ROW_STALE``), which the ``CTX_BUSY`` sentence said cannot happen.
      - high
-     - The sentence names the exception, and tests keep downlink messages
-       out of that time after a forward step of more than 491 cycles.
-     - not covered (specification only)
+     - Contexts and rows are judged by the message's arrival: a context
+       held for a symbol whose release cycle is not after the arrival is
+       taken over, and a row whose seal is past is not live. The release
+       unit emits no seal for a symbol whose seal a forward step passed.
+       The exception in the sentence is gone.
+     - ``step_fwd_busy`` seed 1 and ``step_fwd_rows`` seed 1, which failed
+       on the design before, ``step_small_traffic``
    * - A message that arrives before the write that enables its stream and
        is parsed after it, under a window set whose early edge reaches past
        16 symbols before a switch, stores data for a symbol beyond the 16.
      - high
-     - None yet. Listed in the known issues.
-     - ``leak_enable_early``, which fails
+     - The C-plane unit stamps each stream's enable and takes a message
+       that arrived before it as for a disabled stream.
+     - ``leak_enable_early``, which failed before
    * - Before the first window set takes effect every window is empty, so a
        message that arrives exactly at air time is on time after its
        symbol was released and freed.
      - high
-     - None yet. Listed in the known issues.
-     - ``leak_no_window``, which fails for U-plane (seed 1) and C-plane
-       (seed 2)
+     - The buffer refuses a fragment that arrives at or after its own
+       symbol's seal (``CTX_SEALED``), and the row of a message past its
+       slot's seal is not live.
+     - ``leak_no_window``, which failed for U-plane (seed 1) and C-plane
+       (seed 2) before
    * - A frame over about 12,900 bytes that arrives at its late edge is cut
        by its seal and counted ``ONTIME``.
      - high
@@ -1017,10 +1028,12 @@ after the first unreleased one held at every numerology, as did the
        are held, and the first releases after the restart came late or were
        missed.
      - medium
-     - The bound is now 12,288 cycles (20,480 when the step ends a walk).
-       The late first releases are listed in the known issues.
-     - the bounds in every step case of the release-unit bench, and
-       ``rel_step_48``, which fails on the late first releases
+     - No seal is taken after a forward step for a symbol whose seal the
+       step passed, so the first releases after the restart are not held
+       up. Only the seals of a step back of 2^29 cycles or more keep the
+       12,288-cycle bound (20,480 when the step ends a walk).
+     - the step cases of the release-unit bench, and ``rel_step_48``, which
+       failed on the late first releases before
    * - A step or a second epoch write within the seals of an earlier one
        left open which seals remain and when.
      - medium
@@ -1032,8 +1045,10 @@ after the first unreleased one held at every numerology, as did the
        the seals are taken, so ``BUF_STATUS`` and ``DL_EXHAUST`` cannot be
        predicted in that time.
      - medium
-     - None yet. Listed in the known issues. The model checks a range
-       there.
+     - Still so for the credit of any symbol that is not released, which
+       is queued when the buffer drops its data, up to 6,144 cycles after
+       its release cycle. Listed in the known issues. The model checks a
+       range there.
      - not covered
    * - At an epoch write it was open which symbols of the previous grid
        are released or counted.
@@ -1075,8 +1090,10 @@ after the first unreleased one held at every numerology, as did the
      - At a step of 2^29 cycles or more, the decoder drops it uncounted,
        its context is freed with the drop, and the walk releases it again.
        A disable after a smaller backward step still releases it at its
-       own cycle and holds ``BUSY`` until then, which is listed in the
-       known issues.
+       own cycle. The decoder now drops it when its stream is disabled and
+       its release cycle is after ``W + 514``, but its blocks still come
+       back with the credit of its seal instead of the flush credit, which
+       is listed in the known issues.
      - ``far_back_sealed`` in the release-unit bench
    * - An epoch write left the uplink rows keyed to the previous grid's
        slots, so new C-plane met ``ROW_STALE`` for about 11 ms, or captures
