@@ -140,6 +140,14 @@ static uint64_t last_release(int mu, uint64_t latency, uint64_t low, uint64_t hi
   return last;
 }
 
+/* The window register value in ns that converts to exactly this many cycles */
+uint32_t ns_for_cycles(uint64_t cycles) {
+  uint32_t ns = (uint32_t)(cycles * 3125 / 1536);
+  while (cqm_ns_to_cycles(ns) < cycles) ns++;
+  if (cqm_ns_to_cycles(ns) != cycles) dpi_error("scenario: no ns value gives %llu cycles", (unsigned long long)cycles);
+  return ns;
+}
+
 static uint64_t first_ns_above(uint64_t cycles) {
   uint64_t ns = cycles * 3125 / 1536;
   while (cqm_ns_to_cycles(ns) <= cycles) ns++;

@@ -51,12 +51,6 @@ static uint64_t clearance(uint64_t t) {
   return least;
 }
 
-static uint32_t ns_for(uint64_t cycles) {
-  uint32_t ns = (uint32_t)(cycles * 3125 / 1536);
-  while (cqm_ns_to_cycles(ns) < cycles) ns++;
-  return ns;
-}
-
 /* SET-UP */
 /* The grid moves on until no first release lies near its edge after the first 1PPS */
 static void clear_first_edge(void) {
@@ -73,7 +67,7 @@ static void start_entries(void) {
   uint32_t ns[7] = {0, 0, 0, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL, NS_TA3_MIN, NS_TA3_MAX};
   uint64_t c = 10, first = c;
   for (int i = 0; i < 3; i++) {
-    ns[i] = ns_for(window_cycles[i]);
+    ns[i] = ns_for_cycles(window_cycles[i]);
     dr.window[i] = cqm_ns_to_cycles(ns[i]);
   }
   clear_first_edge();

@@ -943,12 +943,6 @@ static void test_ul_row_reopen(void) {
 #define CREDIT_EDGE_STREAMS 4
 #define CREDIT_EDGE_PRBS 60
 
-static uint32_t ns_for_cycles(uint64_t cycles) {
-  uint32_t ns = (uint32_t)(cycles * 3125 / 1536);
-  while (cqm_ns_to_cycles(ns) < cycles) ns++;
-  if (cqm_ns_to_cycles(ns) != cycles) dpi_error("scenario: no ns value gives %llu cycles", (unsigned long long)cycles);
-  return ns;
-}
 
 /* One uncompressed section over the carrier for symbols at and at + 1 */
 static void pair_cplane(int entry, const fix_symbol_t *at, uint64_t arrival) {
