@@ -36,6 +36,7 @@ module cqf_buf #(
     output wire [ 79:0] rd_desc_data,
     output wire         rd_desc_last,
     output wire         rd_desc_empty,
+    output wire [ 11:0] rd_desc_credit,   // {queued, slot} of the seal's credit
     input  wire         rd_blk_req_valid,
     output wire         rd_blk_req_ready,
     input  wire [ 12:0] rd_blk_req_addr,
@@ -46,6 +47,10 @@ module cqf_buf #(
     input  wire         rd_free_valid,
     output wire         rd_free_ready,
     input  wire [  9:0] rd_free_ctx,
+    input  wire         rd_void_valid,    // a sealed symbol dropped unreleased by a disable
+    output wire         rd_void_ready,
+    input  wire [ 10:0] rd_void_slot,
+    input  wire [  5:0] rd_void_stream,
     // status
     output wire [ 12:0] buf_used_blocks,
     output wire [ 12:0] buf_peak_blocks,
@@ -914,5 +919,12 @@ module cqf_buf #(
       undecided_q <= undecided_q + {{BUF_RING_W{1'b0}}, take_open} - {{BUF_RING_W{1'b0}}, c1_answer};
     end
   end
+
+  // PLACEHOLDER UNTIL THE VOID PATH IS BUILT
+  assign rd_desc_credit = 12'd0;
+  assign rd_void_ready  = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [17:0] void_unused = {rd_void_valid, rd_void_slot, rd_void_stream};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

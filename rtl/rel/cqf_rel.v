@@ -32,6 +32,7 @@ module cqf_rel (
     input wire [79:0] rd_desc_data,
     input wire rd_desc_last,
     input wire rd_desc_empty,
+    input wire [11:0] rd_desc_credit,
     output wire rd_blk_req_valid,
     input wire rd_blk_req_ready,
     output wire [12:0] rd_blk_req_addr,
@@ -42,6 +43,10 @@ module cqf_rel (
     output wire rd_free_valid,
     input wire rd_free_ready,
     output wire [9:0] rd_free_ctx,
+    output wire rd_void_valid,
+    input wire rd_void_ready,
+    output wire [10:0] rd_void_slot,
+    output wire [5:0] rd_void_stream,
     output wire rel_retire_valid,
     output wire [5:0] rel_retire_stream,
     output wire [15:0] rel_retire_slot,
@@ -308,5 +313,13 @@ module cqf_rel (
       rel_irq_missed <= skip_valid || load_missed || walk_missed || out_missed;
     end
   end
+
+  // PLACEHOLDER UNTIL THE VOID PATH IS BUILT
+  assign rd_void_valid  = 1'b0;
+  assign rd_void_slot   = 11'd0;
+  assign rd_void_stream = 6'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] void_unused = {rd_desc_credit, rd_void_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -247,6 +247,11 @@ module cqf_top (
   wire [79:0]             rd_desc_data;
   wire                    rd_desc_last;
   wire                    rd_desc_empty;
+  wire [11:0]             rd_desc_credit;
+  wire                    rd_void_valid;
+  wire                    rd_void_ready;
+  wire [10:0]             rd_void_slot;
+  wire [5:0]              rd_void_stream;
   wire                    rd_blk_req_valid;
   wire                    rd_blk_req_ready;
   wire [12:0]             rd_blk_req_addr;
@@ -311,6 +316,10 @@ module cqf_top (
   wire [79:0]             ulrd_desc_data;
   wire                    ulrd_desc_last;
   wire                    ulrd_desc_empty;
+  /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer queues no seal credit
+  wire [11:0]             ulrd_desc_credit;
+  wire                    ulrd_void_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                    ulrd_blk_req_valid;
   wire                    ulrd_blk_req_ready;
   wire [12:0]             ulrd_blk_req_addr;
@@ -679,6 +688,7 @@ module cqf_top (
       .rd_desc_data    (rd_desc_data),
       .rd_desc_last    (rd_desc_last),
       .rd_desc_empty   (rd_desc_empty),
+      .rd_desc_credit  (rd_desc_credit),
       .rd_blk_req_valid(rd_blk_req_valid),
       .rd_blk_req_ready(rd_blk_req_ready),
       .rd_blk_req_addr (rd_blk_req_addr),
@@ -689,6 +699,10 @@ module cqf_top (
       .rd_free_valid   (rd_free_valid),
       .rd_free_ready   (rd_free_ready),
       .rd_free_ctx     (rd_free_ctx),
+      .rd_void_valid   (rd_void_valid),
+      .rd_void_ready   (rd_void_ready),
+      .rd_void_slot    (rd_void_slot),
+      .rd_void_stream  (rd_void_stream),
       .buf_used_blocks (buf_used_blocks),
       .buf_peak_blocks (buf_peak_blocks),
       .buf_irq_exhaust (buf_irq_exhaust),
@@ -727,6 +741,7 @@ module cqf_top (
       .rd_desc_data      (rd_desc_data),
       .rd_desc_last      (rd_desc_last),
       .rd_desc_empty     (rd_desc_empty),
+      .rd_desc_credit    (rd_desc_credit),
       .rd_blk_req_valid  (rd_blk_req_valid),
       .rd_blk_req_ready  (rd_blk_req_ready),
       .rd_blk_req_addr   (rd_blk_req_addr),
@@ -737,6 +752,10 @@ module cqf_top (
       .rd_free_valid     (rd_free_valid),
       .rd_free_ready     (rd_free_ready),
       .rd_free_ctx       (rd_free_ctx),
+      .rd_void_valid     (rd_void_valid),
+      .rd_void_ready     (rd_void_ready),
+      .rd_void_slot      (rd_void_slot),
+      .rd_void_stream    (rd_void_stream),
       .rel_retire_valid  (rel_retire_valid),
       .rel_retire_stream (rel_retire_stream),
       .rel_retire_slot   (rel_retire_slot),
@@ -919,6 +938,7 @@ module cqf_top (
       .rd_desc_data    (ulrd_desc_data),
       .rd_desc_last    (ulrd_desc_last),
       .rd_desc_empty   (ulrd_desc_empty),
+      .rd_desc_credit  (ulrd_desc_credit),
       .rd_blk_req_valid(ulrd_blk_req_valid),
       .rd_blk_req_ready(ulrd_blk_req_ready),
       .rd_blk_req_addr (ulrd_blk_req_addr),
@@ -929,6 +949,10 @@ module cqf_top (
       .rd_free_valid   (ulrd_free_valid),
       .rd_free_ready   (ulrd_free_ready),
       .rd_free_ctx     (ulrd_free_ctx),
+      .rd_void_valid   (1'b0),
+      .rd_void_ready   (ulrd_void_ready),
+      .rd_void_slot    (11'd0),
+      .rd_void_stream  (6'd0),
       .buf_used_blocks (ulbuf_used_blocks),
       .buf_peak_blocks (ulbuf_peak_blocks),
       .buf_irq_exhaust (ulbuf_irq_exhaust),
