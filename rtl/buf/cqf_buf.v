@@ -198,6 +198,16 @@ module cqf_buf #(
   wire hd_late = (END_CREDIT == 0) && !hd_seal_age[31];
 
   // CREDITS
+  wire [CQF_DESC_IDX_W-1:0] credit_slot;
+  wire void_start;
+  wire void_busy;
+  wire void_done;
+  wire void_hit;
+  wire [9:0] void_descs;
+  wire [BLK_W-1:0] void_blocks;
+  wire void_hold;
+  wire void_full;
+  wire [5:0] void_stream;
   wire fl_credit_valid;
   wire fl_credit_ready;
   wire [BUF_FC_W-1:0] fl_credit_data;
@@ -711,37 +721,56 @@ module cqf_buf #(
     BUF_CMD_OPEN, 1'b0, 1'b1, c1_ctx_q, c1_tag_q, c1_time_q, c1_release_q, c1_bytes_q, c1_desc_q
   };
 
-  cqf_buf_stale #(
-      .SWEEP  ((END_CREDIT == 0) ? 1 : 0),
-      .ENTRY_W(RP_W)
-  ) u_stale (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .time_next_lo    (time_next_lo),
-      .stl_conflict    (c1_conflict),
-      .stl_open_entry  (conflict_entry),
-      .stl_behind_entry(hd_entry),
-      .stl_arrival     (c1_time_q),
-      .stl_ctx         (c1_ctx_q),
-      .stl_cx_release  (cx_release),
-      .stl_cx_gen      (cx_gen),
-      .stl_cx_held     ((cx_state == BUF_CTX_OPEN) && !c1_stream_off),
-      .stl_go_cmd      (go_cmd),
-      .stl_go_drop     (go_drop),
-      .stl_go_sweep    (go_sweep),
-      .stl_swept       (c1_sweep),
-      .stl_swept_id    (c1_sweep_id_q),
-      .stl_replaying   (replaying),
-      .stl_hold        (replay_hold),
-      .stl_entry       (replay_entry),
-      .stl_drop        (drop_q),
-      .stl_drop_ctx    (drop_ctx_q),
-      .stl_drop_gen    (drop_gen_q),
-      .stl_drop_release(drop_release_q),
-      .stl_sweep_force (sweep_force_q),
-      .stl_sweep_id    (sweep_id_q),
-      .stl_sweep_ctx   (sweep_ctx_q)
-  );
+  // The capture buffer judges no open stale and sweeps nothing.
+  generate
+    if (END_CREDIT == 0) begin : g_stale
+      cqf_buf_stale #(
+          .SWEEP  (1),
+          .ENTRY_W(RP_W)
+      ) u_stale (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .time_next_lo    (time_next_lo),
+          .stl_conflict    (c1_conflict),
+          .stl_open_entry  (conflict_entry),
+          .stl_behind_entry(hd_entry),
+          .stl_arrival     (c1_time_q),
+          .stl_ctx         (c1_ctx_q),
+          .stl_cx_release  (cx_release),
+          .stl_cx_gen      (cx_gen),
+          .stl_cx_held     ((cx_state == BUF_CTX_OPEN) && !c1_stream_off),
+          .stl_go_cmd      (go_cmd),
+          .stl_go_drop     (go_drop),
+          .stl_go_sweep    (go_sweep),
+          .stl_swept       (c1_sweep),
+          .stl_swept_id    (c1_sweep_id_q),
+          .stl_replaying   (replaying),
+          .stl_hold        (replay_hold),
+          .stl_entry       (replay_entry),
+          .stl_drop        (drop_q),
+          .stl_drop_ctx    (drop_ctx_q),
+          .stl_drop_gen    (drop_gen_q),
+          .stl_drop_release(drop_release_q),
+          .stl_sweep_force (sweep_force_q),
+          .stl_sweep_id    (sweep_id_q),
+          .stl_sweep_ctx   (sweep_ctx_q)
+      );
+    end else begin : g_no_stale
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [RP_W+1:0] stale_unused = {conflict_entry, c1_sweep, c1_sweep_id_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign replaying      = 1'b0;
+      assign replay_hold    = 1'b0;
+      assign replay_entry   = {RP_W{1'b0}};
+      assign drop_q         = 1'b0;
+      assign drop_ctx_q     = {CTX_W{1'b0}};
+      assign drop_gen_q     = {BUF_GEN_W{1'b0}};
+      assign drop_release_q = 32'd0;
+      assign sweep_force_q  = 1'b0;
+      assign sweep_id_q     = 1'b0;
+      assign sweep_ctx_q    = {CTX_W{1'b0}};
+    end
+  endgenerate
 
   // ADMISSION AND RESERVATIONS
   cqf_buf_admit #(
@@ -786,11 +815,21 @@ module cqf_buf #(
       .adm_stream_off      (c1_stream_off),
       .adm_fl_valid        (fl_credit_valid),
       .adm_fl_ready        (fl_credit_ready),
-      .adm_fl_data         (fl_credit_data)
+      .adm_fl_data         (fl_credit_data),
+      .adm_credit_slot     (credit_slot),
+      .adm_void_start      (void_start),
+      .adm_void_slot       (rd_void_slot),
+      .adm_void_busy       (void_busy),
+      .adm_void_done       (void_done),
+      .adm_void_hit        (void_hit),
+      .adm_void_descs      (void_descs),
+      .adm_void_blocks     (void_blocks)
   );
 
   // FLUSH
-  cqf_buf_flush u_flush (
+  cqf_buf_flush #(
+      .VOIDS((END_CREDIT == 0) ? 1 : 0)
+  ) u_flush (
       .clk            (clk),
       .rst_n          (rst_n),
       .fl_stream_en   (flush_stream_en),
@@ -811,7 +850,13 @@ module cqf_buf #(
       .fl_credit_valid(fl_credit_valid),
       .fl_credit_ready(fl_credit_ready),
       .fl_credit_data (fl_credit_data),
-      .fl_busy        (buf_flush_busy)
+      .fl_busy        (buf_flush_busy),
+      .fl_void_hold   (void_hold),
+      .fl_void_add    (void_done && void_hit),
+      .fl_void_stream (void_stream),
+      .fl_void_descs  (void_descs),
+      .fl_void_blocks (void_blocks),
+      .fl_void_full   (void_full)
   );
 
   // RESPONSES
@@ -920,11 +965,46 @@ module cqf_buf #(
     end
   end
 
-  // PLACEHOLDER UNTIL THE VOID PATH IS BUILT
-  assign rd_desc_credit = 12'd0;
-  assign rd_void_ready  = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [17:0] void_unused = {rd_void_valid, rd_void_slot, rd_void_stream};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // SEAL CREDIT TAG AND VOIDS
+  // The tag is taken in the seal's stage 1 and holds for its whole descriptor stream,
+  // because the next seal waits for the walk to end.
+  generate
+    if (END_CREDIT == 0) begin : g_void
+      reg [CQF_CREDIT_TAG_W-1:0] seal_credit_q;
+      reg [5:0] void_stream_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seal_credit_q <= {CQF_CREDIT_TAG_W{1'b0}};
+        end else if (c1_seal) begin
+          seal_credit_q <= {seal_ok && (cx_cnt != {BUF_CCNT_W{1'b0}}), credit_slot};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (void_start) begin
+          void_stream_q <= rd_void_stream;
+        end
+      end
+
+      assign rd_desc_credit = seal_credit_q;
+      assign void_stream = void_stream_q;
+      assign rd_void_ready = !init_q && !void_busy && !void_full;
+      assign void_start = rd_void_valid && rd_void_ready;
+      assign void_hold = rd_void_valid || void_busy;
+    end else begin : g_no_void
+      /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer queues no seal credits
+      wire [CQF_DESC_IDX_W+8:0] void_unused = {
+        credit_slot, rd_void_valid, rd_void_stream, void_full, void_busy
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign rd_desc_credit = {CQF_CREDIT_TAG_W{1'b0}};
+      assign rd_void_ready = 1'b0;
+      assign void_start = 1'b0;
+      assign void_hold = 1'b0;
+      assign void_stream = 6'd0;
+    end
+  endgenerate
 
 endmodule

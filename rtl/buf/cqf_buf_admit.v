@@ -41,7 +41,15 @@ module cqf_buf_admit #(
     input  wire        adm_stream_off,
     input  wire        adm_fl_valid,
     output wire        adm_fl_ready,
-    input  wire [56:0] adm_fl_data
+    input  wire [56:0] adm_fl_data,
+    output wire [10:0] adm_credit_slot,       // slot of the next seal credit
+    input  wire        adm_void_start,
+    input  wire [10:0] adm_void_slot,
+    output wire        adm_void_busy,
+    output wire        adm_void_done,
+    output wire        adm_void_hit,
+    output wire [ 9:0] adm_void_descs,
+    output wire [12:0] adm_void_blocks
 );
 
   // Shared constant files hold more than this module uses.
@@ -233,21 +241,48 @@ module cqf_buf_admit #(
     credit_new_q <= credit_new;
   end
 
+  // The credit of a seal in stage 1 is pushed in the next cycle, behind any push
+  // under way.
+  wire [DESC_W-1:0] credq_wr_addr;
+  wire [BUF_CR_W-BUF_CR_BLK_LO-1:0] void_take;
+
+  assign adm_credit_slot = credq_wr_addr + {{(DESC_W - 1) {1'b0}}, credit_push_q};
+
   cqf_buf_credq #(
       .DEPTH (CQF_NUM_DESC),
       .ADDR_W(DESC_W),
-      .WIDTH (BUF_CR_W)
+      .WIDTH (BUF_CR_W),
+      .VOIDS ((END_CREDIT == 0) ? 1 : 0),
+      .KEEP_W(BUF_CR_BLK_LO)
   ) u_credq (
       .clk             (clk),
       .rst_n           (rst_n),
       .credq_push      (credit_push_q),
       .credq_push_data (credit_new_q),
+      .credq_wr_addr   (credq_wr_addr),
       .credq_head_valid(credq_head_valid),
       .credq_head_data (credq_head),
       .credq_pop       (pop_seal),
       .credq_empty     (credq_empty),
-      .credq_count     (credq_count)
+      .credq_count     (credq_count),
+      .credq_void_start(adm_void_start),
+      .credq_void_slot (adm_void_slot),
+      .credq_void_busy (adm_void_busy),
+      .credq_void_done (adm_void_done),
+      .credq_void_hit  (adm_void_hit),
+      .credq_void_take (void_take)
   );
+
+  assign {adm_void_descs, adm_void_blocks} = void_take;
+
+  // Flush credits are never voided.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BUF_FLQ_AW-1:0] flq_wr_addr;
+  wire flq_void_busy;
+  wire flq_void_done;
+  wire flq_void_hit;
+  wire [BUF_FC_W-BUF_FC_BLK_LO-1:0] flq_void_take;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_buf_credq #(
       .DEPTH (BUF_FLQ_DEPTH),
@@ -258,11 +293,18 @@ module cqf_buf_admit #(
       .rst_n           (rst_n),
       .credq_push      (adm_fl_valid && adm_fl_ready),
       .credq_push_data (adm_fl_data),
+      .credq_wr_addr   (flq_wr_addr),
       .credq_head_valid(flq_head_valid),
       .credq_head_data (flq_head),
       .credq_pop       (pop_flush),
       .credq_empty     (flq_empty),
-      .credq_count     (flq_count)
+      .credq_count     (flq_count),
+      .credq_void_start(1'b0),
+      .credq_void_slot ({BUF_FLQ_AW{1'b0}}),
+      .credq_void_busy (flq_void_busy),
+      .credq_void_done (flq_void_done),
+      .credq_void_hit  (flq_void_hit),
+      .credq_void_take (flq_void_take)
   );
 
   // RESERVATION TOTALS

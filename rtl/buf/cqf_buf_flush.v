@@ -1,5 +1,7 @@
 // Flush of disabled streams, one pass over each stream's contexts and one credit per write.
-module cqf_buf_flush (
+module cqf_buf_flush #(
+    parameter integer VOIDS = 1
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [63:0] fl_stream_en,
@@ -22,7 +24,14 @@ module cqf_buf_flush (
     output wire        fl_credit_valid,
     input  wire        fl_credit_ready,
     output wire [56:0] fl_credit_data,
-    output wire        fl_busy
+    output wire        fl_busy,
+    // voided seal credits
+    input  wire        fl_void_hold,     // a void notice is on its way to the table
+    input  wire        fl_void_add,
+    input  wire [ 5:0] fl_void_stream,
+    input  wire [ 9:0] fl_void_descs,
+    input  wire [12:0] fl_void_blocks,
+    output wire        fl_void_full
 );
 
   // Shared constant files hold more than this module uses.
@@ -194,7 +203,8 @@ module cqf_buf_flush (
   wire [2:0] todo = ev_mask & ~done_mask_q;
   wire [1:0] todo_mu = todo[0] ? 2'd0 : (todo[1] ? 2'd1 : 2'd2);
   wire [5:0] todo_stream = {ev_entry, todo_mu};
-  wire rel_hold = fl_rel_busy[todo_stream] || (fl_seal_valid && (fl_seal_stream == todo_stream));
+  wire rel_hold = fl_rel_busy[todo_stream] || (fl_seal_valid && (fl_seal_stream == todo_stream)) ||
+      fl_void_hold;
 
   reg clear_q;  // the release unit has nothing left to seal for the stream
 
@@ -214,6 +224,110 @@ module cqf_buf_flush (
   assign evq_pop = (ev_passed && !credit_some) || credit_push;
   assign fl_credit_valid = credit_wait_q;
   assign fl_credit_data = {acc_descs_q, acc_blocks_q, ev_due};
+
+  // VOIDED SEAL CREDITS
+  // The counts of sealed symbols that the release unit dropped unreleased wait here,
+  // one entry per stream, and join the credit of the stream's pass at its first
+  // request. The pass starts only when no notice is on its way, so the lookup of the
+  // head stream can be registered.
+  localparam integer NV = CQF_VOID_SLOTS;
+
+  wire void_take;
+  wire [12:0] void_blocks;
+  wire [11:0] void_descs;
+
+  generate
+    if (VOIDS != 0) begin : g_void
+      reg [NV-1:0] valid_q;
+      reg [6*NV-1:0] stream_q;
+      reg [13*NV-1:0] blocks_q;
+      reg [12*NV-1:0] descs_q;
+      reg look_hit_q;
+      reg [NV-1:0] look_sel_q;
+      reg [12:0] look_blocks_q;
+      reg [11:0] look_descs_q;
+
+      // entry of a new notice
+      reg [NV-1:0] add_match;
+      reg [NV-1:0] add_free;
+      reg [NV-1:0] add_sel;
+      integer v;
+
+      always @(*) begin
+        add_free = {NV{1'b0}};
+        for (v = 0; v < NV; v = v + 1) begin
+          add_match[v] = valid_q[v] && (stream_q[6*v+:6] == fl_void_stream);
+        end
+        for (v = NV - 1; v >= 0; v = v - 1) begin
+          if (!valid_q[v]) begin
+            add_free = {{(NV - 1) {1'b0}}, 1'b1} << v;
+          end
+        end
+        add_sel = (|add_match) ? add_match : add_free;
+      end
+
+      // lookup of the head stream
+      reg [NV-1:0] look_match;
+      reg [12:0] look_blocks;
+      reg [11:0] look_descs;
+
+      always @(*) begin
+        look_blocks = 13'd0;
+        look_descs  = 12'd0;
+        for (v = 0; v < NV; v = v + 1) begin
+          look_match[v] = valid_q[v] && (stream_q[6*v+:6] == todo_stream);
+          if (look_match[v]) begin
+            look_blocks = look_blocks | blocks_q[13*v+:13];
+            look_descs  = look_descs | descs_q[12*v+:12];
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q    <= {NV{1'b0}};
+          look_hit_q <= 1'b0;
+        end else begin
+          look_hit_q <= |look_match;
+          for (v = 0; v < NV; v = v + 1) begin
+            if (fl_void_add && add_sel[v]) begin
+              valid_q[v] <= 1'b1;
+            end else if (void_take && look_sel_q[v]) begin
+              valid_q[v] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        look_sel_q    <= look_match;
+        look_blocks_q <= look_blocks;
+        look_descs_q  <= look_descs;
+        for (v = 0; v < NV; v = v + 1) begin
+          if (fl_void_add && add_sel[v]) begin
+            stream_q[6*v+:6]  <= fl_void_stream;
+            blocks_q[13*v+:13] <= add_match[v] ? blocks_q[13*v+:13] + fl_void_blocks :
+                fl_void_blocks;
+            descs_q[12*v+:12] <= add_match[v] ? descs_q[12*v+:12] + {2'd0, fl_void_descs} :
+                {2'd0, fl_void_descs};
+          end
+        end
+      end
+
+      assign void_take    = offer && (sym_q == 4'd0) && look_hit_q;
+      assign void_blocks  = look_blocks_q;
+      assign void_descs   = look_descs_q;
+      assign fl_void_full = &valid_q;
+    end else begin : g_no_void
+      /* verilator lint_off UNUSEDSIGNAL */  // this buffer takes no voids
+      wire [29:0] void_unused = {fl_void_add, fl_void_stream, fl_void_descs, fl_void_blocks};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign void_take    = 1'b0;
+      assign void_blocks  = 13'd0;
+      assign void_descs   = 12'd0;
+      assign fl_void_full = 1'b1;
+    end
+  endgenerate
 
   // A stream that has fallen never holds the release unit again, so the check can be
   // registered, and it starts over whenever the head stream changes.
@@ -264,6 +378,9 @@ module cqf_buf_flush (
       if (fl_op_valid && fl_op_open) begin
         acc_blocks_q <= acc_blocks_q + fl_op_blocks;
         acc_descs_q  <= acc_descs_q + {5'd0, fl_op_descs};
+      end else if (void_take) begin
+        acc_blocks_q <= acc_blocks_q + void_blocks;
+        acc_descs_q  <= acc_descs_q + void_descs;
       end
       if (ev_passed && credit_some) begin
         credit_wait_q <= 1'b1;

@@ -63,6 +63,7 @@ module tb_buf;
   logic [ 79:0] rd_desc_data;
   logic         rd_desc_last;
   logic         rd_desc_empty;
+  logic [ 11:0] rd_desc_credit;
   logic         rd_blk_req_valid = 1'b0;
   logic         rd_blk_req_ready;
   logic [ 12:0] rd_blk_req_addr = '0;
@@ -73,6 +74,10 @@ module tb_buf;
   logic         rd_free_valid = 1'b0;
   logic         rd_free_ready;
   logic [  9:0] rd_free_ctx = '0;
+  logic         rd_void_valid = 1'b0;
+  logic         rd_void_ready;
+  logic [ 10:0] rd_void_slot = '0;
+  logic [  5:0] rd_void_stream = '0;
   logic [ 12:0] buf_used_blocks;
   logic [ 12:0] buf_peak_blocks;
   logic         buf_irq_exhaust;
@@ -120,6 +125,7 @@ module tb_buf;
       .rd_desc_data    (rd_desc_data),
       .rd_desc_last    (rd_desc_last),
       .rd_desc_empty   (rd_desc_empty),
+      .rd_desc_credit  (rd_desc_credit),
       .rd_blk_req_valid(rd_blk_req_valid),
       .rd_blk_req_ready(rd_blk_req_ready),
       .rd_blk_req_addr (rd_blk_req_addr),
@@ -130,6 +136,10 @@ module tb_buf;
       .rd_free_valid   (rd_free_valid),
       .rd_free_ready   (rd_free_ready),
       .rd_free_ctx     (rd_free_ctx),
+      .rd_void_valid   (rd_void_valid),
+      .rd_void_ready   (rd_void_ready),
+      .rd_void_slot    (rd_void_slot),
+      .rd_void_stream  (rd_void_stream),
       .buf_used_blocks (buf_used_blocks),
       .buf_peak_blocks (buf_peak_blocks),
       .buf_irq_exhaust (buf_irq_exhaust),
@@ -579,6 +589,7 @@ module tb_buf;
     rd_seal_valid    = 0;
     rd_blk_req_valid = 0;
     rd_free_valid    = 0;
+    rd_void_valid    = 0;
     rd_desc_ready    = 0;
     rd_blk_ready     = 0;
   endtask
