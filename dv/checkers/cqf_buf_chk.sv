@@ -1,6 +1,7 @@
 module cqf_buf_chk #(
     parameter int BLOCKS     = 6144,
-    parameter int END_CREDIT = 0
+    parameter int END_CREDIT = 0,
+    parameter int VOID_SLOTS = 4
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -108,7 +109,27 @@ module cqf_buf_chk #(
     input logic         drop_ok,
     input logic [ 31:0] drop_release,
     input logic [ 31:0] cx_release,
-    input logic [  6:0] cx_cnt
+    input logic [  6:0] cx_cnt,
+    // voided seal credits
+    input logic [ 11:0] rd_desc_credit,
+    input logic         rd_void_valid,
+    input logic         rd_void_ready,
+    input logic [ 10:0] rd_void_slot,
+    input logic [  5:0] rd_void_stream,
+    input logic         c1_seal,
+    input logic [ 10:0] credq_wr_addr,
+    input logic [ 54:0] push_data,
+    input logic [ 54:0] credq_head,
+    input logic         void_busy,
+    input logic         void_full,
+    input logic         void_done,
+    input logic         void_hit,
+    input logic [  9:0] void_descs,
+    input logic [ 12:0] void_blocks,
+    input logic         void_take,
+    input logic [  5:0] void_take_stream,
+    input logic [ 12:0] void_take_blocks,
+    input logic [ 11:0] void_take_descs
 );
 
   default clocking cb @(posedge clk);
@@ -167,11 +188,16 @@ module cqf_buf_chk #(
   assert property (hold_valid(rd_blk_valid, rd_blk_ready));
   a_blk_data :
   assert property (hold_data(rd_blk_valid, rd_blk_ready, {rd_blk_data, rd_blk_next}));
+  a_void_hold :
+  assert property (hold_valid(rd_void_valid, rd_void_ready));
+  a_void_data :
+  assert property (hold_data(rd_void_valid, rd_void_ready, {rd_void_slot, rd_void_stream}));
 
   // CLOSED IN RESET AND WHILE INITIALIZING
   // The reset check starts at the second edge in reset, because the state is arbitrary until the
   // first edge has applied it.
-  wire closed = !wr_open_ready && !wr_end_ready && !rd_seal_ready && !rd_free_ready && !rd_blk_req_ready && !wr_data_ready;
+  wire closed = !wr_open_ready && !wr_end_ready && !rd_seal_ready && !rd_free_ready && !rd_blk_req_ready && !wr_data_ready &&
+      !rd_void_ready;
   a_reset_closed :
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> closed);
   a_init_closed :
@@ -222,9 +248,11 @@ module cqf_buf_chk #(
   assert property (res_descs_q <= 14'd2048);
   a_desc_empty :
   assert property (rd_desc_valid && rd_desc_empty |-> rd_desc_last);
-  // Each queued credit still holds a reserved descriptor, which bounds the queue.
+  // Each queued credit still holds a reserved descriptor, which bounds the queue, but for
+  // the voided ones, which hold none.
+  int voided_queued;
   a_credq_bound :
-  assert property (int'(credq_count) <= int'(res_descs_q));
+  assert property (int'(credq_count) <= int'(res_descs_q) + voided_queued);
   a_end_once :
   assert property (frag_step |-> e_link != e_return);
 
@@ -597,6 +625,135 @@ module cqf_buf_chk #(
     cover property (late_count != 0);
   end
 
+  // VOIDED SEAL CREDITS
+  // The tag of a seal names the slot its credit is pushed to in the next cycle, and holds
+  // for the whole descriptor stream.
+  if (END_CREDIT == 0) begin : g_void
+    a_tag_push :
+    assert property (c1_seal |=> (push_credit == rd_desc_credit[11]) &&
+                     (!push_credit || credq_wr_addr == rd_desc_credit[10:0]));
+    a_tag_stable :
+    assert property (rd_desc_valid && !$past(c1_seal) |-> $stable(rd_desc_credit));
+    // The notice may wait only for a full table or a void under way.
+    a_void_ready :
+    assert property (rd_void_valid && !rd_void_ready |-> init_q || void_busy || void_full);
+  end else begin : g_no_void
+    a_no_tag :
+    assert property (rd_desc_credit == 12'd0 && !rd_void_ready);
+  end
+
+  // Each slot's pushed counts come back once, by its pop or by one void, never both.
+  logic [22:0] slot_pushed[2048];
+  bit          slot_voided[2048];
+  logic [10:0] pop_slot;
+  logic [10:0] void_slot;
+  logic [ 5:0] void_stream_q;
+  int          table_descs[64];
+  int          table_blocks[64];
+  bit          table_used[64];
+  int          table_entries;
+
+  function automatic bit slot_queued(input logic [10:0] slot);
+    logic [10:0] offset = slot - pop_slot;
+    return int'(offset) < int'(credq_count);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_slot      <= '0;
+      voided_queued <= 0;
+      table_entries <= 0;
+      for (int s = 0; s < 64; s++) begin
+        table_used[s]   <= 1'b0;
+        table_descs[s]  <= 0;
+        table_blocks[s] <= 0;
+      end
+    end else begin
+      int queued_change = 0;
+      int entries = table_entries;
+      bit voided_now;
+      if (rd_void_valid && rd_void_ready) begin
+        void_slot        <= rd_void_slot;
+        void_stream_q <= rd_void_stream;
+      end
+      if (END_CREDIT == 0 && push_credit) begin
+        slot_pushed[credq_wr_addr] <= push_data[54:32];
+        slot_voided[credq_wr_addr] <= 1'b0;
+      end
+      // A head voided in the cycle before its pop is reported in the pop's cycle.
+      voided_now = slot_voided[pop_slot] || (void_done && void_hit && void_slot == pop_slot);
+      if (END_CREDIT == 0 && pop_seal) begin
+        a_pop_once :
+        assert (credq_head[54:32] == (voided_now ? 23'd0 : slot_pushed[pop_slot]))
+        else
+          $error(
+              "credit of slot %0d pops %h, pushed %h, voided %0d",
+              pop_slot,
+              credq_head[54:32],
+              slot_pushed[pop_slot],
+              voided_now
+          );
+        if (voided_now) queued_change--;
+        pop_slot <= pop_slot + 1'b1;
+      end
+      if (void_done) begin
+        if (void_hit) begin
+          a_void_once :
+          assert (!slot_voided[void_slot] && slot_queued(void_slot) &&
+                  {void_descs, void_blocks} == slot_pushed[void_slot])
+          else
+            $error(
+                "void of slot %0d takes %0d descriptors and %0d blocks, pushed %h, voided %0d",
+                void_slot,
+                void_descs,
+                void_blocks,
+                slot_pushed[void_slot],
+                slot_voided[void_slot]
+            );
+          slot_voided[void_slot] <= 1'b1;
+          queued_change++;
+          if (!table_used[void_stream_q]) entries++;
+          table_used[void_stream_q]   <= 1'b1;
+          table_descs[void_stream_q]  <= table_descs[void_stream_q] + int'(void_descs);
+          table_blocks[void_stream_q] <= table_blocks[void_stream_q] + int'(void_blocks);
+        end else begin
+          a_void_returned :
+          assert (!slot_queued(void_slot) || slot_voided[void_slot])
+          else $error("void of slot %0d missed its queued credit", void_slot);
+        end
+      end
+      if (void_take) begin
+        a_void_take :
+        assert (table_used[void_take_stream] &&
+                int'(void_take_descs) == table_descs[void_take_stream] &&
+                int'(void_take_blocks) == table_blocks[void_take_stream])
+        else
+          $error(
+              "pass of stream %0d takes %0d descriptors and %0d blocks, table holds %0d and %0d",
+              void_take_stream,
+              void_take_descs,
+              void_take_blocks,
+              table_descs[void_take_stream],
+              table_blocks[void_take_stream]
+          );
+        entries--;
+        table_used[void_take_stream]   <= 1'b0;
+        table_descs[void_take_stream]  <= 0;
+        table_blocks[void_take_stream] <= 0;
+      end
+      a_table_room :
+      assert (entries <= VOID_SLOTS)
+      else $error("%0d streams hold voided credits", entries);
+      table_entries <= entries;
+      voided_queued <= voided_queued + queued_change;
+    end
+  end
+
+  c_void_ram :
+  cover property (void_done && void_hit && $past(credq_head_valid, 2) && slot_queued(void_slot));
+  c_void_missed :
+  cover property (void_done && !void_hit);
+
   // COVERAGE
   c_wait_blocks :
   cover property (wr_data_valid && !wr_data_ready && !blk_alloc_valid);
@@ -627,7 +784,8 @@ endmodule
 
 bind cqf_buf cqf_buf_chk #(
     .BLOCKS    (BLOCKS),
-    .END_CREDIT(END_CREDIT)
+    .END_CREDIT(END_CREDIT),
+    .VOID_SLOTS(CQF_VOID_SLOTS)
 ) u_cqf_buf_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -732,7 +890,26 @@ bind cqf_buf cqf_buf_chk #(
     .drop_ok         (drop_ok),
     .drop_release    (c1_time_q),
     .cx_release      (cx_release),
-    .cx_cnt          (cx_cnt)
+    .cx_cnt          (cx_cnt),
+    .rd_desc_credit  (rd_desc_credit),
+    .rd_void_valid   (rd_void_valid),
+    .rd_void_ready   (rd_void_ready),
+    .rd_void_slot    (rd_void_slot),
+    .rd_void_stream  (rd_void_stream),
+    .c1_seal         (c1_seal),
+    .credq_wr_addr   (u_admit.credq_wr_addr),
+    .push_data       (u_admit.credit_new_q),
+    .credq_head      (u_admit.credq_head),
+    .void_busy       (void_busy),
+    .void_full       (void_full),
+    .void_done       (void_done),
+    .void_hit        (void_hit),
+    .void_descs      (void_descs),
+    .void_blocks     (void_blocks),
+    .void_take       (u_flush.void_take),
+    .void_take_stream(u_flush.todo_stream),
+    .void_take_blocks(u_flush.void_blocks),
+    .void_take_descs (u_flush.void_descs)
 );
 
 // Every item of a free list is in exactly one place: never handed out, on the

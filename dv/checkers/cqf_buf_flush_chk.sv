@@ -53,7 +53,15 @@ module cqf_buf_flush_chk #(
     input logic        held_freed,
     input logic [ 9:0] held_q,
     input logic [31:0] time_now_lo,
-    input logic [31:0] fall_due
+    input logic [31:0] fall_due,
+    // voided seal credits
+    input logic        void_done,
+    input logic        void_hit,
+    input logic [ 9:0] void_descs,
+    input logic [12:0] void_blocks,
+    input logic        void_take,
+    input logic [11:0] void_take_descs,
+    input logic [12:0] void_take_blocks
 );
 
   default clocking cb @(posedge clk);
@@ -92,6 +100,8 @@ module cqf_buf_flush_chk #(
   int in_ctx_descs;
   int credit_blocks;
   int credit_descs;
+  int void_table_blocks;  // moved out of queued seal credits, waiting for their pass
+  int void_table_descs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,6 +115,8 @@ module cqf_buf_flush_chk #(
       group_descs   <= 0;
       credit_blocks <= 0;
       credit_descs  <= 0;
+      void_table_blocks <= 0;
+      void_table_descs  <= 0;
     end else begin
       if (admit) begin
         ctx_res[c1_ctx_q] <= ctx_res[c1_ctx_q] + int'(open_need);
@@ -172,35 +184,46 @@ module cqf_buf_flush_chk #(
       end
       credit_blocks <= credit_blocks + (credit_push ? int'(credit_new[44:32]) : 0) +
           (flq_push ? int'(flq_push_data[44:32]) : 0) -
-          ((pop_seal || pop_flush) ? int'(cred_blocks) : 0);
+          ((pop_seal || pop_flush) ? int'(cred_blocks) : 0) -
+          ((void_done && void_hit) ? int'(void_blocks) : 0);
       credit_descs <= credit_descs + (credit_push ? int'(credit_new[54:45]) : 0) +
           (flq_push ? int'(flq_push_data[56:45]) : 0) -
-          ((pop_seal || pop_flush) ? int'(cred_descs) : 0);
+          ((pop_seal || pop_flush) ? int'(cred_descs) : 0) -
+          ((void_done && void_hit) ? int'(void_descs) : 0);
+      void_table_blocks <= void_table_blocks +
+          ((void_done && void_hit) ? int'(void_blocks) : 0) -
+          (void_take ? int'(void_take_blocks) : 0);
+      void_table_descs <= void_table_descs + ((void_done && void_hit) ? int'(void_descs) : 0) -
+          (void_take ? int'(void_take_descs) : 0);
     end
   end
 
   a_res_blocks_kept :
   assert property (int'(res_blocks_q) ==
-                   in_ctx_blocks + group_blocks + credit_blocks + int'(acc_blocks_q))
+                   in_ctx_blocks + group_blocks + credit_blocks + void_table_blocks +
+                   int'(acc_blocks_q))
   else
     $error(
-        "reserved blocks %0d: contexts %0d ended %0d credits %0d flush pass %0d",
+        "reserved blocks %0d: contexts %0d ended %0d credits %0d voided %0d flush pass %0d",
         res_blocks_q,
         in_ctx_blocks,
         group_blocks,
         credit_blocks,
+        void_table_blocks,
         acc_blocks_q
     );
   a_res_descs_kept :
   assert property (int'(res_descs_q) ==
-                   in_ctx_descs + group_descs + credit_descs + int'(acc_descs_q))
+                   in_ctx_descs + group_descs + credit_descs + void_table_descs +
+                   int'(acc_descs_q))
   else
     $error(
-        "reserved descriptors %0d: contexts %0d ended %0d credits %0d flush pass %0d",
+        "reserved descriptors %0d: contexts %0d ended %0d credits %0d voided %0d flush pass %0d",
         res_descs_q,
         in_ctx_descs,
         group_descs,
         credit_descs,
+        void_table_descs,
         acc_descs_q
     );
 
@@ -336,5 +359,12 @@ bind cqf_buf cqf_buf_flush_chk #(
     .held_freed     (u_flush.held_freed),
     .held_q         (u_flush.held_q),
     .time_now_lo    (time_now_lo),
-    .fall_due       (u_flush.ev_in_q[BUF_EV_DUE_LO+:32])
+    .fall_due       (u_flush.ev_in_q[BUF_EV_DUE_LO+:32]),
+    .void_done      (void_done),
+    .void_hit       (void_hit),
+    .void_descs     (void_descs),
+    .void_blocks    (void_blocks),
+    .void_take      (u_flush.void_take),
+    .void_take_descs(u_flush.void_descs),
+    .void_take_blocks(u_flush.void_blocks)
 );

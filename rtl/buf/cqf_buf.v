@@ -977,7 +977,8 @@ module cqf_buf #(
         if (!rst_n) begin
           seal_credit_q <= {CQF_CREDIT_TAG_W{1'b0}};
         end else if (c1_seal) begin
-          seal_credit_q <= {seal_ok && (cx_cnt != {BUF_CCNT_W{1'b0}}), credit_slot};
+          seal_credit_q <= (seal_ok && (cx_cnt != {BUF_CCNT_W{1'b0}})) ? {1'b1, credit_slot} :
+              {CQF_CREDIT_TAG_W{1'b0}};
         end
       end
 

@@ -182,6 +182,7 @@ module tb_buf;
 
   class walk_c;
     frag_c items[$];
+    int    credit;  // expected rd_desc_credit, {queued, slot}
   endclass
 
   // REFERENCE MODEL
@@ -198,6 +199,11 @@ module tb_buf;
   int    cq_due         [         $];
   int    cq_blocks      [         $];
   int    cq_descs       [         $];
+  int    cq_slot        [         $];
+  int    m_slot;  // slot of the next seal credit
+  // counts of voided seal credits per stream, waiting for the stream's pass
+  int    vt_blocks      [NUM_STREAM];
+  int    vt_descs       [NUM_STREAM];
   // flush credits, and the disables whose passes are still to come
   int    fq_due         [         $];
   int    fq_blocks      [         $];
@@ -250,6 +256,12 @@ module tb_buf;
     cq_due.delete();
     cq_blocks.delete();
     cq_descs.delete();
+    cq_slot.delete();
+    m_slot = 0;
+    foreach (vt_blocks[s]) begin
+      vt_blocks[s] = 0;
+      vt_descs[s]  = 0;
+    end
     fq_due.delete();
     fq_blocks.delete();
     fq_descs.delete();
@@ -266,17 +278,84 @@ module tb_buf;
     hw_code.delete();
   endfunction
 
+  // Seal credits in queue order, each in the slot after the last.
+  int slot_blocks[NUM_DESC];  // counts pushed to each slot, kept after the pop
+  int slot_descs[NUM_DESC];
+
+  function automatic void cq_push(int due, int blocks, int descs);
+    slot_blocks[m_slot] = blocks;
+    slot_descs[m_slot]  = descs;
+    cq_due.push_back(due);
+    cq_blocks.push_back(blocks);
+    cq_descs.push_back(descs);
+    cq_slot.push_back(m_slot);
+    m_slot = (m_slot + 1) % NUM_DESC;
+  endfunction
+
+  function automatic void cq_pop();
+    m_res_blocks -= cq_blocks[0];
+    m_res_descs -= cq_descs[0];
+    void'(cq_due.pop_front());
+    void'(cq_blocks.pop_front());
+    void'(cq_descs.pop_front());
+    void'(cq_slot.pop_front());
+  endfunction
+
+  // A void takes the counts out of its credit if that is still queued, and holds them for
+  // the pass of its stream.
+  int voids_taken;
+  int voids_missed;
+
+  // In the race case the model pops the overdue credit a cycle or two before the buffer
+  // does, so the void is judged when the buffer reports it. Either outcome is right, as
+  // long as the counts go exactly one way.
+  bit void_race = 0;
+  int race_slot;
+  int race_stream;
+  int race_hits;
+  int race_misses;
+
+  function automatic void model_race(bit hit);
+    bit queued = 0;
+    foreach (cq_slot[i]) if (cq_slot[i] == race_slot) queued = 1;
+    if (queued) begin
+      if (!hit) begin
+        $error("void of slot %0d missed a credit not yet due", race_slot);
+        errors++;
+      end
+      model_void(race_slot, race_stream);
+    end else if (hit) begin
+      m_res_blocks += slot_blocks[race_slot];
+      m_res_descs += slot_descs[race_slot];
+      vt_blocks[race_stream] += slot_blocks[race_slot];
+      vt_descs[race_stream] += slot_descs[race_slot];
+      voids_taken++;
+    end else begin
+      voids_missed++;
+    end
+    if (hit) race_hits++;
+    else race_misses++;
+  endfunction
+
+  function automatic void model_void(int slot, int stream);
+    foreach (cq_slot[i]) begin
+      if (cq_slot[i] == slot && cq_descs[i] != 0) begin
+        vt_blocks[stream] += cq_blocks[i];
+        vt_descs[stream] += cq_descs[i];
+        cq_blocks[i] = 0;
+        cq_descs[i]  = 0;
+        voids_taken++;
+        return;
+      end
+    end
+    voids_missed++;
+  endfunction
+
   // Open as the specification judges it: credits first, then the refusal checks in order.
   frag_c open_q[$];
 
   function automatic void model_credits(int sof);
-    while (cq_due.size() > 0 && signed'(32'(sof - cq_due[0])) >= 0) begin
-      m_res_blocks -= cq_blocks[0];
-      m_res_descs -= cq_descs[0];
-      void'(cq_due.pop_front());
-      void'(cq_blocks.pop_front());
-      void'(cq_descs.pop_front());
-    end
+    while (cq_due.size() > 0 && signed'(32'(sof - cq_due[0])) >= 0) cq_pop();
     while (fq_due.size() > 0 && signed'(32'(sof - fq_due[0])) >= 0) begin
       m_res_blocks -= fq_blocks[0];
       m_res_descs -= fq_descs[0];
@@ -291,11 +370,7 @@ module tb_buf;
   // CREDIT_CYC after that release cycle.
   function automatic void model_drop(int ctx);
     if (m_state[ctx] != ST_OPEN) return;
-    if (m_count[ctx] != 0) begin
-      cq_due.push_back(m_release[ctx] + CREDIT_CYC);
-      cq_blocks.push_back(m_res[ctx]);
-      cq_descs.push_back(m_count[ctx]);
-    end
+    if (m_count[ctx] != 0) cq_push(m_release[ctx] + CREDIT_CYC, m_res[ctx], m_count[ctx]);
     foreach (m_pending[i]) begin
       if (m_pending[i].ctx == ctx) m_pending[i].orphan = 1;
     end
@@ -353,13 +428,7 @@ module tb_buf;
   // A credit no open has taken comes back once local time is the margin past due.
   function automatic void model_overdue(logic [31:0] time_now);
     if (m_last_valid && signed'(32'(time_now - 32'(m_last_due))) >= CREDIT_MARGIN) m_last_valid = 0;
-    while (cq_due.size() > 0 && signed'(32'(time_now - 32'(cq_due[0]))) >= CREDIT_MARGIN) begin
-      m_res_blocks -= cq_blocks[0];
-      m_res_descs -= cq_descs[0];
-      void'(cq_due.pop_front());
-      void'(cq_blocks.pop_front());
-      void'(cq_descs.pop_front());
-    end
+    while (cq_due.size() > 0 && signed'(32'(time_now - 32'(cq_due[0]))) >= CREDIT_MARGIN) cq_pop();
     while (fq_due.size() > 0 && signed'(32'(time_now - 32'(fq_due[0]))) >= CREDIT_MARGIN) begin
       m_res_blocks -= fq_blocks[0];
       m_res_descs -= fq_descs[0];
@@ -395,6 +464,12 @@ module tb_buf;
   // to the reader.
   function automatic void model_pass(int ctx);
     int s = ctx / 16;
+    if (ctx % 16 == 0) begin
+      ev_blocks += vt_blocks[s];
+      ev_descs += vt_descs[s];
+      vt_blocks[s] = 0;
+      vt_descs[s]  = 0;
+    end
     if (m_state[ctx] == ST_OPEN) begin
       ev_blocks += m_res[ctx];
       ev_descs += m_count[ctx];
@@ -449,21 +524,17 @@ module tb_buf;
       end
     end
     m_pending.delete();
-    if (END_CREDIT != 0 && group_descs != 0) begin
-      cq_due.push_back(due_base + CREDIT_CYC);
-      cq_blocks.push_back(group_blocks);
-      cq_descs.push_back(group_descs);
-    end
+    if (END_CREDIT != 0 && group_descs != 0) cq_push(due_base + CREDIT_CYC, group_blocks, group_descs);
   endfunction
 
   function automatic void model_seal(int ctx, int tag, int release_cyc);
     walk_c walk = new();
+    walk.credit = 0;
     if (m_state[ctx] == ST_OPEN && m_tag[ctx] == tag) begin
       m_state[ctx] = ST_SEALED;
       if (END_CREDIT == 0 && m_count[ctx] != 0) begin
-        cq_due.push_back(release_cyc + CREDIT_CYC);
-        cq_blocks.push_back(m_res[ctx]);
-        cq_descs.push_back(m_count[ctx]);
+        walk.credit = 32'h800 | m_slot;
+        cq_push(release_cyc + CREDIT_CYC, m_res[ctx], m_count[ctx]);
       end
       foreach (m_pending[i]) begin
         if (m_pending[i].ctx == ctx) begin
@@ -501,6 +572,8 @@ module tb_buf;
       for (int s = 0; s < NUM_STREAM; s++) if (flush_stream_en[s] && !en_seen[s]) m_off[s] = 0;
       // Each pass operation takes its place among the requests in the command queue.
       if (dut.fl_req_valid && dut.fl_req_ready) model_pass(int'(dut.fl_req_ctx));
+      if (rd_void_valid && rd_void_ready && !void_race) model_void(int'(rd_void_slot), int'(rd_void_stream));
+      if (dut.void_done && void_race) model_race(dut.void_hit);
       if (rd_seal_valid && rd_seal_ready) begin
         model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
         last_progress <= now;
@@ -758,6 +831,7 @@ module tb_buf;
 
   // READER DRIVER
   int block_waits = 0;
+  int last_credit;  // tag of the last seal read
   int beats_taken = 0;
   int beats_held = 0;  // offered and refused although a block was at hand
 
@@ -843,6 +917,11 @@ module tb_buf;
         return;
       end
       if (rd_desc_valid && rd_desc_ready) begin
+        if (int'(rd_desc_credit) != walk.credit) begin
+          $error("context %0d: credit tag %h, expected %h", ctx, rd_desc_credit, walk.credit);
+          errors++;
+        end
+        last_credit = walk.credit;
         if (rd_desc_empty) empty_seen = 1;
         else descs.push_back(rd_desc_data);
         if (rd_desc_last) break;
@@ -1983,6 +2062,201 @@ module tb_buf;
     drain_all();
   endtask
 
+  // VOIDED SEAL CREDITS
+  task automatic send_void(int slot, int stream);
+    rd_void_slot   = 11'(slot);
+    rd_void_stream = 6'(stream);
+    rd_void_valid  = 1;
+    do @(posedge clk); while (!rd_void_ready);
+    @(negedge clk);
+    rd_void_valid = 0;
+  endtask
+
+  // One fragment stored, sealed, read and freed, as the release unit does with a symbol
+  // it then holds. Gives the slot of the seal's credit and the fragment's blocks.
+  task automatic store_and_read(int ctx, int bytes, output int slot, output int blocks);
+    bit ok;
+    frag_c f[$];
+    f.push_back(make_frag(ctx, ctx_symbol[ctx], bytes));
+    send_group(f, now, 1, ok);
+    seal_and_read(ctx, ctx_symbol[ctx], 0, ok);
+    free_context(ctx, ok);
+    ctx_symbol[ctx] += 16;
+    if (last_credit < 32'h800) begin
+      $error("context %0d: seal queued no credit", ctx);
+      errors++;
+    end
+    slot   = last_credit & 32'h7ff;
+    blocks = f[0].need;
+  endtask
+
+  task automatic expect_flush_credit(int blocks, int descs, string when);
+    if (fq_due.size() != 1 || fq_blocks[0] != blocks || fq_descs[0] != descs) begin
+      $error("%s: %0d flush credits, the first of %0d blocks and %0d descriptors, expected %0d and %0d",
+             when, fq_due.size(), fq_due.size() ? fq_blocks[0] : 0,
+             fq_due.size() ? fq_descs[0] : 0, blocks, descs);
+      errors++;
+    end
+  endtask
+
+  // Symbols of two streams of one entry are sealed and freed, then the entry is disabled
+  // and the release side voids five of them: one whose credit came back already, one in
+  // the head register, and three in the RAM, two of them of the first stream. The pass
+  // finds no open context and its credit carries the voided counts, due at the write's
+  // due time. The voided credits later come back empty.
+  task automatic run_void_credits();
+    bit ok;
+    int s = 40;
+    int t = 41;
+    int spare = 50 * 16;
+    int slot[6];
+    int blocks[6];
+    int saved = credit_lead;
+    int due;
+    int far_due;
+    int held;
+    int taken_blocks;
+    apply_reset(2);
+    wait_open();
+    voids_taken  = 0;
+    voids_missed = 0;
+    ctx_pool.delete();
+    ctx_pool.push_back(spare);
+
+    // a credit that comes back before the disable
+    store_and_read(s * 16 + 8, 200, slot[5], blocks[5]);
+    due = release_clock + CREDIT_CYC;
+    send_message(1, 64, 64, due, 100, 0, 0, ok);
+    if (cq_due.size() != 0) begin
+      $error("the first seal credit is still queued");
+      errors++;
+    end
+
+    // credits due far ahead: slot[0] goes to the head register, the rest stay in the RAM
+    credit_lead = -100000;
+    for (int k = 0; k < 4; k++) store_and_read(s * 16 + k, range(64, 900), slot[k], blocks[k]);
+    store_and_read(t * 16, range(64, 900), slot[4], blocks[4]);
+    far_due = release_clock + CREDIT_CYC;
+    credit_lead = saved;
+    if (!dut.u_admit.credq_head_valid || dut.u_admit.u_credq.rd_ptr_q != 11'(slot[0] + 1)) begin
+      $error("credit of slot %0d not in the head register", slot[0]);
+      errors++;
+    end
+    held = m_res_blocks;
+
+    // the disable, and the notices while the release side holds both streams
+    @(negedge clk);
+    flush_rel_busy[s]  = 1'b1;
+    flush_rel_busy[t]  = 1'b1;
+    flush_stream_en[s] = 1'b0;
+    flush_stream_en[t] = 1'b0;
+    repeat (3) @(negedge clk);
+    send_void(slot[2], s);
+    send_void(slot[0], s);
+    send_void(slot[5], s);
+    send_void(slot[1], s);
+    send_void(slot[4], t);
+    repeat (8) @(negedge clk);
+    expect_used(held, "after the voids");
+    if (voids_taken != 4 || voids_missed != 1) begin
+      $error("%0d voids took their credit and %0d missed, expected 4 and 1", voids_taken,
+             voids_missed);
+      errors++;
+    end
+    repeat (20) @(negedge clk);
+    if (flush_ops != 0) begin
+      $error("the streams were passed over while the release side held them");
+      errors++;
+    end
+    flush_rel_busy[s] = 1'b0;
+    flush_rel_busy[t] = 1'b0;
+    do @(negedge clk); while (buf_flush_busy || flush_passes < 2);
+    repeat (4) @(negedge clk);
+    taken_blocks = blocks[0] + blocks[1] + blocks[2] + blocks[4];
+    expect_flush_credit(taken_blocks, 4, "after the passes");
+
+    // the flush credit is taken at its due cycle, not a cycle before
+    due = fq_due.size() ? fq_due[0] : 0;
+    ctx_pool[0] = spare + 1;
+    send_message(1, 64, 64, due - 1, 100, 0, 0, ok);
+    expect_used(held + 1, "a cycle before the flush credit");
+    send_message(1, 64, 64, due, 100, 0, 0, ok);
+    expect_used(held + 2 - taken_blocks, "at the flush credit");
+
+    // the voided credits come back empty with the one left alone
+    send_message(1, 64, 64, far_due, 100, 0, 0, ok);
+    expect_used(held + 3 - taken_blocks - blocks[3], "after the far credits");
+    flush_stream_en[s] = 1'b1;
+    flush_stream_en[t] = 1'b1;
+    repeat (4) @(negedge clk);
+    flush_passes = 0;
+    flush_ops    = 0;
+    ctx_pool.push_back(spare + 1);
+    drain_all();
+  endtask
+
+  // A void near the cycle its credit is popped, as an overdue head. The void is taken at
+  // each of 14 offsets around the pop. A credit popped up to the cycle the void acts on
+  // it counts as returned, and either way everything is back once the flush credit is.
+  task automatic run_void_race();
+    bit ok;
+    int s = 44;
+    int spare = 51 * 16;
+    int blocks;
+    int due;
+    int same_cycle = 0;
+    race_hits   = 0;
+    race_misses = 0;
+    for (int d = 0; d < 14; d++) begin
+      apply_reset(2);
+      time_skip = 0;
+      wait_open();
+      release_clock = now;
+      ctx_pool.delete();
+      ctx_pool.push_back(spare);
+      store_and_read(s * 16 + (d % 16), range(64, 900), race_slot, blocks);
+      race_stream = s;
+      due = release_clock + CREDIT_CYC;
+      @(negedge clk);
+      flush_rel_busy[s]  = 1'b1;
+      flush_stream_en[s] = 1'b0;
+      repeat (3) @(negedge clk);
+      // local time 8 cycles short of the margin past due, then the void after d cycles
+      time_skip += 32'(due + CREDIT_MARGIN - 8) - time_now_lo;
+      void_race = 1;
+      repeat (d) @(negedge clk);
+      fork
+        send_void(race_slot, s);
+        repeat (12) begin
+          @(posedge clk);
+          if (dut.u_admit.pop_seal && dut.u_admit.u_credq.void_head) same_cycle++;
+        end
+      join
+      repeat (8) @(negedge clk);
+      void_race = 0;
+      flush_rel_busy[s] = 1'b0;
+      do @(negedge clk); while (buf_flush_busy || flush_passes < 1);
+      repeat (4) @(negedge clk);
+      // an open takes the flush credit, which was due before the jump
+      send_message(1, 64, 64, int'(time_now_lo), 100, 0, 0, ok);
+      expect_used(1, $sformatf("void %0d cycles before the overdue pop", 8 - d));
+      flush_stream_en[s] = 1'b1;
+      flush_passes = 0;
+      flush_ops    = 0;
+      repeat (4) @(negedge clk);
+    end
+    apply_reset(2);
+    time_skip = 0;
+    wait_open();
+    release_clock = now;
+    $display("void at the overdue pop: %0d took the credit, %0d found it returned, %0d in the pop's cycle",
+             race_hits, race_misses, same_cycle);
+    if (race_hits == 0 || race_misses == 0 || same_cycle == 0) begin
+      $error("the voids did not fall on both sides of the pop and on its cycle");
+      errors++;
+    end
+  endtask
+
   // MAIN
   int seed;
   string test;
@@ -2064,6 +2338,12 @@ module tb_buf;
     if (END_CREDIT == 0 && (test == "all" || test == "flush_order")) begin
       run_flush_order();
     end
+    if (END_CREDIT == 0 && (test == "all" || test == "void")) begin
+      flush_passes = 0;
+      flush_ops    = 0;
+      run_void_credits();
+      run_void_race();
+    end
     if (test == "all" || test == "reset") begin
       pool(8, 37);
       run_reset_under_traffic(range(500, 3000));
@@ -2097,6 +2377,7 @@ module tb_buf;
     $display("ends settled at once %0d, ends held in front of the commands %0d", settled_ends,
              held_ends);
     if (END_CREDIT == 0) $display("stale contexts dropped %0d", stale_drops);
+    if (END_CREDIT == 0) $display("voids taken %0d, missed %0d", voids_taken, voids_missed);
     if (opens_done == 0 || blocks_checked == 0) begin
       $error("bench checked nothing");
       errors++;
