@@ -900,6 +900,10 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
      - the context's descriptors in arrival order,
        ``{bytes[13:0], first_block[12:0], desc[52:0]}``; an empty context
        gives one beat with ``empty`` set
+   * - ``rd_desc_credit[11:0]``
+     - with every descriptor beat, ``{queued, slot[10:0]}`` of the seal's
+       credit in the seal credit queue; 0 if the seal queued none, and
+       always 0 on the capture buffer
    * - ``rd_blk_req_valid``, ``rd_blk_req_ready``, ``rd_blk_req_addr[12:0]``
      - block read request
    * - ``rd_blk_valid``, ``rd_blk_ready``, ``rd_blk_data[511:0]``,
@@ -907,13 +911,18 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
      - block word, byte 0 in ``[511:504]``, and its link
    * - ``rd_free_valid``, ``rd_free_ready``, ``rd_free_ctx[9:0]``
      - frees the sealed context, its blocks and descriptors
+   * - ``rd_void_valid``, ``rd_void_ready``, ``rd_void_slot[10:0]``,
+       ``rd_void_stream[5:0]``
+     - a sealed symbol of the stream that a disable dropped unreleased,
+       named by its credit slot (see Downlink flush); the capture buffer
+       never takes one
    * - ``buf_used_blocks``, ``buf_peak_blocks``
      - status, 13 bits each
    * - ``flush_stream_en[63:0]``, ``flush_rel_busy[63:0]``,
        ``buf_flush_busy``
-     - stream enables, streams the release unit has still to seal, and the
-       flush in progress (see Downlink flush); the capture buffer ties them
-       to all ones, zero and nothing
+     - stream enables, streams the release unit has still to seal or void,
+       and the flush in progress (see Downlink flush); the capture buffer
+       ties them to all ones, zero and nothing
 
 Requests are taken at most one per cycle, in the order seal, free, end,
 open, and take effect in that order. A flush pass operation is taken only
@@ -1039,7 +1048,7 @@ a symbol whose release cycle has passed. The release unit seals every
 symbol it releases at ``r - 512``, so in normal operation only symbols that
 are never released meet this (before a stream's first release, passed over
 by a step, or released before a backward step). The capture buffer has none
-of it.
+of it and does not instance ``cqf_buf_stale``.
 
 The release cycle of the held symbol comes with the symbol's first
 admitted fragment and is kept in a RAM of 1,024 words of 32 bits beside
@@ -1877,6 +1886,33 @@ comes back with the flush credit whether the message ended good or bad.
 
 If the credit queue is full, the event waits with its sum and ``BUSY``
 stays set until a flush credit has been returned.
+
+A symbol that the release unit sealed and freed before a backward step can
+still be held there when its stream is disabled, and is then dropped
+unreleased. Its reservation sits in its seal credit, due far ahead on the
+old timeline, so the release unit hands back the credit's slot from
+``rd_desc_credit`` on the void port and the buffer moves the counts into
+the flush credit:
+
+- ``cqf_buf_credq`` takes one notice at a time. It reads the slot while
+  fetches wait, registers the data, and then clears the credit's block
+  and descriptor counts where the credit is: in the RAM if the slot lies
+  between the read and write pointers, or in the head register. The entry
+  stays in the queue and is popped as usual, crediting nothing. A credit
+  already popped, including one popped in the cycle the counts are
+  cleared, is left alone and adds nothing.
+- The counts go into a table of ``CQF_VOID_SLOTS`` (4) entries in
+  ``cqf_buf_flush``, one per stream, where notices of one stream merge.
+  The stream's pass takes them into its sum at its first operation, so
+  the event's credit is pushed even when the pass finds no open context.
+- ``rd_void_ready`` is low only while a notice is under way (five cycles)
+  or the table is full. The release unit holds ``rel_stream_busy`` until
+  its notices are taken, and no pass starts while a notice is on its way,
+  so the table entry of a stream is complete when its pass begins.
+
+The void holds the credit queue's fetch through one flop and writes the
+RAM only in a cycle with no push, so the pop and fetch decisions behind the
+head keep their depth.
 
 U-plane records
 ~~~~~~~~~~~~~~~
