@@ -992,7 +992,7 @@ module cqf_buf #(
       assign void_stream = void_stream_q;
       assign rd_void_ready = !init_q && !void_busy && !void_full;
       assign void_start = rd_void_valid && rd_void_ready;
-      assign void_hold = rd_void_valid || void_busy;
+      assign void_hold = void_busy;
     end else begin : g_no_void
       /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer queues no seal credits
       wire [CQF_DESC_IDX_W+8:0] void_unused = {

@@ -2195,6 +2195,84 @@ module tb_buf;
     drain_all();
   endtask
 
+  // Four streams of four entries fill the void table, and a notice of a fifth waits until
+  // the pass of the first frees its entry. Each write's credit carries its stream's counts.
+  task automatic run_void_full();
+    bit ok;
+    int st[5] = '{52, 56, 60, 44, 48};
+    int spare = 2 * 16;
+    int slot[5];
+    int blocks[5];
+    int saved = credit_lead;
+    int far_due;
+    int held;
+    int voided = 0;
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    ctx_pool.push_back(spare);
+    credit_lead = -100000;
+    for (int i = 0; i < 5; i++) begin
+      store_and_read(st[i] * 16, range(64, 900), slot[i], blocks[i]);
+      voided += blocks[i];
+    end
+    far_due = release_clock + CREDIT_CYC;
+    credit_lead = saved;
+    held = m_res_blocks;
+    for (int i = 0; i < 5; i++) begin
+      @(negedge clk);
+      flush_rel_busy[st[i]]  = 1'b1;
+      flush_stream_en[st[i]] = 1'b0;
+      repeat (4) @(negedge clk);
+    end
+    for (int i = 0; i < 4; i++) send_void(slot[i], st[i]);
+
+    // the fifth notice waits for a free entry
+    rd_void_slot   = 11'(slot[4]);
+    rd_void_stream = 6'(st[4]);
+    rd_void_valid  = 1;
+    repeat (40) begin
+      @(posedge clk);
+      if (rd_void_ready) begin
+        $error("a notice was taken with the void table full");
+        errors++;
+      end
+      @(negedge clk);
+    end
+    flush_rel_busy[st[0]] = 1'b0;
+    do @(posedge clk); while (!rd_void_ready);
+    @(negedge clk);
+    rd_void_valid = 0;
+    repeat (8) @(negedge clk);
+    if (flush_ops < 1) begin
+      $error("the fifth notice was taken with no pass under way");
+      errors++;
+    end
+    for (int i = 1; i < 5; i++) flush_rel_busy[st[i]] = 1'b0;
+    do @(negedge clk); while (buf_flush_busy || flush_passes < 5);
+    repeat (4) @(negedge clk);
+    if (fq_due.size() != 5) begin
+      $error("%0d flush credits after five writes, expected 5", fq_due.size());
+      errors++;
+    end
+    for (int i = 0; i < 5 && i < fq_due.size(); i++) begin
+      if (fq_blocks[i] != blocks[i] || fq_descs[i] != 1) begin
+        $error("flush credit %0d: %0d blocks and %0d descriptors, expected %0d and 1", i,
+               fq_blocks[i], fq_descs[i], blocks[i]);
+        errors++;
+      end
+    end
+    send_message(1, 64, 64, fq_due.size() ? fq_due[fq_due.size()-1] : 0, 100, 0, 0, ok);
+    expect_used(held + 1 - voided, "after the five flush credits");
+    send_message(1, 64, 64, far_due, 100, 0, 0, ok);
+    expect_used(held + 2 - voided, "after the voided seal credits");
+    for (int i = 0; i < 5; i++) flush_stream_en[st[i]] = 1'b1;
+    repeat (4) @(negedge clk);
+    flush_passes = 0;
+    flush_ops    = 0;
+    drain_all();
+  endtask
+
   // A void near the cycle its credit is popped, as an overdue head. The void is taken at
   // each of 14 offsets around the pop. A credit popped up to the cycle the void acts on
   // it counts as returned, and either way everything is back once the flush credit is.
@@ -2342,6 +2420,7 @@ module tb_buf;
       flush_passes = 0;
       flush_ops    = 0;
       run_void_credits();
+      run_void_full();
       run_void_race();
     end
     if (test == "all" || test == "reset") begin
