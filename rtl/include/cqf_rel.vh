@@ -88,9 +88,14 @@ localparam integer REL_JOB_W        = 92;
 localparam integer REL_SEQ_W        = 6;           // walk tag, lane in bit 0
 localparam integer REL_NUM_SEQ      = 64;
 localparam integer REL_LANES        = 2;
+// A release holds a ticket from the loader until it starts or is dropped. At most 21
+// are held by releases, so the rest cover void notices not yet presented.
+localparam integer REL_TICKET_N     = 32;
+localparam integer REL_TICKET_W     = 5;
 localparam integer REL_SYM_SEQ_LO   = REL_JOB_W;
 localparam integer REL_SYM_NPRB_LO  = REL_JOB_W + REL_SEQ_W;
-localparam integer REL_SYM_W        = REL_JOB_W + REL_SEQ_W + CQF_NUM_PRB_W; // {numPrb, seq, job}
+localparam integer REL_SYM_TICKET_LO = REL_JOB_W + REL_SEQ_W + CQF_NUM_PRB_W;
+localparam integer REL_SYM_W        = REL_SYM_TICKET_LO + REL_TICKET_W;  // {ticket, numPrb, seq, job}
 localparam integer REL_SYM_DEPTH    = 16;          // walked symbols queued ahead of the decoder
 
 // READ DESCRIPTOR FIELDS

@@ -110,6 +110,19 @@ module cqf_rel (
   wire                 out_late;
   wire                 out_missed;
   wire                 step_drop;
+  wire [         63:0] sched_busy;
+  wire                 ticket_take;
+  wire                 ticket_tag_valid;
+  wire [          4:0] ticket_tag_id;
+  wire                 ticket_skip_valid;
+  wire [          4:0] ticket_skip_id;
+  wire                 head_end;
+  wire [          4:0] head_end_ticket;
+  wire                 second_end;
+  wire [          4:0] second_end_ticket;
+  reg                  ticket_ready_q;
+  reg  [          4:0] ticket_id_q;
+  reg  [         31:0] ticket_void_q;
 
   cqf_rel_sched u_sched (
       .clk              (clk),
@@ -133,7 +146,7 @@ module cqf_rel (
       .job_data         (job_data),
       .skip_valid       (skip_valid),
       .skip_count       (skip_count),
-      .sched_stream_busy(rel_stream_busy),
+      .sched_stream_busy(sched_busy),
       .sched_step_drop  (step_drop)
   );
 
@@ -161,6 +174,13 @@ module cqf_rel (
       .rd_desc_data      (rd_desc_data),
       .rd_desc_last      (rd_desc_last),
       .rd_desc_empty     (rd_desc_empty),
+      .ticket_ready      (ticket_ready_q),
+      .ticket_id         (ticket_id_q),
+      .ticket_take       (ticket_take),
+      .ticket_tag_valid  (ticket_tag_valid),
+      .ticket_tag_id     (ticket_tag_id),
+      .ticket_skip_valid (ticket_skip_valid),
+      .ticket_skip_id    (ticket_skip_id),
       .rd_blk_req_valid  (rd_blk_req_valid),
       .rd_blk_req_ready  (rd_blk_req_ready),
       .rd_blk_req_addr   (rd_blk_req_addr),
@@ -190,42 +210,46 @@ module cqf_rel (
   );
 
   cqf_rel_dec u_dec (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .dec_now         (now),
-      .cfg_stream_dl_en(cfg_stream_dl_en),
-      .time_valid      (time_valid),
-      .time_step_stb   (time_step_stb),
-      .step_drop       (step_drop),
-      .blk_push        (rd_blk_valid && rd_blk_ready),
-      .blk_data        (rd_blk_data),
-      .blk_seq         (blk_seq),
-      .blk_release     (blk_release),
-      .seg_valid       (seg_valid),
-      .seg_ready       (seg_ready),
-      .seg_data        (seg_data),
-      .sym_valid       (sym_valid),
-      .sym_ready       (sym_ready),
-      .sym_data        (sym_data),
-      .bf_tvalid       (bf_tvalid),
-      .bf_tready       (bf_tready),
-      .bf_tdata        (bf_tdata),
-      .bf_first        (bf_first),
-      .bf_tlast        (bf_tlast),
-      .bf_stream       (bf_stream),
-      .bf_mu           (bf_mu),
-      .bf_frame        (bf_frame),
-      .bf_subframe     (bf_subframe),
-      .bf_slot         (bf_slot),
-      .bf_symbol       (bf_symbol),
-      .bf_prb          (bf_prb),
-      .bf_beam         (bf_beam),
-      .out_late        (out_late),
-      .out_missed      (out_missed),
-      .dec_drop_valid  (dec_drop_valid),
-      .dec_drop_seq    (dec_drop_seq),
-      .walk_tag_valid  (walk_tag_valid),
-      .walk_tag        (walk_tag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_now          (now),
+      .time_valid       (time_valid),
+      .time_step_stb    (time_step_stb),
+      .step_drop        (step_drop),
+      .blk_push         (rd_blk_valid && rd_blk_ready),
+      .blk_data         (rd_blk_data),
+      .blk_seq          (blk_seq),
+      .blk_release      (blk_release),
+      .seg_valid        (seg_valid),
+      .seg_ready        (seg_ready),
+      .seg_data         (seg_data),
+      .sym_valid        (sym_valid),
+      .sym_ready        (sym_ready),
+      .sym_data         (sym_data),
+      .ticket_void      (ticket_void_q),
+      .head_end         (head_end),
+      .head_end_ticket  (head_end_ticket),
+      .second_end       (second_end),
+      .second_end_ticket(second_end_ticket),
+      .bf_tvalid        (bf_tvalid),
+      .bf_tready        (bf_tready),
+      .bf_tdata         (bf_tdata),
+      .bf_first         (bf_first),
+      .bf_tlast         (bf_tlast),
+      .bf_stream        (bf_stream),
+      .bf_mu            (bf_mu),
+      .bf_frame         (bf_frame),
+      .bf_subframe      (bf_subframe),
+      .bf_slot          (bf_slot),
+      .bf_symbol        (bf_symbol),
+      .bf_prb           (bf_prb),
+      .bf_beam          (bf_beam),
+      .out_late         (out_late),
+      .out_missed       (out_missed),
+      .dec_drop_valid   (dec_drop_valid),
+      .dec_drop_seq     (dec_drop_seq),
+      .walk_tag_valid   (walk_tag_valid),
+      .walk_tag         (walk_tag)
   );
 
   // EVENT ACCUMULATORS
@@ -314,12 +338,150 @@ module cqf_rel (
     end
   end
 
-  // PLACEHOLDER UNTIL THE VOID PATH IS BUILT
-  assign rd_void_valid  = 1'b0;
-  assign rd_void_slot   = 11'd0;
-  assign rd_void_stream = 6'd0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] void_unused = {rd_desc_credit, rd_void_ready};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // SEALED RELEASES
+  // Every release from the loader to the port holds a ticket with its stream, release
+  // cycle and the credit tag of its seal. A backward step can leave such a release with
+  // its cycle far ahead, so at a disable the tickets are judged against the write, not
+  // when their symbols reach the port.
+  localparam integer TicketN = REL_TICKET_N;
+  localparam [31:0] VoidAhead = ~(CQF_LEAD_CYC + 32'd2);  // release - now - 514 >= 0
+
+  reg [TicketN-1:0] ticket_busy_q;  // held by a release not yet started or dropped
+  reg [TicketN-1:0] ticket_tagged_q;  // the credit tag is in
+  reg [TicketN-1:0] ticket_notice_q;  // a void notice waits to be presented
+  reg [TicketN-1:0] ticket_ahead_q;  // release after local time of the cycle before plus 514
+  reg [5:0] ticket_stream_q[0:TicketN-1];
+  reg [31:0] ticket_release_q[0:TicketN-1];
+  reg [CQF_CREDIT_TAG_W-1:0] ticket_credit_q[0:TicketN-1];
+  reg [63:0] void_en_q;
+  reg [63:0] void_en_last_q;
+  reg [63:0] void_busy_q;
+  reg rd_void_valid_q;
+  reg [10:0] rd_void_slot_q;
+  reg [5:0] rd_void_stream_q;
+  integer t;
+
+  // The enable falls at W + 1 and is seen here at W + 2, against local time of W + 1.
+  wire [63:0] void_fall = void_en_last_q & ~void_en_q;
+
+  reg [TicketN-1:0] ticket_void_set;
+  reg [TicketN-1:0] ticket_notice_set;
+  reg [TicketN-1:0] ticket_free;
+  reg [63:0] void_pending;
+  always @(*) begin
+    void_pending = void_fall;
+    if (rd_void_valid_q) begin
+      void_pending[rd_void_stream_q] = 1'b1;
+    end
+    for (t = 0; t < TicketN; t = t + 1) begin
+      ticket_void_set[t] = ticket_busy_q[t] && !ticket_void_q[t] && ticket_ahead_q[t]
+          && void_fall[ticket_stream_q[t]];
+      ticket_notice_set[t] = (ticket_void_set[t] && ticket_tagged_q[t]
+          && ticket_credit_q[t][CQF_CREDIT_TAG_W-1]) || (ticket_tag_valid
+          && (ticket_tag_id == t[4:0]) && (ticket_void_q[t] || ticket_void_set[t])
+          && rd_desc_credit[CQF_CREDIT_TAG_W-1]);
+      ticket_free[t] = !ticket_busy_q[t] && !ticket_notice_q[t] && (ticket_id_q != t[4:0]
+          || !ticket_take);
+      if (ticket_notice_q[t] || (ticket_void_q[t] && !ticket_tagged_q[t])) begin
+        void_pending[ticket_stream_q[t]] = 1'b1;
+      end
+    end
+  end
+
+  // NOTICE PICK
+  reg notice_any;
+  reg [4:0] notice_id;
+  reg free_any;
+  reg [4:0] free_id;
+  always @(*) begin
+    notice_any = 1'b0;
+    notice_id  = 5'd0;
+    free_any   = 1'b0;
+    free_id    = 5'd0;
+    for (t = TicketN - 1; t >= 0; t = t - 1) begin
+      if (ticket_notice_q[t]) begin
+        notice_any = 1'b1;
+        notice_id  = t[4:0];
+      end
+      if (ticket_free[t]) begin
+        free_any = 1'b1;
+        free_id  = t[4:0];
+      end
+    end
+  end
+  wire notice_load = notice_any && (!rd_void_valid_q || rd_void_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticket_busy_q    <= {TicketN{1'b0}};
+      ticket_void_q    <= {TicketN{1'b0}};
+      ticket_tagged_q  <= {TicketN{1'b0}};
+      ticket_notice_q  <= {TicketN{1'b0}};
+      ticket_ahead_q   <= {TicketN{1'b0}};
+      ticket_ready_q   <= 1'b0;
+      ticket_id_q      <= 5'd0;
+      void_en_q        <= 64'd0;
+      void_en_last_q   <= 64'd0;
+      void_busy_q      <= 64'd0;
+      rd_void_valid_q  <= 1'b0;
+      rd_void_slot_q   <= 11'd0;
+      rd_void_stream_q <= 6'd0;
+    end else begin
+      void_en_q      <= cfg_stream_dl_en;
+      void_en_last_q <= void_en_q;
+      void_busy_q    <= void_pending;
+      ticket_ready_q <= free_any;
+      ticket_id_q    <= free_id;
+      for (t = 0; t < TicketN; t = t + 1) begin
+        ticket_ahead_q[t] <= !rel_sum3_neg(
+            ticket_release_q[t], ~now, VoidAhead, 1'b1, 1'b1
+        ) && !(ticket_take && (ticket_id_q == t[4:0]));
+        if (ticket_take && (ticket_id_q == t[4:0])) begin
+          ticket_busy_q[t]   <= 1'b1;
+          ticket_void_q[t]   <= 1'b0;
+          ticket_tagged_q[t] <= 1'b0;
+        end else begin
+          if ((ticket_skip_valid && (ticket_skip_id == t[4:0]))
+              || (head_end && (head_end_ticket == t[4:0]))
+              || (second_end && (second_end_ticket == t[4:0]))) begin
+            ticket_busy_q[t] <= 1'b0;
+          end
+          if (ticket_void_set[t]) begin
+            ticket_void_q[t] <= 1'b1;
+          end
+          if (ticket_tag_valid && (ticket_tag_id == t[4:0])) begin
+            ticket_tagged_q[t] <= 1'b1;
+          end
+        end
+        if (ticket_notice_set[t]) begin
+          ticket_notice_q[t] <= 1'b1;
+        end else if (notice_load && (notice_id == t[4:0])) begin
+          ticket_notice_q[t] <= 1'b0;
+        end
+      end
+      if (notice_load) begin
+        rd_void_valid_q  <= 1'b1;
+        rd_void_slot_q   <= ticket_credit_q[notice_id][10:0];
+        rd_void_stream_q <= ticket_stream_q[notice_id];
+      end else if (rd_void_ready) begin
+        rd_void_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ticket_take) begin
+      ticket_stream_q[ticket_id_q]  <= job_data[REL_JOB_STREAM_LO+:6];
+      ticket_release_q[ticket_id_q] <= job_data[REL_JOB_REL_LO+:32];
+    end
+    if (ticket_tag_valid) begin
+      ticket_credit_q[ticket_tag_id] <= rd_desc_credit;
+    end
+  end
+
+  assign rd_void_valid   = rd_void_valid_q;
+  assign rd_void_slot    = rd_void_slot_q;
+  assign rd_void_stream  = rd_void_stream_q;
+  assign rel_stream_busy = sched_busy | void_busy_q;
 
 endmodule

@@ -3,7 +3,6 @@ module cqf_rel_dec (
     input  wire         clk,
     input  wire         rst_n,
     input  wire [ 31:0] dec_now,
-    input  wire [ 63:0] cfg_stream_dl_en,
     input  wire         time_valid,
     input  wire         time_step_stb,
     input  wire         step_drop,        // the step is backward by 2^29 cycles or more
@@ -16,7 +15,12 @@ module cqf_rel_dec (
     input  wire [185:0] seg_data,
     input  wire         sym_valid,
     output wire         sym_ready,
-    input  wire [106:0] sym_data,
+    input  wire [111:0] sym_data,
+    input  wire [ 31:0] ticket_void,      // by ticket, the release is dropped for a disable
+    output wire         head_end,         // the head entry starts or is dropped
+    output wire [  4:0] head_end_ticket,
+    output wire         second_end,       // the entry behind it is dropped
+    output wire [  4:0] second_end_ticket,
     output wire         bf_tvalid,
     input  wire         bf_tready,
     output wire [127:0] bf_tdata,
@@ -243,12 +247,16 @@ module cqf_rel_dec (
   reg [2:0] flags_second_q;
   reg [2:0] flags_incoming_q;
   reg [1:0] flags_pick_q;
+  reg void_first_q;  // void flags of the places, picked as the release flags are
+  reg void_incoming_q;
+  reg void_second_q;
   wire head_open;
   wire head_exact;
   wire head_too_late;
   reg late1_q;  // the second entry can no longer start within its window, or a step passed it over
   reg started_q;
-  reg kill_head_q;  // the head is dropped, its stream disabled before it was due
+  wire head_void;
+  reg void_behind_q;  // the second entry is dropped for a disable
   reg [10:0] left_q;  // beats of the started symbol not yet taken
 
   assign ent0_seq = ent_q[0][REL_SYM_SEQ_LO+:REL_SEQ_W];
@@ -260,10 +268,10 @@ module cqf_rel_dec (
   assign ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
   wire ent1_dropped = ent_valid_q[1] && dropped_q[ent1_seq];
   wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
-  wire first_ok = waiting && time_valid && head_open && !head_too_late && !kill_head_q;
-  wire missed_now = waiting && (head_too_late || kill_head_q);
+  wire first_ok = waiting && time_valid && head_open && !head_too_late && !head_void;
+  wire missed_now = waiting && (head_too_late || head_void);
   // The entry behind one still on the port is missed once its window has passed.
-  wire missed_next = ent_valid_q[1] && !ent1_dropped && late1_q && !missed_now;
+  wire missed_next = ent_valid_q[1] && !ent1_dropped && (late1_q || void_behind_q) && !missed_now;
   assign bf_tvalid = (started_q && out_valid) || first_ok;
   assign out_pop   = bf_tvalid && bf_tready;
   wire cur_done = out_pop && head_last;
@@ -300,47 +308,16 @@ module cqf_rel_dec (
     end
   end
 
-  // DISABLED HEAD
-  // A release popped before a backward step can wait at the head for its cycle on the
-  // new timeline. If its stream is disabled by a write at W and its release cycle is
-  // after W + 514, it is dropped without a count. The stream enable falls at W + 1, so
-  // a head seen disabled from W + 2 on whose release cycle is more than LEAD cycles
-  // ahead is that late. Any other head of a disabled stream was popped by W + 1 and is
-  // due by W + 514. The release cycle lies far ahead, so the check takes three
-  // registered steps and stays valid while the same entry is the head.
-  reg [63:0] stream_off_q;
-  reg kill_probe_q;  // the head has not started
-  reg [REL_SEQ_W-1:0] kill_seq_q;
-  reg kill_off_q;
-  reg kill_ahead_q;
-  wire [31:0] head_release = ent_q[0][REL_JOB_REL_LO+:32];
-  wire kill_set = kill_probe_q && kill_off_q && kill_ahead_q && ent_valid_q[0] && !started_q
-      && (ent0_seq == kill_seq_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_off_q <= 64'd0;
-      kill_probe_q <= 1'b0;
-      kill_off_q   <= 1'b0;
-      kill_ahead_q <= 1'b0;
-      kill_head_q  <= 1'b0;
-    end else begin
-      stream_off_q <= ~cfg_stream_dl_en;
-      kill_probe_q <= ent_valid_q[0] && !started_q;
-      kill_off_q   <= stream_off_q[ent_q[0][REL_JOB_STREAM_LO+:6]];
-      // release - now - LEAD - 1 >= 0
-      kill_ahead_q <= !rel_sum3_neg(head_release, ~dec_now, ~CQF_LEAD_CYC, 1'b1, 1'b0);
-      if (remove0) begin
-        kill_head_q <= 1'b0;
-      end else if (kill_set) begin
-        kill_head_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    kill_seq_q <= ent0_seq;
-  end
+  // TICKETS
+  // A ticket is given back once, when its symbol starts or leaves unsent. A started
+  // head keeps its record but no longer owns the ticket.
+  wire [REL_TICKET_W-1:0] ent0_ticket = ent_q[0][REL_SYM_TICKET_LO+:REL_TICKET_W];
+  wire [REL_TICKET_W-1:0] ent1_ticket = ent_q[1][REL_SYM_TICKET_LO+:REL_TICKET_W];
+  wire [REL_TICKET_W-1:0] incoming_ticket = sym_data[REL_SYM_TICKET_LO+:REL_TICKET_W];
+  assign head_end          = !started_q && (first_ok || drop0);
+  assign head_end_ticket   = ent0_ticket;
+  assign second_end        = drop1;
+  assign second_end_ticket = ent1_ticket;
 
   // HEAD RELEASE FLAGS
   // The flags are registered for every entry that can become the head, and the
@@ -367,8 +344,8 @@ module cqf_rel_dec (
   wire step_first = step_passed(step_armed_q, step_low_q, step_cut_q, first_release);
   wire step_second = step_passed(step_armed_q, step_low_q, step_cut_q, second_release);
   wire step_incoming = step_passed(step_armed_q, step_low_q, step_cut_q, incoming_release);
-  wire port_quiet = missed_now ? (kill_head_q || (step_quiet_q && step_first))
-      : (step_quiet_q && step_second);
+  wire port_quiet = missed_now ? (head_void || (step_quiet_q && step_first))
+      : (void_behind_q || (step_quiet_q && step_second));
   wire held_first = step_held(step_holding, step_low_q, first_release);
   wire held_second = step_held(step_holding, step_low_q, second_release);
   wire held_incoming = step_held(step_holding, step_low_q, incoming_release);
@@ -391,6 +368,9 @@ module cqf_rel_dec (
   wire [1:0] flags_pick = keep0 ? PickFirst : keep1 ? PickSecond : PickIncoming;
   wire [2:0] head_state = (flags_pick_q == PickFirst) ? flags_first_q
                         : (flags_pick_q == PickIncoming) ? flags_incoming_q : flags_second_q;
+
+  assign head_void     = (flags_pick_q == PickFirst) ? void_first_q
+                       : (flags_pick_q == PickIncoming) ? void_incoming_q : void_second_q;
 
   assign head_open     = head_state[2];
   assign head_exact    = head_state[1];
@@ -424,6 +404,10 @@ module cqf_rel_dec (
       flags_second_q   <= 3'd0;
       flags_incoming_q <= 3'd0;
       flags_pick_q     <= PickFirst;
+      void_first_q     <= 1'b0;
+      void_second_q    <= 1'b0;
+      void_incoming_q  <= 1'b0;
+      void_behind_q    <= 1'b0;
 
       late1_q     <= 1'b0;
       started_q   <= 1'b0;
@@ -445,6 +429,10 @@ module cqf_rel_dec (
       flags_second_q   <= flags_second;
       flags_incoming_q <= flags_incoming;
       flags_pick_q     <= flags_pick;
+      void_first_q     <= ticket_void[ent0_ticket];
+      void_second_q    <= ticket_void[ent1_ticket];
+      void_incoming_q  <= ticket_void[incoming_ticket];
+      void_behind_q    <= ent_valid_q[1] && !remove0 && !remove1 && ticket_void[ent1_ticket];
 
       late1_q          <= ent_valid_q[1] && !remove0 && !remove1 && second_missed;
       if (cur_done) begin

@@ -17,6 +17,13 @@ module cqf_rel_fetch (
     input  wire [ 79:0] rd_desc_data,
     input  wire         rd_desc_last,
     input  wire         rd_desc_empty,
+    input  wire         ticket_ready,        // a ticket is free
+    input  wire [  4:0] ticket_id,
+    output wire         ticket_take,
+    output wire         ticket_tag_valid,
+    output wire [  4:0] ticket_tag_id,
+    output wire         ticket_skip_valid,
+    output wire [  4:0] ticket_skip_id,
     output wire         rd_blk_req_valid,
     input  wire         rd_blk_req_ready,
     output wire [ 12:0] rd_blk_req_addr,
@@ -34,7 +41,7 @@ module cqf_rel_fetch (
     output wire [185:0] seg_data,
     output wire         sym_valid,
     input  wire         sym_ready,
-    output wire [106:0] sym_data,
+    output wire [111:0] sym_data,
     input  wire [  3:0] blk_release,         // block words each lane dropped this cycle
     output wire [  5:0] blk_seq,
     input  wire         dec_drop_valid,
@@ -53,7 +60,7 @@ module cqf_rel_fetch (
 
   localparam integer SLOTS = REL_BANKS * REL_MATCH_N;
   localparam integer SLOT_W = REL_MATCH_IDX_W + 1;
-  localparam integer REC_W = 32 + 1 + REL_JOB_W;  // {drop time, bank, job}
+  localparam integer REC_W = REL_TICKET_W + 32 + 1 + REL_JOB_W;  // {ticket, drop time, bank, job}
 
   genvar g;
 
@@ -65,6 +72,7 @@ module cqf_rel_fetch (
 
   reg [2:0] ld_state_q;
   reg [REL_JOB_W-1:0] ld_job_q;
+  reg [REL_TICKET_W-1:0] ld_ticket_q;
   reg ld_bank_q;
   reg ld_skip_q;
   reg ld_banked_q;
@@ -147,7 +155,8 @@ module cqf_rel_fetch (
     end
   end
 
-  assign job_ready       = (ld_state_q == LD_IDLE) && (!bank_busy_q[ld_bank_q] || job_hopeless);
+  wire bank_free = !bank_busy_q[ld_bank_q] && ticket_ready;
+  assign job_ready       = (ld_state_q == LD_IDLE) && (bank_free || job_hopeless);
   assign rd_seal_valid   = (ld_state_q == LD_SEAL) && !ld_held_q;
   assign rd_seal_ctx     = {ld_stream, ld_abs[3:0]};
   assign rd_seal_tag     = ld_abs;
@@ -160,6 +169,13 @@ module cqf_rel_fetch (
   wire [SLOT_W-1:0] desc_slot = {ld_bank_q, ld_count_q[REL_MATCH_IDX_W-1:0]};
   wire [8:0] desc_start = rd_desc_data[REL_RD_START_LO+:9];
   wire [8:0] desc_num = rd_desc_data[REL_RD_NUM_LO+:9];
+
+  // TICKETS
+  // A release takes a ticket with its bank and keeps it up to the port. The seal's
+  // credit tag is stored under it when the descriptors end.
+  assign ticket_take      = job_valid && job_ready && !job_hopeless;
+  assign ticket_tag_valid = desc_end && !ld_skip_q;
+  assign ticket_tag_id    = ld_ticket_q;
 
   wire rec_push;
   wire rec_ready;
@@ -238,7 +254,8 @@ module cqf_rel_fetch (
 
   always @(posedge clk) begin
     if (ld_state_q == LD_IDLE) begin
-      ld_job_q <= job_data;
+      ld_job_q    <= job_data;
+      ld_ticket_q <= ticket_id;
     end
   end
 
@@ -344,7 +361,7 @@ module cqf_rel_fetch (
 
   always @(posedge clk) begin
     if (rec_take) begin
-      rec_mem_q[rec_wr_q] <= {ld_late_at, ld_bank_q, ld_job_q};
+      rec_mem_q[rec_wr_q] <= {ld_ticket_q, ld_late_at, ld_bank_q, ld_job_q};
     end
   end
 
@@ -380,6 +397,7 @@ module cqf_rel_fetch (
   wire [31:0] rec_late_at = rec_data[REL_JOB_W+1+:32];
   wire [5:0] rec_stream = rec_data[REL_JOB_STREAM_LO+:6];
   wire [3:0] rec_ctx_sym = rec_data[REL_JOB_ABS_LO+:4];
+  wire [REL_TICKET_W-1:0] rec_ticket = rec_data[REL_JOB_W+33+:REL_TICKET_W];
   wire [8:0] rec_nprb = cfg_stream_dl_nprb[rec_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
   wire [REL_LANES-1:0] room;
   generate
@@ -402,6 +420,8 @@ module cqf_rel_fetch (
   assign walk_tag_valid = walk_start;
   assign walk_tag = start_seq;
   assign rec_pop = skip_start || walk_start;
+  assign ticket_skip_valid = skip_start;
+  assign ticket_skip_id = rec_ticket;
 
   wire [REL_LANES-1:0] can_fire = walking_q & room & {REL_LANES{!skip_pending}};
   wire fire_lane = can_fire[fire_turn_q] ? fire_turn_q : !fire_turn_q;
@@ -591,7 +611,7 @@ module cqf_rel_fetch (
       .rst_n         (rst_n),
       .fifo_in_valid (walk_start),
       .fifo_in_ready (sym_in_ready),
-      .fifo_in_data  ({rec_nprb, start_seq, rec_data[REL_JOB_W-1:0]}),
+      .fifo_in_data  ({rec_ticket, rec_nprb, start_seq, rec_data[REL_JOB_W-1:0]}),
       .fifo_out_valid(queued_sym_valid),
       .fifo_out_ready(head_load),
       .fifo_out_data (queued_sym),
