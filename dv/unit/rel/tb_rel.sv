@@ -92,6 +92,12 @@ module tb_rel;
   logic [  10:0] rel_ev_id;
   logic [   7:0] rel_ev_inc;
   logic          rel_irq_missed;
+  logic [  11:0] rd_desc_credit;
+  logic          rd_void_valid;
+  logic          rd_void_ready;
+  logic [  10:0] rd_void_slot;
+  logic [   5:0] rd_void_stream;
+  logic [  63:0] rel_stream_busy;
 
   cqf_rel dut (
       .clk               (clk),
@@ -122,6 +128,7 @@ module tb_rel;
       .rd_desc_data      (rd_desc_data),
       .rd_desc_last      (rd_desc_last),
       .rd_desc_empty     (rd_desc_empty),
+      .rd_desc_credit    (rd_desc_credit),
       .rd_blk_req_valid  (rd_blk_req_valid),
       .rd_blk_req_ready  (rd_blk_req_ready),
       .rd_blk_req_addr   (rd_blk_req_addr),
@@ -132,6 +139,10 @@ module tb_rel;
       .rd_free_valid     (rd_free_valid),
       .rd_free_ready     (rd_free_ready),
       .rd_free_ctx       (rd_free_ctx),
+      .rd_void_valid     (rd_void_valid),
+      .rd_void_ready     (rd_void_ready),
+      .rd_void_slot      (rd_void_slot),
+      .rd_void_stream    (rd_void_stream),
       .rel_retire_valid  (rel_retire_valid),
       .rel_retire_stream (rel_retire_stream),
       .rel_retire_slot   (rel_retire_slot),
@@ -152,7 +163,8 @@ module tb_rel;
       .rel_ev_ready      (rel_ev_ready),
       .rel_ev_id         (rel_ev_id),
       .rel_ev_inc        (rel_ev_inc),
-      .rel_irq_missed    (rel_irq_missed)
+      .rel_irq_missed    (rel_irq_missed),
+      .rel_stream_busy   (rel_stream_busy)
   );
 
   // ERRORS
@@ -168,6 +180,7 @@ module tb_rel;
   // seed gives the same run whatever order a simulator runs the two blocks in.
   int unsigned rng_buf = 1;
   int unsigned rng_bf = 1;
+  int unsigned rng_void = 1;  // void ready, apart so the other draws keep their order
   function automatic int unsigned xorshift(inout int unsigned st);
     st ^= st << 13;
     st ^= st >> 17;
@@ -185,6 +198,10 @@ module tb_rel;
 
   function automatic int bf_range(int lo, int hi);
     return lo + int'(xorshift(rng_bf) % (hi - lo + 1));
+  endfunction
+
+  function automatic int void_range(int lo, int hi);
+    return lo + int'(xorshift(rng_void) % (hi - lo + 1));
   endfunction
 
   // TIME BASE MODEL
@@ -269,6 +286,12 @@ module tb_rel;
     bit              any_field;   // a drop that may carry its own release cycle instead
     int              seals_prev;  // seals at the last step
     bit              gone;        // its seal passed by a forward step, so never sealed for it
+    longint unsigned seal_at;     // local time of its last seal
+    bit              credit_queued;  // its last seal queued a credit
+    int              credit_slot;
+    bit              void_need;   // dropped at a disable with its credit queued, so one notice is due
+    int              notices;
+    bit              held_release;  // released after a backward step with the data sealed before it
   } sym_t;
 
   sym_t                   syms        [ $];
@@ -437,6 +460,12 @@ module tb_rel;
     e.any_field = 0;
     e.seals_prev = 0;
     e.gone = 0;
+    e.seal_at = 0;
+    e.credit_queued = 0;
+    e.credit_slot = 0;
+    e.void_need = 0;
+    e.notices = 0;
+    e.held_release = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     return syms.size() - 1;
@@ -752,6 +781,12 @@ module tb_rel;
     e.any_field = 0;
     e.seals_prev = 0;
     e.gone = 0;
+    e.seal_at = 0;
+    e.credit_queued = 0;
+    e.credit_slot = 0;
+    e.void_need = 0;
+    e.notices = 0;
+    e.held_release = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     apply_req(syms.size() - 1);
@@ -809,6 +844,12 @@ module tb_rel;
     e.any_field = 0;
     e.seals_prev = 0;
     e.gone = 0;
+    e.seal_at = 0;
+    e.credit_queued = 0;
+    e.credit_slot = 0;
+    e.void_need = 0;
+    e.notices = 0;
+    e.held_release = 0;
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
   endfunction
@@ -821,7 +862,10 @@ module tb_rel;
   int         ctx_sym           [  1024];
   bit         ctx_sealed        [  1024];
   int         ctx_blocks        [  1024]                         [$];
-  bit [ 81:0] desc_q            [     $];  // {empty, last, data}
+  bit [ 93:0] desc_q            [     $];  // {credit tag, empty, last, data}
+  int         credit_next = 0;  // seal credit queue slot of the next seal with data
+  int         credit_sym        [  2048];
+  bit         empty_stream      [    64];  // contexts of the stream hold no data
   int         blocks_in_use = 0;
 
   function automatic int alloc_block();
@@ -884,7 +928,7 @@ module tb_rel;
     exp_beam[si] = new[nprb];
     for (int k = 0; k < nprb * 12; k++) exp_re[si][k] = 32'd0;
     for (int k = 0; k < nprb; k++) exp_beam[si][k] = 15'd0;
-    if (rand_range(0, 9) != 0) begin
+    if (rand_range(0, 9) != 0 && !empty_stream[syms[si].stream]) begin
       while (p < nprb && descs.size() < 64) begin
         if (rand_range(0, 3) == 0) begin
           p += rand_range(1, 12);
@@ -920,12 +964,67 @@ module tb_rel;
       descs[k] = descs[j];
       descs[j] = t;
     end
+    // Only a seal that finds data queues a credit, each in a slot of its own.
+    syms[si].credit_queued = (descs.size() != 0);
     if (descs.size() == 0) begin
-      desc_q.push_back({1'b1, 1'b1, 80'(rand32())});
+      desc_q.push_back({1'b0, 11'(credit_next), 1'b1, 1'b1, 80'(rand32())});
     end else begin
-      foreach (descs[k]) desc_q.push_back({1'b0, k == descs.size() - 1, descs[k]});
+      syms[si].credit_slot = credit_next;
+      credit_sym[credit_next] = si;
+      foreach (descs[k]) desc_q.push_back({1'b1, 11'(credit_next), 1'b0, k == descs.size() - 1, descs[k]});
+      credit_next = (credit_next + 1) % 2048;
     end
   endtask
+
+  // VOID NOTICES
+  int              void_left [64];  // notices of the stream's last disable not yet taken
+  longint unsigned void_from [64];  // W + 3 of that disable
+  bit              void_watch[64];
+  longint unsigned void_hold_until = 0;  // void ready held low up to here
+  bit              void_hold = 0;
+  bit [16:0]       void_data;
+  int              voids_expected = 0;
+  int              voids_unqueued = 0;  // held symbols dropped whose seals queued no credit
+
+  // A symbol sealed for its release before W whose release cycle is after W + 514 is
+  // dropped at the disable, which only a backward step since its seal can cause.
+  function automatic void void_expect(int s, longint unsigned write_at);
+    void_left[s]  = 0;
+    void_from[s]  = write_at + 3;
+    void_watch[s] = 1;
+    foreach (syms[k]) begin
+      if (syms[k].stream == s && syms[k].seals != 0 && !syms[k].resolved && !syms[k].passed
+          && !syms[k].quiet && !syms[k].dropped && syms[k].rel_cycle > write_at + LEAD + 2
+          && syms[k].seal_at + LEAD + 64 >= syms[k].rel_cycle) begin
+        if (syms[k].credit_queued) begin
+          syms[k].void_need = 1;
+          void_left[s]++;
+          voids_expected++;
+        end else begin
+          voids_unqueued++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void take_void(int slot, int stream);
+    int si = credit_sym[slot];
+    if (si < 0 || si >= syms.size() || !syms[si].credit_queued || syms[si].credit_slot != slot) begin
+      fail($sformatf("void notice of slot %0d, which no seal with data queued", slot));
+      return;
+    end
+    if (syms[si].stream != stream)
+      fail($sformatf("void notice of slot %0d names stream %0d, its seal was of stream %0d", slot,
+                     stream, syms[si].stream));
+    if (!syms[si].void_need)
+      fail($sformatf("void notice of stream %0d symbol %0d (release %0d), which no disable dropped",
+                     syms[si].stream, syms[si].abs_sym, syms[si].rel_cycle));
+    else if (syms[si].notices != 0)
+      fail($sformatf("second void notice of stream %0d symbol %0d", syms[si].stream,
+                     syms[si].abs_sym));
+    syms[si].notices++;
+    if (void_left[syms[si].stream] > 0) void_left[syms[si].stream]--;
+  endfunction
 
   // reader handshakes
   typedef struct {
@@ -952,6 +1051,8 @@ module tb_rel;
       rd_blk_req_ready <= 1'b0;
       rd_blk_valid     <= 1'b0;
       rd_free_ready    <= 1'b0;
+      rd_void_ready    <= 1'b0;
+      void_hold        = 0;
     end else begin
       // retire follows the seal of symbol 13 in the next cycle
       if (retire_due) begin
@@ -1027,7 +1128,7 @@ module tb_rel;
           if (!ctx_sealed[ctx]) begin
             ctx_sealed[ctx] = 1'b1;
             ctx_sym[ctx] = -1;
-            desc_q.push_back({1'b1, 1'b1, 80'(rand32())});
+            desc_q.push_back({12'd0, 1'b1, 1'b1, 80'(rand32())});
           end
         end else begin
           if (rd_seal_tag[3:0] != rd_seal_ctx[3:0]) fail("seal context does not match its tag");
@@ -1140,7 +1241,22 @@ module tb_rel;
           syms[si].seals++;
           ctx_sealed[ctx] = 1'b1;
           ctx_sym[ctx] = si;
-          fill_context(si, ctx);
+          if (syms[si].held_release) begin
+            // The walk's seal of a symbol still held for its release keeps what the port
+            // will send and the credit that a disable may void.
+            automatic bit [31:0] keep_re[] = exp_re[si];
+            automatic bit [14:0] keep_beam[] = exp_beam[si];
+            automatic bit keep_queued = syms[si].credit_queued;
+            automatic int keep_slot = syms[si].credit_slot;
+            fill_context(si, ctx);
+            exp_re[si] = keep_re;
+            exp_beam[si] = keep_beam;
+            syms[si].credit_queued = keep_queued;
+            syms[si].credit_slot = keep_slot;
+          end else begin
+            syms[si].seal_at = time_now;
+            fill_context(si, ctx);
+          end
           if (syms[si].n % 14 == 13) begin
             retire_due = 1;
             retire_stream = syms[si].stream;
@@ -1160,10 +1276,10 @@ module tb_rel;
       if (!rd_desc_valid || rd_desc_ready) begin
         if (desc_q.size() > 0 && rand_range(0, 4) != 0) begin
           rd_desc_valid <= 1'b1;
-          {rd_desc_empty, rd_desc_last, rd_desc_data} <= desc_q[0];
+          {rd_desc_credit, rd_desc_empty, rd_desc_last, rd_desc_data} <= desc_q[0];
         end else begin
           rd_desc_valid <= 1'b0;
-          {rd_desc_empty, rd_desc_last, rd_desc_data} <= 82'(rand32());
+          {rd_desc_credit, rd_desc_empty, rd_desc_last, rd_desc_data} <= 94'(rand32());
         end
       end
 
@@ -1211,6 +1327,23 @@ module tb_rel;
         end
       end
       rd_free_ready <= (rand_range(0, 2) != 0);
+
+      // void notices, and the stream kept busy from W + 3 until its last one is taken
+      if (void_hold && (!rd_void_valid || {rd_void_slot, rd_void_stream} != void_data))
+        fail("void notice changed before it was taken");
+      void_hold = rd_void_valid && !rd_void_ready;
+      void_data = {rd_void_slot, rd_void_stream};
+      for (int s = 0; s < 64; s++) begin
+        if (void_watch[s] && time_now >= void_from[s] && !rel_stream_busy[s]) begin
+          fail($sformatf("stream %0d not busy at %0d, %0d cycles after its disable, with %0d void notices to come",
+                         s, time_now, time_now - void_from[s] + 3, void_left[s]));
+          void_watch[s] = 0;
+        end
+      end
+      if (rd_void_valid && rd_void_ready) take_void(rd_void_slot, rd_void_stream);
+      for (int s = 0; s < 64; s++)
+        if (void_watch[s] && time_now >= void_from[s] && void_left[s] == 0) void_watch[s] = 0;
+      rd_void_ready <= (time_now + 1 < void_hold_until) ? 1'b0 : (void_range(1, 100) <= 50);
     end
   end
 
@@ -1447,7 +1580,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[41] = '{
+  localparam string TESTS[46] = '{
       "single",
       "mixed",
       "b2b",
@@ -1488,7 +1621,12 @@ module tb_rel;
       "far_back_sealed",
       "far_back_walk",
       "walk_forward_partial",
-      "disable_count"
+      "disable_count",
+      "void_head",
+      "void_second",
+      "void_busy",
+      "void_empty",
+      "void_due"
   };
 
   task automatic setup_test();
@@ -1555,6 +1693,10 @@ module tb_rel;
       end
       "disable_count": begin
         run_cycles = 64'd491520000 + 64'd150000;
+      end
+      "void_head", "void_second", "void_busy", "void_empty", "void_due": begin
+        run_cycles     = 200000;
+        watchdog_extra = 100000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1713,6 +1855,13 @@ module tb_rel;
         if (syms[k].seals != 0) queued_passed++;
       end
     end
+    // A release sealed before a backward step that the window does not pass over waits in
+    // the unit for its cycle on the new timeline.
+    if (delta < 0)
+      foreach (syms[k])
+        if (syms[k].seals != 0 && !syms[k].resolved && !syms[k].passed && !syms[k].dropped
+            && !syms[k].quiet && syms[k].rel_cycle - LEAD <= step_at)
+          syms[k].held_release = 1;
     gone_from = (delta > 0) ? step_at : 0;
     gone_to   = (delta > 0) ? valid_at : 0;
     foreach (syms[k]) mark_gone(k);
@@ -1830,9 +1979,24 @@ module tb_rel;
     write_at = time_now;
     $display("%0t: stream %0d disabled at local time %0d", $time, s, write_at);
     st_on[s] = 1'b0;
+    void_expect(s, write_at);
     disable_marks(s, write_at);
     @(negedge clk);
     cfg_stream_dl_en[s] = 1'b0;
+  endtask
+
+  // Steps back by 34,000 cycles 300 cycles before a sealed release of the stream, which
+  // then waits in the unit for its cycle on the new timeline, and disables the stream
+  // 2,000 cycles after the timeline is valid again, or at exactly 514 cycles before that
+  // release. Void ready is held low for the given cycles from the write.
+  int held_si = -1;
+  task automatic disable_held(int stream, int hold, bit due);
+    step_sealed_symbol(stream, 300, -34000);
+    held_si = sealed_at_step;
+    if (due) while (time_now + LEAD + 3 < syms[held_si].rel_cycle) @(negedge clk);
+    else repeat (2000) @(negedge clk);
+    void_hold_until = time_now + 1 + 64'(hold);
+    disable_stream(stream);
   endtask
 
   // Writes the epoch delta cycles later with the access phase at local time W. The streams
@@ -2282,6 +2446,21 @@ module tb_rel;
         enable_stream(6'd9, 2600, 50);
         disable_after_step(2, 491520000);
       end
+      "void_head": begin
+        enable_stream(6'd2, 2000, 60);
+        disable_held(2, 0, 0);
+      end
+      "void_busy": begin
+        enable_stream(6'd2, 2000, 60);
+        disable_held(2, 3000, 0);
+      end
+      "void_second", "void_empty", "void_due": begin
+        // stream 6 releases 100 cycles ahead of stream 2 in every 60 kHz symbol
+        if (test_name == "void_empty") empty_stream[2] = 1;
+        enable_stream(6'd2, 2000, 60);
+        enable_stream(6'd6, 2100, 20);
+        disable_held(2, 0, test_name == "void_due");
+      end
       "step": begin
         enable_stream(6'd2, 2000, 60);
         enable_stream(6'd9, 2600, 50);
@@ -2458,6 +2637,19 @@ module tb_rel;
     gone_to = 0;
     seals_gone = 0;
     rows_gone = 0;
+    credit_next = 0;
+    foreach (credit_sym[k]) credit_sym[k] = -1;
+    for (int k = 0; k < 64; k++) begin
+      empty_stream[k] = 0;
+      void_left[k]    = 0;
+      void_from[k]    = 0;
+      void_watch[k]   = 0;
+    end
+    void_hold_until = 0;
+    void_hold       = 0;
+    voids_expected  = 0;
+    voids_unqueued  = 0;
+    held_si         = -1;
     for (int k = 0; k < 1024; k++) begin
       ctx_sealed[k] = 1'b0;
       ctx_blocks[k].delete();
@@ -2639,6 +2831,26 @@ module tb_rel;
       fail("test setup: the forward step did not pass over one walk seal and keep the next");
     if (test_name == "disable_count" && (disabled_count == 0 || count_bound != 0))
       fail("test setup: no count of the disabled stream was bounded");
+    foreach (syms[k])
+      if (syms[k].void_need && syms[k].notices != 1)
+        fail($sformatf("stream %0d symbol %0d (release %0d) dropped at a disable gave %0d void notices",
+                       syms[k].stream, syms[k].abs_sym, syms[k].rel_cycle, syms[k].notices));
+    if ((test_name == "void_head" || test_name == "void_second" || test_name == "void_busy")
+        && (voids_expected != 1 || !syms[held_si].void_need))
+      fail($sformatf("test setup: %0d void notices due, expected 1 for the held symbol",
+                     voids_expected));
+    if (test_name == "void_second" || test_name == "void_empty") begin
+      automatic bit ahead = 0;
+      foreach (syms[k])
+        if (syms[k].stream == 6 && syms[k].held_release && syms[k].rel_cycle < syms[held_si].rel_cycle)
+          ahead = 1;
+      if (!ahead) fail("test setup: no release of stream 6 held ahead of the dropped one");
+    end
+    if (test_name == "void_empty" && (voids_expected != 0 || voids_unqueued != 1))
+      fail("test setup: the held symbol dropped at the disable did not come without a credit");
+    if (test_name == "void_due"
+        && (voids_expected != 0 || syms[held_si].quiet || syms[held_si].rel_cycle != void_from[2] + LEAD - 1))
+      fail("test setup: the held symbol is not due at W + 514");
     if (test_name == "rows_forward" && rows_gone < 6)
       fail($sformatf("test setup: %0d slot ends passed over, expected 6 or more", rows_gone));
     for (int s = 0; s < 64; s++) begin
