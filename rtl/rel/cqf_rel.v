@@ -353,6 +353,9 @@ module cqf_rel (
   reg [5:0] ticket_stream_q[0:TicketN-1];
   reg [31:0] ticket_release_q[0:TicketN-1];
   reg [CQF_CREDIT_TAG_W-1:0] ticket_credit_q[0:TicketN-1];
+  reg [5:0] ticket_batch_q[0:TicketN-1];  // disable that voided the ticket
+  reg [5:0] batch_next_q;
+  reg [5:0] batch_serve_q;
   reg [63:0] void_en_q;
   reg [63:0] void_en_last_q;
   reg [63:0] void_busy_q;
@@ -368,7 +371,10 @@ module cqf_rel (
   reg [TicketN-1:0] ticket_notice_set;
   reg [TicketN-1:0] ticket_free;
   reg [63:0] void_pending;
+  reg [TicketN-1:0] ticket_due;  // notice of the disable being served
+  reg batch_open;  // the served disable still has a notice or a tag to come
   always @(*) begin
+    batch_open   = 1'b0;
     void_pending = void_fall;
     if (rd_void_valid_q) begin
       void_pending[rd_void_stream_q] = 1'b1;
@@ -384,11 +390,17 @@ module cqf_rel (
           || !ticket_take);
       if (ticket_notice_q[t] || (ticket_void_q[t] && !ticket_tagged_q[t])) begin
         void_pending[ticket_stream_q[t]] = 1'b1;
+        if (ticket_batch_q[t] == batch_serve_q) begin
+          batch_open = 1'b1;
+        end
       end
+      ticket_due[t] = ticket_notice_q[t] && (ticket_batch_q[t] == batch_serve_q);
     end
   end
 
   // NOTICE PICK
+  // Notices leave in the order of the disables, so the buffer, which flushes in that
+  // order, always has room for the notices of the oldest flush that waits.
   reg notice_any;
   reg [4:0] notice_id;
   reg free_any;
@@ -399,7 +411,7 @@ module cqf_rel (
     free_any   = 1'b0;
     free_id    = 5'd0;
     for (t = TicketN - 1; t >= 0; t = t - 1) begin
-      if (ticket_notice_q[t]) begin
+      if (ticket_due[t]) begin
         notice_any = 1'b1;
         notice_id  = t[4:0];
       end
@@ -410,6 +422,8 @@ module cqf_rel (
     end
   end
   wire notice_load = notice_any && (!rd_void_valid_q || rd_void_ready);
+  wire batch_new = |ticket_void_set;
+  wire batch_done = !batch_open && (batch_serve_q != batch_next_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,7 +440,15 @@ module cqf_rel (
       rd_void_valid_q  <= 1'b0;
       rd_void_slot_q   <= 11'd0;
       rd_void_stream_q <= 6'd0;
+      batch_next_q     <= 6'd0;
+      batch_serve_q    <= 6'd0;
     end else begin
+      if (batch_new) begin
+        batch_next_q <= batch_next_q + 6'd1;
+      end
+      if (batch_done) begin
+        batch_serve_q <= batch_serve_q + 6'd1;
+      end
       void_en_q      <= cfg_stream_dl_en;
       void_en_last_q <= void_en_q;
       void_busy_q    <= void_pending;
@@ -476,6 +498,11 @@ module cqf_rel (
     end
     if (ticket_tag_valid) begin
       ticket_credit_q[ticket_tag_id] <= rd_desc_credit;
+    end
+    for (t = 0; t < TicketN; t = t + 1) begin
+      if (ticket_void_set[t]) begin
+        ticket_batch_q[t] <= batch_next_q;
+      end
     end
   end
 
