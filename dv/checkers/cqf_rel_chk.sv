@@ -46,7 +46,16 @@ module cqf_rel_chk (
     input logic         head_dropped,
     input logic         out_valid,
     input logic         lane_jump0,
-    input logic         lane_jump1
+    input logic         lane_jump1,
+    input logic         rd_void_valid,
+    input logic         rd_void_ready,
+    input logic [ 10:0] rd_void_slot,
+    input logic [  5:0] rd_void_stream,
+    input logic [ 63:0] rel_stream_busy,
+    input logic [ 31:0] ticket_busy,
+    input logic         ticket_take,
+    input logic [  4:0] ticket_id,
+    input logic         void_start
 );
 
   default clocking @(posedge clk);
@@ -73,6 +82,23 @@ module cqf_rel_chk (
   assert property (rel_ev_valid && !rel_ev_ready |=> rel_ev_valid && $stable(
       {rel_ev_id, rel_ev_inc}
   ));
+  a_void_stable :
+  assert property (rd_void_valid && !rd_void_ready |=> rd_void_valid && $stable(
+      {rd_void_slot, rd_void_stream}
+  ));
+
+  // SEALED RELEASES
+  // Two in the loader and the records, 16 in the symbol FIFO, the head register and two
+  // decoder entries.
+  a_ticket_bound :
+  assert property ($countones(ticket_busy) <= 21);
+  a_ticket_free :
+  assert property (ticket_take |-> !ticket_busy[ticket_id]);
+  a_void_never_starts :
+  assert property (!void_start);
+  a_void_busy :
+  assert property (rd_void_valid |-> rel_stream_busy[rd_void_stream]);
+  cover property (rd_void_valid && rd_void_ready);
 
   // ABSOLUTE SLOT AGAINST ABSOLUTE SYMBOL
   for (genvar m = 0; m < 3; m++) begin : g_aslot
@@ -299,7 +325,16 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .head_dropped    (u_dec.dropped_q[u_dec.out_data[159:154]]),
     .out_valid       (u_dec.out_valid),
     .lane_jump0      (u_dec.lane_jump[0]),
-    .lane_jump1      (u_dec.lane_jump[1])
+    .lane_jump1      (u_dec.lane_jump[1]),
+    .rd_void_valid   (rd_void_valid),
+    .rd_void_ready   (rd_void_ready),
+    .rd_void_slot    (rd_void_slot),
+    .rd_void_stream  (rd_void_stream),
+    .rel_stream_busy (rel_stream_busy),
+    .ticket_busy     (ticket_busy_q),
+    .ticket_take     (ticket_take),
+    .ticket_id       (ticket_id_q),
+    .void_start      (u_dec.first_ok && ticket_void_q[u_dec.head_end_ticket])
 );
 
 // One lane: its block window, its output queue and the symbol it drops.
