@@ -294,6 +294,15 @@ module tb_rel;
     bit              held_release;  // released after a backward step with the data sealed before it
   } sym_t;
 
+  function automatic void clear_credit(ref sym_t e);
+    e.seal_at = 0;
+    e.credit_queued = 0;
+    e.credit_slot = 0;
+    e.void_need = 0;
+    e.notices = 0;
+    e.held_release = 0;
+  endfunction
+
   sym_t                   syms        [ $];
   int                     sym_keys    [int] [$];  // a tag can recur after 2^16 symbols or a new grid
   bit              [31:0] exp_re      [int] [];
@@ -460,12 +469,7 @@ module tb_rel;
     e.any_field = 0;
     e.seals_prev = 0;
     e.gone = 0;
-    e.seal_at = 0;
-    e.credit_queued = 0;
-    e.credit_slot = 0;
-    e.void_need = 0;
-    e.notices = 0;
-    e.held_release = 0;
+    clear_credit(e);
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     return syms.size() - 1;
@@ -781,12 +785,7 @@ module tb_rel;
     e.any_field = 0;
     e.seals_prev = 0;
     e.gone = 0;
-    e.seal_at = 0;
-    e.credit_queued = 0;
-    e.credit_slot = 0;
-    e.void_need = 0;
-    e.notices = 0;
-    e.held_release = 0;
+    clear_credit(e);
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
     apply_req(syms.size() - 1);
@@ -844,12 +843,7 @@ module tb_rel;
     e.any_field = 0;
     e.seals_prev = 0;
     e.gone = 0;
-    e.seal_at = 0;
-    e.credit_queued = 0;
-    e.credit_slot = 0;
-    e.void_need = 0;
-    e.notices = 0;
-    e.held_release = 0;
+    clear_credit(e);
     add_key(s, e.abs_sym, syms.size());
     syms.push_back(e);
   endfunction
@@ -866,6 +860,7 @@ module tb_rel;
   int         credit_next = 0;  // seal credit queue slot of the next seal with data
   int         credit_sym        [  2048];
   bit         empty_stream      [    64];  // contexts of the stream hold no data
+  bit         full_stream       [    64];  // contexts of the stream are never left empty
   int         blocks_in_use = 0;
 
   function automatic int alloc_block();
@@ -928,7 +923,8 @@ module tb_rel;
     exp_beam[si] = new[nprb];
     for (int k = 0; k < nprb * 12; k++) exp_re[si][k] = 32'd0;
     for (int k = 0; k < nprb; k++) exp_beam[si][k] = 15'd0;
-    if (rand_range(0, 9) != 0 && !empty_stream[syms[si].stream]) begin
+    if ((rand_range(0, 9) != 0 || full_stream[syms[si].stream]) && !empty_stream[syms[si].stream])
+    begin
       while (p < nprb && descs.size() < 64) begin
         if (rand_range(0, 3) == 0) begin
           p += rand_range(1, 12);
@@ -1856,8 +1852,9 @@ module tb_rel;
       end
     end
     // A release sealed before a backward step that the window does not pass over waits in
-    // the unit for its cycle on the new timeline.
-    if (delta < 0)
+    // the unit for its cycle on the new timeline. One of a step back of 2^29 cycles or
+    // more is dropped, and the walk releases it again with the data sealed then.
+    if (delta < 0 && delta > -(64'sd1 << 29))
       foreach (syms[k])
         if (syms[k].seals != 0 && !syms[k].resolved && !syms[k].passed && !syms[k].dropped
             && !syms[k].quiet && syms[k].rel_cycle - LEAD <= step_at)
@@ -2447,16 +2444,19 @@ module tb_rel;
         disable_after_step(2, 491520000);
       end
       "void_head": begin
+        full_stream[2] = 1;
         enable_stream(6'd2, 2000, 60);
         disable_held(2, 0, 0);
       end
       "void_busy": begin
+        full_stream[2] = 1;
         enable_stream(6'd2, 2000, 60);
         disable_held(2, 3000, 0);
       end
       "void_second", "void_empty", "void_due": begin
         // stream 6 releases 100 cycles ahead of stream 2 in every 60 kHz symbol
         if (test_name == "void_empty") empty_stream[2] = 1;
+        else full_stream[2] = 1;
         enable_stream(6'd2, 2000, 60);
         enable_stream(6'd6, 2100, 20);
         disable_held(2, 0, test_name == "void_due");
@@ -2641,6 +2641,7 @@ module tb_rel;
     foreach (credit_sym[k]) credit_sym[k] = -1;
     for (int k = 0; k < 64; k++) begin
       empty_stream[k] = 0;
+      full_stream[k]  = 0;
       void_left[k]    = 0;
       void_from[k]    = 0;
       void_watch[k]   = 0;
