@@ -1595,28 +1595,51 @@ so the port drops them without a count. The window closes 65,536 cycles
 after local time plus 4,096 at the valid edge, as any other.
 
 A backward step of less than 2^29 cycles that is longer than the window
-leaves a release popped before the step waiting at the head of the port
-for its release cycle on the new timeline, which is the first unreleased
-symbol's own cycle, so it is released on time with its data. If its stream
-is disabled meanwhile by a write at ``W``, the symbol is not released when
-its release cycle is after ``W + 514``. The entry flags have no room for a
-stream enable and a compare, because their paths are close to the clock
-period, so the decoder judges the head on its own over three cycles:
+leaves the releases popped before the step waiting in the unit for their
+release cycles on the new timeline, which are the first unreleased symbols'
+own cycles, so they are released on time with their data. Their seal
+credits lie just as far ahead. If a stream is disabled meanwhile by a write
+at ``W``, its symbols whose release cycles are after ``W + 514`` are not
+released, and the unit hands their seal credits back to the buffer, which
+returns them with the flush credit.
 
-- the stream enables are registered;
-- the head's enable, its sequence number and the compare of its release
-  cycle with local time plus ``LEAD`` are registered a cycle later;
-- if the same entry is still the head a cycle after that, has not started,
-  and is disabled with its release cycle more than ``LEAD`` cycles ahead,
-  it is marked, and the mark drops it at the port like a late head, with
-  no count.
+Every release therefore holds a ticket from the loader to the port. The 32
+tickets are kept in ``cqf_rel`` in flops, each with its stream, its release
+cycle and the credit tag that the buffer gives with the seal's descriptors.
+The loader takes the lowest free ticket with the bank, and the ticket
+travels in the record and the symbol FIFO. It is given back when the
+symbol starts, or when the walker or the decoder drops it. At most 21
+tickets are held by releases at once (two in the loader and the records,
+one per bank, 16 in the symbol FIFO, one in the head register and two in the
+decoder's entries), so the loader waits for a ticket only while more than 11
+void notices are queued.
 
-The enable falls at ``W + 1``, so a head seen disabled at ``W + 2`` is
-judged against ``W + 514`` exactly. Every other head of a disabled stream
-was popped by ``W + 1`` and is due by ``W + 514``, so it is never marked.
-The block reader frees the dropped symbol's context when the walk of its
-blocks ends, as for any dropped symbol, and the flush that waits for that
-context is done then.
+A disable is judged against the write, wherever its symbols are:
+
+- each ticket registers the compare of its release cycle with local time
+  plus 514 in every cycle;
+- the fall of the enable at ``W + 1`` is registered, and at ``W + 2``, when
+  the compares hold local time ``W + 1``, every ticket of the stream whose
+  release cycle is after ``W + 514`` is marked void;
+- a void ticket whose seal queued a credit gets one notice on the
+  ``rd_void`` port, the notices of one disable before those of a later one;
+- ``rel_stream_busy`` of the stream is high from ``W + 3`` until its last
+  notice has been taken.
+
+The decoder registers the void bit of each entry that can become the head,
+beside its release flags, and drops a void head like a late one and a void
+second entry like a missed one, both without a count. A void symbol further
+back in the FIFO is dropped when it reaches the entries, which delays no
+other release, because only other held symbols can be ahead of it. The
+block reader frees its context when the walk of its blocks ends, as for any
+dropped symbol.
+
+Void tickets can belong to up to 21 streams at once, for example when an
+epoch write follows a step that left 21 releases of different streams held.
+The notices leave in the order of the disables. The buffer flushes in that
+order and keeps the voided credits of a stream only until its flush pass, so
+a table with room for the four streams of one entry (``CQF_VOID_SLOTS``)
+can always take the notices of the oldest flush that waits.
 
 Every job is emitted less than 610 cycles before its release cycle, so
 after any forward step, and any backward step of less than about 3,600
@@ -1819,9 +1842,9 @@ seen one cycle after the write, which gives the specification's limit of
 against the count directly, because the mark is not yet registered.
 
 ``rel_stream_busy`` is set for a stream while its slot holds a job that is
-not marked, or while the job just popped for it waits for the loader. The
-buffer also treats a seal request of the stream that is still presented as
-pending.
+not marked, or while the job just popped for it waits for the loader, and
+from ``W + 3`` until the stream's void notices have been taken. The buffer also treats a seal request of the stream that is still
+presented as pending.
 
 Buffer
 ~~~~~~
