@@ -1636,10 +1636,8 @@ dropped symbol.
 
 Void tickets can belong to up to 21 streams at once, for example when an
 epoch write follows a step that left 21 releases of different streams held.
-The notices leave in the order of the disables. The buffer flushes in that
-order and keeps the voided credits of a stream only until its flush pass, so
-a table with room for the four streams of one entry (``CQF_VOID_SLOTS``)
-can always take the notices of the oldest flush that waits.
+The notices leave in the order of the disables, so a notice for a later
+flush never waits ahead of one for an earlier flush.
 
 Every job is emitted less than 610 cycles before its release cycle, so
 after any forward step, and any backward step of less than about 3,600
