@@ -1622,7 +1622,7 @@ A disable is judged against the write, wherever its symbols are:
   the compares hold local time ``W + 1``, every ticket of the stream whose
   release cycle is after ``W + 514`` is marked void;
 - a void ticket whose seal queued a credit gets one notice on the
-  ``rd_void`` port, the notices of one disable before those of a later one;
+  ``rd_void`` port;
 - ``rel_stream_busy`` of the stream is high from ``W + 3`` until its last
   notice has been taken.
 
