@@ -1850,8 +1850,9 @@ against the count directly, because the mark is not yet registered.
 
 ``rel_stream_busy`` is set for a stream while its slot holds a job that is
 not marked, or while the job just popped for it waits for the loader, and
-from ``W + 3`` until the stream's void notices have been taken. The buffer also treats a seal request of the stream that is still
-presented as pending.
+from ``W + 3`` until the stream's void notices have been taken. The buffer
+also treats a seal request of the stream that is still presented as
+pending.
 
 Buffer
 ~~~~~~
