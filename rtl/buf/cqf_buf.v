@@ -725,7 +725,6 @@ module cqf_buf #(
   generate
     if (END_CREDIT == 0) begin : g_stale
       cqf_buf_stale #(
-          .SWEEP  (1),
           .ENTRY_W(RP_W)
       ) u_stale (
           .clk             (clk),

@@ -1,6 +1,5 @@
 // Drops of downlink contexts held for a symbol past its release, judged at an open or by a sweep.
 module cqf_buf_stale #(
-    parameter integer SWEEP   = 1,
     parameter integer ENTRY_W = 210
 ) (
     input wire clk,
@@ -176,7 +175,7 @@ module cqf_buf_stale #(
         stl_sweep_force <= 1'b0;
       end else if (!stl_sweep_force) begin
         sweep_wait_q    <= sweep_wait_q + 1'b1;
-        stl_sweep_force <= (SWEEP != 0) && (sweep_wait_q == SWEEP_WAIT_MAX[1:0]);
+        stl_sweep_force <= (sweep_wait_q == SWEEP_WAIT_MAX[1:0]);
       end
       if (stl_go_drop) begin
         stl_drop <= 1'b0;
