@@ -1927,8 +1927,9 @@ the flush credit:
   ``cqf_buf_flush``, one per stream, where notices of one stream merge.
   The stream's pass takes them into its sum at its first operation, so
   the event's credit is pushed even when the pass finds no open context.
-- ``rd_void_ready`` is low only while a notice is under way (five cycles)
-  or the table is full. The release unit holds ``rel_stream_busy`` until
+- ``rd_void_ready`` is low only while a notice is under way (the four
+  cycles after it is taken, more if pushes hold the RAM write) or the
+  table is full. The release unit holds ``rel_stream_busy`` until
   its notices are taken, and no pass starts while a notice is on its way,
   so the table entry of a stream is complete when its pass begins.
 
