@@ -2273,6 +2273,79 @@ module tb_buf;
     drain_all();
   endtask
 
+  // Cycles in which a push holds a void's RAM write back
+  int void_push_meets = 0;
+
+  if (END_CREDIT == 0) begin : g_void_watch
+    always @(posedge clk) begin
+      if (rst_n && dut.u_admit.u_credq.g_void.state_q == 3'd3 && dut.u_admit.credit_push_q)
+        void_push_meets++;
+    end
+  end
+
+  // Voids of credits in the RAM while seals of another stream push credits, at eight offsets,
+  // so that a push takes the RAM write port from a void at least once.
+  task automatic run_void_push();
+    bit ok;
+    int s = 45;
+    int other = 50 * 16;
+    int slot[8];
+    int blocks[8];
+    int saved = credit_lead;
+    int far_due;
+    int held;
+    int voided = 0;
+    int meets = void_push_meets;
+    frag_c f[$];
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+    credit_lead = -100000;
+    for (int k = 0; k < 8; k++) begin
+      store_and_read(s * 16 + k, range(64, 900), slot[k], blocks[k]);
+      voided += blocks[k];
+      ctx_pool.push_back(other + k);
+    end
+    for (int k = 0; k < 8; k++) f.push_back(make_frag(other + k, ctx_symbol[other+k], 64));
+    send_group(f, now, 1, ok);
+    held = m_res_blocks;
+    @(negedge clk);
+    flush_rel_busy[s]  = 1'b1;
+    flush_stream_en[s] = 1'b0;
+    repeat (3) @(negedge clk);
+    for (int d = 0; d < 8; d++) begin
+      fork
+        begin
+          repeat (d) @(negedge clk);
+          send_void(slot[d], s);
+        end
+        seal_and_read(other + d, ctx_symbol[other+d], 0, ok);
+      join
+      free_context(other + d, ok);
+      ctx_symbol[other+d] += 16;
+    end
+    far_due = release_clock + CREDIT_CYC;
+    credit_lead = saved;
+    flush_rel_busy[s] = 1'b0;
+    do @(negedge clk); while (buf_flush_busy || flush_passes < 1);
+    repeat (4) @(negedge clk);
+    expect_flush_credit(voided, 8, "after voids beside seals");
+    expect_used(held, "with the flush credit queued");
+    send_message(1, 64, 64, fq_due.size() ? fq_due[0] : 0, 100, 0, 0, ok);
+    expect_used(held + 1 - voided, "after the flush credit");
+    send_message(1, 64, 64, far_due, 100, 0, 0, ok);
+    expect_used(2, "after every seal credit");
+    if (void_push_meets == meets) begin
+      $error("no push met a void's RAM write");
+      errors++;
+    end
+    flush_stream_en[s] = 1'b1;
+    repeat (4) @(negedge clk);
+    flush_passes = 0;
+    flush_ops    = 0;
+    drain_all();
+  endtask
+
   // A void near the cycle its credit is popped, as an overdue head. The void is taken at
   // each of 14 offsets around the pop. A credit popped up to the cycle the void acts on
   // it counts as returned, and either way everything is back once the flush credit is.
@@ -2421,6 +2494,7 @@ module tb_buf;
       flush_ops    = 0;
       run_void_credits();
       run_void_full();
+      run_void_push();
       run_void_race();
     end
     if (test == "all" || test == "reset") begin
