@@ -53,6 +53,7 @@ void plan(uint32_t latency, const uint32_t *ns) {
   fixed_timeline(FIRST_FRAME, &dr.t0, &dr.boundary, &dr.epoch);
   dr.latency = latency;
   dr.prbs = PRBS;
+  dr.eaxc = EAXC;
   for (int i = 0; i < 3; i++) {
     dr.window_ns[i] = ns[i];
     dr.window[i] = cqm_ns_to_cycles(ns[i]);
@@ -146,7 +147,7 @@ void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
 void queue_control(uint64_t n, int count, int beam, uint64_t arrival) {
   odu_frame_t frame;
   odu_cplane_t c;
-  odu_header_t h = ecpri_header(2, EAXC);
+  odu_header_t h = ecpri_header(2, dr.eaxc);
   cplane_begin(&c, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14), 1);
   c.comp_hdr = COMP;
@@ -161,7 +162,7 @@ void queue_data(uint64_t n, uint64_t arrival) {
   static uint8_t payload[MAX_PRBS * 28];
   odu_frame_t frame;
   odu_uplane_t u;
-  odu_header_t h = ecpri_header(0, EAXC);
+  odu_header_t h = ecpri_header(0, dr.eaxc);
   uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14));
   uplane_add(&u, SECTION, 0, dr.prbs, 1, COMP, payload);
@@ -175,7 +176,7 @@ void queue_data(uint64_t n, uint64_t arrival) {
 void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, int beam, uint64_t arrival) {
   odu_frame_t frame;
   odu_cplane_t c;
-  odu_header_t h = ecpri_header(2, EAXC);
+  odu_header_t h = ecpri_header(2, dr.eaxc);
   cplane_begin(&c, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14), 1);
   c.comp_hdr = COMP;
@@ -190,7 +191,7 @@ void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t ar
   static uint8_t payload[MAX_PRBS * 28];
   odu_frame_t frame;
   odu_uplane_t u;
-  odu_header_t h = ecpri_header(0, EAXC);
+  odu_header_t h = ecpri_header(0, dr.eaxc);
   uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14));
   uplane_add(&u, id, start_prb, num_prb, 1, COMP, payload);

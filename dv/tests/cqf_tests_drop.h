@@ -26,6 +26,7 @@ typedef struct {
   uint64_t window[3];
   uint32_t latency;
   int prbs;
+  uint16_t eaxc;                    /* of the queued messages */
   int control, data;                /* messages queued that must be on time */
   uint64_t quiet_from, quiet_until; /* downlink messages keep out of this time */
   int walking;                      /* a step back has left the stream walking to its place */
