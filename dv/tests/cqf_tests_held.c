@@ -1,0 +1,346 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cqf_dpi.h"
+#include "cqf_tests.h"
+#include "cqf_tests_drop.h"
+
+#define LANES 2
+#define SECOND_EAXC (EAXC + 0x11)
+#define STAGGER 200      /* lane 1's latency above lane 0's, so its release cycles come first */
+#define PULSE_BEFORE 356 /* lane 0's release cycle after the pulse, midway from its seal to lane 1's release cycle */
+#define HELD 3           /* symbols from P that hold data at the step */
+#define CONTROL_LEAD 40000
+#define DATA_LEAD 30000
+#define AGAIN_LEAD 45000
+#define LANE_SPREAD 300 /* lane 1's messages after lane 0's */
+#define QUIET 1300      /* from a frame's end to a read that sees its blocks */
+#define WALK_WRITE 20000
+#define EPOCH_BEFORE_P 4500
+
+enum { LATER, EARLIER }; /* lane 0 releases a symbol after lane 1 */
+
+/* Lane 0 is the 60 kHz stream of entry 0 and lane 1 that of entry 1 */
+typedef struct {
+  int stream;
+  uint16_t eaxc;
+  uint32_t latency;
+  int control, data;
+} lane_t;
+
+static lane_t lanes[LANES];
+static int lane_in_use;
+
+/* The drop helpers queue and plan for the lane in use */
+static void use_lane(int k) {
+  lanes[lane_in_use].control = dr.control;
+  lanes[lane_in_use].data = dr.data;
+  dr.eaxc = lanes[k].eaxc;
+  dr.latency = lanes[k].latency;
+  dr.control = lanes[k].control;
+  dr.data = lanes[k].data;
+  lane_in_use = k;
+}
+
+static uint64_t lane_release(int k, uint64_t n) { return air_of(n) - lanes[k].latency; }
+
+static int near_either_lane(uint64_t t, uint64_t margin) {
+  int own = lane_in_use, near = 0;
+  for (int k = 0; k < LANES; k++) {
+    use_lane(k);
+    near |= release_near(t, margin);
+  }
+  use_lane(own);
+  return near;
+}
+
+static void write_lane_enable(int k, uint64_t access, int enabled) {
+  cmd_apb(tb_cycle_of(access) - 1, CQM_REG_STREAM_DL + 4 * (uint32_t)lanes[k].stream, 1,
+          (uint32_t)dr.prbs | (uint32_t)enabled << 31, 0xF, APB_TAKEN);
+}
+
+/* SET-UP */
+/* Lane 0 as in the drop tests, lane 1 enabled once the window set is active, clear of its first-release edge */
+static void start_lanes(void) {
+  static const uint32_t windows[3] = {13000, 100000, 611};
+  plan(1000, windows);
+  start(1);
+  lane_in_use = 0;
+  lanes[0] = (lane_t){STREAM, EAXC, dr.latency, 0, 0};
+  lanes[1] = (lane_t){4 + MU, SECOND_EAXC, dr.latency + STAGGER, 0, 0};
+  if (dr.window[W_MIN_UP] < lanes[1].latency + CQM_T_PROC) dpi_error("scenario: T2a_min_up below lane 1's floor");
+
+  uint64_t c = dr.pps_cycle + 200;
+  cmd_apb(c, CQM_REG_EAXC_DL + 4, 1, SECOND_EAXC | 1u << 16 | 1u << (17 + MU) | MU << 20 | 1u << 22, 0xF, APB_TAKEN);
+  cmd_write(c + 1, CQM_REG_LATENCY_DL + 4 * (uint32_t)lanes[1].stream, lanes[1].latency);
+  uint64_t enable = dr.boundary + 5000;
+  use_lane(1);
+  while (release_near(enable + 1 + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR)) enable += 97;
+  write_lane_enable(1, enable, 1);
+  use_lane(0);
+}
+
+static void queue_both(uint64_t n, int count, int beam) {
+  for (int k = 0; k < LANES; k++) {
+    use_lane(k);
+    queue_control(n, count, beam + k, air_of(n) - CONTROL_LEAD + LANE_SPREAD * (uint64_t)k);
+    for (uint64_t i = 0; i < (uint64_t)count; i++)
+      queue_data(n + i, air_of(n + i) - DATA_LEAD + LANE_SPREAD * (uint64_t)k);
+  }
+  use_lane(0);
+}
+
+/* HELD SYMBOLS AT A STEP BACK */
+typedef struct {
+  uint64_t p, landing, pulse;
+} walk_t;
+
+/* Q to Q + 2 of both lanes are released with data before the step, and P to P + 2 hold data in the PRBs from
+   0 below held_prbs on lane k_part, all PRBs on the other. The pulse comes after the seal of P on both lanes
+   and before its release cycle on both, and the landing leaves a walk of about back cycles back to P. */
+static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
+  walk_t w;
+  w.p = released_from(dr.boundary + 160000 + back);
+  while (w.p % 14 != 4) w.p++;
+  uint64_t old_local = lane_release(0, w.p) - PULSE_BEFORE;
+  if (lane_release(1, w.p) <= old_local + 100 || lane_release(0, w.p) - CQM_LEAD + 100 >= old_local)
+    dpi_error("scenario: the pulse is not between the seals and releases of P");
+  w.landing = old_local + 1 - back;
+  for (int tries = 0; near_either_lane(w.landing, PULSE_CLEAR); tries++, w.landing -= 97)
+    if (tries == 400) dpi_error("scenario: no landing clear of the releases");
+
+  /* Q's credits fall due before the landing */
+  uint64_t q = released_from(w.landing - CQM_CREDIT_DELAY - 3000) - 3;
+  while (q % 14 > 11) q--;
+  if (air_of(q) - CONTROL_LEAD < dr.boundary + 10000) dpi_error("scenario: Q before the window set");
+  queue_both(q, HELD, 230);
+  for (int k = 0; k < LANES; k++) {
+    use_lane(k);
+    uint64_t spread = LANE_SPREAD * (uint64_t)k;
+    int prbs = k == k_part ? held_prbs : PRBS;
+    queue_control(w.p, HELD, 232 + k, air_of(w.p) - CONTROL_LEAD + spread);
+    for (uint64_t i = 0; i < HELD && prbs; i++)
+      queue_data_part(w.p + i, SECTION, 0, prbs, air_of(w.p + i) - DATA_LEAD + spread);
+  }
+  use_lane(0);
+  send_queued();
+  read_blocks_after_frames();
+
+  /* The step back */
+  if (frames_end() + MESSAGE_MARGIN > old_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
+  w.pulse = old_local;
+  uint64_t pulse = tb_cycle_of(old_local);
+  step_local_time(pulse, (int64_t)(w.landing - local_of(pulse + 1)));
+  cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+  cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
+  dr.quiet_from = w.landing;
+  dr.quiet_until = w.landing + MESSAGE_MARGIN;
+  if (lane_release(1, w.p) < w.landing + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP + WALK_WRITE)
+    dpi_error("scenario: P is inside the step's window");
+  cmd_read(tb_cycle_of(w.landing + 5000), CQM_REG_BUF_STATUS);
+  return w;
+}
+
+/* Every message on time, none of the refusals or late releases, and the counters and BUF_STATUS read once
+   the credit of the last symbol released is past its timeout */
+static void finish_lanes(uint64_t last_release, uint32_t duplicates) {
+  static const int zero[] = {CQM_CTX_BUSY, CQM_CTX_SEALED, CQM_DL_DESC, CQM_DL_EXHAUST, CQM_UP_NOMATCH,
+                             CQM_ROW_STALE, CQM_ROW_OVERLAP, CQM_REL_LATE, CQM_REL_MISSED};
+  use_lane(0);
+  for (int k = 0; k < LANES; k++) {
+    uint32_t control = (uint32_t)lanes[k].control, data = (uint32_t)lanes[k].data;
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLC, lanes[k].stream, CQM_ONTIME), control, control);
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLU, lanes[k].stream, CQM_ONTIME), data, data);
+  }
+  for (unsigned i = 0; i < sizeof(zero) / sizeof(zero[0]); i++) cmd_target(CQM_GLOBAL(zero[i]), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_UP_DUP_PRB), duplicates, duplicates);
+  uint64_t t = last_release + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  if (t < frames_end() + QUIET) t = frames_end() + QUIET;
+  cmd_read_counters(tb_cycle_of(t));
+  cmd_apb(tb_cycle_of(t) + 4000, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
+}
+
+/* BUSY set at the write and clear by its bound, with IRQ_FLUSH_DONE raised */
+static void check_flush(uint64_t write, uint64_t last_flush) {
+  cmd_apb(tb_cycle_of(write) + 2, CQM_REG_DL_FLUSH, 0, 0, 1, APB_BITS_SET);
+  uint64_t done = tb_cycle_of(last_flush + CQM_FLUSH_DONE_BOUND) + 200;
+  cmd_apb(done, CQM_REG_DL_FLUSH, 0, 0, 1, APB_BITS_CLEAR);
+  cmd_apb(done + 4, CQM_REG_IRQ_STATUS, 0, 0, 1u << CQM_IRQ_FLUSH_DONE, APB_BITS_SET);
+}
+
+/* One slot of both lanes whose first message comes after t */
+static uint64_t closing_slot(uint64_t t) {
+  uint64_t n = symbol_at(t + 2000 + CONTROL_LEAD);
+  while (n % 14) n++;
+  queue_both(n, 14, 240);
+  send_queued();
+  read_blocks_after_frames();
+  return lane_release(0, n + 13);
+}
+
+/* TEST BODY: ONE LANE DISABLED DURING THE WALK */
+/* Seed 1 steps back about 200,000 cycles and seed 2 about 60,000. The disabled lane's P to P + 2 must never
+   be released, and its blocks come back with the flush credit of the write at W, due W + 16,384 and timed out
+   65,536 cycles later. The other lane releases P on its release cycle with its data. Its P + 4 takes C-plane
+   and data once the flush credit is due, so the BUF_STATUS read after that fragment is exact. The disabled
+   lane is enabled again after its P's release cycle, and a slot of both lanes follows. With again_from at 0
+   or above, U-plane for PRBs again_from to 11 of the disabled lane's P comes on time on the new timeline
+   before the write, and the PRBs not held before the step are stored. */
+static void walk_disable(int disabled, int held_prbs, int again_from) {
+  uint64_t back = sc.seed % 2 ? 200000 : 60000;
+  int other = 1 - disabled;
+  uint32_t duplicates = 0;
+  start_lanes();
+  walk_t w = hold_and_step(back, disabled, held_prbs);
+
+  /* Data for the held symbol again */
+  uint64_t write = w.landing + WALK_WRITE;
+  if (again_from >= 0) {
+    use_lane(disabled);
+    uint64_t a = air_of(w.p) - AGAIN_LEAD;
+    if (a < w.landing + 3 * MESSAGE_MARGIN) a = w.landing + 3 * MESSAGE_MARGIN;
+    if (air_of(w.p) - a < dr.window[W_MIN_UP] + 400) dpi_error("scenario: P's data again is not on time");
+    queue_data_part(w.p, SECTION, again_from, PRBS - again_from, a);
+    send_queued();
+    cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+    if (write < a + 3 * MESSAGE_MARGIN) write = a + 3 * MESSAGE_MARGIN;
+    duplicates = again_from < held_prbs;
+    use_lane(0);
+  }
+
+  /* The disable during the walk */
+  while (near_either_lane(write, PULSE_CLEAR)) write += 97;
+  if (lane_release(disabled, w.p) < write + CQM_FLUSH_KEEP + PULSE_CLEAR) dpi_error("scenario: P kept by the write");
+  write_lane_enable(disabled, write, 0);
+  check_flush(write, write);
+  cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY) - 1500, CQM_REG_BUF_STATUS);
+  uint64_t timed_out = write + CQM_FLUSH_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
+
+  /* P + 4 of the running lane, judged after the flush credit is due */
+  use_lane(other);
+  uint64_t r = w.p + 4, a = write + CQM_FLUSH_CREDIT_DELAY + 1500;
+  if (a < air_of(r) - AGAIN_LEAD) a = air_of(r) - AGAIN_LEAD;
+  queue_control(r, 1, 236, a - 400);
+  queue_data(r, a);
+  send_queued();
+  cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+
+  /* Enabled again after P's release cycle, clear of the start rule's edge */
+  use_lane(disabled);
+  uint64_t enable = write + CQM_FLUSH_DONE_BOUND + 400;
+  if (enable < lane_release(disabled, w.p) + 2000) enable = lane_release(disabled, w.p) + 2000;
+  while (release_near(enable + 1 + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR)) enable += 97;
+  write_lane_enable(disabled, enable, 1);
+  cmd_read(tb_cycle_of(enable) + 10, CQM_REG_STREAM_DL + 4 * (uint32_t)lanes[disabled].stream);
+  use_lane(0);
+
+  uint64_t after = timed_out > a ? timed_out : a;
+  if (after < enable + CQM_FIRST_RELEASE_GAP) after = enable + CQM_FIRST_RELEASE_GAP;
+  uint64_t last = closing_slot(after + 300);
+  finish_lanes(last, duplicates);
+  fprintf(stdout,
+          "scenario: P %llu held on streams %d and %d (release cycles %llu and %llu), step back of %llu cycles at "
+          "%llu, stream %d disabled at %llu and enabled at %llu, P + 4 of stream %d at %llu\n",
+          (unsigned long long)w.p, lanes[0].stream, lanes[1].stream, (unsigned long long)lane_release(0, w.p),
+          (unsigned long long)lane_release(1, w.p), (unsigned long long)(w.pulse + 1 - w.landing),
+          (unsigned long long)w.pulse, lanes[disabled].stream, (unsigned long long)write,
+          (unsigned long long)enable, lanes[other].stream, (unsigned long long)a);
+}
+
+/* TEST: THE LANE WITH THE LATER RELEASE CYCLE DISABLED DURING THE WALK */
+static void test_held_two_streams_later(void) { walk_disable(LATER, PRBS, -1); }
+
+/* TEST: THE LANE WITH THE EARLIER RELEASE CYCLE DISABLED DURING THE WALK */
+static void test_held_two_streams_earlier(void) { walk_disable(EARLIER, PRBS, -1); }
+
+/* TEST: A HELD SYMBOL WITHOUT DATA DISABLED DURING THE WALK */
+/* The disabled lane has C-plane for P to P + 2 but no U-plane, so the flush credit has no blocks. Seed 1
+   disables lane 0 and seed 2 lane 1. */
+static void test_held_no_data(void) { walk_disable(sc.seed % 2 ? LATER : EARLIER, 0, -1); }
+
+/* TEST: DATA FOR THE HELD SYMBOL AGAIN ON THE NEW TIMELINE, THEN DISABLED */
+/* Lane 0 holds PRBs 0 to 5 of P to P + 2. Seed 1 sends PRBs 6 to 11 of P again after the step, seed 2 the
+   whole carrier, which counts UP_DUP_PRB once and stores PRBs 6 to 11 alone. */
+static void test_held_data_again(void) { walk_disable(LATER, PRBS / 2, sc.seed % 2 ? PRBS / 2 : 0); }
+
+/* TEST: AN EPOCH WRITE DURING THE WALK */
+/* Both lanes hold P to P + 2 at a step back of one frame and 40,000 cycles (seed 1) or 345,678 (seed 2), so
+   the write at W, 4,500 cycles before lane 0's release cycle of P, comes more than a frame after the step and
+   leaves the verdicts after it defined. Entry 0's flush credit is due at W + 16,384 and entry 1's at
+   W + 16,387. Seed 1 writes the same epoch, seed 2 moves the grid a symbol and 1,000 cycles later. P is not
+   released, because the streams start again after it by the start rule. On the new grid a fragment of lane 0
+   is judged at W + 16,385, which takes entry 0's credit alone, and one of lane 1 2,000 cycles later, with
+   BUF_STATUS read after each. A slot of both lanes follows. */
+static void test_held_epoch_walk(void) {
+  uint64_t back = CQM_CYCLES_PER_FRAME + (sc.seed % 2 ? 40000 : 345678);
+  uint64_t shift = sc.seed % 2 ? 0 : cqm_symbol_length(MU) + 1000;
+  start_lanes();
+  walk_t w = hold_and_step(back, 0, PRBS);
+
+  /* The write clear of the releases of the old grid and the first releases of the new one */
+  uint64_t old_epoch = dr.epoch, new_epoch = old_epoch + shift, write = lane_release(0, w.p) - EPOCH_BEFORE_P;
+  for (int tries = 0;; tries++, write -= 97) {
+    if (tries == 100) dpi_error("scenario: no epoch write clear of the releases");
+    dr.epoch = new_epoch;
+    int clear = !near_either_lane(write + CQM_EPOCH_HOLD + CQM_FIRST_RELEASE_GAP, EDGE_CLEAR);
+    dr.epoch = old_epoch;
+    if (clear && !near_either_lane(write, PULSE_CLEAR)) break;
+  }
+  uint64_t resume = write + CQM_EPOCH_HOLD;
+  if (write < w.landing + CQM_CYCLES_PER_FRAME + 2000) dpi_error("scenario: the write within a frame of the step");
+  if (lane_release(1, w.p) < write + MESSAGE_MARGIN + 1000 ||
+      lane_release(0, w.p) + EDGE_CLEAR > resume + CQM_FIRST_RELEASE_GAP)
+    dpi_error("scenario: P too close to the write or the start edge");
+  cmd_read(tb_cycle_of(write - 1200), CQM_REG_BUF_STATUS);
+  dr.quiet_from = write - MESSAGE_MARGIN - 200;
+  dr.quiet_until = resume;
+
+  /* The write, with the stream registers unchanged */
+  cmd_write(tb_cycle_of(write) - 21, CQM_REG_EPOCH_LO, (uint32_t)new_epoch);
+  cmd_write(tb_cycle_of(write) - 1, CQM_REG_EPOCH_HI, (uint32_t)(new_epoch >> 32));
+  check_flush(write, write + CQM_EPOCH_ENTRY_GAP);
+  for (int k = 0; k < LANES; k++) cmd_read(tb_cycle_of(write) + 100, CQM_REG_STREAM_DL + 4 * (uint32_t)lanes[k].stream);
+  cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY) - 1500, CQM_REG_BUF_STATUS);
+  dr.epoch = new_epoch;
+
+  /* The second symbol of each lane on the new grid, its fragment judged between or after the two due times */
+  uint64_t judged[LANES] = {write + CQM_FLUSH_CREDIT_DELAY + 1, write + CQM_FLUSH_CREDIT_DELAY + 2001}, last = 0;
+  for (int k = 0; k < LANES; k++) {
+    use_lane(k);
+    uint64_t n = released_from(resume + CQM_FIRST_RELEASE_GAP) + 1;
+    queue_control(n, 1, 250 + k, resume + 200 + LANE_SPREAD * (uint64_t)k);
+    if (air_of(n) - judged[k] < dr.window[W_MIN_UP] + 400) dpi_error("scenario: new-grid data late");
+    queue_data(n, judged[k]);
+    send_queued();
+    cmd_read(tb_cycle_of(judged[k] + QUIET), CQM_REG_BUF_STATUS);
+    if (lane_release(k, n) > last) last = lane_release(k, n);
+  }
+  use_lane(0);
+  cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY + CQM_EPOCH_ENTRY_GAP + CQM_CREDIT_TIMEOUT + 300),
+           CQM_REG_BUF_STATUS);
+
+  last = closing_slot(judged[1] + 300);
+  finish_lanes(last, 0);
+  fprintf(stdout,
+          "scenario: P %llu held on streams %d and %d, step back of %llu cycles at %llu, epoch moved by %llu at "
+          "%llu, enabled again at %llu\n",
+          (unsigned long long)w.p, lanes[0].stream, lanes[1].stream, (unsigned long long)(w.pulse + 1 - w.landing),
+          (unsigned long long)w.pulse, (unsigned long long)shift, (unsigned long long)write,
+          (unsigned long long)resume);
+}
+
+/* TEST LIST */
+static const test_case_t held_tests[] = {
+    {"held_two_streams_later", test_held_two_streams_later},
+    {"held_two_streams_earlier", test_held_two_streams_earlier},
+    {"held_epoch_walk", test_held_epoch_walk},
+    {"held_no_data", test_held_no_data},
+    {"held_data_again", test_held_data_again},
+};
+
+int run_scenario_held(const char *name) {
+  reset_queue();
+  return run_named(held_tests, sizeof(held_tests) / sizeof(held_tests[0]), name);
+}
