@@ -1055,13 +1055,18 @@ static store_t *record_find(int stream, uint64_t air) {
   return record;
 }
 
+/* An unused slot is taken before a stale one. The testbench hands the model a frame as soon as its command is
+   taken, which can be long before its arrival, so a store that is stale at the frame's arrival may still be
+   read by the beamformer check of a release that comes first. */
 static store_t *store_find(int stream, uint64_t air, int create, uint64_t a) {
-  store_t *free_slot = NULL;
+  store_t *unused = NULL, *stale = NULL;
   for (int i = 0; i < STORES; i++) {
     store_t *s = &m.store[i];
     if (s->used && !s->freed && s->stream == stream && s->air == air) return s;
-    if (!free_slot && (!s->used || (int64_t)(a - (s->due + 1000000)) > 0)) free_slot = s;
+    if (!unused && !s->used) unused = s;
+    if (!stale && s->used && (int64_t)(a - (s->due + 1000000)) > 0) stale = s;
   }
+  store_t *free_slot = unused ? unused : stale;
   if (!create || !free_slot) return NULL;
   const store_t *record = record_find(stream, air);
   if (record == free_slot) record = NULL;
