@@ -15,7 +15,7 @@
 #define DATA_LEAD 30000
 #define AGAIN_LEAD 45000
 #define LANE_SPREAD 300 /* lane 1's messages after lane 0's */
-#define QUIET 1300      /* from a frame's end to a read that sees its blocks */
+#define QUIET 1500      /* from a frame's arrival to a read that sees its blocks */
 #define WALK_WRITE 20000
 #define EPOCH_BEFORE_P 4500
 
@@ -271,8 +271,8 @@ static void test_held_data_again(void) { walk_disable(LATER, PRBS / 2, sc.seed %
    leaves the verdicts after it defined. Entry 0's flush credit is due at W + 16,384 and entry 1's at
    W + 16,387. Seed 1 writes the same epoch, seed 2 moves the grid a symbol and 1,000 cycles later. P is not
    released, because the streams start again after it by the start rule. On the new grid a fragment of lane 0
-   is judged at W + 16,385, which takes entry 0's credit alone, and one of lane 1 2,000 cycles later, with
-   BUF_STATUS read after each. A slot of both lanes follows. */
+   is judged at W + 16,385, after entry 0's due time and before entry 1's, and one of lane 1 2,000 cycles
+   later, with BUF_STATUS read after each. A slot of both lanes follows. */
 static void test_held_epoch_walk(void) {
   uint64_t back = CQM_CYCLES_PER_FRAME + (sc.seed % 2 ? 40000 : 345678);
   uint64_t shift = sc.seed % 2 ? 0 : cqm_symbol_length(MU) + 1000;
