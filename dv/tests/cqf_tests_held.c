@@ -18,6 +18,7 @@
 #define QUIET 1500      /* from a frame's arrival to a read that sees its blocks */
 #define WALK_WRITE 20000
 #define EPOCH_BEFORE_P 4500
+#define FRESH 3 /* new-grid fragments after an epoch write */
 
 enum { LATER, EARLIER }; /* lane 0 releases a symbol after lane 1 */
 
@@ -270,9 +271,10 @@ static void test_held_data_again(void) { walk_disable(LATER, PRBS / 2, sc.seed %
    the write at W, 4,500 cycles before lane 0's release cycle of P, comes more than a frame after the step and
    leaves the verdicts after it defined. Entry 0's flush credit is due at W + 16,384 and entry 1's at
    W + 16,387. Seed 1 writes the same epoch, seed 2 moves the grid a symbol and 1,000 cycles later. P is not
-   released, because the streams start again after it by the start rule. On the new grid a fragment of lane 0
-   is judged at W + 16,385, after entry 0's due time and before entry 1's, and one of lane 1 2,000 cycles
-   later, with BUF_STATUS read after each. A slot of both lanes follows. */
+   released, because the streams start again after it by the start rule. On the new grid fragments are judged
+   300 cycles after the due time P's credit had before the step, when nothing may come back yet, at
+   W + 16,385, after entry 0's due time and before entry 1's, and at W + 18,385, with BUF_STATUS read after
+   each. A slot of both lanes follows. */
 static void test_held_epoch_walk(void) {
   uint64_t back = CQM_CYCLES_PER_FRAME + (sc.seed % 2 ? 40000 : 345678);
   uint64_t shift = sc.seed % 2 ? 0 : cqm_symbol_length(MU) + 1000;
@@ -305,23 +307,35 @@ static void test_held_epoch_walk(void) {
   cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY) - 1500, CQM_REG_BUF_STATUS);
   dr.epoch = new_epoch;
 
-  /* The second symbol of each lane on the new grid, its fragment judged between or after the two due times */
-  uint64_t judged[LANES] = {write + CQM_FLUSH_CREDIT_DELAY + 1, write + CQM_FLUSH_CREDIT_DELAY + 2001}, last = 0;
+  /* New-grid fragments judged after the due times that P's credits had before the step and before both flush
+     credits are due, then between the two due times, then after both */
+  static const int lane_of[FRESH] = {0, 0, 1};
+  uint64_t judged[FRESH] = {lane_release(0, w.p) + CQM_CREDIT_DELAY + 300, write + CQM_FLUSH_CREDIT_DELAY + 1,
+                            write + CQM_FLUSH_CREDIT_DELAY + 2001};
+  if (judged[0] < resume + 600 || judged[0] + QUIET + 200 > write + CQM_FLUSH_CREDIT_DELAY)
+    dpi_error("scenario: no room for a fragment between P's old due time and the flush credits");
+  uint64_t last = 0, next[LANES];
   for (int k = 0; k < LANES; k++) {
     use_lane(k);
-    uint64_t n = released_from(resume + CQM_FIRST_RELEASE_GAP) + 1;
-    queue_control(n, 1, 250 + k, resume + 200 + LANE_SPREAD * (uint64_t)k);
-    if (air_of(n) - judged[k] < dr.window[W_MIN_UP] + 400) dpi_error("scenario: new-grid data late");
-    queue_data(n, judged[k]);
-    send_queued();
-    cmd_read(tb_cycle_of(judged[k] + QUIET), CQM_REG_BUF_STATUS);
+    next[k] = released_from(resume + CQM_FIRST_RELEASE_GAP) + 1;
+  }
+  for (int i = 0; i < FRESH; i++) {
+    int k = lane_of[i];
+    uint64_t n = next[k]++, a = judged[i];
+    use_lane(k);
+    queue_control(n, 1, 250 + i, resume + 200 + 100 * (uint64_t)i);
+    if (air_of(n) - a < dr.window[W_MIN_UP] + 400 || air_of(n) - a > dr.window[W_MAX_UP] - 400)
+      dpi_error("scenario: new-grid data off time");
+    queue_data(n, a);
     if (lane_release(k, n) > last) last = lane_release(k, n);
   }
+  send_queued();
+  for (int i = 0; i < FRESH; i++) cmd_read(tb_cycle_of(judged[i] + QUIET), CQM_REG_BUF_STATUS);
   use_lane(0);
   cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY + CQM_EPOCH_ENTRY_GAP + CQM_CREDIT_TIMEOUT + 300),
            CQM_REG_BUF_STATUS);
 
-  last = closing_slot(judged[1] + 300);
+  last = closing_slot(judged[FRESH - 1] + 300);
   finish_lanes(last, 0);
   fprintf(stdout,
           "scenario: P %llu held on streams %d and %d, step back of %llu cycles at %llu, epoch moved by %llu at "
