@@ -312,6 +312,36 @@ and checks every released beat with the model, as above.
        forward step of 492 (seed 1) or 983 (seed 2) cycles that passes a
        symbol's seal; every on-time PRB released once, no ``CTX_BUSY`` or
        ``ROW_STALE``, and ``REL_MISSED`` as the model counts
+   * - ``held_two_streams_later``
+     - two 60 kHz streams with latencies 200 cycles apart hold data for
+       symbols p to p + 2 at a step back of about 200,000 (seed 1) or 60,000
+       (seed 2) cycles that comes between both seals of p and both release
+       cycles; the stream with the later release cycle is disabled during
+       the walk and must never release p, its blocks come back with the
+       flush credit (``BUF_STATUS`` read after a fragment judged past its due
+       time and after its timeout), ``DL_FLUSH.BUSY`` and
+       ``IRQ_FLUSH_DONE`` by the bound, and the other stream releases p with
+       its data
+   * - ``held_two_streams_earlier``
+     - as ``held_two_streams_later`` with the stream of the earlier release
+       cycle disabled
+   * - ``held_no_data``
+     - as ``held_two_streams_later`` with C-plane but no U-plane for the
+       disabled stream's p to p + 2 (seed 1 disables the later stream, seed 2
+       the earlier); nothing of it released and ``BUF_STATUS`` exact
+   * - ``held_data_again``
+     - as ``held_two_streams_later`` with PRBs 0 to 5 held for the disabled
+       stream, and U-plane for p again on time on the new timeline before the
+       write (seed 1 PRBs 6 to 11, seed 2 all, counting ``UP_DUP_PRB``
+       once); old and new blocks come back with the flush credit
+   * - ``held_epoch_walk``
+     - both streams, on eAxC entries 0 and 1, hold p to p + 2 at a step back
+       of a frame and more, and an ``EPOCH_HI`` write (seed 1 the same
+       epoch, seed 2 a symbol and 1,000 cycles later) comes during the walk;
+       new-grid fragments judged after the due time p's credit had before
+       the step, between the two entries' flush credit due times and after
+       both, each followed by a ``BUF_STATUS`` read, and a slot of both
+       streams after that
 
 Registers, interrupts and the flush
 -----------------------------------
