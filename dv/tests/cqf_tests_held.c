@@ -305,12 +305,13 @@ static void test_held_epoch_walk(void) {
   check_flush(write, write + CQM_EPOCH_ENTRY_GAP);
   for (int k = 0; k < LANES; k++) cmd_read(tb_cycle_of(write) + 100, CQM_REG_STREAM_DL + 4 * (uint32_t)lanes[k].stream);
   cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY) - 1500, CQM_REG_BUF_STATUS);
+  uint64_t old_due = lane_release(0, w.p) + CQM_CREDIT_DELAY;
   dr.epoch = new_epoch;
 
   /* New-grid fragments judged after the due times that P's credits had before the step and before both flush
      credits are due, then between the two due times, then after both */
   static const int lane_of[FRESH] = {0, 0, 1};
-  uint64_t judged[FRESH] = {lane_release(0, w.p) + CQM_CREDIT_DELAY + 300, write + CQM_FLUSH_CREDIT_DELAY + 1,
+  uint64_t judged[FRESH] = {old_due + 300, write + CQM_FLUSH_CREDIT_DELAY + 1,
                             write + CQM_FLUSH_CREDIT_DELAY + 2001};
   if (judged[0] < resume + 600 || judged[0] + QUIET + 200 > write + CQM_FLUSH_CREDIT_DELAY)
     dpi_error("scenario: no room for a fragment between P's old due time and the flush credits");
