@@ -1,6 +1,4 @@
 #include <stdio.h>
-#include <stdlib.h>
-#include <string.h>
 
 #include "cqf_dpi.h"
 #include "cqf_tests.h"
