@@ -956,7 +956,9 @@ credits. No later symbol of ``s`` is released, and none of them counts
 ``REL_MISSED`` or ``REL_LATE``. The blocks and descriptors of every context
 of ``s`` that is not released, and of the fragments of ``s`` still
 arriving, come back as one credit under the credit rules of Buffer
-admission. A fragment of ``s`` whose message ends after ``W`` comes back
+admission. A symbol of ``s`` that was sealed before a backward step and is not
+released is among them, except for one of its descriptors, which comes
+back with the symbol's own credit, queued at its seal. A fragment of ``s`` whose message ends after ``W`` comes back
 with this credit whether the message ends good or bad, and nothing of it
 is returned at the message's end. The streams disabled by one write share
 one credit.

@@ -43,6 +43,9 @@ typedef struct {
   uint64_t late_due; /* latest due time that the credit order allows, 0 for none */
   int freed;      /* read out or dropped before a step, so data that comes again opens a new store */
   int passed;     /* its seal passed over by a forward step, so it holds its context until its release cycle */
+  int sealed_back; /* sealed with data before a backward step and not released before it */
+  int kept_descriptor; /* one descriptor of its seal's credit, kept when a flush took the rest */
+  uint64_t kept_due;
   int context;
   int blocks;
   int descriptors;
@@ -1064,7 +1067,9 @@ static store_t *store_find(int stream, uint64_t air, int create, uint64_t a) {
     store_t *s = &m.store[i];
     if (s->used && !s->freed && s->stream == stream && s->air == air) return s;
     if (!unused && !s->used) unused = s;
-    if (!stale && s->used && (int64_t)(a - (s->due + 1000000)) > 0) stale = s;
+    if (!stale && s->used && (int64_t)(a - (s->due + 1000000)) > 0 &&
+        (!s->kept_descriptor || (int64_t)(a - s->kept_due) > 0))
+      stale = s;
   }
   store_t *free_slot = unused ? unused : stale;
   if (!create || !free_slot) return NULL;
@@ -1124,6 +1129,7 @@ static int admit(int stream, uint64_t air, int context, int bytes, uint64_t a) {
     if (!s->used) continue;
     uint64_t latest = s->late_due && (int64_t)(s->late_due - s->due) > 0 ? s->late_due : s->due;
     if ((int64_t)(a - latest) < 0) blocks_most += s->blocks;
+    if (s->kept_descriptor && (int64_t)(a - s->kept_due) < 0) descriptors_used++;
     if ((int64_t)(a - s->due) >= 0) {
       if (s->blocks && (int64_t)(a - s->due) < 100000) cover(COVER_CREDIT_RETURNED);
       continue;
@@ -1501,6 +1507,12 @@ static void flush_start(const int *stopped, uint64_t t) {
       store_t *store = &m.store[i];
       if (!store->used || store->freed || store->stream != s || (int64_t)(store->air - m.flush_keep_air[s]) <= 0)
         continue;
+      /* A symbol sealed before a backward step keeps one descriptor in its seal's credit */
+      if (store->sealed_back && store->descriptors) {
+        store->kept_descriptor = 1;
+        store->kept_due = store->due;
+        store->descriptors--;
+      }
       store->stream = -1;
       store->release = due - CQM_CREDIT_DELAY;
       store->due = due;
@@ -1612,6 +1624,12 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
   }
   if ((int64_t)(local_after - (old_local + 1)) < 0) {
     step_back_floor(old_local);
+    for (int i = 0; i < STORES; i++) {
+      store_t *store = &m.store[i];
+      if (store->used && store->stream >= 0 && !store->freed && store->descriptors &&
+          (int64_t)(store->release - CQM_LEAD - old_local) <= 0)
+        store->sealed_back = 1;
+    }
 
     /* A row sealed before a step back stays ended, although local time comes to its seal cycle again */
     for (int s = 0; s < CQM_STREAMS; s++)
