@@ -1917,16 +1917,30 @@ old timeline, so the release unit hands back the credit's slot from
 the flush credit:
 
 - ``cqf_buf_credq`` takes one notice at a time. It reads the slot while
-  fetches wait, registers the data, and then clears the credit's block
-  and descriptor counts where the credit is: in the RAM if the slot lies
-  between the read and write pointers, or in the head register. The entry
-  stays in the queue and is popped as usual, crediting nothing. A credit
-  already popped, including one popped in the cycle the counts are
-  cleared, is left alone and adds nothing.
+  fetches wait, registers the data, and then takes the credit's blocks
+  and all but one of its descriptors where the credit is: in the RAM if
+  the slot's distance from the read pointer is below the stored count, or
+  in the head register. The entry stays in the queue with no blocks and one
+  descriptor, which comes back when it is popped at its own due time. Every
+  queued credit thus still holds a reserved descriptor, which is the bound
+  that sizes the queue at 2,048 slots. A credit already popped, including
+  one popped in the cycle the counts are taken, is left alone and adds
+  nothing.
+- A notice's slot cannot have been reused by a later seal, because its
+  credit is due 8,192 cycles after a release cycle that lies after
+  ``W + 514``, so it is still queued when the notice comes.
 - The counts go into a table of ``CQF_VOID_SLOTS`` (4) entries in
   ``cqf_buf_flush``, one per stream, where notices of one stream merge.
   The stream's pass takes them into its sum at its first operation, so
-  the event's credit is pushed even when the pass finds no open context.
+  the event's credit is pushed even when the pass finds no open context
+  and the counts hold blocks only.
+- Four entries are enough. The release unit presents the notices in the
+  order of the disabling writes, which is also the order of the flush
+  events, and one write disables at most the three streams of one eAxC
+  entry (an epoch write counts as one write per entry), so the head
+  event's notices always find room and are taken before any later write's.
+  A notice that waits on a full table therefore waits only for passes that
+  can run.
 - ``rd_void_ready`` is low only while a notice is under way (the four
   cycles after it is taken, more if pushes hold the RAM write) or the
   table is full. The release unit holds ``rel_stream_busy`` until

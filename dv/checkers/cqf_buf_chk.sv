@@ -129,7 +129,10 @@ module cqf_buf_chk #(
     input logic         void_take,
     input logic [  5:0] void_take_stream,
     input logic [ 12:0] void_take_blocks,
-    input logic [ 11:0] void_take_descs
+    input logic [ 11:0] void_take_descs,
+    input logic         flush_head_valid,
+    input logic [  3:0] flush_head_entry,
+    input logic [  2:0] flush_head_mask
 );
 
   default clocking cb @(posedge clk);
@@ -248,11 +251,10 @@ module cqf_buf_chk #(
   assert property (res_descs_q <= 14'd2048);
   a_desc_empty :
   assert property (rd_desc_valid && rd_desc_empty |-> rd_desc_last);
-  // Each queued credit still holds a reserved descriptor, which bounds the queue, but for
-  // the voided ones, which hold none.
-  int voided_queued;
+  // Each queued credit still holds a reserved descriptor, which bounds the queue. A voided
+  // credit keeps one.
   a_credq_bound :
-  assert property (int'(credq_count) <= int'(res_descs_q) + voided_queued);
+  assert property (int'(credq_count) <= int'(res_descs_q));
   a_end_once :
   assert property (frag_step |-> e_link != e_return);
 
@@ -637,12 +639,26 @@ module cqf_buf_chk #(
     // The notice may wait only for a full table or a void under way.
     a_void_ready :
     assert property (rd_void_valid && !rd_void_ready |-> init_q || void_busy || void_full);
+    // Notices come in the order of the disabling writes, so when one waits on a full table,
+    // every notice of the head event is in and its passes can free entries.
+    a_void_full_later :
+    assert property (rd_void_valid && void_full && flush_head_valid |->
+                     rd_void_stream[5:2] != flush_head_entry || rd_void_stream[1:0] == 2'd3 ||
+                     !flush_head_mask[rd_void_stream[1:0]]);
+    c_void_full_wait :
+    cover property (rd_void_valid && void_full && flush_head_valid);
   end else begin : g_no_void
     a_no_tag :
     assert property (rd_desc_credit == 12'd0 && !rd_void_ready);
   end
 
-  // Each slot's pushed counts come back once, by its pop or by one void, never both.
+  // Each slot's pushed counts come back once. A void takes all of them but one descriptor,
+  // which comes back with the pop.
+  localparam logic [22:0] LEFT = {10'd1, 13'd0};
+
+  a_push_desc :
+  assert property (push_credit |-> push_data[54:45] != 10'd0);
+
   logic [22:0] slot_pushed[2048];
   bit          slot_voided[2048];
   logic [10:0] pop_slot;
@@ -661,7 +677,6 @@ module cqf_buf_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_slot      <= '0;
-      voided_queued <= 0;
       table_entries <= 0;
       for (int s = 0; s < 64; s++) begin
         table_used[s]   <= 1'b0;
@@ -669,7 +684,6 @@ module cqf_buf_chk #(
         table_blocks[s] <= 0;
       end
     end else begin
-      int queued_change = 0;
       int entries = table_entries;
       bit voided_now;
       if (rd_void_valid && rd_void_ready) begin
@@ -684,7 +698,7 @@ module cqf_buf_chk #(
       voided_now = slot_voided[pop_slot] || (void_done && void_hit && void_slot == pop_slot);
       if (END_CREDIT == 0 && pop_seal) begin
         a_pop_once :
-        assert (credq_head[54:32] == (voided_now ? 23'd0 : slot_pushed[pop_slot]))
+        assert (credq_head[54:32] == (voided_now ? LEFT : slot_pushed[pop_slot]))
         else
           $error(
               "credit of slot %0d pops %h, pushed %h, voided %0d",
@@ -693,14 +707,13 @@ module cqf_buf_chk #(
               slot_pushed[pop_slot],
               voided_now
           );
-        if (voided_now) queued_change--;
         pop_slot <= pop_slot + 1'b1;
       end
       if (void_done) begin
         if (void_hit) begin
           a_void_once :
           assert (!slot_voided[void_slot] && slot_queued(void_slot) &&
-                  {void_descs, void_blocks} == slot_pushed[void_slot])
+                  {void_descs, void_blocks} == slot_pushed[void_slot] - LEFT)
           else
             $error(
                 "void of slot %0d takes %0d descriptors and %0d blocks, pushed %h, voided %0d",
@@ -711,7 +724,6 @@ module cqf_buf_chk #(
                 slot_voided[void_slot]
             );
           slot_voided[void_slot] <= 1'b1;
-          queued_change++;
           if (!table_used[void_stream_q]) entries++;
           table_used[void_stream_q]   <= 1'b1;
           table_descs[void_stream_q]  <= table_descs[void_stream_q] + int'(void_descs);
@@ -745,7 +757,6 @@ module cqf_buf_chk #(
       assert (entries <= VOID_SLOTS)
       else $error("%0d streams hold voided credits", entries);
       table_entries <= entries;
-      voided_queued <= voided_queued + queued_change;
     end
   end
 
@@ -909,7 +920,10 @@ bind cqf_buf cqf_buf_chk #(
     .void_take       (u_flush.void_take),
     .void_take_stream(u_flush.todo_stream),
     .void_take_blocks(u_flush.void_blocks),
-    .void_take_descs (u_flush.void_descs)
+    .void_take_descs (u_flush.void_descs),
+    .flush_head_valid(u_flush.evq_valid),
+    .flush_head_entry(u_flush.ev_entry),
+    .flush_head_mask (u_flush.ev_mask)
 );
 
 // Every item of a free list is in exactly one place: never handed out, on the

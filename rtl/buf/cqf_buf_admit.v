@@ -249,11 +249,12 @@ module cqf_buf_admit #(
   assign adm_credit_slot = credq_wr_addr + {{(DESC_W - 1) {1'b0}}, credit_push_q};
 
   cqf_buf_credq #(
-      .DEPTH (CQF_NUM_DESC),
-      .ADDR_W(DESC_W),
-      .WIDTH (BUF_CR_W),
-      .VOIDS ((END_CREDIT == 0) ? 1 : 0),
-      .KEEP_W(BUF_CR_BLK_LO)
+      .DEPTH  (CQF_NUM_DESC),
+      .ADDR_W (DESC_W),
+      .WIDTH  (BUF_CR_W),
+      .VOIDS  ((END_CREDIT == 0) ? 1 : 0),
+      .KEEP_W (BUF_CR_BLK_LO),
+      .LEFT_LO(BUF_CR_DESC_LO)
   ) u_credq (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -1,10 +1,11 @@
 // Queue of reservation credits in due order, held in a RAM with the head shown.
 module cqf_buf_credq #(
-    parameter integer DEPTH  = 2048,
-    parameter integer ADDR_W = 11,
-    parameter integer WIDTH  = 52,
-    parameter integer VOIDS  = 0,     // credits can be voided in place
-    parameter integer KEEP_W = 32     // low field that a void leaves, the due time
+    parameter integer DEPTH   = 2048,
+    parameter integer ADDR_W  = 11,
+    parameter integer WIDTH   = 52,
+    parameter integer VOIDS   = 0,     // credits can be voided in place
+    parameter integer KEEP_W  = 32,    // low field that a void leaves, the due time
+    parameter integer LEFT_LO = 45     // a void leaves 1 in the field from this bit
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -32,6 +33,8 @@ module cqf_buf_credq #(
   reg head_valid_q;
   reg [WIDTH-1:0] head_q;
   wire [WIDTH-1:0] ram_rd_data;
+
+  localparam [WIDTH-KEEP_W-1:0] LEFT = {{(WIDTH - KEEP_W - 1) {1'b0}}, 1'b1} << (LEFT_LO - KEEP_W);
 
   wire void_hold;  // the void owns the read port
   wire void_read;
@@ -87,13 +90,13 @@ module cqf_buf_credq #(
     end
   end
 
-  // A void clears the counts of the head whether or not it is popped in the same
-  // cycle, which keeps the pop off the register's enable. A popped head is never shown.
+  // A void writes the head whether or not it is popped in the same cycle, which
+  // keeps the pop off the register's enable. A popped head is never shown.
   always @(posedge clk) begin
     if (fetch_q) begin
       head_q <= ram_rd_data;
     end else if (void_head) begin
-      head_q[WIDTH-1:KEEP_W] <= {(WIDTH - KEEP_W) {1'b0}};
+      head_q[WIDTH-1:KEEP_W] <= LEFT;
     end
   end
 
@@ -104,9 +107,10 @@ module cqf_buf_credq #(
   assign credq_count      = stored_q + {{ADDR_W{1'b0}}, head_valid_q || fetch_q};
 
   // VOIDS
-  // A void reads its slot while fetches wait, then clears the counts where the credit
-  // is. The read, the place and the write are each a stage of their own, and the
-  // fetch only sees the hold flop.
+  // A void reads its slot while fetches wait, then leaves the credit one descriptor and
+  // nothing else where it is. The read, the place and the write are each a stage of their
+  // own, and the fetch only sees the hold flop. The descriptor left keeps every queued
+  // credit holding a reserved one, which is what bounds the queue to the descriptor pool.
   generate
     if (VOIDS != 0) begin : g_void
       localparam [2:0] V_IDLE = 3'd0;
@@ -123,6 +127,7 @@ module cqf_buf_credq #(
       reg [WIDTH-1:0] entry_q;
       reg head_live_q;
       reg head_popped_q;
+      reg [WIDTH-KEEP_W-1:0] take_q;
 
       // No fetch runs from the read on, so the read pointer holds still.
       wire [ADDR_W-1:0] offset = slot_q - rd_ptr_q;
@@ -168,6 +173,7 @@ module cqf_buf_credq #(
         if (applied) begin
           head_live_q   <= head_valid_q;
           head_popped_q <= credq_pop;
+          take_q        <= entry_q[WIDTH-1:KEEP_W] - LEFT;
         end
       end
 
@@ -176,13 +182,12 @@ module cqf_buf_credq #(
       assign void_write = written;
       assign void_head = applied && at_head_q;
       assign void_slot = slot_q;
-      assign void_data = {{(WIDTH - KEEP_W) {1'b0}}, entry_q[KEEP_W-1:0]};
+      assign void_data = {LEFT, entry_q[KEEP_W-1:0]};
 
       assign credq_void_busy = (state_q != V_IDLE);
       assign credq_void_done = (state_q == V_REPORT);
-      assign credq_void_hit = (in_ram_q || (at_head_q && head_live_q && !head_popped_q)) &&
-          (entry_q[WIDTH-1:KEEP_W] != {(WIDTH - KEEP_W) {1'b0}});
-      assign credq_void_take = entry_q[WIDTH-1:KEEP_W];
+      assign credq_void_hit = in_ram_q || (at_head_q && head_live_q && !head_popped_q);
+      assign credq_void_take = take_q;
     end else begin : g_no_void
       /* verilator lint_off UNUSEDSIGNAL */  // this queue takes no voids
       wire [ADDR_W:0] void_unused = {credq_void_start, credq_void_slot};

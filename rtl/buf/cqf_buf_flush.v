@@ -218,7 +218,9 @@ module cqf_buf_flush #(
   wire req_take = fl_req_valid && fl_req_ready;
   wire pass_end = fl_op_valid && (sym_q == 4'hF);
   wire ev_passed = evq_valid && !req_q && !op_wait_q && !credit_wait_q && (todo == 3'd0);
-  wire credit_some = (acc_descs_q != 12'd0);
+  // Voided counts can hold blocks without a descriptor, because a void leaves one
+  // descriptor in its seal credit.
+  wire credit_some = (acc_descs_q != 12'd0) || (acc_blocks_q != 13'd0);
   wire credit_push = credit_wait_q && fl_credit_ready;
 
   assign evq_pop = (ev_passed && !credit_some) || credit_push;

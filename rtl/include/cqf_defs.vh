@@ -88,7 +88,7 @@ localparam integer CQF_CTX_DESC_MAX = 64;
 localparam integer CQF_CTX_W        = 10;          // {stream, abs symbol mod 16}
 localparam integer CQF_NUM_CTX      = 1024;
 localparam integer CQF_CREDIT_TAG_W = 12;          // {queued, seal credit queue slot}
-localparam integer CQF_VOID_SLOTS   = 4;           // voided seal credits waiting for their flush pass
+localparam integer CQF_VOID_SLOTS   = 4;           // streams whose voided counts wait for their flush pass
 
 // FIXED TIMING OF THE SPECIFICATION (radio cycles)
 localparam [31:0]  CQF_LEAD_CYC     = 32'd512;     // seal and fetch ahead of release

@@ -285,6 +285,7 @@ module tb_buf;
   function automatic void cq_push(int due, int blocks, int descs);
     slot_blocks[m_slot] = blocks;
     slot_descs[m_slot]  = descs;
+    slot_voided[m_slot] = 0;
     cq_due.push_back(due);
     cq_blocks.push_back(blocks);
     cq_descs.push_back(descs);
@@ -301,8 +302,9 @@ module tb_buf;
     void'(cq_slot.pop_front());
   endfunction
 
-  // A void takes the counts out of its credit if that is still queued, and holds them for
-  // the pass of its stream.
+  // A void takes the counts out of its credit if that is still queued, but one descriptor
+  // that stays with the credit, and holds them for the pass of its stream.
+  bit slot_voided[NUM_DESC];
   int voids_taken;
   int voids_missed;
 
@@ -326,9 +328,9 @@ module tb_buf;
       model_void(race_slot, race_stream);
     end else if (hit) begin
       m_res_blocks += slot_blocks[race_slot];
-      m_res_descs += slot_descs[race_slot];
+      m_res_descs += slot_descs[race_slot] - 1;
       vt_blocks[race_stream] += slot_blocks[race_slot];
-      vt_descs[race_stream] += slot_descs[race_slot];
+      vt_descs[race_stream] += slot_descs[race_slot] - 1;
       voids_taken++;
     end else begin
       voids_missed++;
@@ -339,11 +341,12 @@ module tb_buf;
 
   function automatic void model_void(int slot, int stream);
     foreach (cq_slot[i]) begin
-      if (cq_slot[i] == slot && cq_descs[i] != 0) begin
+      if (cq_slot[i] == slot && !slot_voided[slot]) begin
         vt_blocks[stream] += cq_blocks[i];
-        vt_descs[stream] += cq_descs[i];
+        vt_descs[stream] += cq_descs[i] - 1;
         cq_blocks[i] = 0;
-        cq_descs[i]  = 0;
+        cq_descs[i]  = 1;
+        slot_voided[slot] = 1;
         voids_taken++;
         return;
       end
@@ -491,7 +494,7 @@ module tb_buf;
     end
     ev_left[0][s] = 0;
     for (int t = 0; t < NUM_STREAM; t++) if (ev_left[0][t]) return;
-    if (ev_descs != 0) begin
+    if (ev_descs != 0 || ev_blocks != 0) begin
       fq_due.push_back(ev_due[0]);
       fq_blocks.push_back(ev_blocks);
       fq_descs.push_back(ev_descs);
@@ -2072,12 +2075,13 @@ module tb_buf;
     rd_void_valid = 0;
   endtask
 
-  // One fragment stored, sealed, read and freed, as the release unit does with a symbol
-  // it then holds. Gives the slot of the seal's credit and the fragment's blocks.
-  task automatic store_and_read(int ctx, int bytes, output int slot, output int blocks);
+  // Fragments stored, sealed, read and freed, as the release unit does with a symbol it
+  // then holds. Gives the slot of the seal's credit and the fragments' blocks.
+  task automatic store_and_read(int ctx, int bytes, int count, output int slot,
+                                output int blocks);
     bit ok;
     frag_c f[$];
-    f.push_back(make_frag(ctx, ctx_symbol[ctx], bytes));
+    for (int i = 0; i < count; i++) f.push_back(make_frag(ctx, ctx_symbol[ctx], bytes));
     send_group(f, now, 1, ok);
     seal_and_read(ctx, ctx_symbol[ctx], 0, ok);
     free_context(ctx, ok);
@@ -2087,7 +2091,16 @@ module tb_buf;
       errors++;
     end
     slot   = last_credit & 32'h7ff;
-    blocks = f[0].need;
+    blocks = 0;
+    foreach (f[i]) blocks += f[i].need;
+  endtask
+
+  task automatic expect_descs(int descs, string when);
+    if (int'(dut.u_admit.res_descs_q) != descs || m_res_descs != descs) begin
+      $error("%s: descriptors reserved %0d, model %0d, expected %0d", when,
+             dut.u_admit.res_descs_q, m_res_descs, descs);
+      errors++;
+    end
   endtask
 
   task automatic expect_flush_credit(int blocks, int descs, string when);
@@ -2102,8 +2115,9 @@ module tb_buf;
   // Symbols of two streams of one entry are sealed and freed, then the entry is disabled
   // and the release side voids five of them: one whose credit came back already, one in
   // the head register, and three in the RAM, two of them of the first stream. The pass
-  // finds no open context and its credit carries the voided counts, due at the write's
-  // due time. The voided credits later come back empty.
+  // finds no open context and its credit carries the voided counts but one descriptor of
+  // each symbol, due at the write's due time. The voided credits later come back with
+  // that descriptor only.
   task automatic run_void_credits();
     bit ok;
     int s = 40;
@@ -2115,6 +2129,7 @@ module tb_buf;
     int due;
     int far_due;
     int held;
+    int held_descs;
     int taken_blocks;
     apply_reset(2);
     wait_open();
@@ -2124,7 +2139,7 @@ module tb_buf;
     ctx_pool.push_back(spare);
 
     // a credit that comes back before the disable
-    store_and_read(s * 16 + 8, 200, slot[5], blocks[5]);
+    store_and_read(s * 16 + 8, 200, 1, slot[5], blocks[5]);
     due = release_clock + CREDIT_CYC;
     send_message(1, 64, 64, due, 100, 0, 0, ok);
     if (cq_due.size() != 0) begin
@@ -2134,8 +2149,9 @@ module tb_buf;
 
     // credits due far ahead: slot[0] goes to the head register, the rest stay in the RAM
     credit_lead = -100000;
-    for (int k = 0; k < 4; k++) store_and_read(s * 16 + k, range(64, 900), slot[k], blocks[k]);
-    store_and_read(t * 16, range(64, 900), slot[4], blocks[4]);
+    for (int k = 0; k < 4; k++)
+      store_and_read(s * 16 + k, range(64, 900), k + 1, slot[k], blocks[k]);
+    store_and_read(t * 16, range(64, 900), 2, slot[4], blocks[4]);
     far_due = release_clock + CREDIT_CYC;
     credit_lead = saved;
     if (!dut.u_admit.credq_head_valid || dut.u_admit.u_credq.rd_ptr_q != 11'(slot[0] + 1)) begin
@@ -2143,6 +2159,8 @@ module tb_buf;
       errors++;
     end
     held = m_res_blocks;
+    held_descs = m_res_descs;
+    expect_descs(1 + (1 + 2 + 3 + 4) + 2, "with the spare open and five seal credits queued");
 
     // the disable, and the notices while the release side holds both streams
     @(negedge clk);
@@ -2158,6 +2176,7 @@ module tb_buf;
     send_void(slot[4], t);
     repeat (8) @(negedge clk);
     expect_used(held, "after the voids");
+    expect_descs(held_descs, "after the voids");
     if (voids_taken != 4 || voids_missed != 1) begin
       $error("%0d voids took their credit and %0d missed, expected 4 and 1", voids_taken,
              voids_missed);
@@ -2182,10 +2201,12 @@ module tb_buf;
     expect_used(held + 1, "a cycle before the flush credit");
     send_message(1, 64, 64, due, 100, 0, 0, ok);
     expect_used(held + 2 - taken_blocks, "at the flush credit");
+    expect_descs(held_descs + 2 - 4, "at the flush credit");
 
-    // the voided credits come back empty with the one left alone
+    // the voided credits come back with a descriptor each, with the one left alone
     send_message(1, 64, 64, far_due, 100, 0, 0, ok);
     expect_used(held + 3 - taken_blocks - blocks[3], "after the far credits");
+    expect_descs(held_descs + 3 - 4 - 4 - 4, "after the far credits");
     flush_stream_en[s] = 1'b1;
     flush_stream_en[t] = 1'b1;
     repeat (4) @(negedge clk);
@@ -2197,6 +2218,7 @@ module tb_buf;
 
   // Four streams of four entries fill the void table, and a notice of a fifth waits until
   // the pass of the first frees its entry. Each write's credit carries its stream's counts.
+  // The first symbol holds one descriptor, so its write's credit holds blocks only.
   task automatic run_void_full();
     bit ok;
     int st[5] = '{52, 56, 60, 44, 48};
@@ -2213,7 +2235,7 @@ module tb_buf;
     ctx_pool.push_back(spare);
     credit_lead = -100000;
     for (int i = 0; i < 5; i++) begin
-      store_and_read(st[i] * 16, range(64, 900), slot[i], blocks[i]);
+      store_and_read(st[i] * 16, range(64, 900), i + 1, slot[i], blocks[i]);
       voided += blocks[i];
     end
     far_due = release_clock + CREDIT_CYC;
@@ -2256,9 +2278,9 @@ module tb_buf;
       errors++;
     end
     for (int i = 0; i < 5 && i < fq_due.size(); i++) begin
-      if (fq_blocks[i] != blocks[i] || fq_descs[i] != 1) begin
-        $error("flush credit %0d: %0d blocks and %0d descriptors, expected %0d and 1", i,
-               fq_blocks[i], fq_descs[i], blocks[i]);
+      if (fq_blocks[i] != blocks[i] || fq_descs[i] != i) begin
+        $error("flush credit %0d: %0d blocks and %0d descriptors, expected %0d and %0d", i,
+               fq_blocks[i], fq_descs[i], blocks[i], i);
         errors++;
       end
     end
@@ -2295,6 +2317,7 @@ module tb_buf;
     int far_due;
     int held;
     int voided = 0;
+    int voided_descs = 0;
     int meets = void_push_meets;
     frag_c f[$];
     apply_reset(2);
@@ -2302,8 +2325,9 @@ module tb_buf;
     ctx_pool.delete();
     credit_lead = -100000;
     for (int k = 0; k < 8; k++) begin
-      store_and_read(s * 16 + k, range(64, 900), slot[k], blocks[k]);
+      store_and_read(s * 16 + k, range(64, 900), 1 + k % 3, slot[k], blocks[k]);
       voided += blocks[k];
+      voided_descs += k % 3;
       ctx_pool.push_back(other + k);
     end
     for (int k = 0; k < 8; k++) f.push_back(make_frag(other + k, ctx_symbol[other+k], 64));
@@ -2329,7 +2353,7 @@ module tb_buf;
     flush_rel_busy[s] = 1'b0;
     do @(negedge clk); while (buf_flush_busy || flush_passes < 1);
     repeat (4) @(negedge clk);
-    expect_flush_credit(voided, 8, "after voids beside seals");
+    expect_flush_credit(voided, voided_descs, "after voids beside seals");
     expect_used(held, "with the flush credit queued");
     send_message(1, 64, 64, fq_due.size() ? fq_due[0] : 0, 100, 0, 0, ok);
     expect_used(held + 1 - voided, "after the flush credit");
@@ -2365,7 +2389,7 @@ module tb_buf;
       release_clock = now;
       ctx_pool.delete();
       ctx_pool.push_back(spare);
-      store_and_read(s * 16 + (d % 16), range(64, 900), race_slot, blocks);
+      store_and_read(s * 16 + (d % 16), range(64, 900), 2, race_slot, blocks);
       race_stream = s;
       due = release_clock + CREDIT_CYC;
       @(negedge clk);
