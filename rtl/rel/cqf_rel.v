@@ -94,6 +94,8 @@ module cqf_rel (
 
   wire                 job_valid;
   wire                 job_ready;
+  reg                  job_void_q;
+  wire                 job_hold;
   wire [REL_JOB_W-1:0] job_data;
   wire                 skip_valid;
   wire [         15:0] skip_count;
@@ -143,6 +145,7 @@ module cqf_rel (
       .step_size        (time_step_size),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
+      .job_void         (job_void_q),
       .job_data         (job_data),
       .skip_valid       (skip_valid),
       .skip_count       (skip_count),
@@ -164,6 +167,8 @@ module cqf_rel (
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job_data          (job_data),
+      .job_hold          (job_hold),
+      .job_void          (job_void_q),
       .rd_seal_valid     (rd_seal_valid),
       .rd_seal_ready     (rd_seal_ready),
       .rd_seal_ctx       (rd_seal_ctx),
@@ -504,6 +509,38 @@ module cqf_rel (
         ticket_batch_q[t] <= batch_next_q;
       end
     end
+  end
+
+  // WAITING JOB
+  // A job popped before a backward step can wait at the loader's input, behind walks
+  // that the port holds up, with its release far ahead. The loader takes no job while
+  // an enable falls and in the cycle after, so the job seen then is judged against the
+  // write as the tickets are. A dropped job takes no ticket and is neither sealed nor
+  // counted, and its context is left to the buffer's flush pass.
+  reg job_ahead_q;  // release after local time of the cycle before plus 514
+  reg [5:0] job_stream_q;
+  reg fall_seen_q;
+  wire fall_now = |(void_en_q & ~cfg_stream_dl_en);
+  wire job_drop = job_ahead_q && void_fall[job_stream_q] && job_valid;
+
+  assign job_hold = fall_now || fall_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_ahead_q <= 1'b0;
+      fall_seen_q <= 1'b0;
+      job_void_q  <= 1'b0;
+    end else begin
+      job_ahead_q <= job_valid && !job_data[REL_JOB_SKIP] && !rel_sum3_neg(
+          job_data[REL_JOB_REL_LO+:32], ~now, VoidAhead, 1'b1, 1'b1
+      );
+      fall_seen_q <= fall_now;
+      job_void_q  <= (job_void_q || job_drop) && !(job_valid && job_ready);
+    end
+  end
+
+  always @(posedge clk) begin
+    job_stream_q <= job_data[REL_JOB_STREAM_LO+:6];
   end
 
   assign rd_void_valid   = rd_void_valid_q;

@@ -7,6 +7,8 @@ module cqf_rel_fetch (
     input  wire         job_valid,
     output wire         job_ready,
     input  wire [ 91:0] job_data,
+    input  wire         job_hold,            // a stream's enable falls
+    input  wire         job_void,            // the waiting job was dropped at a disable
     output wire         rd_seal_valid,
     input  wire         rd_seal_ready,
     output wire [  9:0] rd_seal_ctx,
@@ -99,7 +101,7 @@ module cqf_rel_fetch (
   wire [31:0] job_release = job_data[REL_JOB_REL_LO+:32];
   wire [31:0] job_len = rel_window(job_data[REL_JOB_STREAM_LO+:2]);
   wire job_overdue = !rel_sum3_neg(fetch_now, ~job_release, ~job_len, 1'b1, 1'b1);
-  wire job_hopeless = job_overdue || job_data[REL_JOB_SKIP];
+  wire job_hopeless = job_overdue || job_data[REL_JOB_SKIP] || job_void;
   wire skip_free_ready;
 
   // SEAL ORDER
@@ -118,6 +120,7 @@ module cqf_rel_fetch (
   reg [31:0] ld_seal_release_q;
   reg ld_behind_q;  // the seal carries the release of the seal before it
   reg ld_held_q;  // a skipped symbol whose context a release still reads
+  reg ld_void_q;  // dropped at a disable, so neither sealed, freed nor counted
   wire job_ctx_held;
   wire job_behind = seal_seen_q && rel_diff_neg(job_release, seal_last_q);
   wire job_far_behind = rel_sum3_neg(job_release, ~seal_last_q, REL_SEAL_BACK_CYC, 1'b1, 1'b0);
@@ -150,13 +153,15 @@ module cqf_rel_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ld_held_q <= 1'b0;
+      ld_void_q <= 1'b0;
     end else if (ld_state_q == LD_IDLE) begin
-      ld_held_q <= job_hopeless && job_ctx_held;
+      ld_held_q <= (job_hopeless && job_ctx_held) || job_void;
+      ld_void_q <= job_void;
     end
   end
 
   wire bank_free = !bank_busy_q[ld_bank_q] && ticket_ready;
-  assign job_ready       = (ld_state_q == LD_IDLE) && (bank_free || job_hopeless);
+  assign job_ready       = (ld_state_q == LD_IDLE) && (bank_free || job_hopeless) && !job_hold;
   assign rd_seal_valid   = (ld_state_q == LD_SEAL) && !ld_held_q;
   assign rd_seal_ctx     = {ld_stream, ld_abs[3:0]};
   assign rd_seal_tag     = ld_abs;
@@ -237,7 +242,7 @@ module cqf_rel_fetch (
         default: begin
           if (ld_skip_q) begin
             if (skip_free_ready || ld_held_q) begin
-              load_missed <= !ld_job_q[REL_JOB_QUIET];
+              load_missed <= !ld_job_q[REL_JOB_QUIET] && !ld_void_q;
               if (ld_banked_q) begin
                 bank_busy_q[ld_bank_q] <= 1'b0;
               end

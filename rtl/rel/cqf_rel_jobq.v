@@ -16,6 +16,7 @@ module cqf_rel_jobq (
     output wire        slot_far,
     output wire        job_valid,
     input  wire        job_ready,
+    input  wire        out_void,          // the popped job was dropped at a disable
     output wire [91:0] job_data,
     output wire [63:0] queue_stream_busy
 );
@@ -309,6 +310,6 @@ module cqf_rel_jobq (
 
   assign queue_stream_busy = (slot_valid_q & ~slot_drop_q) |
       ({{(NS - 1) {1'b0}}, emit_ok_q} << emit_stream_q) |
-      ({{(NS - 1) {1'b0}}, out_valid_q} << job_rd[REL_JOB_STREAM_LO+:CQF_STREAM_W]);
+      ({{(NS - 1) {1'b0}}, out_valid_q && !out_void} << job_rd[REL_JOB_STREAM_LO+:CQF_STREAM_W]);
 
 endmodule

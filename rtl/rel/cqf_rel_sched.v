@@ -18,6 +18,7 @@ module cqf_rel_sched (
     input  wire [  63:0] step_size,
     output wire          job_valid,
     input  wire          job_ready,
+    input  wire          job_void,
     output wire [  91:0] job_data,
     output reg           skip_valid,
     output reg  [  15:0] skip_count,
@@ -700,6 +701,7 @@ module cqf_rel_sched (
       .slot_far         (slot_far),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
+      .out_void         (job_void),
       .job_data         (job_data),
       .queue_stream_busy(sched_stream_busy)
   );
