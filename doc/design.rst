@@ -1630,6 +1630,13 @@ A disable is judged against the write, wherever its symbols are:
 - the fall of the enable at ``W + 1`` is registered, and at ``W + 2``, when
   the compares hold local time ``W + 1``, every ticket of the stream whose
   release cycle is after ``W + 514`` is marked void;
+- the job waiting at the loader's input is judged in the same way, and if it
+  is after ``W + 514`` it is marked and dropped as soon as the loader is
+  idle, without a seal, a ticket, a count or a notice, so its context is
+  left to the buffer's flush pass;
+- the loader takes no job at ``W + 1`` and ``W + 2``, so every release it
+  took by ``W`` has its compare registered at ``W + 2`` and every other
+  popped job is still at its input;
 - a void ticket whose seal queued a credit gets one notice on the
   ``rd_void`` port;
 - ``rel_stream_busy`` of the stream is high from ``W + 3`` until its last
@@ -1849,7 +1856,8 @@ seen one cycle after the write, which gives the specification's limit of
 against the count directly, because the mark is not yet registered.
 
 ``rel_stream_busy`` is set for a stream while its slot holds a job that is
-not marked, or while the job just popped for it waits for the loader, and
+not marked, or while the job just popped for it waits for the loader and is
+not dropped by a disable, and
 from ``W + 3`` until the stream's void notices have been taken. The buffer
 also treats a seal request of the stream that is still presented as
 pending.
