@@ -1576,7 +1576,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  localparam string TESTS[46] = '{
+  localparam string TESTS[47] = '{
       "single",
       "mixed",
       "b2b",
@@ -1622,7 +1622,8 @@ module tb_rel;
       "void_second",
       "void_busy",
       "void_empty",
-      "void_due"
+      "void_due",
+      "void_waiting"
   };
 
   task automatic setup_test();
@@ -1693,6 +1694,10 @@ module tb_rel;
       "void_head", "void_second", "void_busy", "void_empty", "void_due": begin
         run_cycles     = 200000;
         watchdog_extra = 100000;
+      end
+      "void_waiting": begin
+        run_cycles     = 200000;
+        watchdog_extra = (64'd1 << 20) + 100000;
       end
       "step": begin
         run_cycles = 200000;
@@ -1994,6 +1999,60 @@ module tb_rel;
     else repeat (2000) @(negedge clk);
     void_hold_until = time_now + 1 + 64'(hold);
     disable_stream(stream);
+  endtask
+
+  // Holds the port from the first beat of a long symbol of the held stream, so its walk
+  // keeps its bank. The loader alternates banks, so after the next symbol of the stream to
+  // disable the job of the one after waits at the loader's input for that bank. Steps back
+  // 2^20 cycles 20 cycles after that job's seal cycle, while the symbol before it is still
+  // held as the second entry, which the held symbol's 360 beats would soon make miss its
+  // window. The third symbol of the held stream is held, so that job's symbol has no long
+  // cyclic prefix. The stream is disabled 2,000 cycles after the valid edge
+  // and the port is freed 1,000 cycles after the write. The waiting job must be dropped
+  // without a seal and without keeping the stream busy.
+  int wait_si = -1;
+  int wait_walk_si = -1;
+  bit wait_idle_seen = 0;  // the stream fell idle while the port was still held
+  function automatic int next_sym_after(int s, longint unsigned after);
+    int best = -1;
+    foreach (syms[k])
+      if (syms[k].stream == s && syms[k].rel_cycle > after
+          && (best < 0 || syms[k].rel_cycle < syms[best].rel_cycle))
+        best = k;
+    return best;
+  endfunction
+  task automatic disable_waiting(int held, int stream);
+    int seen = 0;
+    longint unsigned held_at;
+    longint unsigned write_at;
+    while (seen < 3) begin
+      @(posedge clk);
+      if (bf_tvalid && bf_tready && bf_tlast && bf_stream == 6'(held)) seen++;
+    end
+    do @(posedge clk); while (!(bf_tvalid && bf_first && bf_stream == 6'(held)));
+    stall_left = 1 << 30;
+    held_at = time_now;
+    do begin
+      @(negedge clk);
+      wait_walk_si = next_sym_after(stream, held_at);
+      if (wait_walk_si >= 0) wait_si = next_sym_after(stream, syms[wait_walk_si].rel_cycle);
+    end while (wait_si < 0);
+    while (time_now + LEAD < syms[wait_si].rel_cycle + 20) @(negedge clk);
+    if (syms[wait_walk_si].seals == 0 || syms[wait_si].seals != 0)
+      fail($sformatf("test setup: releases %0d and %0d of stream %0d sealed %0d and %0d times, expected a sealed one and a waiting job",
+                     syms[wait_walk_si].rel_cycle, syms[wait_si].rel_cycle, stream,
+                     syms[wait_walk_si].seals, syms[wait_si].seals));
+    do_step(-(64'sd1 << 20));
+    repeat (2000) @(negedge clk);
+    write_at = time_now;
+    disable_stream(stream);
+    if (syms[wait_si].seals != 0) fail("test setup: the waiting job was sealed before the disable");
+    while (time_now < write_at + 1000) begin
+      @(negedge clk);
+      if (time_now >= write_at + 3 && void_left[stream] == 0 && !rel_stream_busy[stream])
+        wait_idle_seen = 1;
+    end
+    stall_left = 0;
   endtask
 
   // Writes the epoch delta cycles later with the access phase at local time W. The streams
@@ -2461,6 +2520,14 @@ module tb_rel;
         enable_stream(6'd6, 2100, 20);
         disable_held(2, 0, test_name == "void_due");
       end
+      "void_waiting": begin
+        // stream 4 releases 4,000 cycles ahead of a 60 kHz symbol of stream 2
+        full_stream[2] = 1;
+        full_stream[4] = 1;
+        enable_stream(6'd2, 2000, 20);
+        enable_stream(6'd4, 6000, 120);
+        disable_waiting(4, 2);
+      end
       "step": begin
         enable_stream(6'd2, 2000, 60);
         enable_stream(6'd9, 2600, 50);
@@ -2651,6 +2718,9 @@ module tb_rel;
     voids_expected  = 0;
     voids_unqueued  = 0;
     held_si         = -1;
+    wait_si         = -1;
+    wait_walk_si    = -1;
+    wait_idle_seen  = 0;
     for (int k = 0; k < 1024; k++) begin
       ctx_sealed[k] = 1'b0;
       ctx_blocks[k].delete();
@@ -2852,6 +2922,16 @@ module tb_rel;
     if (test_name == "void_due"
         && (voids_expected != 0 || syms[held_si].quiet || syms[held_si].rel_cycle != void_from[2] + LEAD - 1))
       fail("test setup: the held symbol is not due at W + 514");
+    if (test_name == "void_waiting") begin
+      if (syms[wait_si].seals != 0)
+        fail($sformatf("stream 2 symbol %0d (release %0d), whose job waited at the loader at the disable, was sealed",
+                       syms[wait_si].abs_sym, syms[wait_si].rel_cycle));
+      if (!wait_idle_seen)
+        fail("stream 2 stayed busy after its void notices while only its dropped job waited");
+      if (voids_expected != 1 || !syms[wait_walk_si].void_need)
+        fail($sformatf("test setup: %0d void notices due, expected 1 for the walking symbol",
+                       voids_expected));
+    end
     if (test_name == "rows_forward" && rows_gone < 6)
       fail($sformatf("test setup: %0d slot ends passed over, expected 6 or more", rows_gone));
     for (int s = 0; s < 64; s++) begin
