@@ -1089,12 +1089,13 @@ after the first unreleased one held at every numerology, as did the
      - high
      - At a step of 2^29 cycles or more, the decoder drops it uncounted,
        its context is freed with the drop, and the walk releases it again.
-       A disable after a smaller backward step still releases it at its
-       own cycle. The decoder now drops it when its stream is disabled and
-       its release cycle is after ``W + 514``, but its blocks still come
-       back with the credit of its seal instead of the flush credit, which
-       is listed in the known issues.
-     - ``far_back_sealed`` in the release-unit bench
+       A disable after a smaller backward step drops it unreleased when
+       its release cycle is after ``W + 514``, and the release unit hands
+       its seal's credit to the buffer, whose flush credit takes its
+       blocks.
+     - ``far_back_sealed`` in the release-unit bench,
+       ``rel_disable_after_back`` and the ``held_`` tests, which failed on
+       the design before
    * - An epoch write left the uplink rows keyed to the previous grid's
        slots, so new C-plane met ``ROW_STALE`` for about 11 ms, or captures
        were built from the previous grid's sections.
@@ -1195,3 +1196,73 @@ were not read.
      - low
      - None yet. Listed in the known issues.
      - not applicable
+
+Disable after a backward step review
+------------------------------------
+
+A symbol sealed before a backward step can wait in the release unit for
+its release cycle on the new timeline. When its stream is disabled, the
+release unit now hands its seal's credit back to the buffer (the void
+port), and the buffer moves the blocks to the flush credit. The plan of
+that change was reviewed before its RTL was written, by a reviewer with
+no part in it, who worked cases through the plan and the current RTL. No
+simulation was run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The buffer's void table of four entries held every flush pass while
+       a notice waited for room. After a step back that leaves held
+       symbols of nine streams, an epoch write fills the table with later
+       entries' streams while the flush queue's head waits on the first
+       entry's notice, so ``DL_FLUSH.BUSY`` never falls.
+     - high
+     - The release unit presents notices in the order of the disabling
+       writes, which is the order of the flush queue, so the notices of
+       the queue's head event always find room, and a notice waiting for
+       room holds no pass.
+     - ``void_busy`` in the release-unit bench, the void cases of the
+       buffer bench (a full table among them) and its checker's assertion
+       that a waiting notice never belongs to the head event, and
+       ``held_epoch_walk``
+   * - A credit emptied by a void stays in the seal credit queue until its
+       own due time, so the queue's bound (every queued credit holds a
+       reserved descriptor) no longer holds, and after a long step back a
+       full queue could overwrite an unread credit.
+     - high
+     - A void moves the blocks and all but one descriptor. The emptied
+       credit keeps one descriptor until it pops, which the specification
+       states.
+     - the buffer checker's queue bound, ``rel_disable_after_back``
+   * - A void notice that meets the credit's read from the queue RAM into
+       the head register (the fetch cycle or the cycle after it) credited
+       the blocks twice, or missed the credit.
+     - high
+     - The void reads and clears the slot in registered steps while
+       fetches wait, and treats a credit on its way to the head as in the
+       head.
+     - the void cases of the buffer bench (voids in the RAM, in the head
+       register, at the overdue pop and beside seal pushes), and the
+       checker's exactly-once check per slot
+   * - A job of the disabled stream popped before a backward step but not
+       yet sealed (waiting at the loader behind two busy banks) is sealed
+       after the write, released, and holds ``rel_stream_busy`` past the
+       ``DL_FLUSH.BUSY`` bound.
+     - high
+     - The loader judges such a job against the write and discards it
+       unsealed, leaving its context to the flush pass.
+     - ``void_waiting`` in the release-unit bench, which failed on the
+       design before
+   * - Dropping held symbols of a disabled stream from the middle of a
+       lane would need a lane to skip two places at once, so a later
+       symbol could go out with another's beats.
+     - high
+     - Held releases are judged and their notices sent at ``W + 2``, but a
+       release leaves the path only as the head or the entry behind it,
+       through the existing drop.
+     - ``void_second`` in the release-unit bench, ``held_two_streams_later``
