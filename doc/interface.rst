@@ -727,7 +727,8 @@ order, each as of its message's arrival time ``a``:
   due 8,192 cycles after its release cycle, and it is queued when the
   symbol is sealed. A symbol that is not released has a credit due 8,192
   cycles after its release cycle as well, but it is queued when its data is
-  dropped, at the latest 6,144 cycles after the release cycle (see
+  dropped, at the latest 6,144 cycles after the release cycle or, when a
+  forward step passes that time, at a time after the step that is free (see
   Release). Credits are returned in the order they were queued, so such a
   credit can wait behind credits queued before it and is then due with the
   latest of them. A symbol whose context holds no data when it is sealed or
@@ -826,7 +827,9 @@ enabled, after the timeline becomes valid or after an epoch write, and after
 a backward step the symbols that were released before the step. U-plane data
 for such a symbol is admitted by the rules of Buffer admission until the
 symbol's seal, ``LEAD`` cycles before its release cycle. The data is
-dropped at the latest 6,144 cycles after the release cycle. A context still
+dropped at the latest 6,144 cycles after the release cycle or, when a
+forward step passes that time, at a time after the step that is free. A
+context still
 open for such a symbol is dropped by the buffer no earlier than 2,048 cycles
 after the release cycle, unless a fragment of another symbol has taken it
 over (see Buffer admission). Its blocks come back as a credit due 8,192
