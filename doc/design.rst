@@ -429,7 +429,7 @@ Ports: ``win_cp_*`` in, configuration (``cfg_latency_dl`` included), the
 lookup port, the retire port, ``cpl_resolved_ticket[15:0]``,
 ``upl_looked_up[15:0]`` in, ``time_next[63:0]`` in, ``cpl_ev_*``.
 ``time_next`` is registered at the unit's boundary, so the unit sees the
-local time of the current cycle, and only its low 32 bits are used.
+local time of the current cycle. Only the enable stamps use its high word.
 
 The parser picks a message's stream, verdict, slot and size from the window
 header before its input skid (``cqf_cpl_start``), and the skid carries that
@@ -471,24 +471,66 @@ rate.
 Enable stamps
 ~~~~~~~~~~~~~
 
-Each downlink stream keeps a stamp, the low 32 bits of local time of the
-cycle in which its bit of ``cfg_stream_dl_en`` rose. A downlink message whose
-arrival is before the stamp of its stream (``a - stamp`` negative as a signed
-32-bit number) is taken as for a disabled stream: it counts ``CORRUPT`` and
-stores nothing. An enable held off by an epoch write rises on the bus only
-when the hold ends, so its stamp is the first cycle after the hold, which
-is the stream's first enabled cycle. A message that meets the skid in the very cycle of a rise is
-taken as disabled, because its stamp is written only at the end of that
-cycle and the message arrived before it.
+Each downlink stream keeps a stamp, the 64-bit local time of the cycle in
+which its bit of ``cfg_stream_dl_en`` rose, and a class that says how far
+the stamp lies from local time. A downlink message whose arrival is before
+the stamp of its stream is taken as for a disabled stream: it counts
+``CORRUPT`` and stores nothing. An enable held off by an epoch write rises
+on the bus only when the hold ends, so its stamp is the first cycle after
+the hold, which is the stream's first enabled cycle. A message that meets
+the skid in the very cycle of a rise is taken as disabled, because its
+stamp is written only at the end of that cycle and the message arrived
+before it.
 
-The stamp is compared only while the stream's fresh flag is set. The flag
-rises with the stamp, and a scan that visits one stream per cycle clears it
-once the stamp is 2^30 cycles old, so the signed difference never wraps for
-a stream that has been enabled for a long time. Every flag is cleared in
-the cycle after local time moves by anything but one (a step, or the first
-alignment after reset), because the stamps then lie on the old count. A
-message that arrived before its stream's enable and reaches the check after
-such a jump is therefore taken as enabled, which the model does not do.
+With ``d`` the distance of local time from the stamp (``time_now - stamp``,
+signed 64-bit), the classes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Distance
+     - On-time downlink message
+   * - near
+     - ``-2^30 <= d < 2^30``
+     - disabled if ``a - stamp`` is negative as a signed 32-bit number
+   * - past (``past_q``)
+     - ``d >= 2^30``
+     - enabled
+   * - ahead (``ahead_q``)
+     - ``d < -2^30``
+     - disabled
+
+The class is read with the stamp's low word ahead of the skid. An ahead
+class clears the stream's enable there, and a near class lets the check
+stage behind the skid make the 32-bit compare, so that stage still holds a
+single compare. A rise writes the stamp and sets the class to near.
+
+A scan visits one stream per cycle in four stages: it reads the stamp,
+subtracts the low words, subtracts the high words with the borrow, and
+writes the class. Every class is therefore formed again at most 68 cycles
+after any change of local time. A rise of the stream while its result is
+in the pipeline cancels that result, and in the class stage the rise's own
+write wins.
+
+The classes give the 64-bit verdict for every message with a defined
+verdict, whose arrival is within one frame (4,915,200 cycles, under 2^23)
+of local time at its check:
+
+- Between steps a class is at most 68 cycles old, which the margins of
+  2^30 cover many times over.
+- A step of less than 2^29 cycles either way, taken before the class is
+  formed again, leaves a near stamp within 2^30 + 2^29 + 2^23 cycles of
+  the arrival, so the low-word compare cannot wrap, and leaves a past or
+  ahead stamp more than a frame from every such arrival.
+- Across a step of 2^29 cycles or more, a message that arrived before the
+  step is more than a frame from local time at its check, and one that
+  arrives within 1,024 cycles after it has no defined verdict. A later
+  arrival meets classes formed after the step.
+- The first alignment after reset moves local time from the count since
+  reset to the loaded ToD time. A message that reaches the window check
+  before the timeline is first valid is late, and the derivation takes
+  longer than one round of the scan.
 
 The U-plane binding needs no such rule. A U-plane message that arrived
 before the enable sees only the C-plane messages before it in ticket order,

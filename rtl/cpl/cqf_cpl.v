@@ -18,9 +18,7 @@ module cqf_cpl (
     input  wire [511:0] cfg_eaxc_dl,
     input  wire [511:0] cfg_eaxc_ul,
     input  wire [1279:0] cfg_latency_dl,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 63:0] time_next,  // only the low word is compared
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 63:0] time_next,
     input  wire         upl_lk_valid,
     output wire         upl_lk_ready,
     input  wire [  5:0] upl_lk_stream,
@@ -61,13 +59,13 @@ module cqf_cpl (
   localparam integer UL_W = 2 + CQF_STREAM_W + CQF_ABS_W + 8 + 4 + 4 + CQF_UI_W;
 
   // LOCAL TIME
-  reg [CPL_TIME_W-1:0] time_now_q;
+  reg [CQF_TIME_W-1:0] time_now_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_now_q <= {CPL_TIME_W{1'b0}};
+      time_now_q <= {CQF_TIME_W{1'b0}};
     end else begin
-      time_now_q <= time_next[CPL_TIME_W-1:0];
+      time_now_q <= time_next;
     end
   end
 

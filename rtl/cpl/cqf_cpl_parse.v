@@ -19,7 +19,7 @@ module cqf_cpl_parse (
     input  wire [ 63:0] cfg_stream_ul_en,
     input  wire [575:0] cfg_stream_ul_nprb,
     input  wire [1279:0] cfg_latency_dl,
-    input  wire [ 31:0] time_now,
+    input  wire [ 63:0] time_now,
     output wire         item_valid,
     input  wire         item_ready,
     output wire         item_start,

@@ -17,7 +17,7 @@ module cqf_cpl_start (
     input  wire [ 63:0] cfg_stream_ul_en,
     input  wire [575:0] cfg_stream_ul_nprb,
     input  wire [1279:0] cfg_latency_dl,
-    input  wire [ 31:0] time_now,
+    input  wire [ 63:0] time_now,
     output wire         cp_valid,
     input  wire         cp_ready,
     output wire [ 63:0] cp_data,
@@ -99,64 +99,105 @@ module cqf_cpl_start (
 
   // ENABLE STAMPS
   // A downlink message that arrived before its stream's enable rose is taken as
-  // for a disabled stream. The stamp is compared only while the enable is fresh,
-  // because the signed 32-bit difference turns after 2^31 cycles. A scan of one
-  // stream per cycle retires the fresh flag 2^30 cycles after the rise.
+  // for a disabled stream. The stamp holds all 64 bits of local time, because a
+  // step can move local time by any amount and the stamp must keep its place.
+  // The message compares only the low word, which is exact while the stamp is
+  // within 2^31 cycles of the arrival. A scan of one stream per cycle classes
+  // each stamp by its full distance from local time, and a stamp 2^30 cycles
+  // or more away settles the verdict without the compare.
   reg [CQF_NUM_STREAM-1:0] dl_en_q;
-  reg [CQF_NUM_STREAM-1:0] fresh_q;
-  reg [CPL_TIME_W-1:0] enabled_at_q[0:CQF_NUM_STREAM-1];
-  reg [CQF_STREAM_W-1:0] scan_q;
-  reg [CQF_STREAM_W-1:0] scan_stream_q;
-  reg scan_valid_q;
-  reg [CPL_TIME_W-1:0] scan_at_q;
+  reg [CQF_TIME_W-1:0] enabled_at_q[0:CQF_NUM_STREAM-1];
+  reg [CQF_NUM_STREAM-1:0] past_q;  // stamp 2^30 or more behind local time
+  reg [CQF_NUM_STREAM-1:0] ahead_q;  // stamp more than 2^30 ahead of local time
   wire [CQF_NUM_STREAM-1:0] en_rise = cfg_stream_dl_en & ~dl_en_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CPL_TIME_W-1:0] scan_age = time_now - scan_at_q;  // only the top two bits are read
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire scan_old = scan_valid_q && (scan_age[CPL_TIME_W-1:CPL_TIME_W-2] == 2'b01);
+  localparam integer WordW = CQF_TIME_W - CPL_TIME_W;
   integer s;
 
-  // A step of local time, or its first alignment, leaves every stamp on the old
-  // count, so every stream enabled before it is taken as enabled long ago.
-  reg [CPL_TIME_W-1:0] time_expect_q;
-  reg time_jump_q;
+  // Scan stages: read, low word, high word, class. A rise of the stream in any
+  // stage cancels the result, because it was formed from the old stamp. In the
+  // class stage the rise's own write comes last and wins.
+  reg [CQF_STREAM_W-1:0] scan_q;
+  reg [CQF_STREAM_W-1:0] scan1_stream_q;
+  reg scan1_valid_q;
+  reg [CQF_TIME_W-1:0] scan1_stamp_q;
+  reg [CQF_STREAM_W-1:0] scan2_stream_q;
+  reg scan2_valid_q;
+  reg scan2_borrow_q;
+  reg [1:0] scan2_top_q;
+  reg [WordW-1:0] scan2_time_hi_q;
+  reg [WordW-1:0] scan2_stamp_hi_q;
+  reg [CQF_STREAM_W-1:0] scan3_stream_q;
+  reg scan3_valid_q;
+  reg [1:0] scan3_top_q;
+  reg [WordW-1:0] scan3_diff_hi_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CPL_TIME_W-1:0] scan_diff_lo;  // only the top two bits are kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire scan_borrow;
+
+  assign {scan_borrow, scan_diff_lo} = {1'b0, time_now[CPL_TIME_W-1:0]} -
+      {1'b0, scan1_stamp_q[CPL_TIME_W-1:0]};
+
+  // Within 2^30 either way exactly when bits 63 to 30 of the distance agree.
+  wire scan3_near = ((scan3_diff_hi_q == {WordW{1'b0}}) && (scan3_top_q == 2'b00)) ||
+      ((scan3_diff_hi_q == {WordW{1'b1}}) && (scan3_top_q == 2'b11));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_expect_q <= {CPL_TIME_W{1'b0}};
-      time_jump_q   <= 1'b0;
-    end else begin
-      time_expect_q <= time_now + 1'b1;
-      time_jump_q   <= (time_now != time_expect_q);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dl_en_q       <= {CQF_NUM_STREAM{1'b0}};
-      fresh_q       <= {CQF_NUM_STREAM{1'b0}};
-      scan_q        <= {CQF_STREAM_W{1'b0}};
-      scan_stream_q <= {CQF_STREAM_W{1'b0}};
-      scan_valid_q  <= 1'b0;
-      scan_at_q     <= {CPL_TIME_W{1'b0}};
+      dl_en_q          <= {CQF_NUM_STREAM{1'b0}};
+      past_q           <= {CQF_NUM_STREAM{1'b0}};
+      ahead_q          <= {CQF_NUM_STREAM{1'b0}};
+      scan_q           <= {CQF_STREAM_W{1'b0}};
+      scan1_stream_q   <= {CQF_STREAM_W{1'b0}};
+      scan1_valid_q    <= 1'b0;
+      scan1_stamp_q    <= {CQF_TIME_W{1'b0}};
+      scan2_stream_q   <= {CQF_STREAM_W{1'b0}};
+      scan2_valid_q    <= 1'b0;
+      scan2_borrow_q   <= 1'b0;
+      scan2_top_q      <= 2'b00;
+      scan2_time_hi_q  <= {WordW{1'b0}};
+      scan2_stamp_hi_q <= {WordW{1'b0}};
+      scan3_stream_q   <= {CQF_STREAM_W{1'b0}};
+      scan3_valid_q    <= 1'b0;
+      scan3_top_q      <= 2'b00;
+      scan3_diff_hi_q  <= {WordW{1'b0}};
       for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
-        enabled_at_q[s] <= {CPL_TIME_W{1'b0}};
+        enabled_at_q[s] <= {CQF_TIME_W{1'b0}};
       end
     end else begin
-      dl_en_q       <= cfg_stream_dl_en;
-      scan_q        <= scan_q + 1'b1;
-      scan_stream_q <= scan_q;
-      scan_valid_q  <= !en_rise[scan_q];
-      scan_at_q     <= enabled_at_q[scan_q];
-      if (time_jump_q) begin
-        fresh_q <= {CQF_NUM_STREAM{1'b0}};
-      end else if (scan_old) begin
-        fresh_q[scan_stream_q] <= 1'b0;
+      dl_en_q <= cfg_stream_dl_en;
+
+      // Read
+      scan_q <= scan_q + 1'b1;
+      scan1_stream_q <= scan_q;
+      scan1_valid_q <= !en_rise[scan_q];
+      scan1_stamp_q <= enabled_at_q[scan_q];
+
+      // Low word
+      scan2_stream_q <= scan1_stream_q;
+      scan2_valid_q <= scan1_valid_q && !en_rise[scan1_stream_q];
+      scan2_borrow_q <= scan_borrow;
+      scan2_top_q <= scan_diff_lo[CPL_TIME_W-1-:2];
+      scan2_time_hi_q <= time_now[CQF_TIME_W-1:CPL_TIME_W];
+      scan2_stamp_hi_q <= scan1_stamp_q[CQF_TIME_W-1:CPL_TIME_W];
+
+      // High word
+      scan3_stream_q <= scan2_stream_q;
+      scan3_valid_q <= scan2_valid_q && !en_rise[scan2_stream_q];
+      scan3_top_q <= scan2_top_q;
+      scan3_diff_hi_q <= scan2_time_hi_q - scan2_stamp_hi_q - {{(WordW - 1) {1'b0}}, scan2_borrow_q};
+
+      // Class
+      if (scan3_valid_q) begin
+        past_q[scan3_stream_q]  <= !scan3_near && !scan3_diff_hi_q[WordW-1];
+        ahead_q[scan3_stream_q] <= !scan3_near && scan3_diff_hi_q[WordW-1];
       end
+
       for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
         if (en_rise[s]) begin
           enabled_at_q[s] <= time_now;
-          fresh_q[s]      <= 1'b1;
+          past_q[s]       <= 1'b0;
+          ahead_q[s]      <= 1'b0;
         end
       end
     end
@@ -217,13 +258,16 @@ module cqf_cpl_start (
   wire [CPL_LAT_W-1:0] win_latency = cfg_latency_dl[win_stream*CPL_LAT_W+:CPL_LAT_W];
   wire [CPL_OFFSET_W-1:0] win_offset = {{(CPL_OFFSET_W - CPL_SPAN_W) {win_span[CPL_SPAN_W-1]}}, win_span}
       - {{(CPL_OFFSET_W - CPL_LAT_W) {1'b0}}, win_latency};
-  wire win_fresh = win_dir && fresh_q[win_stream];
+  wire [CPL_TIME_W-1:0] win_enabled_at = enabled_at_q[win_stream][CPL_TIME_W-1:0];
+  wire win_near = win_dir && !past_q[win_stream];
 
   // A downlink row of a disabled stream would never retire, so its sections
   // are not taken; an uplink message of a disabled stream is refused alike.
   // In the cycle of the rise the stamp is not yet written, and any message
-  // then at the skid arrived before it.
-  wire win_dl_enabled = cfg_stream_dl_en[win_stream] && dl_en_q[win_stream];
+  // then at the skid arrived before it. A stamp far ahead of local time is
+  // after every arrival that has a defined verdict.
+  wire win_dl_enabled = cfg_stream_dl_en[win_stream] && dl_en_q[win_stream] &&
+      !ahead_q[win_stream];
   wire win_enabled = win_dir ? win_dl_enabled : cfg_stream_ul_en[win_stream];
 
   reg [2:0] win_kind;
@@ -252,7 +296,7 @@ module cqf_cpl_start (
   wire [CPL_TIME_W-1:0] raw_air;
   wire [CPL_TIME_W-1:0] raw_enabled_at;
   wire [CPL_OFFSET_W-1:0] raw_offset;
-  wire raw_fresh;
+  wire raw_near;
 
   cqf_skid #(
       .WIDTH(SkidW)
@@ -267,9 +311,9 @@ module cqf_cpl_start (
         sel_slot,
         win_nprb,
         sel_air,
-        enabled_at_q[win_stream],
+        win_enabled_at,
         win_offset,
-        win_fresh,
+        win_near,
         win_cp_hdr[CQF_WH_W-1:0],
         win_cp_data,
         win_cp_keep,
@@ -287,7 +331,7 @@ module cqf_cpl_start (
         raw_air,
         raw_enabled_at,
         raw_offset,
-        raw_fresh,
+        raw_near,
         cp_hdr,
         cp_data,
         cp_keep,
@@ -322,7 +366,7 @@ module cqf_cpl_start (
       kind_q       <= CQF_CK_CORRUPT;
     end else if (check) begin
       check_done_q <= 1'b1;
-      kind_q       <= ((raw_kind == CQF_CK_ONTIME) && raw_fresh && enable_lead[CPL_TIME_W-1]) ?
+      kind_q       <= ((raw_kind == CQF_CK_ONTIME) && raw_near && enable_lead[CPL_TIME_W-1]) ?
           CQF_CK_CORRUPT : raw_kind;
     end else if (cp_valid && cp_ready && raw_first) begin
       check_done_q <= 1'b0;
