@@ -532,6 +532,12 @@ of local time at its check:
   before the timeline is first valid is late, and the derivation takes
   longer than one round of the scan.
 
+``cqf_cpl_start_chk`` in ``cqf_cpl_chk.sv`` checks the class of every
+downlink first beat taken by the skid against the 64-bit distance: within
+one scan round of its bounds once local time has counted by one for 128
+cycles, and within a frame of a settled verdict once no step of 2^29 cycles
+or more has come for 128 cycles.
+
 The U-plane binding needs no such rule. A U-plane message that arrived
 before the enable sees only the C-plane messages before it in ticket order,
 which arrived before the enable too and stored nothing, and the rows of

@@ -285,3 +285,90 @@ bind cqf_cpl cqf_cpl_chk u_cpl_chk (
     .free_onehot        (u_table.free_onehot),
     .work_row           (u_table.ram_wdata)
 );
+
+// Enable stamp classes at the start decision, against the full distance of local time from the stamp.
+module cqf_cpl_start_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] time_now,
+    input logic        take,
+    input logic        downlink,
+    input logic        enabled,
+    input logic        past,
+    input logic        ahead,
+    input logic [63:0] stamp
+);
+
+  localparam longint QUARTER = 64'sd1 << 30;
+  localparam longint FRAME = 64'sd4915200;
+  localparam longint BIG_STEP = 64'sd1 << 29;
+  localparam longint SCAN_ROUND = 68;  // 64 streams and the four scan stages
+  localparam int SETTLE = 128;
+
+  // Cycles since local time last moved by anything but one, and since it last moved by 2^29 or more
+  int since_jump;
+  int since_big;
+  logic started_q;
+  logic [63:0] time_last_q;
+  longint jump;
+  assign jump = longint'(time_now - time_last_q - 64'd1);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_jump  <= 0;
+      since_big   <= 0;
+      started_q   <= 1'b0;
+      time_last_q <= '0;
+    end else begin
+      started_q   <= 1'b1;
+      time_last_q <= time_now;
+      if (started_q && jump != 0) since_jump <= 0;
+      else if (since_jump < SETTLE) since_jump <= since_jump + 1;
+      if (started_q && (jump >= BIG_STEP || jump <= -BIG_STEP)) since_big <= 0;
+      else if (since_big < SETTLE) since_big <= since_big + 1;
+    end
+  end
+
+  longint distance;
+  logic checked;
+  assign distance = longint'(time_now - stamp);
+  assign checked = take && downlink && enabled;
+
+  // A class formed since the last jump is off by no more than one scan round.
+  a_class_near :
+  assert property (@(posedge clk) disable iff (!rst_n) checked && since_jump == SETTLE && !past && !ahead |->
+                   distance >= -QUARTER && distance < QUARTER + SCAN_ROUND);
+  a_class_past :
+  assert property (@(posedge clk) disable iff (!rst_n) checked && since_jump == SETTLE && past |->
+                   distance >= QUARTER);
+  a_class_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) checked && since_jump == SETTLE && ahead |->
+                   distance < -QUARTER + SCAN_ROUND);
+  a_class_one_of :
+  assert property (@(posedge clk) disable iff (!rst_n) !(past && ahead));
+
+  // Across a smaller step the class still gives the verdict of every arrival within a frame.
+  a_class_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) checked && since_big == SETTLE |->
+                   (past ? distance >= FRAME : ahead ? distance <= -FRAME :
+                    distance > -(QUARTER * 2 - FRAME) && distance < QUARTER * 2 - FRAME));
+
+  c_past :
+  cover property (@(posedge clk) disable iff (!rst_n) checked && past);
+  c_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) checked && ahead);
+  c_near_after_step :
+  cover property (@(posedge clk) disable iff (!rst_n) checked && !past && !ahead && since_jump < SETTLE);
+
+endmodule
+
+bind cqf_cpl_start cqf_cpl_start_chk u_start_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .time_now(time_now),
+    .take    (win_cp_valid && win_cp_ready && win_cp_first),
+    .downlink(win_dir),
+    .enabled (cfg_stream_dl_en[win_stream] && dl_en_q[win_stream]),
+    .past    (past_q[win_stream]),
+    .ahead   (ahead_q[win_stream]),
+    .stamp   (enabled_at_q[win_stream])
+);
