@@ -44,6 +44,13 @@ static struct {
 
 static long long radio_released = -1000; /* first cycle after the last radio reset */
 
+/* One symbol whose beam and content a test states on its own */
+static struct {
+  int set, stream, beam, zeros;
+  uint64_t air;
+  uint64_t beats, nonzero, wrong_beam;
+} stated;
+
 /* Model counts the scenario must reach, so that a load or corner test cannot pass on traffic it lost */
 #define MAX_TARGETS 128
 static struct {
@@ -220,13 +227,12 @@ uint64_t mac_duration(int length) {
   return (beats * CLK_MAC_PS + CLK_RADIO_PS - 1) / CLK_RADIO_PS + 2;
 }
 
-uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
+static void add_frame(uint64_t arrival, uint64_t cycle, const odu_frame_t *frame, int bad, int cut_beats) {
   sent_frame_t *f = &frames[frame_count];
   if (frame_count == MAX_FRAMES) {
     fprintf(stdout, "ERROR model: frame list full\n");
     exit(1);
   }
-  if (arrival < sc.mac_free) arrival = sc.mac_free;
   f->frame = *frame;
   f->arrival = arrival;
   f->bad = bad;
@@ -234,8 +240,7 @@ uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_
   cqm_local_to_ptp(arrival, &f->seconds, &f->nanoseconds);
   if (sc.stamp_late)
     f->nanoseconds = (uint32_t)(((arrival % CQM_CYCLES_PER_SECOND + 1) * 3125u - 1) / 1536u);
-  sc.mac_free = arrival + mac_duration(frame->length);
-  f->cycle = tb_cycle_of(arrival);
+  f->cycle = cycle;
   add(CMD_FRAME, f->cycle)->frame = frame_count++;
   odu_pcap_write(pcap, frame, f->seconds * 1000000000ull + f->nanoseconds);
   if (pcap) {
@@ -245,7 +250,23 @@ uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_
       fclose(belief);
     }
   }
+}
+
+uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats) {
+  if (arrival < sc.mac_free) arrival = sc.mac_free;
+  add_frame(arrival, tb_cycle_of(arrival), frame, bad, cut_beats);
+  sc.mac_free = arrival + mac_duration(frame->length);
   return arrival;
+}
+
+uint64_t cmd_frame_from(uint64_t arrival, uint64_t cycle, const odu_frame_t *frame) {
+  uint64_t presented = local_of(cycle);
+  if (presented < sc.mac_free)
+    dpi_error("scenario: frame stamped %llu presented at local %llu, MAC free from %llu",
+              (unsigned long long)arrival, (unsigned long long)presented, (unsigned long long)sc.mac_free);
+  add_frame(arrival, cycle, frame, 0, 0);
+  sc.mac_free = presented + mac_duration(frame->length);
+  return presented;
 }
 
 void cmd_read_counters(uint64_t cycle) {
@@ -254,6 +275,14 @@ void cmd_read_counters(uint64_t cycle) {
   cmd_read(cycle, CQM_REG_BUF_STATUS);
   cmd_read(cycle, CQM_REG_TIME_LO);
   cmd_read(cycle, CQM_REG_TIME_HI);
+}
+
+void cmd_expect_symbol(int stream, uint64_t air, int beam, int zeros) {
+  stated.set = 1;
+  stated.stream = stream;
+  stated.air = air;
+  stated.beam = beam;
+  stated.zeros = zeros;
 }
 
 void cmd_target(int index, uint32_t least, uint32_t most) {
@@ -291,6 +320,7 @@ int cqf_start(const char *test, int seed, const char *pcap_path) {
   memset(&pulses, 0, sizeof(pulses));
   memset(&time_capture, 0, sizeof(time_capture));
   memset(&loose, 0, sizeof(loose));
+  memset(&stated, 0, sizeof(stated));
   radio_released = -1000;
   cut_reads_left = 0;
   target_count = 0;
@@ -693,6 +723,11 @@ int cqf_bf_beat(long long presented, long long accepted, const svBitVecVal *data
   }
   if (prb != expect.prb || beam != expect.beam)
     report("bf prb %d beam %d, expected %d %d", prb, beam, expect.prb, expect.beam);
+  if (stated.set && s->stream == stated.stream && s->air == stated.air) {
+    stated.beats++;
+    stated.nonzero += data[0] || data[1] || data[2] || data[3];
+    stated.wrong_beam += beam != stated.beam;
+  }
   for (int k = 0; k < 4; k++) {
     if ((uint32_t)data[k] != expect.re[k]) {
       report("bf data stream %d frame %d sf %d slot %d symbol %d prb %d RE %d: expected 0x%08x, got 0x%08x",
@@ -790,6 +825,14 @@ int cqf_finish(long long cycle) {
              next.stream, next.frame, next.subframe, next.slot, next.symbol, (long long)release_cycle, cycle);
     }
   }
+  if (stated.set && !stated.beats)
+    report("stream %d symbol at air time %llu never released", stated.stream, (unsigned long long)stated.air);
+  if (stated.set && stated.beats && (stated.wrong_beam || (stated.nonzero != 0) == stated.zeros))
+    report("stream %d symbol at air time %llu: %llu of %llu beats with beam other than %d, %llu with data, the "
+           "test expects %s",
+           stated.stream, (unsigned long long)stated.air, (unsigned long long)stated.wrong_beam,
+           (unsigned long long)stated.beats, stated.beam, (unsigned long long)stated.nonzero,
+           stated.zeros ? "zeros" : "data");
   if (cqm_internal_errors()) report("model ran out of room %d times", cqm_internal_errors());
   if (sc.overflow_possible) check_overflow();
   ul_finish(cycle);

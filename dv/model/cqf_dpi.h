@@ -74,6 +74,9 @@ void cmd_irq(uint64_t cycle, int level);
 void cmd_bf_ready(uint64_t cycle, int percent);
 void cmd_cut_reads(uint64_t cycle, uint64_t within);
 uint64_t cmd_frame(uint64_t arrival, const odu_frame_t *frame, int bad, int cut_beats);
+/* A frame stamped at arrival whose first beat the MAC presents from the given testbench cycle on, as a MAC whose
+   latency spans a step of local time does. Returns the local time of that cycle. */
+uint64_t cmd_frame_from(uint64_t arrival, uint64_t cycle, const odu_frame_t *frame);
 void cmd_reset(uint64_t cycle, int domains, int length);
 /* The same reset asserted offset ps after the first rising edge of the other domain's clock in that cycle */
 void cmd_reset_at(uint64_t cycle, int domains, int length, int offset);
@@ -81,6 +84,8 @@ void cmd_lost(void);
 uint64_t mac_duration(int length);
 void cmd_read_counters(uint64_t cycle);
 void cmd_target(int index, uint32_t least, uint32_t most);
+/* A symbol that must be released with this beamId on every beat, as zeros or with data */
+void cmd_expect_symbol(int stream, uint64_t air, int beam, int zeros);
 
 int run_scenario(const char *name);
 

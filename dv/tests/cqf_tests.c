@@ -429,6 +429,11 @@ void delay_message(odu_frame_t *frame, const odu_delay_t *d) {
   odu_finish(frame, &h);
 }
 
+const char *const static_bfp_prefs =
+    "oran_fh_cus.oran.ud_comp_hdr_down:FALSE\noran_fh_cus.oran.ud_comp_down:Block Floating Point Compression\n"
+    "oran_fh_cus.oran.iq_bitwidth_down:9\noran_fh_cus.oran.ud_comp_hdr_up:FALSE\n"
+    "oran_fh_cus.oran.ud_comp_up:Block Floating Point Compression\noran_fh_cus.oran.iq_bitwidth_up:9\n";
+
 const char *const uncompressed_prefs =
     "oran_fh_cus.oran.ud_comp_hdr_down:TRUE\noran_fh_cus.oran.ud_comp_down:No Compression\n"
     "oran_fh_cus.oran.iq_bitwidth_down:16\noran_fh_cus.oran.ud_comp_hdr_up:TRUE\n"

@@ -85,6 +85,7 @@ uint64_t write_ul_streams(uint64_t c, const ul_stream_t *streams, int count, uin
 void fixed_timeline(uint64_t first, uint64_t *t0, uint64_t *frame_boundary, uint64_t *frame_epoch);
 void use_timeline(uint64_t t0, const char *prefs);
 extern const char *const uncompressed_prefs; /* udCompHdr in every section, both ways */
+extern const char *const static_bfp_prefs;   /* no udCompHdr, 9-bit BFP, both ways */
 
 /* MESSAGE BUILDING */
 void cplane_begin(odu_cplane_t *c, int direction, uint64_t frame, int subframe, int slot, int start_symbol, int type);

@@ -78,9 +78,10 @@ void start(int enabled) {
   uint64_t c = 10, first = c;
   if (enabled) clear_first_release();
   if (dr.window[W_MIN_UP] < dr.latency + CQM_T_PROC) dpi_error("scenario: T2a_min_up below the latency's floor");
-  use_timeline(dr.t0, uncompressed_prefs);
+  uint32_t comp = dr.static_comp ? (uint32_t)COMP << 24 : 1u << 22;
+  use_timeline(dr.t0, dr.static_comp ? static_bfp_prefs : uncompressed_prefs);
   c = write_addresses(c, 0);
-  cmd_write(c++, CQM_REG_EAXC_DL, EAXC | 1u << 16 | 1u << (17 + MU) | MU << 20 | 1u << 22);
+  cmd_write(c++, CQM_REG_EAXC_DL, EAXC | 1u << 16 | 1u << (17 + MU) | MU << 20 | comp);
   cmd_write(c++, CQM_REG_LATENCY_DL + 4 * STREAM, dr.latency);
   if (enabled) enable_at(c++);
   cmd_write(c++, CQM_REG_EPOCH_LO, (uint32_t)dr.epoch);
@@ -100,6 +101,7 @@ typedef struct {
   uint64_t arrival;
   odu_frame_t *frame;
   int order;
+  uint64_t presented; /* testbench cycle of the first beat, 0 for the arrival's */
 } queued_t;
 
 static queued_t queued[MAX_QUEUED];
@@ -138,6 +140,7 @@ void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
     exit(1);
   }
   q->arrival = arrival;
+  q->presented = 0;
   q->frame = (odu_frame_t *)malloc(sizeof(odu_frame_t));
   *q->frame = *frame;
   q->order = queued_count++;
@@ -165,7 +168,7 @@ void queue_data(uint64_t n, uint64_t arrival) {
   odu_header_t h = ecpri_header(0, dr.eaxc);
   uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14));
-  uplane_add(&u, SECTION, 0, dr.prbs, 1, COMP, payload);
+  uplane_add(&u, SECTION, 0, dr.prbs, !dr.static_comp, COMP, payload);
   odu_fill_prbs(payload, dr.prbs, COMP, &sc.random);
   uplane_message(&frame, &h, &u);
   queue_frame(arrival, &frame);
@@ -194,7 +197,7 @@ void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t ar
   odu_header_t h = ecpri_header(0, dr.eaxc);
   uplane_begin(&u, 1, n / FRAME_SYMBOLS, (int)(n / SUBFRAME_SYMBOLS % 10), (int)(n % SUBFRAME_SYMBOLS / 14),
                (int)(n % 14));
-  uplane_add(&u, id, start_prb, num_prb, 1, COMP, payload);
+  uplane_add(&u, id, start_prb, num_prb, !dr.static_comp, COMP, payload);
   odu_fill_prbs(payload, num_prb, COMP, &sc.random);
   uplane_message(&frame, &h, &u);
   queue_frame(arrival, &frame);
@@ -207,17 +210,21 @@ static int by_arrival(const void *x, const void *y) {
   return a->order - b->order;
 }
 
+void present_last_from(uint64_t cycle) { queued[queued_count - 1].presented = cycle; }
+
 /* Sends in arrival order on the timeline in force, numbering SEQ_ID per eAxC and plane in that order */
 void send_queued(void) {
   qsort(queued, (size_t)queued_count, sizeof(queued_t), by_arrival);
   for (int i = 0; i < queued_count; i++) {
-    const uint8_t *e = queued[i].frame->bytes + queued[i].frame->ecpri_offset;
-    frame_set_sequence(queued[i].frame, next_sequence(e)[e[1] == 0]++);
-    uint64_t sent = cmd_frame(queued[i].arrival, queued[i].frame, 0, 0);
-    uint64_t end = sent + mac_duration(queued[i].frame->length);
+    const queued_t *q = &queued[i];
+    const uint8_t *e = q->frame->bytes + q->frame->ecpri_offset;
+    frame_set_sequence(q->frame, next_sequence(e)[e[1] == 0]++);
+    uint64_t sent =
+        q->presented ? cmd_frame_from(q->arrival, q->presented, q->frame) : cmd_frame(q->arrival, q->frame, 0, 0);
+    uint64_t end = sent + mac_duration(q->frame->length);
     if (end > last_end) last_end = end;
     if (end > last_arrival) last_arrival = end;
-    free(queued[i].frame);
+    free(q->frame);
   }
   queued_count = 0;
 }

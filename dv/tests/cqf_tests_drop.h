@@ -31,6 +31,7 @@ typedef struct {
   uint64_t quiet_from, quiet_until; /* downlink messages keep out of this time */
   int walking;                      /* a step back has left the stream walking to its place */
   int across_step;                  /* the next step may fall inside a frame sent on purpose */
+  int static_comp;                  /* U-plane without udCompHdr, decoded by the entry's STATIC_COMP of COMP */
 } drop_plan_t;
 
 extern drop_plan_t dr;
@@ -60,6 +61,8 @@ void queue_control(uint64_t n, int count, int beam, uint64_t arrival);
 void queue_data(uint64_t n, uint64_t arrival);
 void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, int beam, uint64_t arrival);
 void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t arrival);
+/* The frame queued last keeps its stamp, and the MAC presents its first beat from the given testbench cycle */
+void present_last_from(uint64_t cycle);
 void send_queued(void);
 void read_blocks_after_frames(void);
 /* End of the last frame sent, as local time when it was sent */

@@ -17,11 +17,6 @@
 
 static const uint64_t window_cycles[3] = {4200, 120000, 300};
 
-static const char *const static_prefs =
-    "oran_fh_cus.oran.ud_comp_hdr_down:FALSE\noran_fh_cus.oran.ud_comp_down:Block Floating Point Compression\n"
-    "oran_fh_cus.oran.iq_bitwidth_down:9\noran_fh_cus.oran.ud_comp_hdr_up:FALSE\n"
-    "oran_fh_cus.oran.ud_comp_up:Block Floating Point Compression\noran_fh_cus.oran.iq_bitwidth_up:9\n";
-
 /* SYMBOLS */
 static uint32_t latency_of(int e) { return LATENCY_BASE + LATENCY_STEP * (uint32_t)e; }
 static uint64_t release_at(int e, uint64_t n) { return air_of(n) - latency_of(e); }
@@ -71,7 +66,7 @@ static void start_entries(void) {
     dr.window[i] = cqm_ns_to_cycles(ns[i]);
   }
   clear_first_edge();
-  use_timeline(dr.t0, static_prefs);
+  use_timeline(dr.t0, static_bfp_prefs);
   memset(sequence, 0, sizeof(sequence));
   c = write_addresses(c, 0);
   for (int e = 0; e < ENTRIES; e++) {
