@@ -287,6 +287,26 @@ and checks every released beat with the model, as above.
      - a released symbol whose data comes again on time, 12 PRBs of it new,
        after a step back of 34,000 cycles, then the symbol 16 after, with the
        checks of ``dl_unrel_enable``
+   * - ``cp_enable_step``
+     - a 12-PRB 60 kHz stream with ``STATIC_COMP`` 0x91 is enabled by a
+       write whose access phase is ``W``, and C-plane for j, the first symbol
+       whose air time is at least ``W + 16,000``, is stamped ``W - 5`` and
+       presented to the MAC port just after a forward step of 600 (seed 1)
+       or 12,000 (seed 2) cycles that takes effect at ``W + 30``. The
+       on-time U-plane for j follows. The C-plane must count ``CORRUPT``,
+       the U-plane ``UP_NOMATCH``, and j must be released as zeros with
+       beamId 0
+   * - ``cp_enable_step_back``
+     - as ``cp_enable_step`` with a backward step of 1,000 (seed 1) or
+       6,000 (seed 2) cycles
+   * - ``cp_enable_no_step``
+     - as ``cp_enable_step`` without a step, the first beat presented at
+       ``W + 60`` and the C-plane stamped ``W - 5`` (seed 1) or ``W``
+       (seed 2)
+   * - ``cp_enable_after_step``
+     - as ``cp_enable_step`` with the C-plane stamped ``W + 5`` (seed 1) or
+       ``W + 1`` (seed 2), so it counts ``ONTIME`` and is stored, and j is
+       released with its data and the section's beamId
    * - ``step_fwd_busy``
      - 16 streams at 60 kHz hold on-time data for symbol p, a forward step
        passes p's release (about 56,000 cycles on seed 1, and on seed 2 a
