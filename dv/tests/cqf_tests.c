@@ -429,6 +429,11 @@ void delay_message(odu_frame_t *frame, const odu_delay_t *d) {
   odu_finish(frame, &h);
 }
 
+const char *const static_bfp_prefs =
+    "oran_fh_cus.oran.ud_comp_hdr_down:FALSE\noran_fh_cus.oran.ud_comp_down:Block Floating Point Compression\n"
+    "oran_fh_cus.oran.iq_bitwidth_down:9\noran_fh_cus.oran.ud_comp_hdr_up:FALSE\n"
+    "oran_fh_cus.oran.ud_comp_up:Block Floating Point Compression\noran_fh_cus.oran.iq_bitwidth_up:9\n";
+
 const char *const uncompressed_prefs =
     "oran_fh_cus.oran.ud_comp_hdr_down:TRUE\noran_fh_cus.oran.ud_comp_down:No Compression\n"
     "oran_fh_cus.oran.iq_bitwidth_down:16\noran_fh_cus.oran.ud_comp_hdr_up:TRUE\n"
@@ -2331,5 +2336,5 @@ int run_scenario(const char *name) {
          run_scenario_rate(name) || run_scenario_drop(name) || run_scenario_epoch(name) ||
          run_scenario_step48(name) || run_scenario_edge(name) ||
          run_scenario_leak(name) || run_scenario_fwd(name) || run_scenario_stale(name) ||
-         run_scenario_held(name);
+         run_scenario_held(name) || run_scenario_stamp(name);
 }
