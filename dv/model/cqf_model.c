@@ -244,6 +244,7 @@ static void settle_irq(uint64_t t) {
 }
 
 static void epoch_hold_step(uint64_t old_local, int64_t step);
+static int stream_enabled(int s);
 
 /* The step is reported 3 cycles after the pulse, whose cycle is one before local_after */
 void cqm_time_step(int64_t step, uint64_t local_after) {
@@ -256,6 +257,16 @@ void cqm_time_step(int64_t step, uint64_t local_after) {
     m.flush_certain_until += (uint64_t)step;
     m.flush_last += (uint64_t)step;
   }
+
+  /* A stream enabled before a step back whose first enabled cycle lies ahead on the new timeline is taken as
+     enabled from the landing. Left there, the start rule would count from it instead of from the timeline
+     becoming valid again, and a message after the step would be judged as for a disabled stream. */
+  if (step < 0)
+    for (int s = 0; s < CQM_STREAMS; s++)
+      if (stream_enabled(s) && (int64_t)(m.enabled_at[s] - (old_local + 1)) <= 0 &&
+          (int64_t)(m.enabled_at[s] - local_after) > 0)
+        m.enabled_at[s] = local_after;
+
   epoch_hold_step(old_local, step);
   m.time_step = step;
   count(CQM_GLOBAL(CQM_TIME_STEP));

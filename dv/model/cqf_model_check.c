@@ -365,6 +365,20 @@ static void hold(void) {
   EXPECT("hold: cleared stream not released", cqm_next_symbol(symbol.release + 1, &symbol) == 1 && symbol.stream == second, 0);
 }
 
+/* A stream enabled shortly before a step back is not running at the step, and starts by the start rule once
+   the timeline is valid again */
+static void start_after_step(void) {
+  const uint64_t enable = 10000000, old_local = enable + 2000;
+  const int64_t back = -54000;
+  cqm_symbol_t symbol;
+  configure_enable_at(0, enable);
+  step(old_local, back);
+  EXPECT("enabled before a step back: nothing passed over", cqm_counter(CQM_GLOBAL(CQM_REL_MISSED)), 0);
+  EXPECT("enabled before a step back: a first release", cqm_next_symbol(old_local + 1 + (uint64_t)back, &symbol), 1);
+  EXPECT("enabled before a step back: start rule from the valid timeline", symbol.release,
+         cqm_air_time(1, 2, 0, 8) - 2000);
+}
+
 int main(void) {
   odu_frame_t frame;
   uint64_t seconds;
@@ -559,6 +573,7 @@ int main(void) {
 
   drops();
   hold();
+  start_after_step();
 
   printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures != 0;
