@@ -342,6 +342,24 @@ and checks every released beat with the model, as above.
        the step, between the two entries' flush credit due times and after
        both, each followed by a ``BUF_STATUS`` read, and a slot of both
        streams after that
+   * - ``held_blocks_start``
+     - three 60 kHz streams of 6 PRBs on entries 0 to 2, with static 9-bit
+       BFP, hold j at a step back of about 54,000 (seed 1) or 63,000 (seed
+       2) cycles that comes between their seals of j and their release
+       cycles; stream {8,2} of 12 PRBs is enabled right after the step
+       (seed 1) or 2,000 cycles before it (seed 2) and takes data up to
+       four symbols past j; each of its symbols from its first by the start
+       rule leaves on its release cycle with its data, j of the others too,
+       and ``REL_MISSED`` and ``REL_LATE`` read 0
+   * - ``held_blocks_load``
+     - as ``held_blocks_start`` with j and j + 1 held and a step of about
+       54,000 (seed 1) or 47,000 (seed 2) cycles, then four streams of 200
+       PRBs on entries 8 to 11 enabled right after the step, with on-time
+       data at 85 % of line rate through the walk and ``bf_tready`` low
+       half the time; the holders are disabled during the walk by writes
+       up to 1,500 cycles apart, and every release, counter, ``BUF_STATUS``
+       read, ``DL_FLUSH.BUSY`` and ``IRQ_FLUSH_DONE`` is checked against the
+       model
 
 Registers, interrupts and the flush
 -----------------------------------
