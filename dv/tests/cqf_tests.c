@@ -148,6 +148,13 @@ uint32_t ns_for_cycles(uint64_t cycles) {
   return ns;
 }
 
+/* Arrival inside the DL U-plane or C-plane window of air, at least 50 cycles after the early edge and 400
+   before the late edge, with the window in cycles as T2a_min_up, T2a_max_up, Tcp_adv_dl */
+int inside_window(uint64_t arrival, uint64_t air, const uint64_t *window, int control) {
+  uint64_t advance = control ? window[2] : 0;
+  return arrival + window[1] + advance >= air + 50 && arrival + window[0] + advance + 400 <= air;
+}
+
 static uint64_t first_ns_above(uint64_t cycles) {
   uint64_t ns = cycles * 3125 / 1536;
   while (cqm_ns_to_cycles(ns) <= cycles) ns++;

@@ -101,6 +101,8 @@ void drop_belief_fields(odu_frame_t *frame, const char *const *keys, int count);
 /* A ToD pulse that moves local time by the given cycles, after which the scenario plans on the new timeline */
 uint64_t step_local_time(uint64_t pulse, int64_t cycles);
 uint32_t ns_for_cycles(uint64_t cycles);
+/* A message the scenario counts as on time, with room for the MAC; window in cycles, T2a_min_up first */
+int inside_window(uint64_t arrival, uint64_t air, const uint64_t *window, int control);
 /* A delay message from the O-DU, to our own address */
 void delay_message(odu_frame_t *frame, const odu_delay_t *d);
 

@@ -114,11 +114,9 @@ static void setup(const stream_t *streams, int count, const uint32_t *cycles, in
   sc.pps_cycle = hb.pps_cycle;
   cmd_pps(hb.pps_cycle, TOD_SECONDS, 0);
 
-  c = hb.pps_cycle + 400;
-  for (int i = 0; i < 7; i++)
-    cmd_write(c + (uint64_t)i, CQM_REG_T2A_MIN_UP + 4 * (uint32_t)i, i < 3 ? ns_for_cycles(cycles[i]) : others[i - 3]);
-  cmd_write(c + 7, CQM_REG_WIN_CTRL, 1);
-  cmd_read(c + 130, CQM_REG_WIN_CTRL);
+  uint32_t ns[7];
+  for (int i = 0; i < 7; i++) ns[i] = i < 3 ? ns_for_cycles(cycles[i]) : others[i - 3];
+  write_window_set(hb.pps_cycle + 400, ns);
 }
 
 /* A write at access phase t that enables stream k */
@@ -148,9 +146,7 @@ static uint64_t enable_clear(int from, int to, uint64_t t) {
 
 /* FRAMES */
 static void check_on_time(int k, uint64_t n, uint64_t arrival, int control) {
-  uint64_t early = hb.window[W_MAX_UP] + (control ? hb.window[W_TCP_ADV] : 0);
-  uint64_t late = hb.window[W_MIN_UP] + (control ? hb.window[W_TCP_ADV] : 0);
-  if (arrival + early < air_of(n) + 50 || arrival + late + 400 > air_of(n))
+  if (!inside_window(arrival, air_of(n), hb.window, control))
     dpi_error("scenario: %s for stream %d symbol %llu at %llu is not on time", control ? "C-plane" : "U-plane",
               code_of(k), (unsigned long long)n, (unsigned long long)arrival);
 }

@@ -98,9 +98,7 @@ static uint64_t lane_step(uint64_t pulse_local, uint64_t local) {
 
 /* MESSAGES */
 static void lane_on_time(int k, uint64_t n, uint64_t arrival, int control) {
-  uint64_t early = dr.window[W_MAX_UP] + (control ? dr.window[W_TCP_ADV] : 0);
-  uint64_t late = dr.window[W_MIN_UP] + (control ? dr.window[W_TCP_ADV] : 0);
-  if (arrival + early < lane_air(n) + 50 || arrival + late + 400 > lane_air(n))
+  if (!inside_window(arrival, lane_air(n), dr.window, control))
     dpi_error("scenario: %s for stream %d symbol %llu at %llu is not on time", control ? "C-plane" : "U-plane",
               lane_code(k), (unsigned long long)n, (unsigned long long)arrival);
 }
