@@ -55,6 +55,7 @@ int run_scenario_fwd(const char *name);
 int run_scenario_stale(const char *name);
 int run_scenario_held(const char *name);
 int run_scenario_stamp(const char *name);
+int run_scenario_blocks(const char *name);
 /* Local time at the first 1PPS, frame boundary and epoch of a test */
 void set_timeline(void);
 /* Own MAC address, and with a nonzero egress_da the egress source and destination; these return the next cycle */
@@ -102,6 +103,8 @@ void drop_belief_fields(odu_frame_t *frame, const char *const *keys, int count);
 /* A ToD pulse that moves local time by the given cycles, after which the scenario plans on the new timeline */
 uint64_t step_local_time(uint64_t pulse, int64_t cycles);
 uint32_t ns_for_cycles(uint64_t cycles);
+/* A message the scenario counts as on time, with room for the MAC; window in cycles, T2a_min_up first */
+int inside_window(uint64_t arrival, uint64_t air, const uint64_t *window, int control);
 /* A delay message from the O-DU, to our own address */
 void delay_message(odu_frame_t *frame, const odu_delay_t *d);
 
