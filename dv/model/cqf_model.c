@@ -88,6 +88,8 @@ static struct {
   uint32_t eaxc_dl[CQM_ENTRIES], eaxc_ul[CQM_ENTRIES];
   uint32_t stream_dl[CQM_STREAMS], latency_dl[CQM_STREAMS];
   uint64_t enabled_at[CQM_STREAMS]; /* first enabled cycle, the one after the enabling write */
+  int start_landed[CQM_STREAMS];     /* a step back landed before the first enabled cycle */
+  uint64_t start_landing[CQM_STREAMS];
   uint64_t paused_at[CQM_STREAMS], resumed_at[CQM_STREAMS]; /* an epoch write's disable and enable, 0 for none */
   uint64_t resume_at; /* when the streams an epoch write disabled are enabled again, 0 for none */
   uint32_t counter[CQM_COUNTERS];
@@ -258,14 +260,17 @@ void cqm_time_step(int64_t step, uint64_t local_after) {
     m.flush_last += (uint64_t)step;
   }
 
-  /* A stream enabled before a step back whose first enabled cycle lies ahead on the new timeline is taken as
-     enabled from the landing. Left there, the start rule would count from it instead of from the timeline
-     becoming valid again, and a message after the step would be judged as for a disabled stream. */
+  /* A stream enabled before a step back whose first enabled cycle lies ahead on the new timeline starts by the
+     start rule from the landing, since it was enabled then. Its messages are still judged against the first
+     enabled cycle as a local time, like every other verdict taken from the arrival time alone. */
   if (step < 0)
     for (int s = 0; s < CQM_STREAMS; s++)
       if (stream_enabled(s) && (int64_t)(m.enabled_at[s] - (old_local + 1)) <= 0 &&
-          (int64_t)(m.enabled_at[s] - local_after) > 0)
-        m.enabled_at[s] = local_after;
+          (int64_t)(m.enabled_at[s] - local_after) > 0 &&
+          (!m.start_landed[s] || (int64_t)(m.start_landing[s] - local_after) > 0)) {
+        m.start_landed[s] = 1;
+        m.start_landing[s] = local_after;
+      }
 
   epoch_hold_step(old_local, step);
   m.time_step = step;
@@ -430,6 +435,7 @@ static void apply_enables(uint32_t *reg, uint32_t value, uint64_t t) {
     any |= stopped[s];
     if (!was[s] && now) {
       m.enabled_at[s] = t + 1;
+      m.start_landed[s] = 0;
       m.restart_pending[s] = 0;
       m.flushed[s] = 0;
 
@@ -1454,7 +1460,8 @@ static void frame_checks(const uint8_t *bytes, int length, uint64_t a) {
 
 /* RELEASE */
 static uint64_t first_release(int s, uint64_t valid) {
-  uint64_t from = m.enabled_at[s] > valid ? m.enabled_at[s] : valid;
+  uint64_t enabled = m.start_landed[s] ? m.start_landing[s] : m.enabled_at[s];
+  uint64_t from = enabled > valid ? enabled : valid;
   return from + CQM_FIRST_RELEASE_GAP;
 }
 
@@ -1583,6 +1590,7 @@ static void epoch_resume(uint64_t t) {
     if (!m.resumed_at[s] || m.resumed_at[s] != held_until) continue;
     m.resumed_at[s] = resume;
     m.enabled_at[s] = resume;
+    m.start_landed[s] = 0;
     m.restart_pending[s] = 0;
   }
 }
