@@ -344,6 +344,9 @@ Windows). Its stream counts as enabled from the first cycle in which it is
 enabled (``W + 1`` for an enabling write whose access phase is ``W``, and
 the cycle given in Release after an epoch write), so a message that arrives
 before then is handled as for a disabled stream, however late it is parsed.
+Both are local times, compared as every verdict taken from ``a`` is, so
+after a step back a message whose ``a`` is before that cycle is handled as
+for a disabled stream even when it reaches the MAC after the step.
 
 SEQ_ID
 ~~~~~~
