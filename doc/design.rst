@@ -195,6 +195,10 @@ pin falls:
   frame crossing. A frame started there has a tag and counts ``TX_LOST``.
 - The head word of each FIFO is masked while it is not valid, because the
   writer fills the head entry of an empty FIFO on its own clock.
+- The writer loads the entry at its pointer in every cycle in which the
+  FIFO has room, and a push only moves the pointer. The late write valid
+  then drives the pointers alone, not the enables of the whole array. The
+  entry is still not seen by the reader before the pointer passes it.
 
 The request and the state are levels that hold until the other side has
 answered, so the constraints give one radio period from ``req_q`` and

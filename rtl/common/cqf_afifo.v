@@ -67,9 +67,13 @@ module cqf_afifo #(
   assign afifo_wr_open  = wr_open_q;
   assign afifo_wr_level = wr_level;
 
+  // The entry at the write pointer is written in every cycle with room, not
+  // only on a push, so the valid, which comes late, reaches the pointers alone
+  // and not the enable of every word. The reader cannot see that entry until
+  // the pointer has passed it, and the last write before then is the push.
   always @(posedge wr_clk) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      if (wr_push && (wr_bin_q[ADDR_W-1:0] == e[ADDR_W-1:0])) begin
+      if (afifo_wr_ready && (wr_bin_q[ADDR_W-1:0] == e[ADDR_W-1:0])) begin
         store_q[e*WIDTH+:WIDTH] <= afifo_wr_data;
       end
     end
