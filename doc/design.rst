@@ -2619,8 +2619,11 @@ Each request leaves its stream, deadline and eligible time less one in an
 8-entry queue beside the store. The head's eligible time is compared with
 local time in a register stage, so ``elig_q`` says that local time of the
 cycle before was at or past the eligible time less one. In the next cycle
-the head may start if local time has counted by one since (the compare of
-``time_now`` with the registered ``time_now + 1``, as in ``cqf_tx_dly``).
+the head may start if local time has counted by one since. That flag
+(``time_jump_q``) is registered at the unit's boundary by comparing
+``time_next`` with ``time_now + 1``, so the start, whose valid fans out to
+the tag table and the crossing, sees no 32-bit compare. ``cqf_tx_dly``
+takes the same flag.
 ``elig_q`` is cleared in the cycle after a pop, because the head changes.
 So an uplink frame enters the crossing only in a cycle whose own local time
 is at or past its eligible time, and a step of either sign holds the start

@@ -16,6 +16,9 @@ module cqf_tx_dly_formal (
 );
 
   // DESIGN
+  // The unit registers the counting test a cycle ahead, which gives the
+  // same flag as this compare with the cycle before.
+  logic [31:0] time_prev_q;
   logic        owd_eg_ready;
   logic        dly_valid;
   logic [72:0] dly_beat;
@@ -28,6 +31,7 @@ module cqf_tx_dly_formal (
       .clk           (clk),
       .rst_n         (rst_n),
       .time_now_lo   (time_now_lo),
+      .time_jump     (time_now_lo != time_prev_q + 32'd1),
       .time_step     (time_step),
       .owd_eg_valid  (owd_eg_valid),
       .owd_eg_ready  (owd_eg_ready),
@@ -66,7 +70,6 @@ module cqf_tx_dly_formal (
   // first beat is taken, and drops it the cycle after a report. The
   // crossing writer takes beats only of a frame it may start or has
   // started.
-  logic [31:0] time_prev_q;
   logic [ 2:0] in_beat_q;
   logic        in_launch_q;
   logic        out_frame_q;
@@ -225,7 +228,7 @@ module cqf_tx_dly_formal (
       a_late :
       assert (doomed_q || !counting || !dut.slot_held_q || !(dut.late_q || dut.discard_q) ||
           (!since_slot[31] && (since_slot > 32'd40)));
-      a_time_next : assert (!dut.time_next_ok_q || (dut.time_next_q == time_prev_q + 32'd1));
+      a_time_ok : assert (dut.time_ok_q == time_ok_q);
       a_doomed : assert (doomed_q == dut.stepped_q);
       a_doomed_frame :
       assert (!doomed_q || (dut.slot_held_q && !dut.slot_started_q) ||

@@ -27,6 +27,9 @@ module cqf_tx_hold_store_formal #(
 );
 
   // DESIGN
+  // The unit registers the counting test a cycle ahead, which gives the
+  // same flag as this compare with the cycle before.
+  logic [31:0] time_prev_q;
   logic        store_room;
   logic        frame_done;
   logic        frame_job_last;
@@ -46,6 +49,7 @@ module cqf_tx_hold_store_formal #(
       .clk            (clk),
       .rst_n          (rst_n),
       .time_now_lo    (time_now_lo),
+      .time_jump      (time_now_lo != time_prev_q + 32'd1),
       .req_taken      (req_taken),
       .req_stream     (req_stream),
       .req_dead       (req_dead),
@@ -75,6 +79,8 @@ module cqf_tx_hold_store_formal #(
       .xf_data        (xf_data),
       .xf_open        (xf_open)
   );
+
+  always_ff @(posedge clk) time_prev_q <= time_now_lo;
 
   // RESET AT START
   logic started_q = 1'b0;
@@ -128,12 +134,9 @@ module cqf_tx_hold_store_formal #(
   end
 
   // REACHABILITY
-  logic [31:0] time_prev_q;
-  always_ff @(posedge clk) time_prev_q <= time_now_lo;
-
   always_comb begin
     if (rst_n) cover (uplink_start && since_eligible == 32'd0);
-    if (rst_n) cover (dut.meta_valid && dut.elig_q && dut.time_jump && time_now_lo < time_prev_q);
+    if (rst_n) cover (dut.meta_valid && dut.elig_q && dut.time_void && time_now_lo < time_prev_q);
     if (rst_n) cover (start_valid && dut.from_delay && dut.meta_valid);
   end
 

@@ -81,15 +81,22 @@ module cqf_tx_step_formal #(
 
   // LOCAL TIME
   // As the time base counts it, loading the word in the cycle after the pps.
+  // The counting flag is registered from the next value, as the unit does.
   logic [63:0] now_q;
+  logic [63:0] now_next;
   logic        aligned_q;
+  logic        jump_q;
+
+  assign now_next = pps ? word_q : now_q + 64'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q     <= '0;
       aligned_q <= 1'b0;
+      jump_q    <= 1'b0;
     end else begin
-      now_q <= pps ? word_q : now_q + 64'd1;
+      now_q  <= now_next;
+      jump_q <= (now_next[31:0] != now_q[31:0] + 32'd1);
       if (pps) aligned_q <= 1'b1;
     end
   end
@@ -139,6 +146,7 @@ module cqf_tx_step_formal #(
       .clk           (clk),
       .rst_n         (rst_n),
       .time_now_lo   (now_q[31:0]),
+      .time_jump     (jump_q),
       .time_step     (time_step),
       .owd_eg_valid  (owd_eg_valid),
       .owd_eg_ready  (owd_eg_ready),
@@ -177,6 +185,7 @@ module cqf_tx_step_formal #(
       .clk            (clk),
       .rst_n          (rst_n),
       .time_now_lo    (now_q[31:0]),
+      .time_jump      (jump_q),
       .req_taken      (req_taken),
       .req_stream     (req_stream),
       .req_dead       (req_dead),

@@ -66,14 +66,22 @@ module cqf_tx (
 
   // LOCAL TIME
   // The time base presents local time a cycle early, so this copy is local time.
+  // Whether the low word counted by one into a cycle is also found a cycle
+  // early, from time_next, because the starts into the frame crossing take
+  // it and have no room left for a 32-bit compare. The increment is taken
+  // from this copy, since time_next comes late from the pps.
   reg  [63:0] time_now_q;
+  reg         time_jump_q;  // the low word did not count by one into this cycle
   wire [63:0] time_now = time_now_q;
+  wire [31:0] time_after = time_now_q[31:0] + 32'd1;
 
   always @(posedge clk_radio or negedge rst_radio_n) begin
     if (!rst_radio_n) begin
-      time_now_q <= 64'd0;
+      time_now_q  <= 64'd0;
+      time_jump_q <= 1'b0;
     end else begin
-      time_now_q <= time_next;
+      time_now_q  <= time_next;
+      time_jump_q <= (time_next[31:0] != time_after);
     end
   end
 
@@ -154,6 +162,7 @@ module cqf_tx (
       .clk           (clk_radio),
       .rst_n         (rst_radio_n),
       .time_now_lo   (time_now[31:0]),
+      .time_jump     (time_jump_q),
       .time_step     (time_step_stb),
       .owd_eg_valid  (owd_eg_valid),
       .owd_eg_ready  (owd_eg_ready),
@@ -193,6 +202,7 @@ module cqf_tx (
       .clk            (clk_radio),
       .rst_n          (rst_radio_n),
       .time_now_lo    (time_now[31:0]),
+      .time_jump      (time_jump_q),
       .req_taken      (tx_pkt_valid && tx_pkt_ready),
       .req_stream     (tx_pkt_stream),
       .req_dead       (tx_pkt_job[CQF_JB_DEAD_LO+:32]),

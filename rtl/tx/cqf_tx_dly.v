@@ -3,6 +3,7 @@ module cqf_tx_dly (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [31:0] time_now_lo,
+    input  wire        time_jump,       // the low word did not count by one into this cycle
     input  wire        time_step,       // a step of local time, reported late
     // frames from owd
     input  wire        owd_eg_valid,
@@ -179,30 +180,25 @@ module cqf_tx_dly (
   // the cycle the low word jumps, before any compare below can act on it,
   // and again on the time base's late report, which also covers a step
   // that leaves the low word counting.
-  reg  [31:0] time_next_q;
-  reg         time_next_ok_q;
-  reg         stepped_q;  // the launch frame in or entering the slot is dropped
-  reg         stale_q;  // the announced launch is dropped by owd
-  wire        time_jump = time_next_ok_q && (time_now_lo != time_next_q);
-  wire        launch_entering = owd_eg_valid && owd_eg_launch && !in_frame_q;
-
-  always @(posedge clk) begin
-    time_next_q <= time_now_lo + 32'd1;
-  end
+  reg  time_ok_q;
+  reg  stepped_q;  // the launch frame in or entering the slot is dropped
+  reg  stale_q;  // the announced launch is dropped by owd
+  wire time_moved = time_ok_q && time_jump;
+  wire launch_entering = owd_eg_valid && owd_eg_launch && !in_frame_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_next_ok_q <= 1'b0;
-      stepped_q      <= 1'b0;
-      stale_q        <= 1'b0;
+      time_ok_q <= 1'b0;
+      stepped_q <= 1'b0;
+      stale_q   <= 1'b0;
     end else begin
-      time_next_ok_q <= 1'b1;
-      if ((time_jump || time_step) && (owd_hold_valid || announced_q)) begin
+      time_ok_q <= 1'b1;
+      if ((time_moved || time_step) && (owd_hold_valid || announced_q)) begin
         stale_q <= 1'b1;
       end else if (!owd_hold_valid) begin
         stale_q <= 1'b0;
       end
-      if ((time_jump || time_step) &&
+      if ((time_moved || time_step) &&
           ((slot_held_q && !slot_started_q && !slot_pop_last) || launch_entering)) begin
         stepped_q <= 1'b1;
       end else if (slot_pop_last && discard_q) begin
@@ -321,7 +317,7 @@ module cqf_tx_dly (
   // starts while the MAC side is quiet, so a launch frame held over its
   // cycle plus CQF_TX_DLY_SLACK is dropped like any late one.
   wire launch_send = slot_whole_q && go_q && !late_q && !discard_q && !slot_started_q &&
-      !stepped_q && !time_jump && !time_step && !mac_quiet;
+      !stepped_q && !time_moved && !time_step && !mac_quiet;
   wire answer_send = (ans_whole_q != 3'd0) && !dly_hold && !dly_discard && !mac_quiet;
 
   assign sel_launch = out_frame_q ? out_launch_q : launch_send;

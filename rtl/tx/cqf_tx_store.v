@@ -7,6 +7,7 @@ module cqf_tx_store #(
     input  wire        clk,
     input  wire        rst_n,
     input  wire [31:0] time_now_lo,
+    input  wire        time_jump,        // the low word did not count by one into this cycle
     // request taken by the builder
     input  wire        req_taken,
     input  wire [ 5:0] req_stream,
@@ -190,28 +191,23 @@ module cqf_tx_store #(
   // The stored frame at the head starts only in a cycle whose local time is
   // at or after its eligible time, whatever the pick saw. The compare is
   // registered against the eligible time less one, and it is void in a
-  // cycle where local time did not count by one and in the cycle after a
-  // new head appears.
+  // cycle where local time did not count by one, in the first cycle after
+  // reset and in the cycle after a new head appears.
   wire [31:0] head_elig_m1 = meta_out[31:0];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] to_elig = time_now_lo - head_elig_m1;  // only the sign is used
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [31:0] time_next_q;
-  reg         time_next_ok_q;
+  reg         time_ok_q;
   reg         elig_q;
-  wire        time_jump = !time_next_ok_q || (time_now_lo != time_next_q);
-
-  always @(posedge clk) begin
-    time_next_q <= time_now_lo + 32'd1;
-  end
+  wire        time_void = !time_ok_q || time_jump;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_next_ok_q <= 1'b0;
-      elig_q         <= 1'b0;
+      time_ok_q <= 1'b0;
+      elig_q    <= 1'b0;
     end else begin
-      time_next_ok_q <= 1'b1;
-      elig_q         <= meta_valid && !meta_pop && !to_elig[31];
+      time_ok_q <= 1'b1;
+      elig_q    <= meta_valid && !meta_pop && !to_elig[31];
     end
   end
 
@@ -230,7 +226,7 @@ module cqf_tx_store #(
   wire                     src_valid = from_delay ? dly_valid : skid_valid;
   wire [CQF_TX_BEAT_W-1:0] src_beat = from_delay ? dly_beat : skid_out;
   wire                     src_last = src_beat[CQF_TX_BEAT_LAST];
-  wire                     ul_start = meta_valid && elig_q && !time_jump && !dly_hold && !mac_quiet;
+  wire                     ul_start = meta_valid && elig_q && !time_void && !dly_hold && !mac_quiet;
   wire                     src_start = from_delay || ul_start;
   wire                     dropping = drop_q || (in_frame_q && !xf_open);
   wire                     push = xf_valid && xf_ready;
