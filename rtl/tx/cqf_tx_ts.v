@@ -53,8 +53,12 @@ module cqf_tx_ts (
   assign ts_oldest   = oldest_q;
   assign ts_count    = count;
 
+  // The entry at next_q is written in every cycle with room, not only on a
+  // start, so the start, which comes late, does not reach the enables of the
+  // table. The entry joins the table only when next_q passes it, and the last
+  // write before then is the start's.
   always @(posedge clk) begin
-    if (start_valid) begin
+    if (ts_room) begin
       stream_q[next_q[IdxW-1:0]*6+:6] <= start_stream;
       dead_q[next_q[IdxW-1:0]*32+:32] <= start_dead;
     end
