@@ -1567,7 +1567,12 @@ one limit.
 
 The missed-symbol accumulator is 32 bits wide so that the counts of every
 stream at once cannot saturate it, and its events are summed a cycle ahead
-of it, which keeps one 32-bit add in each stage. The late and missed
+of it. It is kept as two 16-bit halves, and the low half hands its carry or
+borrow to the high half a cycle later. The part loaded into the port is
+taken off the low half in the next cycle, together with the events of that
+cycle, so the load decision reaches no add. The port register is full in
+that cycle, so no load reads the sum before the part is off, and the
+increments sent are the same as with one 32-bit sum updated at once. The late and missed
 accumulators load an increment only into an empty port register, so the
 counter port's ready, which arrives late, only clears that register and
 never reaches the sums.
@@ -1807,9 +1812,8 @@ first. The head flags and the late flag of the second entry are therefore
 formed as the sign of, for example, local time less the release cycle
 less the window. They differ from a compare of the signed
 difference only for release cycles about 2^31 cycles (4.4 s) from local
-time, which no queued symbol reaches. The missed-symbol accumulator can
-pass its top only while its upper 14 bits are all ones, so its saturation
-is taken from an 18-bit sum of its low bits.
+time, which no queued symbol reaches. The missed-symbol accumulator
+saturates when its high half would carry out.
 
 Downlink flush
 --------------

@@ -264,74 +264,84 @@ module cqf_rel (
   // most every other cycle.
   localparam [REL_EV_ACC_W-1:0] INC_MAX = 255;
 
-  localparam [REL_MISS_ACC_W-1:0] MISS_MAX = {REL_MISS_ACC_W{1'b1}};
-  localparam [REL_MISS_ACC_W-1:0] MISS_INC_MAX = 255;
   localparam integer AddW = 17;  // a leap's count plus three single events
+  localparam integer HalfW = REL_MISS_ACC_W / 2;
+  localparam [HalfW-1:0] HALF_MAX = {HalfW{1'b1}};
 
   reg [REL_EV_ACC_W-1:0] late_acc_q;
   reg late_add_q;  // late event of the cycle before
-  reg [REL_MISS_ACC_W-1:0] missed_acc_q;
+  reg [HalfW-1:0] missed_low_q;
+  reg [HalfW-1:0] missed_high_q;
+  reg [1:0] missed_carry_q;  // -1, 0 or +1 owed by the low half to the high half
   reg [AddW-1:0] missed_add_q;  // events of the cycle before
+  reg [7:0] missed_sent_q;  // part loaded into the port in the cycle before
+
+  // The high half with its carry is never negative, so it is zero only in these two ways.
+  wire missed_high_zero = ((missed_high_q == {HalfW{1'b0}}) && (missed_carry_q == 2'b00))
+                        || ((missed_high_q == {{(HalfW - 1) {1'b0}}, 1'b1}) && (missed_carry_q == 2'b11));
+  wire missed_any = !missed_high_zero || (missed_low_q != {HalfW{1'b0}});
+  wire missed_over = !missed_high_zero || (missed_low_q[HalfW-1:8] != {(HalfW - 8) {1'b0}});
   wire ev_load = !rel_ev_valid;
-  wire send_missed = ev_load && (missed_acc_q != {REL_MISS_ACC_W{1'b0}});
+  wire send_missed = ev_load && missed_any;
   wire send_late = ev_load && !send_missed && (late_acc_q != {REL_EV_ACC_W{1'b0}});
-  wire [7:0] missed_part = (missed_acc_q > MISS_INC_MAX) ? MISS_INC_MAX[7:0] : missed_acc_q[7:0];
+  wire [7:0] missed_part = missed_over ? INC_MAX[7:0] : missed_low_q[7:0];
   wire late_over = |late_acc_q[REL_EV_ACC_W-1:8];
   wire [7:0] late_part = late_over ? INC_MAX[7:0] : late_acc_q[7:0];
   wire [REL_EV_ACC_W-1:0] late_add = {{(REL_EV_ACC_W - 1) {1'b0}}, late_add_q};
   wire [REL_EV_ACC_W-1:0] late_keep = late_acc_q + late_add;
   wire [REL_EV_ACC_W-1:0] late_send = late_over ? late_acc_q - INC_MAX + late_add : late_add;
-  // The events are summed a cycle ahead of the accumulator, so a 32-bit add is the
-  // only one in each stage.
+  // The events are summed a cycle ahead of the accumulator.
   wire [AddW-1:0] missed_add = (skip_valid ? {1'b0, skip_count} : {AddW{1'b0}})
                              + {{(AddW - 1) {1'b0}}, load_missed}
                              + {{(AddW - 1) {1'b0}}, walk_missed}
                              + {{(AddW - 1) {1'b0}}, out_missed};
 
-  // Both outcomes are summed from registers, and the load only picks one of them.
-  localparam integer AccW = REL_MISS_ACC_W;
-  localparam integer TopLo = AddW + 1;  // below here the events of one cycle can carry
+  // The low half hands its carry or borrow to the high half a cycle later, and a
+  // part sent is taken off a cycle later with the events of that cycle, so every
+  // add is 16 bits wide from flops and the load decision reaches none of them.
+  // The port register is full in the cycle after a load, so no load reads the sum
+  // before its part is off. The sum stops at 2^32 - 1, which the counts of every
+  // stream at once do not reach.
+  wire [HalfW+1:0] missed_low_sum = {2'b00, missed_low_q} + {2'b00, missed_add_q[HalfW-1:0]}
+                                  - {{(HalfW - 6) {1'b0}}, missed_sent_q};
+  wire [HalfW-1:0] missed_high_sum = missed_high_q
+                                   + {{(HalfW - 2) {missed_carry_q[1]}}, missed_carry_q}
+                                   + {{(HalfW - 1) {1'b0}}, missed_add_q[HalfW]};
 
-  // Above 255 the part sent is always 255, so that sum takes a constant, and
-  // otherwise what is left is the new events alone.
-  localparam [AccW-1:0] PartInv = ~{{(AccW - 8) {1'b0}}, MISS_INC_MAX[7:0]};
-
-  wire [AccW-1:0] add_wide = {{(AccW - AddW) {1'b0}}, missed_add_q};
-  wire over_part = |missed_acc_q[AccW-1:8];
-  wire [AccW-1:0] send_sum_bits = missed_acc_q ^ add_wide ^ PartInv;
-  wire [AccW-1:0] send_carry_bits = {
-    (missed_acc_q[AccW-2:0] & add_wide[AccW-2:0]) | (missed_acc_q[AccW-2:0] & PartInv[AccW-2:0])
-        | (add_wide[AccW-2:0] & PartInv[AccW-2:0]),
-    1'b1
-  };
-
-  // The sum can pass the top only while the upper bits are all ones, so the
-  // saturation is found from the lower bits alone.
-  wire near_top = &missed_acc_q[AccW-1:TopLo];
-  wire [TopLo+1:0] keep_low = {2'b00, missed_acc_q[TopLo-1:0]} + {2'b00, 1'b0, missed_add_q};
-  wire [TopLo+1:0] send_low = {2'b00, missed_acc_q[TopLo-1:0]} + {2'b00, 1'b0, missed_add_q}
-                            - {{(TopLo + 2 - 8) {1'b0}}, MISS_INC_MAX[7:0]};
-  wire keep_over = near_top && keep_low[TopLo];
-  wire send_over = near_top && !send_low[TopLo+1] && send_low[TopLo];
-  wire [AccW-1:0] missed_keep = keep_over ? MISS_MAX : rel_add_split(missed_acc_q, add_wide, 1'b0);
-  wire [AccW-1:0] send_sum = rel_add_split(send_sum_bits, send_carry_bits, 1'b0);
-  wire [AccW-1:0] missed_send = !over_part ? add_wide : send_over ? MISS_MAX : send_sum;
+  // The high half gains at most two, so its carry out is found from its top value
+  // alone, ahead of the sum.
+  wire missed_high_top = &missed_high_q[HalfW-1:1];
+  wire missed_full = missed_high_top && (missed_high_q[0]
+      ? (missed_carry_q == 2'b01) || (missed_carry_q == 2'b00 && missed_add_q[HalfW])
+      : (missed_carry_q == 2'b01) && missed_add_q[HalfW]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_acc_q     <= {REL_EV_ACC_W{1'b0}};
       late_add_q     <= 1'b0;
-      missed_acc_q   <= {REL_MISS_ACC_W{1'b0}};
+      missed_low_q   <= {HalfW{1'b0}};
+      missed_high_q  <= {HalfW{1'b0}};
+      missed_carry_q <= 2'b00;
       missed_add_q   <= {AddW{1'b0}};
+      missed_sent_q  <= 8'd0;
       rel_ev_valid   <= 1'b0;
       rel_ev_id      <= {CQF_CNT_IDX_W{1'b0}};
       rel_ev_inc     <= 8'd0;
       rel_irq_missed <= 1'b0;
     end else begin
-      late_acc_q   <= send_late ? late_send : late_keep;
-      late_add_q   <= out_late;
-      missed_acc_q <= send_missed ? missed_send : missed_keep;
-      missed_add_q <= missed_add;
+      late_acc_q    <= send_late ? late_send : late_keep;
+      late_add_q    <= out_late;
+      missed_add_q  <= missed_add;
+      missed_sent_q <= send_missed ? missed_part : 8'd0;
+      if (missed_full) begin
+        missed_low_q   <= HALF_MAX;
+        missed_high_q  <= HALF_MAX;
+        missed_carry_q <= 2'b00;
+      end else begin
+        missed_low_q   <= missed_low_sum[HalfW-1:0];
+        missed_high_q  <= missed_high_sum;
+        missed_carry_q <= missed_low_sum[HalfW+1:HalfW];
+      end
       if (ev_load) begin
         rel_ev_valid <= send_missed || send_late;
         rel_ev_id    <= {CQF_PLANE_GLOBAL, send_missed ? CQF_CG_REL_MISSED : CQF_CG_REL_LATE};
