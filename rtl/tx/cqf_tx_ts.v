@@ -46,10 +46,11 @@ module cqf_tx_ts (
   reg  [ CQF_TX_OUTST*6-1:0] stream_q;
   reg  [CQF_TX_OUTST*32-1:0] dead_q;
   reg  [                7:0] pending_lost_q;  // lost to a crossing reset, not yet queued
+  reg                        free_q;  // the ring has a free entry
   wire [           TagW-1:0] count = next_q - oldest_q;
 
   assign ts_next_tag = next_q;
-  assign ts_room     = (count != OutstFull);
+  assign ts_room     = free_q;
   assign ts_oldest   = oldest_q;
   assign ts_count    = count;
 
@@ -108,16 +109,25 @@ module cqf_tx_ts (
 
   assign xt_ready = xf_open && room_q;
 
+  // The room of the next cycle is found for both outcomes of the start, which
+  // comes late and only picks one, so no start waits on a subtraction.
+  wire [TagW-1:0] oldest_next = (rec_valid_q && rec_hit) ? rec_after : oldest_q;
+  wire [TagW-1:0] count_kept = next_q - oldest_next;
+  wire [TagW-1:0] count_started = next_q + 1'b1 - oldest_next;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oldest_q       <= {TagW{1'b0}};
       next_q         <= {TagW{1'b0}};
       pending_lost_q <= 8'd0;
+      free_q         <= 1'b1;
     end else if (!xf_open) begin
       oldest_q       <= {TagW{1'b0}};
       next_q         <= {TagW{1'b0}};
       pending_lost_q <= (push_pending ? 8'd0 : pending_lost_q) + count + {7'd0, dly_discard};
+      free_q         <= 1'b1;
     end else begin
+      free_q <= start_valid ? (count_started != OutstFull) : (count_kept != OutstFull);
       if (start_valid) begin
         next_q <= next_q + 1'b1;
       end
