@@ -195,6 +195,10 @@ pin falls:
   frame crossing. A frame started there has a tag and counts ``TX_LOST``.
 - The head word of each FIFO is masked while it is not valid, because the
   writer fills the head entry of an empty FIFO on its own clock.
+- The writer loads the entry at its pointer in every cycle in which the
+  FIFO has room, and a push only moves the pointer. The late write valid
+  then drives the pointers alone, not the enables of the whole array. The
+  entry is still not seen by the reader before the pointer passes it.
 
 The request and the state are levels that hold until the other side has
 answered, so the constraints give one radio period from ``req_q`` and
@@ -1611,7 +1615,12 @@ one limit.
 
 The missed-symbol accumulator is 32 bits wide so that the counts of every
 stream at once cannot saturate it, and its events are summed a cycle ahead
-of it, which keeps one 32-bit add in each stage. The late and missed
+of it. It is kept as two 16-bit halves, and the low half hands its carry or
+borrow to the high half a cycle later. The part loaded into the port is
+taken off the low half in the next cycle, together with the events of that
+cycle, so the load decision reaches no add. The port register is full in
+that cycle, so no load reads the sum before the part is off, and the
+increments sent are the same as with one 32-bit sum updated at once. The late and missed
 accumulators load an increment only into an empty port register, so the
 counter port's ready, which arrives late, only clears that register and
 never reaches the sums.
@@ -1851,9 +1860,8 @@ first. The head flags and the late flag of the second entry are therefore
 formed as the sign of, for example, local time less the release cycle
 less the window. They differ from a compare of the signed
 difference only for release cycles about 2^31 cycles (4.4 s) from local
-time, which no queued symbol reaches. The missed-symbol accumulator can
-pass its top only while its upper 14 bits are all ones, so its saturation
-is taken from an 18-bit sum of its low bits.
+time, which no queued symbol reaches. The missed-symbol accumulator
+saturates when its high half would carry out.
 
 Downlink flush
 --------------
@@ -2663,8 +2671,11 @@ Each request leaves its stream, deadline and eligible time less one in an
 8-entry queue beside the store. The head's eligible time is compared with
 local time in a register stage, so ``elig_q`` says that local time of the
 cycle before was at or past the eligible time less one. In the next cycle
-the head may start if local time has counted by one since (the compare of
-``time_now`` with the registered ``time_now + 1``, as in ``cqf_tx_dly``).
+the head may start if local time has counted by one since. That flag
+(``time_jump_q``) is registered at the unit's boundary by comparing
+``time_next`` with ``time_now + 1``, so the start, whose valid fans out to
+the tag table and the crossing, sees no 32-bit compare. ``cqf_tx_dly``
+takes the same flag.
 ``elig_q`` is cleared in the cycle after a pop, because the head changes.
 So an uplink frame enters the crossing only in a cycle whose own local time
 is at or past its eligible time, and a step of either sign holds the start
@@ -2692,7 +2703,11 @@ Timestamps
 
 Tags and frames are resolved in order, so the outstanding table on the
 radio side is a ring of 32 entries (stream and deadline, indexed by the low
-tag bits) from the oldest unresolved tag to the next tag. The MAC side sends
+tag bits) from the oldest unresolved tag to the next tag. The entry at the
+next tag is written in every cycle in which the ring has room, so a start
+drives the next tag alone and not the enables of the ring. The room flag is
+a register, formed for both outcomes of the cycle's start, so a start
+waits on no subtraction. The MAC side sends
 two kinds of record back through a second ``cqf_afifo`` of 16 entries:
 
 - a timestamp, with its tag and a known bit, set when the tag belongs to a
