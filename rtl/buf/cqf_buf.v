@@ -31,6 +31,7 @@ module cqf_buf #(
     input  wire [  9:0] rd_seal_ctx,
     input  wire [ 15:0] rd_seal_tag,
     input  wire [ 31:0] rd_seal_release,
+    input  wire         rd_seal_again,    // walk a sealed context again, change nothing
     output wire         rd_desc_valid,
     input  wire         rd_desc_ready,
     output wire [ 79:0] rd_desc_data,
@@ -133,6 +134,7 @@ module cqf_buf #(
       .rd_seal_ctx    (rd_seal_ctx),
       .rd_seal_tag    (rd_seal_tag),
       .rd_seal_release(rd_seal_release),
+      .rd_seal_again  (rd_seal_again),
       .rd_free_valid  (rd_free_valid),
       .rd_free_ready  (rd_free_ready),
       .rd_free_ctx    (rd_free_ctx),
@@ -468,7 +470,12 @@ module cqf_buf #(
   end
 
   // seal and free
-  wire seal_ok = c1_seal && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
+  // A seal carries its again bit in the commit bit. An again walk changes no record,
+  // credit or count, and its gate is a registered term, so the state and tag compares
+  // stay the last logic in front of the record write.
+  wire c1_again = c1_seal && c1_commit_q;
+  wire seal_ok = c1_seal && !c1_commit_q && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
+  wire again_ok = c1_again && (cx_state == BUF_CTX_SEALED) && cx_tag_match;
   wire free_ok = c1_free && (cx_state == BUF_CTX_SEALED);
   // A flush frees an open context at once and leaves a sealed one to the release unit.
   wire flush_ok = c1_flush && (cx_state == BUF_CTX_OPEN);
@@ -893,7 +900,7 @@ module cqf_buf #(
       (c1_endop ? {{(DESC_W - 9) {1'b0}}, grp_count} : {{DESC_W{1'b0}}, 1'b1});
 
   wire [BUF_RDESC_W-1:0] info_wr_data = {e_bytes_q, e_first, e_desc_q};
-  wire walk_empty = !seal_ok || !cx_has_desc;
+  wire walk_empty = !(seal_ok || again_ok) || !cx_has_desc;
 
   cqf_buf_store #(
       .BLOCKS(BLOCKS),

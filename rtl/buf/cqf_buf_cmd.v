@@ -9,6 +9,7 @@ module cqf_buf_cmd (
     input  wire [ 9:0] rd_seal_ctx,
     input  wire [15:0] rd_seal_tag,
     input  wire [31:0] rd_seal_release,
+    input  wire        rd_seal_again,    // walk a sealed context again, change nothing
     input  wire        rd_free_valid,
     output wire        rd_free_ready,
     input  wire [ 9:0] rd_free_ctx,
@@ -81,6 +82,7 @@ module cqf_buf_cmd (
     cmd_in = {BUF_CMD_W{1'b0}};
     if (take_seal) begin
       cmd_in[BUF_CM_KIND_LO+:2] = BUF_CMD_SEAL;
+      cmd_in[BUF_CM_COMMIT] = rd_seal_again;
       cmd_in[BUF_CM_CTX_LO+:CTX_W] = rd_seal_ctx;
       cmd_in[BUF_CM_TAG_LO+:BUF_TAG_W] = rd_seal_tag;
       cmd_in[BUF_CM_TIME_LO+:32] = rd_seal_release;

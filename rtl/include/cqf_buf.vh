@@ -85,7 +85,7 @@ localparam integer BUF_FLQ_DEPTH = 64;  // flush credits not yet returned
 localparam integer BUF_FLQ_AW = 6;
 
 // COMMAND, LSB first
-localparam integer BUF_CM_COMMIT = 0;  // end: commit, free: flush the stream of the context
+localparam integer BUF_CM_COMMIT = 0;  // end: commit, free: flush pass, seal: walk again
 localparam integer BUF_CM_DESC_LO = 1;  // [53:1]
 localparam integer BUF_CM_BYTES_LO = 54;  // [67:54]
 localparam integer BUF_CM_TIME_LO = 68;  // [99:68] arrival, release or deadline cycle
