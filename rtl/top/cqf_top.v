@@ -242,6 +242,7 @@ module cqf_top (
   wire [9:0]              rd_seal_ctx;
   wire [15:0]             rd_seal_tag;
   wire [31:0]             rd_seal_release;
+  wire                    rd_seal_again;
   wire                    rd_desc_valid;
   wire                    rd_desc_ready;
   wire [79:0]             rd_desc_data;
@@ -654,6 +655,9 @@ module cqf_top (
   );
 
   // DOWNLINK BUFFER
+  // The release unit asks for no again walk.
+  assign rd_seal_again = 1'b0;
+
   cqf_buf #(
       .BLOCKS(CQF_DL_BLOCKS)
   ) u_dl_buf (
@@ -683,6 +687,7 @@ module cqf_top (
       .rd_seal_ctx     (rd_seal_ctx),
       .rd_seal_tag     (rd_seal_tag),
       .rd_seal_release (rd_seal_release),
+      .rd_seal_again   (rd_seal_again),
       .rd_desc_valid   (rd_desc_valid),
       .rd_desc_ready   (rd_desc_ready),
       .rd_desc_data    (rd_desc_data),
@@ -933,6 +938,7 @@ module cqf_top (
       .rd_seal_ctx     (ulrd_seal_ctx),
       .rd_seal_tag     (ulrd_seal_tag),
       .rd_seal_release (32'd0),
+      .rd_seal_again   (1'b0),
       .rd_desc_valid   (ulrd_desc_valid),
       .rd_desc_ready   (ulrd_desc_ready),
       .rd_desc_data    (ulrd_desc_data),
