@@ -29,6 +29,7 @@ module cqf_buf_chk #(
     input logic [  9:0] rd_seal_ctx,
     input logic [ 15:0] rd_seal_tag,
     input logic [ 31:0] rd_seal_release,
+    input logic         rd_seal_again,
     input logic         push_credit,
     input logic [ 31:0] push_due,
     input logic         rd_desc_valid,
@@ -117,6 +118,9 @@ module cqf_buf_chk #(
     input logic [ 10:0] rd_void_slot,
     input logic [  5:0] rd_void_stream,
     input logic         c1_seal,
+    input logic         c1_again,
+    input logic         walk_empty,
+    input logic [ 15:0] c1_tag_q,
     input logic [ 10:0] credq_wr_addr,
     input logic [ 54:0] push_data,
     input logic [ 54:0] credq_head,
@@ -171,7 +175,7 @@ module cqf_buf_chk #(
   assert property (hold_valid(rd_seal_valid, rd_seal_ready));
   a_seal_data :
   assert property (hold_data(
-      rd_seal_valid, rd_seal_ready, {rd_seal_ctx, rd_seal_tag, rd_seal_release}
+      rd_seal_valid, rd_seal_ready, {rd_seal_ctx, rd_seal_tag, rd_seal_release, rd_seal_again}
   ));
   a_req_hold :
   assert property (hold_valid(rd_blk_req_valid, rd_blk_req_ready));
@@ -324,7 +328,7 @@ module cqf_buf_chk #(
     end else begin
       push_drop     <= drop_ok;
       push_drop_due <= cx_release + 32'd8192;
-      if (rd_seal_valid && rd_seal_ready) begin
+      if (rd_seal_valid && rd_seal_ready && !rd_seal_again) begin
         seen_release <= 1'b1;
         last_release <= rd_seal_release;
       end
@@ -336,11 +340,31 @@ module cqf_buf_chk #(
   end
   if (END_CREDIT != 0) begin : g_seal_order
     a_release_order :
-    assert property (rd_seal_valid && seen_release |-> order_kept(rd_seal_release, last_release));
+    assert property (rd_seal_valid && !rd_seal_again && seen_release |->
+                     order_kept(rd_seal_release, last_release));
   end else begin : g_credit_order
     a_credit_order :
     assert property (push_credit && !push_drop && seen_due |-> order_kept(push_due, last_due));
   end
+
+  // AGAIN WALKS
+  // An again walk reads a context sealed with its tag, whose record is the checker's own
+  // copy in stage 1, and writes no record and queues no credit.
+  wire [1:0] again_state = ctx_shadow[c1_ctx_q][1:0];
+  wire again_match = (again_state == 2'd2) && (ctx_shadow[c1_ctx_q][17:2] == c1_tag_q);
+
+  a_again_sealed :
+  assert property (c1_again && !walk_empty |-> again_match);
+  a_again_walks :
+  assert property (c1_again && again_match && ctx_shadow[c1_ctx_q][44:38] != 7'd0 |-> !walk_empty);
+  a_again_record :
+  assert property (c1_again |-> !ctx_wr_en);
+  a_again_credit :
+  assert property (c1_again |=> !push_credit && rd_desc_credit == 12'd0);
+  c_again_walk :
+  cover property (c1_again && !walk_empty);
+  c_again_empty :
+  cover property (c1_again && walk_empty);
 
   // STALE CONTEXTS
   // A drop takes a context that holds a symbol whose release cycle has passed, and queues
@@ -823,6 +847,7 @@ bind cqf_buf cqf_buf_chk #(
     .rd_seal_ctx     (rd_seal_ctx),
     .rd_seal_tag     (rd_seal_tag),
     .rd_seal_release (rd_seal_release),
+    .rd_seal_again   (rd_seal_again),
     .push_credit     (u_admit.credit_push_q),
     .push_due        (u_admit.credit_new_q[31:0]),
     .rd_desc_valid   (rd_desc_valid),
@@ -908,6 +933,9 @@ bind cqf_buf cqf_buf_chk #(
     .rd_void_slot    (rd_void_slot),
     .rd_void_stream  (rd_void_stream),
     .c1_seal         (c1_seal),
+    .c1_again        (c1_again),
+    .walk_empty      (walk_empty),
+    .c1_tag_q        (c1_tag_q),
     .credq_wr_addr   (u_admit.credq_wr_addr),
     .push_data       (u_admit.credit_new_q),
     .credq_head      (u_admit.credq_head),
