@@ -58,6 +58,7 @@ module tb_buf;
   logic [  9:0] rd_seal_ctx = '0;
   logic [ 15:0] rd_seal_tag = '0;
   logic [ 31:0] rd_seal_release = '0;
+  logic         rd_seal_again = 1'b0;
   logic         rd_desc_valid;
   logic         rd_desc_ready = 1'b0;
   logic [ 79:0] rd_desc_data;
@@ -120,6 +121,7 @@ module tb_buf;
       .rd_seal_ctx     (rd_seal_ctx),
       .rd_seal_tag     (rd_seal_tag),
       .rd_seal_release (rd_seal_release),
+      .rd_seal_again   (rd_seal_again),
       .rd_desc_valid   (rd_desc_valid),
       .rd_desc_ready   (rd_desc_ready),
       .rd_desc_data    (rd_desc_data),
@@ -550,6 +552,15 @@ module tb_buf;
     exp_walk.push_back(walk);
   endfunction
 
+  // An again walk gives the descriptors of a context sealed with its tag, with no credit,
+  // and changes nothing. Any other context gives one empty beat.
+  function automatic void model_again(int ctx, int tag);
+    walk_c walk = new();
+    walk.credit = 0;
+    if (m_state[ctx] == ST_SEALED && m_tag[ctx] == tag) walk.items = m_list[ctx];
+    exp_walk.push_back(walk);
+  endfunction
+
   function automatic void model_free(int ctx);
     if (m_state[ctx] == ST_SEALED) begin
       m_state[ctx] = ST_FREE;
@@ -578,7 +589,8 @@ module tb_buf;
       if (rd_void_valid && rd_void_ready && !void_race) model_void(int'(rd_void_slot), int'(rd_void_stream));
       if (dut.void_done && void_race) model_race(dut.void_hit);
       if (rd_seal_valid && rd_seal_ready) begin
-        model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
+        if (rd_seal_again) model_again(int'(rd_seal_ctx), int'(rd_seal_tag));
+        else model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
         last_progress <= now;
       end
       if (rd_free_valid && rd_free_ready) begin
@@ -663,6 +675,7 @@ module tb_buf;
     wr_data_valid    = 0;
     wr_end_valid     = 0;
     rd_seal_valid    = 0;
+    rd_seal_again    = 0;
     rd_blk_req_valid = 0;
     rd_free_valid    = 0;
     rd_void_valid    = 0;
@@ -884,18 +897,24 @@ module tb_buf;
     ok = 1;
   endtask
 
-  task automatic seal_and_read(int ctx, int tag, int lag, output bit ok);
+  int again_walks = 0;
+
+  // Beats of the last walk as {empty, last, data}, with no data on an empty beat
+  logic [81:0] walk_beats[$];
+
+  task automatic walk_context(int ctx, int tag, bit again, int release_cyc, int lag,
+                              output bit ok);
     int    my_epoch = reader_epoch;
     walk_c walk;
     logic [79:0] descs[$];
     bit    empty_seen;
     int    index;
 
-    // seal
-    if (END_CREDIT == 0) next_credit_time();
+    // seal or again
     rd_seal_ctx     = 10'(ctx);
     rd_seal_tag     = 16'(tag);
-    rd_seal_release = 32'(release_clock);
+    rd_seal_release = 32'(release_cyc);
+    rd_seal_again   = again;
     rd_seal_valid   = 1;
     do begin
       @(posedge clk);
@@ -906,12 +925,14 @@ module tb_buf;
     end while (!rd_seal_ready);
     @(negedge clk);
     rd_seal_valid = 0;
+    rd_seal_again = 0;
     if ($test$plusargs("trace"))
       $display("%0d seal taken, %0d walks expected", now, exp_walk.size());
     walk = exp_walk.pop_front();
 
     // descriptors
     empty_seen = 0;
+    walk_beats.delete();
     forever begin
       rd_desc_ready = chance(80);
       @(posedge clk);
@@ -925,6 +946,7 @@ module tb_buf;
           errors++;
         end
         last_credit = walk.credit;
+        walk_beats.push_back({rd_desc_empty, rd_desc_last, rd_desc_empty ? 80'd0 : rd_desc_data});
         if (rd_desc_empty) empty_seen = 1;
         else descs.push_back(rd_desc_data);
         if (rd_desc_last) break;
@@ -934,6 +956,7 @@ module tb_buf;
     @(negedge clk);
     rd_desc_ready = 0;
     walks++;
+    if (again) again_walks++;
     if ($test$plusargs("trace")) $display("%0d %0d descriptors taken", now, descs.size());
 
     if (walk.items.size() == 0 && !empty_seen) begin
@@ -982,6 +1005,11 @@ module tb_buf;
     ok = 1;
   endtask
 
+  task automatic seal_and_read(int ctx, int tag, int lag, output bit ok);
+    if (END_CREDIT == 0) next_credit_time();
+    walk_context(ctx, tag, 0, release_clock, lag, ok);
+  endtask
+
   task automatic free_context(int ctx, output bit ok);
     int my_epoch = reader_epoch;
     rd_free_ctx   = 10'(ctx);
@@ -998,8 +1026,15 @@ module tb_buf;
     ok = 1;
   endtask
 
+  // An again walk between a seal and its free, as the release unit makes for a held
+  // symbol. Its release cycle is far ahead, which breaks the seal order if it is counted.
+  int again_pct = 0;
+  localparam int AGAIN_AHEAD = 1 << 26;
+
   task automatic read_context(int ctx, int tag, int lag, output bit ok);
     seal_and_read(ctx, tag, lag, ok);
+    if (ok && again_pct != 0 && chance(again_pct))
+      walk_context(ctx, tag, 1, release_clock + AGAIN_AHEAD, lag, ok);
     if (ok) free_context(ctx, ok);
   endtask
 
@@ -2432,6 +2467,189 @@ module tb_buf;
     end
   endtask
 
+  // AGAIN WALKS
+  task automatic again_walk(int ctx, int tag, output bit ok);
+    walk_context(ctx, tag, 1, release_clock + AGAIN_AHEAD, 0, ok);
+  endtask
+
+  task automatic expect_empty_walk(string when);
+    if (walk_beats.size() != 1 || walk_beats[0][81:80] != 2'b11) begin
+      $error("%s: %0d beats, expected one empty beat", when, walk_beats.size());
+      errors++;
+    end
+  endtask
+
+  task automatic expect_beats(logic [81:0] beats[$], string when);
+    bit same = (walk_beats.size() == beats.size());
+    foreach (beats[i]) if (same && walk_beats[i] !== beats[i]) same = 0;
+    if (!same) begin
+      $error("%s: %0d beats differ from the %0d of the seal", when, walk_beats.size(),
+             beats.size());
+      errors++;
+    end
+  endtask
+
+  task automatic expect_credits(int used, int credits, string when);
+    if (int'(buf_used_blocks) != used || int'(dut.u_admit.credq_count) != credits) begin
+      $error("%s: %0d blocks in use and %0d seal credits, expected %0d and %0d", when,
+             buf_used_blocks, dut.u_admit.credq_count, used, credits);
+      errors++;
+    end
+  endtask
+
+  // Free lists, prefetched items included, once every return has landed
+  task automatic expect_lists_full(string when);
+    int blocks;
+    int descs;
+    repeat (8) @(negedge clk);
+    blocks = int'(dut.u_store.blk_free_count) + int'(dut.u_store.blk_pf_count);
+    descs  = int'(dut.u_store.desc_free_count) + int'(dut.u_store.desc_pf_count);
+    if (blocks != BLOCKS || descs != NUM_DESC) begin
+      $error("%s: %0d blocks and %0d descriptors free, expected %0d and %0d", when, blocks,
+             descs, BLOCKS, NUM_DESC);
+      errors++;
+    end
+  endtask
+
+  // A context sealed with three fragments is walked again, with another tag, and again,
+  // and then freed. Each again walk of it gives the seal's beats with no credit tag and
+  // changes neither the totals nor the credits, and the context stays sealed. Contexts
+  // sealed with no descriptor, open or freed give one empty beat, and an open context
+  // stays open. An again walk between two seals takes no credit slot, and its release
+  // cycle far ahead does not enter the seal order. Random traffic with again walks
+  // between seals and frees follows.
+  task automatic run_seal_again();
+    bit ok;
+    int code;
+    int a = 6 * 16 + 2;
+    int b = 7 * 16 + 4;
+    int c = 8 * 16 + 9;
+    int d = 9 * 16 + 1;
+    int e = 9 * 16 + 2;
+    int spare = 10 * 16;
+    int used;
+    int credits;
+    int slot_d;
+    int due_d;
+    int due_e;
+    int need_d;
+    int need_e;
+    logic [81:0] seal_beats[$];
+    frag_c f[$];
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+
+    // sealed with descriptors
+    for (int i = 0; i < 3; i++) f.push_back(make_frag(a, ctx_symbol[a], range(65, 700)));
+    send_group(f, now, 1, ok);
+    seal_and_read(a, ctx_symbol[a], 0, ok);
+    seal_beats = walk_beats;
+    used = int'(buf_used_blocks);
+    credits = int'(dut.u_admit.credq_count);
+    if (seal_beats.size() != 3 || (END_CREDIT == 0 && (last_credit < 32'h800 || credits != 1))) begin
+      $error("seal of three fragments: %0d beats, credit tag %h, %0d credits", seal_beats.size(),
+             last_credit, credits);
+      errors++;
+    end
+    again_walk(a, ctx_symbol[a], ok);
+    expect_beats(seal_beats, "again walk of a sealed context");
+    again_walk(a, ctx_symbol[a] + 16, ok);
+    expect_empty_walk("again walk with another tag");
+    again_walk(a, ctx_symbol[a], ok);
+    expect_beats(seal_beats, "again walk after one with another tag");
+    expect_credits(used, credits, "after the again walks");
+    f.delete();
+    f.push_back(make_frag(a, ctx_symbol[a], 64));
+    send_open(f[0], now, ok);
+    wait_code(code, ok);
+    if (code != RSP_SEALED) begin
+      $error("open of a context walked again: code %0d, expected %0d", code, RSP_SEALED);
+      errors++;
+    end
+
+    // the free after the again walks returns everything once
+    free_context(a, ok);
+    expect_lists_full("after the free of the context walked again");
+    again_walk(a, ctx_symbol[a], ok);
+    expect_empty_walk("again walk after the free");
+    expect_lists_full("after an again walk of a freed context");
+    ctx_symbol[a] += 16;
+
+    // sealed with no descriptor
+    f.delete();
+    f.push_back(make_frag(b, ctx_symbol[b], 200));
+    send_group(f, now, 0, ok);
+    seal_and_read(b, ctx_symbol[b], 0, ok);
+    expect_empty_walk("seal of a context with its fragment aborted");
+    again_walk(b, ctx_symbol[b], ok);
+    expect_empty_walk("again walk of a context sealed with no descriptor");
+    free_context(b, ok);
+    ctx_symbol[b] += 16;
+
+    // open
+    f.delete();
+    for (int i = 0; i < 2; i++) f.push_back(make_frag(c, ctx_symbol[c], range(1, 300)));
+    send_group(f, now, 1, ok);
+    // with END_CREDIT the end's credit enters the queue after the end is taken
+    repeat (8) @(negedge clk);
+    used = int'(buf_used_blocks);
+    credits = int'(dut.u_admit.credq_count);
+    again_walk(c, ctx_symbol[c], ok);
+    expect_empty_walk("again walk of an open context");
+    expect_credits(used, credits, "after the again walk of an open context");
+    f.delete();
+    f.push_back(make_frag(c, ctx_symbol[c], range(1, 300)));
+    send_group(f, now, 1, ok);
+    seal_and_read(c, ctx_symbol[c], 0, ok);
+    if (walk_beats.size() != 3) begin
+      $error("seal after an again walk of the open context: %0d beats, expected 3",
+             walk_beats.size());
+      errors++;
+    end
+    free_context(c, ok);
+    ctx_symbol[c] += 16;
+
+    // between two seals
+    f.delete();
+    f.push_back(make_frag(d, ctx_symbol[d], range(65, 900)));
+    f.push_back(make_frag(e, ctx_symbol[e], range(65, 900)));
+    need_d = f[0].need;
+    need_e = f[1].need;
+    send_group(f, now, 1, ok);
+    seal_and_read(d, ctx_symbol[d], 0, ok);
+    slot_d = last_credit;
+    due_d  = release_clock + CREDIT_CYC;
+    again_walk(d, ctx_symbol[d], ok);
+    seal_and_read(e, ctx_symbol[e], 0, ok);
+    due_e = release_clock + CREDIT_CYC;
+    if (END_CREDIT == 0 && last_credit != (32'h800 | ((slot_d + 1) & 32'h7ff))) begin
+      $error("seal after an again walk: credit tag %h, expected the slot after %h", last_credit,
+             slot_d);
+      errors++;
+    end
+    free_context(d, ok);
+    free_context(e, ok);
+    ctx_symbol[d] += 16;
+    ctx_symbol[e] += 16;
+    if (END_CREDIT == 0) begin
+      // each credit comes back at its own due cycle
+      ctx_pool.push_back(spare);
+      send_message(1, 64, 64, due_e - 1, 100, 0, 0, ok);
+      expect_used(1 + need_e + ((due_d > due_e - 1) ? need_d : 0), "a cycle before the second credit");
+      send_message(1, 64, 64, due_e, 100, 0, 0, ok);
+      expect_used(2, "at the second credit");
+      drain_all();
+    end
+
+    // random traffic
+    again_pct = 30;
+    pool(8, 37);
+    run_random(100, 100);
+    drain_all();
+    again_pct = 0;
+  endtask
+
   // MAIN
   int seed;
   string test;
@@ -2534,6 +2752,9 @@ module tb_buf;
       first_cycle_open();
       drain_all();
     end
+    if (test == "all" || test == "again") begin
+      run_seal_again();
+    end
 
     // final totals
     repeat (20) @(negedge clk);
@@ -2546,6 +2767,7 @@ module tb_buf;
              code_seen[5]);
     $display("commits %0d aborts %0d walks %0d blocks checked %0d peak %0d cycles %0d", commits,
              aborts, walks, blocks_checked, buf_peak_blocks, now);
+    $display("again walks %0d", again_walks);
     $display("cycles of data waiting for a block %0d, fragments orphaned by a seal %0d",
              block_waits, orphans);
     $display("beats taken %0d, held with a block at hand %0d", beats_taken, beats_held);
