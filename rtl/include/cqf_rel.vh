@@ -88,10 +88,12 @@ localparam integer REL_JOB_W        = 92;
 localparam integer REL_SEQ_W        = 6;           // walk tag, lane in bit 0
 localparam integer REL_NUM_SEQ      = 64;
 localparam integer REL_LANES        = 2;
-// A release holds a ticket from the loader until it starts or is dropped. At most 21
-// are held by releases, so the rest cover void notices not yet presented.
-localparam integer REL_TICKET_N     = 32;
-localparam integer REL_TICKET_W     = 5;
+// A release holds a ticket from the loader until it starts or is dropped, and a parked
+// release keeps it until it is loaded again. At most 21 are in flight and a step parks
+// at most the 21 in flight at it. The rest cover void notices not yet presented.
+localparam integer REL_TICKET_N     = 64;
+localparam integer REL_TICKET_W     = 6;
+localparam [31:0]  REL_AGAIN_LEAD_CYC = 32'd8;     // a parked release is offered this far ahead of its pop
 localparam integer REL_SYM_SEQ_LO   = REL_JOB_W;
 localparam integer REL_SYM_NPRB_LO  = REL_JOB_W + REL_SEQ_W;
 localparam integer REL_SYM_TICKET_LO = REL_JOB_W + REL_SEQ_W + CQF_NUM_PRB_W;
@@ -139,7 +141,8 @@ localparam integer REL_REQ_COUNT_LO = 14;          // [22:14] blocks
 localparam integer REL_REQ_END      = 23;          // free the context after this entry
 localparam integer REL_REQ_CTX_LO   = 24;          // [33:24]
 localparam integer REL_REQ_SEQ_LO   = 34;          // [39:34]
-localparam integer REL_REQ_W        = 40;
+localparam integer REL_REQ_SKIP     = 40;          // free of a symbol skipped by the walker
+localparam integer REL_REQ_W        = 41;
 localparam integer REL_BLK_COUNT_W  = 9;
 
 // IN FLIGHT, one per block request or context free, in request order
@@ -147,7 +150,8 @@ localparam integer REL_FL_LINK      = 0;           // the chain waits for this b
 localparam integer REL_FL_FREE      = 1;           // no request, free the context
 localparam integer REL_FL_CTX_LO    = 2;           // [11:2]
 localparam integer REL_FL_SEQ_LO    = 12;          // [17:12], lane in bit 12
-localparam integer REL_FL_W         = 18;
+localparam integer REL_FL_SKIP      = 18;          // the free waits for no port decision
+localparam integer REL_FL_W         = 19;
 
 // DECODER AND OUTPUT
 localparam integer REL_BLKQ_DEPTH   = 4;           // block words held or requested

@@ -24,6 +24,7 @@ module cqf_rel (
     input wire [63:0] time_step_size,
     output wire rd_seal_valid,
     input wire rd_seal_ready,
+    output wire rd_seal_again,
     output wire [9:0] rd_seal_ctx,
     output wire [15:0] rd_seal_tag,
     output wire [31:0] rd_seal_release,
@@ -115,16 +116,33 @@ module cqf_rel (
   wire [         63:0] sched_busy;
   wire                 ticket_take;
   wire                 ticket_tag_valid;
-  wire [          4:0] ticket_tag_id;
+  wire [          5:0] ticket_tag_id;
   wire                 ticket_skip_valid;
-  wire [          4:0] ticket_skip_id;
+  wire [          5:0] ticket_skip_id;
   wire                 head_end;
-  wire [          4:0] head_end_ticket;
+  wire                 head_park;
+  wire [          5:0] head_end_ticket;
   wire                 second_end;
-  wire [          4:0] second_end_ticket;
+  wire                 second_park;
+  wire [          5:0] second_end_ticket;
+  wire                 park_drop_arm;
+  wire                 park_drop;
+  wire                 start_valid;
+  wire [REL_SEQ_W-1:0] start_seq;
+  wire                 dec_drop_park;
+  wire                 again_valid;
+  wire [         31:0] again_seal;
+  wire [REL_JOB_W-1:0] again_job;
+  wire [          5:0] again_ticket;
+  wire                 again_take;
+  wire                 job_again;
+  wire [          5:0] job_ticket;
+  wire                 park_free_valid;
+  wire                 park_free_ready;
+  wire [          9:0] park_free_ctx;
   reg                  ticket_ready_q;
-  reg  [          4:0] ticket_id_q;
-  reg  [         31:0] ticket_void_q;
+  reg  [          5:0] ticket_id_q;
+  reg  [         63:0] ticket_void_q;
 
   cqf_rel_sched u_sched (
       .clk              (clk),
@@ -143,10 +161,17 @@ module cqf_rel (
       .time_sym_frame   (time_sym_frame),
       .time_step_stb    (time_step_stb),
       .step_size        (time_step_size),
+      .again_valid      (again_valid),
+      .again_seal       (again_seal),
+      .again_job        (again_job),
+      .again_ticket     (again_ticket),
+      .again_take       (again_take),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_void         (job_void_q),
       .job_data         (job_data),
+      .job_again        (job_again),
+      .job_ticket       (job_ticket),
       .skip_valid       (skip_valid),
       .skip_count       (skip_count),
       .sched_stream_busy(sched_busy),
@@ -167,10 +192,13 @@ module cqf_rel (
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job_data          (job_data),
+      .job_again         (job_again),
+      .job_ticket        (job_ticket),
       .job_hold          (job_hold),
       .job_void          (job_void_q),
       .rd_seal_valid     (rd_seal_valid),
       .rd_seal_ready     (rd_seal_ready),
+      .rd_seal_again     (rd_seal_again),
       .rd_seal_ctx       (rd_seal_ctx),
       .rd_seal_tag       (rd_seal_tag),
       .rd_seal_release   (rd_seal_release),
@@ -208,6 +236,12 @@ module cqf_rel (
       .blk_seq           (blk_seq),
       .dec_drop_valid    (dec_drop_valid),
       .dec_drop_seq      (dec_drop_seq),
+      .dec_drop_park     (dec_drop_park),
+      .sym_start_valid   (start_valid),
+      .sym_start_seq     (start_seq),
+      .park_free_valid   (park_free_valid),
+      .park_free_ready   (park_free_ready),
+      .park_free_ctx     (park_free_ctx),
       .walk_tag_valid    (walk_tag_valid),
       .walk_tag          (walk_tag),
       .load_missed       (load_missed),
@@ -233,9 +267,15 @@ module cqf_rel (
       .sym_data         (sym_data),
       .ticket_void      (ticket_void_q),
       .head_end         (head_end),
+      .head_park        (head_park),
       .head_end_ticket  (head_end_ticket),
       .second_end       (second_end),
+      .second_park      (second_park),
       .second_end_ticket(second_end_ticket),
+      .park_drop_arm    (park_drop_arm),
+      .park_drop        (park_drop),
+      .start_valid      (start_valid),
+      .start_seq        (start_seq),
       .bf_tvalid        (bf_tvalid),
       .bf_tready        (bf_tready),
       .bf_tdata         (bf_tdata),
@@ -253,6 +293,7 @@ module cqf_rel (
       .out_missed       (out_missed),
       .dec_drop_valid   (dec_drop_valid),
       .dec_drop_seq     (dec_drop_seq),
+      .dec_drop_park    (dec_drop_park),
       .walk_tag_valid   (walk_tag_valid),
       .walk_tag         (walk_tag)
   );
@@ -349,13 +390,17 @@ module cqf_rel (
   // its cycle far ahead, so at a disable the tickets are judged against the write, not
   // when their symbols reach the port.
   localparam integer TicketN = REL_TICKET_N;
+  localparam integer TicketW = REL_TICKET_W;
   localparam [31:0] VoidAhead = ~(CQF_LEAD_CYC + 32'd2);  // release - now - 514 >= 0
 
   reg [TicketN-1:0] ticket_busy_q;  // held by a release not yet started or dropped
   reg [TicketN-1:0] ticket_tagged_q;  // the credit tag is in
   reg [TicketN-1:0] ticket_notice_q;  // a void notice waits to be presented
   reg [TicketN-1:0] ticket_ahead_q;  // release after local time of the cycle before plus 514
+  reg [TicketN-1:0] ticket_parked_q;  // left the port far ahead of its release, context kept
+  reg [TicketN-1:0] ticket_flush_q;  // parked, and a step back of 2^29 cycles or more drops it
   reg [5:0] ticket_stream_q[0:TicketN-1];
+  reg [3:0] ticket_symbol_q[0:TicketN-1];  // context within the stream
   reg [31:0] ticket_release_q[0:TicketN-1];
   reg [CQF_CREDIT_TAG_W-1:0] ticket_credit_q[0:TicketN-1];
   reg [5:0] ticket_batch_q[0:TicketN-1];  // disable that voided the ticket
@@ -367,6 +412,10 @@ module cqf_rel (
   reg rd_void_valid_q;
   reg [10:0] rd_void_slot_q;
   reg [5:0] rd_void_stream_q;
+  reg offer_valid_q;
+  reg [TicketW-1:0] offer_id_q;
+  reg park_free_valid_q;
+  reg [TicketW-1:0] park_free_id_q;
   integer t;
 
   // The enable falls at W + 1 and is seen here at W + 2, against local time of W + 1.
@@ -375,6 +424,7 @@ module cqf_rel (
   reg [TicketN-1:0] ticket_void_set;
   reg [TicketN-1:0] ticket_notice_set;
   reg [TicketN-1:0] ticket_free;
+  reg [TicketN-1:0] ticket_give_up;  // parked, and its context is to be freed
   reg [63:0] void_pending;
   reg [TicketN-1:0] ticket_due;  // notice of the disable being served
   reg batch_open;  // the served disable still has a notice or a tag to come
@@ -389,15 +439,21 @@ module cqf_rel (
           && void_fall[ticket_stream_q[t]];
       ticket_notice_set[t] = (ticket_void_set[t] && ticket_tagged_q[t]
           && ticket_credit_q[t][CQF_CREDIT_TAG_W-1]) || (ticket_tag_valid
-          && (ticket_tag_id == t[4:0]) && (ticket_void_q[t] || ticket_void_set[t])
+          && (ticket_tag_id == t[TicketW-1:0]) && (ticket_void_q[t] || ticket_void_set[t])
           && rd_desc_credit[CQF_CREDIT_TAG_W-1]);
-      ticket_free[t] = !ticket_busy_q[t] && !ticket_notice_q[t] && (ticket_id_q != t[4:0]
+      ticket_free[t] = !ticket_busy_q[t] && !ticket_notice_q[t] && (ticket_id_q != t[TicketW-1:0]
           || !ticket_take);
+      ticket_give_up[t] = ticket_parked_q[t] && (ticket_void_q[t] || ticket_flush_q[t])
+          && !(offer_valid_q && (offer_id_q == t[TicketW-1:0]))
+          && !(park_free_valid_q && (park_free_id_q == t[TicketW-1:0]));
       if (ticket_notice_q[t] || (ticket_void_q[t] && !ticket_tagged_q[t])) begin
         void_pending[ticket_stream_q[t]] = 1'b1;
         if (ticket_batch_q[t] == batch_serve_q) begin
           batch_open = 1'b1;
         end
+      end
+      if (ticket_parked_q[t] && ticket_void_q[t]) begin
+        void_pending[ticket_stream_q[t]] = 1'b1;
       end
       ticket_due[t] = ticket_notice_q[t] && (ticket_batch_q[t] == batch_serve_q);
     end
@@ -407,22 +463,30 @@ module cqf_rel (
   // Notices leave in the order of the disables, so the buffer, which flushes in that
   // order, always has room for the notices of the oldest flush that waits.
   reg notice_any;
-  reg [4:0] notice_id;
+  reg [TicketW-1:0] notice_id;
   reg free_any;
-  reg [4:0] free_id;
+  reg [TicketW-1:0] free_id;
+  reg give_up_any;
+  reg [TicketW-1:0] give_up_id;
   always @(*) begin
-    notice_any = 1'b0;
-    notice_id  = 5'd0;
-    free_any   = 1'b0;
-    free_id    = 5'd0;
+    notice_any  = 1'b0;
+    notice_id   = {TicketW{1'b0}};
+    free_any    = 1'b0;
+    free_id     = {TicketW{1'b0}};
+    give_up_any = 1'b0;
+    give_up_id  = {TicketW{1'b0}};
     for (t = TicketN - 1; t >= 0; t = t - 1) begin
       if (ticket_due[t]) begin
         notice_any = 1'b1;
-        notice_id  = t[4:0];
+        notice_id  = t[TicketW-1:0];
       end
       if (ticket_free[t]) begin
         free_any = 1'b1;
-        free_id  = t[4:0];
+        free_id  = t[TicketW-1:0];
+      end
+      if (ticket_give_up[t]) begin
+        give_up_any = 1'b1;
+        give_up_id  = t[TicketW-1:0];
       end
     end
   end
@@ -430,6 +494,148 @@ module cqf_rel (
   wire batch_new = |ticket_void_set;
   wire batch_done = !batch_open && (batch_serve_q != batch_next_q);
 
+  // PARKED RELEASES
+  // A symbol far ahead of its release leaves the decoder's entries parked. Its ticket
+  // keeps the job record and its context stays sealed and held, and the parked release
+  // with the earliest release cycle is offered to the scheduler's queue once it is due.
+  // The queue loads it again ahead of any job with a later seal.
+  wire park_set = head_park || second_park;
+  wire [TicketW-1:0] park_id = head_park ? head_end_ticket : second_end_ticket;
+  wire park_free_take = park_free_valid_q && park_free_ready;
+
+  // A tournament tree, one level per cycle, finds the earliest parked release that is
+  // neither void, dropped nor on offer. Node n has children 2n and 2n+1.
+  localparam integer NodeW = 1 + 32 + TicketW;  // {live, release, ticket}
+  reg [NodeW-1:0] park_node_q[1:TicketN-1];
+  reg [NodeW-1:0] park_node_next[1:TicketN-1];
+  reg [NodeW-1:0] park_leaf[0:TicketN-1];
+  integer n;
+
+  function [NodeW-1:0] park_pick;
+    input [NodeW-1:0] left;
+    input [NodeW-1:0] right;
+    begin
+      park_pick = (left[NodeW-1] && (!right[NodeW-1]
+          || rel_diff_neg(left[TicketW+:32], right[TicketW+:32]))) ? left : right;
+    end
+  endfunction
+
+  always @(*) begin
+    for (t = 0; t < TicketN; t = t + 1) begin
+      park_leaf[t] = {
+        ticket_parked_q[t] && !ticket_void_q[t] && !ticket_flush_q[t]
+            && !(offer_valid_q && (offer_id_q == t[TicketW-1:0])),
+        ticket_release_q[t],
+        t[TicketW-1:0]
+      };
+    end
+    for (n = 1; n < TicketN; n = n + 1) begin
+      if (n >= TicketN / 2) begin
+        park_node_next[n] = park_pick(park_leaf[2*n-TicketN], park_leaf[2*n+1-TicketN]);
+      end else begin
+        park_node_next[n] = park_pick(park_node_q[2*n], park_node_q[2*n+1]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (n = 1; n < TicketN; n = n + 1) begin
+        park_node_q[n] <= {NodeW{1'b0}};
+      end
+    end else begin
+      for (n = 1; n < TicketN; n = n + 1) begin
+        park_node_q[n] <= park_node_next[n];
+      end
+    end
+  end
+
+  // OFFER
+  // The root is due once its release is at most 520 cycles ahead, so the offer is in
+  // place before its seal, 512 cycles ahead, and the queue compares it with its own
+  // root in time. The root shows an offered ticket as gone only after the tree's
+  // latency, so the next offer waits as long. An offer whose ticket is void or dropped,
+  // or whose release a backward step has moved ahead again, is withdrawn.
+  localparam [31:0] OfferAhead = CQF_LEAD_CYC + REL_AGAIN_LEAD_CYC;
+  wire root_live = park_node_q[1][NodeW-1];
+  wire [31:0] root_release = park_node_q[1][TicketW+:32];
+  wire [TicketW-1:0] root_id = park_node_q[1][TicketW-1:0];
+  wire root_due = !rel_sum3_neg(now, ~root_release, OfferAhead, 1'b1, 1'b0);  // now + 520 - release
+  reg [2:0] offer_wait_q;
+  reg offer_settled_q;
+  reg [31:0] offer_release_q;
+  wire offer_load = !offer_valid_q && (offer_wait_q == 3'd0) && root_live && root_due;
+  wire offer_far = rel_sum3_neg(now, ~offer_release_q, OfferAhead, 1'b1, 1'b0);
+  wire offer_drop = ticket_void_q[offer_id_q] || ticket_flush_q[offer_id_q] || offer_far;
+  wire offer_keep = offer_valid_q && !again_take && !offer_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q   <= 1'b0;
+      offer_settled_q <= 1'b0;
+      offer_wait_q    <= 3'd0;
+    end else begin
+      offer_valid_q   <= offer_load || offer_keep;
+      offer_settled_q <= offer_keep;
+      if (offer_load) begin
+        offer_wait_q <= REL_TREE_LAT[2:0];
+      end else if (offer_wait_q != 3'd0) begin
+        offer_wait_q <= offer_wait_q - 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (offer_load) begin
+      offer_id_q      <= root_id;
+      offer_release_q <= root_release;
+    end
+  end
+
+  // The job record is read only for an offer, so it waits in a RAM.
+  cqf_ram_1r1w #(
+      .DEPTH (TicketN),
+      .WIDTH (REL_JOB_W),
+      .ADDR_W(TicketW)
+  ) u_parked_jobs (
+      .clk        (clk),
+      .ram_wr_en  (ticket_take),
+      .ram_wr_addr(ticket_id_q),
+      .ram_wr_data(job_data),
+      .ram_rd_en  (offer_load),
+      .ram_rd_addr(root_id),
+      .ram_rd_data(again_job)
+  );
+
+  assign again_valid  = offer_valid_q && offer_settled_q;
+  assign again_seal   = offer_release_q - CQF_LEAD_CYC;
+  assign again_ticket = offer_id_q;
+
+  // GIVING UP A PARKED RELEASE
+  // A void parked release, and every parked release at a step back of 2^29 cycles or
+  // more, frees its context through the loader's free queue and gives back its ticket.
+  // A release parked while such a step's window is open is dropped as well.
+  reg [9:0] park_free_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_free_valid_q <= 1'b0;
+    end else if (!park_free_valid_q || park_free_ready) begin
+      park_free_valid_q <= give_up_any && !park_free_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!park_free_valid_q) begin
+      park_free_id_q  <= give_up_id;
+      park_free_ctx_q <= {ticket_stream_q[give_up_id], ticket_symbol_q[give_up_id]};
+    end
+  end
+
+  assign park_free_valid = park_free_valid_q;
+  assign park_free_ctx   = park_free_ctx_q;
+
+  // TICKET STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ticket_busy_q    <= {TicketN{1'b0}};
@@ -437,8 +643,10 @@ module cqf_rel (
       ticket_tagged_q  <= {TicketN{1'b0}};
       ticket_notice_q  <= {TicketN{1'b0}};
       ticket_ahead_q   <= {TicketN{1'b0}};
+      ticket_parked_q  <= {TicketN{1'b0}};
+      ticket_flush_q   <= {TicketN{1'b0}};
       ticket_ready_q   <= 1'b0;
-      ticket_id_q      <= 5'd0;
+      ticket_id_q      <= {TicketW{1'b0}};
       void_en_q        <= 64'd0;
       void_en_last_q   <= 64'd0;
       void_busy_q      <= 64'd0;
@@ -462,27 +670,40 @@ module cqf_rel (
       for (t = 0; t < TicketN; t = t + 1) begin
         ticket_ahead_q[t] <= !rel_sum3_neg(
             ticket_release_q[t], ~now, VoidAhead, 1'b1, 1'b1
-        ) && !(ticket_take && (ticket_id_q == t[4:0]));
-        if (ticket_take && (ticket_id_q == t[4:0])) begin
+        ) && !(ticket_take && (ticket_id_q == t[TicketW-1:0]));
+        if (ticket_take && (ticket_id_q == t[TicketW-1:0])) begin
           ticket_busy_q[t]   <= 1'b1;
           ticket_void_q[t]   <= 1'b0;
           ticket_tagged_q[t] <= 1'b0;
+          ticket_parked_q[t] <= 1'b0;
+          ticket_flush_q[t]  <= 1'b0;
         end else begin
-          if ((ticket_skip_valid && (ticket_skip_id == t[4:0]))
-              || (head_end && (head_end_ticket == t[4:0]))
-              || (second_end && (second_end_ticket == t[4:0]))) begin
+          if ((ticket_skip_valid && (ticket_skip_id == t[TicketW-1:0]))
+              || (head_end && !head_park && (head_end_ticket == t[TicketW-1:0]))
+              || (second_end && !second_park && (second_end_ticket == t[TicketW-1:0]))
+              || (park_free_take && (park_free_id_q == t[TicketW-1:0]))) begin
             ticket_busy_q[t] <= 1'b0;
           end
           if (ticket_void_set[t]) begin
             ticket_void_q[t] <= 1'b1;
           end
-          if (ticket_tag_valid && (ticket_tag_id == t[4:0])) begin
+          if (ticket_tag_valid && (ticket_tag_id == t[TicketW-1:0])) begin
             ticket_tagged_q[t] <= 1'b1;
+          end
+          if (park_set && (park_id == t[TicketW-1:0])) begin
+            ticket_parked_q[t] <= 1'b1;
+            ticket_flush_q[t]  <= park_drop;
+          end else if ((again_take && (offer_id_q == t[TicketW-1:0]))
+                       || (park_free_take && (park_free_id_q == t[TicketW-1:0]))) begin
+            ticket_parked_q[t] <= 1'b0;
+            ticket_flush_q[t]  <= 1'b0;
+          end else if (park_drop_arm && ticket_parked_q[t]) begin
+            ticket_flush_q[t] <= 1'b1;
           end
         end
         if (ticket_notice_set[t]) begin
           ticket_notice_q[t] <= 1'b1;
-        end else if (notice_load && (notice_id == t[4:0])) begin
+        end else if (notice_load && (notice_id == t[TicketW-1:0])) begin
           ticket_notice_q[t] <= 1'b0;
         end
       end
@@ -499,6 +720,7 @@ module cqf_rel (
   always @(posedge clk) begin
     if (ticket_take) begin
       ticket_stream_q[ticket_id_q]  <= job_data[REL_JOB_STREAM_LO+:6];
+      ticket_symbol_q[ticket_id_q]  <= job_data[REL_JOB_ABS_LO+:4];
       ticket_release_q[ticket_id_q] <= job_data[REL_JOB_REL_LO+:32];
     end
     if (ticket_tag_valid) begin
@@ -531,7 +753,7 @@ module cqf_rel (
       fall_seen_q <= 1'b0;
       job_void_q  <= 1'b0;
     end else begin
-      job_ahead_q <= job_valid && !job_data[REL_JOB_SKIP] && !rel_sum3_neg(
+      job_ahead_q <= job_valid && !job_data[REL_JOB_SKIP] && !job_again && !rel_sum3_neg(
           job_data[REL_JOB_REL_LO+:32], ~now, VoidAhead, 1'b1, 1'b1
       );
       fall_seen_q <= fall_now;

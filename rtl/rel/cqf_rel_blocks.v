@@ -4,11 +4,14 @@ module cqf_rel_blocks (
     input  wire        rst_n,
     input  wire [ 1:0] req_valid,
     output wire [ 1:0] req_pop,
-    input  wire [79:0] req_data,
+    input  wire [81:0] req_data,
     input  wire        walk_tag_valid,
     input  wire [ 5:0] walk_tag,
     input  wire        dec_drop_valid,
     input  wire [ 5:0] dec_drop_seq,
+    input  wire        dec_drop_park,     // the symbol is parked, so its context stays
+    input  wire        sym_start_valid,   // the symbol's first beat leaves
+    input  wire [ 5:0] sym_start_seq,
     input  wire [ 3:0] blk_release,       // block words each lane dropped this cycle
     output wire        rd_blk_req_valid,
     input  wire        rd_blk_req_ready,
@@ -23,6 +26,9 @@ module cqf_rel_blocks (
     input  wire        skip_free_push,
     output wire        skip_free_ready,
     input  wire [ 9:0] skip_free_ctx,
+    input  wire        park_free_valid,   // a parked release gives up its context
+    output wire        park_free_ready,
+    input  wire [ 9:0] park_free_ctx,
     input  wire        read_open,         // a release of this context was sealed
     input  wire [ 9:0] read_open_ctx,
     input  wire [ 9:0] read_probe_ctx,
@@ -68,6 +74,7 @@ module cqf_rel_blocks (
   wire [REL_LANES-1:0] link_take;
   wire [REL_LANES-1:0] req_end;
   wire [REL_LANES-1:0] req_frag;
+  wire [REL_LANES-1:0] req_skip;
   wire [9:0] req_ctx[0:REL_LANES-1];
   wire [REL_SEQ_W-1:0] req_seq[0:REL_LANES-1];
 
@@ -76,6 +83,7 @@ module cqf_rel_blocks (
     for (g = 0; g < REL_LANES; g = g + 1) begin : g_req
       assign req_frag[g] = req_data[g*REL_REQ_W+REL_REQ_FRAG];
       assign req_end[g] = req_data[g*REL_REQ_W+REL_REQ_END];
+      assign req_skip[g] = req_data[g*REL_REQ_W+REL_REQ_SKIP];
       assign req_ctx[g] = req_data[g*REL_REQ_W+REL_REQ_CTX_LO+:10];
       assign req_seq[g] = req_data[g*REL_REQ_W+REL_REQ_SEQ_LO+:REL_SEQ_W];
       assign gen_drop[g] = drop_mask_q[req_seq[g]] && !(req_held_q && (held_lane_q == g));
@@ -173,8 +181,11 @@ module cqf_rel_blocks (
 
   // IN FLIGHT
   wire                flight_push = lane_moves;
-  wire [REL_FL_W-1:0] flight_in = {req_seq[lane], req_ctx[lane], free_push, !issue_final};
+  wire [REL_FL_W-1:0] flight_in = {
+    req_skip[lane], req_seq[lane], req_ctx[lane], free_push, !issue_final
+  };
   wire                flight_is_free = flight_data[REL_FL_FREE];
+  wire                flight_skip = flight_data[REL_FL_SKIP];
   wire                free_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                flight_in_ready;  // flight_room gates every push
@@ -202,10 +213,72 @@ module cqf_rel_blocks (
   assign blk_seq      = flight_data[REL_FL_SEQ_LO+:REL_SEQ_W];
   assign link_take[0] = blk_take && flight_data[REL_FL_LINK] && !blk_seq[0];
   assign link_take[1] = blk_take && flight_data[REL_FL_LINK] && blk_seq[0];
-  assign flight_pop   = blk_take || (flight_valid && flight_is_free && free_ready);
+  assign flight_pop   = blk_take || (flight_valid && flight_is_free && (free_ready || !flight_skip));
+
+  // FREES AFTER THE PORT
+  // A walked symbol can be parked at the port long after its last read, and it is
+  // loaded again from its context, so the free of a walk waits here, by walk tag, until
+  // the symbol starts or is dropped, and is cancelled when it is parked. A tag comes
+  // back only after 32 more walks of its lane, by when its symbol has left the port.
+  reg  [REL_NUM_SEQ-1:0] began_q;  // by walk tag, the first beat has left
+  reg  [REL_NUM_SEQ-1:0] park_mask_q;
+  reg  [REL_NUM_SEQ-1:0] wait_q;  // the last read is back and the free waits
+  reg  [  CQF_CTX_W-1:0] wait_ctx_q                                      [0:REL_NUM_SEQ-1];
+  reg  [REL_NUM_SEQ-1:0] wait_done;
+  reg                    done_any;
+  reg  [  REL_SEQ_W-1:0] done_seq;
+  wire                   flight_wait = flight_valid && flight_is_free && !flight_skip;
+  wire                   flight_free = flight_valid && flight_is_free && flight_skip;
+  wire                   done_push = done_any && !flight_free;
+  integer                w;
+
+  always @(*) begin
+    done_any = 1'b0;
+    done_seq = {REL_SEQ_W{1'b0}};
+    for (w = REL_NUM_SEQ - 1; w >= 0; w = w - 1) begin
+      wait_done[w] = wait_q[w] && (began_q[w] || drop_mask_q[w]) && !park_mask_q[w];
+      if (wait_done[w]) begin
+        done_any = 1'b1;
+        done_seq = w[REL_SEQ_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      began_q     <= {REL_NUM_SEQ{1'b0}};
+      park_mask_q <= {REL_NUM_SEQ{1'b0}};
+      wait_q      <= {REL_NUM_SEQ{1'b0}};
+    end else begin
+      if (walk_tag_valid) begin
+        began_q[walk_tag]     <= 1'b0;
+        park_mask_q[walk_tag] <= 1'b0;
+      end
+      if (sym_start_valid) begin
+        began_q[sym_start_seq] <= 1'b1;
+      end
+      if (dec_drop_valid && dec_drop_park) begin
+        park_mask_q[dec_drop_seq] <= 1'b1;
+      end
+      wait_q <= wait_q & ~park_mask_q;
+      if (done_push && free_ready) begin
+        wait_q[done_seq] <= 1'b0;
+      end
+      if (flight_wait) begin
+        wait_q[flight_data[REL_FL_SEQ_LO+:REL_SEQ_W]] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flight_wait) begin
+      wait_ctx_q[flight_data[REL_FL_SEQ_LO+:REL_SEQ_W]] <= flight_data[REL_FL_CTX_LO+:10];
+    end
+  end
 
   // FREES
-  // Frees come from the end of a fetched symbol or from the loader for a skipped one.
+  // Frees come from the walks, from the walker for a symbol it skipped, from the loader
+  // for a skipped job, and for a parked release that is void or dropped.
   wire       walk_free_valid;
   wire [9:0] walk_free_ctx;
   wire       walk_free_pop;
@@ -226,14 +299,20 @@ module cqf_rel_blocks (
   ) u_free (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (flight_valid && flight_is_free),
+      .fifo_in_valid (flight_free || done_push),
       .fifo_in_ready (free_ready),
-      .fifo_in_data  (flight_data[REL_FL_CTX_LO+:10]),
+      .fifo_in_data  (flight_free ? flight_data[REL_FL_CTX_LO+:10] : wait_ctx_q[done_seq]),
       .fifo_out_valid(walk_free_valid),
       .fifo_out_ready(walk_free_pop),
       .fifo_out_data (walk_free_ctx),
       .fifo_count    (free_count)
   );
+
+  // The loader's push is a state of its own, so a parked release's free takes the
+  // cycles between.
+  wire skip_in_ready;
+  assign skip_free_ready = skip_in_ready;
+  assign park_free_ready = skip_in_ready && !skip_free_push;
 
   cqf_fifo #(
       .WIDTH (CQF_CTX_W),
@@ -242,9 +321,9 @@ module cqf_rel_blocks (
   ) u_skip_free (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (skip_free_push),
-      .fifo_in_ready (skip_free_ready),
-      .fifo_in_data  (skip_free_ctx),
+      .fifo_in_valid (skip_free_push || park_free_valid),
+      .fifo_in_ready (skip_in_ready),
+      .fifo_in_data  (skip_free_push ? skip_free_ctx : park_free_ctx),
       .fifo_out_valid(skip_free_valid),
       .fifo_out_ready(skip_free_pop),
       .fifo_out_data (skip_free_out),
@@ -269,17 +348,18 @@ module cqf_rel_blocks (
 
   // CONTEXTS STILL READ
   // A context sealed for a release is held from its seal until its own free leaves,
-  // which follows its last read. The loader neither seals nor frees a skipped symbol of
-  // a held context, because that free would overtake the reads.
+  // which follows its last read and the symbol's start. The loader neither seals nor
+  // frees a skipped symbol of a held context, because that free would overtake the reads.
+  // No other free names a held context, so every free taken clears the bit.
   reg [CQF_NUM_CTX-1:0] held_q;
-  wire walk_free_taken = walk_free_valid && walk_free_pop;
+  wire free_taken = rd_free_valid && rd_free_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= {CQF_NUM_CTX{1'b0}};
     end else begin
-      if (walk_free_taken) begin
-        held_q[walk_free_ctx] <= 1'b0;
+      if (free_taken) begin
+        held_q[rd_free_ctx] <= 1'b0;
       end
       if (read_open) begin
         held_q[read_open_ctx] <= 1'b1;
@@ -287,7 +367,6 @@ module cqf_rel_blocks (
     end
   end
 
-  assign read_probe_held = held_q[read_probe_ctx]
-      && !(walk_free_taken && (walk_free_ctx == read_probe_ctx));
+  assign read_probe_held = held_q[read_probe_ctx] && !(free_taken && (rd_free_ctx == read_probe_ctx));
 
 endmodule

@@ -15,12 +15,18 @@ module cqf_rel_dec (
     input  wire [185:0] seg_data,
     input  wire         sym_valid,
     output wire         sym_ready,
-    input  wire [111:0] sym_data,
-    input  wire [ 31:0] ticket_void,      // by ticket, the release is dropped for a disable
-    output wire         head_end,         // the head entry starts or is dropped
-    output wire [  4:0] head_end_ticket,
-    output wire         second_end,       // the entry behind it is dropped
-    output wire [  4:0] second_end_ticket,
+    input  wire [112:0] sym_data,
+    input  wire [ 63:0] ticket_void,      // by ticket, the release is dropped for a disable
+    output wire         head_end,         // the head entry starts, is dropped or is parked
+    output wire         head_park,
+    output wire [  5:0] head_end_ticket,
+    output wire         second_end,       // the entry behind it is dropped or parked
+    output wire         second_park,
+    output wire [  5:0] second_end_ticket,
+    output wire         park_drop_arm,    // parked releases lose their data to this step
+    output wire         park_drop,        // a release parked now loses its data
+    output wire         start_valid,      // a symbol's first beat leaves
+    output wire [  5:0] start_seq,
     output wire         bf_tvalid,
     input  wire         bf_tready,
     output wire [127:0] bf_tdata,
@@ -38,6 +44,7 @@ module cqf_rel_dec (
     output reg          out_missed,
     output wire         dec_drop_valid,
     output wire [  5:0] dec_drop_seq,
+    output wire         dec_drop_park,    // the dropped symbol is parked, so its context stays
     input  wire         walk_tag_valid,
     input  wire [  5:0] walk_tag
 );
@@ -61,6 +68,7 @@ module cqf_rel_dec (
   wire [REL_SEQ_W-1:0] lane_drop_seq[0:REL_LANES-1];
   wire [REL_LANES-1:0] lane_drop_busy;
   wire port_drop;
+  wire port_park;
   wire [REL_SEQ_W-1:0] port_drop_seq;
   wire out_valid;
   wire out_pop;
@@ -80,6 +88,7 @@ module cqf_rel_dec (
   wire [REL_SEQ_W-1:0] seg_seq = lane_drop_start[0] ? lane_drop_seq[0] : lane_drop_seq[1];
   assign dec_drop_valid = drop_start || port_drop;
   assign dec_drop_seq   = port_drop ? port_drop_seq : seg_seq;
+  assign dec_drop_park  = port_drop && port_park;
 
   genvar g;
   generate
@@ -193,6 +202,9 @@ module cqf_rel_dec (
     end
   end
 
+  assign park_drop_arm = step_arm && step_drop;
+  assign park_drop     = step_quiet_q;
+
   // Each compare is one split subtract, with the equality beside it.
   function after;  // signed(a - b) > 0
     input [31:0] a;
@@ -243,9 +255,9 @@ module cqf_rel_dec (
   reg [REL_SYM_W-1:0] ent_q[0:1];
   reg [1:0] ent_valid_q;
   reg [REL_NUM_SEQ-1:0] dropped_q;  // by walk tag
-  reg [2:0] flags_first_q;  // {open, exact, too late} of each place
-  reg [2:0] flags_second_q;
-  reg [2:0] flags_incoming_q;
+  reg [3:0] flags_first_q;  // {far, open, exact, too late} of each place
+  reg [3:0] flags_second_q;
+  reg [3:0] flags_incoming_q;
   reg [1:0] flags_pick_q;
   reg void_first_q;  // void flags of the places, picked as the release flags are
   reg void_incoming_q;
@@ -253,10 +265,12 @@ module cqf_rel_dec (
   wire head_open;
   wire head_exact;
   wire head_too_late;
+  wire head_far;
   reg late1_q;  // the second entry can no longer start within its window, or a step passed it over
   reg started_q;
   wire head_void;
   reg void_behind_q;  // the second entry is dropped for a disable
+  reg park_behind_q;  // the second entry is far ahead of its release
   reg [10:0] left_q;  // beats of the started symbol not yet taken
 
   assign ent0_seq = ent_q[0][REL_SYM_SEQ_LO+:REL_SEQ_W];
@@ -270,18 +284,26 @@ module cqf_rel_dec (
   wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
   wire first_ok = waiting && time_valid && head_open && !head_too_late && !head_void;
   wire missed_now = waiting && (head_too_late || head_void);
+  // A symbol held far ahead of its release cycle, which only a backward step leaves in
+  // the entries, is parked. It leaves like a dropped one, so it holds up no other, and its
+  // ticket and context stay until the symbol is loaded again.
+  wire park_now = waiting && time_valid && head_far && !head_too_late && !head_void;
+  wire leave_now = missed_now || park_now;
   // The entry behind one still on the port is missed once its window has passed.
-  wire missed_next = ent_valid_q[1] && !ent1_dropped && (late1_q || void_behind_q) && !missed_now;
+  wire behind_leaves = late1_q || void_behind_q || (park_behind_q && time_valid);
+  wire missed_next = ent_valid_q[1] && !ent1_dropped && behind_leaves && !leave_now;
+  wire park_next = missed_next && !late1_q && !void_behind_q;
   assign bf_tvalid = (started_q && out_valid) || first_ok;
   assign out_pop   = bf_tvalid && bf_tready;
   wire cur_done = out_pop && head_last;
-  assign port_drop = missed_now || missed_next;
-  assign port_drop_seq = missed_now ? ent0_seq : ent1_seq;
+  assign port_drop = leave_now || missed_next;
+  assign port_park = park_now || park_next;
+  assign port_drop_seq = leave_now ? ent0_seq : ent1_seq;
 
   // A dropped entry leaves in the cycle its drop is known, and its lane skips its
   // beats at once. When the head ends as the entry behind it is dropped, the
   // incoming record becomes the head, so it can start in the next cycle.
-  assign drop0 = ent0_dropped || missed_now;
+  assign drop0 = ent0_dropped || leave_now;
   assign drop1 = ent1_dropped || missed_next;
   assign remove0 = cur_done || drop0;
   assign remove1 = drop1;
@@ -309,15 +331,19 @@ module cqf_rel_dec (
   end
 
   // TICKETS
-  // A ticket is given back once, when its symbol starts or leaves unsent. A started
-  // head keeps its record but no longer owns the ticket.
+  // A ticket is given back once, when its symbol starts or leaves unsent, and a parked
+  // symbol keeps it. A started head keeps its record but no longer owns the ticket.
   wire [REL_TICKET_W-1:0] ent0_ticket = ent_q[0][REL_SYM_TICKET_LO+:REL_TICKET_W];
   wire [REL_TICKET_W-1:0] ent1_ticket = ent_q[1][REL_SYM_TICKET_LO+:REL_TICKET_W];
   wire [REL_TICKET_W-1:0] incoming_ticket = sym_data[REL_SYM_TICKET_LO+:REL_TICKET_W];
   assign head_end          = !started_q && (first_ok || drop0);
+  assign head_park         = park_now;
   assign head_end_ticket   = ent0_ticket;
   assign second_end        = drop1;
+  assign second_park       = park_next;
   assign second_end_ticket = ent1_ticket;
+  assign start_valid       = first_ok;
+  assign start_seq         = ent0_seq;
 
   // HEAD RELEASE FLAGS
   // The flags are registered for every entry that can become the head, and the
@@ -344,34 +370,50 @@ module cqf_rel_dec (
   wire step_first = step_passed(step_armed_q, step_low_q, step_cut_q, first_release);
   wire step_second = step_passed(step_armed_q, step_low_q, step_cut_q, second_release);
   wire step_incoming = step_passed(step_armed_q, step_low_q, step_cut_q, incoming_release);
-  wire port_quiet = missed_now ? (head_void || (step_quiet_q && step_first))
-      : (void_behind_q || (step_quiet_q && step_second));
+  wire port_quiet = port_park || (leave_now ? (head_void || (step_quiet_q && step_first))
+      : (void_behind_q || (step_quiet_q && step_second)));
   wire held_first = step_held(step_holding, step_low_q, first_release);
   wire held_second = step_held(step_holding, step_low_q, second_release);
   wire held_incoming = step_held(step_holding, step_low_q, incoming_release);
+  // The far flags are used a cycle after their compare, so a symbol is parked while its
+  // release is at least 513 cycles ahead, which no release loaded on time ever is.
+  localparam [31:0] ParkAhead = ~(CQF_LEAD_CYC + 32'd2);
+  wire far_first = !rel_sum3_neg(first_release, ~dec_now, ParkAhead, 1'b1, 1'b1);
+  wire far_second = !rel_sum3_neg(second_release, ~dec_now, ParkAhead, 1'b1, 1'b1);
+  wire far_incoming = !rel_sum3_neg(incoming_release, ~dec_now, ParkAhead, 1'b1, 1'b1);
   wire [2:0] time_first = head_flags(dec_now, first_release, ent_q[0][REL_JOB_STREAM_LO+:2]);
   wire [2:0] time_second = head_flags(dec_now, second_release, ent_q[1][REL_JOB_STREAM_LO+:2]);
   wire [2:0] time_incoming = head_flags(dec_now, incoming_release, sym_data[REL_JOB_STREAM_LO+:2]);
-  wire [2:0] flags_first = {
-    time_first[2] && !held_first, time_first[1], time_first[0] || step_first
+  wire [3:0] flags_first = {
+    far_first && !step_holding,
+    time_first[2] && !held_first,
+    time_first[1],
+    time_first[0] || step_first
   };
-  wire [2:0] flags_second = {
-    time_second[2] && !held_second, time_second[1], time_second[0] || step_second
+  wire [3:0] flags_second = {
+    far_second && !step_holding,
+    time_second[2] && !held_second,
+    time_second[1],
+    time_second[0] || step_second
   };
-  wire [2:0] flags_incoming = {
-    time_incoming[2] && !held_incoming, time_incoming[1], time_incoming[0] || step_incoming
+  wire [3:0] flags_incoming = {
+    far_incoming && !step_holding,
+    time_incoming[2] && !held_incoming,
+    time_incoming[1],
+    time_incoming[0] || step_incoming
   };
   localparam [1:0] PickFirst = 2'd0;
   localparam [1:0] PickSecond = 2'd1;
   localparam [1:0] PickIncoming = 2'd2;
 
   wire [1:0] flags_pick = keep0 ? PickFirst : keep1 ? PickSecond : PickIncoming;
-  wire [2:0] head_state = (flags_pick_q == PickFirst) ? flags_first_q
+  wire [3:0] head_state = (flags_pick_q == PickFirst) ? flags_first_q
                         : (flags_pick_q == PickIncoming) ? flags_incoming_q : flags_second_q;
 
   assign head_void     = (flags_pick_q == PickFirst) ? void_first_q
                        : (flags_pick_q == PickIncoming) ? void_incoming_q : void_second_q;
 
+  assign head_far      = head_state[3];
   assign head_open     = head_state[2];
   assign head_exact    = head_state[1];
   assign head_too_late = head_state[0];
@@ -400,14 +442,15 @@ module cqf_rel_dec (
       ent_valid_q <= 2'b00;
       dropped_q   <= {REL_NUM_SEQ{1'b0}};
 
-      flags_first_q    <= 3'd0;
-      flags_second_q   <= 3'd0;
-      flags_incoming_q <= 3'd0;
+      flags_first_q    <= 4'd0;
+      flags_second_q   <= 4'd0;
+      flags_incoming_q <= 4'd0;
       flags_pick_q     <= PickFirst;
       void_first_q     <= 1'b0;
       void_second_q    <= 1'b0;
       void_incoming_q  <= 1'b0;
       void_behind_q    <= 1'b0;
+      park_behind_q    <= 1'b0;
 
       late1_q     <= 1'b0;
       started_q   <= 1'b0;
@@ -433,6 +476,7 @@ module cqf_rel_dec (
       void_second_q    <= ticket_void[ent1_ticket];
       void_incoming_q  <= ticket_void[incoming_ticket];
       void_behind_q    <= ent_valid_q[1] && !remove0 && !remove1 && ticket_void[ent1_ticket];
+      park_behind_q    <= ent_valid_q[1] && !remove0 && !remove1 && far_second && !step_holding;
 
       late1_q          <= ent_valid_q[1] && !remove0 && !remove1 && second_missed;
       if (cur_done) begin

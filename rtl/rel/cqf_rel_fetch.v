@@ -7,10 +7,13 @@ module cqf_rel_fetch (
     input  wire         job_valid,
     output wire         job_ready,
     input  wire [ 91:0] job_data,
+    input  wire         job_again,           // a parked release, loaded again with its ticket
+    input  wire [  5:0] job_ticket,
     input  wire         job_hold,            // a stream's enable falls
     input  wire         job_void,            // the waiting job was dropped at a disable
     output wire         rd_seal_valid,
     input  wire         rd_seal_ready,
+    output wire         rd_seal_again,
     output wire [  9:0] rd_seal_ctx,
     output wire [ 15:0] rd_seal_tag,
     output wire [ 31:0] rd_seal_release,
@@ -20,12 +23,12 @@ module cqf_rel_fetch (
     input  wire         rd_desc_last,
     input  wire         rd_desc_empty,
     input  wire         ticket_ready,        // a ticket is free
-    input  wire [  4:0] ticket_id,
+    input  wire [  5:0] ticket_id,
     output wire         ticket_take,
     output wire         ticket_tag_valid,
-    output wire [  4:0] ticket_tag_id,
+    output wire [  5:0] ticket_tag_id,
     output wire         ticket_skip_valid,
-    output wire [  4:0] ticket_skip_id,
+    output wire [  5:0] ticket_skip_id,
     output wire         rd_blk_req_valid,
     input  wire         rd_blk_req_ready,
     output wire [ 12:0] rd_blk_req_addr,
@@ -43,11 +46,17 @@ module cqf_rel_fetch (
     output wire [185:0] seg_data,
     output wire         sym_valid,
     input  wire         sym_ready,
-    output wire [111:0] sym_data,
+    output wire [112:0] sym_data,
     input  wire [  3:0] blk_release,         // block words each lane dropped this cycle
     output wire [  5:0] blk_seq,
     input  wire         dec_drop_valid,
     input  wire [  5:0] dec_drop_seq,
+    input  wire         dec_drop_park,
+    input  wire         sym_start_valid,
+    input  wire [  5:0] sym_start_seq,
+    input  wire         park_free_valid,
+    output wire         park_free_ready,
+    input  wire [  9:0] park_free_ctx,
     output wire         walk_tag_valid,
     output wire [  5:0] walk_tag,
     output reg          load_missed,
@@ -78,6 +87,7 @@ module cqf_rel_fetch (
   reg ld_bank_q;
   reg ld_skip_q;
   reg ld_banked_q;
+  reg ld_again_q;  // a parked release, whose context is still sealed and held
   reg [REL_MATCH_IDX_W:0] ld_count_q;
   reg [REL_BANKS-1:0] bank_busy_q;
   wire bank_done;
@@ -101,7 +111,9 @@ module cqf_rel_fetch (
   wire [31:0] job_release = job_data[REL_JOB_REL_LO+:32];
   wire [31:0] job_len = rel_window(job_data[REL_JOB_STREAM_LO+:2]);
   wire job_overdue = !rel_sum3_neg(fetch_now, ~job_release, ~job_len, 1'b1, 1'b1);
-  wire job_hopeless = job_overdue || job_data[REL_JOB_SKIP] || job_void;
+  // A parked release is never dropped here, because its context is held. The walker or
+  // the decoder drops it if its window has passed, and its walk then frees the context.
+  wire job_hopeless = (job_overdue || job_data[REL_JOB_SKIP] || job_void) && !job_again;
   wire skip_free_ready;
 
   // SEAL ORDER
@@ -125,18 +137,19 @@ module cqf_rel_fetch (
   wire job_behind = seal_seen_q && rel_diff_neg(job_release, seal_last_q);
   wire job_far_behind = rel_sum3_neg(job_release, ~seal_last_q, REL_SEAL_BACK_CYC, 1'b1, 1'b0);
 
+  // A parked release is walked again, not sealed, so it stays out of the seal order.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seal_seen_q <= 1'b0;
       seal_last_q <= 32'd0;
-    end else if ((ld_state_q == LD_DESC) && rd_desc_valid && !rd_desc_empty) begin
+    end else if ((ld_state_q == LD_DESC) && rd_desc_valid && !rd_desc_empty && !ld_again_q) begin
       seal_seen_q <= 1'b1;
       seal_last_q <= seal_taken_q;
     end
   end
 
   always @(posedge clk) begin
-    if (rd_seal_valid && rd_seal_ready) begin
+    if (rd_seal_valid && rd_seal_ready && !ld_again_q) begin
       seal_taken_q <= rd_seal_release;
     end
   end
@@ -146,7 +159,7 @@ module cqf_rel_fetch (
   always @(posedge clk) begin
     if (ld_state_q == LD_IDLE) begin
       ld_seal_release_q <= job_release;
-      ld_behind_q       <= job_behind && !job_far_behind;
+      ld_behind_q       <= job_behind && !job_far_behind && !job_again;
     end
   end
 
@@ -160,9 +173,10 @@ module cqf_rel_fetch (
     end
   end
 
-  wire bank_free = !bank_busy_q[ld_bank_q] && ticket_ready;
+  wire bank_free = !bank_busy_q[ld_bank_q] && (ticket_ready || job_again);
   assign job_ready       = (ld_state_q == LD_IDLE) && (bank_free || job_hopeless) && !job_hold;
   assign rd_seal_valid   = (ld_state_q == LD_SEAL) && !ld_held_q;
+  assign rd_seal_again   = ld_again_q;
   assign rd_seal_ctx     = {ld_stream, ld_abs[3:0]};
   assign rd_seal_tag     = ld_abs;
   assign rd_seal_release = ld_behind_q ? seal_last_q : ld_seal_release_q;
@@ -177,9 +191,10 @@ module cqf_rel_fetch (
 
   // TICKETS
   // A release takes a ticket with its bank and keeps it up to the port. The seal's
-  // credit tag is stored under it when the descriptors end.
-  assign ticket_take      = job_valid && job_ready && !job_hopeless;
-  assign ticket_tag_valid = desc_end && !ld_skip_q;
+  // credit tag is stored under it when the descriptors end. A parked release brings
+  // its own ticket, whose tag is already in.
+  assign ticket_take      = job_valid && job_ready && !job_hopeless && !job_again;
+  assign ticket_tag_valid = desc_end && !ld_skip_q && !ld_again_q;
   assign ticket_tag_id    = ld_ticket_q;
 
   wire rec_push;
@@ -191,6 +206,7 @@ module cqf_rel_fetch (
       ld_bank_q         <= 1'b0;
       ld_skip_q         <= 1'b0;
       ld_banked_q       <= 1'b0;
+      ld_again_q        <= 1'b0;
       ld_count_q        <= {(REL_MATCH_IDX_W + 1) {1'b0}};
       bank_busy_q       <= {REL_BANKS{1'b0}};
       rel_retire_valid  <= 1'b0;
@@ -215,6 +231,7 @@ module cqf_rel_fetch (
             end
             ld_banked_q <= !job_hopeless;
             ld_skip_q   <= job_hopeless;
+            ld_again_q  <= job_again;
             ld_state_q  <= LD_SEAL;
           end
         end
@@ -223,7 +240,7 @@ module cqf_rel_fetch (
             ld_state_q <= LD_HAND;
           end else if (rd_seal_ready) begin
             // The slot's section row retires when its last symbol is sealed.
-            if (ld_job_q[REL_JOB_SYMBOL_LO+:4] == 4'd13) begin
+            if ((ld_job_q[REL_JOB_SYMBOL_LO+:4] == 4'd13) && !ld_again_q) begin
               rel_retire_valid  <= 1'b1;
               rel_retire_stream <= ld_stream;
               rel_retire_slot   <= ld_job_q[REL_JOB_SLOTABS_LO+:16];
@@ -260,7 +277,7 @@ module cqf_rel_fetch (
   always @(posedge clk) begin
     if (ld_state_q == LD_IDLE) begin
       ld_job_q    <= job_data;
-      ld_ticket_q <= ticket_id;
+      ld_ticket_q <= job_again ? job_ticket : ticket_id;
     end
   end
 
@@ -550,8 +567,8 @@ module cqf_rel_fetch (
   };
   wire w1_req = w1_valid_q && (w1_hit_q || w1_last_q);
   wire [REL_REQ_W-1:0] req_in = skip_start
-      ? {{REL_SEQ_W{1'b0}}, rec_stream, rec_ctx_sym, 1'b1, {REL_BLK_COUNT_W{1'b0}}, 13'd0, 1'b0}
-      : {w1_seq_q, w1_ctx_q, w1_last_q, pay_blocks, pay_rd_data[REL_PAY_BLOCK_LO+:13], w1_hit_q};
+      ? {1'b1, {REL_SEQ_W{1'b0}}, rec_stream, rec_ctx_sym, 1'b1, {REL_BLK_COUNT_W{1'b0}}, 13'd0, 1'b0}
+      : {1'b0, w1_seq_q, w1_ctx_q, w1_last_q, pay_blocks, pay_rd_data[REL_PAY_BLOCK_LO+:13], w1_hit_q};
   wire req_lane = skip_start ? start_lane_q : w1_lane_q;
   wire [REL_LANES-1:0] req_valid;
   wire [REL_LANES-1:0] req_pop;
@@ -654,6 +671,9 @@ module cqf_rel_fetch (
       .walk_tag        (walk_tag),
       .dec_drop_valid  (dec_drop_valid),
       .dec_drop_seq    (dec_drop_seq),
+      .dec_drop_park   (dec_drop_park),
+      .sym_start_valid (sym_start_valid),
+      .sym_start_seq   (sym_start_seq),
       .blk_release     (blk_release),
       .rd_blk_req_valid(rd_blk_req_valid),
       .rd_blk_req_ready(rd_blk_req_ready),
@@ -668,7 +688,10 @@ module cqf_rel_fetch (
       .skip_free_push  (skip_free_push),
       .skip_free_ready (skip_free_ready),
       .skip_free_ctx   ({ld_stream, ld_abs[3:0]}),
-      .read_open       (rd_seal_valid && rd_seal_ready && !ld_skip_q),
+      .park_free_valid (park_free_valid),
+      .park_free_ready (park_free_ready),
+      .park_free_ctx   (park_free_ctx),
+      .read_open       (rd_seal_valid && rd_seal_ready && !ld_skip_q && !ld_again_q),
       .read_open_ctx   ({ld_stream, ld_abs[3:0]}),
       .read_probe_ctx  ({job_data[REL_JOB_STREAM_LO+:6], job_data[REL_JOB_ABS_LO+:4]}),
       .read_probe_held (job_ctx_held)

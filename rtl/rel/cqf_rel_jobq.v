@@ -14,10 +14,17 @@ module cqf_rel_jobq (
     input  wire [ 5:0] probe_stream,      // stream two cycles ahead of the visit
     output wire        slot_busy,
     output wire        slot_far,
+    input  wire        again_valid,       // a parked release is due, in place since the cycle before
+    input  wire [31:0] again_seal,
+    input  wire [91:0] again_job,
+    input  wire [ 5:0] again_ticket,
+    output wire        again_take,
     output wire        job_valid,
     input  wire        job_ready,
     input  wire        out_void,          // the popped job was dropped at a disable
     output wire [91:0] job_data,
+    output wire        job_again,
+    output wire [ 5:0] job_ticket,
     output wire [63:0] queue_stream_busy
 );
 
@@ -239,12 +246,42 @@ module cqf_rel_jobq (
   reg [2:0] pop_wait_q;
   reg out_valid_q;
 
+  // PARKED RELEASE
+  // A parked release leaves before the root when its seal is earlier than the root's
+  // key, so every job keeps seal order. The compare is registered, and taken only when
+  // the root was settled and the offer in place in the cycle before.
+  reg again_first_q;
+  reg out_again_q;
+  reg [REL_JOB_W-1:0] again_job_q;
+  reg [5:0] again_ticket_q;
+  wire tree_settled = (pop_wait_q == 3'd0) && !pop && !insert_due;
+  wire again_due = !rel_sum3_neg(queue_now, ~again_seal, 32'd0, 1'b1, 1'b1);  // now + 1 - seal
+  wire pop_again = again_valid && again_first_q && again_due && (pop_wait_q == 3'd0) && !out_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      again_first_q <= 1'b0;
+    end else begin
+      again_first_q <= again_valid && tree_settled && (!win_live || rel_diff_neg(again_seal, win_key));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_again) begin
+      again_job_q    <= again_job;
+      again_ticket_q <= again_ticket;
+    end
+  end
+
   // The next pop waits for the tree anyway, so it also waits for the job to be taken.
-  assign pop       = win_live && win_job && win_due && (pop_wait_q == 3'd0) && !out_valid_q;
-  assign pop_idx   = node_q[1][CQF_STREAM_W-1:0];
+  assign pop = win_live && win_job && win_due && (pop_wait_q == 3'd0) && !out_valid_q && !pop_again;
+  assign pop_idx = node_q[1][CQF_STREAM_W-1:0];
   assign pop_bound = win_key + REL_PEND_GAP_CYC;
+  assign again_take = pop_again;
   assign job_valid = out_valid_q;
-  assign job_data  = job_rd;
+  assign job_data = out_again_q ? again_job_q : job_rd;
+  assign job_again = out_again_q;
+  assign job_ticket = again_ticket_q;
 
   wire pop_drop;  // the job popped belongs to a flushed stream
 
@@ -252,14 +289,16 @@ module cqf_rel_jobq (
     if (!rst_n) begin
       pop_wait_q  <= 3'd0;
       out_valid_q <= 1'b0;
+      out_again_q <= 1'b0;
     end else begin
       if (pop || insert_due) begin
         pop_wait_q <= REL_TREE_LAT[2:0];
       end else if (pop_wait_q != 3'd0) begin
         pop_wait_q <= pop_wait_q - 3'd1;
       end
-      if (pop && !pop_drop) begin
+      if ((pop && !pop_drop) || pop_again) begin
         out_valid_q <= 1'b1;
+        out_again_q <= pop_again;
       end else if (job_ready) begin
         out_valid_q <= 1'b0;
       end
@@ -310,6 +349,6 @@ module cqf_rel_jobq (
 
   assign queue_stream_busy = (slot_valid_q & ~slot_drop_q) |
       ({{(NS - 1) {1'b0}}, emit_ok_q} << emit_stream_q) |
-      ({{(NS - 1) {1'b0}}, out_valid_q && !out_void} << job_rd[REL_JOB_STREAM_LO+:CQF_STREAM_W]);
+      ({{(NS - 1) {1'b0}}, out_valid_q && !out_void} << job_data[REL_JOB_STREAM_LO+:CQF_STREAM_W]);
 
 endmodule
