@@ -24,6 +24,7 @@ module cqf_rel_chk (
     input logic [ 31:0] head_release,
     input logic         rd_seal_valid,
     input logic         rd_seal_ready,
+    input logic         rd_seal_again,
     input logic [  9:0] rd_seal_ctx,
     input logic [ 15:0] rd_seal_tag,
     input logic [ 31:0] rd_seal_release,
@@ -52,10 +53,24 @@ module cqf_rel_chk (
     input logic [ 10:0] rd_void_slot,
     input logic [  5:0] rd_void_stream,
     input logic [ 63:0] rel_stream_busy,
-    input logic [ 31:0] ticket_busy,
+    input logic [ 63:0] ticket_busy,
     input logic         ticket_take,
-    input logic [  4:0] ticket_id,
-    input logic         void_start
+    input logic [  5:0] ticket_id,
+    input logic         void_start,
+    input logic [ 63:0] ticket_parked,
+    input logic         park_set,
+    input logic [  5:0] park_id,
+    input logic [  9:0] park_ctx,
+    input logic         again_take,
+    input logic [  5:0] again_id,
+    input logic [  9:0] again_ctx,
+    input logic         give_up_valid,
+    input logic         give_up_take,
+    input logic [  5:0] give_up_id,
+    input logic [  9:0] give_up_ctx,
+    input logic         offer_valid,
+    input logic [  5:0] offer_id,
+    input logic [  5:0] loader_ticket
 );
 
   default clocking @(posedge clk);
@@ -89,9 +104,9 @@ module cqf_rel_chk (
 
   // SEALED RELEASES
   // Two in the loader and the records, 16 in the symbol FIFO, the head register and two
-  // decoder entries.
+  // decoder entries. Parked releases are not in flight.
   a_ticket_bound :
-  assert property ($countones(ticket_busy) <= 21);
+  assert property ($countones(ticket_busy & ~ticket_parked) <= 21);
   a_ticket_free :
   assert property (ticket_take |-> !ticket_busy[ticket_id]);
   a_void_never_starts :
@@ -99,6 +114,46 @@ module cqf_rel_chk (
   a_void_busy :
   assert property (rd_void_valid |-> rel_stream_busy[rd_void_stream]);
   cover property (rd_void_valid && rd_void_ready);
+
+  // PARKED RELEASES
+  // A parked release is loaded again at most once for each park, never while its context
+  // is being given up, and its context is never freed while it is parked. A seal-again
+  // names a context that is sealed and comes only from a ticket loaded from its park.
+  logic [1023:0] parked_ctx_q;
+  logic [  63:0] again_q;  // loaded again from a park and not yet taken for a new job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_ctx_q <= '0;
+      again_q      <= '0;
+    end else begin
+      if (again_take) parked_ctx_q[again_ctx] <= 1'b0;
+      if (give_up_take) parked_ctx_q[give_up_ctx] <= 1'b0;
+      if (park_set) parked_ctx_q[park_ctx] <= 1'b1;
+      if (ticket_take) again_q[ticket_id] <= 1'b0;
+      if (again_take) again_q[again_id] <= 1'b1;
+    end
+  end
+  a_park_busy :
+  assert property (park_set |-> ticket_busy[park_id] && !ticket_parked[park_id]);
+  a_again_parked :
+  assert property (again_take |-> ticket_parked[again_id] && ticket_busy[again_id]);
+  a_again_once :
+  assert property (again_take |=> !ticket_parked[$past(again_id)]);
+  a_give_up_apart :
+  assert property (give_up_valid |-> ticket_parked[give_up_id]
+      && !(offer_valid && offer_id == give_up_id));
+  a_again_not_given_up :
+  assert property (again_take |-> !(give_up_valid && give_up_id == again_id));
+  a_parked_kept :
+  assert property (rd_free_valid && rd_free_ready |-> !parked_ctx_q[rd_free_ctx]);
+  a_again_from_park :
+  assert property (rd_seal_valid && rd_seal_again |-> again_q[loader_ticket]);
+  c_park :
+  cover property (park_set);
+  c_again :
+  cover property (rd_seal_valid && rd_seal_ready && rd_seal_again);
+  c_give_up :
+  cover property (give_up_take);
 
   // ABSOLUTE SLOT AGAINST ABSOLUTE SYMBOL
   for (genvar m = 0; m < 3; m++) begin : g_aslot
@@ -226,14 +281,21 @@ module cqf_rel_chk (
   logic [31:0] seal_last;
   logic [31:0] seal_taken;
   logic        seal_seen;
+  logic        seal_open;  // the descriptors answer a seal, not a seal-again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seal_seen  <= 1'b0;
       seal_last  <= '0;
       seal_taken <= '0;
+      seal_open  <= 1'b0;
     end else begin
-      if (rd_seal_valid && rd_seal_ready) seal_taken <= rd_seal_release;
-      if (rd_desc_valid && rd_desc_ready && !rd_desc_empty) begin
+      if (rd_seal_valid && rd_seal_ready && !rd_seal_again) begin
+        seal_taken <= rd_seal_release;
+        seal_open  <= 1'b1;
+      end else if (rd_seal_valid && rd_seal_ready) begin
+        seal_open <= 1'b0;
+      end
+      if (rd_desc_valid && rd_desc_ready && !rd_desc_empty && seal_open) begin
         seal_seen <= 1'b1;
         seal_last <= seal_taken;
       end
@@ -241,7 +303,7 @@ module cqf_rel_chk (
   end
   a_seal_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_seal_valid && seal_seen |-> $signed(rd_seal_release - seal_last) >= 0
+      rd_seal_valid && !rd_seal_again && seal_seen |-> $signed(rd_seal_release - seal_last) >= 0
       || $signed(rd_seal_release - seal_last) < -32'sh1000_0000);
 
   // CONTEXTS SEALED ONCE, FREED ONCE
@@ -251,15 +313,18 @@ module cqf_rel_chk (
       sealed_q <= '0;
     end else begin
       if (rd_free_valid && rd_free_ready) sealed_q[rd_free_ctx] <= 1'b0;
-      if (rd_seal_valid && rd_seal_ready) sealed_q[rd_seal_ctx] <= 1'b1;
+      if (rd_seal_valid && rd_seal_ready && !rd_seal_again) sealed_q[rd_seal_ctx] <= 1'b1;
     end
   end
   a_seal_once :
-  assert property (rd_seal_valid && rd_seal_ready |-> !sealed_q[rd_seal_ctx]);
+  assert property (rd_seal_valid && rd_seal_ready && !rd_seal_again |-> !sealed_q[rd_seal_ctx]);
   a_free_sealed :
   assert property (rd_free_valid && rd_free_ready |-> sealed_q[rd_free_ctx]);
   a_seal_tag :
   assert property (rd_seal_valid |-> rd_seal_ctx[3:0] == rd_seal_tag[3:0]);
+  // A seal-again walks a context that a seal of the unit left sealed.
+  a_again_sealed :
+  assert property (rd_seal_valid && rd_seal_again |-> sealed_q[rd_seal_ctx]);
 
   // QUEUES
   a_reserved_bound :
@@ -303,6 +368,7 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .head_release    (u_dec.cur[69:38]),
     .rd_seal_valid   (rd_seal_valid),
     .rd_seal_ready   (rd_seal_ready),
+    .rd_seal_again   (rd_seal_again),
     .rd_seal_ctx     (rd_seal_ctx),
     .rd_seal_tag     (rd_seal_tag),
     .rd_seal_release (rd_seal_release),
@@ -334,7 +400,21 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .ticket_busy     (ticket_busy_q),
     .ticket_take     (ticket_take),
     .ticket_id       (ticket_id_q),
-    .void_start      (u_dec.first_ok && ticket_void_q[u_dec.head_end_ticket])
+    .void_start      (u_dec.first_ok && ticket_void_q[u_dec.head_end_ticket]),
+    .ticket_parked   (ticket_parked_q),
+    .park_set        (park_set),
+    .park_id         (park_id),
+    .park_ctx        ({ticket_stream_q[park_id], ticket_symbol_q[park_id]}),
+    .again_take      (again_take),
+    .again_id        (offer_id_q),
+    .again_ctx       ({ticket_stream_q[offer_id_q], ticket_symbol_q[offer_id_q]}),
+    .give_up_valid   (park_free_valid_q),
+    .give_up_take    (park_free_take),
+    .give_up_id      (park_free_id_q),
+    .give_up_ctx     (park_free_ctx_q),
+    .offer_valid     (offer_valid_q),
+    .offer_id        (offer_id_q),
+    .loader_ticket   (u_fetch.ld_ticket_q)
 );
 
 // One lane: its block window, its output queue and the symbol it drops.
