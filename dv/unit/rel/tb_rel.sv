@@ -53,6 +53,7 @@ module tb_rel;
   logic [  63:0] time_step_size;
   logic          rd_seal_valid;
   logic          rd_seal_ready;
+  logic          rd_seal_again;
   logic [   9:0] rd_seal_ctx;
   logic [  15:0] rd_seal_tag;
   logic [  31:0] rd_seal_release;
@@ -120,6 +121,7 @@ module tb_rel;
       .time_step_size    (time_step_size),
       .rd_seal_valid     (rd_seal_valid),
       .rd_seal_ready     (rd_seal_ready),
+      .rd_seal_again     (rd_seal_again),
       .rd_seal_ctx       (rd_seal_ctx),
       .rd_seal_tag       (rd_seal_tag),
       .rd_seal_release   (rd_seal_release),
@@ -292,6 +294,7 @@ module tb_rel;
     bit              void_need;   // dropped at a disable with its credit queued, so one notice is due
     int              notices;
     bit              held_release;  // released after a backward step with the data sealed before it
+    int              agains;      // walks of its sealed context again
   } sym_t;
 
   function automatic void clear_credit(ref sym_t e);
@@ -855,6 +858,9 @@ module tb_rel;
   int         blk_ptr = 0;
   int         ctx_sym           [  1024];
   bit         ctx_sealed        [  1024];
+  bit [ 15:0] ctx_tag           [  1024];  // tag of the context's last seal
+  bit [ 79:0] ctx_descs         [  1024]                         [$];  // its descriptors, as sent
+  int         agains = 0;
   int         ctx_blocks        [  1024]                         [$];
   bit [ 93:0] desc_q            [     $];  // {credit tag, empty, last, data}
   int         credit_next = 0;  // seal credit queue slot of the next seal with data
@@ -960,6 +966,7 @@ module tb_rel;
       descs[k] = descs[j];
       descs[j] = t;
     end
+    ctx_descs[ctx] = descs;
     // Only a seal that finds data queues a credit, each in a slot of its own.
     syms[si].credit_queued = (descs.size() != 0);
     if (descs.size() == 0) begin
@@ -1108,8 +1115,33 @@ module tb_rel;
         end
       end
 
+      // A seal-again walks the descriptors of a context sealed with this tag once more,
+      // with no credit, and changes nothing. Any other context answers one empty beat.
+      if (rd_seal_valid && rd_seal_ready && rd_seal_again) begin
+        automatic int ctx = rd_seal_ctx;
+        automatic int si = ctx_sym[ctx];
+        if (!ctx_sealed[ctx] || ctx_tag[ctx] != rd_seal_tag) begin
+          fail($sformatf("seal-again of context %0d tag %0d, which is not sealed with it", ctx,
+                         rd_seal_tag));
+          desc_q.push_back({12'd0, 1'b1, 1'b1, 80'(rand32())});
+        end else begin
+          if (si < 0 || !syms[si].held_release)
+            fail($sformatf("seal-again of context %0d, whose symbol is not held for its release",
+                           ctx));
+          else if (rd_seal_release != syms[si].rel_cycle[31:0])
+            fail($sformatf("seal-again of stream %0d symbol %0d with release %0d, expected %0d",
+                           syms[si].stream, syms[si].abs_sym, rd_seal_release,
+                           syms[si].rel_cycle[31:0]));
+          if (si >= 0) syms[si].agains++;
+          agains++;
+          if (ctx_descs[ctx].size() == 0) desc_q.push_back({12'd0, 1'b1, 1'b1, 80'(rand32())});
+          foreach (ctx_descs[ctx][k])
+            desc_q.push_back({12'd0, 1'b0, k == ctx_descs[ctx].size() - 1, ctx_descs[ctx][k]});
+        end
+      end
+
       // seal
-      if (rd_seal_valid && rd_seal_ready) begin
+      if (rd_seal_valid && rd_seal_ready && !rd_seal_again) begin
         automatic int ctx = rd_seal_ctx;
         automatic int si = drop_find(rd_seal_ctx[9:4], rd_seal_tag, rd_seal_release);
         automatic bit drop = (si >= 0);
@@ -1124,6 +1156,8 @@ module tb_rel;
           if (!ctx_sealed[ctx]) begin
             ctx_sealed[ctx] = 1'b1;
             ctx_sym[ctx] = -1;
+            ctx_tag[ctx] = rd_seal_tag;
+            ctx_descs[ctx].delete();
             desc_q.push_back({12'd0, 1'b1, 1'b1, 80'(rand32())});
           end
         end else begin
@@ -1237,6 +1271,7 @@ module tb_rel;
           syms[si].seals++;
           ctx_sealed[ctx] = 1'b1;
           ctx_sym[ctx] = si;
+          ctx_tag[ctx] = rd_seal_tag;
           if (syms[si].held_release) begin
             // The walk's seal of a symbol still held for its release keeps what the port
             // will send and the credit that a disable may void.
@@ -1260,7 +1295,7 @@ module tb_rel;
           end
         end
       end
-      if (rd_seal_valid && rd_seal_ready) seal_rels[rd_seal_release] = 1'b1;
+      if (rd_seal_valid && rd_seal_ready && !rd_seal_again) seal_rels[rd_seal_release] = 1'b1;
       if (rd_seal_valid && rd_seal_ready) seal_wait = 0;
       else if (rd_seal_valid) seal_wait++;
       rd_seal_ready <= (rand_range(0, 3) != 0);
@@ -1437,7 +1472,10 @@ module tb_rel;
           fail($sformatf("unexpected symbol on the port, stream %0d", bf_stream));
           $fatal(1, "scoreboard lost");
         end
-        for (int k = sb_idx; k < found; k++) if (!syms[k].resolved) resolve_missed(k);
+        // A symbol held for a later release cycle after a backward step is listed ahead of
+        // the symbols due first, and they may pass it.
+        for (int k = sb_idx; k < found; k++)
+          if (!syms[k].resolved && syms[k].rel_cycle <= syms[found].rel_cycle) resolve_missed(k);
         begin
           automatic
           longint unsigned
@@ -2667,6 +2705,7 @@ module tb_rel;
 
   // Clears the models and the scoreboard while the unit is held in reset.
   task automatic clear_bench();
+    agains = 0;
     syms.delete();
     sym_keys.delete();
     exp_re.delete();
@@ -2972,10 +3011,10 @@ module tb_rel;
                $time, free_q.size(), again);
     end
     $display(
-        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seals_gone=%0d seal_lag_max=%0d bound_slack=%0d errors=%0d",
+        "RESULT test=%s seed=%0d symbols=%0d released=%0d late=%0d missed=%0d passed=%0d dropped=%0d row_ends=%0d sealed_dropped=%0d seals_gone=%0d seal_lag_max=%0d bound_slack=%0d agains=%0d errors=%0d",
         test_name, seed, syms.size(), released, exp_late, exp_missed, exp_passed, drops_listed, drop_rows,
         free_q.size(), seals_gone, seal_lag_max, (seal_slack_min == 64'd1 << 40) ? -1 : longint'(seal_slack_min),
-        errors - errors_before);
+        agains, errors - errors_before);
   endtask
 
   initial begin
