@@ -552,10 +552,11 @@ module cqf_rel (
 
   // OFFER
   // The root is due once its release is at most 520 cycles ahead, so the offer is in
-  // place before its seal, 512 cycles ahead, and the queue compares it with its own
-  // root in time. The root shows an offered ticket as gone only after the tree's
-  // latency, so the next offer waits as long. An offer whose ticket is void or dropped,
-  // or whose release a backward step has moved ahead again, is withdrawn.
+  // place before the queue pops it, 514 cycles ahead as a job of the scheduler. The root shows an
+  // offered ticket as gone only after the tree's latency, so the next offer waits as
+  // long. An offer whose ticket is void or dropped, or whose release a backward step has
+  // moved ahead again, is withdrawn. The job record is read in the cycle after the load,
+  // so the offer is presented from then on.
   localparam [31:0] OfferAhead = CQF_LEAD_CYC + REL_AGAIN_LEAD_CYC;
   wire root_live = park_node_q[1][NodeW-1];
   wire [31:0] root_release = park_node_q[1][TicketW+:32];
@@ -608,7 +609,7 @@ module cqf_rel (
   );
 
   assign again_valid  = offer_valid_q && offer_settled_q;
-  assign again_seal   = offer_release_q - CQF_LEAD_CYC;
+  assign again_seal   = offer_release_q - (CQF_LEAD_CYC + 32'd1);  // keyed as the scheduler's jobs
   assign again_ticket = offer_id_q;
 
   // GIVING UP A PARKED RELEASE

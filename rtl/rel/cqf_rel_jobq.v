@@ -14,7 +14,7 @@ module cqf_rel_jobq (
     input  wire [ 5:0] probe_stream,      // stream two cycles ahead of the visit
     output wire        slot_busy,
     output wire        slot_far,
-    input  wire        again_valid,       // a parked release is due, in place since the cycle before
+    input  wire        again_valid,       // a parked release is offered
     input  wire [31:0] again_seal,
     input  wire [91:0] again_job,
     input  wire [ 5:0] again_ticket,
@@ -248,23 +248,14 @@ module cqf_rel_jobq (
 
   // PARKED RELEASE
   // A parked release leaves before the root when its seal is earlier than the root's
-  // key, so every job keeps seal order. The compare is registered, and taken only when
-  // the root was settled and the offer in place in the cycle before.
-  reg again_first_q;
+  // key, so every job keeps seal order. Its compare with the root runs beside the root's
+  // own due compare, and both are taken only once the root is settled.
   reg out_again_q;
   reg [REL_JOB_W-1:0] again_job_q;
   reg [5:0] again_ticket_q;
-  wire tree_settled = (pop_wait_q == 3'd0) && !pop && !insert_due;
   wire again_due = !rel_sum3_neg(queue_now, ~again_seal, 32'd0, 1'b1, 1'b1);  // now + 1 - seal
-  wire pop_again = again_valid && again_first_q && again_due && (pop_wait_q == 3'd0) && !out_valid_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      again_first_q <= 1'b0;
-    end else begin
-      again_first_q <= again_valid && tree_settled && (!win_live || rel_diff_neg(again_seal, win_key));
-    end
-  end
+  wire again_first = !win_live || rel_diff_neg(again_seal, win_key);
+  wire pop_again = again_valid && again_first && again_due && (pop_wait_q == 3'd0) && !out_valid_q;
 
   always @(posedge clk) begin
     if (pop_again) begin
