@@ -1276,14 +1276,14 @@ stages are built as two lanes:
        a walk drain) and ``cqf_rel_next`` (the next state of a visited
        timeline)
    * - ``cqf_rel_jobq``
-     - the job slots, the job RAM, the earliest-slot tree and the flush
-       countdowns
+     - the job slots, the job RAM, the earliest-slot tree (``cqf_rel_tree``),
+       the flush countdowns and the pop of a parked release
    * - ``cqf_rel_fetch``
      - the loader, the match banks and the walker, with a segment queue and
        a block request queue per lane
    * - ``cqf_rel_blocks``
      - the block request chain of each lane, the requests in flight, the
-       frees and the held bit of each context
+       frees waiting for the port and the held bit of each context
    * - ``cqf_rel_dec``
      - the step window, the symbol entries and the port
    * - ``cqf_rel_unpack``
@@ -1426,7 +1426,9 @@ so data for it is refused as ``CTX_SEALED``. A seal would fail there, and
 the free after it would return blocks that the first release still reads.
 The block reader therefore keeps a held bit per context, set when the loader
 seals a release and cleared when that release's own free leaves, which
-comes after its last read. The loader looks the bit up as it takes a skip
+comes after its last read and after the symbol starts or is dropped. No
+other free names a held context, so every free clears the bit. The loader
+looks the bit up as it takes a skip
 job and, for a held context, neither seals nor frees it. The release's own
 free then returns the context. A free taken in the cycle of the look-up is
 compared directly, because the bit shows it a cycle later.
@@ -1604,24 +1606,98 @@ so the port drops them without a count. The window closes 65,536 cycles
 after local time plus 4,096 at the valid edge, as any other.
 
 A backward step of less than 2^29 cycles that is longer than the window
-leaves the releases popped before the step waiting in the unit for their
-release cycles on the new timeline, which are the first unreleased symbols'
-own cycles, so they are released on time with their data. Their seal
+leaves the releases popped before the step with their release cycles far
+ahead on the new timeline. These are the first unreleased symbols' own
+cycles, so the symbols are released then with their data, and their seal
 credits lie just as far ahead. If a stream is disabled meanwhile by a write
 at ``W``, its symbols whose release cycles are after ``W + 514`` are not
 released, and the unit hands their seal credits back to the buffer, which
 returns them with the flush credit.
 
-Every release therefore holds a ticket from the loader to the port. The 32
+Every release therefore holds a ticket from the loader to the port. The 64
 tickets are kept in ``cqf_rel`` in flops, each with its stream, its release
 cycle and the credit tag that the buffer gives with the seal's descriptors.
 The loader takes the lowest free ticket with the bank, and the ticket
 travels in the record and the symbol FIFO. It is given back when the
-symbol starts, or when the walker or the decoder drops it. At most 21
-tickets are held by releases at once (two in the loader and the records,
-one per bank, 16 in the symbol FIFO, one in the head register and two in the
-decoder's entries), so the loader waits for a ticket only while more than 11
-void notices are queued.
+symbol starts, or when the walker or the decoder drops it.
+
+Held releases
+~~~~~~~~~~~~~
+
+The decoder presents only from its head, so a release held for its cycle
+far ahead would hold up every symbol loaded behind it. It is parked
+instead:
+
+- The decoder registers, for each entry that can become the head and for
+  the entry behind it, whether its release cycle is at least 513 cycles
+  ahead. No release popped on time is ever that far ahead of its port.
+- Once the step window is known, such an entry that is neither void nor in
+  the window leaves the entries like a dropped symbol, without a count, and
+  its lane removes its beats. A symbol already on the port is never parked.
+- Its ticket is kept, marked parked. The job record was written into a
+  64-entry RAM under the ticket when the loader took it.
+- Its context stays sealed and its held bit set, because the free of a walk
+  waits for the port (below).
+
+A second ``cqf_rel_tree`` over the tickets, one level per cycle, gives
+the parked ticket with the earliest release cycle that is neither void nor
+dropped nor on offer. Once that release is at most 520 cycles ahead, the
+ticket is offered to the scheduler's queue, with its job record read from
+the RAM and a key of its release minus 513, as the scheduler keys a job.
+The queue compares the offer with its own root beside the root's due
+compare and pops the offer first when its key is earlier, once it is due as
+a job would be. Every job therefore leaves in seal order, and a parked
+release is loaded 514 cycles ahead of its release. The next offer waits
+for the tree's latency. An offer whose ticket turns void or dropped, or
+whose release a later backward step moves ahead again, is withdrawn.
+
+The loader takes a parked release like any release, with these
+differences:
+
+- it keeps the parked ticket and takes no new one;
+- it seals with ``rd_seal_again`` set, so the buffer walks the descriptors
+  of the sealed context again and changes nothing;
+- it leaves the held bit, the ticket's credit tag, the retire and the seal
+  order bookkeeping as they are;
+- it never drops the job, because the context is held. The walker or the
+  decoder drops it when its window has passed, and its walk then frees the
+  context as for any release.
+
+The replay walk's skip job for the parked symbol finds its context held
+and neither seals nor frees it.
+
+The free of a walk is kept by walk tag in the block reader until the
+decoder decides the symbol. It leaves when the symbol starts or is dropped,
+and is cancelled when the symbol is parked. A short symbol is read out long
+before its release, so without this its context would be gone by the time
+it comes back. A tag comes back only after 32 more walks of its lane, by
+when its symbol has left the port. The free of a symbol that the walker
+skips leaves at once. The blocks of a release thus stay in use up to its
+start, within the beamformer limit after its release cycle.
+
+A parked ticket is judged at a disable as a ticket in flight. A void one is
+not offered. Its context is freed through the loader's free queue, its
+ticket is given back once its notice and free have gone, and
+``rel_stream_busy`` of the stream stays high until the free is taken. One
+whose release is at or before ``W + 514`` is offered as usual and released
+in full.
+
+At a step back of 2^29 cycles or more every parked ticket is marked at the
+valid edge and freed in the same way, without a count or a notice, and so
+is a release parked while that step's window is open. The stream's place
+stays at the symbol after the parked one, so the drain of the step and the
+walk after it pass over the parked symbol, which is then not released even
+when its data is sent again. After any
+other step a parked ticket stays parked. Once it is due it is offered, and
+the decoder judges it by that step's window like any symbol in flight.
+
+At most 21 tickets are held by releases in flight at once (two in the
+loader and the records, one per bank, 16 in the symbol FIFO, one in the
+head register and two in the decoder's entries). A step parks at most the
+releases in flight at it, so one step's parks and the releases after it
+hold at most 42, and the rest cover void notices. Parks of two steps meet
+only when a step back of more than 491,520,000 cycles is followed by
+another at the next 1PPS edge. The loader then waits for a free ticket.
 
 A disable is judged against the write, wherever its symbols are:
 
@@ -1645,10 +1721,9 @@ A disable is judged against the write, wherever its symbols are:
 The decoder registers the void bit of each entry that can become the head,
 beside its release flags, and drops a void head like a late one and a void
 second entry like a missed one, both without a count. A void symbol further
-back in the FIFO is dropped when it reaches the entries, which delays no
-other release, because only other held symbols can be ahead of it. The
-block reader frees its context when the walk of its blocks ends, as for any
-dropped symbol.
+back in the FIFO is dropped when it reaches the entries. The block reader
+frees its context when the walk of its blocks ends, as for any dropped
+symbol.
 
 Void tickets can belong to up to 21 streams at once, for example when an
 epoch write follows a step that left 21 releases of different streams held.
