@@ -62,6 +62,7 @@ rtl/rel/cqf_rel_prev.v
 rtl/rel/cqf_rel_region.v
 rtl/rel/cqf_rel_next.v
 rtl/rel/cqf_rel_sched.v
+rtl/rel/cqf_rel_tree.v
 rtl/rel/cqf_rel_jobq.v
 rtl/ulp/cqf_ulp_bld_ring.v
 rtl/ulp/cqf_ulp_bld_plan.v

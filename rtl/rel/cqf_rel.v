@@ -503,52 +503,43 @@ module cqf_rel (
   wire [TicketW-1:0] park_id = head_park ? head_end_ticket : second_end_ticket;
   wire park_free_take = park_free_valid_q && park_free_ready;
 
-  // A tournament tree, one level per cycle, finds the earliest parked release that is
-  // neither void, dropped nor on offer. Node n has children 2n and 2n+1.
-  localparam integer NodeW = 1 + 32 + TicketW;  // {live, release, ticket}
-  reg [NodeW-1:0] park_node_q[1:TicketN-1];
-  reg [NodeW-1:0] park_node_next[1:TicketN-1];
-  reg [NodeW-1:0] park_leaf[0:TicketN-1];
-  integer n;
-
-  function [NodeW-1:0] park_pick;
-    input [NodeW-1:0] left;
-    input [NodeW-1:0] right;
-    begin
-      park_pick = (left[NodeW-1] && (!right[NodeW-1]
-          || rel_diff_neg(left[TicketW+:32], right[TicketW+:32]))) ? left : right;
-    end
-  endfunction
+  // A tournament tree finds the earliest parked release that is neither void, dropped
+  // nor on offer.
+  reg [TicketN-1:0] park_live;
+  wire [TicketN*32-1:0] park_key;
+  wire [TicketN*TicketW-1:0] park_index;
+  wire root_live;
+  wire [31:0] root_release;
+  wire [TicketW-1:0] root_id;
 
   always @(*) begin
     for (t = 0; t < TicketN; t = t + 1) begin
-      park_leaf[t] = {
-        ticket_parked_q[t] && !ticket_void_q[t] && !ticket_flush_q[t]
-            && !(offer_valid_q && (offer_id_q == t[TicketW-1:0])),
-        ticket_release_q[t],
-        t[TicketW-1:0]
-      };
-    end
-    for (n = 1; n < TicketN; n = n + 1) begin
-      if (n >= TicketN / 2) begin
-        park_node_next[n] = park_pick(park_leaf[2*n-TicketN], park_leaf[2*n+1-TicketN]);
-      end else begin
-        park_node_next[n] = park_pick(park_node_q[2*n], park_node_q[2*n+1]);
-      end
+      park_live[t] = ticket_parked_q[t] && !ticket_void_q[t] && !ticket_flush_q[t]
+          && !(offer_valid_q && (offer_id_q == t[TicketW-1:0]));
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (n = 1; n < TicketN; n = n + 1) begin
-        park_node_q[n] <= {NodeW{1'b0}};
-      end
-    end else begin
-      for (n = 1; n < TicketN; n = n + 1) begin
-        park_node_q[n] <= park_node_next[n];
-      end
+  genvar g;
+  generate
+    for (g = 0; g < TicketN; g = g + 1) begin : g_park_leaf
+      assign park_key[g*32+:32] = ticket_release_q[g];
+      assign park_index[g*TicketW+:TicketW] = g[TicketW-1:0];
     end
-  end
+  endgenerate
+
+  cqf_rel_tree #(
+      .LEAVES(TicketN),
+      .DATA_W(TicketW)
+  ) u_park_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .leaf_live(park_live),
+      .leaf_key (park_key),
+      .leaf_data(park_index),
+      .root_live(root_live),
+      .root_key (root_release),
+      .root_data(root_id)
+  );
 
   // OFFER
   // The root is due once its release is at most 520 cycles ahead, so the offer is in
@@ -558,9 +549,6 @@ module cqf_rel (
   // moved ahead again, is withdrawn. The job record is read in the cycle after the load,
   // so the offer is presented from then on.
   localparam [31:0] OfferAhead = CQF_LEAD_CYC + REL_AGAIN_LEAD_CYC;
-  wire root_live = park_node_q[1][NodeW-1];
-  wire [31:0] root_release = park_node_q[1][TicketW+:32];
-  wire [TicketW-1:0] root_id = park_node_q[1][TicketW-1:0];
   wire root_due = !rel_sum3_neg(now, ~root_release, OfferAhead, 1'b1, 1'b0);  // now + 520 - release
   reg [2:0] offer_wait_q;
   reg offer_settled_q;

@@ -160,83 +160,40 @@ module cqf_rel_jobq (
   );
 
   // EARLIEST SLOT
-  // A registered tournament tree, one level per cycle. Node n has children 2n and
-  // 2n+1, and nodes NS/2 to NS-1 take their children from the slots.
-  localparam integer NODE_W = 1 + 1 + 32 + CQF_STREAM_W;  // {live, job, key, index}
-
-  // The key compare is the sign of a 32-bit difference. Its high half is formed
-  // with and without the borrow of the low half and picked by it, because one
-  // 32-bit subtract does not fit a tree level at the radio clock.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [NODE_W-1:0] pick;
-    input [NODE_W-1:0] left;
-    input [NODE_W-1:0] right;
-    reg left_live;
-    reg right_live;
-    reg [31:0] left_key;
-    reg [31:0] right_key;
-    reg low_borrow;
-    reg [15:0] high_diff;
-    reg [15:0] high_diff_borrow;
-    reg left_first;
-    begin
-      left_live = left[NODE_W-1];
-      right_live = right[NODE_W-1];
-      left_key = left[CQF_STREAM_W+:32];
-      right_key = right[CQF_STREAM_W+:32];
-      low_borrow = (left_key[15:0] < right_key[15:0]);
-      high_diff = left_key[31:16] - right_key[31:16];
-      high_diff_borrow = left_key[31:16] + ~right_key[31:16];
-      left_first = left_live && (!right_live || (left_key == right_key) ||
-          (low_borrow ? high_diff_borrow[15] : high_diff[15]));
-      pick = left_first ? left : right;
-      pick[NODE_W-1] = left_live || right_live;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg     [NODE_W-1:0] node_q   [1:NS-1];
-  reg     [NODE_W-1:0] node_next[1:NS-1];
-  wire    [NODE_W-1:0] leaf     [0:NS-1];
-  integer              n;
+  // A pending slot is live with no job, so its bound holds every later job.
+  wire [NS-1:0] leaf_live = slot_valid_q | slot_pend_q;
+  wire [NS*32-1:0] leaf_key;
+  wire [NS*(1+CQF_STREAM_W)-1:0] leaf_data;  // {job, index}
+  wire win_live;
+  wire [31:0] win_key;
+  wire [CQF_STREAM_W:0] win_data;
 
   genvar g;
   generate
     for (g = 0; g < NS; g = g + 1) begin : g_leaf
-      assign leaf[g] = {
-        slot_valid_q[g] || slot_pend_q[g], slot_valid_q[g], slot_key_q[g], g[CQF_STREAM_W-1:0]
-      };
+      assign leaf_key[g*32+:32] = slot_key_q[g];
+      assign leaf_data[g*(1+CQF_STREAM_W)+:1+CQF_STREAM_W] = {slot_valid_q[g], g[CQF_STREAM_W-1:0]};
     end
   endgenerate
 
-  always @(*) begin
-    for (n = 1; n < NS; n = n + 1) begin
-      if (n >= NS / 2) begin
-        node_next[n] = pick(leaf[2*n-NS], leaf[2*n+1-NS]);
-      end else begin
-        node_next[n] = pick(node_q[2*n], node_q[2*n+1]);
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (n = 1; n < NS; n = n + 1) begin
-        node_q[n] <= {NODE_W{1'b0}};
-      end
-    end else begin
-      for (n = 1; n < NS; n = n + 1) begin
-        node_q[n] <= node_next[n];
-      end
-    end
-  end
+  cqf_rel_tree #(
+      .LEAVES(NS),
+      .DATA_W(1 + CQF_STREAM_W)
+  ) u_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .leaf_live(leaf_live),
+      .leaf_key (leaf_key),
+      .leaf_data(leaf_data),
+      .root_live(win_live),
+      .root_key (win_key),
+      .root_data(win_data)
+  );
 
   // POP
   // The tree shows a slot change only after REL_TREE_LAT cycles, so a pop, or a
   // job that is due at once, holds the next pop that long.
-  wire win_live = node_q[1][NODE_W-1];
-  wire win_job = node_q[1][NODE_W-2];
-  wire [31:0] win_key = node_q[1][CQF_STREAM_W+:32];
+  wire win_job = win_data[CQF_STREAM_W];
   wire win_due = !rel_sum3_neg(queue_now, ~win_key, 32'd0, 1'b1, 1'b1);  // now + 1 - key
   // A skip job may be sealed after a job with a later seal, whose release it then
   // carries, so only a release that is due at once holds the next pop.
@@ -266,7 +223,7 @@ module cqf_rel_jobq (
 
   // The next pop waits for the tree anyway, so it also waits for the job to be taken.
   assign pop = win_live && win_job && win_due && (pop_wait_q == 3'd0) && !out_valid_q && !pop_again;
-  assign pop_idx = node_q[1][CQF_STREAM_W-1:0];
+  assign pop_idx = win_data[CQF_STREAM_W-1:0];
   assign pop_bound = win_key + REL_PEND_GAP_CYC;
   assign again_take = pop_again;
   assign job_valid = out_valid_q;

@@ -7,6 +7,7 @@ rtl/rel/cqf_rel_prev.v
 rtl/rel/cqf_rel_region.v
 rtl/rel/cqf_rel_next.v
 rtl/rel/cqf_rel_sched.v
+rtl/rel/cqf_rel_tree.v
 rtl/rel/cqf_rel_jobq.v
 rtl/rel/cqf_rel_fetch.v
 rtl/rel/cqf_rel_blocks.v
