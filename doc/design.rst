@@ -1673,7 +1673,9 @@ before its release, so without this its context would be gone by the time
 it comes back. A tag comes back only after 32 more walks of its lane, by
 when its symbol has left the port. The free of a symbol that the walker
 skips leaves at once. The blocks of a release thus stay in use up to its
-start, within the beamformer limit after its release cycle.
+start, and while the beamformer takes every symbol within 7,680 cycles of its
+release cycle, its free leaves before its credit falls due 8,192 cycles after
+that cycle.
 
 A parked ticket is judged at a disable as a ticket in flight. A void one is
 not offered. Its context is freed through the loader's free queue, its
