@@ -655,9 +655,6 @@ module cqf_top (
   );
 
   // DOWNLINK BUFFER
-  // The release unit asks for no again walk.
-  assign rd_seal_again = 1'b0;
-
   cqf_buf #(
       .BLOCKS(CQF_DL_BLOCKS)
   ) u_dl_buf (
@@ -741,6 +738,7 @@ module cqf_top (
       .rd_seal_ctx       (rd_seal_ctx),
       .rd_seal_tag       (rd_seal_tag),
       .rd_seal_release   (rd_seal_release),
+      .rd_seal_again     (rd_seal_again),
       .rd_desc_valid     (rd_desc_valid),
       .rd_desc_ready     (rd_desc_ready),
       .rd_desc_data      (rd_desc_data),
