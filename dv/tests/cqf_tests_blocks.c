@@ -22,11 +22,6 @@
 #define NEW_ENTRY 8
 #define ENABLE_GAP 6
 
-static const char *const static_bfp_prefs =
-    "oran_fh_cus.oran.ud_comp_hdr_down:FALSE\noran_fh_cus.oran.ud_comp_down:Block Floating Point Compression\n"
-    "oran_fh_cus.oran.iq_bitwidth_down:9\noran_fh_cus.oran.ud_comp_hdr_up:FALSE\n"
-    "oran_fh_cus.oran.ud_comp_up:Block Floating Point Compression\noran_fh_cus.oran.iq_bitwidth_up:9\n";
-
 enum { W_MIN_UP, W_MAX_UP, W_TCP_ADV };
 
 /* Every stream is the 60 kHz stream of its own eAxC entry */
