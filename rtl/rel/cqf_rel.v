@@ -140,6 +140,7 @@ module cqf_rel (
   wire                 park_free_valid;
   wire                 park_free_ready;
   wire [          9:0] park_free_ctx;
+  reg  [         63:0] park_stream_q;
   reg                  ticket_ready_q;
   reg  [          5:0] ticket_id_q;
   reg  [         63:0] ticket_void_q;
@@ -166,6 +167,7 @@ module cqf_rel (
       .again_job        (again_job),
       .again_ticket     (again_ticket),
       .again_take       (again_take),
+      .park_stream      (park_stream_q),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_void         (job_void_q),
@@ -399,6 +401,7 @@ module cqf_rel (
   reg [TicketN-1:0] ticket_ahead_q;  // release after local time of the cycle before plus 514
   reg [TicketN-1:0] ticket_parked_q;  // left the port far ahead of its release, context kept
   reg [TicketN-1:0] ticket_flush_q;  // parked, and a step back of 2^29 cycles or more drops it
+  reg [TicketN-1:0] ticket_again_q;  // loaded again from its park
   reg [5:0] ticket_stream_q[0:TicketN-1];
   reg [3:0] ticket_symbol_q[0:TicketN-1];  // context within the stream
   reg [31:0] ticket_release_q[0:TicketN-1];
@@ -624,6 +627,20 @@ module cqf_rel (
   assign park_free_valid = park_free_valid_q;
   assign park_free_ctx   = park_free_ctx_q;
 
+  // STREAMS WITH A PARKED RELEASE
+  // A stream holds at most one parked release, which is the symbol before its place in the
+  // scheduler. It stays so once loaded again, until it starts or is dropped.
+  reg [63:0] park_stream;
+
+  always @(*) begin
+    park_stream = 64'd0;
+    for (t = 0; t < TicketN; t = t + 1) begin
+      if ((ticket_parked_q[t] || (ticket_again_q[t] && ticket_busy_q[t])) && !ticket_void_q[t]) begin
+        park_stream[ticket_stream_q[t]] = 1'b1;
+      end
+    end
+  end
+
   // TICKET STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -634,6 +651,8 @@ module cqf_rel (
       ticket_ahead_q   <= {TicketN{1'b0}};
       ticket_parked_q  <= {TicketN{1'b0}};
       ticket_flush_q   <= {TicketN{1'b0}};
+      ticket_again_q   <= {TicketN{1'b0}};
+      park_stream_q    <= 64'd0;
       ticket_ready_q   <= 1'b0;
       ticket_id_q      <= {TicketW{1'b0}};
       void_en_q        <= 64'd0;
@@ -656,6 +675,7 @@ module cqf_rel (
       void_busy_q    <= void_pending;
       ticket_ready_q <= free_any;
       ticket_id_q    <= free_id;
+      park_stream_q  <= park_stream;
       for (t = 0; t < TicketN; t = t + 1) begin
         ticket_ahead_q[t] <= !rel_sum3_neg(
             ticket_release_q[t], ~now, VoidAhead, 1'b1, 1'b1
@@ -666,6 +686,7 @@ module cqf_rel (
           ticket_tagged_q[t] <= 1'b0;
           ticket_parked_q[t] <= 1'b0;
           ticket_flush_q[t]  <= 1'b0;
+          ticket_again_q[t]  <= 1'b0;
         end else begin
           if ((ticket_skip_valid && (ticket_skip_id == t[TicketW-1:0]))
               || (head_end && !head_park && (head_end_ticket == t[TicketW-1:0]))
@@ -686,6 +707,7 @@ module cqf_rel (
                        || (park_free_take && (park_free_id_q == t[TicketW-1:0]))) begin
             ticket_parked_q[t] <= 1'b0;
             ticket_flush_q[t]  <= 1'b0;
+            ticket_again_q[t]  <= again_take && (offer_id_q == t[TicketW-1:0]);
           end else if (park_drop_arm && ticket_parked_q[t]) begin
             ticket_flush_q[t] <= 1'b1;
           end

@@ -23,6 +23,8 @@ module cqf_rel_next (
     input  wire         replay_start,
     input  wire         drop_start,
     input  wire         back_one,
+    input  wire         place_back,      // a walk's place goes back to its parked release
+    input  wire [ 89:0] place_prev,
     input  wire         prev_counted,
     input  wire         prev_after_low,
     input  wire         place_ahead,
@@ -99,6 +101,8 @@ module cqf_rel_next (
           if (!walk_forward && !(drop_start && state[REL_ST_REPLAY])) begin
             state_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = replay_start ? place_here : pub_here;
             state_next[REL_ST_REPLAY] = replay_start;
+          end else if (place_back) begin
+            state_next[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W] = place_prev;
           end
           state_next[REL_ST_DRAIN] = walk_forward || drop_start;
           state_next[REL_ST_DROP] = drop_start;

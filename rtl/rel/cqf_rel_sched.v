@@ -21,6 +21,7 @@ module cqf_rel_sched (
     input  wire [  91:0] again_job,
     input  wire [   5:0] again_ticket,
     output wire          again_take,
+    input  wire [  63:0] park_stream,         // the release before the stream's place is parked
     output wire          job_valid,
     input  wire          job_ready,
     input  wire          job_void,
@@ -87,6 +88,19 @@ module cqf_rel_sched (
       .drop_release    (drop_release)
   );
 
+  // PARKED RELEASES
+  // A drop frees a parked release at once, maybe before the stream's restart visit, so
+  // each stream's bit is held from the fall of the timeline until that visit.
+  reg [NS-1:0] park_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_seen_q <= {NS{1'b0}};
+    end else begin
+      park_seen_q <= park_stream | (park_seen_q & (pend_q | {NS{!valid_held_q}}));
+    end
+  end
+
   // VISIT, SCAN
   wire [                  1:0] scan_mu = scan_q[1:0];
   wire [                 19:0] scan_latency = cfg_latency_dl[scan_q*CQF_LATENCY_W+:CQF_LATENCY_W];
@@ -114,6 +128,7 @@ module cqf_rel_sched (
   reg                         v0_fresh_q;
   reg                         v0_active_q;
   reg                         v0_tvalid_q;
+  reg                         v0_park_q;
   reg [                 31:0] v0_now_q;
   reg [                 31:0] v0_start_q;  // now + start gap
   reg [      REL_STAMP_W-1:0] v0_delta_q;
@@ -130,6 +145,7 @@ module cqf_rel_sched (
       v0_fresh_q  <= 1'b0;
       v0_active_q <= 1'b0;
       v0_tvalid_q <= 1'b0;
+      v0_park_q   <= 1'b0;
     end else begin
       scan_q      <= scan_q + 6'd1;
       v0_valid_q  <= 1'b1;
@@ -139,6 +155,7 @@ module cqf_rel_sched (
       v0_fresh_q  <= pend_fresh_q[scan_q];
       v0_active_q <= active_q[scan_q];
       v0_tvalid_q <= valid_held_q;
+      v0_park_q   <= park_seen_q[scan_q];
     end
   end
 
@@ -187,6 +204,7 @@ module cqf_rel_sched (
   reg v1_fresh_q;
   reg v1_active_q;
   reg v1_tvalid_q;
+  reg v1_park_q;
   reg [31:0] v1_bias_q;  // now + LEAD + latency
   // The target (restart moment + gap + latency) is summed over the latency
   // bits in stage 1, and the upper bits take the signed carry in stage 2.
@@ -207,6 +225,7 @@ module cqf_rel_sched (
       v1_fresh_q  <= 1'b0;
       v1_active_q <= 1'b0;
       v1_tvalid_q <= 1'b0;
+      v1_park_q   <= 1'b0;
     end else begin
       v1_valid_q  <= v0_valid_q;
       v1_stream_q <= v0_stream_q;
@@ -215,6 +234,7 @@ module cqf_rel_sched (
       v1_fresh_q  <= v0_fresh_q;
       v1_active_q <= v0_active_q;
       v1_tvalid_q <= v0_tvalid_q;
+      v1_park_q   <= v0_park_q;
     end
   end
 
@@ -261,6 +281,10 @@ module cqf_rel_sched (
   // What a pass holds back for the end of the seek: the leap, limited so that the
   // step counts at most 65,535 symbols of the stream with those counted one by one.
   wire [31:0] place_air = v1_st_q[REL_ST_ORIGIN_LO+REL_ST_AIR_LO+:32];
+  wire [5:0] place_pos = v1_st_q[REL_ST_ORIGIN_LO+REL_ST_POS_LO+:6];
+  wire [5:0] place_prev_pos = (place_pos == 6'd0) ? v1_last_pos : place_pos - 6'd1;
+  wire place_prev_long = (place_prev_pos == 6'd0) || (place_prev_pos == half_pos);
+  wire [31:0] place_prev_len = rel_sym_len(v1_mu, place_prev_long);
 
   wire [15:0] count_room = ~st_count;
   wire [15:0] found_count = (st_leap[16] || (st_leap[15:0] > count_room)) ? count_room : st_leap[15:0];
@@ -272,6 +296,7 @@ module cqf_rel_sched (
   reg v2_fresh_q;
   reg v2_active_q;
   reg v2_tvalid_q;
+  reg v2_park_q;
   reg [REL_ST_W-1:0] v2_st_q;
   reg v2_seal_past_q;
   reg v2_slot_past_q;  // the seals up to a subframe after the position have passed
@@ -289,6 +314,7 @@ module cqf_rel_sched (
   reg [31:0] v2_target_q;
   reg [19:0] v2_latency_q;
   reg [31:0] v2_prev_air_q;  // air time of the symbol before the position
+  reg [31:0] v2_place_prev_air_q;  // air time of the symbol before the place
   reg v2_started_q;  // the stream's start gap ended before the step
   reg [REL_ST_POSITION_W-1:0] v2_dest_q;
   reg v2_dest_ahead_q;  // the leap end starts after the position
@@ -345,6 +371,7 @@ module cqf_rel_sched (
     v2_fresh_q <= v1_fresh_q;
     v2_active_q <= v1_active_q;
     v2_tvalid_q <= v1_tvalid_q;
+    v2_park_q <= v1_park_q;
     v2_st_q <= v1_st_q;
     v2_seal_past_q <= seal_diff[31];
     v2_slot_past_q <= rel_sum3_neg(st_air, ~v1_bias_q, CQF_SUBFRAME_CYC, 1'b1, 1'b0);
@@ -368,6 +395,7 @@ module cqf_rel_sched (
     };
     v2_latency_q <= v1_latency_q;
     v2_prev_air_q <= rel_add_split(st_air, ~prev_len, 1'b1);
+    v2_place_prev_air_q <= rel_add_split(place_air, ~place_prev_len, 1'b1);
     // step_low - (target - latency) >= 0
     v2_started_q <= !rel_sum3_neg(step_low_q, ~st_target, {12'd0, v1_latency_q}, 1'b1, 1'b0);
     v2_dest_q <= dest;
@@ -560,23 +588,39 @@ module cqf_rel_sched (
   wire drop_start = replay_start && step_drop_q;
   wire quiet = st_replay || !st_pass;
 
+  // A parked release, or one loaded again from its park, is the symbol before the place
+  // of its walk, or before the position once the walk has reached the place.
+  wire drop_parked = drop_start && v2_park_q;
+
   // A job still in its slot at a backward step has not been sealed, so it is withdrawn
   // and the walk starts at once. A released symbol before the position then becomes
   // the place, and the walk emits it again when it gets there.
   wire slot_far;
   wire withdraw = (action == REL_ACT_START) && !(keep_place && stepping) && replay_start && slot_far
-      && (st_replay || v2_st_q[REL_ST_LAST_REL] || held);
+      && (st_replay || v2_st_q[REL_ST_LAST_REL] || held || drop_parked);
   // A release popped just before a step back of 2^29 cycles or more is dropped by the
-  // decoder, so the place goes back to it as well, and it is released when it comes again.
-  wire drop_prev = drop_start && !st_replay && v2_st_q[REL_ST_LAST_REL] && prev_after_low;
-  wire back_one = (withdraw && (!st_replay || drop_start)) || drop_prev;
+  // decoder, and a parked one is freed, so the place goes back to it, and it is released
+  // when it comes again. In a walk the kept place moves back, and the position with it
+  // when the walk stands on the place.
+  wire drop_prev = drop_start && !st_replay && (v2_st_q[REL_ST_LAST_REL] || v2_park_q)
+      && prev_after_low;
+  wire place_back = drop_parked && st_replay;
+  wire back_one = (withdraw && (!st_replay || drop_start)) || drop_prev || (place_back && v2_at_place_q);
   wire [REL_ST_POSITION_W-1:0] prev_here;
+  wire [REL_ST_POSITION_W-1:0] place_prev;
 
   cqf_rel_prev u_prev (
       .prev_mu      (v2_mu),
       .position     (v2_st_q[REL_ST_POSITION_W-1:0]),
       .prev_air     (v2_prev_air_q),
       .prev_position(prev_here)
+  );
+
+  cqf_rel_prev u_place_prev (
+      .prev_mu      (v2_mu),
+      .position     (v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]),
+      .prev_air     (v2_place_prev_air_q),
+      .prev_position(place_prev)
   );
 
   wire [REL_ST_POSITION_W-1:0] place_here = back_one ? prev_here : v2_st_q[REL_ST_POSITION_W-1:0];
@@ -607,6 +651,8 @@ module cqf_rel_sched (
       .replay_start  (replay_start),
       .drop_start    (drop_start),
       .back_one      (back_one),
+      .place_back    (place_back),
+      .place_prev    (place_prev),
       .prev_counted  (prev_counted),
       .prev_after_low(prev_after_low),
       .place_ahead   (v2_place_ahead_q),
