@@ -511,7 +511,9 @@ module cqf_rel_sched_chk (
     input logic        drop,
     input logic        pub_ahead,
     input logic        pub_past,
-    input logic        key_now
+    input logic        key_now,
+    input logic        drop_parked,
+    input logic        place_back
 );
 
   localparam logic [3:0] ActNone = 4'd0;
@@ -585,6 +587,10 @@ module cqf_rel_sched_chk (
   cover property (@(posedge clk) disable iff (!rst_n) action == ActTail && drop && drain);
   c_pass_drop :
   cover property (@(posedge clk) disable iff (!rst_n) action == ActSkip && pass_drop);
+  c_drop_parked_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActStart && place_back);
+  c_drop_parked_loaded :
+  cover property (@(posedge clk) disable iff (!rst_n) action == ActStart && drop_parked && !replay);
   c_off_count :
   cover property (@(posedge clk) disable iff (!rst_n)
       action == ActOff && active && pass && found_count != 16'd0);
@@ -616,5 +622,7 @@ bind cqf_rel_sched cqf_rel_sched_chk u_rel_sched_chk (
     .drop       (st_drop),
     .pub_ahead  (pub_ahead),
     .pub_past   (region_pub_past),
-    .key_now    (key_now)
+    .key_now    (key_now),
+    .drop_parked(drop_parked),
+    .place_back (place_back)
 );
