@@ -580,8 +580,9 @@ module tb_rel;
   // the three slots after each end, so symbol 13 of each of those slots is sealed in the same
   // order and retired. Those beyond the dropped symbols hold no data, and their release
   // field is not given, so their own release cycle is taken as well.
-  // A symbol sealed since the last step is dropped too: its context must be freed by the
-  // bound, and a seal with the drop's field may follow.
+  // A symbol sealed since the last step, or held across an earlier one with its context
+  // still sealed, is dropped too: its context must be freed by the bound, and a seal with
+  // the drop's field may follow.
   localparam longint DROP_STEP = 64'd1 << 29;
   localparam longint unsigned DROP_CREDIT = 16384;
   localparam longint unsigned CREDIT_LAG = 8192;  // a credit is due this long after its release
@@ -642,7 +643,8 @@ module tb_rel;
 
     foreach (kind[r]) begin
       automatic int listed = find_by_rel(s, r);
-      automatic bit sealed = listed >= 0 && syms[listed].seals > syms[listed].seals_prev;
+      automatic bit sealed = listed >= 0 && (syms[listed].seals > syms[listed].seals_prev
+                                             || syms[listed].frees < syms[listed].seals);
       automatic int si = add_quiet(s, at_sfc[r], at_n[r]);
       void'(sym_keys[key_of(s, syms[si].abs_sym)].pop_back());
       if (sym_keys[key_of(s, syms[si].abs_sym)].size() == 0)
@@ -1626,8 +1628,7 @@ module tb_rel;
   end
 
   // STIMULUS
-  // park_drop fails on the current design, so it runs only when named with +test.
-  localparam string TESTS[50] = '{
+  localparam string TESTS[52] = '{
       "single",
       "mixed",
       "b2b",
@@ -1677,7 +1678,9 @@ module tb_rel;
       "void_waiting",
       "park_three",
       "park_void",
-      "park_order"
+      "park_order",
+      "park_drop",
+      "park_drop_loaded"
   };
 
   task automatic setup_test();
@@ -1757,7 +1760,7 @@ module tb_rel;
         run_cycles     = 200000;
         watchdog_extra = 100000;
       end
-      "park_drop": begin
+      "park_drop", "park_drop_loaded": begin
         run_cycles     = 200000;
         watchdog_extra = DROP_STEP + 100000;
       end
@@ -1942,6 +1945,9 @@ module tb_rel;
       end
     end
     if (delta <= -DROP_STEP) begin
+      // The data held for a release across an earlier step is dropped, and the symbol is
+      // released with the data sealed after this one.
+      foreach (syms[k]) if (syms[k].held_release && !syms[k].resolved) syms[k].held_release = 0;
       for (int s = 0; s < 64; s++) begin
         if (st_on[s]) begin
           automatic longint unsigned upto = step_at;
@@ -2635,16 +2641,22 @@ module tb_rel;
         enable_stream(6'd34, 999, 6);
         enable_stream(6'd38, 1101, 6);
       end
-      "park_drop": begin
-        enable_stream(6'd2, 1000, 6);
-        enable_stream(6'd6, 1030, 6);
+      "park_drop", "park_drop_loaded": begin
         // back to 4 symbols and 1,000 cycles before the held symbol of stream 2 at the end
         automatic longint unsigned sfc;
         automatic int n;
         enable_stream(6'd2, 1000, 6);
         enable_stream(6'd6, 1030, 6);
         park_step(-54000);
-        repeat (2000) @(negedge clk);
+        if (test_name == "park_drop") begin
+          repeat (2000) @(negedge clk);
+        end else begin
+          // both held symbols are loaded again and on their way to the port
+          automatic longint unsigned held_rel = 0;
+          foreach (park_si[j]) if (syms[park_si[j]].stream == 2) held_rel = syms[park_si[j]].rel_cycle;
+          if (held_rel == 0) fail("test setup: stream 2 holds no symbol across the step");
+          while (time_now + 300 < held_rel) @(negedge clk);
+        end
         park_write = time_now;
         first_after(6'd2, st_upto[2], sfc, n);
         walk_place = pos_release(6'd2, sfc, n);
@@ -2902,8 +2914,9 @@ module tb_rel;
 
   // The symbols held across the step of the park tests. Those that are released are walked
   // again and start on their own release cycles, and the symbols of stream 34 due before
-  // them start on theirs. A disabled one is freed without being sent, and at a step back
-  // of 2^29 cycles or more each is freed without being walked again, sent or counted.
+  // them start on theirs. A disabled one is freed without being sent. At a step back of
+  // 2^29 cycles or more each is freed without being walked again, and is released on its
+  // own cycle with the data sealed after the return.
   function automatic void check_parks();
     longint unsigned first_held = 0;
     int due_first = 0;
@@ -2926,11 +2939,18 @@ module tb_rel;
       fail($sformatf("test setup: %0d symbols of stream 34 due before the held ones", due_first));
     foreach (park_si[j]) begin
       automatic int k = park_si[j];
-      automatic bit gone = (test_name == "park_drop") || (test_name == "park_void" && syms[k].stream == 2);
-      if (gone) begin
-        if (syms[k].shown_at != 0 || syms[k].agains != 0)
-          fail($sformatf("stream %0d symbol %0d (release %0d), whose held data was dropped, was walked again or sent",
+      automatic bit dropped = (test_name.substr(0, 8) == "park_drop");
+      automatic bit gone = (test_name == "park_void" && syms[k].stream == 2);
+      if (gone || dropped) begin
+        if (syms[k].agains != ((test_name == "park_drop_loaded") ? 1 : 0))
+          fail($sformatf("stream %0d symbol %0d (release %0d), whose held data was dropped, walked again %0d times",
+                         syms[k].stream, syms[k].abs_sym, syms[k].rel_cycle, syms[k].agains));
+        if (gone && syms[k].shown_at != 0)
+          fail($sformatf("stream %0d symbol %0d (release %0d), whose held data was dropped, was sent",
                          syms[k].stream, syms[k].abs_sym, syms[k].rel_cycle));
+        if (dropped && syms[k].shown_at != syms[k].rel_cycle)
+          fail($sformatf("stream %0d symbol %0d (release %0d), held at the drop, started at %0d after the return",
+                         syms[k].stream, syms[k].abs_sym, syms[k].rel_cycle, syms[k].shown_at));
         if (syms[k].frees < syms[k].seals)
           fail($sformatf("stream %0d symbol %0d (release %0d), whose held data was dropped, was not freed",
                          syms[k].stream, syms[k].abs_sym, syms[k].rel_cycle));
