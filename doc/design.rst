@@ -1684,14 +1684,47 @@ ticket is given back once its notice and free have gone, and
 whose release is at or before ``W + 514`` is offered as usual and released
 in full.
 
+After any step but a drop a parked ticket stays parked. Once it is due it
+is offered, and the decoder judges it by that step's window like any symbol
+in flight.
+
 At a step back of 2^29 cycles or more every parked ticket is marked at the
 valid edge and freed in the same way, without a count or a notice, and so
-is a release parked while that step's window is open. The stream's place
-stays at the symbol after the parked one, so the drain of the step and the
-walk after it pass over the parked symbol, which is then not released even
-when its data is sent again. After any
-other step a parked ticket stays parked. Once it is due it is offered, and
-the decoder judges it by that step's window like any symbol in flight.
+is a release parked while that step's window is open. The parked symbol is
+the stream's first unreleased symbol, so the scheduler moves the stream's
+place back to it, as it does for a release popped just before the step:
+
+- ``cqf_rel`` gives the scheduler a registered bit per stream
+  (``park_stream``), set while a ticket of the stream is parked, or has been
+  loaded again from its park and has neither started nor been dropped.
+  While the beamformer keeps its limit, a stream has at most one release in
+  flight at a step and takes no other ticket until its walk has passed the
+  parked symbol, so it holds at most one such ticket. Past the limit two
+  releases of a stream can be parked, and the place then goes back only to
+  the later one.
+- The free of a parked ticket follows the valid edge within a few cycles,
+  which can be before the stream's restart visit. The scheduler therefore
+  holds each stream's bit from the fall of the timeline until that visit,
+  and ORs in any park meanwhile.
+- A stream still in its walk has the parked symbol right before its place.
+  The restart moves the place back by one through a second ``cqf_rel_prev``,
+  whose air time stage 1 forms from the place's, and moves the position with
+  it when the walk stands on the place. The drain then seals the walk's
+  symbols and the 16 from the parked symbol, as for any drop in a walk.
+- A stream whose walk has reached the place has its position right after
+  the parked symbol, which may be on its way to the port again. The position
+  goes back by one as for the release popped before the step, when the
+  parked symbol's release cycle is after local time at the step. A skip job
+  of the walk still in the stream's slot is withdrawn first.
+
+The drain's skip job for the parked symbol seals its context if the
+symbol's free has already left, and otherwise finds it held and leaves it
+to that free. The walk then releases the symbol on its cycle with the data
+that arrives for it after the step. A release popped before an earlier
+backward step that reaches the decoder's head only after the stream's
+restart visit is parked too late for its bit to count, and is then not
+released. This needs the drop step to come while that release still waits
+behind the symbols ahead of it, shortly after the earlier step.
 
 At most 21 tickets are held by releases in flight at once (two in the
 loader and the records, one per bank, 16 in the symbol FIFO, one in the
