@@ -435,21 +435,28 @@ module cqf_rel_fetch (
   // MATCH
   // Fragments are disjoint, so at most one entry hits and an OR tree selects it.
   // Each lane matches its own bank, and the stage picks the lane's result.
+  // Every entry also compares its end with the lane's PRB count beside the
+  // match, so the last fragment of a walk is known without adding or comparing
+  // after the OR tree.
   reg     [      REL_LANES-1:0] hit_any;
-  reg     [      REL_END_W-1:0] hit_end [0:REL_LANES-1];
-  reg     [REL_MATCH_IDX_W-1:0] hit_idx [0:REL_LANES-1];
+  reg     [      REL_LANES-1:0] hit_last;
+  reg     [      REL_END_W-1:0] hit_end  [0:REL_LANES-1];
+  reg     [REL_MATCH_IDX_W-1:0] hit_idx  [0:REL_LANES-1];
   integer                       j;
   integer                       n;
 
   always @(*) begin
     for (n = 0; n < REL_LANES; n = n + 1) begin
-      hit_any[n] = 1'b0;
-      hit_end[n] = {REL_END_W{1'b0}};
-      hit_idx[n] = {REL_MATCH_IDX_W{1'b0}};
+      hit_any[n]  = 1'b0;
+      hit_last[n] = 1'b0;
+      hit_end[n]  = {REL_END_W{1'b0}};
+      hit_idx[n]  = {REL_MATCH_IDX_W{1'b0}};
       for (j = 0; j < REL_MATCH_N; j = j + 1) begin
         if (cam_valid_q[{walk_bank_q[n], j[REL_MATCH_IDX_W-1:0]}]
             && (cam_start_q[{walk_bank_q[n], j[REL_MATCH_IDX_W-1:0]}] == walk_p_q[n])) begin
           hit_any[n] = 1'b1;
+          hit_last[n] = hit_last[n]
+              || (cam_end_q[{walk_bank_q[n], j[REL_MATCH_IDX_W-1:0]}] >= {1'b0, walk_nprb_q[n]});
           hit_end[n] = hit_end[n] | cam_end_q[{walk_bank_q[n], j[REL_MATCH_IDX_W-1:0]}];
           hit_idx[n] = hit_idx[n] | j[REL_MATCH_IDX_W-1:0];
         end
@@ -465,7 +472,8 @@ module cqf_rel_fetch (
   generate
     for (g = 0; g < REL_LANES; g = g + 1) begin : g_next
       assign walk_next[g] = walk_hit[g] ? hit_end[g] : {1'b0, walk_p_q[g]} + 1'b1;
-      assign walk_last[g] = (walk_next[g] >= {1'b0, walk_nprb_q[g]}) || walk_abort_q[g];
+      wire step_last = ({1'b0, walk_p_q[g]} + 1'b1) >= {1'b0, walk_nprb_q[g]};
+      assign walk_last[g] = walk_abort_q[g] || (hit_any[g] ? hit_last[g] : step_last);
     end
   endgenerate
 
