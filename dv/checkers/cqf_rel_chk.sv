@@ -47,6 +47,8 @@ module cqf_rel_chk (
     input logic         out_valid,
     input logic         lane_jump0,
     input logic         lane_jump1,
+    input logic         port_drop,
+    input logic         drop_entry,     // the port drop's tag is the entry the lanes pick
     input logic         rd_void_valid,
     input logic         rd_void_ready,
     input logic [ 10:0] rd_void_slot,
@@ -274,6 +276,8 @@ module cqf_rel_chk (
   assert property (bf_tvalid |-> out_valid);
   a_one_drop :
   assert property (!(lane_jump0 && lane_jump1));
+  a_drop_entry :
+  assert property (port_drop |-> drop_entry);
 
 endmodule
 
@@ -326,6 +330,8 @@ bind cqf_rel cqf_rel_chk u_rel_chk (
     .out_valid       (u_dec.out_valid),
     .lane_jump0      (u_dec.lane_jump[0]),
     .lane_jump1      (u_dec.lane_jump[1]),
+    .port_drop       (u_dec.port_drop),
+    .drop_entry      (u_dec.port_drop_seq == (u_dec.jump_is_head ? u_dec.ent0_seq : u_dec.ent1_seq)),
     .rd_void_valid   (rd_void_valid),
     .rd_void_ready   (rd_void_ready),
     .rd_void_slot    (rd_void_slot),
@@ -390,21 +396,21 @@ module cqf_rel_lane_chk (
 endmodule
 
 bind cqf_rel_unpack cqf_rel_lane_chk u_rel_lane_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .blkq_count(blkq_count_q),
-    .out_push  (out_push),
-    .out_count (out_count),
-    .head_valid(head_valid),
-    .rd_ptr    (rd_ptr_q),
-    .wr_ptr    (wr_ptr_q),
-    .push_data (out_in),
-    .head_data (head_beat),
-    .jump       (lane_jump),
-    .jump_seq   (lane_jump_seq),
-    .head_masked(drop_mask_q[head_seq]),
-    .drop_newest(drop_newest),
-    .drop_middle(drop_middle)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .blkq_count   (blkq_count_q),
+    .out_push     (out_push),
+    .out_count    (out_count),
+    .head_valid   (head_valid),
+    .rd_ptr       (rd_ptr_q),
+    .wr_ptr       (wr_ptr_q),
+    .push_data    (out_in),
+    .head_data    (head_beat),
+    .jump         (lane_jump),
+    .jump_seq     (jump_is_head ? jump_head_seq : jump_next_seq),
+    .head_masked  (drop_mask_q[head_seq]),
+    .drop_newest  (jump_head ? g_case[0].drop_newest : jump_next && g_case[1].drop_newest),
+    .drop_middle  (drop_middle)
 );
 
 // A leap of the restart seek only moves a stream forward, a step counts at most

@@ -56,7 +56,6 @@ module cqf_rel_dec (
   wire [REL_BEAT_W-1:0] lane_head[0:REL_LANES-1];
   wire [REL_LANES-1:0] lane_pop;
   wire [REL_LANES-1:0] lane_jump;
-  wire [REL_SEQ_W-1:0] lane_jump_seq[0:REL_LANES-1];
   wire [REL_LANES-1:0] lane_drop_start;
   wire [REL_SEQ_W-1:0] lane_drop_seq[0:REL_LANES-1];
   wire [REL_LANES-1:0] lane_drop_busy;
@@ -64,7 +63,10 @@ module cqf_rel_dec (
   wire [REL_SEQ_W-1:0] port_drop_seq;
   wire out_valid;
   wire out_pop;
-  wire [REL_BEAT_W-1:0] out_data;
+  reg [REL_BEAT_W-1:0] out_data;
+  reg [REL_LANES-1:0] head_lane_q;  // one-hot, lane of a valid head entry
+  reg data_lane_q;  // lane of the last valid head entry
+  wire jump_is_head;  // the port drops the head entry, else the second
   wire [REL_SEQ_W-1:0] ent0_seq;
   wire [REL_SEQ_W-1:0] ent1_seq;
   wire remove0;
@@ -84,9 +86,8 @@ module cqf_rel_dec (
   genvar g;
   generate
     for (g = 0; g < REL_LANES; g = g + 1) begin : g_lane
-      assign lane_pop[g] = out_pop && (ent0_seq[0] == g);
+      assign lane_pop[g] = out_pop && head_lane_q[g];
       assign lane_jump[g] = port_drop && (port_drop_seq[0] == g);
-      assign lane_jump_seq[g] = port_drop_seq;
 
       // A whole net on the port keeps the equivalence reference free of part joins.
       wire [REL_BEAT_W-1:0] head_beat;
@@ -112,16 +113,28 @@ module cqf_rel_dec (
           .seg_drop_seq  (lane_drop_seq[g]),
           .lane_pop      (lane_pop[g]),
           .lane_jump     (lane_jump[g]),
-          .lane_jump_seq (lane_jump_seq[g]),
+          .jump_is_head  (jump_is_head),
+          .jump_head_seq (ent0_seq),
+          .jump_next_seq (ent1_seq),
           .head_valid    (lane_head_valid[g]),
           .head_beat     (head_beat)
       );
     end
   endgenerate
 
-  // The head record names the lane, and its bit is registered with the record.
-  assign out_valid = lane_head_valid[ent0_seq[0]];
-  assign out_data  = lane_head[ent0_seq[0]];
+  // HEAD SELECT
+  // The handshake reaches the lane pointers through the valid and the beat
+  // flags, so those are picked by a one-hot of their own. The beat itself is
+  // picked by another register to keep the wide select off that path.
+  assign out_valid = |(head_lane_q & lane_head_valid);
+
+  always @(*) begin
+    out_data = lane_head[data_lane_q];
+    out_data[REL_BEAT_FIRST] = (head_lane_q[0] && lane_head[0][REL_BEAT_FIRST])
+        || (head_lane_q[1] && lane_head[1][REL_BEAT_FIRST]);
+    out_data[REL_BEAT_LAST] = (head_lane_q[0] && lane_head[0][REL_BEAT_LAST])
+        || (head_lane_q[1] && lane_head[1][REL_BEAT_LAST]);
+  end
 
   // STEP WINDOW
   // After a step, every symbol still waiting whose release cycle lies after the last
@@ -454,6 +467,23 @@ module cqf_rel_dec (
     ent_q[0] <= ent_next[0];
     ent_q[1] <= ent_next[1];
   end
+
+  // HEAD LANE
+  wire next_lane = ent_next[0][REL_SYM_SEQ_LO];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_lane_q <= {REL_LANES{1'b0}};
+      data_lane_q <= 1'b0;
+    end else begin
+      head_lane_q <= {ent_valid_next[0] && next_lane, ent_valid_next[0] && !next_lane};
+      if (ent_valid_next[0]) begin
+        data_lane_q <= next_lane;
+      end
+    end
+  end
+
+  assign jump_is_head = missed_now;
 
   // BEAMFORMER PORT
   // The record also carries fields that only the scheduler and the loader use.

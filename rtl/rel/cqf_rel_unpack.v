@@ -19,7 +19,9 @@ module cqf_rel_unpack (
     output wire [  5:0] seg_drop_seq,
     input  wire         lane_pop,        // the port took the head beat
     input  wire         lane_jump,       // drop the oldest symbol of the lane
-    input  wire [  5:0] lane_jump_seq,
+    input  wire         jump_is_head,    // the jump is of the decoder's head entry
+    input  wire [  5:0] jump_head_seq,   // tag of the head entry
+    input  wire [  5:0] jump_next_seq,   // tag of the entry behind it
     output wire         head_valid,
     output wire [159:0] head_beat
 );
@@ -88,16 +90,33 @@ module cqf_rel_unpack (
   reg s2_valid_q;
   reg seg_seen_q;  // the head was also in place the cycle before
   reg seg_late_q;
+  reg seg_open_q;  // the head segment starts at PRB 0
+  reg seg_masked_q;  // drop mask bit of the head segment's tag
   reg [REL_NUM_SEQ-1:0] drop_mask_q;  // symbols being dropped, by walk tag
+
+  // mask bit of a tag in the next cycle
+  function mask_next;
+    input [REL_NUM_SEQ-1:0] mask;
+    input clear;
+    input [REL_SEQ_W-1:0] clear_seq;
+    input set;
+    input [REL_SEQ_W-1:0] set_seq;
+    input [REL_SEQ_W-1:0] seq;
+    begin
+      mask_next = (mask[seq] && !(clear && (clear_seq == seq))) || (set && (set_seq == seq));
+    end
+  endfunction
 
   // A symbol whose first beat could reach the port only after its window has passed
   // is dropped before it is written, with its blocks, so it never holds up the next.
-  // The late flag is registered off the segment queue, so a symbol starts only once
-  // its head segment has been in place for a cycle.
+  // The late flag, the PRB compare and the mask bit of the head segment are
+  // registered off the segment queue, so a symbol starts only once its head segment
+  // has been in place for a cycle.
   wire seg_sym_start = (seg_prb == 9'd0) && (prb_idx_q == 9'd0) && (beat_q == 2'd0);
   wire seg_settled = seg_seen_q;
-  wire drop_start = seg_valid && seg_settled && seg_sym_start && seg_late_q && !drop_mask_q[seg_seq]
-                  && !drop_busy;
+  wire drop_ready = seg_valid && seg_settled && seg_open_q && (prb_idx_q == 9'd0) && (beat_q == 2'd0)
+                  && seg_late_q && !seg_masked_q;
+  wire drop_start = drop_ready && !drop_busy;
   wire seg_dropped = drop_mask_q[seg_seq];
   wire head_blk_dropped = (blkq_count_q != 3'd0) && drop_mask_q[blk_word_seq_q[blk_rd_q]];
   assign seg_drop_start = drop_start;
@@ -139,16 +158,22 @@ module cqf_rel_unpack (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prb_idx_q   <= 9'd0;
-      beat_q      <= 2'd0;
-      off_q       <= 6'd0;
-      exp_q       <= 4'd0;
-      seg_seen_q  <= 1'b0;
-      seg_late_q  <= 1'b0;
-      drop_mask_q <= {REL_NUM_SEQ{1'b0}};
+      prb_idx_q    <= 9'd0;
+      beat_q       <= 2'd0;
+      off_q        <= 6'd0;
+      exp_q        <= 4'd0;
+      seg_seen_q   <= 1'b0;
+      seg_late_q   <= 1'b0;
+      seg_open_q   <= 1'b0;
+      seg_masked_q <= 1'b0;
+      drop_mask_q  <= {REL_NUM_SEQ{1'b0}};
     end else begin
       seg_seen_q <= seg_valid && !seg_ready;
       seg_late_q <= !rel_diff_neg(dec_now, seg_late_at);
+      seg_open_q <= (seg_prb == 9'd0);
+      seg_masked_q <= mask_next(
+          drop_mask_q, walk_tag_valid, walk_tag, drop_valid, drop_seq, seg_seq
+      );
       // A tag is reused only after its old blocks have gone, so a new walk clears it.
       if (walk_tag_valid) begin
         drop_mask_q[walk_tag] <= 1'b0;
@@ -207,20 +232,20 @@ module cqf_rel_unpack (
     end
   end
 
+  // The stage loads in every cycle. The next stage takes it only in the cycle
+  // after a fire, and an enable would carry the whole fire decision to every bit.
   always @(posedge clk) begin
-    if (fire) begin
-      s1_mant_q  <= beat_has_exp ? window_bytes[8*REL_BEAT_BYTES_MAX-9-:REL_BEAT_DATA_W]
-                                 : window_bytes[8*REL_BEAT_BYTES_MAX-1-:REL_BEAT_DATA_W];
-      s1_exp_q <= !seg_bfp ? 4'd0 : beat_has_exp ? window_bytes[8*REL_BEAT_BYTES_MAX-8+:4] : exp_q;
-      s1_width_q <= seg_width;
-      s1_zero_q <= seg_zero;
-      s1_mask_q <= seg_zero ? 4'd0 : beat_mask;
-      s1_prb_q <= beat_prb;
-      s1_beam_q <= seg_zero ? 15'd0 : seg_beam;
-      s1_first_q <= (beat_prb == 9'd0) && (beat_q == 2'd0);
-      s1_last_q <= seg_last && seg_end;
-      s1_seq_q <= seg_seq;
-    end
+    s1_mant_q  <= beat_has_exp ? window_bytes[8*REL_BEAT_BYTES_MAX-9-:REL_BEAT_DATA_W]
+                               : window_bytes[8*REL_BEAT_BYTES_MAX-1-:REL_BEAT_DATA_W];
+    s1_exp_q <= !seg_bfp ? 4'd0 : beat_has_exp ? window_bytes[8*REL_BEAT_BYTES_MAX-8+:4] : exp_q;
+    s1_width_q <= seg_width;
+    s1_zero_q <= seg_zero;
+    s1_mask_q <= seg_zero ? 4'd0 : beat_mask;
+    s1_prb_q <= beat_prb;
+    s1_beam_q <= seg_zero ? 15'd0 : seg_beam;
+    s1_first_q <= (beat_prb == 9'd0) && (beat_q == 2'd0);
+    s1_last_q <= seg_last && seg_end;
+    s1_seq_q <= seg_seq;
   end
 
   // STAGE 2, MANTISSAS
@@ -244,7 +269,7 @@ module cqf_rel_unpack (
     end
   endfunction
 
-  reg     [         15:0] s2_val_q   [0:MANT_N-1];
+  reg     [         15:0] s2_val_q    [0:MANT_N-1];
   reg     [          3:0] s2_exp_q;
   reg     [          3:0] s2_mask_q;
   reg     [          8:0] s2_prb_q;
@@ -252,13 +277,23 @@ module cqf_rel_unpack (
   reg                     s2_first_q;
   reg                     s2_last_q;
   reg     [REL_SEQ_W-1:0] s2_seq_q;
+  reg                     s2_masked_q;
   integer                 m;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s2_masked_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
+      s2_masked_q <= mask_next(
+          drop_mask_q,
+          walk_tag_valid,
+          walk_tag,
+          drop_valid,
+          drop_seq,
+          s1_valid_q ? s1_seq_q : s2_seq_q
+      );
     end
   end
 
@@ -287,8 +322,9 @@ module cqf_rel_unpack (
     end
   end
 
-  // Beats of a dropped symbol are not written from the next cycle on.
-  wire                  out_push = s2_valid_q && !drop_mask_q[s2_seq_q];
+  // Beats of a dropped symbol are not written from the next cycle on. The mask
+  // bit is registered with the stage, so the push is known early in the cycle.
+  wire                  out_push = s2_valid_q && !s2_masked_q;
   wire [REL_BEAT_W-1:0] out_in = {s2_seq_q, s2_last_q, s2_first_q, s2_beam_q, s2_prb_q, beat_data};
 
   // OUTPUT QUEUE
@@ -312,54 +348,88 @@ module cqf_rel_unpack (
   reg [PTR_W-1:0] tail_start_q;  // first place of the newest symbol
   reg skip_valid_q;  // dropped symbols wait behind the oldest
   reg [PTR_W-1:0] skip_to_q;
-  reg [PTR_W-1:0] rd_next;
 
   wire [PTR_W-1:0] wr_step = wr_ptr_q + 1'b1;
   wire [PTR_W-1:0] rd_step = rd_ptr_q + 1'b1;
   wire [REL_SEQ_W-1:0] head_seq = head_beat[REL_BEAT_SEQ_LO+:REL_SEQ_W];
   wire head_last = head_beat[REL_BEAT_LAST];
-  wire push_dropped = out_push && (s2_seq_q == lane_jump_seq);
-  wire push_other = out_push && (s2_seq_q != lane_jump_seq);
-  wire tail_dropped = has_beats_q[lane_jump_seq] && (tail_seq_q == lane_jump_seq);
-  wire head_dropped = head_valid && (head_seq == lane_jump_seq);
-  wire [PTR_W-1:0] dropped_end = sym_end_q[lane_jump_seq[REL_SEQ_W-1:1]];
-
-  // the end of the dropped symbol when beats of a later one are in place or arriving
-  wire [PTR_W-1:0] later_end = tail_dropped ? wr_ptr_q : dropped_end;
-  wire drop_oldest = lane_jump && head_dropped;
-  wire drop_newest = lane_jump && !head_dropped && (push_dropped || (tail_dropped && !push_other));
-  wire drop_middle = lane_jump && !head_dropped && !push_dropped && has_beats_q[lane_jump_seq]
-                   && !(tail_dropped && !push_other);
-  wire skip_now = skip_valid_q || drop_middle;
-  wire [PTR_W-1:0] skip_to = drop_middle ? later_end : skip_to_q;
-  wire oldest_leaves = (lane_pop && head_last) || drop_oldest;
-  wire [PTR_W-1:0] oldest_end = push_dropped ? wr_step : later_end;
-  wire [PTR_W-1:0] wr_next = !drop_newest ? (out_push ? wr_step : wr_ptr_q)
-                           : tail_dropped ? tail_start_q : wr_ptr_q;
 
   assign out_count  = wr_ptr_q - rd_ptr_q;
   assign head_valid = (wr_ptr_q != rd_ptr_q);
 
-  always @(*) begin
-    rd_next = lane_pop ? rd_step : rd_ptr_q;
-    if (drop_oldest) begin
-      rd_next = oldest_end;
-    end
-    if (oldest_leaves && skip_now) begin
-      rd_next = skip_to;
-    end
-  end
-
+  // DROP CASES
+  // The port drops the decoder's head entry or the one behind it. Each case is
+  // worked out from registers with and without a pop, and the drop and the pop,
+  // which wait for the port handshake, pick the outcome last.
   // The RAM is read every cycle at the next head place, so its output register
   // holds the head beat. A beat written to that place in the same cycle is read
-  // back old, and is taken from the write instead. The write place is compared
-  // with every choice of the next read place before the late selects pick one.
-  wire skip_to_hit = drop_middle ? (tail_dropped || (wr_ptr_q == dropped_end))
-                                             : (wr_ptr_q == skip_to_q);
-  wire oldest_end_hit = !push_dropped && (tail_dropped || (wr_ptr_q == dropped_end));
-  wire same_place = (oldest_leaves && skip_now) ? skip_to_hit
-                  : drop_oldest ? oldest_end_hit
-                  : lane_pop ? (wr_ptr_q == rd_step) : (wr_ptr_q == rd_ptr_q);
+  // back old, and is taken from the write instead, so each case also compares
+  // its read places with the write place.
+  wire [REL_SEQ_W-1:0] case_seq[0:1];
+  assign case_seq[0] = jump_head_seq;
+  assign case_seq[1] = jump_next_seq;
+
+  genvar c;
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_case
+      wire [REL_SEQ_W-1:0] seq = case_seq[c];
+      wire push_dropped = out_push && (s2_seq_q == seq);
+      wire push_other = out_push && (s2_seq_q != seq);
+      wire head_dropped = head_valid && (head_seq == seq);
+      wire has_beats = has_beats_q[seq];
+      wire tail_dropped = has_beats && (tail_seq_q == seq);
+      wire [PTR_W-1:0] dropped_end = sym_end_q[seq[REL_SEQ_W-1:1]];
+
+      // the end of the dropped symbol when beats of a later one are in place or arriving
+      wire [PTR_W-1:0] later_end = tail_dropped ? wr_ptr_q : dropped_end;
+      wire drop_oldest = head_dropped;
+      wire drop_newest = !head_dropped && (push_dropped || (tail_dropped && !push_other));
+      wire drop_middle = !head_dropped && !push_dropped && has_beats && !(tail_dropped && !push_other);
+      wire skip_now = skip_valid_q || drop_middle;
+      wire [PTR_W-1:0] skip_to = drop_middle ? later_end : skip_to_q;
+      wire [PTR_W-1:0] oldest_end = push_dropped ? wr_step : later_end;
+      wire [PTR_W-1:0] wr_next = !drop_newest ? (out_push ? wr_step : wr_ptr_q)
+                               : tail_dropped ? tail_start_q : wr_ptr_q;
+
+      wire skip_held = drop_oldest && skip_now;
+      wire skip_popped = (head_last || drop_oldest) && skip_now;
+      wire [PTR_W-1:0] rd_held = skip_held ? skip_to : drop_oldest ? oldest_end : rd_ptr_q;
+      wire [PTR_W-1:0] rd_popped = skip_popped ? skip_to : drop_oldest ? oldest_end : rd_step;
+
+      wire skip_to_hit = drop_middle ? (tail_dropped || (wr_ptr_q == dropped_end))
+                                     : (wr_ptr_q == skip_to_q);
+      wire oldest_end_hit = !push_dropped && (tail_dropped || (wr_ptr_q == dropped_end));
+      wire same_held = skip_held ? skip_to_hit : drop_oldest ? oldest_end_hit : (wr_ptr_q == rd_ptr_q);
+      wire same_popped = skip_popped ? skip_to_hit : drop_oldest ? oldest_end_hit : (wr_ptr_q == rd_step);
+    end
+  endgenerate
+
+  // no drop
+  wire skip_leaves = head_last && skip_valid_q;
+  wire [PTR_W-1:0] rd_popped_kept = skip_leaves ? skip_to_q : rd_step;
+  wire same_popped_kept = skip_leaves ? (wr_ptr_q == skip_to_q) : (wr_ptr_q == rd_step);
+  wire [PTR_W-1:0] wr_next_kept = out_push ? wr_step : wr_ptr_q;
+
+  // late picks
+  wire jump_head = lane_jump && jump_is_head;
+  wire jump_next = lane_jump && !jump_is_head;
+
+  wire [PTR_W-1:0] rd_held = jump_head ? g_case[0].rd_held : jump_next ? g_case[1].rd_held : rd_ptr_q;
+  wire [PTR_W-1:0] rd_popped = jump_head ? g_case[0].rd_popped
+                             : jump_next ? g_case[1].rd_popped : rd_popped_kept;
+  wire [PTR_W-1:0] rd_next = lane_pop ? rd_popped : rd_held;
+  wire same_held = jump_head ? g_case[0].same_held
+                 : jump_next ? g_case[1].same_held : (wr_ptr_q == rd_ptr_q);
+  wire same_popped = jump_head ? g_case[0].same_popped
+                   : jump_next ? g_case[1].same_popped : same_popped_kept;
+  wire same_place = lane_pop ? same_popped : same_held;
+  wire [PTR_W-1:0] wr_next = jump_head ? g_case[0].wr_next : jump_next ? g_case[1].wr_next : wr_next_kept;
+
+  wire drop_oldest = jump_head ? g_case[0].drop_oldest : jump_next && g_case[1].drop_oldest;
+  wire drop_middle = jump_head ? g_case[0].drop_middle : jump_next && g_case[1].drop_middle;
+  wire [PTR_W-1:0] later_end = jump_is_head ? g_case[0].later_end : g_case[1].later_end;
+  wire oldest_leaves = (lane_pop && head_last) || drop_oldest;
+
   wire [REL_BEAT_W-1:0] ram_head;
   reg head_from_write_q;
   reg [REL_BEAT_W-1:0] head_write_q;
@@ -378,10 +448,9 @@ module cqf_rel_unpack (
       .ram_rd_data(ram_head)
   );
 
+  // The copy is read only in the cycle after a push, so it loads in every cycle.
   always @(posedge clk) begin
-    if (out_push) begin
-      head_write_q <= out_in;
-    end
+    head_write_q <= out_in;
   end
 
   assign head_beat = head_from_write_q ? head_write_q : ram_head;
