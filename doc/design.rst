@@ -1765,6 +1765,25 @@ a copy of the write. ``bf_tdata`` and the beat sideband come from the head
 of the lane named by the head record, a two-way select on a registered
 lane bit.
 
+The port handshake reaches the read address of both RAMs in the same cycle,
+so we keep it last on that path:
+
+- The head's valid and its first and last flags are picked by a one-hot
+  register of the head lane, updated with the entries, and the wide beat
+  select uses a lane register of its own.
+- Each lane forms its next read place, and the compare of that place with
+  the write place, for every outcome first: with and without a pop, and
+  with no drop, a drop of the head entry or a drop of the entry behind it.
+  The pop and the drop pick one last.
+- Whether a decoded beat is written to the queue is decided by a drop mask
+  bit registered with the last decode stage, so the write is known early.
+- The decision to start a segment-level drop uses the head segment's late
+  flag, start compare and drop mask bit, all registered off the segment
+  queue, so only the drop bus arbitration is left in front of the decode
+  stage's fire.
+- The first decode stage loads in every cycle, because the next stage takes
+  it only in the cycle after a fire.
+
 The symbol ahead of a symbol in release order is in the other lane, unless
 that one was dropped too. A symbol dropped at the port is therefore either
 the oldest symbol of its lane or follows the oldest with only dropped
