@@ -1266,3 +1266,76 @@ simulation was run for the review.
        release leaves the path only as the head or the entry behind it,
        through the existing drop.
      - ``void_second`` in the release-unit bench, ``held_two_streams_later``
+
+Parked release review
+---------------------
+
+A release sealed before a backward step used to wait in the release unit's
+in-order path for its release cycle on the new timeline, so every symbol
+that the loader took after it waited too. The plan of the change (the
+symbol leaves the path at the decoder, keeps its sealed context and comes
+back through the loader at its seal time on the new timeline, with an
+again walk of its descriptors in the buffer) was reviewed before its RTL
+was written, by a reviewer with no part in it, who worked cases through
+the plan and the design notes without the RTL. No simulation was run for
+the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A short held symbol is walked into its lane and its context freed
+       behind its last block read, long before its release cycle. Parked,
+       it comes back to a free context and leaves as zeros.
+     - high
+     - The block reader keeps each release's free per walk tag until the
+       decoder starts or drops the symbol, and cancels it on a park.
+     - ``park_three`` in the release-unit bench,
+       ``held_blocks_start`` (6-PRB symbols)
+   * - A rule that parks every symbol due at or after the step window's
+       end also parks each new release after any step, again and again,
+       until it is missed.
+     - high
+     - Only a symbol whose release cycle is still at least 513 cycles
+       ahead at the decoder's entries is parked, which no release loaded
+       on time is.
+     - ``held_blocks_start``, ``held_blocks_load``, every step test of the
+       top-level list
+   * - The order among parked symbols that fall due together was not
+       defined, so a stalled loader could take a later one first and make
+       the earlier one late.
+     - medium
+     - A registered tree gives the parked symbol with the earliest
+       release, and the job queue offers it ahead of its own earliest job
+       when its seal comes first.
+     - ``park_order`` in the release-unit bench
+   * - Parked symbols of two steps can take all 32 tickets.
+     - medium
+     - 64 tickets. One step parks at most the 21 releases in flight, so
+       at most 42 are held with one step's parks. Parks of two steps meet
+       only after a step back of more than 491,520,000 cycles, and the
+       loader then waits for a ticket.
+     - the release checker's ticket bound
+   * - A step back of 2^29 cycles or more frees a parked symbol's context
+       but leaves the stream's place after it, so the symbol is never
+       released or counted.
+     - medium
+     - The release unit tells the scheduler which streams hold a parked
+       release, and the drop step's restart moves the place back to it,
+       as for a release popped just before the step.
+     - ``park_drop`` and ``park_drop_loaded`` in the release-unit bench
+   * - A disable in the cycle a parked symbol falls due could free its
+       context twice, and a later step that puts a parked symbol inside
+       its window left its free undefined.
+     - low
+     - A void or dropped parked ticket is never offered or parked again.
+       An offered one that turns void goes through as a void release in
+       flight, whose walk frees the context once. One that a later step
+       puts in its window is offered when due and dropped and counted
+       like any release in flight.
+     - ``park_void`` in the release-unit bench, and the checker's
+       assertion that a parked context is never freed while parked
