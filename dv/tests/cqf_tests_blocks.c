@@ -351,8 +351,11 @@ static void test_held_blocks_start(void) {
   if (release_of(late, first) >= release_of(HOLDERS - 1, j))
     dpi_error("scenario: the late stream's first release is not before j's");
 
-  /* Data from the first symbol whose C-plane can come on time after the enable */
+  /* Data from the first symbol whose C-plane can come on time after the enable. On seed 2 the local time of the
+     enable comes again about 61,000 cycles after the landing, and a message stamped before it is taken as for a
+     disabled stream, so the data starts after it. */
   uint64_t post = before || hb.wire_free > enable + 400 ? hb.wire_free : enable + 400;
+  if (before && post < enable + MESSAGE_MARGIN) post = enable + MESSAGE_MARGIN;
   uint64_t data_from = first;
   while (air_of(data_from) < post + hb.window[W_MIN_UP] + hb.window[W_TCP_ADV] + 1000) data_from++;
   queue_symbols(late, data_from, j + 4, post, 15000);
