@@ -895,6 +895,11 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
        ``rd_seal_tag[15:0]``, ``rd_seal_release[31:0]``
      - seals a context for reading; without ``END_CREDIT`` the release
        cycle sets its credit time
+   * - ``rd_seal_again``
+     - with a seal request, walks the descriptors of a context sealed with
+       ``rd_seal_tag`` again and changes nothing. The beats are those of its
+       seal with ``rd_desc_credit`` 0, and any other context gives one
+       empty beat. The capture buffer ties it to 0
    * - ``rd_desc_valid``, ``rd_desc_ready``, ``rd_desc_data[79:0]``,
        ``rd_desc_last``, ``rd_desc_empty``
      - the context's descriptors in arrival order,
@@ -933,9 +938,13 @@ admitted, as ``ceil(bytes / 8)`` beats, and the writer takes one beat per
 cycle with no gap between fragments. At most 512 admitted fragments may
 wait for an end, and an open beyond that is refused with code 3. A seal
 succeeds only on an open context with the same tag, and seals come in
-release order. A free acts only on a sealed context and follows its last
-descriptor beat and block read. The descriptor stream and block reads each
-give at most one result every two cycles.
+release order. An again request is taken and ordered as a seal, but it is
+not one. It leaves the context's state, the credits, the totals and the
+counts as they were, its ``rd_seal_release`` is ignored, and it does not
+count in the release order. A free acts only on a sealed context and
+follows its last descriptor beat and block read, those of an again walk
+included. The descriptor stream and block reads each give at most one
+result every two cycles.
 
 Opens are pipelined. The command queue holds six requests (a queue of
 four and the two-entry skid in front of the engine), and the engine can
@@ -1039,6 +1048,13 @@ context. Each end notes the context of its fragments, or that they span
 several contexts. A free needs no such wait, because its seal had one. A
 message of the downlink path is for one symbol of one stream, so this
 wait only follows data that arrives just before its seal.
+
+An again request is a seal operation in the engine and costs the same
+cycles. Its bit travels in the command's commit field, which a seal does
+not otherwise use, and in stage 1 it is a registered term beside the state
+and tag compares, so the walk start and the record write keep their depth.
+The bound checker asserts that an again walk reads only a context sealed
+with its tag, and that it writes no record and queues no credit.
 
 Stale contexts
 ~~~~~~~~~~~~~~
