@@ -268,6 +268,7 @@ module cqf_rel_dec (
   reg [REL_SYM_W-1:0] ent_q[0:1];
   reg [1:0] ent_valid_q;
   reg [REL_NUM_SEQ-1:0] dropped_q;  // by walk tag
+  reg [1:0] ent_dropped_q;  // dropped_q at the tag of each entry
   reg [3:0] flags_first_q;  // {far, open, exact, too late} of each place
   reg [3:0] flags_second_q;
   reg [3:0] flags_incoming_q;
@@ -292,8 +293,8 @@ module cqf_rel_dec (
   wire [10:0] ent0_beats = {2'd0, ent0_nprb} + {1'b0, ent0_nprb, 1'b0};
   wire head_first = out_valid && out_data[REL_BEAT_FIRST];
   wire head_last = out_data[REL_BEAT_LAST];
-  assign ent0_dropped = ent_valid_q[0] && dropped_q[ent0_seq];
-  wire ent1_dropped = ent_valid_q[1] && dropped_q[ent1_seq];
+  assign ent0_dropped = ent_valid_q[0] && ent_dropped_q[0];
+  wire ent1_dropped = ent_valid_q[1] && ent_dropped_q[1];
   wire waiting = ent_valid_q[0] && !ent0_dropped && head_first && !started_q;
   wire first_ok = waiting && time_valid && head_open && !head_too_late && !head_void;
   wire missed_now = waiting && (head_too_late || head_void);
@@ -420,6 +421,41 @@ module cqf_rel_dec (
   localparam [1:0] PickIncoming = 2'd2;
 
   wire [1:0] flags_pick = keep0 ? PickFirst : keep1 ? PickSecond : PickIncoming;
+
+  // DROPPED ENTRIES
+  // The dropped bit of each place that can fill an entry is formed from the tag
+  // vector and its update, and the entries pick theirs as the flags are picked. This
+  // keeps the tag lookup off the port's drop decision.
+  wire [REL_SEQ_W-1:0] incoming_seq = sym_data[REL_SYM_SEQ_LO+:REL_SEQ_W];
+
+  function dropped_next;
+    input [REL_NUM_SEQ-1:0] dropped;
+    input clear0;
+    input [REL_SEQ_W-1:0] clear0_seq;
+    input clear1;
+    input [REL_SEQ_W-1:0] clear1_seq;
+    input set;
+    input [REL_SEQ_W-1:0] set_seq;
+    input [REL_SEQ_W-1:0] seq;
+    begin
+      dropped_next = (dropped[seq] && !(clear0 && (clear0_seq == seq))
+          && !(clear1 && (clear1_seq == seq))) || (set && (set_seq == seq));
+    end
+  endfunction
+
+  wire dropped_first = dropped_next(
+      dropped_q, ent0_dropped, ent0_seq, ent1_dropped, ent1_seq, drop_start, seg_seq, ent0_seq
+  );
+  wire dropped_second = dropped_next(
+      dropped_q, ent0_dropped, ent0_seq, ent1_dropped, ent1_seq, drop_start, seg_seq, ent1_seq
+  );
+  wire dropped_incoming = dropped_next(
+      dropped_q, ent0_dropped, ent0_seq, ent1_dropped, ent1_seq, drop_start, seg_seq, incoming_seq
+  );
+  wire [1:0] ent_dropped_next = {
+    (keep0 && keep1) ? dropped_second : dropped_incoming,
+    keep0 ? dropped_first : keep1 ? dropped_second : dropped_incoming
+  };
   wire [3:0] head_state = (flags_pick_q == PickFirst) ? flags_first_q
                         : (flags_pick_q == PickIncoming) ? flags_incoming_q : flags_second_q;
 
@@ -452,8 +488,9 @@ module cqf_rel_dec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_valid_q <= 2'b00;
-      dropped_q   <= {REL_NUM_SEQ{1'b0}};
+      ent_valid_q   <= 2'b00;
+      dropped_q     <= {REL_NUM_SEQ{1'b0}};
+      ent_dropped_q <= 2'b00;
 
       flags_first_q    <= 4'd0;
       flags_second_q   <= 4'd0;
@@ -471,7 +508,8 @@ module cqf_rel_dec (
       out_late    <= 1'b0;
       out_missed  <= 1'b0;
     end else begin
-      ent_valid_q <= ent_valid_next;
+      ent_valid_q   <= ent_valid_next;
+      ent_dropped_q <= ent_dropped_next;
       if (ent0_dropped) begin
         dropped_q[ent0_seq] <= 1'b0;
       end
