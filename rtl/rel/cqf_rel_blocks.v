@@ -52,6 +52,11 @@ module cqf_rel_blocks (
   reg [REL_LANES-1:0] gen_have_addr_q;
   reg [REL_BLK_COUNT_W-1:0] gen_left_q[0:REL_LANES-1];
   reg [2:0] reserved_q[0:REL_LANES-1];  // block words requested and not yet dropped
+  reg [REL_SEQ_W-1:0] gen_seq_q[0:REL_LANES-1];
+  reg [9:0] gen_ctx_q[0:REL_LANES-1];
+  reg [REL_LANES-1:0] gen_end_q;
+  reg [REL_LANES-1:0] gen_skip_q;
+  reg [REL_LANES-1:0] gen_masked_q;  // drop mask bit of the chain's walk tag
   wire [3:0] flight_count;
   wire flight_valid;
   wire [REL_FL_W-1:0] flight_data;
@@ -72,21 +77,15 @@ module cqf_rel_blocks (
   wire [REL_LANES-1:0] want_issue;
   wire [REL_LANES-1:0] want_free;
   wire [REL_LANES-1:0] link_take;
-  wire [REL_LANES-1:0] req_end;
   wire [REL_LANES-1:0] req_frag;
-  wire [REL_LANES-1:0] req_skip;
-  wire [9:0] req_ctx[0:REL_LANES-1];
   wire [REL_SEQ_W-1:0] req_seq[0:REL_LANES-1];
 
   genvar g;
   generate
     for (g = 0; g < REL_LANES; g = g + 1) begin : g_req
       assign req_frag[g] = req_data[g*REL_REQ_W+REL_REQ_FRAG];
-      assign req_end[g] = req_data[g*REL_REQ_W+REL_REQ_END];
-      assign req_skip[g] = req_data[g*REL_REQ_W+REL_REQ_SKIP];
-      assign req_ctx[g] = req_data[g*REL_REQ_W+REL_REQ_CTX_LO+:10];
       assign req_seq[g] = req_data[g*REL_REQ_W+REL_REQ_SEQ_LO+:REL_SEQ_W];
-      assign gen_drop[g] = drop_mask_q[req_seq[g]] && !(req_held_q && (held_lane_q == g));
+      assign gen_drop[g] = gen_masked_q[g] && !(req_held_q && (held_lane_q == g));
       assign abandon[g] = (gen_state_q[g] == GEN_ISSUE) && gen_have_addr_q[g] && gen_drop[g];
       assign want_issue[g] = (gen_state_q[g] == GEN_ISSUE) && gen_have_addr_q[g] && !gen_drop[g]
                           && (reserved_q[g] < REL_BLKQ_DEPTH[2:0]) && flight_room;
@@ -103,10 +102,58 @@ module cqf_rel_blocks (
   wire free_push = want_free[lane];
   wire lane_moves = issue || free_push;
 
-  assign req_pop[0] = (abandon[0] && !req_end[0])
-                    || (!lane && ((issue_final && !req_end[0]) || free_push));
-  assign req_pop[1] = (abandon[1] && !req_end[1])
-                    || (lane && ((issue_final && !req_end[1]) || free_push));
+  assign req_pop[0] = (abandon[0] && !gen_end_q[0])
+                    || (!lane && ((issue_final && !gen_end_q[0]) || free_push));
+  assign req_pop[1] = (abandon[1] && !gen_end_q[1])
+                    || (lane && ((issue_final && !gen_end_q[1]) || free_push));
+
+  // A request stays at the head of its queue until its chain is done with it, so its
+  // fields are taken when the chain loads it, and the mask bit of its tag is kept
+  // beside them.
+  function mask_next;
+    input [REL_NUM_SEQ-1:0] mask;
+    input clear;
+    input [REL_SEQ_W-1:0] clear_seq;
+    input set;
+    input [REL_SEQ_W-1:0] set_seq;
+    input [REL_SEQ_W-1:0] seq;
+    begin
+      mask_next = (mask[seq] && !(clear && (clear_seq == seq))) || (set && (set_seq == seq));
+    end
+  endfunction
+
+  integer l;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_end_q    <= {REL_LANES{1'b0}};
+      gen_skip_q   <= {REL_LANES{1'b0}};
+      gen_masked_q <= {REL_LANES{1'b0}};
+    end else begin
+      for (l = 0; l < REL_LANES; l = l + 1) begin
+        if ((gen_state_q[l] == GEN_IDLE) && req_valid[l]) begin
+          gen_end_q[l]  <= req_data[l*REL_REQ_W+REL_REQ_END];
+          gen_skip_q[l] <= req_data[l*REL_REQ_W+REL_REQ_SKIP];
+        end
+        gen_masked_q[l] <= mask_next(
+            drop_mask_q,
+            walk_tag_valid,
+            walk_tag,
+            dec_drop_valid,
+            dec_drop_seq,
+            (gen_state_q[l] == GEN_IDLE) ? req_seq[l] : gen_seq_q[l]
+        );
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < REL_LANES; l = l + 1) begin
+      if ((gen_state_q[l] == GEN_IDLE) && req_valid[l]) begin
+        gen_seq_q[l] <= req_seq[l];
+        gen_ctx_q[l] <= req_data[l*REL_REQ_W+REL_REQ_CTX_LO+:10];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +178,6 @@ module cqf_rel_blocks (
   assign rd_blk_req_valid = issue_ok;
   assign rd_blk_req_addr  = gen_addr_q[lane];
 
-  integer l;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_have_addr_q <= {REL_LANES{1'b0}};
@@ -156,12 +202,12 @@ module cqf_rel_blocks (
           GEN_ISSUE: begin
             if (abandon[l]) begin
               gen_have_addr_q[l] <= 1'b0;
-              gen_state_q[l]     <= req_end[l] ? GEN_FREE : GEN_IDLE;
+              gen_state_q[l]     <= gen_end_q[l] ? GEN_FREE : GEN_IDLE;
             end else if (issue && (lane == l[0])) begin
               gen_left_q[l]      <= gen_left_q[l] - 1'b1;
               gen_have_addr_q[l] <= 1'b0;
               if (issue_final) begin
-                gen_state_q[l] <= req_end[l] ? GEN_FREE : GEN_IDLE;
+                gen_state_q[l] <= gen_end_q[l] ? GEN_FREE : GEN_IDLE;
               end
             end
             if (link_take[l]) begin
@@ -182,7 +228,7 @@ module cqf_rel_blocks (
   // IN FLIGHT
   wire                flight_push = lane_moves;
   wire [REL_FL_W-1:0] flight_in = {
-    req_skip[lane], req_seq[lane], req_ctx[lane], free_push, !issue_final
+    gen_skip_q[lane], gen_seq_q[lane], gen_ctx_q[lane], free_push, !issue_final
   };
   wire                flight_is_free = flight_data[REL_FL_FREE];
   wire                flight_skip = flight_data[REL_FL_SKIP];
