@@ -566,6 +566,7 @@ module cqf_rel (
   reg [2:0] offer_wait_q;
   reg offer_settled_q;
   reg [31:0] offer_release_q;
+  reg [31:0] offer_seal_q;
   wire offer_load = !offer_valid_q && (offer_wait_q == 3'd0) && root_live && root_due;
   wire offer_far = rel_sum3_neg(now, ~offer_release_q, OfferAhead, 1'b1, 1'b0);
   wire offer_drop = ticket_void_q[offer_id_q] || ticket_flush_q[offer_id_q] || offer_far;
@@ -591,6 +592,7 @@ module cqf_rel (
     if (offer_load) begin
       offer_id_q      <= root_id;
       offer_release_q <= root_release;
+      offer_seal_q    <= root_release - (CQF_LEAD_CYC + 32'd1);  // keyed as the scheduler's jobs
     end
   end
 
@@ -610,7 +612,7 @@ module cqf_rel (
   );
 
   assign again_valid  = offer_valid_q && offer_settled_q;
-  assign again_seal   = offer_release_q - (CQF_LEAD_CYC + 32'd1);  // keyed as the scheduler's jobs
+  assign again_seal   = offer_seal_q;
   assign again_ticket = offer_id_q;
 
   // GIVING UP A PARKED RELEASE
