@@ -417,6 +417,7 @@ module cqf_rel (
   reg [31:0] ticket_release_q[0:TicketN-1];
   reg [CQF_CREDIT_TAG_W-1:0] ticket_credit_q[0:TicketN-1];
   reg [5:0] ticket_batch_q[0:TicketN-1];  // disable that voided the ticket
+  reg [TicketN-1:0] ticket_serve_q;  // the ticket's disable is the one being served
   reg [5:0] batch_next_q;
   reg [5:0] batch_serve_q;
   reg [63:0] void_en_q;
@@ -461,14 +462,14 @@ module cqf_rel (
           && !(park_free_valid_q && (park_free_id_q == t[TicketW-1:0]));
       if (ticket_notice_q[t] || (ticket_void_q[t] && !ticket_tagged_q[t])) begin
         void_pending[ticket_stream_q[t]] = 1'b1;
-        if (ticket_batch_q[t] == batch_serve_q) begin
+        if (ticket_serve_q[t]) begin
           batch_open = 1'b1;
         end
       end
       if (ticket_parked_q[t] && ticket_void_q[t]) begin
         void_pending[ticket_stream_q[t]] = 1'b1;
       end
-      ticket_due[t] = ticket_notice_q[t] && (ticket_batch_q[t] == batch_serve_q);
+      ticket_due[t] = ticket_notice_q[t] && ticket_serve_q[t];
     end
   end
 
@@ -506,6 +507,23 @@ module cqf_rel (
   wire notice_load = notice_any && (!rd_void_valid_q || rd_void_ready);
   wire batch_new = |ticket_void_set;
   wire batch_done = !batch_open && (batch_serve_q != batch_next_q);
+
+  // SERVED DISABLE
+  // Each ticket keeps the compare of its disable with the one being served, for both
+  // outcomes of this cycle's move, so the notice pick starts from a register.
+  wire [5:0] batch_serve_inc = batch_serve_q + 6'd1;
+  wire batch_new_served = batch_done ? (batch_next_q == batch_serve_inc) : (batch_next_q == batch_serve_q);
+  reg [TicketN-1:0] ticket_serve_next;
+
+  always @(*) begin
+    for (t = 0; t < TicketN; t = t + 1) begin
+      if (ticket_void_set[t]) begin
+        ticket_serve_next[t] = batch_new_served;
+      end else begin
+        ticket_serve_next[t] = batch_done ? (ticket_batch_q[t] == batch_serve_inc) : ticket_serve_q[t];
+      end
+    end
+  end
 
   // PARKED RELEASES
   // A symbol far ahead of its release leaves the decoder's entries parked. Its ticket
@@ -675,13 +693,15 @@ module cqf_rel (
       rd_void_stream_q <= 6'd0;
       batch_next_q     <= 6'd0;
       batch_serve_q    <= 6'd0;
+      ticket_serve_q   <= {TicketN{1'b0}};
     end else begin
       if (batch_new) begin
         batch_next_q <= batch_next_q + 6'd1;
       end
       if (batch_done) begin
-        batch_serve_q <= batch_serve_q + 6'd1;
+        batch_serve_q <= batch_serve_inc;
       end
+      ticket_serve_q <= ticket_serve_next;
       void_en_q      <= cfg_stream_dl_en;
       void_en_last_q <= void_en_q;
       void_busy_q    <= void_pending;
