@@ -108,6 +108,7 @@ module cqf_rel (
   wire [REL_SEQ_W-1:0] blk_seq;
   wire                 dec_drop_valid;
   wire [REL_SEQ_W-1:0] dec_drop_seq;
+  wire [REL_NUM_SEQ-1:0] dec_drop_set;
   wire                 walk_tag_valid;
   wire [REL_SEQ_W-1:0] walk_tag;
   wire                 out_late;
@@ -238,6 +239,7 @@ module cqf_rel (
       .blk_seq           (blk_seq),
       .dec_drop_valid    (dec_drop_valid),
       .dec_drop_seq      (dec_drop_seq),
+      .dec_drop_set      (dec_drop_set),
       .dec_drop_park     (dec_drop_park),
       .sym_start_valid   (start_valid),
       .sym_start_seq     (start_seq),
@@ -295,6 +297,7 @@ module cqf_rel (
       .out_missed       (out_missed),
       .dec_drop_valid   (dec_drop_valid),
       .dec_drop_seq     (dec_drop_seq),
+      .dec_drop_set     (dec_drop_set),
       .dec_drop_park    (dec_drop_park),
       .walk_tag_valid   (walk_tag_valid),
       .walk_tag         (walk_tag)

@@ -9,6 +9,7 @@ module cqf_rel_blocks (
     input  wire [ 5:0] walk_tag,
     input  wire        dec_drop_valid,
     input  wire [ 5:0] dec_drop_seq,
+    input  wire [63:0] dec_drop_set,      // the same drop, one-hot by walk tag
     input  wire        dec_drop_park,     // the symbol is parked, so its context stays
     input  wire        sym_start_valid,   // the symbol's first beat leaves
     input  wire [ 5:0] sym_start_seq,
@@ -69,6 +70,7 @@ module cqf_rel_blocks (
   // A request already presented is held until taken, and the lane that presented
   // it keeps the port.
   reg [REL_NUM_SEQ-1:0] drop_mask_q;
+  wire [REL_NUM_SEQ-1:0] walk_clear = {{(REL_NUM_SEQ - 1) {1'b0}}, walk_tag_valid} << walk_tag;
   reg req_held_q;
   reg held_lane_q;
   reg turn_q;  // lane that goes first when both can act
@@ -122,6 +124,12 @@ module cqf_rel_blocks (
     end
   endfunction
 
+  // The lane's drop of block words comes late, so the reserved count is formed
+  // with the issue first.
+  wire [2:0] reserved_issued[0:REL_LANES-1];
+  assign reserved_issued[0] = reserved_q[0] + {2'd0, issue && !lane};
+  assign reserved_issued[1] = reserved_q[1] + {2'd0, issue && lane};
+
   integer l;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,12 +175,7 @@ module cqf_rel_blocks (
       if (lane_moves) begin
         turn_q <= !lane;
       end
-      if (walk_tag_valid) begin
-        drop_mask_q[walk_tag] <= 1'b0;
-      end
-      if (dec_drop_valid) begin
-        drop_mask_q[dec_drop_seq] <= 1'b1;
-      end
+      drop_mask_q <= (drop_mask_q & ~walk_clear) | dec_drop_set;
     end
   end
   assign rd_blk_req_valid = issue_ok;
@@ -189,7 +192,11 @@ module cqf_rel_blocks (
       end
     end else begin
       for (l = 0; l < REL_LANES; l = l + 1) begin
-        reserved_q[l] <= reserved_q[l] + {2'd0, issue && (lane == l[0])} - {1'b0, blk_release[2*l+:2]};
+        case (blk_release[2*l+:2])
+          2'd0: reserved_q[l] <= reserved_issued[l];
+          2'd1: reserved_q[l] <= reserved_issued[l] - 3'd1;
+          default: reserved_q[l] <= reserved_issued[l] - 3'd2;
+        endcase
         case (gen_state_q[l])
           GEN_IDLE: begin
             if (req_valid[l]) begin
@@ -303,8 +310,8 @@ module cqf_rel_blocks (
       if (sym_start_valid) begin
         began_q[sym_start_seq] <= 1'b1;
       end
-      if (dec_drop_valid && dec_drop_park) begin
-        park_mask_q[dec_drop_seq] <= 1'b1;
+      if (dec_drop_park) begin
+        park_mask_q <= (park_mask_q & ~walk_clear) | dec_drop_set;
       end
       wait_q <= wait_q & ~park_mask_q;
       if (done_push && free_ready) begin

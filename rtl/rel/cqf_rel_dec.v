@@ -44,6 +44,7 @@ module cqf_rel_dec (
     output reg          out_missed,
     output wire         dec_drop_valid,
     output wire [  5:0] dec_drop_seq,
+    output wire [ 63:0] dec_drop_set,     // the same drop, one-hot by walk tag
     output wire         dec_drop_park,    // the dropped symbol is parked, so its context stays
     input  wire         walk_tag_valid,
     input  wire [  5:0] walk_tag
@@ -117,6 +118,7 @@ module cqf_rel_dec (
           .walk_tag      (walk_tag),
           .drop_valid    (dec_drop_valid),
           .drop_seq      (dec_drop_seq),
+          .drop_set      (dec_drop_set),
           .drop_busy     (lane_drop_busy[g]),
           .seg_drop_start(lane_drop_start[g]),
           .seg_drop_seq  (lane_drop_seq[g]),
@@ -313,6 +315,18 @@ module cqf_rel_dec (
   assign port_drop = leave_now || missed_next;
   assign port_park = park_now || park_next;
   assign port_drop_seq = leave_now ? ent0_seq : ent1_seq;
+
+  // The masks take the drop as a one-hot of the tag, formed from each source's own
+  // decode and gated by its late decision, so no select of tags sits ahead of the
+  // decode.
+  wire [REL_NUM_SEQ-1:0] ent0_hot = {{(REL_NUM_SEQ - 1) {1'b0}}, 1'b1} << ent0_seq;
+  wire [REL_NUM_SEQ-1:0] ent1_hot = {{(REL_NUM_SEQ - 1) {1'b0}}, 1'b1} << ent1_seq;
+  wire [REL_NUM_SEQ-1:0] lane0_hot = {{(REL_NUM_SEQ - 1) {1'b0}}, 1'b1} << lane_drop_seq[0];
+  wire [REL_NUM_SEQ-1:0] lane1_hot = {{(REL_NUM_SEQ - 1) {1'b0}}, 1'b1} << lane_drop_seq[1];
+  assign dec_drop_set = ({REL_NUM_SEQ{leave_now}} & ent0_hot)
+      | ({REL_NUM_SEQ{missed_next}} & ent1_hot)
+      | ({REL_NUM_SEQ{lane_drop_start[0]}} & lane0_hot)
+      | ({REL_NUM_SEQ{lane_drop_start[1]}} & lane1_hot);
 
   // A dropped entry leaves in the cycle its drop is known, and its lane skips its
   // beats at once. When the head ends as the entry behind it is dropped, the

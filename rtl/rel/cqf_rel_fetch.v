@@ -51,6 +51,7 @@ module cqf_rel_fetch (
     output wire [  5:0] blk_seq,
     input  wire         dec_drop_valid,
     input  wire [  5:0] dec_drop_seq,
+    input  wire [ 63:0] dec_drop_set,        // the same drop, one-hot by walk tag
     input  wire         dec_drop_park,
     input  wire         sym_start_valid,
     input  wire [  5:0] sym_start_seq,
@@ -679,6 +680,7 @@ module cqf_rel_fetch (
       .walk_tag        (walk_tag),
       .dec_drop_valid  (dec_drop_valid),
       .dec_drop_seq    (dec_drop_seq),
+      .dec_drop_set    (dec_drop_set),
       .dec_drop_park   (dec_drop_park),
       .sym_start_valid (sym_start_valid),
       .sym_start_seq   (sym_start_seq),

@@ -14,6 +14,7 @@ module cqf_rel_unpack (
     input  wire [  5:0] walk_tag,
     input  wire         drop_valid,      // every drop of the unit
     input  wire [  5:0] drop_seq,
+    input  wire [ 63:0] drop_set,        // the same drop, one-hot by walk tag
     input  wire         drop_busy,       // another drop takes the bus this cycle
     output wire         seg_drop_start,  // a symbol dropped before its first beat
     output wire [  5:0] seg_drop_seq,
@@ -48,6 +49,9 @@ module cqf_rel_unpack (
   reg [            2:0] blkq_count_q;
   reg [            1:0] blk_pop;
 
+  // The pop comes late, so each outcome of the count is formed first.
+  wire [            2:0] count_pushed = blkq_count_q + {2'd0, blk_push};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blkq_count_q  <= 3'd0;
@@ -55,10 +59,22 @@ module cqf_rel_unpack (
       blk_rd_q      <= {BLK_PTR_W{1'b0}};
       blk_rd_next_q <= {{(BLK_PTR_W - 1) {1'b0}}, 1'b1};
     end else begin
-      blkq_count_q  <= blkq_count_q - {1'b0, blk_pop} + {2'd0, blk_push};
-      blk_wr_q      <= blk_wr_q + {{(BLK_PTR_W - 1) {1'b0}}, blk_push};
-      blk_rd_q      <= blk_rd_q + blk_pop;
-      blk_rd_next_q <= blk_rd_next_q + blk_pop;
+      blk_wr_q <= blk_wr_q + {{(BLK_PTR_W - 1) {1'b0}}, blk_push};
+      case (blk_pop)
+        2'd0: begin
+          blkq_count_q <= count_pushed;
+        end
+        2'd1: begin
+          blkq_count_q  <= count_pushed - 3'd1;
+          blk_rd_q      <= blk_rd_next_q;
+          blk_rd_next_q <= blk_rd_next_q + 2'd1;
+        end
+        default: begin
+          blkq_count_q  <= count_pushed - 3'd2;
+          blk_rd_q      <= blk_rd_q + 2'd2;
+          blk_rd_next_q <= blk_rd_next_q + 2'd2;
+        end
+      endcase
     end
   end
 
@@ -93,6 +109,7 @@ module cqf_rel_unpack (
   reg seg_open_q;  // the head segment starts at PRB 0
   reg seg_masked_q;  // drop mask bit of the head segment's tag
   reg [REL_NUM_SEQ-1:0] drop_mask_q;  // symbols being dropped, by walk tag
+  wire [REL_NUM_SEQ-1:0] walk_clear = {{(REL_NUM_SEQ - 1) {1'b0}}, walk_tag_valid} << walk_tag;
 
   // mask bit of a tag in the next cycle
   function mask_next;
@@ -125,16 +142,27 @@ module cqf_rel_unpack (
   wire seg_bfp = (seg_comp[3:0] == CQF_COMP_METH_BFP);
   wire [4:0] seg_width = (seg_comp[7:4] == REL_UNCOMP_W) ? 5'd16 : {1'b0, seg_comp[7:4]};
   wire beat_has_exp = seg_bfp && (beat_q == 2'd0);
-  wire [6:0] need = {1'b0, off_q} + {2'd0, seg_width} + {6'd0, beat_has_exp};
+  wire [5:0] need = off_q + {1'b0, seg_width} + {5'd0, beat_has_exp};  // modulo the word
+
+  // The beat's width is compared with the room left in the head word, for both
+  // values of the exponent byte, so no add sits between the segment and the pop.
+  wire [6:0] room = WORD_BYTES[6:0] - {1'b0, off_q};
+  wire [6:0] room_less = room - 7'd1;
+  wire width_below = ({2'd0, seg_width} < room);
+  wire width_within = ({2'd0, seg_width} <= room);
+  wire width_below_less = ({2'd0, seg_width} < room_less);
+  wire need_fits = beat_has_exp ? width_below : width_within;  // need <= WORD_BYTES
+  wire need_fills = beat_has_exp ? !width_below_less : !width_below;  // need >= WORD_BYTES
   wire        bytes_ready = seg_zero
-                         || ((blkq_count_q != 3'd0) && (need <= WORD_BYTES[6:0]))
+                         || ((blkq_count_q != 3'd0) && need_fits)
                          || (blkq_count_q >= 3'd2);
   wire [REL_OUT_ADDR_W:0] out_count;
   wire out_room = ({1'b0, out_count} + {{REL_OUT_ADDR_W{1'b0}}, s1_valid_q}
                 + {{REL_OUT_ADDR_W{1'b0}}, s2_valid_q}) < REL_OUT_DEPTH[REL_OUT_ADDR_W+1:0];
   wire seg_go = seg_valid && (seg_settled || !seg_sym_start) && !drop_start && !seg_dropped;
   wire fire = seg_go && !head_blk_dropped && bytes_ready && out_room;
-  wire seg_end = (prb_idx_q == seg_count - 9'd1) && (beat_q == 2'd2);
+  wire [8:0] prb_idx_next = prb_idx_q + 9'd1;
+  wire seg_end = (prb_idx_next == seg_count) && (beat_q == 2'd2);
   wire seg_skip = seg_valid && (drop_start || seg_dropped);
   assign seg_ready = (fire && seg_end) || seg_skip;
 
@@ -149,8 +177,8 @@ module cqf_rel_unpack (
       blk_pop = 2'd1;
     end else if (fire && !seg_zero) begin
       if (seg_end) begin
-        blk_pop = (need > WORD_BYTES[6:0]) ? 2'd2 : 2'd1;
-      end else if (need >= WORD_BYTES[6:0]) begin
+        blk_pop = need_fits ? 2'd1 : 2'd2;
+      end else if (need_fills) begin
         blk_pop = 2'd1;
       end
     end
@@ -175,12 +203,7 @@ module cqf_rel_unpack (
           drop_mask_q, walk_tag_valid, walk_tag, drop_valid, drop_seq, seg_seq
       );
       // A tag is reused only after its old blocks have gone, so a new walk clears it.
-      if (walk_tag_valid) begin
-        drop_mask_q[walk_tag] <= 1'b0;
-      end
-      if (drop_valid) begin
-        drop_mask_q[drop_seq] <= 1'b1;
-      end
+      drop_mask_q <= (drop_mask_q & ~walk_clear) | drop_set;
       if (seg_skip) begin
         prb_idx_q <= 9'd0;
         beat_q    <= 2'd0;
@@ -188,12 +211,12 @@ module cqf_rel_unpack (
       end else if (fire) begin
         if (beat_q == 2'd2) begin
           beat_q    <= 2'd0;
-          prb_idx_q <= seg_end ? 9'd0 : prb_idx_q + 9'd1;
+          prb_idx_q <= seg_end ? 9'd0 : prb_idx_next;
         end else begin
           beat_q <= beat_q + 2'd1;
         end
         if (!seg_zero) begin
-          off_q <= seg_end ? 6'd0 : need[5:0];
+          off_q <= seg_end ? 6'd0 : need;
         end
         if (beat_has_exp && !seg_zero) begin
           exp_q <= window_bytes[8*REL_BEAT_BYTES_MAX-8+:4];
