@@ -441,6 +441,7 @@ module cqf_rel (
   reg [TicketN-1:0] ticket_void_set;
   reg [TicketN-1:0] ticket_notice_set;
   reg [TicketN-1:0] ticket_free;
+  reg [TicketN-1:0] ticket_spare;  // free and not the ticket offered to the loader
   reg [TicketN-1:0] ticket_give_up;  // parked, and its context is to be freed
   reg [63:0] void_pending;
   reg [TicketN-1:0] ticket_due;  // notice of the disable being served
@@ -458,8 +459,8 @@ module cqf_rel (
           && ticket_credit_q[t][CQF_CREDIT_TAG_W-1]) || (ticket_tag_valid
           && (ticket_tag_id == t[TicketW-1:0]) && (ticket_void_q[t] || ticket_void_set[t])
           && rd_desc_credit[CQF_CREDIT_TAG_W-1]);
-      ticket_free[t] = !ticket_busy_q[t] && !ticket_notice_q[t] && (ticket_id_q != t[TicketW-1:0]
-          || !ticket_take);
+      ticket_free[t] = !ticket_busy_q[t] && !ticket_notice_q[t];
+      ticket_spare[t] = ticket_free[t] && (ticket_id_q != t[TicketW-1:0]);
       ticket_give_up[t] = ticket_parked_q[t] && (ticket_void_q[t] || ticket_flush_q[t])
           && !(offer_valid_q && (offer_id_q == t[TicketW-1:0]))
           && !(park_free_valid_q && (park_free_id_q == t[TicketW-1:0]));
@@ -481,8 +482,12 @@ module cqf_rel (
   // order, always has room for the notices of the oldest flush that waits.
   reg notice_any;
   reg [TicketW-1:0] notice_id;
+  // The loader's take comes late, so the next free ticket is picked both with and
+  // without the one it may take.
   reg free_any;
   reg [TicketW-1:0] free_id;
+  reg spare_any;
+  reg [TicketW-1:0] spare_id;
   reg give_up_any;
   reg [TicketW-1:0] give_up_id;
   always @(*) begin
@@ -490,12 +495,18 @@ module cqf_rel (
     notice_id   = {TicketW{1'b0}};
     free_any    = 1'b0;
     free_id     = {TicketW{1'b0}};
+    spare_any   = 1'b0;
+    spare_id    = {TicketW{1'b0}};
     give_up_any = 1'b0;
     give_up_id  = {TicketW{1'b0}};
     for (t = TicketN - 1; t >= 0; t = t - 1) begin
       if (ticket_due[t]) begin
         notice_any = 1'b1;
         notice_id  = t[TicketW-1:0];
+      end
+      if (ticket_spare[t]) begin
+        spare_any = 1'b1;
+        spare_id  = t[TicketW-1:0];
       end
       if (ticket_free[t]) begin
         free_any = 1'b1;
@@ -507,7 +518,13 @@ module cqf_rel (
       end
     end
   end
-  wire notice_load = notice_any && (!rd_void_valid_q || rd_void_ready);
+
+  // The pick is registered and the notice's fields are read from it in the next cycle.
+  // A pick is skipped in the cycle of each load, whose ticket is still due then. The
+  // buffer takes a notice at most every five cycles, so this costs no notice time.
+  reg notice_pick_valid_q;
+  reg [TicketW-1:0] notice_pick_id_q;
+  wire notice_load = notice_pick_valid_q && (!rd_void_valid_q || rd_void_ready);
   wire batch_new = |ticket_void_set;
   wire batch_done = !batch_open && (batch_serve_q != batch_next_q);
 
@@ -697,7 +714,11 @@ module cqf_rel (
       batch_next_q     <= 6'd0;
       batch_serve_q    <= 6'd0;
       ticket_serve_q   <= {TicketN{1'b0}};
+      notice_pick_valid_q <= 1'b0;
+      notice_pick_id_q    <= {TicketW{1'b0}};
     end else begin
+      notice_pick_valid_q <= notice_any && !notice_load;
+      notice_pick_id_q    <= notice_id;
       if (batch_new) begin
         batch_next_q <= batch_next_q + 6'd1;
       end
@@ -708,8 +729,8 @@ module cqf_rel (
       void_en_q      <= cfg_stream_dl_en;
       void_en_last_q <= void_en_q;
       void_busy_q    <= void_pending;
-      ticket_ready_q <= free_any;
-      ticket_id_q    <= free_id;
+      ticket_ready_q <= ticket_take ? spare_any : free_any;
+      ticket_id_q    <= ticket_take ? spare_id : free_id;
       park_stream_q  <= park_stream;
       for (t = 0; t < TicketN; t = t + 1) begin
         ticket_ahead_q[t] <= !rel_sum3_neg(
@@ -749,14 +770,14 @@ module cqf_rel (
         end
         if (ticket_notice_set[t]) begin
           ticket_notice_q[t] <= 1'b1;
-        end else if (notice_load && (notice_id == t[TicketW-1:0])) begin
+        end else if (notice_load && (notice_pick_id_q == t[TicketW-1:0])) begin
           ticket_notice_q[t] <= 1'b0;
         end
       end
       if (notice_load) begin
         rd_void_valid_q  <= 1'b1;
-        rd_void_slot_q   <= ticket_credit_q[notice_id][10:0];
-        rd_void_stream_q <= ticket_stream_q[notice_id];
+        rd_void_slot_q   <= ticket_credit_q[notice_pick_id_q][10:0];
+        rd_void_stream_q <= ticket_stream_q[notice_pick_id_q];
       end else if (rd_void_ready) begin
         rd_void_valid_q <= 1'b0;
       end
