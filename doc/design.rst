@@ -1676,7 +1676,10 @@ tickets are kept in ``cqf_rel`` in flops, each with its stream, its release
 cycle and the credit tag that the buffer gives with the seal's descriptors.
 The loader takes the lowest free ticket with the bank, and the ticket
 travels in the record and the symbol FIFO. It is given back when the
-symbol starts, or when the walker or the decoder drops it.
+symbol starts, or when the walker or the decoder drops it. The lowest
+free ticket is registered for the loader ahead of its take. It is picked
+both with and without the ticket on offer, and the take selects one, so
+the take does not reach the pick.
 
 Held releases
 ~~~~~~~~~~~~~
@@ -1701,6 +1704,8 @@ the parked ticket with the earliest release cycle that is neither void nor
 dropped nor on offer. Once that release is at most 520 cycles ahead, the
 ticket is offered to the scheduler's queue, with its job record read from
 the RAM and a key of its release minus 513, as the scheduler keys a job.
+The key is formed from the tree's root and registered with the offer, so the
+queue's compares start from a flop.
 The queue compares the offer with its own root beside the root's due
 compare and pops the offer first when its key is earlier, once it is due as
 a job would be. Every job therefore leaves in seal order, and a parked
@@ -1820,7 +1825,13 @@ symbol.
 Void tickets can belong to up to 21 streams at once, for example when an
 epoch write follows a step that left 21 releases of different streams held.
 The notices leave in the order of the disables, so a notice for a later
-flush never waits ahead of one for an earlier flush.
+flush never waits ahead of one for an earlier flush. Each ticket keeps a
+registered flag that its disable is the one being served, formed for both
+outcomes of the served disable's move. The lowest due ticket is picked
+into a register, and its credit tag and stream are read from that pick in
+the next cycle. No pick is made in the cycle of a load, because the loaded
+ticket is still due then. The buffer takes a notice at most every five
+cycles, so the extra cycle does not slow the notices.
 
 Every job is emitted less than 610 cycles before its release cycle, so
 after any forward step, and any backward step of less than about 3,600
@@ -1886,6 +1897,11 @@ What the lanes share:
   eight in request order, each with its lane, so a returned word goes to its
   lane's window and its link to its lane's chain. A context free goes into
   the same queue behind the last read of its context.
+- A request stays at the head of its lane's queue until the chain is done
+  with it. The chain takes the request's tag, context and flags when it
+  loads it, and keeps the drop mask bit of the tag beside them, so the turn
+  between the chains starts from registers and not from the queue's read
+  multiplexer.
 
 The symbol records (two entries in the decoder, and a head register with a
 FIFO of 16 ahead of them) stay in release order and carry the walk tag, so
@@ -1922,7 +1938,9 @@ two records and for the head register in front of the FIFO, and the
 record that becomes the head picks among them in the next cycle. The head
 register keeps the FIFO's read multiplexer out of the flag compares, and
 costs a symbol one cycle on its way to the decoder, long before its first
-beat.
+beat. The bit that marks an entry already dropped by its lane is registered
+and picked in the same way, so the port's drop decision looks up no walk
+tag.
 
 Each lane's output queue holds 64 beats in a ``cqf_ram_1r1w``. The RAM is
 read in every cycle at the place that will be the head in the next cycle,
@@ -1965,7 +1983,10 @@ symbols between them, and the lane removes its beats in one of three ways:
 
 The decoder writes no beat of a dropped symbol from the next cycle on, skips
 its segments and drops its block words, and the block chain stops reading
-it. The end place of a symbol is written to a table a cycle after its last
+it. The drop masks of the lanes and of the block reader take one drop a
+cycle as a one-hot vector of walk tags. Each source (the head entry, the
+entry behind it and each lane's segment drop) decodes its own tag, and
+only its drop decision gates the decode. The end place of a symbol is written to a table a cycle after its last
 beat so that the write pointer does not drive the table's entries. A drop
 reads the table only once a later symbol has a beat in place, by when the
 end has been written.
@@ -1980,7 +2001,10 @@ The block window of a lane holds four 512-bit words. A word is written in
 place at the write pointer and never moves, and the decoder reads the head
 word and the next one at the read pointer. The word count and valid state
 are kept in registers apart from the words, so the pop of the decode stage
-reaches only the pointers and the count.
+reaches only the pointers and the count. The beat's width is compared with
+the room left in the head word for both values of the exponent byte, and
+each outcome of the count is formed before the pop picks one, so no adder
+sits between the head segment and the pop.
 
 The release compares of the unit are each a single split subtract: the
 low 16 bits pick between the two sums of the high half. Where a symbol
