@@ -213,6 +213,12 @@ function rel_sum_neg(input [31:0] a, input [31:0] b, input carry_in);
 endfunction
 /* verilator lint_on UNUSEDSIGNAL */
 
+// drop mask bit of a walk tag in the next cycle
+function rel_mask_next(input [REL_NUM_SEQ-1:0] mask, input clear, input [REL_SEQ_W-1:0] clear_seq,
+                       input set, input [REL_SEQ_W-1:0] set_seq, input [REL_SEQ_W-1:0] seq);
+  rel_mask_next = (mask[seq] && !(clear && (clear_seq == seq))) || (set && (set_seq == seq));
+endfunction
+
 // sign of a - b
 function rel_diff_neg(input [31:0] a, input [31:0] b);
   rel_diff_neg = rel_sum_neg(a, ~b, 1'b1);

@@ -112,18 +112,6 @@ module cqf_rel_blocks (
   // A request stays at the head of its queue until its chain is done with it, so its
   // fields are taken when the chain loads it, and the mask bit of its tag is kept
   // beside them.
-  function mask_next;
-    input [REL_NUM_SEQ-1:0] mask;
-    input clear;
-    input [REL_SEQ_W-1:0] clear_seq;
-    input set;
-    input [REL_SEQ_W-1:0] set_seq;
-    input [REL_SEQ_W-1:0] seq;
-    begin
-      mask_next = (mask[seq] && !(clear && (clear_seq == seq))) || (set && (set_seq == seq));
-    end
-  endfunction
-
   // The lane's drop of block words comes late, so the reserved count is formed
   // with the issue first.
   wire [2:0] reserved_issued[0:REL_LANES-1];
@@ -142,7 +130,7 @@ module cqf_rel_blocks (
           gen_end_q[l]  <= req_data[l*REL_REQ_W+REL_REQ_END];
           gen_skip_q[l] <= req_data[l*REL_REQ_W+REL_REQ_SKIP];
         end
-        gen_masked_q[l] <= mask_next(
+        gen_masked_q[l] <= rel_mask_next(
             drop_mask_q,
             walk_tag_valid,
             walk_tag,

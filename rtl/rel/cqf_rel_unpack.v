@@ -108,21 +108,10 @@ module cqf_rel_unpack (
   reg seg_late_q;
   reg seg_open_q;  // the head segment starts at PRB 0
   reg seg_masked_q;  // drop mask bit of the head segment's tag
+  reg [REL_SEQ_W-1:0] last_seq_q;  // tag of the last head segment
+  reg last_masked_q;  // drop mask bit of that tag
   reg [REL_NUM_SEQ-1:0] drop_mask_q;  // symbols being dropped, by walk tag
   wire [REL_NUM_SEQ-1:0] walk_clear = {{(REL_NUM_SEQ - 1) {1'b0}}, walk_tag_valid} << walk_tag;
-
-  // mask bit of a tag in the next cycle
-  function mask_next;
-    input [REL_NUM_SEQ-1:0] mask;
-    input clear;
-    input [REL_SEQ_W-1:0] clear_seq;
-    input set;
-    input [REL_SEQ_W-1:0] set_seq;
-    input [REL_SEQ_W-1:0] seq;
-    begin
-      mask_next = (mask[seq] && !(clear && (clear_seq == seq))) || (set && (set_seq == seq));
-    end
-  endfunction
 
   // A symbol whose first beat could reach the port only after its window has passed
   // is dropped before it is written, with its blocks, so it never holds up the next.
@@ -159,7 +148,11 @@ module cqf_rel_unpack (
   wire [REL_OUT_ADDR_W:0] out_count;
   wire out_room = ({1'b0, out_count} + {{REL_OUT_ADDR_W{1'b0}}, s1_valid_q}
                 + {{REL_OUT_ADDR_W{1'b0}}, s2_valid_q}) < REL_OUT_DEPTH[REL_OUT_ADDR_W+1:0];
-  wire seg_go = seg_valid && (seg_settled || !seg_sym_start) && !drop_start && !seg_dropped;
+  // A head that is not settled and does not start a symbol continues the symbol of
+  // the head before it, so the fire takes the mask bit of that head and not the
+  // lookup behind the queue's read select.
+  wire head_masked = seg_settled ? seg_masked_q : last_masked_q;
+  wire seg_go = seg_valid && (seg_settled || !seg_sym_start) && !drop_start && !head_masked;
   wire fire = seg_go && !head_blk_dropped && bytes_ready && out_room;
   wire [8:0] prb_idx_next = prb_idx_q + 9'd1;
   wire seg_end = (prb_idx_next == seg_count) && (beat_q == 2'd2);
@@ -194,14 +187,22 @@ module cqf_rel_unpack (
       seg_late_q   <= 1'b0;
       seg_open_q   <= 1'b0;
       seg_masked_q <= 1'b0;
+      last_seq_q   <= {REL_SEQ_W{1'b0}};
+      last_masked_q <= 1'b0;
       drop_mask_q  <= {REL_NUM_SEQ{1'b0}};
     end else begin
       seg_seen_q <= seg_valid && !seg_ready;
       seg_late_q <= !rel_diff_neg(dec_now, seg_late_at);
       seg_open_q <= (seg_prb == 9'd0);
-      seg_masked_q <= mask_next(
+      seg_masked_q <= rel_mask_next(
           drop_mask_q, walk_tag_valid, walk_tag, drop_valid, drop_seq, seg_seq
       );
+      last_masked_q <= rel_mask_next(
+          drop_mask_q, walk_tag_valid, walk_tag, drop_valid, drop_seq, seg_valid ? seg_seq : last_seq_q
+      );
+      if (seg_valid) begin
+        last_seq_q <= seg_seq;
+      end
       // A tag is reused only after its old blocks have gone, so a new walk clears it.
       drop_mask_q <= (drop_mask_q & ~walk_clear) | drop_set;
       if (seg_skip) begin
@@ -309,7 +310,7 @@ module cqf_rel_unpack (
       s2_masked_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
-      s2_masked_q <= mask_next(
+      s2_masked_q <= rel_mask_next(
           drop_mask_q,
           walk_tag_valid,
           walk_tag,
