@@ -98,6 +98,7 @@ module cqf_rel (
   reg                  job_void_q;
   wire                 job_hold;
   wire [REL_JOB_W-1:0] job_data;
+  wire [REL_JOB_W-1:0] job_fresh;
   wire                 skip_valid;
   wire [         15:0] skip_count;
   wire                 sym_valid;
@@ -173,6 +174,7 @@ module cqf_rel (
       .job_ready        (job_ready),
       .job_void         (job_void_q),
       .job_data         (job_data),
+      .job_fresh        (job_fresh),
       .job_again        (job_again),
       .job_ticket       (job_ticket),
       .skip_valid       (skip_valid),
@@ -195,6 +197,7 @@ module cqf_rel (
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job_data          (job_data),
+      .job_fresh         (job_fresh),
       .job_again         (job_again),
       .job_ticket        (job_ticket),
       .job_hold          (job_hold),
@@ -441,6 +444,11 @@ module cqf_rel (
   reg [TicketN-1:0] ticket_void_set;
   reg [TicketN-1:0] ticket_notice_set;
   reg [TicketN-1:0] ticket_free;
+
+  // The ticket offered to the loader is free, and the fields and job record below are
+  // read only while a ticket is held, so they are written for every job at the loader
+  // and the take stays off their enables.
+  wire ticket_write = ticket_ready_q && job_valid;
   reg [TicketN-1:0] ticket_spare;  // free and not the ticket offered to the loader
   reg [TicketN-1:0] ticket_give_up;  // parked, and its context is to be freed
   reg [63:0] void_pending;
@@ -626,8 +634,10 @@ module cqf_rel (
     end
   end
 
+  // The offer's fields follow the root while no offer is held, so the due compare
+  // stays off their enables. They are read only while the offer is valid.
   always @(posedge clk) begin
-    if (offer_load) begin
+    if (!offer_valid_q) begin
       offer_id_q      <= root_id;
       offer_release_q <= root_release;
       offer_seal_q    <= root_release - (CQF_LEAD_CYC + 32'd1);  // keyed as the scheduler's jobs
@@ -641,7 +651,7 @@ module cqf_rel (
       .ADDR_W(TicketW)
   ) u_parked_jobs (
       .clk        (clk),
-      .ram_wr_en  (ticket_take),
+      .ram_wr_en  (ticket_write),
       .ram_wr_addr(ticket_id_q),
       .ram_wr_data(job_data),
       .ram_rd_en  (offer_load),
@@ -786,7 +796,9 @@ module cqf_rel (
 
   always @(posedge clk) begin
     if (ticket_take) begin
-      ticket_stream_q[ticket_id_q]  <= job_data[REL_JOB_STREAM_LO+:6];
+      ticket_stream_q[ticket_id_q] <= job_data[REL_JOB_STREAM_LO+:6];
+    end
+    if (ticket_write) begin
       ticket_symbol_q[ticket_id_q]  <= job_data[REL_JOB_ABS_LO+:4];
       ticket_release_q[ticket_id_q] <= job_data[REL_JOB_REL_LO+:32];
     end

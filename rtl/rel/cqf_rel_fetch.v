@@ -7,6 +7,7 @@ module cqf_rel_fetch (
     input  wire         job_valid,
     output wire         job_ready,
     input  wire [ 91:0] job_data,
+    input  wire [ 91:0] job_fresh,           // job_data when job_again is low
     input  wire         job_again,           // a parked release, loaded again with its ticket
     input  wire [  5:0] job_ticket,
     input  wire         job_hold,            // a stream's enable falls
@@ -194,7 +195,14 @@ module cqf_rel_fetch (
   // A release takes a ticket with its bank and keeps it up to the port. The seal's
   // credit tag is stored under it when the descriptors end. A parked release brings
   // its own ticket, whose tag is already in.
-  assign ticket_take      = job_valid && job_ready && !job_hopeless && !job_again;
+  // The take is formed from the job RAM's read, because a parked release takes no
+  // ticket, so the select of the parked record stays off the ticket flags.
+  wire [31:0] fresh_release = job_fresh[REL_JOB_REL_LO+:32];
+  wire [31:0] fresh_len = rel_window(job_fresh[REL_JOB_STREAM_LO+:2]);
+  wire fresh_overdue = !rel_sum3_neg(fetch_now, ~fresh_release, ~fresh_len, 1'b1, 1'b1);
+  wire fresh_hopeless = fresh_overdue || job_fresh[REL_JOB_SKIP] || job_void;
+  assign ticket_take = job_valid && !job_again && (ld_state_q == LD_IDLE) && bank_free && !job_hold
+      && !fresh_hopeless;
   assign ticket_tag_valid = desc_end && !ld_skip_q && !ld_again_q;
   assign ticket_tag_id    = ld_ticket_q;
 

@@ -23,6 +23,7 @@ module cqf_rel_jobq (
     input  wire        job_ready,
     input  wire        out_void,          // the popped job was dropped at a disable
     output wire [91:0] job_data,
+    output wire [91:0] job_fresh,         // job_data when job_again is low
     output wire        job_again,
     output wire [ 5:0] job_ticket,
     output wire [63:0] queue_stream_busy
@@ -228,6 +229,7 @@ module cqf_rel_jobq (
   assign again_take = pop_again;
   assign job_valid = out_valid_q;
   assign job_data = out_again_q ? again_job_q : job_rd;
+  assign job_fresh = job_rd;
   assign job_again = out_again_q;
   assign job_ticket = again_ticket_q;
 

@@ -26,6 +26,7 @@ module cqf_rel_sched (
     input  wire          job_ready,
     input  wire          job_void,
     output wire [  91:0] job_data,
+    output wire [  91:0] job_fresh,
     output wire          job_again,
     output wire [   5:0] job_ticket,
     output reg           skip_valid,
@@ -761,6 +762,7 @@ module cqf_rel_sched (
       .job_ready        (job_ready),
       .out_void         (job_void),
       .job_data         (job_data),
+      .job_fresh        (job_fresh),
       .job_again        (job_again),
       .job_ticket       (job_ticket),
       .queue_stream_busy(sched_stream_busy)
