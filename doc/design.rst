@@ -1679,7 +1679,12 @@ travels in the record and the symbol FIFO. It is given back when the
 symbol starts, or when the walker or the decoder drops it. The lowest
 free ticket is registered for the loader ahead of its take. It is picked
 both with and without the ticket on offer, and the take selects one, so
-the take does not reach the pick.
+the take does not reach the pick. The take itself is formed from the job
+RAM's read and not from the select of the parked record, because a parked
+release takes no ticket. The stream of a ticket is written at the take. Its
+release, context and job record are written for every job that waits at
+the loader while a ticket is offered, because they are read only while the
+ticket is held.
 
 Held releases
 ~~~~~~~~~~~~~
@@ -1705,7 +1710,9 @@ dropped nor on offer. Once that release is at most 520 cycles ahead, the
 ticket is offered to the scheduler's queue, with its job record read from
 the RAM and a key of its release minus 513, as the scheduler keys a job.
 The key is formed from the tree's root and registered with the offer, so the
-queue's compares start from a flop.
+queue's compares start from a flop. The offer's fields follow the root in
+every cycle in which no offer is held, so the due compare only sets the
+offer's valid bit.
 The queue compares the offer with its own root beside the root's due
 compare and pops the offer first when its key is earlier, once it is due as
 a job would be. Every job therefore leaves in seal order, and a parked
@@ -2004,7 +2011,10 @@ are kept in registers apart from the words, so the pop of the decode stage
 reaches only the pointers and the count. The beat's width is compared with
 the room left in the head word for both values of the exponent byte, and
 each outcome of the count is formed before the pop picks one, so no adder
-sits between the head segment and the pop.
+sits between the head segment and the pop. A head segment that has not been
+in place for a cycle and does not start a symbol continues the symbol of the
+head before it, so the decode stage takes the drop mask bit registered for
+that head instead of looking the tag up behind the queue's read select.
 
 The release compares of the unit are each a single split subtract: the
 low 16 bits pick between the two sums of the high half. Where a symbol
