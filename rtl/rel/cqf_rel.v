@@ -98,6 +98,7 @@ module cqf_rel (
   reg                  job_void_q;
   wire                 job_hold;
   wire [REL_JOB_W-1:0] job_data;
+  wire [REL_JOB_W-1:0] job_fresh;
   wire                 skip_valid;
   wire [         15:0] skip_count;
   wire                 sym_valid;
@@ -108,6 +109,7 @@ module cqf_rel (
   wire [REL_SEQ_W-1:0] blk_seq;
   wire                 dec_drop_valid;
   wire [REL_SEQ_W-1:0] dec_drop_seq;
+  wire [REL_NUM_SEQ-1:0] dec_drop_set;
   wire                 walk_tag_valid;
   wire [REL_SEQ_W-1:0] walk_tag;
   wire                 out_late;
@@ -172,6 +174,7 @@ module cqf_rel (
       .job_ready        (job_ready),
       .job_void         (job_void_q),
       .job_data         (job_data),
+      .job_fresh        (job_fresh),
       .job_again        (job_again),
       .job_ticket       (job_ticket),
       .skip_valid       (skip_valid),
@@ -194,6 +197,7 @@ module cqf_rel (
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job_data          (job_data),
+      .job_fresh         (job_fresh),
       .job_again         (job_again),
       .job_ticket        (job_ticket),
       .job_hold          (job_hold),
@@ -238,6 +242,7 @@ module cqf_rel (
       .blk_seq           (blk_seq),
       .dec_drop_valid    (dec_drop_valid),
       .dec_drop_seq      (dec_drop_seq),
+      .dec_drop_set      (dec_drop_set),
       .dec_drop_park     (dec_drop_park),
       .sym_start_valid   (start_valid),
       .sym_start_seq     (start_seq),
@@ -295,6 +300,7 @@ module cqf_rel (
       .out_missed       (out_missed),
       .dec_drop_valid   (dec_drop_valid),
       .dec_drop_seq     (dec_drop_seq),
+      .dec_drop_set     (dec_drop_set),
       .dec_drop_park    (dec_drop_park),
       .walk_tag_valid   (walk_tag_valid),
       .walk_tag         (walk_tag)
@@ -417,6 +423,7 @@ module cqf_rel (
   reg [31:0] ticket_release_q[0:TicketN-1];
   reg [CQF_CREDIT_TAG_W-1:0] ticket_credit_q[0:TicketN-1];
   reg [5:0] ticket_batch_q[0:TicketN-1];  // disable that voided the ticket
+  reg [TicketN-1:0] ticket_serve_q;  // the ticket's disable is the one being served
   reg [5:0] batch_next_q;
   reg [5:0] batch_serve_q;
   reg [63:0] void_en_q;
@@ -437,6 +444,12 @@ module cqf_rel (
   reg [TicketN-1:0] ticket_void_set;
   reg [TicketN-1:0] ticket_notice_set;
   reg [TicketN-1:0] ticket_free;
+
+  // The ticket offered to the loader is free, and the fields and job record below are
+  // read only while a ticket is held, so they are written for every job at the loader
+  // and the take stays off their enables.
+  wire ticket_write = ticket_ready_q && job_valid;
+  reg [TicketN-1:0] ticket_spare;  // free and not the ticket offered to the loader
   reg [TicketN-1:0] ticket_give_up;  // parked, and its context is to be freed
   reg [63:0] void_pending;
   reg [TicketN-1:0] ticket_due;  // notice of the disable being served
@@ -454,21 +467,21 @@ module cqf_rel (
           && ticket_credit_q[t][CQF_CREDIT_TAG_W-1]) || (ticket_tag_valid
           && (ticket_tag_id == t[TicketW-1:0]) && (ticket_void_q[t] || ticket_void_set[t])
           && rd_desc_credit[CQF_CREDIT_TAG_W-1]);
-      ticket_free[t] = !ticket_busy_q[t] && !ticket_notice_q[t] && (ticket_id_q != t[TicketW-1:0]
-          || !ticket_take);
+      ticket_free[t] = !ticket_busy_q[t] && !ticket_notice_q[t];
+      ticket_spare[t] = ticket_free[t] && (ticket_id_q != t[TicketW-1:0]);
       ticket_give_up[t] = ticket_parked_q[t] && (ticket_void_q[t] || ticket_flush_q[t])
           && !(offer_valid_q && (offer_id_q == t[TicketW-1:0]))
           && !(park_free_valid_q && (park_free_id_q == t[TicketW-1:0]));
       if (ticket_notice_q[t] || (ticket_void_q[t] && !ticket_tagged_q[t])) begin
         void_pending[ticket_stream_q[t]] = 1'b1;
-        if (ticket_batch_q[t] == batch_serve_q) begin
+        if (ticket_serve_q[t]) begin
           batch_open = 1'b1;
         end
       end
       if (ticket_parked_q[t] && ticket_void_q[t]) begin
         void_pending[ticket_stream_q[t]] = 1'b1;
       end
-      ticket_due[t] = ticket_notice_q[t] && (ticket_batch_q[t] == batch_serve_q);
+      ticket_due[t] = ticket_notice_q[t] && ticket_serve_q[t];
     end
   end
 
@@ -477,8 +490,12 @@ module cqf_rel (
   // order, always has room for the notices of the oldest flush that waits.
   reg notice_any;
   reg [TicketW-1:0] notice_id;
+  // The loader's take comes late, so the next free ticket is picked both with and
+  // without the one it may take.
   reg free_any;
   reg [TicketW-1:0] free_id;
+  reg spare_any;
+  reg [TicketW-1:0] spare_id;
   reg give_up_any;
   reg [TicketW-1:0] give_up_id;
   always @(*) begin
@@ -486,12 +503,18 @@ module cqf_rel (
     notice_id   = {TicketW{1'b0}};
     free_any    = 1'b0;
     free_id     = {TicketW{1'b0}};
+    spare_any   = 1'b0;
+    spare_id    = {TicketW{1'b0}};
     give_up_any = 1'b0;
     give_up_id  = {TicketW{1'b0}};
     for (t = TicketN - 1; t >= 0; t = t - 1) begin
       if (ticket_due[t]) begin
         notice_any = 1'b1;
         notice_id  = t[TicketW-1:0];
+      end
+      if (ticket_spare[t]) begin
+        spare_any = 1'b1;
+        spare_id  = t[TicketW-1:0];
       end
       if (ticket_free[t]) begin
         free_any = 1'b1;
@@ -503,9 +526,32 @@ module cqf_rel (
       end
     end
   end
-  wire notice_load = notice_any && (!rd_void_valid_q || rd_void_ready);
+
+  // The pick is registered and the notice's fields are read from it in the next cycle.
+  // A pick is skipped in the cycle of each load, whose ticket is still due then. The
+  // buffer takes a notice at most every five cycles, so this costs no notice time.
+  reg notice_pick_valid_q;
+  reg [TicketW-1:0] notice_pick_id_q;
+  wire notice_load = notice_pick_valid_q && (!rd_void_valid_q || rd_void_ready);
   wire batch_new = |ticket_void_set;
   wire batch_done = !batch_open && (batch_serve_q != batch_next_q);
+
+  // SERVED DISABLE
+  // Each ticket keeps the compare of its disable with the one being served, for both
+  // outcomes of this cycle's move, so the notice pick starts from a register.
+  wire [5:0] batch_serve_inc = batch_serve_q + 6'd1;
+  wire batch_new_served = batch_done ? (batch_next_q == batch_serve_inc) : (batch_next_q == batch_serve_q);
+  reg [TicketN-1:0] ticket_serve_next;
+
+  always @(*) begin
+    for (t = 0; t < TicketN; t = t + 1) begin
+      if (ticket_void_set[t]) begin
+        ticket_serve_next[t] = batch_new_served;
+      end else begin
+        ticket_serve_next[t] = batch_done ? (ticket_batch_q[t] == batch_serve_inc) : ticket_serve_q[t];
+      end
+    end
+  end
 
   // PARKED RELEASES
   // A symbol far ahead of its release leaves the decoder's entries parked. Its ticket
@@ -566,6 +612,7 @@ module cqf_rel (
   reg [2:0] offer_wait_q;
   reg offer_settled_q;
   reg [31:0] offer_release_q;
+  reg [31:0] offer_seal_q;
   wire offer_load = !offer_valid_q && (offer_wait_q == 3'd0) && root_live && root_due;
   wire offer_far = rel_sum3_neg(now, ~offer_release_q, OfferAhead, 1'b1, 1'b0);
   wire offer_drop = ticket_void_q[offer_id_q] || ticket_flush_q[offer_id_q] || offer_far;
@@ -587,10 +634,13 @@ module cqf_rel (
     end
   end
 
+  // The offer's fields follow the root while no offer is held, so the due compare
+  // stays off their enables. They are read only while the offer is valid.
   always @(posedge clk) begin
-    if (offer_load) begin
+    if (!offer_valid_q) begin
       offer_id_q      <= root_id;
       offer_release_q <= root_release;
+      offer_seal_q    <= root_release - (CQF_LEAD_CYC + 32'd1);  // keyed as the scheduler's jobs
     end
   end
 
@@ -601,7 +651,7 @@ module cqf_rel (
       .ADDR_W(TicketW)
   ) u_parked_jobs (
       .clk        (clk),
-      .ram_wr_en  (ticket_take),
+      .ram_wr_en  (ticket_write),
       .ram_wr_addr(ticket_id_q),
       .ram_wr_data(job_data),
       .ram_rd_en  (offer_load),
@@ -610,7 +660,7 @@ module cqf_rel (
   );
 
   assign again_valid  = offer_valid_q && offer_settled_q;
-  assign again_seal   = offer_release_q - (CQF_LEAD_CYC + 32'd1);  // keyed as the scheduler's jobs
+  assign again_seal   = offer_seal_q;
   assign again_ticket = offer_id_q;
 
   // GIVING UP A PARKED RELEASE
@@ -673,18 +723,24 @@ module cqf_rel (
       rd_void_stream_q <= 6'd0;
       batch_next_q     <= 6'd0;
       batch_serve_q    <= 6'd0;
+      ticket_serve_q   <= {TicketN{1'b0}};
+      notice_pick_valid_q <= 1'b0;
+      notice_pick_id_q    <= {TicketW{1'b0}};
     end else begin
+      notice_pick_valid_q <= notice_any && !notice_load;
+      notice_pick_id_q    <= notice_id;
       if (batch_new) begin
         batch_next_q <= batch_next_q + 6'd1;
       end
       if (batch_done) begin
-        batch_serve_q <= batch_serve_q + 6'd1;
+        batch_serve_q <= batch_serve_inc;
       end
+      ticket_serve_q <= ticket_serve_next;
       void_en_q      <= cfg_stream_dl_en;
       void_en_last_q <= void_en_q;
       void_busy_q    <= void_pending;
-      ticket_ready_q <= free_any;
-      ticket_id_q    <= free_id;
+      ticket_ready_q <= ticket_take ? spare_any : free_any;
+      ticket_id_q    <= ticket_take ? spare_id : free_id;
       park_stream_q  <= park_stream;
       for (t = 0; t < TicketN; t = t + 1) begin
         ticket_ahead_q[t] <= !rel_sum3_neg(
@@ -724,14 +780,14 @@ module cqf_rel (
         end
         if (ticket_notice_set[t]) begin
           ticket_notice_q[t] <= 1'b1;
-        end else if (notice_load && (notice_id == t[TicketW-1:0])) begin
+        end else if (notice_load && (notice_pick_id_q == t[TicketW-1:0])) begin
           ticket_notice_q[t] <= 1'b0;
         end
       end
       if (notice_load) begin
         rd_void_valid_q  <= 1'b1;
-        rd_void_slot_q   <= ticket_credit_q[notice_id][10:0];
-        rd_void_stream_q <= ticket_stream_q[notice_id];
+        rd_void_slot_q   <= ticket_credit_q[notice_pick_id_q][10:0];
+        rd_void_stream_q <= ticket_stream_q[notice_pick_id_q];
       end else if (rd_void_ready) begin
         rd_void_valid_q <= 1'b0;
       end
@@ -740,7 +796,9 @@ module cqf_rel (
 
   always @(posedge clk) begin
     if (ticket_take) begin
-      ticket_stream_q[ticket_id_q]  <= job_data[REL_JOB_STREAM_LO+:6];
+      ticket_stream_q[ticket_id_q] <= job_data[REL_JOB_STREAM_LO+:6];
+    end
+    if (ticket_write) begin
       ticket_symbol_q[ticket_id_q]  <= job_data[REL_JOB_ABS_LO+:4];
       ticket_release_q[ticket_id_q] <= job_data[REL_JOB_REL_LO+:32];
     end

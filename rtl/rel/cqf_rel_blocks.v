@@ -9,6 +9,7 @@ module cqf_rel_blocks (
     input  wire [ 5:0] walk_tag,
     input  wire        dec_drop_valid,
     input  wire [ 5:0] dec_drop_seq,
+    input  wire [63:0] dec_drop_set,      // the same drop, one-hot by walk tag
     input  wire        dec_drop_park,     // the symbol is parked, so its context stays
     input  wire        sym_start_valid,   // the symbol's first beat leaves
     input  wire [ 5:0] sym_start_seq,
@@ -52,6 +53,11 @@ module cqf_rel_blocks (
   reg [REL_LANES-1:0] gen_have_addr_q;
   reg [REL_BLK_COUNT_W-1:0] gen_left_q[0:REL_LANES-1];
   reg [2:0] reserved_q[0:REL_LANES-1];  // block words requested and not yet dropped
+  reg [REL_SEQ_W-1:0] gen_seq_q[0:REL_LANES-1];
+  reg [9:0] gen_ctx_q[0:REL_LANES-1];
+  reg [REL_LANES-1:0] gen_end_q;
+  reg [REL_LANES-1:0] gen_skip_q;
+  reg [REL_LANES-1:0] gen_masked_q;  // drop mask bit of the chain's walk tag
   wire [3:0] flight_count;
   wire flight_valid;
   wire [REL_FL_W-1:0] flight_data;
@@ -64,6 +70,7 @@ module cqf_rel_blocks (
   // A request already presented is held until taken, and the lane that presented
   // it keeps the port.
   reg [REL_NUM_SEQ-1:0] drop_mask_q;
+  wire [REL_NUM_SEQ-1:0] walk_clear = {{(REL_NUM_SEQ - 1) {1'b0}}, walk_tag_valid} << walk_tag;
   reg req_held_q;
   reg held_lane_q;
   reg turn_q;  // lane that goes first when both can act
@@ -72,21 +79,15 @@ module cqf_rel_blocks (
   wire [REL_LANES-1:0] want_issue;
   wire [REL_LANES-1:0] want_free;
   wire [REL_LANES-1:0] link_take;
-  wire [REL_LANES-1:0] req_end;
   wire [REL_LANES-1:0] req_frag;
-  wire [REL_LANES-1:0] req_skip;
-  wire [9:0] req_ctx[0:REL_LANES-1];
   wire [REL_SEQ_W-1:0] req_seq[0:REL_LANES-1];
 
   genvar g;
   generate
     for (g = 0; g < REL_LANES; g = g + 1) begin : g_req
       assign req_frag[g] = req_data[g*REL_REQ_W+REL_REQ_FRAG];
-      assign req_end[g] = req_data[g*REL_REQ_W+REL_REQ_END];
-      assign req_skip[g] = req_data[g*REL_REQ_W+REL_REQ_SKIP];
-      assign req_ctx[g] = req_data[g*REL_REQ_W+REL_REQ_CTX_LO+:10];
       assign req_seq[g] = req_data[g*REL_REQ_W+REL_REQ_SEQ_LO+:REL_SEQ_W];
-      assign gen_drop[g] = drop_mask_q[req_seq[g]] && !(req_held_q && (held_lane_q == g));
+      assign gen_drop[g] = gen_masked_q[g] && !(req_held_q && (held_lane_q == g));
       assign abandon[g] = (gen_state_q[g] == GEN_ISSUE) && gen_have_addr_q[g] && gen_drop[g];
       assign want_issue[g] = (gen_state_q[g] == GEN_ISSUE) && gen_have_addr_q[g] && !gen_drop[g]
                           && (reserved_q[g] < REL_BLKQ_DEPTH[2:0]) && flight_room;
@@ -103,10 +104,52 @@ module cqf_rel_blocks (
   wire free_push = want_free[lane];
   wire lane_moves = issue || free_push;
 
-  assign req_pop[0] = (abandon[0] && !req_end[0])
-                    || (!lane && ((issue_final && !req_end[0]) || free_push));
-  assign req_pop[1] = (abandon[1] && !req_end[1])
-                    || (lane && ((issue_final && !req_end[1]) || free_push));
+  assign req_pop[0] = (abandon[0] && !gen_end_q[0])
+                    || (!lane && ((issue_final && !gen_end_q[0]) || free_push));
+  assign req_pop[1] = (abandon[1] && !gen_end_q[1])
+                    || (lane && ((issue_final && !gen_end_q[1]) || free_push));
+
+  // A request stays at the head of its queue until its chain is done with it, so its
+  // fields are taken when the chain loads it, and the mask bit of its tag is kept
+  // beside them.
+  // The lane's drop of block words comes late, so the reserved count is formed
+  // with the issue first.
+  wire [2:0] reserved_issued[0:REL_LANES-1];
+  assign reserved_issued[0] = reserved_q[0] + {2'd0, issue && !lane};
+  assign reserved_issued[1] = reserved_q[1] + {2'd0, issue && lane};
+
+  integer l;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_end_q    <= {REL_LANES{1'b0}};
+      gen_skip_q   <= {REL_LANES{1'b0}};
+      gen_masked_q <= {REL_LANES{1'b0}};
+    end else begin
+      for (l = 0; l < REL_LANES; l = l + 1) begin
+        if ((gen_state_q[l] == GEN_IDLE) && req_valid[l]) begin
+          gen_end_q[l]  <= req_data[l*REL_REQ_W+REL_REQ_END];
+          gen_skip_q[l] <= req_data[l*REL_REQ_W+REL_REQ_SKIP];
+        end
+        gen_masked_q[l] <= rel_mask_next(
+            drop_mask_q,
+            walk_tag_valid,
+            walk_tag,
+            dec_drop_valid,
+            dec_drop_seq,
+            (gen_state_q[l] == GEN_IDLE) ? req_seq[l] : gen_seq_q[l]
+        );
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < REL_LANES; l = l + 1) begin
+      if ((gen_state_q[l] == GEN_IDLE) && req_valid[l]) begin
+        gen_seq_q[l] <= req_seq[l];
+        gen_ctx_q[l] <= req_data[l*REL_REQ_W+REL_REQ_CTX_LO+:10];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,18 +163,12 @@ module cqf_rel_blocks (
       if (lane_moves) begin
         turn_q <= !lane;
       end
-      if (walk_tag_valid) begin
-        drop_mask_q[walk_tag] <= 1'b0;
-      end
-      if (dec_drop_valid) begin
-        drop_mask_q[dec_drop_seq] <= 1'b1;
-      end
+      drop_mask_q <= (drop_mask_q & ~walk_clear) | dec_drop_set;
     end
   end
   assign rd_blk_req_valid = issue_ok;
   assign rd_blk_req_addr  = gen_addr_q[lane];
 
-  integer l;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_have_addr_q <= {REL_LANES{1'b0}};
@@ -143,7 +180,11 @@ module cqf_rel_blocks (
       end
     end else begin
       for (l = 0; l < REL_LANES; l = l + 1) begin
-        reserved_q[l] <= reserved_q[l] + {2'd0, issue && (lane == l[0])} - {1'b0, blk_release[2*l+:2]};
+        case (blk_release[2*l+:2])
+          2'd0: reserved_q[l] <= reserved_issued[l];
+          2'd1: reserved_q[l] <= reserved_issued[l] - 3'd1;
+          default: reserved_q[l] <= reserved_issued[l] - 3'd2;
+        endcase
         case (gen_state_q[l])
           GEN_IDLE: begin
             if (req_valid[l]) begin
@@ -156,12 +197,12 @@ module cqf_rel_blocks (
           GEN_ISSUE: begin
             if (abandon[l]) begin
               gen_have_addr_q[l] <= 1'b0;
-              gen_state_q[l]     <= req_end[l] ? GEN_FREE : GEN_IDLE;
+              gen_state_q[l]     <= gen_end_q[l] ? GEN_FREE : GEN_IDLE;
             end else if (issue && (lane == l[0])) begin
               gen_left_q[l]      <= gen_left_q[l] - 1'b1;
               gen_have_addr_q[l] <= 1'b0;
               if (issue_final) begin
-                gen_state_q[l] <= req_end[l] ? GEN_FREE : GEN_IDLE;
+                gen_state_q[l] <= gen_end_q[l] ? GEN_FREE : GEN_IDLE;
               end
             end
             if (link_take[l]) begin
@@ -182,7 +223,7 @@ module cqf_rel_blocks (
   // IN FLIGHT
   wire                flight_push = lane_moves;
   wire [REL_FL_W-1:0] flight_in = {
-    req_skip[lane], req_seq[lane], req_ctx[lane], free_push, !issue_final
+    gen_skip_q[lane], gen_seq_q[lane], gen_ctx_q[lane], free_push, !issue_final
   };
   wire                flight_is_free = flight_data[REL_FL_FREE];
   wire                flight_skip = flight_data[REL_FL_SKIP];
@@ -257,8 +298,8 @@ module cqf_rel_blocks (
       if (sym_start_valid) begin
         began_q[sym_start_seq] <= 1'b1;
       end
-      if (dec_drop_valid && dec_drop_park) begin
-        park_mask_q[dec_drop_seq] <= 1'b1;
+      if (dec_drop_park) begin
+        park_mask_q <= (park_mask_q & ~walk_clear) | dec_drop_set;
       end
       wait_q <= wait_q & ~park_mask_q;
       if (done_push && free_ready) begin
