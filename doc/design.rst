@@ -511,11 +511,13 @@ stage behind the skid make the 32-bit compare, so that stage still holds a
 single compare. A rise writes the stamp and sets the class to near.
 
 A scan visits one stream per cycle in four stages: it reads the stamp,
-subtracts the low words, subtracts the high words with the borrow, and
-writes the class. Every class is therefore formed again at most 68 cycles
-after any change of local time. A rise of the stream while its result is
-in the pipeline cancels that result, and in the class stage the rise's own
-write wins.
+subtracts the low words, subtracts the middle halves (bits 47 to 32) with
+the borrow, and subtracts the top halves with the borrow and writes the
+class. The middle stage keeps only whether its half of the distance is all
+zeros or all ones, which is all that the near test needs of it. Every
+class is therefore formed again at most 68 cycles after any change of
+local time. A rise of the stream while its result is in the pipeline
+cancels that result, and in the class stage the rise's own write wins.
 
 The classes give the 64-bit verdict for every message with a defined
 verdict, whose arrival is within one frame (4,915,200 cycles, under 2^23)

@@ -111,11 +111,13 @@ module cqf_cpl_start (
   reg [CQF_NUM_STREAM-1:0] ahead_q;  // stamp more than 2^30 ahead of local time
   wire [CQF_NUM_STREAM-1:0] en_rise = cfg_stream_dl_en & ~dl_en_q;
   localparam integer WordW = CQF_TIME_W - CPL_TIME_W;
+  localparam integer HalfW = WordW / 2;
   integer s;
 
-  // Scan stages: read, low word, high word, class. A rise of the stream in any
-  // stage cancels the result, because it was formed from the old stamp. In the
-  // class stage the rise's own write comes last and wins.
+  // Scan stages: read, low word, middle half of the high word, then its top
+  // half with the class. A rise of the stream in any stage cancels the result,
+  // because it was formed from the old stamp. In the class stage the rise's own
+  // write comes last and wins.
   reg [CQF_STREAM_W-1:0] scan_q;
   reg [CQF_STREAM_W-1:0] scan1_stream_q;
   reg scan1_valid_q;
@@ -129,38 +131,55 @@ module cqf_cpl_start (
   reg [CQF_STREAM_W-1:0] scan3_stream_q;
   reg scan3_valid_q;
   reg [1:0] scan3_top_q;
-  reg [WordW-1:0] scan3_diff_hi_q;
+  reg scan3_borrow_q;
+  reg scan3_mid_zero_q;  // distance bits 47 to 32 all clear
+  reg scan3_mid_ones_q;  // distance bits 47 to 32 all set
+  reg [HalfW-1:0] scan3_time_top_q;
+  reg [HalfW-1:0] scan3_stamp_top_q;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CPL_TIME_W-1:0] scan_diff_lo;  // only the top two bits are kept
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_borrow;
+  wire [HalfW-1:0] scan_diff_mid;
+  wire scan_borrow_mid;
+  wire [HalfW-1:0] scan_diff_top;
 
+  // Distance by word and half word
   assign {scan_borrow, scan_diff_lo} = {1'b0, time_now[CPL_TIME_W-1:0]} -
       {1'b0, scan1_stamp_q[CPL_TIME_W-1:0]};
+  assign {scan_borrow_mid, scan_diff_mid} = {1'b0, scan2_time_hi_q[HalfW-1:0]} -
+      {1'b0, scan2_stamp_hi_q[HalfW-1:0]} - {{HalfW{1'b0}}, scan2_borrow_q};
+  assign scan_diff_top = scan3_time_top_q - scan3_stamp_top_q -
+      {{(HalfW - 1) {1'b0}}, scan3_borrow_q};
 
   // Within 2^30 either way exactly when bits 63 to 30 of the distance agree.
-  wire scan3_near = ((scan3_diff_hi_q == {WordW{1'b0}}) && (scan3_top_q == 2'b00)) ||
-      ((scan3_diff_hi_q == {WordW{1'b1}}) && (scan3_top_q == 2'b11));
+  wire scan3_near =
+      (scan3_mid_zero_q && (scan_diff_top == {HalfW{1'b0}}) && (scan3_top_q == 2'b00)) ||
+      (scan3_mid_ones_q && (scan_diff_top == {HalfW{1'b1}}) && (scan3_top_q == 2'b11));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dl_en_q          <= {CQF_NUM_STREAM{1'b0}};
-      past_q           <= {CQF_NUM_STREAM{1'b0}};
-      ahead_q          <= {CQF_NUM_STREAM{1'b0}};
-      scan_q           <= {CQF_STREAM_W{1'b0}};
-      scan1_stream_q   <= {CQF_STREAM_W{1'b0}};
-      scan1_valid_q    <= 1'b0;
-      scan1_stamp_q    <= {CQF_TIME_W{1'b0}};
-      scan2_stream_q   <= {CQF_STREAM_W{1'b0}};
-      scan2_valid_q    <= 1'b0;
-      scan2_borrow_q   <= 1'b0;
-      scan2_top_q      <= 2'b00;
-      scan2_time_hi_q  <= {WordW{1'b0}};
-      scan2_stamp_hi_q <= {WordW{1'b0}};
-      scan3_stream_q   <= {CQF_STREAM_W{1'b0}};
-      scan3_valid_q    <= 1'b0;
-      scan3_top_q      <= 2'b00;
-      scan3_diff_hi_q  <= {WordW{1'b0}};
+      dl_en_q           <= {CQF_NUM_STREAM{1'b0}};
+      past_q            <= {CQF_NUM_STREAM{1'b0}};
+      ahead_q           <= {CQF_NUM_STREAM{1'b0}};
+      scan_q            <= {CQF_STREAM_W{1'b0}};
+      scan1_stream_q    <= {CQF_STREAM_W{1'b0}};
+      scan1_valid_q     <= 1'b0;
+      scan1_stamp_q     <= {CQF_TIME_W{1'b0}};
+      scan2_stream_q    <= {CQF_STREAM_W{1'b0}};
+      scan2_valid_q     <= 1'b0;
+      scan2_borrow_q    <= 1'b0;
+      scan2_top_q       <= 2'b00;
+      scan2_time_hi_q   <= {WordW{1'b0}};
+      scan2_stamp_hi_q  <= {WordW{1'b0}};
+      scan3_stream_q    <= {CQF_STREAM_W{1'b0}};
+      scan3_valid_q     <= 1'b0;
+      scan3_top_q       <= 2'b00;
+      scan3_borrow_q    <= 1'b0;
+      scan3_mid_zero_q  <= 1'b0;
+      scan3_mid_ones_q  <= 1'b0;
+      scan3_time_top_q  <= {HalfW{1'b0}};
+      scan3_stamp_top_q <= {HalfW{1'b0}};
       for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
         enabled_at_q[s] <= {CQF_TIME_W{1'b0}};
       end
@@ -181,16 +200,20 @@ module cqf_cpl_start (
       scan2_time_hi_q <= time_now[CQF_TIME_W-1:CPL_TIME_W];
       scan2_stamp_hi_q <= scan1_stamp_q[CQF_TIME_W-1:CPL_TIME_W];
 
-      // High word
+      // Middle half
       scan3_stream_q <= scan2_stream_q;
       scan3_valid_q <= scan2_valid_q && !en_rise[scan2_stream_q];
       scan3_top_q <= scan2_top_q;
-      scan3_diff_hi_q <= scan2_time_hi_q - scan2_stamp_hi_q - {{(WordW - 1) {1'b0}}, scan2_borrow_q};
+      scan3_borrow_q <= scan_borrow_mid;
+      scan3_mid_zero_q <= (scan_diff_mid == {HalfW{1'b0}});
+      scan3_mid_ones_q <= (scan_diff_mid == {HalfW{1'b1}});
+      scan3_time_top_q <= scan2_time_hi_q[WordW-1-:HalfW];
+      scan3_stamp_top_q <= scan2_stamp_hi_q[WordW-1-:HalfW];
 
-      // Class
+      // Top half and class
       if (scan3_valid_q) begin
-        past_q[scan3_stream_q]  <= !scan3_near && !scan3_diff_hi_q[WordW-1];
-        ahead_q[scan3_stream_q] <= !scan3_near && scan3_diff_hi_q[WordW-1];
+        past_q[scan3_stream_q]  <= !scan3_near && !scan_diff_top[HalfW-1];
+        ahead_q[scan3_stream_q] <= !scan3_near && scan_diff_top[HalfW-1];
       end
 
       for (s = 0; s < CQF_NUM_STREAM; s = s + 1) begin
