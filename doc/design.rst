@@ -447,10 +447,12 @@ would not fit in one cycle. A failed section that ends its message costs one
 extra cycle before the end item goes out.
 
 Ahead of the skid the start also picks the air time of the reference
-symbol (startSymbolId) at the chosen numerology, and a 22-bit signed offset:
-the span from the reference symbol to symbol 13 of the same slot, less the
-lead of 512 cycles and the stream's ``LATENCY_DL``. The span comes from a
-constant table written out per numerology and startSymbolId:
+symbol (startSymbolId) at the chosen numerology, the stream's ``LATENCY_DL``,
+and a 20-bit signed span: the distance from the reference symbol to symbol 13
+of the same slot, less the lead of 512 cycles. The skid carries the span and
+the latency apart, because their difference does not fit in the cycle behind
+the window FIFO's read, the stream select and the latency mux. The span comes
+from a constant table written out per numerology and startSymbolId:
 
 .. list-table::
    :header-rows: 1
@@ -466,11 +468,13 @@ constant table written out per numerology and startSymbolId:
    * - 2, slotId odd
      - ``(13 - s) * L``
 
-The first beat of every message then waits one cycle behind the skid, in
-which two registers are loaded: the row's seal cycle, ``air + offset`` on
-32 bits, and the enable check below. Each is one 32-bit add or compare. The
-wait costs one cycle per message, which the parser has to spare at line
-rate.
+The row's seal cycle is ``air + span - LATENCY_DL`` on 32 bits. The first
+beat of every message waits one cycle behind the skid, in which the enable
+check below and the low 16 bits of the seal, with their carry of -1, 0 or 1,
+are registered. The parser's item register adds the high 16 bits as it loads
+the first beat. A whole 32-bit add in either cycle missed or barely met
+timing at the slow corner, so the add is split. The wait costs one cycle per
+message, which the parser has to spare at line rate.
 
 Enable stamps
 ~~~~~~~~~~~~~

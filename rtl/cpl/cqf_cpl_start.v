@@ -279,8 +279,6 @@ module cqf_cpl_start (
   end
 
   wire [CPL_LAT_W-1:0] win_latency = cfg_latency_dl[win_stream*CPL_LAT_W+:CPL_LAT_W];
-  wire [CPL_OFFSET_W-1:0] win_offset = {{(CPL_OFFSET_W - CPL_SPAN_W) {win_span[CPL_SPAN_W-1]}}, win_span}
-      - {{(CPL_OFFSET_W - CPL_LAT_W) {1'b0}}, win_latency};
   wire [CPL_TIME_W-1:0] win_enabled_at = enabled_at_q[win_stream][CPL_TIME_W-1:0];
   wire win_near = win_dir && !past_q[win_stream];
 
@@ -307,9 +305,10 @@ module cqf_cpl_start (
   // The window beat, its header and the start decision are registered ahead of
   // the word stage, because the window FIFO's read mux and both word steps do
   // not fit one cycle. Header bits that the parser does not read are trimmed by
-  // synthesis.
+  // synthesis. The span and the latency cross the skid apart, because their
+  // difference does not fit behind the stream select and the latency mux.
   localparam integer StartW = 3 + CQF_STREAM_W + CQF_ABS_W + CQF_NUM_PRB_W + 2 * CPL_TIME_W
-      + CPL_OFFSET_W + 1;
+      + CPL_SPAN_W + CPL_LAT_W + 1;
   localparam integer SkidW = StartW + CQF_WH_W + 64 + 8 + 3;
 
   wire raw_valid;
@@ -318,7 +317,8 @@ module cqf_cpl_start (
   wire [2:0] raw_kind;
   wire [CPL_TIME_W-1:0] raw_air;
   wire [CPL_TIME_W-1:0] raw_enabled_at;
-  wire [CPL_OFFSET_W-1:0] raw_offset;
+  wire [CPL_SPAN_W-1:0] raw_span;
+  wire [CPL_LAT_W-1:0] raw_latency;
   wire raw_near;
 
   cqf_skid #(
@@ -335,7 +335,8 @@ module cqf_cpl_start (
         win_nprb,
         sel_air,
         win_enabled_at,
-        win_offset,
+        win_span,
+        win_latency,
         win_near,
         win_cp_hdr[CQF_WH_W-1:0],
         win_cp_data,
@@ -353,7 +354,8 @@ module cqf_cpl_start (
         cp_nprb,
         raw_air,
         raw_enabled_at,
-        raw_offset,
+        raw_span,
+        raw_latency,
         raw_near,
         cp_hdr,
         cp_data,
@@ -365,22 +367,41 @@ module cqf_cpl_start (
   );
 
   // START CHECK
-  // The first beat of a message waits one cycle behind the skid while its seal
-  // and its enable compare are registered, so each takes a stage of its own.
+  // The first beat of a message waits one cycle behind the skid while its
+  // enable compare and the low half of its seal are registered. The high half
+  // is added in the parser's item stage, which loads cp_seal with the first
+  // beat. The seal add is split because a whole 32-bit add in either stage
+  // leaves too little timing margin.
+  localparam integer SealLoW = CPL_TIME_W / 2;
+  localparam integer OffsetHiW = CPL_OFFSET_W - SealLoW;
+
   reg check_done_q;
   reg [2:0] kind_q;
-  reg [CPL_TIME_W-1:0] seal_q;
+  reg [SealLoW-1:0] seal_lo_q;
+  reg [1:0] seal_carry_q;  // signed, -1 to 1
+  reg [CPL_TIME_W-SealLoW-1:0] air_hi_q;
+  reg [OffsetHiW-1:0] offset_hi_q;  // signed, span less latency above the low half
   reg [CPL_TIME_W-1:0] arrival_q;
   wire [CPL_TIME_W-1:0] raw_arrival = cp_hdr[CQF_MH_ARRIVAL_LO+:CPL_TIME_W];
   wire [CPL_TIME_W-1:0] enable_lead = raw_arrival - raw_enabled_at;
   wire hold = raw_first && !check_done_q;
   wire check = raw_valid && hold;
 
+  // Low half of air + span - latency, with a carry of -1, 0 or 1
+  wire [SealLoW+1:0] seal_lo_sum = {2'b00, raw_air[SealLoW-1:0]} +
+      {2'b00, raw_span[SealLoW-1:0]} - {2'b00, raw_latency[SealLoW-1:0]};
+  wire [OffsetHiW-1:0] raw_offset_hi = {
+    {(OffsetHiW - CPL_SPAN_W + SealLoW) {raw_span[CPL_SPAN_W-1]}}, raw_span[CPL_SPAN_W-1:SealLoW]
+  } - {{(OffsetHiW - CPL_LAT_W + SealLoW) {1'b0}}, raw_latency[CPL_LAT_W-1:SealLoW]};
+  wire [CPL_TIME_W-SealLoW-1:0] seal_hi = air_hi_q +
+      {{(CPL_TIME_W - SealLoW - OffsetHiW) {offset_hi_q[OffsetHiW-1]}}, offset_hi_q} +
+      {{(CPL_TIME_W - SealLoW - 2) {seal_carry_q[1]}}, seal_carry_q};
+
   assign cp_valid = raw_valid && !hold;
   assign raw_ready = cp_ready && !hold;
   assign cp_first = raw_first;
   assign cp_kind = kind_q;
-  assign cp_seal = seal_q;
+  assign cp_seal = {seal_hi, seal_lo_q};
   assign cp_arrival = arrival_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -398,8 +419,11 @@ module cqf_cpl_start (
 
   always @(posedge clk) begin
     if (check) begin
-      seal_q    <= raw_air + {{(CPL_TIME_W - CPL_OFFSET_W) {raw_offset[CPL_OFFSET_W-1]}}, raw_offset};
-      arrival_q <= raw_arrival;
+      seal_lo_q    <= seal_lo_sum[SealLoW-1:0];
+      seal_carry_q <= seal_lo_sum[SealLoW+1:SealLoW];
+      air_hi_q     <= raw_air[CPL_TIME_W-1:SealLoW];
+      offset_hi_q  <= raw_offset_hi;
+      arrival_q    <= raw_arrival;
     end
   end
 
