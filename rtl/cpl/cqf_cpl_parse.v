@@ -404,6 +404,7 @@ module cqf_cpl_parse (
   reg [   CQF_COMP_W-1:0] s1_comp_q;
   reg                     s1_ok_q;
   reg                     s1_bad_q;
+  reg [     CPL_PS_W-1:0] s1_state_q;  // parse state after the beat
   reg [ CPL_EXTCNT_W-1:0] s1_ext_q;
   reg                     s1_ul_q;
   reg                     s1_type3_q;
@@ -457,7 +458,8 @@ module cqf_cpl_parse (
       s1_sym_q     <= hi_sec_done ? hi_sym : lo_sym;
       s1_comp_q    <= hi_sec_done ? hi_comp : lo_comp;
       s1_ok_q      <= cp_ok;
-      s1_bad_q     <= lo_bad || (lo_state != CPL_PS_DONE);
+      s1_bad_q     <= lo_bad;
+      s1_state_q   <= lo_state;
       s1_ext_q     <= lo_ext_cnt;
       s1_ul_q       <= first ? start_ul : msg_ul_q;
       s1_type3_q    <= first ? type3 : msg_type3_q;
@@ -503,6 +505,9 @@ module cqf_cpl_parse (
   wire sec_bad = sec_rb || sym_bad || prb_bad || comp_bad;
 
   // MESSAGE VERDICT
+  // The compare of the parse state with DONE sits behind the item register to
+  // keep it off the path through both word steps.
+  wire msg_bad = s1_bad_q || (s1_state_q != CPL_PS_DONE);
   reg prep_bad_q;
   wire sec_rejected = s1_sec_q && s1_check_q && sec_bad;
   wire any_sec_bad = (prep_bad_q && !s1_start_q) || sec_rejected;
@@ -546,7 +551,7 @@ module cqf_cpl_parse (
   end
 
   assign ul_end      = ul_end_need && ul_final;
-  assign ul_commit   = s1_ok_q && !s1_bad_q;
+  assign ul_commit   = s1_ok_q && !msg_bad;
   assign ul_stream   = s1_stream_q;
   assign ul_aslot    = s1_slot_q;
   assign ul_frame    = s1_frame_q;
@@ -577,9 +582,9 @@ module cqf_cpl_parse (
   assign item_prb_last = prb_last;
   assign item_sym_last = sym_last;
   assign item_ok = s1_ok_q;
-  assign item_commit = s1_ok_q && s1_store_q && !s1_bad_q;
-  assign item_kind = (ontime && (s1_bad_q || any_sec_bad)) ? CQF_CK_CORRUPT : s1_kind_q;
-  assign item_ext = s1_bad_q ? {CPL_EXTCNT_W{1'b0}} : s1_ext_q;
+  assign item_commit = s1_ok_q && s1_store_q && !msg_bad;
+  assign item_kind = (ontime && (msg_bad || any_sec_bad)) ? CQF_CK_CORRUPT : s1_kind_q;
+  assign item_ext = msg_bad ? {CPL_EXTCNT_W{1'b0}} : s1_ext_q;
   // Uplink sections are counted by ulc when stored.
   assign item_ul_sec = {CPL_NSEC_W{1'b0}};
 
