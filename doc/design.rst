@@ -447,10 +447,12 @@ would not fit in one cycle. A failed section that ends its message costs one
 extra cycle before the end item goes out.
 
 Ahead of the skid the start also picks the air time of the reference
-symbol (startSymbolId) at the chosen numerology, and a 22-bit signed offset:
-the span from the reference symbol to symbol 13 of the same slot, less the
-lead of 512 cycles and the stream's ``LATENCY_DL``. The span comes from a
-constant table written out per numerology and startSymbolId:
+symbol (startSymbolId) at the chosen numerology, the stream's ``LATENCY_DL``,
+and a 20-bit signed span: the distance from the reference symbol to symbol 13
+of the same slot, less the lead of 512 cycles. The skid carries the span and
+the latency apart, because their difference does not fit in the cycle behind
+the window FIFO's read, the stream select and the latency mux. The span comes
+from a constant table written out per numerology and startSymbolId:
 
 .. list-table::
    :header-rows: 1
@@ -466,11 +468,13 @@ constant table written out per numerology and startSymbolId:
    * - 2, slotId odd
      - ``(13 - s) * L``
 
-The first beat of every message then waits one cycle behind the skid, in
-which two registers are loaded: the row's seal cycle, ``air + offset`` on
-32 bits, and the enable check below. Each is one 32-bit add or compare. The
-wait costs one cycle per message, which the parser has to spare at line
-rate.
+The row's seal cycle is ``air + span - LATENCY_DL`` on 32 bits. The first
+beat of every message waits one cycle behind the skid, in which the enable
+check below and the low 16 bits of the seal, with their carry of -1, 0 or 1,
+are registered. The parser's item register adds the high 16 bits as it loads
+the first beat. A whole 32-bit add in either cycle missed or barely met
+timing at the slow corner, so the add is split. The wait costs one cycle per
+message, which the parser has to spare at line rate.
 
 Enable stamps
 ~~~~~~~~~~~~~
@@ -511,11 +515,13 @@ stage behind the skid make the 32-bit compare, so that stage still holds a
 single compare. A rise writes the stamp and sets the class to near.
 
 A scan visits one stream per cycle in four stages: it reads the stamp,
-subtracts the low words, subtracts the high words with the borrow, and
-writes the class. Every class is therefore formed again at most 68 cycles
-after any change of local time. A rise of the stream while its result is
-in the pipeline cancels that result, and in the class stage the rise's own
-write wins.
+subtracts the low words, subtracts the middle halves (bits 47 to 32) with
+the borrow, and subtracts the top halves with the borrow and writes the
+class. The middle stage keeps only whether its half of the distance is all
+zeros or all ones, which is all that the near test needs of it. Every
+class is therefore formed again at most 68 cycles after any change of
+local time. A rise of the stream while its result is in the pipeline
+cancels that result, and in the class stage the rise's own write wins.
 
 The classes give the 64-bit verdict for every message with a defined
 verdict, whose arrival is within one frame (4,915,200 cycles, under 2^23)
