@@ -354,6 +354,19 @@ and checks every released beat with the model, as above.
        stream, and U-plane for p again on time on the new timeline before the
        write (seed 1 PRBs 6 to 11, seed 2 all, counting ``UP_DUP_PRB``
        once); old and new blocks come back with the flush credit
+   * - ``held_again_released``
+     - as ``held_data_again`` with both streams kept enabled, so p is
+       released on its release cycle on the new timeline with all 12 PRBs;
+       ``BUF_STATUS`` read before and after the timeout of the held credits
+   * - ``held_again_desc_limit``
+     - a 70-PRB carrier whose stream holds PRBs 0 to 39 of p to p + 2 as
+       one-PRB fragments at the step back; PRBs 40 to 69 of p come again as
+       one-PRB messages, the last 6 count ``DL_DESC`` (64 descriptors per
+       context with the held ones), and p is released with PRBs 0 to 63
+   * - ``held_again_abort``
+     - as ``held_again_released`` seed 1 with the message for PRBs 6 to 11
+       aborted (``ABORT`` 1); its blocks come back at its end and p is
+       released with PRBs 0 to 5 alone
    * - ``held_epoch_walk``
      - both streams, on eAxC entries 0 and 1, hold p to p + 2 at a step back
        of a frame and more, and an ``EPOCH_HI`` write (seed 1 the same

@@ -102,6 +102,7 @@ typedef struct {
   odu_frame_t *frame;
   int order;
   uint64_t presented; /* testbench cycle of the first beat, 0 for the arrival's */
+  int bad;
 } queued_t;
 
 static queued_t queued[MAX_QUEUED];
@@ -141,6 +142,7 @@ void queue_frame(uint64_t arrival, const odu_frame_t *frame) {
   }
   q->arrival = arrival;
   q->presented = 0;
+  q->bad = 0;
   q->frame = (odu_frame_t *)malloc(sizeof(odu_frame_t));
   *q->frame = *frame;
   q->order = queued_count++;
@@ -212,6 +214,8 @@ static int by_arrival(const void *x, const void *y) {
 
 void present_last_from(uint64_t cycle) { queued[queued_count - 1].presented = cycle; }
 
+void end_last_bad(void) { queued[queued_count - 1].bad = 1; }
+
 /* Sends in arrival order on the timeline in force, numbering SEQ_ID per eAxC and plane in that order */
 void send_queued(void) {
   qsort(queued, (size_t)queued_count, sizeof(queued_t), by_arrival);
@@ -220,7 +224,7 @@ void send_queued(void) {
     const uint8_t *e = q->frame->bytes + q->frame->ecpri_offset;
     frame_set_sequence(q->frame, next_sequence(e)[e[1] == 0]++);
     uint64_t sent =
-        q->presented ? cmd_frame_from(q->arrival, q->presented, q->frame) : cmd_frame(q->arrival, q->frame, 0, 0);
+        q->presented ? cmd_frame_from(q->arrival, q->presented, q->frame) : cmd_frame(q->arrival, q->frame, q->bad, 0);
     uint64_t end = sent + mac_duration(q->frame->length);
     if (end > last_end) last_end = end;
     if (end > last_arrival) last_arrival = end;

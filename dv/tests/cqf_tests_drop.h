@@ -63,6 +63,8 @@ void queue_control_part(uint64_t n, int id, int start_prb, int num_prb, int beam
 void queue_data_part(uint64_t n, int id, int start_prb, int num_prb, uint64_t arrival);
 /* The frame queued last keeps its stamp, and the MAC presents its first beat from the given testbench cycle */
 void present_last_from(uint64_t cycle);
+/* The frame queued last ends with mac_rx_tuser set */
+void end_last_bad(void);
 void send_queued(void);
 void read_blocks_after_frames(void);
 /* End of the last frame sent, as local time when it was sent */

@@ -17,6 +17,9 @@
 #define WALK_WRITE 20000
 #define EPOCH_BEFORE_P 4500
 #define FRESH 3 /* new-grid fragments after an epoch write */
+#define WIDE_PRBS 70
+#define HELD_FRAGMENTS 40
+#define FRAGMENT_GAP 40 /* between one-PRB messages, past the wire time of each */
 
 enum { LATER, EARLIER }; /* lane 0 releases a symbol after lane 1 */
 
@@ -30,6 +33,7 @@ typedef struct {
 
 static lane_t lanes[LANES];
 static int lane_in_use;
+static int held_split; /* the part lane holds one-PRB fragments */
 
 /* The drop helpers queue and plan for the lane in use */
 static void use_lane(int k) {
@@ -61,9 +65,10 @@ static void write_lane_enable(int k, uint64_t access, int enabled) {
 
 /* SET-UP */
 /* Lane 0 as in the drop tests, lane 1 enabled once the window set is active, clear of its first-release edge */
-static void start_lanes(void) {
+static void start_lanes(int prbs) {
   static const uint32_t windows[3] = {13000, 100000, 611};
   plan(1000, windows);
+  dr.prbs = prbs;
   start(1);
   lane_in_use = 0;
   lanes[0] = (lane_t){STREAM, EAXC, dr.latency, 0, 0};
@@ -96,8 +101,9 @@ typedef struct {
 } walk_t;
 
 /* Q to Q + 2 of both lanes are released with data before the step, and P to P + 2 hold data in the PRBs from
-   0 below held_prbs on lane k_part, all PRBs on the other. The pulse comes after the seal of P on both lanes
-   and before its release cycle on both, and the landing leaves a walk of about back cycles back to P. */
+   0 below held_prbs on lane k_part (one fragment each, or one per PRB with held_split set), all PRBs on the
+   other. The pulse comes after the seal of P on both lanes and before its release cycle on both, and the
+   landing leaves a walk of about back cycles back to P. */
 static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
   walk_t w;
   w.p = released_from(dr.boundary + 160000 + back);
@@ -117,10 +123,15 @@ static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
   for (int k = 0; k < LANES; k++) {
     use_lane(k);
     uint64_t spread = LANE_SPREAD * (uint64_t)k;
-    int prbs = k == k_part ? held_prbs : PRBS;
+    int prbs = k == k_part ? held_prbs : dr.prbs;
     queue_control(w.p, HELD, 232 + k, air_of(w.p) - CONTROL_LEAD + spread);
-    for (uint64_t i = 0; i < HELD && prbs; i++)
-      queue_data_part(w.p + i, SECTION, 0, prbs, air_of(w.p + i) - DATA_LEAD + spread);
+    for (uint64_t i = 0; i < HELD && prbs; i++) {
+      uint64_t a = air_of(w.p + i) - DATA_LEAD + spread;
+      if (k != k_part || !held_split) queue_data_part(w.p + i, SECTION, 0, prbs, a);
+      else
+        for (int prb = 0; prb < prbs; prb++)
+          queue_data_part(w.p + i, SECTION, prb, 1, a + FRAGMENT_GAP * (uint64_t)prb);
+    }
   }
   use_lane(0);
   send_queued();
@@ -143,8 +154,8 @@ static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
 
 /* Every message on time, none of the refusals or late releases, and the counters and BUF_STATUS read once
    the credit of the last symbol released is past its timeout */
-static void finish_lanes(uint64_t last_release, uint32_t duplicates) {
-  static const int zero[] = {CQM_CTX_BUSY, CQM_CTX_SEALED, CQM_DL_DESC, CQM_DL_EXHAUST, CQM_UP_NOMATCH,
+static void finish_lanes(uint64_t last_release, uint32_t duplicates, uint32_t refused) {
+  static const int zero[] = {CQM_CTX_BUSY, CQM_CTX_SEALED, CQM_DL_EXHAUST, CQM_UP_NOMATCH,
                              CQM_ROW_STALE, CQM_ROW_OVERLAP, CQM_REL_LATE, CQM_REL_MISSED};
   use_lane(0);
   for (int k = 0; k < LANES; k++) {
@@ -154,6 +165,7 @@ static void finish_lanes(uint64_t last_release, uint32_t duplicates) {
   }
   for (unsigned i = 0; i < sizeof(zero) / sizeof(zero[0]); i++) cmd_target(CQM_GLOBAL(zero[i]), 0, 0);
   cmd_target(CQM_GLOBAL(CQM_UP_DUP_PRB), duplicates, duplicates);
+  cmd_target(CQM_GLOBAL(CQM_DL_DESC), refused, refused);
   uint64_t t = last_release + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
   if (t < frames_end() + QUIET) t = frames_end() + QUIET;
   cmd_read_counters(tb_cycle_of(t));
@@ -190,7 +202,7 @@ static void walk_disable(int disabled, int held_prbs, int again_from) {
   uint64_t back = sc.seed % 2 ? 200000 : 60000;
   int other = 1 - disabled;
   uint32_t duplicates = 0;
-  start_lanes();
+  start_lanes(PRBS);
   walk_t w = hold_and_step(back, disabled, held_prbs);
 
   /* Data for the held symbol again */
@@ -238,7 +250,7 @@ static void walk_disable(int disabled, int held_prbs, int again_from) {
   uint64_t after = timed_out > a ? timed_out : a;
   if (after < enable + CQM_FIRST_RELEASE_GAP) after = enable + CQM_FIRST_RELEASE_GAP;
   uint64_t last = closing_slot(after + 300);
-  finish_lanes(last, duplicates);
+  finish_lanes(last, duplicates, 0);
   fprintf(stdout,
           "scenario: P %llu held on streams %d and %d (release cycles %llu and %llu), step back of %llu cycles at "
           "%llu, stream %d disabled at %llu and enabled at %llu, P + 4 of stream %d at %llu\n",
@@ -264,6 +276,81 @@ static void test_held_no_data(void) { walk_disable(sc.seed % 2 ? LATER : EARLIER
    whole carrier, which counts UP_DUP_PRB once and stores PRBs 6 to 11 alone. */
 static void test_held_data_again(void) { walk_disable(LATER, PRBS / 2, sc.seed % 2 ? PRBS / 2 : 0); }
 
+/* TEST BODY: DATA FOR THE HELD SYMBOL AGAIN, STREAM KEPT ENABLED */
+/* Lane 0 holds PRBs 0 below held_prbs of P to P + 2 at the step back, as one fragment or, with split, as
+   one-PRB fragments. PRBs again_from to the carrier's end of its P come again on time on the new timeline,
+   before P's seal there, as one message or as one-PRB messages. Both lanes stay enabled, so P is released on
+   its new release cycle with what was held and what was admitted after the step. BUF_STATUS is read before
+   and after the timeout of the credit of lane 0's P + 2, and a slot of both lanes follows. */
+static void walk_again(int prbs, int held_prbs, int again_from, int split, int bad, uint32_t duplicates,
+                       uint32_t refused) {
+  uint64_t back = sc.seed % 2 ? 200000 : 60000;
+  start_lanes(prbs);
+  held_split = split;
+  walk_t w = hold_and_step(back, LATER, held_prbs);
+  held_split = 0;
+
+  /* Data for the held symbol again */
+  use_lane(LATER);
+  uint64_t a = air_of(w.p) - AGAIN_LEAD;
+  if (a < w.landing + 3 * MESSAGE_MARGIN) a = w.landing + 3 * MESSAGE_MARGIN;
+  uint64_t last_arrival = a;
+  if (!split) queue_data_part(w.p, SECTION, again_from, prbs - again_from, a);
+  else
+    for (int prb = again_from; prb < prbs; prb++) {
+      last_arrival = a + FRAGMENT_GAP * (uint64_t)(prb - again_from);
+      queue_data_part(w.p, SECTION, prb, 1, last_arrival);
+    }
+  if (air_of(w.p) - last_arrival < dr.window[W_MIN_UP] + 400) dpi_error("scenario: P's data again is not on time");
+
+  /* An aborted frame counts ABORT alone */
+  if (bad) {
+    end_last_bad();
+    dr.data--;
+  }
+  send_queued();
+  cmd_read(tb_cycle_of(frames_end() + QUIET), CQM_REG_BUF_STATUS);
+  use_lane(0);
+
+  /* Lane 0's held credits due and timed out */
+  uint64_t due = lane_release(LATER, w.p + HELD - 1) + CQM_CREDIT_DELAY;
+  cmd_read(tb_cycle_of(due) - 1500, CQM_REG_BUF_STATUS);
+  uint64_t timed_out = due + CQM_CREDIT_TIMEOUT + 300;
+  cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
+  cmd_target(CQM_GLOBAL(CQM_ABORT), (uint32_t)bad, (uint32_t)bad);
+
+  uint64_t last = closing_slot(timed_out + 300);
+  finish_lanes(last, duplicates, refused);
+  fprintf(stdout,
+          "scenario: P %llu held on streams %d and %d (release cycles %llu and %llu), step back of %llu cycles at "
+          "%llu, PRBs %d to %d of P on stream %d again from %llu to %llu%s\n",
+          (unsigned long long)w.p, lanes[0].stream, lanes[1].stream, (unsigned long long)lane_release(0, w.p),
+          (unsigned long long)lane_release(1, w.p), (unsigned long long)(w.pulse + 1 - w.landing),
+          (unsigned long long)w.pulse, again_from, prbs - 1, lanes[LATER].stream, (unsigned long long)a,
+          (unsigned long long)last_arrival, bad ? " in an aborted frame" : "");
+}
+
+/* TEST: DATA FOR THE HELD SYMBOL AGAIN, THEN RELEASED */
+/* Lane 0 holds PRBs 0 to 5 of P to P + 2. Seed 1 sends PRBs 6 to 11 of P again after the step, seed 2 the
+   whole carrier, which counts UP_DUP_PRB once and stores PRBs 6 to 11 alone. P is released with all 12. */
+static void test_held_again_released(void) {
+  int whole = !(sc.seed % 2);
+  walk_again(PRBS, PRBS / 2, whole ? 0 : PRBS / 2, 0, 0, (uint32_t)whole, 0);
+}
+
+/* TEST: HELD AND NEW FRAGMENTS PAST THE DESCRIPTOR LIMIT */
+/* On a 70-PRB carrier lane 0 holds PRBs 0 to 39 of P to P + 2 as 40 one-PRB fragments each. PRBs 40 to 69
+   of P come again as one-PRB messages, so the 25th to 30th of them find 64 descriptors in P's context and
+   count DL_DESC. */
+static void test_held_again_desc_limit(void) {
+  walk_again(WIDE_PRBS, HELD_FRAGMENTS, HELD_FRAGMENTS, 1, 0, 0, WIDE_PRBS - 64);
+}
+
+/* TEST: DATA FOR THE HELD SYMBOL AGAIN IN AN ABORTED FRAME */
+/* As held_again_released seed 1, with the message for PRBs 6 to 11 ending with mac_rx_tuser set, so nothing
+   of it is stored and P is released with PRBs 0 to 5 alone. */
+static void test_held_again_abort(void) { walk_again(PRBS, PRBS / 2, PRBS / 2, 0, 1, 0, 0); }
+
 /* TEST: AN EPOCH WRITE DURING THE WALK */
 /* Both lanes hold P to P + 2 at a step back of one frame and 40,000 cycles (seed 1) or 345,678 (seed 2), so
    the write at W, 4,500 cycles before lane 0's release cycle of P, comes more than a frame after the step and
@@ -276,7 +363,7 @@ static void test_held_data_again(void) { walk_disable(LATER, PRBS / 2, sc.seed %
 static void test_held_epoch_walk(void) {
   uint64_t back = CQM_CYCLES_PER_FRAME + (sc.seed % 2 ? 40000 : 345678);
   uint64_t shift = sc.seed % 2 ? 0 : cqm_symbol_length(MU) + 1000;
-  start_lanes();
+  start_lanes(PRBS);
   walk_t w = hold_and_step(back, 0, PRBS);
 
   /* The write clear of the releases of the old grid and the first releases of the new one */
@@ -335,7 +422,7 @@ static void test_held_epoch_walk(void) {
            CQM_REG_BUF_STATUS);
 
   last = closing_slot(judged[FRESH - 1] + 300);
-  finish_lanes(last, 0);
+  finish_lanes(last, 0, 0);
   fprintf(stdout,
           "scenario: P %llu held on streams %d and %d, step back of %llu cycles at %llu, epoch moved by %llu at "
           "%llu, enabled again at %llu\n",
@@ -351,6 +438,9 @@ static const test_case_t held_tests[] = {
     {"held_epoch_walk", test_held_epoch_walk},
     {"held_no_data", test_held_no_data},
     {"held_data_again", test_held_data_again},
+    {"held_again_released", test_held_again_released},
+    {"held_again_desc_limit", test_held_again_desc_limit},
+    {"held_again_abort", test_held_again_abort},
 };
 
 int run_scenario_held(const char *name) {
