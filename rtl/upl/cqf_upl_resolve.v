@@ -68,6 +68,7 @@ module cqf_upl_resolve (
   // SECTION STATE
   reg [UPL_NPRB_W-1:0] start_q;
   reg [UPL_NPRB_W-1:0] num_q;
+  reg [10:0] sec_end_q;  // start plus count, added as the record is taken
   reg [7:0] comp_q;
   reg [UPL_SIZE_W-1:0] size_q;
   reg [UPL_HDR_LEN_W-1:0] hdr_len_q;
@@ -84,7 +85,7 @@ module cqf_upl_resolve (
   reg walk_taken_q;  // stored state of the PRB at pos_q
 
   wire [1:0] rec_type = rec_data[UPL_REC_TYPE_LO+:2];
-  wire [10:0] sec_end = {1'b0, start_q} + {1'b0, num_q};
+  wire [10:0] sec_end = sec_end_q;
   wire [8:0] entry_start = entry_q[CQF_EN_START_LO+:CQF_PRB_W];
   wire [9:0] entry_end = {1'b0, entry_start} + {1'b0, entry_q[CQF_EN_NUM_LO+:CQF_NUM_PRB_W]};
   wire section_empty = (num_q == {UPL_NPRB_W{1'b0}});
@@ -284,38 +285,37 @@ module cqf_upl_resolve (
   end
 
   // NEXT RUN BOUNDARY
-  reg [GROUPS-1:0] group_any;
-  reg [GROUPS-1:0] group_first;
-  reg [GROUPS-1:0] group_below;
-  reg [       4:0] group_sel;
-  reg [      15:0] group_bits;
-  reg [      15:0] bit_first;
-  reg [       3:0] offset;
-  reg [       8:0] run_end;
-  reg [ PAD_W-1:0] edge_next;
+  // Each group finds its lowest start on its own, and the lowest group with one is picked
+  // by a one-hot select, so no group's bits pass through a mux before the encoders.
+  reg     [  GROUPS-1:0] group_any;
+  reg     [  GROUPS-1:0] group_first;
+  reg     [  GROUPS-1:0] group_below;
+  reg     [   PAD_W-1:0] group_low;  // lowest start of each group
+  reg     [9*GROUPS-1:0] group_end;  // its PRB
+  reg     [         8:0] run_end;
+  reg     [   PAD_W-1:0] edge_next;
+  integer                bit_index;
 
   always @(*) begin
+    group_end = {(9 * GROUPS) {1'b0}};
     for (i = 0; i < GROUPS; i = i + 1) begin
-      group_any[i] = |edge_q[16*i+:16];
+      group_any[i]        = |edge_q[16*i+:16];
+      group_low[16*i+:16] = edge_q[16*i+:16] & (~edge_q[16*i+:16] + 16'd1);
+      for (bit_index = 15; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (edge_q[16*i+bit_index]) group_end[9*i+:9] = {i[4:0], bit_index[3:0]};
+      end
     end
     group_below[0] = 1'b0;
     for (i = 1; i < GROUPS; i = i + 1) begin
       group_below[i] = group_below[i-1] || group_any[i-1];
     end
     group_first = group_any & ~group_below;
-    group_sel   = 5'd0;
-    for (i = GROUPS - 1; i >= 0; i = i - 1) begin
-      if (group_any[i]) group_sel = i[4:0];
+    run_end = (|group_any) ? 9'd0 : sec_end[8:0];
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      run_end = run_end | ({9{group_first[i]}} & group_end[9*i+:9]);
     end
-    group_bits = edge_q[16*group_sel+:16];
-    bit_first  = group_bits & (~group_bits + 16'd1);
-    offset     = 4'd0;
-    for (i = 15; i >= 0; i = i - 1) begin
-      if (group_bits[i]) offset = i[3:0];
-    end
-    run_end = (|group_any) ? {group_sel, offset} : sec_end[8:0];
     for (i = 0; i < PAD_W; i = i + 1) begin
-      edge_next[i] = edge_q[i] && !(group_first[i/16] && bit_first[i%16]);
+      edge_next[i] = edge_q[i] && !(group_first[i/16] && group_low[i]);
     end
   end
 
@@ -409,6 +409,7 @@ module cqf_upl_resolve (
       dup_q       <= {UPL_EVCNT_W{1'b0}};
       start_q     <= {UPL_NPRB_W{1'b0}};
       num_q       <= {UPL_NPRB_W{1'b0}};
+      sec_end_q   <= 11'd0;
       comp_q      <= 8'd0;
       size_q      <= {UPL_SIZE_W{1'b0}};
       hdr_len_q   <= {UPL_HDR_LEN_W{1'b0}};
@@ -445,6 +446,8 @@ module cqf_upl_resolve (
               UPL_REC_SEC: begin
                 start_q   <= rec_data[UPL_RS_START_LO+:UPL_NPRB_W];
                 num_q     <= rec_data[UPL_RS_NUM_LO+:UPL_NPRB_W];
+                sec_end_q <= {1'b0, rec_data[UPL_RS_START_LO+:UPL_NPRB_W]}
+                    + {1'b0, rec_data[UPL_RS_NUM_LO+:UPL_NPRB_W]};
                 comp_q    <= rec_data[UPL_RS_COMP_LO+:8];
                 size_q    <= rec_data[UPL_RS_SIZE_LO+:UPL_SIZE_W];
                 hdr_len_q <= rec_data[UPL_RS_HDR_LO+:UPL_HDR_LEN_W];
