@@ -698,13 +698,25 @@ boundary, which covers the shortest legal section (29 bytes, 4.56 cycles at
 cycles it idles at the boundary between two messages that store data.
 The costs are stated under Rate in ``interface.rst``.
 
+The parser decides late in its cycle whether a beat goes in, so the beat
+queue (``cqf_fifo_wide``) writes its free entry in every cycle and the
+decision reaches only its pointers. For the same reason the parser loads
+its message header registers when a first beat is offered, the beat queue
+has room and the window is empty or drains in that cycle, which is exactly
+when the beat is taken. The op queue (``cqf_upl_opq``) holds its head entry
+in a register, because the mover drives the buffer writer port from it.
+
 Parser
 ~~~~~~
 
-The parser's window (``cqf_upl_window``) holds 32 bytes in a ring and shows
-8 bytes from any offset of its head. It takes a beat while at most 24 bytes
-are left after the cycle's take. ``remain_q`` counts the bytes of the
-current section still ahead of the head.
+The parser's window (``cqf_upl_window``) holds up to 32 bytes in a 64-byte
+ring and shows 8 bytes from any ring position. It takes a beat while at
+most 24 bytes are left after the cycle's take. Every offered beat is written
+at the tail whether it is taken or not, which the spare half of the ring
+allows, so the late take only moves the positions and the count. The room
+after the take is worked out by the window's user from its own state.
+``remain_q`` counts the bytes of the current section still ahead of the
+head.
 
 - While ``remain_q`` is at least the window count, the whole window is
   skipped.
@@ -714,6 +726,13 @@ current section still ahead of the head.
 - The next cycle works out the section's byte count (``numPrb * size``, one
   small multiply) and skips up to 24 bytes of its data, because a section
   with a PRB holds at least 25.
+
+The ring position of the byte at ``remain_q`` is kept in registers of its
+own, in binary and one-hot. A skip moves the head and ``remain_q`` by the
+same amount, so that position only changes where ``remain_q`` is set anew.
+The window shows its bytes through an AND-OR of the ring under the one-hot
+position, so the header is read with neither an adder nor a decoder in
+front of the ring.
 
 A section thus costs the parser two cycles at least, and the rest of its
 data goes as fast as the window fills. The header cycle registers the
@@ -851,7 +870,10 @@ bytes of fragments still waiting for their answers stay in the beat queue,
 which holds 32 beats, far more than the buffer's latency of a few cycles
 needs at 8 bytes per cycle.
 
-The data stage has its own 32-byte window. It loads the next op in the
+The data stage has its own window, built as the parser's. Past 24 bytes
+in the window a data beat always has its bytes, so the mover works out the
+room after the take per state from registers, and only the skid's ready
+and the buffer's answer come late into it. It loads the next op in the
 cycle the current one finishes. A fragment's first beat is read at the
 op's lead, so that cycle takes the header and up to 8 bytes of data, and
 every later beat takes 8 bytes until the last. A fragment of ``D`` bytes
@@ -895,7 +917,9 @@ is both pending and stored. Inside the unit it checks that both windows
 are never taken past their count, that the parser window and the beat
 queue take the same beats, that the record and op queues and the pending
 record hold until taken, the limit of 8 fragments in flight, that a lead
-is skipped only with a fragment's first beat, that a message record with
+is skipped only with a fragment's first beat, that the mover's room, the
+parser's header load and its read position agree with the take, the
+accepted first beat and the head, that a message record with
 a section is pushed no earlier than the third cycle after its first beat
 (when its release is ready), that no open of a message is sent while the
 end of the one before is owed, and that a section never leaves while it

@@ -37,6 +37,7 @@ rtl/ulc/cqf_ulc_overlap.v
 rtl/upl/cqf_upl.v
 rtl/upl/cqf_upl_event.v
 rtl/upl/cqf_upl_move.v
+rtl/upl/cqf_upl_opq.v
 rtl/upl/cqf_upl_parse.v
 rtl/upl/cqf_upl_resolve.v
 rtl/upl/cqf_upl_window.v

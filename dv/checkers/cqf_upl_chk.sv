@@ -70,6 +70,11 @@ module cqf_upl_chk (
     input logic         move_head_answered,
     input logic         move_end_op,
     input logic         move_open_opened,
+    input logic         move_room,
+    input logic         parse_room,
+    input logic         parse_header_load,
+    input logic [  5:0] parse_read_pos,
+    input logic [  5:0] parse_read_expect,  // head plus the bytes left of the section
     input logic         parse_msg_push  // a message record with a section
 );
 
@@ -212,6 +217,19 @@ module cqf_upl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) parse_take <= parse_count);
   a_move_take :
   assert property (@(posedge clk) disable iff (!rst_n) move_take <= move_count);
+  a_move_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_room == ((move_count - move_take) <= 6'd24));
+  a_parse_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    parse_room == ((parse_count - parse_take) <= 6'd24));
+  a_header_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    parse_header_load == (win_up_valid && win_up_ready && win_up_first));
+  a_read_pos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    parse_state inside {4'd1, 4'd2, 4'd3, 4'd4, 4'd5, 4'd7, 4'd9}
+        |-> parse_read_pos == parse_read_expect);
   a_beat_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
     (beat_in_valid && beat_in_ready) == (win_up_valid && win_up_ready));
@@ -352,6 +370,11 @@ bind cqf_upl cqf_upl_chk u_upl_chk (
     .move_flight       (u_move.flight_q),
     .move_head_frag    (u_move.state_q == 3'd3),
     .move_head_answered(u_move.verdict_take),
+    .move_room         (u_move.room),
+    .parse_room        (u_parse.room),
+    .parse_header_load (u_parse.header_load),
+    .parse_read_pos    (u_parse.read_pos_q),
+    .parse_read_expect (u_parse.position + u_parse.remain_q[5:0]),
     .parse_msg_push    (u_parse.rec_push && !u_parse.sec_pending_q
         && (u_parse.rec_next[62+:2] == 2'd0) && u_parse.has_first_q),
     .*

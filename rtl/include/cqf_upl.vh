@@ -1,7 +1,7 @@
 // Local widths and record layouts of the downlink U-plane unit
 
 // BYTE WINDOW
-localparam integer UPL_WIN_BYTES = 32;
+localparam integer UPL_RING_BYTES = 64;  // storage of a 32-byte window, written ahead of the push
 localparam integer UPL_BEAT_BYTES = 8;
 localparam integer UPL_BEAT_W = 74;  // {data, keep, last, ok}
 localparam [5:0] UPL_WIN_ROOM = 6'd24;  // bytes left after a take that still let a beat in

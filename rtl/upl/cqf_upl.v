@@ -151,7 +151,10 @@ module cqf_upl (
   );
 
   // QUEUES
-  cqf_fifo #(
+  // The parser decides late in the cycle whether a beat goes in, so the beat queue writes
+  // its free entry in every cycle and the push reaches only its pointers. The op queue
+  // holds its head in a register, because the mover drives the writer port from it.
+  cqf_fifo_wide #(
       .WIDTH (UPL_BEAT_W),
       .DEPTH (UPL_BEAT_DEPTH),
       .ADDR_W(UPL_BEAT_ADDR_W)
@@ -199,7 +202,7 @@ module cqf_upl (
       .fifo_count    (rsp_count)
   );
 
-  cqf_fifo #(
+  cqf_upl_opq #(
       .WIDTH (UPL_OP_W),
       .DEPTH (UPL_OP_DEPTH),
       .ADDR_W(UPL_OP_ADDR_W)

@@ -247,6 +247,10 @@ module cqf_upl_move (
   wire                     ended;
   wire                     window_ok;
   wire                     exhausted = ended && (count == 6'd0);
+  wire [              5:0] position;
+  wire [              5:0] first;
+  wire [             63:0] first_hot = 64'd1 << first;
+  wire                     room;
   reg  [UPL_HDR_LEN_W-1:0] lead_q;  // header bytes ahead of the fragment's first beat
 
   cqf_upl_window u_window (
@@ -259,8 +263,10 @@ module cqf_upl_move (
       .window_in_last (beat_data[1]),
       .window_in_ok   (beat_data[0]),
       .window_take    (take),
+      .window_room    (room),
       .window_done    (msg_done),
-      .window_offset  ({2'd0, lead_q}),
+      .window_first   (first_hot),
+      .window_position(position),
       .window_head    (head),
       .window_count   (count),
       .window_ended   (ended),
@@ -319,6 +325,18 @@ module cqf_upl_move (
   reg  [63:0] move_data;
   wire        move_take = move_valid && move_ready;
   reg  [63:0] byte_mask;
+
+  assign first = position + {3'd0, lead_q};
+
+  // WINDOW ROOM
+  // The room after the take is worked out per state from registers, so the skid's ready
+  // and the buffer's answer are its only late terms. Past 24 bytes in the window a data
+  // beat has all its bytes and takes its lead and need exactly.
+  wire [5:0] need_room = {2'd0, need_q} + UPL_WIN_ROOM;
+  wire [5:0] lead_need_room = lead_need + UPL_WIN_ROOM;
+  assign room = (count <= UPL_WIN_ROOM) || (state_q == D_END)
+      || ((state_q == D_SKIP) && (count <= need_room))
+      || (data_phase && move_ready && (count <= lead_need_room));
 
   // A cut message pads the fragment with zeros.
   wire [ 5:0] count_past_lead = (count > {3'd0, lead_q}) ? count - {3'd0, lead_q} : 6'd0;

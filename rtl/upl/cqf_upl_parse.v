@@ -69,7 +69,11 @@ module cqf_upl_parse (
   wire        window_in_ready;
   wire [ 5:0] count;
   wire        ended;
-  wire [ 4:0] offset;
+  reg         room;
+  wire [ 5:0] position;
+  reg  [ 5:0] read_pos_q;  // ring position of the head plus remain_q
+  reg  [63:0] read_hot_q;  // the same, one-hot
+  reg  [ 5:0] read_pos_next;
   // rb, symInc and the bytes after the header are not used here, and the mover takes the end status.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] head;
@@ -86,8 +90,10 @@ module cqf_upl_parse (
       .window_in_last (win_up_last),
       .window_in_ok   (win_up_ok),
       .window_take    (take),
+      .window_room    (room),
       .window_done    (window_done),
-      .window_offset  (offset),
+      .window_first   (read_hot_q),
+      .window_position(position),
       .window_head    (head),
       .window_count   (count),
       .window_ended   (ended),
@@ -99,6 +105,12 @@ module cqf_upl_parse (
   assign beat_data = {win_up_data, win_up_keep, win_up_last, win_up_ok};
 
   // MESSAGE HEADER
+  // A first beat is only offered once the message before it has fully entered the window,
+  // so it goes in exactly when the beat queue has room and the window is empty or drains
+  // in this cycle. The header registers load on that, not on the late window ready.
+  wire header_load = win_up_valid && win_up_first && beat_ready
+      && (!ended || (state_q == S_DRAIN));
+
   reg     [ 3:0] entry_q;
   reg     [ 2:0] mu_mask_q;
   reg     [15:0] ticket_q;
@@ -125,7 +137,7 @@ module cqf_upl_parse (
       abs_sym_q  <= 48'd0;
       abs_slot_q <= 48'd0;
       air_q      <= 96'd0;
-    end else if (win_up_valid && win_up_ready && win_up_first) begin
+    end else if (header_load) begin
       entry_q   <= win_up_hdr[CQF_MH_EIDX_LO+:CQF_EAXC_IDX_W];
       mu_mask_q <= win_up_hdr[CQF_MH_MUMASK_LO+:CQF_NUM_MU];
       ticket_q  <= win_up_hdr[CQF_MH_TICKET_LO+:16];
@@ -317,7 +329,56 @@ module cqf_upl_parse (
   wire size_nonempty = (num_prb_q != {UPL_NPRB_W{1'b0}});
   wire [5:0] size_take = !size_nonempty ? 6'd0 : ((count < UPL_SIZE_SKIP) ? count : UPL_SIZE_SKIP);
 
-  assign offset = remain_q[4:0];
+  // READ POSITION
+  // A skip moves the head and remain_q by the same amount, so the read position only
+  // changes where remain_q is set anew.
+  always @(*) begin
+    read_pos_next = read_pos_q;
+    case (state_q)
+      S_APP: read_pos_next = position + take;
+      S_SEC: begin
+        if (end_in_window && header_whole) begin
+          read_pos_next = read_pos_q + {3'd0, hdr_len};
+        end
+      end
+      S_SIZE: begin
+        if (!sec_pending_q) begin
+          read_pos_next = read_pos_q + section_bytes[5:0];
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pos_q <= 6'd0;
+      read_hot_q <= 64'd1;
+    end else begin
+      read_pos_q <= read_pos_next;
+      read_hot_q <= 64'd1 << read_pos_next;
+    end
+  end
+
+  // WINDOW ROOM
+  // The room after the take is worked out per state from registers. A size cycle that
+  // skips takes all but 24 bytes at most, and the header cycle compares the count with
+  // the take's own terms.
+  wire [5:0] remain_room = remain_low + UPL_WIN_ROOM;
+  wire [6:0] header_room = header_end + {1'b0, UPL_WIN_ROOM};
+  wire count_room = (count <= UPL_WIN_ROOM);
+
+  always @(*) begin
+    case (state_q)
+      S_APP: room = (count <= UPL_WIN_ROOM + UPL_APP_HDR_BYTES);
+      S_SEC:
+      room = !end_in_window || (count <= remain_room)
+          || (header_whole && ({1'b0, count} <= header_room));
+      S_SIZE: room = count_room || (!sec_pending_q && size_nonempty);
+      S_END, S_DRAIN: room = 1'b1;
+      default: room = count_room;
+    endcase
+  end
 
   // RECORD PUSH AND STATE
   reg rec_push;
