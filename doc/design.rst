@@ -1365,7 +1365,10 @@ stages are built as two lanes:
        and the output queue (instanced twice)
 
 The scheduler (``cqf_rel_sched``) sweeps the 64 stream timelines round
-robin, one per cycle, and never stalls. A visit emits the stream's next
+robin, one per cycle, and never stalls. A visit decides its action in
+stage 2. The next state is formed from registers in stage 3 and written
+to the state RAM at its end. The sweep comes back to the stream only 64
+cycles later, so the RAM needs no bypass. A visit emits the stream's next
 symbol once its seal is less than 96 cycles ahead. Every stream has one
 job slot, so we never hold more than 64 jobs:
 
@@ -1381,6 +1384,11 @@ job slot, so we never hold more than 64 jobs:
   slots, so each slot compares a registered index and the slot keys are
   written a cycle after the decision. The root shows a pop's effect just
   as the hold ends.
+- A job from the RAM is popped a cycle before its seal is due. The loader
+  does not take it in the cycle of the read, in which the end of its
+  window is summed into a register, so the ticket flags see no adder
+  behind the RAM. The seal keeps its cycle. A parked release is held in
+  flops and is popped when due.
 - A popped slot keeps ``seal + 8,192`` as a lower bound until the sweep
   visits it again, because the stream's next symbol is at least one
   symbol length (8,768 cycles or more) later. A bound at the root holds
@@ -1836,6 +1844,8 @@ A disable is judged against the write, wherever its symbols are:
   is after ``W + 514`` it is marked and dropped as soon as the loader is
   idle, without a seal, a ticket, a count or a notice, so its context is
   left to the buffer's flush pass;
+- a job in the cycle of its RAM read is judged by its slot's countdown, as
+  in the queue, and dropped there;
 - the loader takes no job at ``W + 1`` and ``W + 2``, so every release it
   took by ``W`` has its compare registered at ``W + 2`` and every other
   popped job is still at its input;

@@ -99,6 +99,7 @@ module cqf_rel (
   wire                 job_hold;
   wire [REL_JOB_W-1:0] job_data;
   wire [REL_JOB_W-1:0] job_fresh;
+  wire                 job_new;
   wire                 skip_valid;
   wire [         15:0] skip_count;
   wire                 sym_valid;
@@ -176,6 +177,7 @@ module cqf_rel (
       .job_data         (job_data),
       .job_fresh        (job_fresh),
       .job_again        (job_again),
+      .job_new          (job_new),
       .job_ticket       (job_ticket),
       .skip_valid       (skip_valid),
       .skip_count       (skip_count),
@@ -199,6 +201,7 @@ module cqf_rel (
       .job_data          (job_data),
       .job_fresh         (job_fresh),
       .job_again         (job_again),
+      .job_new           (job_new),
       .job_ticket        (job_ticket),
       .job_hold          (job_hold),
       .job_void          (job_void_q),
@@ -498,6 +501,7 @@ module cqf_rel (
   reg [TicketW-1:0] spare_id;
   reg give_up_any;
   reg [TicketW-1:0] give_up_id;
+  reg [TicketN-1:0] ticket_give_up_q;
   always @(*) begin
     notice_any  = 1'b0;
     notice_id   = {TicketW{1'b0}};
@@ -520,7 +524,7 @@ module cqf_rel (
         free_any = 1'b1;
         free_id  = t[TicketW-1:0];
       end
-      if (ticket_give_up[t]) begin
+      if (ticket_give_up_q[t]) begin
         give_up_any = 1'b1;
         give_up_id  = t[TicketW-1:0];
       end
@@ -667,7 +671,19 @@ module cqf_rel (
   // A void parked release, and every parked release at a step back of 2^29 cycles or
   // more, frees its context through the loader's free queue and gives back its ticket.
   // A release parked while such a step's window is open is dropped as well.
+  // The candidates are registered ahead of the pick to keep the offer's compare off the
+  // context mux. A candidate a cycle old is safe, because this register excludes its own
+  // ticket up to the cycle of its take, and the offer withdraws a void or dropped ticket
+  // before it is presented.
   reg [9:0] park_free_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticket_give_up_q <= {TicketN{1'b0}};
+    end else begin
+      ticket_give_up_q <= ticket_give_up;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -832,7 +848,7 @@ module cqf_rel (
       fall_seen_q <= 1'b0;
       job_void_q  <= 1'b0;
     end else begin
-      job_ahead_q <= job_valid && !job_data[REL_JOB_SKIP] && !job_again && !rel_sum3_neg(
+      job_ahead_q <= job_valid && !job_new && !job_data[REL_JOB_SKIP] && !job_again && !rel_sum3_neg(
           job_data[REL_JOB_REL_LO+:32], ~now, VoidAhead, 1'b1, 1'b1
       );
       fall_seen_q <= fall_now;

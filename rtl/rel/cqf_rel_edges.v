@@ -23,6 +23,7 @@ module cqf_rel_edges (
     output wire        step_drop,
     output wire        step_drop_now,     // as step_drop, with a step reported this cycle
     output wire [31:0] step_low,
+    output wire [31:0] step_low_next,     // step_low of the next cycle
     output wire [31:0] drop_release
 );
 
@@ -157,6 +158,7 @@ module cqf_rel_edges (
   assign step_back  = step_back_q;
   assign step_neg   = step_neg_q;
   assign step_low   = step_low_q;
+  assign step_low_next = (time_valid_q && !time_valid) ? valid_last_q : step_low_q;
   assign step_drop  = step_drop_q;
   assign step_drop_now = time_step_stb ? step_back_drop : step_drop_q;
   assign drop_release = drop_release_q;

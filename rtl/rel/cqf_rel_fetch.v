@@ -9,6 +9,7 @@ module cqf_rel_fetch (
     input  wire [ 91:0] job_data,
     input  wire [ 91:0] job_fresh,           // job_data when job_again is low
     input  wire         job_again,           // a parked release, loaded again with its ticket
+    input  wire         job_new,             // the job RAM was read at the last edge
     input  wire [  5:0] job_ticket,
     input  wire         job_hold,            // a stream's enable falls
     input  wire         job_void,            // the waiting job was dropped at a disable
@@ -110,12 +111,25 @@ module cqf_rel_fetch (
   // A job whose window has already passed, or that a restart passed over, needs no
   // bank, so a backlog after a long beamformer stall is cleared while the banks are
   // still held.
+  // The end of the window of a fresh job is summed into a register, because the job
+  // RAM's read is too late to reach the ticket flags through an adder. The RAM's output
+  // holds between pops, so the sum is valid from the second cycle of a job on, and the
+  // loader never takes a job in the cycle of its read.
   wire [31:0] job_release = job_data[REL_JOB_REL_LO+:32];
-  wire [31:0] job_len = rel_window(job_data[REL_JOB_STREAM_LO+:2]);
-  wire job_overdue = !rel_sum3_neg(fetch_now, ~job_release, ~job_len, 1'b1, 1'b1);
+  wire [31:0] fresh_release = job_fresh[REL_JOB_REL_LO+:32];
+  wire [31:0] fresh_len = rel_window(job_fresh[REL_JOB_STREAM_LO+:2]);
+  reg [31:0] fresh_end_q;
+
+  always @(posedge clk) begin
+    fresh_end_q <= rel_add_split(fresh_release, fresh_len, 1'b0);
+  end
+
+  wire fresh_overdue = !rel_diff_neg(fetch_now, fresh_end_q);  // now - release - len >= 0
+
   // A parked release is never dropped here, because its context is held. The walker or
   // the decoder drops it if its window has passed, and its walk then frees the context.
-  wire job_hopeless = (job_overdue || job_data[REL_JOB_SKIP] || job_void) && !job_again;
+  wire fresh_hopeless = fresh_overdue || job_fresh[REL_JOB_SKIP] || job_void;
+  wire job_hopeless = fresh_hopeless && !job_again;
   wire skip_free_ready;
 
   // SEAL ORDER
@@ -176,7 +190,8 @@ module cqf_rel_fetch (
   end
 
   wire bank_free = !bank_busy_q[ld_bank_q] && (ticket_ready || job_again);
-  assign job_ready       = (ld_state_q == LD_IDLE) && (bank_free || job_hopeless) && !job_hold;
+  wire ld_open = (ld_state_q == LD_IDLE) && !job_hold && !job_new;
+  assign job_ready       = ld_open && (bank_free || job_hopeless);
   assign rd_seal_valid   = (ld_state_q == LD_SEAL) && !ld_held_q;
   assign rd_seal_again   = ld_again_q;
   assign rd_seal_ctx     = {ld_stream, ld_abs[3:0]};
@@ -195,14 +210,9 @@ module cqf_rel_fetch (
   // A release takes a ticket with its bank and keeps it up to the port. The seal's
   // credit tag is stored under it when the descriptors end. A parked release brings
   // its own ticket, whose tag is already in.
-  // The take is formed from the job RAM's read, because a parked release takes no
+  // The take is formed from the job RAM's side, because a parked release takes no
   // ticket, so the select of the parked record stays off the ticket flags.
-  wire [31:0] fresh_release = job_fresh[REL_JOB_REL_LO+:32];
-  wire [31:0] fresh_len = rel_window(job_fresh[REL_JOB_STREAM_LO+:2]);
-  wire fresh_overdue = !rel_sum3_neg(fetch_now, ~fresh_release, ~fresh_len, 1'b1, 1'b1);
-  wire fresh_hopeless = fresh_overdue || job_fresh[REL_JOB_SKIP] || job_void;
-  assign ticket_take = job_valid && !job_again && (ld_state_q == LD_IDLE) && bank_free && !job_hold
-      && !fresh_hopeless;
+  assign ticket_take = job_valid && !job_again && ld_open && bank_free && !fresh_hopeless;
   assign ticket_tag_valid = desc_end && !ld_skip_q && !ld_again_q;
   assign ticket_tag_id    = ld_ticket_q;
 

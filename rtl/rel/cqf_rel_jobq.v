@@ -25,6 +25,7 @@ module cqf_rel_jobq (
     output wire [91:0] job_data,
     output wire [91:0] job_fresh,         // job_data when job_again is low
     output wire        job_again,
+    output wire        job_new,           // job_fresh was read at the last edge
     output wire [ 5:0] job_ticket,
     output wire [63:0] queue_stream_busy
 );
@@ -195,11 +196,13 @@ module cqf_rel_jobq (
   // The tree shows a slot change only after REL_TREE_LAT cycles, so a pop, or a
   // job that is due at once, holds the next pop that long.
   wire win_job = win_data[CQF_STREAM_W];
-  wire win_due = !rel_sum3_neg(queue_now, ~win_key, 32'd0, 1'b1, 1'b1);  // now + 1 - key
+  // A job from the RAM pops a cycle before its key is due, because the loader waits a
+  // cycle for the window compare of the read. Its seal thus keeps its cycle.
+  wire win_due = !rel_sum3_neg(queue_now, ~win_key, 32'd1, 1'b1, 1'b1);  // now + 2 - key
   // A skip job may be sealed after a job with a later seal, whose release it then
   // carries, so only a release that is due at once holds the next pop.
   wire insert_due = emit_ok_q && !emit_job_q[REL_JOB_SKIP] && rel_sum3_neg(
-      emit_seal_q, ~queue_now, ~(REL_TREE_LAT + 32'd1), 1'b1, 1'b0
+      emit_seal_q, ~queue_now, ~(REL_TREE_LAT + 32'd2), 1'b1, 1'b0
   );
   reg [2:0] pop_wait_q;
   reg out_valid_q;
@@ -211,7 +214,15 @@ module cqf_rel_jobq (
   reg out_again_q;
   reg [REL_JOB_W-1:0] again_job_q;
   reg [5:0] again_ticket_q;
-  wire again_due = !rel_sum3_neg(queue_now, ~again_seal, 32'd0, 1'b1, 1'b1);  // now + 1 - seal
+  // The offer holds its seal from its load on and is presented a cycle later, so the
+  // seal less one is taken into a register and the due compare has two terms.
+  reg [31:0] again_before_q;
+
+  always @(posedge clk) begin
+    again_before_q <= again_seal - 32'd1;
+  end
+
+  wire again_due = !rel_diff_neg(queue_now, again_before_q);  // now + 1 - seal
   wire again_first = !win_live || rel_diff_neg(again_seal, win_key);
   wire pop_again = again_valid && again_first && again_due && (pop_wait_q == 3'd0) && !out_valid_q;
 
@@ -231,9 +242,11 @@ module cqf_rel_jobq (
   assign job_data = out_again_q ? again_job_q : job_rd;
   assign job_fresh = job_rd;
   assign job_again = out_again_q;
+  assign job_new = pop_q;
   assign job_ticket = again_ticket_q;
 
   wire pop_drop;  // the job popped belongs to a flushed stream
+  wire out_drop;  // a fall in the cycle of the read, with the key still ahead
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,7 +262,7 @@ module cqf_rel_jobq (
       if ((pop && !pop_drop) || pop_again) begin
         out_valid_q <= 1'b1;
         out_again_q <= pop_again;
-      end else if (job_ready) begin
+      end else if (job_ready || out_drop) begin
         out_valid_q <= 1'b0;
       end
     end
@@ -278,6 +291,11 @@ module cqf_rel_jobq (
   end
 
   assign pop_drop = slot_drop_q[pop_idx] || slot_late[pop_idx];
+
+  // The job read is judged as its slot would be for one more cycle, which the early
+  // pop adds ahead of the loader. The loader takes no job in that cycle.
+  assign out_drop = pop_q && en_fall[pop_idx_q] && (slot_wait_q[pop_idx_q] != 7'd0)
+      && !slot_counted_q[pop_idx_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,20 +1,22 @@
 // Next state of a visited stream timeline, from the action decided for it.
 module cqf_rel_next (
     input  wire [  3:0] next_action,
-    input  wire [  1:0] next_mu,
+    input  wire [  5:0] next_last_pos,       // last symbol position in a subframe
+    input  wire [ 15:0] next_subframe_syms,
+    input  wire [  3:0] next_slot_syms,      // slots in a subframe
     input  wire [331:0] state,
     input  wire [ 89:0] pub_here,
-    input  wire [ 89:0] place_here,      // position, or the symbol before it when withdrawn
-    input  wire [ 89:0] region_end,      // symbol 13 of the position's slot
+    input  wire [ 89:0] place_here,          // position, or the symbol before it when withdrawn
+    input  wire [ 89:0] region_end,          // symbol 13 of the position's slot
     input  wire [  3:0] region_jumped,
     input  wire [ 31:0] target,
     input  wire [ 89:0] dest,
     input  wire [ 16:0] leap_count,
     input  wire [ 31:0] air_step,
     input  wire [ 31:0] air_jump,
-    input  wire [  2:0] step_flags,      // BACK, HUGE and FAR of the last step
-    input  wire         step_neg,        // the last step was backward
-    input  wire         step_drop,       // the last step was backward by 2^29 cycles or more
+    input  wire [  2:0] step_flags,          // BACK, HUGE and FAR of the last step
+    input  wire         step_neg,            // the last step was backward
+    input  wire         step_drop,           // the last step was backward by 2^29 cycles or more
     input  wire         keep_place,
     input  wire         keep_floor,
     input  wire         stepping,
@@ -23,7 +25,7 @@ module cqf_rel_next (
     input  wire         replay_start,
     input  wire         drop_start,
     input  wire         back_one,
-    input  wire         place_back,      // a walk's place goes back to its parked release
+    input  wire         place_back,          // a walk's place goes back to its parked release
     input  wire [ 89:0] place_prev,
     input  wire         prev_counted,
     input  wire         prev_after_low,
@@ -53,13 +55,12 @@ module cqf_rel_next (
   wire [REL_ST_POSITION_W-1:0] place_kept = state[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W];
 
   // STEP AND JUMP
-  wire [5:0] last_pos = (6'd14 << next_mu) - 6'd1;
-  wire pos_wrap = (st_pos == last_pos);
+  wire pos_wrap = (st_pos == next_last_pos);
   wire last_symbol = (st_symbol == 4'd13);
   wire last_subframe = (st_subframe == 4'd9);
   wire [3:0] next_subframe = last_subframe ? 4'd0 : st_subframe + 4'd1;
   wire [7:0] next_frame = last_subframe ? st_frame + 8'd1 : st_frame;
-  wire [15:0] subframe_syms = 16'd14 << next_mu;
+  wire [15:0] subframe_syms = next_subframe_syms;
 
   always @(*) begin
     state_next = state;
@@ -203,7 +204,7 @@ module cqf_rel_next (
       REL_ACT_JUMP: begin
         state_next[REL_ST_AIR_LO+:32]     = air_jump;
         state_next[REL_ST_ABS_LO+:16]     = st_abs + subframe_syms;
-        state_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + (16'd1 << next_mu);
+        state_next[REL_ST_SLOTABS_LO+:16] = st_slotabs + {12'd0, next_slot_syms};
         state_next[REL_ST_SUBF_LO+:4]     = next_subframe;
         state_next[REL_ST_FRAME_LO+:8]    = next_frame;
         state_next[REL_ST_COUNT_LO+:16]   = st_count + (st_pass ? subframe_syms : 16'd0);

@@ -1,6 +1,7 @@
 // Position of the symbol before a stream position, one numerology at a time.
 module cqf_rel_prev (
-    input wire [1:0] prev_mu,
+    input wire [5:0] prev_last_pos,  // last symbol position in a subframe
+    input wire [3:0] prev_last_slot,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [89:0] position,  // its air time comes in as prev_air, already stepped
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,15 +28,13 @@ module cqf_rel_prev (
   wire first_symbol = (symbol == 4'd0);
   wire first_pos = (pos == 6'd0);
   wire first_subframe = (subframe == 4'd0);
-  wire [5:0] last_pos = (6'd14 << prev_mu) - 6'd1;
-  wire [3:0] last_slot = (4'd1 << prev_mu) - 4'd1;
 
   wire [3:0] prev_symbol = first_symbol ? 4'd13 : symbol - 4'd1;
-  wire [3:0] prev_slot = !first_symbol ? slot : (first_pos ? last_slot : slot - 4'd1);
+  wire [3:0] prev_slot = !first_symbol ? slot : (first_pos ? prev_last_slot : slot - 4'd1);
   wire [15:0] prev_slot_abs = first_symbol ? slot_abs - 16'd1 : slot_abs;
   wire [3:0] prev_subframe = !first_pos ? subframe : (first_subframe ? 4'd9 : subframe - 4'd1);
   wire [7:0] prev_frame = (first_pos && first_subframe) ? frame - 8'd1 : frame;
-  wire [5:0] prev_pos = first_pos ? last_pos : pos - 6'd1;
+  wire [5:0] prev_pos = first_pos ? prev_last_pos : pos - 6'd1;
 
   assign prev_position = {
     sym_abs - 16'd1,

@@ -28,6 +28,7 @@ module cqf_rel_sched (
     output wire [  91:0] job_data,
     output wire [  91:0] job_fresh,
     output wire          job_again,
+    output wire          job_new,
     output wire [   5:0] job_ticket,
     output reg           skip_valid,
     output reg  [  15:0] skip_count,
@@ -62,6 +63,7 @@ module cqf_rel_sched (
   wire                   step_neg_q;  // the last step was backward
   wire                   step_drop_q;  // the last step was backward by 2^29 cycles or more
   wire [           31:0] step_low_q;  // symbols up to here count as released at a step
+  wire [           31:0] step_low_next;
   wire [           31:0] drop_release;  // release carried by a symbol dropped at that step
 
   cqf_rel_edges u_edges (
@@ -86,6 +88,7 @@ module cqf_rel_sched (
       .step_drop       (step_drop_q),
       .step_drop_now   (sched_step_drop),
       .step_low        (step_low_q),
+      .step_low_next   (step_low_next),
       .drop_release    (drop_release)
   );
 
@@ -311,10 +314,17 @@ module cqf_rel_sched (
   reg v2_seal_due_q;
   reg v2_target_met_q;
   reg v2_target_jump_ok_q;
-  reg [15:0] v2_floor_diff_q;
+  reg v2_near_floor_q;  // the position is less than REL_FLUSH_SYMS past the floor
+  reg v2_last_symbol_q;
+  // Constants of the numerology, registered so that stage 2 decodes no mu.
+  reg [5:0] v2_last_pos_q;
+  reg [3:0] v2_slot_syms_q;
+  reg [3:0] v2_last_slot_q;
+  reg [15:0] v2_subframe_syms_q;
+  reg [15:0] v2_leap_span_q;
   reg [31:0] v2_target_q;
-  reg [19:0] v2_latency_q;
   reg [31:0] v2_prev_air_q;  // air time of the symbol before the position
+  reg [31:0] v2_low_bound_q;  // step_low + latency + 1, with step_low of stage 2
   reg [31:0] v2_place_prev_air_q;  // air time of the symbol before the place
   reg v2_started_q;  // the stream's start gap ended before the step
   reg [REL_ST_POSITION_W-1:0] v2_dest_q;
@@ -389,13 +399,19 @@ module cqf_rel_sched (
     v2_seal_due_q <= $signed(seal_diff) < $signed(REL_HORIZON_CYC);
     v2_target_met_q <= !rel_diff_neg(st_air, st_target);
     v2_target_jump_ok_q <= rel_sum3_neg(st_air, CQF_SUBFRAME_CYC, ~st_target, 1'b0, 1'b1);
-    v2_floor_diff_q <= st_abs - st_floor;
+    v2_near_floor_q <= ((st_abs - st_floor) < REL_FLUSH_SYMS);
+    v2_last_symbol_q <= (v1_st_q[REL_ST_SYMBOL_LO+:4] == 4'd13);
+    v2_last_pos_q <= v1_last_pos;
+    v2_slot_syms_q <= 4'd1 << v1_mu;
+    v2_last_slot_q <= (4'd1 << v1_mu) - 4'd1;
+    v2_subframe_syms_q <= 16'd14 << v1_mu;
+    v2_leap_span_q <= CQF_SYM_CYC_MU0[15:0] >> v1_mu;
     v2_target_q <= {
       v1_target_high_q + {{(TargetHighW - 2) {v1_target_carry_q[1]}}, v1_target_carry_q},
       v1_target_low_q
     };
-    v2_latency_q <= v1_latency_q;
     v2_prev_air_q <= rel_add_split(st_air, ~prev_len, 1'b1);
+    v2_low_bound_q <= rel_add_split(step_low_next, {12'd0, v1_latency_q}, 1'b1);
     v2_place_prev_air_q <= rel_add_split(place_air, ~place_prev_len, 1'b1);
     // step_low - (target - latency) >= 0
     v2_started_q <= !rel_sum3_neg(step_low_q, ~st_target, {12'd0, v1_latency_q}, 1'b1, 1'b0);
@@ -409,7 +425,6 @@ module cqf_rel_sched (
   end
 
   // VISIT, STAGE 2
-  wire [1:0] v2_mu = v2_stream_q[1:0];
   wire [3:0] st_symbol = v2_st_q[REL_ST_SYMBOL_LO+:4];
   wire [3:0] st_slot = v2_st_q[REL_ST_SLOT_LO+:4];
   wire [3:0] st_subframe = v2_st_q[REL_ST_SUBF_LO+:4];
@@ -425,8 +440,8 @@ module cqf_rel_sched (
   wire st_replay = v2_st_q[REL_ST_REPLAY];
   wire st_drain = v2_st_q[REL_ST_DRAIN];
   wire st_drop = v2_st_q[REL_ST_DROP];
-  wire last_symbol = (st_symbol == 4'd13);
-  wire [15:0] subframe_syms = 16'd14 << v2_mu;
+  wire last_symbol = v2_last_symbol_q;
+  wire [15:0] subframe_syms = v2_subframe_syms_q;
 
   // A restart after a step keeps the place of a stream that was running, which the
   // start rule of an enable or of the first valid timeline does not. A stream still
@@ -453,16 +468,15 @@ module cqf_rel_sched (
   // The symbol before the position was released and its release cycle falls after
   // the step's local time, so it is dropped behind the scheduler and counted there,
   // unless it still comes after the restart.
-  wire prev_after_low = !rel_sum3_neg(
-      v2_prev_air_q, ~{12'd0, v2_latency_q}, ~step_low_q, 1'b1, 1'b0
-  );
+  // The bound is summed in stage 1 from the next step_low, so stage 2 only compares.
+  wire prev_after_low = !rel_diff_neg(v2_prev_air_q, v2_low_bound_q);
   wire prev_before_cut = step_far_q || rel_diff_neg(v2_prev_air_q, v2_target_q);
   wire prev_counted = v2_st_q[REL_ST_LAST_REL] && !step_back_q && prev_after_low && prev_before_cut;
 
   // Past the first symbols of a pass, which can hold data and are sealed and freed
   // one by one, the seek leaps once to its origin and holds the count of the leap
   // until it ends. Whole subframes far from the target are counted at once.
-  wire near_floor = (v2_floor_diff_q < REL_FLUSH_SYMS);
+  wire near_floor = v2_near_floor_q;
   wire seek_done = v2_target_met_q || (st_pass && st_back);
   wire leap = !near_floor && !st_leapt && v2_dest_early_q && (v2_dest_ahead_q || (st_far && st_pass));
   wire pass_skip = st_pass && (near_floor || !v2_target_jump_ok_q);
@@ -488,7 +502,7 @@ module cqf_rel_sched (
   // The leap count is exact below 2^16 symbols. A leap of 2^16 symbols or more spans
   // at least 2^16 symbol lengths, and one of fewer spans less than 1.5 times that,
   // so the cycles leapt over tell which it is.
-  wire [31:0] leap_span = {CQF_SYM_CYC_MU0[15:0] >> v2_mu, 16'd0};
+  wire [31:0] leap_span = {v2_leap_span_q, 16'd0};
   wire [31:0] leap_span_half = {1'b0, leap_span[31:1]};
   wire leap_over_span = (v2_leap_cyc_q >= leap_span);
   wire leap_over_wrap = ({1'b0, v2_leap_cyc_q} >= ({1'b0, leap_span} + {1'b0, leap_span_half}));
@@ -611,55 +625,142 @@ module cqf_rel_sched (
   wire [REL_ST_POSITION_W-1:0] place_prev;
 
   cqf_rel_prev u_prev (
-      .prev_mu      (v2_mu),
-      .position     (v2_st_q[REL_ST_POSITION_W-1:0]),
-      .prev_air     (v2_prev_air_q),
-      .prev_position(prev_here)
+      .prev_last_pos (v2_last_pos_q),
+      .prev_last_slot(v2_last_slot_q),
+      .position      (v2_st_q[REL_ST_POSITION_W-1:0]),
+      .prev_air      (v2_prev_air_q),
+      .prev_position (prev_here)
   );
 
   cqf_rel_prev u_place_prev (
-      .prev_mu      (v2_mu),
-      .position     (v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]),
-      .prev_air     (v2_place_prev_air_q),
-      .prev_position(place_prev)
+      .prev_last_pos (v2_last_pos_q),
+      .prev_last_slot(v2_last_slot_q),
+      .position      (v2_st_q[REL_ST_ORIGIN_LO+:REL_ST_POSITION_W]),
+      .prev_air      (v2_place_prev_air_q),
+      .prev_position (place_prev)
   );
 
   wire [REL_ST_POSITION_W-1:0] place_here = back_one ? prev_here : v2_st_q[REL_ST_POSITION_W-1:0];
 
+  // VISIT, STAGE 3
+  // The next state is formed a cycle after the decision, from registered inputs, and
+  // written a cycle later. The sweep reads a stream again only 64 cycles after its
+  // visit, so the state RAM needs no bypass.
+  reg [3:0] v3_action_q;
+  reg [5:0] v3_last_pos_q;
+  reg [15:0] v3_subframe_syms_q;
+  reg [3:0] v3_slot_syms_q;
+  reg [REL_ST_W-1:0] v3_st_q;
+  reg [REL_ST_POSITION_W-1:0] v3_pub_q;
+  reg [REL_ST_POSITION_W-1:0] v3_place_q;
+  reg [REL_ST_POSITION_W-1:0] v3_region_end_q;
+  reg [3:0] v3_region_jumped_q;
+  reg [31:0] v3_target_q;
+  reg [REL_ST_POSITION_W-1:0] v3_dest_q;
+  reg [16:0] v3_leap_count_q;
+  reg [31:0] v3_air_step_q;
+  reg [31:0] v3_air_jump_q;
+  reg [2:0] v3_step_flags_q;
+  reg v3_step_neg_q;
+  reg v3_step_drop_q;
+  reg v3_keep_place_q;
+  reg v3_keep_floor_q;
+  reg v3_stepping_q;
+  reg v3_held_q;
+  reg v3_walk_forward_q;
+  reg v3_replay_start_q;
+  reg v3_drop_start_q;
+  reg v3_back_one_q;
+  reg v3_place_back_q;
+  reg v3_prev_counted_q;
+  reg v3_prev_after_low_q;
+  reg v3_place_ahead_q;
+  reg v3_quiet_q;
+  reg [REL_ST_POSITION_W-1:0] v3_place_prev_q;
+  reg [5:0] v3_stream_q;
+  reg v3_wr_en_q;
+  wire st_wr_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v3_wr_en_q <= 1'b0;
+    end else begin
+      v3_wr_en_q <= st_wr_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    v3_action_q <= action;
+    v3_last_pos_q <= v2_last_pos_q;
+    v3_subframe_syms_q <= v2_subframe_syms_q;
+    v3_slot_syms_q <= v2_slot_syms_q;
+    v3_st_q <= v2_st_q;
+    v3_pub_q <= pub_here;
+    v3_place_q <= place_here;
+    v3_region_end_q <= region_end;
+    v3_region_jumped_q <= region_jumped;
+    v3_target_q <= v2_target_q;
+    v3_dest_q <= v2_dest_q;
+    v3_leap_count_q <= leap_count;
+    v3_air_step_q <= v2_air_step_q;
+    v3_air_jump_q <= v2_air_jump_q;
+    v3_step_flags_q <= {step_back_q, step_huge_q, step_far_q};
+    v3_step_neg_q <= step_neg_q;
+    v3_step_drop_q <= step_drop_q;
+    v3_keep_place_q <= keep_place;
+    v3_keep_floor_q <= keep_floor;
+    v3_stepping_q <= stepping;
+    v3_held_q <= held;
+    v3_walk_forward_q <= walk_forward;
+    v3_replay_start_q <= replay_start;
+    v3_drop_start_q <= drop_start;
+    v3_back_one_q <= back_one;
+    v3_place_back_q <= place_back;
+    v3_prev_counted_q <= prev_counted;
+    v3_prev_after_low_q <= prev_after_low;
+    v3_place_ahead_q <= v2_place_ahead_q;
+    v3_quiet_q <= quiet;
+    v3_place_prev_q <= place_prev;
+    v3_stream_q <= v2_stream_q;
+  end
+
   wire [REL_ST_W-1:0] st_next;
 
   cqf_rel_next u_next (
-      .next_action   (action),
-      .next_mu       (v2_mu),
-      .state         (v2_st_q),
-      .pub_here      (pub_here),
-      .place_here    (place_here),
-      .region_end    (region_end),
-      .region_jumped (region_jumped),
-      .target        (v2_target_q),
-      .dest          (v2_dest_q),
-      .leap_count    (leap_count),
-      .air_step      (v2_air_step_q),
-      .air_jump      (v2_air_jump_q),
-      .step_flags    ({step_back_q, step_huge_q, step_far_q}),
-      .step_neg      (step_neg_q),
-      .step_drop     (step_drop_q),
-      .keep_place    (keep_place),
-      .keep_floor    (keep_floor),
-      .stepping      (stepping),
-      .held          (held),
-      .walk_forward  (walk_forward),
-      .replay_start  (replay_start),
-      .drop_start    (drop_start),
-      .back_one      (back_one),
-      .place_back    (place_back),
-      .place_prev    (place_prev),
-      .prev_counted  (prev_counted),
-      .prev_after_low(prev_after_low),
-      .place_ahead   (v2_place_ahead_q),
-      .quiet         (quiet),
-      .state_next    (st_next)
+      .next_action       (v3_action_q),
+      .next_last_pos     (v3_last_pos_q),
+      .next_subframe_syms(v3_subframe_syms_q),
+      .next_slot_syms    (v3_slot_syms_q),
+      .state             (v3_st_q),
+      .pub_here          (v3_pub_q),
+      .place_here        (v3_place_q),
+      .region_end        (v3_region_end_q),
+      .region_jumped     (v3_region_jumped_q),
+      .target            (v3_target_q),
+      .dest              (v3_dest_q),
+      .leap_count        (v3_leap_count_q),
+      .air_step          (v3_air_step_q),
+      .air_jump          (v3_air_jump_q),
+      .step_flags        (v3_step_flags_q),
+      .step_neg          (v3_step_neg_q),
+      .step_drop         (v3_step_drop_q),
+      .keep_place        (v3_keep_place_q),
+      .keep_floor        (v3_keep_floor_q),
+      .stepping          (v3_stepping_q),
+      .held              (v3_held_q),
+      .walk_forward      (v3_walk_forward_q),
+      .replay_start      (v3_replay_start_q),
+      .drop_start        (v3_drop_start_q),
+      .back_one          (v3_back_one_q),
+      .place_back        (v3_place_back_q),
+      .place_prev        (v3_place_prev_q),
+      .prev_counted      (v3_prev_counted_q),
+      .prev_after_low    (v3_prev_after_low_q),
+      .place_ahead       (v3_place_ahead_q),
+      .quiet             (v3_quiet_q),
+      .state_next        (st_next)
   );
+
 
   // JOB QUEUE
   wire slot_busy;  // the stream's slot still holds a job
@@ -702,8 +803,9 @@ module cqf_rel_sched (
   wire key_now = ((action == REL_ACT_SKIP) && (v2_seal_past_q || drop_job || pass_drop)) || rekey;
   wire [31:0] emit_key = key_now ? sched_now : v2_seal_q;
 
-  assign st_wr_en   = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
-  assign st_wr_addr = v2_stream_q;
+  assign st_wr_now  = (action != REL_ACT_NONE) && (action != REL_ACT_OFF) && !(emit && slot_busy);
+  assign st_wr_en   = v3_wr_en_q;
+  assign st_wr_addr = v3_stream_q;
   assign st_wr_data = st_next;
 
   always @(posedge clk or negedge rst_n) begin
@@ -764,6 +866,7 @@ module cqf_rel_sched (
       .job_data         (job_data),
       .job_fresh        (job_fresh),
       .job_again        (job_again),
+      .job_new          (job_new),
       .job_ticket       (job_ticket),
       .queue_stream_busy(sched_stream_busy)
   );
