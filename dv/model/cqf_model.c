@@ -1754,9 +1754,14 @@ int cqm_next_symbol(uint64_t not_before, cqm_symbol_t *symbol) {
 void cqm_symbol_beat(const cqm_symbol_t *symbol, int beat, cqm_beat_t *out) {
   int prb = beat / 3, part = beat % 3;
   store_t *store = NULL;
-  for (int i = 0; i < STORES; i++)
-    if (m.store[i].used && m.store[i].stream == symbol->stream && m.store[i].air == symbol->air)
-      store = &m.store[i];
+
+  /* A symbol whose beats are still going out at a step back has its store freed by the step, and data that
+     comes again for it opens a new one. The beats come from the freed store, which holds what the seal took. */
+  for (int i = 0; i < STORES; i++) {
+    store_t *s = &m.store[i];
+    if (s->used && s->stream == symbol->stream && s->air == symbol->air && (!store || s->freed || !store->freed))
+      store = s;
+  }
   out->prb = prb;
   out->beam = 0;
   for (int k = 0; k < 4; k++) out->re[k] = 0;
