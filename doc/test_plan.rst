@@ -367,6 +367,30 @@ and checks every released beat with the model, as above.
      - as ``held_again_released`` seed 1 with the message for PRBs 6 to 11
        aborted (``ABORT`` 1); its blocks come back at its end and p is
        released with PRBs 0 to 5 alone
+   * - ``held_again_forward``
+     - PRBs 0 to 5 of p held and PRBs 6 to 11 again as in
+       ``held_again_released`` seed 1, then a forward step before p's
+       seal on the new timeline, landing past the due time of p's credit
+       plus the 65,536-cycle timeout (seed 1) or 3,000 cycles past the due
+       time (seed 2), and a fragment of the other stream judged after it;
+       p is passed over, its old and new blocks come back and
+       ``BUF_STATUS`` reads 0 at the end
+   * - ``held_again_second_step``
+     - both streams have C-plane alone for p to p + 2 at the step back,
+       the whole carrier of p comes again, a second step back from the same
+       local time parks p again and its stream is disabled in the second
+       walk; p's blocks come back with the flush credit, read at the other
+       stream's p + 4 (seed 1 steps 200,000 then 107,001 cycles, seed 2
+       60,000 then 37,001)
+   * - ``held_again_late_free``
+     - symbol q holds PRBs 0 to 5 and is released with the beamformer
+       stalled from one cycle after its release cycle to 6,500 cycles after
+       it; a step back of 23,000 (seed 1) or 41,000 (seed 2) cycles comes
+       2,000 cycles after that release cycle, and U-plane for q comes again
+       while its last beats are held (seed 1 PRBs 6 to 11, seed 2 all,
+       counting ``UP_DUP_PRB`` once); q is not released again and
+       ``BUF_STATUS`` is read after the fragment, before its credit is due
+       and after the timeout
    * - ``held_epoch_walk``
      - both streams, on eAxC entries 0 and 1, hold p to p + 2 at a step back
        of a frame and more, and an ``EPOCH_HI`` write (seed 1 the same

@@ -20,6 +20,8 @@
 #define WIDE_PRBS 70
 #define HELD_FRAGMENTS 40
 #define FRAGMENT_GAP 40 /* between one-PRB messages, past the wire time of each */
+#define STALL_END 6500    /* beamformer ready again after Q's release cycle, inside the 7,680-cycle bound */
+#define PULSE_AFTER_Q 2000
 
 enum { LATER, EARLIER }; /* lane 0 releases a symbol after lane 1 */
 
@@ -34,6 +36,7 @@ typedef struct {
 static lane_t lanes[LANES];
 static int lane_in_use;
 static int held_split; /* the part lane holds one-PRB fragments */
+static int other_empty; /* the other lane has C-plane alone for P */
 
 /* The drop helpers queue and plan for the lane in use */
 static void use_lane(int k) {
@@ -123,7 +126,7 @@ static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
   for (int k = 0; k < LANES; k++) {
     use_lane(k);
     uint64_t spread = LANE_SPREAD * (uint64_t)k;
-    int prbs = k == k_part ? held_prbs : dr.prbs;
+    int prbs = k == k_part ? held_prbs : other_empty ? 0 : dr.prbs;
     queue_control(w.p, HELD, 232 + k, air_of(w.p) - CONTROL_LEAD + spread);
     for (uint64_t i = 0; i < HELD && prbs; i++) {
       uint64_t a = air_of(w.p + i) - DATA_LEAD + spread;
@@ -198,12 +201,13 @@ static uint64_t closing_slot(uint64_t t) {
    lane is enabled again after its P's release cycle, and a slot of both lanes follows. With again_from at 0
    or above, U-plane for PRBs again_from to 11 of the disabled lane's P comes on time on the new timeline
    before the write, and the PRBs not held before the step are stored. */
-static void walk_disable(int disabled, int held_prbs, int again_from) {
+static void walk_disable(int disabled, int held_prbs, int again_from, uint64_t second_back) {
   uint64_t back = sc.seed % 2 ? 200000 : 60000;
   int other = 1 - disabled;
   uint32_t duplicates = 0;
   start_lanes(PRBS);
   walk_t w = hold_and_step(back, disabled, held_prbs);
+  other_empty = 0;
 
   /* Data for the held symbol again */
   uint64_t write = w.landing + WALK_WRITE;
@@ -218,6 +222,26 @@ static void walk_disable(int disabled, int held_prbs, int again_from) {
     if (write < a + 3 * MESSAGE_MARGIN) write = a + 3 * MESSAGE_MARGIN;
     duplicates = again_from < held_prbs;
     use_lane(0);
+  }
+
+  /* A second step back from the same place, which parks P again */
+  if (second_back) {
+    if (frames_end() + MESSAGE_MARGIN > w.pulse)
+      dpi_error("scenario: a frame within 1,024 cycles of the second pulse");
+    uint64_t landing = w.pulse + 1 - second_back;
+    for (int tries = 0; near_either_lane(landing, PULSE_CLEAR); tries++, landing -= 97)
+      if (tries == 400) dpi_error("scenario: no landing clear of the releases");
+    uint64_t pulse = tb_cycle_of(w.pulse);
+    step_local_time(pulse, (int64_t)(landing - local_of(pulse + 1)));
+    cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+    cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
+    dr.quiet_from = landing;
+    dr.quiet_until = landing + MESSAGE_MARGIN;
+    if (lane_release(1, w.p) < landing + CQM_DERIVE_CYCLES + CQM_FIRST_RELEASE_GAP + WALK_WRITE)
+      dpi_error("scenario: P is inside the second step's window");
+    cmd_read(tb_cycle_of(landing + 5000), CQM_REG_BUF_STATUS);
+    w.landing = landing;
+    write = landing + WALK_WRITE;
   }
 
   /* The disable during the walk */
@@ -261,20 +285,20 @@ static void walk_disable(int disabled, int held_prbs, int again_from) {
 }
 
 /* TEST: THE LANE WITH THE LATER RELEASE CYCLE DISABLED DURING THE WALK */
-static void test_held_two_streams_later(void) { walk_disable(LATER, PRBS, -1); }
+static void test_held_two_streams_later(void) { walk_disable(LATER, PRBS, -1, 0); }
 
 /* TEST: THE LANE WITH THE EARLIER RELEASE CYCLE DISABLED DURING THE WALK */
-static void test_held_two_streams_earlier(void) { walk_disable(EARLIER, PRBS, -1); }
+static void test_held_two_streams_earlier(void) { walk_disable(EARLIER, PRBS, -1, 0); }
 
 /* TEST: A HELD SYMBOL WITHOUT DATA DISABLED DURING THE WALK */
 /* The disabled lane has C-plane for P to P + 2 but no U-plane, so the flush credit has no blocks. Seed 1
    disables lane 0 and seed 2 lane 1. */
-static void test_held_no_data(void) { walk_disable(sc.seed % 2 ? LATER : EARLIER, 0, -1); }
+static void test_held_no_data(void) { walk_disable(sc.seed % 2 ? LATER : EARLIER, 0, -1, 0); }
 
 /* TEST: DATA FOR THE HELD SYMBOL AGAIN ON THE NEW TIMELINE, THEN DISABLED */
 /* Lane 0 holds PRBs 0 to 5 of P to P + 2. Seed 1 sends PRBs 6 to 11 of P again after the step, seed 2 the
    whole carrier, which counts UP_DUP_PRB once and stores PRBs 6 to 11 alone. */
-static void test_held_data_again(void) { walk_disable(LATER, PRBS / 2, sc.seed % 2 ? PRBS / 2 : 0); }
+static void test_held_data_again(void) { walk_disable(LATER, PRBS / 2, sc.seed % 2 ? PRBS / 2 : 0, 0); }
 
 /* TEST BODY: DATA FOR THE HELD SYMBOL AGAIN, STREAM KEPT ENABLED */
 /* Lane 0 holds PRBs 0 below held_prbs of P to P + 2 at the step back, as one fragment or, with split, as
@@ -350,6 +374,154 @@ static void test_held_again_desc_limit(void) {
 /* As held_again_released seed 1, with the message for PRBs 6 to 11 ending with mac_rx_tuser set, so nothing
    of it is stored and P is released with PRBs 0 to 5 alone. */
 static void test_held_again_abort(void) { walk_again(PRBS, PRBS / 2, PRBS / 2, 0, 1, 0, 0); }
+
+/* TEST: DATA FOR THE HELD SYMBOL AGAIN, THEN A FORWARD STEP PAST ITS CREDIT */
+/* Lane 0 holds PRBs 0 to 5 of P to P + 2 at the step back and PRBs 6 to 11 of P come again on the new
+   timeline. A forward step before P's seal there lands past the due time of P's credit plus the timeout
+   (seed 1), or 3,000 cycles past that due time (seed 2), where a fragment of lane 1 is judged before the
+   timeout. P's seal is passed over, and BUF_STATUS is read after the landing, after that fragment and after
+   the timeout of every credit of P. A slot of both lanes follows. */
+static void test_held_again_forward(void) {
+  uint64_t back = sc.seed % 2 ? 200000 : 60000;
+  start_lanes(PRBS);
+  walk_t w = hold_and_step(back, LATER, PRBS / 2);
+
+  /* Data for the held symbol again */
+  use_lane(LATER);
+  uint64_t a = air_of(w.p) - AGAIN_LEAD;
+  if (a < w.landing + 3 * MESSAGE_MARGIN) a = w.landing + 3 * MESSAGE_MARGIN;
+  if (air_of(w.p) - a < dr.window[W_MIN_UP] + 400) dpi_error("scenario: P's data again is not on time");
+  queue_data_part(w.p, SECTION, PRBS / 2, PRBS / 2, a);
+  send_queued();
+  cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+  use_lane(0);
+
+  /* The forward step, before either lane's seal of P */
+  uint64_t pulse = a + QUIET + 2000;
+  for (int tries = 0; near_either_lane(pulse, PULSE_CLEAR); tries++, pulse += 97)
+    if (tries == 400) dpi_error("scenario: no forward pulse clear of the releases");
+  if (pulse + PULSE_CLEAR > lane_release(1, w.p) - CQM_LEAD) dpi_error("scenario: the forward pulse after P's seal");
+  uint64_t due = lane_release(LATER, w.p) + CQM_CREDIT_DELAY;
+  uint64_t target = sc.seed % 2 ? due + CQM_CREDIT_TIMEOUT + 2000 : due + 3000;
+  uint64_t landing = landing_clear_of(target, near_either_lane);
+
+  /* The helpers' last frame end is still on the old timeline. The message for P ends within QUIET of a, so
+     the pulse is more than 1,024 cycles after it. */
+  dr.across_step = 1;
+  step_to(pulse, landing);
+  cmd_read(tb_cycle_of(landing + 300), CQM_REG_BUF_STATUS);
+
+  /* A fragment of lane 1 judged after the step's quiet time */
+  use_lane(1);
+  uint64_t judged = dr.quiet_until + 600;
+  uint64_t n = released_from(judged + dr.window[W_MIN_UP] + 2000 - lanes[1].latency);
+  if (air_of(n) - judged > dr.window[W_MAX_UP] - 400) dpi_error("scenario: the fragment after the step is early");
+  queue_control(n, 1, 238, judged - 400);
+  queue_data(n, judged);
+  send_queued();
+  cmd_read(tb_cycle_of(judged + QUIET), CQM_REG_BUF_STATUS);
+  use_lane(0);
+
+  /* Every credit of P timed out */
+  uint64_t timed_out = lane_release(LATER, w.p + HELD - 1) + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  if (timed_out < judged + QUIET) timed_out = judged + QUIET;
+  cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
+
+  /* The closing slot and the counts a forward step leaves alone */
+  uint64_t last = closing_slot(timed_out + 300);
+  static const int zero[] = {CQM_CTX_BUSY,    CQM_CTX_SEALED,  CQM_DL_EXHAUST, CQM_UP_NOMATCH,
+                             CQM_ROW_STALE,   CQM_ROW_OVERLAP, CQM_REL_LATE,   CQM_UP_DUP_PRB,
+                             CQM_DL_DESC};
+  use_lane(0);
+  for (int k = 0; k < LANES; k++) {
+    uint32_t control = (uint32_t)lanes[k].control, data = (uint32_t)lanes[k].data;
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLC, lanes[k].stream, CQM_ONTIME), control, control);
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLU, lanes[k].stream, CQM_ONTIME), data, data);
+  }
+  for (unsigned i = 0; i < sizeof(zero) / sizeof(zero[0]); i++) cmd_target(CQM_GLOBAL(zero[i]), 0, 0);
+  uint64_t t = last + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  if (t < frames_end() + QUIET) t = frames_end() + QUIET;
+  cmd_read_counters(tb_cycle_of(t));
+  cmd_apb(tb_cycle_of(t) + 4000, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
+  fprintf(stdout,
+          "scenario: P %llu held on streams %d and %d, step back of %llu cycles at %llu, PRBs 6 to 11 of P on "
+          "stream %d again at %llu, forward step at %llu to %llu (P's credit due %llu), fragment judged at %llu\n",
+          (unsigned long long)w.p, lanes[0].stream, lanes[1].stream, (unsigned long long)(w.pulse + 1 - w.landing),
+          (unsigned long long)w.pulse, lanes[LATER].stream, (unsigned long long)a, (unsigned long long)pulse,
+          (unsigned long long)landing, (unsigned long long)due, (unsigned long long)judged);
+}
+
+/* TEST: A SYMBOL SEALED EMPTY, DATA AGAIN, A SECOND STEP BACK, THEN DISABLED */
+/* Both lanes have C-plane alone for P to P + 2 at the first step back, and the whole carrier of P on lane 0
+   comes again on the new timeline. A second step back from the same local time, between lane 0's seal and
+   release cycle of P, parks P again, and lane 0 is disabled during the second walk. No credit of lane 1 is
+   queued ahead, so P's blocks come back with the flush credit at lane 1's P + 4, long before P's own due
+   time. Seed 1 steps back 200,000 and then 107,001 cycles, seed 2 60,000 and then 37,001. */
+static void test_held_again_second_step(void) {
+  other_empty = 1;
+  walk_disable(LATER, 0, 0, sc.seed % 2 ? 107001 : 37001);
+}
+
+/* TEST: DATA AGAIN FOR A SYMBOL RELEASED JUST BEFORE A STEP BACK */
+/* Lane 0 has C-plane for Q to Q + 2, data for PRBs 0 to 5 of Q and the whole carrier of Q + 1 and Q + 2. The
+   beamformer stops taking beats one cycle after Q's release cycle and takes them again 6,500 cycles after it,
+   and a step back of 23,000 (seed 1) or 41,000 (seed 2) cycles comes 2,000 cycles after that release cycle.
+   Data for Q comes again on the new timeline while its last beats are still held (seed 1 PRBs 6 to 11, seed 2
+   the whole carrier, which counts UP_DUP_PRB once), and PRBs 6 to 11 are stored for a symbol that is not
+   released again. BUF_STATUS is read after it, before its credit is due and after the timeout. */
+static void test_held_again_late_free(void) {
+  uint64_t back = sc.seed % 2 ? 23000 : 41000;
+  start_lanes(PRBS);
+  uint64_t q = released_from(dr.boundary + 160000);
+  while (q % 14 > 11) q++;
+  queue_control(q, HELD, 230, air_of(q) - CONTROL_LEAD);
+  queue_data_part(q, SECTION, 0, PRBS / 2, air_of(q) - DATA_LEAD);
+  for (uint64_t i = 1; i < HELD; i++) queue_data(q + i, air_of(q + i) - DATA_LEAD);
+  send_queued();
+  read_blocks_after_frames();
+
+  /* Q's last beats held */
+  uint64_t release = lane_release(0, q);
+  cmd_bf_ready(tb_cycle_of(release) + 1, 0);
+  cmd_bf_ready(tb_cycle_of(release) + STALL_END, 100);
+
+  /* The step back while they are held */
+  uint64_t old_local = release + PULSE_AFTER_Q;
+  if (near_either_lane(old_local, PULSE_CLEAR)) dpi_error("scenario: a release near the pulse");
+  if (frames_end() + MESSAGE_MARGIN > old_local) dpi_error("scenario: a frame within 1,024 cycles of the pulse");
+  uint64_t landing = old_local + 1 - back;
+  for (int tries = 0; near_either_lane(landing, PULSE_CLEAR); tries++, landing -= 97)
+    if (tries == 400) dpi_error("scenario: no landing clear of the releases");
+  uint64_t pulse = tb_cycle_of(old_local);
+  step_local_time(pulse, (int64_t)(landing - local_of(pulse + 1)));
+  cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+  cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
+  dr.quiet_from = landing;
+  dr.quiet_until = landing + MESSAGE_MARGIN;
+
+  /* Q again, ahead of the beamformer */
+  uint64_t a = landing + 3 * MESSAGE_MARGIN;
+  if (air_of(q) - a < dr.window[W_MIN_UP] + 400 || air_of(q) - a > dr.window[W_MAX_UP] - 400)
+    dpi_error("scenario: Q's data again is not on time");
+  if (pulse + (a - landing) + 600 > tb_cycle_of(release) + STALL_END)
+    dpi_error("scenario: Q's data again after the stall");
+  int whole = !(sc.seed % 2);
+  queue_data_part(q, SECTION, whole ? 0 : PRBS / 2, whole ? PRBS : PRBS / 2, a);
+  send_queued();
+  cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+
+  /* Q's new credit due and timed out */
+  uint64_t due = release + CQM_CREDIT_DELAY;
+  cmd_read(tb_cycle_of(due) - 1500, CQM_REG_BUF_STATUS);
+  uint64_t timed_out = lane_release(0, q + HELD - 1) + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
+
+  uint64_t last = closing_slot(timed_out + 300);
+  finish_lanes(last, (uint32_t)whole, 0);
+  fprintf(stdout, "scenario: Q %llu released at %llu, step back of %llu cycles at %llu, Q again at %llu\n",
+          (unsigned long long)q, (unsigned long long)release, (unsigned long long)(old_local + 1 - landing),
+          (unsigned long long)old_local, (unsigned long long)a);
+}
 
 /* TEST: AN EPOCH WRITE DURING THE WALK */
 /* Both lanes hold P to P + 2 at a step back of one frame and 40,000 cycles (seed 1) or 345,678 (seed 2), so
@@ -441,6 +613,9 @@ static const test_case_t held_tests[] = {
     {"held_again_released", test_held_again_released},
     {"held_again_desc_limit", test_held_again_desc_limit},
     {"held_again_abort", test_held_again_abort},
+    {"held_again_forward", test_held_again_forward},
+    {"held_again_second_step", test_held_again_second_step},
+    {"held_again_late_free", test_held_again_late_free},
 };
 
 int run_scenario_held(const char *name) {
