@@ -939,9 +939,9 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
    * - ``wr_rsp_valid``, ``wr_rsp_code[2:0]``
      - one per open, in order: 0 admitted, 1 blocks exhausted, 2
        descriptor pool empty, 3 context descriptor limit or 512 fragments
-       waiting for an end, 4 context held by another symbol, 5 context
-       sealed, stream disabled, or the open at or after its own symbol's
-       seal
+       waiting for an end, 4 context held by another symbol, 5 stream
+       disabled, the open at or after its own symbol's seal, or on the
+       capture buffer context sealed
    * - ``wr_data_valid``, ``wr_data_ready``, ``wr_data[63:0]``, ``wr_data_last``
      - the admitted fragment's bytes, first byte in ``[63:56]``
    * - ``wr_end_valid``, ``wr_end_ready``, ``wr_end_commit``
@@ -955,9 +955,9 @@ runs with 512 blocks and, from ``files_ul.f``, with 5,120 blocks and
        cycle sets its credit time
    * - ``rd_seal_again``
      - with a seal request, walks the descriptors of a context sealed with
-       ``rd_seal_tag`` again and changes nothing. The beats are those of its
-       seal with ``rd_desc_credit`` 0, and any other context gives one
-       empty beat. The capture buffer ties it to 0
+       ``rd_seal_tag`` again, those it took since its seal included. The
+       beats are those of a seal with ``rd_desc_credit`` 0, and any other
+       context gives one empty beat. The capture buffer ties it to 0
    * - ``rd_desc_valid``, ``rd_desc_ready``, ``rd_desc_data[79:0]``,
        ``rd_desc_last``, ``rd_desc_empty``
      - the context's descriptors in arrival order,
@@ -997,9 +997,10 @@ cycle with no gap between fragments. At most 512 admitted fragments may
 wait for an end, and an open beyond that is refused with code 3. A seal
 succeeds only on an open context with the same tag, and seals come in
 release order. An again request is taken and ordered as a seal, but it is
-not one. It leaves the context's state, the credits, the totals and the
-counts as they were, its ``rd_seal_release`` is ignored, and it does not
-count in the release order. A free acts only on a sealed context and
+not one. It leaves the context sealed and the totals as they were, its
+``rd_seal_release`` is ignored, and it does not count in the release order.
+Only data that the context took since its seal moves, into a credit (see
+Held symbols). A free acts only on a sealed context and
 follows its last descriptor beat and block read, those of an again walk
 included. The descriptor stream and block reads each give at most one
 result every two cycles.
@@ -1103,7 +1104,8 @@ done, or for a held end before the next command is taken.
 A seal or flush pass operation reads the committed lists of its context,
 so it waits while an end that is still linking may link into that
 context. Each end notes the context of its fragments, or that they span
-several contexts. A free needs no such wait, because its seal had one. A
+several contexts. A free waits in the same way, because a sealed context
+can take data again after a backward step. A
 message of the downlink path is for one symbol of one stream, so this
 wait only follows data that arrives just before its seal.
 
@@ -1112,7 +1114,64 @@ cycles. Its bit travels in the command's commit field, which a seal does
 not otherwise use, and in stage 1 it is a registered term beside the state
 and tag compares, so the walk start and the record write keep their depth.
 The bound checker asserts that an again walk reads only a context sealed
-with its tag, and that it writes no record and queues no credit.
+with its tag, and that it writes a record or queues a credit only for data
+that came after the seal.
+
+Held symbols
+~~~~~~~~~~~~
+
+A symbol that the release unit parks across a backward step keeps its
+context sealed, and its seal cycle comes again on the new timeline. An
+open for that symbol before the seal cycle is judged by time, as any
+other, so the downlink buffer admits it into the sealed context, subject to
+the context limit of 64 descriptors (held ones included) and the totals.
+The context stays sealed and the fragment is linked behind the held ones.
+The again walk then gives the release unit every descriptor of the
+context in arrival order, the same order a symbol has that took all of its
+data before one seal.
+
+The record keeps two counts for this:
+
+- ``RES`` holds the reserved blocks that no queued credit covers yet. A
+  seal queues them in its credit and clears the field.
+- ``SCNT`` holds the descriptors already in a queued credit. A seal sets it
+  to ``CNT``, so ``CNT - SCNT`` are the new descriptors. It is 0 in an open
+  context.
+
+The new data goes to a credit at one of the operations below. Each sets
+``SCNT`` to ``CNT``, clears ``RES`` and advances the count of seals,
+flushes and drops, so fragments of the context that are admitted but not
+yet linked become orphans whose reservation is in that credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Where the new blocks and descriptors go
+   * - again walk, seal credit queued
+     - added to the seal credit where it waits in the queue, so they come
+       back at the symbol's release cycle plus 8,192
+   * - again walk, no seal credit (the context was empty at its seal)
+     - a new seal credit, due at the release cycle plus 8,192
+   * - flush pass operation on the sealed context
+     - the event's sum, so they come back with the flush credit
+   * - free before either of these
+     - taken off the totals at once
+
+The slot of the seal credit is kept in the release-cycle word of the
+context (see Stale contexts), which only an open context needs. A seal
+writes ``{queued, slot}`` there.
+
+The add to a queued credit uses the read, place and write steps of a void
+(see Downlink flush). In the RAM the entry is rewritten with the counts
+added, and at the head the head register is changed, because the RAM copy
+of the head is not read again. An add and a void never start in one cycle.
+The add waits for a void under way, the next void notice waits for a
+pending add, and seals wait while an add is pending. The credit cannot have
+left the queue, because it is due 8,192 cycles after the symbol's release
+cycle, which lies after the again walk. The bound checker asserts that
+every add finds it. If the symbol's stream is disabled later, the void of
+that credit takes the old and the new counts together.
 
 Stale contexts
 ~~~~~~~~~~~~~~
@@ -1128,7 +1187,7 @@ The release cycle of the held symbol comes with the symbol's first
 admitted fragment and is kept in a RAM of 1,024 words of 32 bits beside
 the context record, written at each admission to a free context. It is
 read and bypassed with the record. Two words share a macro row, so the RAM
-takes four 128x64 register files, where widening the record from 117 to 149
+takes four 128x64 register files, where widening the record from 124 to 156
 bits would have added a third slice to each of its eight banks.
 
 A drop is one engine operation, like a flush pass operation on an open
@@ -1223,7 +1282,9 @@ counts the seals, flushes and drops of the context in 11 bits, which the
 ring keeps with each fragment, so an end finds an orphan by a changed state
 or count, without searching the ring. The count cannot come back to a
 fragment's value while the fragment is in the ring. A seal, flush or drop
-leaves the context sealed or free, so every count after the first needs
+leaves the context sealed or free, and an again walk, a flush pass
+operation or a free of a sealed context advances the count only when the
+context took data since its seal, so every count after the first needs
 another admission to the context, and the ring holds at most 1,024
 fragments.
 
@@ -2137,7 +2198,8 @@ Each operation acts on its context as follows:
   lists, pending fragments of it become orphans, and its reserved blocks
   and descriptors are added to the event's sum;
 - a sealed context belongs to the release unit, which reads and frees it as
-  usual, and the pass counts it as held;
+  usual, and the pass counts it as held. Data that the context took since
+  its seal (see Held symbols) is added to the event's sum;
 - a free context is left alone.
 
 When every stream of the event has been passed, the sum goes as one credit

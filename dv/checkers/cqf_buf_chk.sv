@@ -100,9 +100,9 @@ module cqf_buf_chk #(
     input logic [ 31:0] cmd_time,
     input logic         ctx_wr_en,
     input logic [  9:0] ctx_wr_addr,
-    input logic [116:0] ctx_wr_data,
+    input logic [123:0] ctx_wr_data,
     input logic         chained_q,
-    input logic [116:0] chain_rec_q,
+    input logic [123:0] chain_rec_q,
     // stale contexts
     input logic [ 63:0] flush_stream_en,
     input logic         admit_fresh,
@@ -119,6 +119,17 @@ module cqf_buf_chk #(
     input logic [  5:0] rd_void_stream,
     input logic         c1_seal,
     input logic         c1_again,
+    input logic         again_new,
+    input logic         again_push,
+    input logic         free_push,
+    input logic         unreserve,
+    input logic         free_op,
+    input logic         add_start,
+    input logic         add_done,
+    input logic         add_hit,
+    input logic [ 10:0] add_slot,
+    input logic [  9:0] add_descs,
+    input logic [ 12:0] add_blocks,
     input logic         walk_empty,
     input logic [ 15:0] c1_tag_q,
     input logic [ 10:0] credq_wr_addr,
@@ -212,7 +223,7 @@ module cqf_buf_chk #(
 
   // END CHAIN
   // A chained end step reads the held record, which must be the word the context RAM holds.
-  logic [116:0] ctx_shadow[1024];
+  logic [123:0] ctx_shadow[1024];
 
   always_ff @(posedge clk) begin
     if (ctx_wr_en) begin
@@ -236,7 +247,7 @@ module cqf_buf_chk #(
   assert property ((adm_ptr_q - done_ptr_q) <= 11'd1024 && (end_ptr_q - done_ptr_q) <= 11'd1024);
   a_marks_held :
   assert property (marks_held <= 4'd8);
-  // A fragment linked in the background finds its context open, with no seal or flush
+  // A fragment linked in the background finds its context live, with no seal or flush
   // since its admission: an orphan group in one context is settled at its end, any other
   // group that may hold one is held in front of the commands, and seals and flushes of
   // the context wait for the links.
@@ -326,7 +337,9 @@ module cqf_buf_chk #(
       last_due     <= '0;
       push_drop    <= 1'b0;
     end else begin
-      push_drop     <= drop_ok;
+      // Credits of drops, of frees that found new data and of missed adds keep the due
+      // time of their symbol and may go back.
+      push_drop     <= drop_ok || free_push || (add_done && !add_hit);
       push_drop_due <= cx_release + 32'd8192;
       if (rd_seal_valid && rd_seal_ready && !rd_seal_again) begin
         seen_release <= 1'b1;
@@ -349,7 +362,8 @@ module cqf_buf_chk #(
 
   // AGAIN WALKS
   // An again walk reads a context sealed with its tag, whose record is the checker's own
-  // copy in stage 1, and writes no record and queues no credit.
+  // copy in stage 1. It writes the record and queues a credit only for data that came
+  // after the seal, and a credit only if the seal queued none.
   wire [1:0] again_state = ctx_shadow[c1_ctx_q][1:0];
   wire again_match = (again_state == 2'd2) && (ctx_shadow[c1_ctx_q][17:2] == c1_tag_q);
 
@@ -358,9 +372,19 @@ module cqf_buf_chk #(
   a_again_walks :
   assert property (c1_again && again_match && ctx_shadow[c1_ctx_q][44:38] != 7'd0 |-> !walk_empty);
   a_again_record :
-  assert property (c1_again |-> !ctx_wr_en);
+  assert property (c1_again && !again_new |-> !ctx_wr_en);
   a_again_credit :
-  assert property (c1_again |=> !push_credit && rd_desc_credit == 12'd0);
+  assert property (c1_again |=> (push_credit == $past(again_push)) && rd_desc_credit == 12'd0);
+  // An add that misses its credit queues its counts as a credit of their own.
+  a_add_miss :
+  assert property (add_done && !add_hit |=> push_credit);
+  c_add_miss :
+  cover property (add_done && !add_hit);
+  // Reservations leave the totals only through credits and settled aborts.
+  a_free_keeps :
+  assert property (free_op |-> !unreserve);
+  c_again_new :
+  cover property (again_new && !again_push);
   c_again_walk :
   cover property (c1_again && !walk_empty);
   c_again_empty :
@@ -656,7 +680,7 @@ module cqf_buf_chk #(
   // for the whole descriptor stream.
   if (END_CREDIT == 0) begin : g_void
     a_tag_push :
-    assert property (c1_seal |=> (push_credit == rd_desc_credit[11]) &&
+    assert property (c1_seal && !c1_again |=> (push_credit == rd_desc_credit[11]) &&
                      (!push_credit || credq_wr_addr == rd_desc_credit[10:0]));
     a_tag_stable :
     assert property (rd_desc_valid && !$past(c1_seal) |-> $stable(rd_desc_credit));
@@ -687,6 +711,8 @@ module cqf_buf_chk #(
   bit          slot_voided[2048];
   logic [10:0] pop_slot;
   logic [10:0] void_slot;
+  logic [10:0] add_slot_q;
+  logic [22:0] add_counts_q;
   logic [ 5:0] void_stream_q;
   int          table_descs[64];
   int          table_blocks[64];
@@ -717,6 +743,16 @@ module cqf_buf_chk #(
       if (END_CREDIT == 0 && push_credit) begin
         slot_pushed[credq_wr_addr] <= push_data[54:32];
         slot_voided[credq_wr_addr] <= 1'b0;
+      end
+      if (add_start) begin
+        add_slot_q  <= add_slot;
+        add_counts_q <= {add_descs, add_blocks};
+      end
+      if (add_done && add_hit) begin
+        a_add_queued :
+        assert (!slot_voided[add_slot_q] && slot_queued(add_slot_q))
+        else $error("add to slot %0d found no queued credit", add_slot_q);
+        slot_pushed[add_slot_q] <= slot_pushed[add_slot_q] + add_counts_q;
       end
       // A head voided in the cycle before its pop is reported in the pop's cycle.
       voided_now = slot_voided[pop_slot] || (void_done && void_hit && void_slot == pop_slot);
@@ -894,7 +930,7 @@ bind cqf_buf cqf_buf_chk #(
     .c1_bytes_q      (c1_bytes_q),
     .open_need       (open_need),
     .fast_link       (c1_end && !e_slow && !e_void),
-    .fast_link_ok    ((cx_state == 2'd1) && (cx_gen == e_gen)),
+    .fast_link_ok    ((cx_state != 2'd0) && (cx_gen == e_gen)),
     .marks_held      (u_pend.wr_mark_q - u_pend.done_mark_q),
     .slow_hold_q     (slow_hold_q),
     .open_issue      (go_open),
@@ -934,6 +970,17 @@ bind cqf_buf cqf_buf_chk #(
     .rd_void_stream  (rd_void_stream),
     .c1_seal         (c1_seal),
     .c1_again        (c1_again),
+    .again_new       (again_new),
+    .again_push      (again_push),
+    .free_push       (free_push),
+    .unreserve       (u_admit.adm_unreserve),
+    .free_op         (c1_free),
+    .add_start       (add_start),
+    .add_done        (add_done),
+    .add_hit         (add_hit),
+    .add_slot        (add_slot),
+    .add_descs       (add_descs),
+    .add_blocks      (add_blocks),
     .walk_empty      (walk_empty),
     .c1_tag_q        (c1_tag_q),
     .credq_wr_addr   (u_admit.credq_wr_addr),

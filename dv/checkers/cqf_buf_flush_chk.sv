@@ -61,7 +61,13 @@ module cqf_buf_flush_chk #(
     input logic [12:0] void_blocks,
     input logic        void_take,
     input logic [11:0] void_take_descs,
-    input logic [12:0] void_take_blocks
+    input logic [12:0] void_take_blocks,
+    // new data of held symbols added to queued seal credits
+    input logic        again_merge,
+    input logic        add_done,
+    input logic        add_hit,
+    input logic [ 9:0] add_descs,
+    input logic [12:0] add_blocks
 );
 
   default clocking cb @(posedge clk);
@@ -102,6 +108,8 @@ module cqf_buf_flush_chk #(
   int credit_descs;
   int void_table_blocks;  // moved out of queued seal credits, waiting for their pass
   int void_table_descs;
+  int add_blocks_held;  // on their way into a queued seal credit
+  int add_descs_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,6 +124,8 @@ module cqf_buf_flush_chk #(
       credit_blocks <= 0;
       credit_descs  <= 0;
       void_table_blocks <= 0;
+      add_blocks_held <= 0;
+      add_descs_held <= 0;
       void_table_descs  <= 0;
     end else begin
       if (admit) begin
@@ -182,11 +192,17 @@ module cqf_buf_flush_chk #(
           group_descs  <= end_last ? 0 : group_descs + (end_keep ? 1 : 0);
         end
       end
+      add_blocks_held <= add_blocks_held + (again_merge ? int'(cx_res) : 0) -
+          (add_done ? int'(add_blocks) : 0);
+      add_descs_held <= add_descs_held + (again_merge ? int'(cx_cnt) : 0) -
+          (add_done ? int'(add_descs) : 0);
       credit_blocks <= credit_blocks + (credit_push ? int'(credit_new[44:32]) : 0) +
+          ((add_done && add_hit) ? int'(add_blocks) : 0) +
           (flq_push ? int'(flq_push_data[44:32]) : 0) -
           ((pop_seal || pop_flush) ? int'(cred_blocks) : 0) -
           ((void_done && void_hit) ? int'(void_blocks) : 0);
       credit_descs <= credit_descs + (credit_push ? int'(credit_new[54:45]) : 0) +
+          ((add_done && add_hit) ? int'(add_descs) : 0) +
           (flq_push ? int'(flq_push_data[56:45]) : 0) -
           ((pop_seal || pop_flush) ? int'(cred_descs) : 0) -
           ((void_done && void_hit) ? int'(void_descs) : 0);
@@ -201,7 +217,7 @@ module cqf_buf_flush_chk #(
   a_res_blocks_kept :
   assert property (int'(res_blocks_q) ==
                    in_ctx_blocks + group_blocks + credit_blocks + void_table_blocks +
-                   int'(acc_blocks_q))
+                   add_blocks_held + int'(acc_blocks_q))
   else
     $error(
         "reserved blocks %0d: contexts %0d ended %0d credits %0d voided %0d flush pass %0d",
@@ -215,7 +231,7 @@ module cqf_buf_flush_chk #(
   a_res_descs_kept :
   assert property (int'(res_descs_q) ==
                    in_ctx_descs + group_descs + credit_descs + void_table_descs +
-                   int'(acc_descs_q))
+                   add_descs_held + int'(acc_descs_q))
   else
     $error(
         "reserved descriptors %0d: contexts %0d ended %0d credits %0d voided %0d flush pass %0d",
@@ -318,7 +334,7 @@ bind cqf_buf cqf_buf_flush_chk #(
     .ctx_wr_en      (ctx_wr_en),
     .ctx_wr_addr    (ctx_wr_addr),
     .ctx_wr_state   (ctx_wr_data[1:0]),
-    .ctx_wr_cnt     (ctx_wr_data[BUF_CX_CNT_LO+:BUF_CCNT_W]),
+    .ctx_wr_cnt     (ctx_wr_data[BUF_CX_CNT_LO+:BUF_CCNT_W] - ctx_wr_data[BUF_CX_SCNT_LO+:BUF_CCNT_W]),
     .ctx_wr_res     (ctx_wr_data[BUF_CX_RES_LO+:13]),
     .c1_ctx_q       (c1_ctx_q),
     .admit          (admit),
@@ -328,11 +344,11 @@ bind cqf_buf cqf_buf_flush_chk #(
     .end_unres      (end_unres),
     .grp_count      (grp_count),
     .grp_blocks     (grp_blocks),
-    .seal_ok        (seal_ok),
+    .seal_ok        (seal_ok || again_new || held_new || free_push || flush_left),
     .flush_ok       (flush_ok),
     .drop_ok        (drop_ok),
-    .cx_cnt         (cx_cnt),
-    .cx_res         (cx_res),
+    .cx_cnt         (new_descs),
+    .cx_res         (raw_res),
     .res_blocks_q   (u_admit.res_blocks_q),
     .res_descs_q    (u_admit.res_descs_q),
     .credit_push    (u_admit.credit_push),
@@ -366,5 +382,10 @@ bind cqf_buf cqf_buf_flush_chk #(
     .void_blocks    (void_blocks),
     .void_take      (u_flush.void_take),
     .void_take_descs(u_flush.void_descs),
-    .void_take_blocks(u_flush.void_blocks)
+    .void_take_blocks(u_flush.void_blocks),
+    .again_merge    (again_merge),
+    .add_done       (add_done),
+    .add_hit        (add_hit),
+    .add_descs      (add_descs),
+    .add_blocks     (add_blocks)
 );

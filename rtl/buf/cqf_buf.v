@@ -209,6 +209,16 @@ module cqf_buf #(
   wire [BLK_W-1:0] void_blocks;
   wire void_hold;
   wire void_full;
+  wire add_wait;  // an add to a queued seal credit waits for the credit queue
+  wire add_start;
+  wire add_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire add_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CQF_DESC_IDX_W-1:0] add_slot;
+  wire [9:0] add_descs;
+  wire [BLK_W-1:0] add_blocks;
+  wire [31:0] add_release;
   wire [5:0] void_stream;
   wire fl_credit_valid;
   wire fl_credit_ready;
@@ -283,9 +293,9 @@ module cqf_buf #(
   wire go_open = cmd_ok && at_open && credit_known && !credit_ready && !c1_credits && pend_room;
   wire go_end = cmd_ok && at_end && !c1_serial && mark_room && !wd_link_busy;
   wire go_drop = s0_ok && drop_q && !slow_hold_q && !c1_serial && !mark_hit && !wd_link_busy &&
-      !credit_judged_wait;
-  wire go_seal = cmd_ok && at_seal && !c1_serial && !walk_busy && !mark_hit;
-  wire go_free = cmd_ok && at_free && !c1_serial && !wd_link_busy;
+      !credit_judged_wait && !add_wait;
+  wire go_seal = cmd_ok && at_seal && !c1_serial && !walk_busy && !mark_hit && !add_wait;
+  wire go_free = cmd_ok && at_free && !c1_serial && !wd_link_busy && !mark_hit && !add_wait;
   wire go_flush = cmd_ok && at_flush && !c1_serial && !mark_hit && !wd_link_busy;
   wire go_cmd = go_open || go_end || go_seal || go_free || go_flush;
   wire go_link = s0_ok && bg_valid && !go_cmd && !go_drop && !sweep_turn &&
@@ -376,6 +386,10 @@ module cqf_buf #(
   wire [BLK_W-1:0] raw_res = cx_rec[BUF_CX_RES_LO+:BLK_W];
   wire [BUF_CCNT_W-1:0] raw_dcnt = cx_rec[BUF_CX_DCNT_LO+:BUF_CCNT_W];
   wire [BLK_W-1:0] raw_chain = cx_rec[BUF_CX_CHAIN_LO+:BLK_W];
+  wire [BUF_CCNT_W-1:0] raw_scnt = cx_rec[BUF_CX_SCNT_LO+:BUF_CCNT_W];
+  // Descriptors admitted since the context's credit was queued. Its blocks are in RES.
+  wire [BUF_CCNT_W-1:0] new_descs = raw_cnt - raw_scnt;
+  wire has_new = (raw_cnt != raw_scnt);
   wire [BLK_W-1:0] open_need_b = {{(BLK_W - BUF_NEED_W) {1'b0}}, open_need};
 
   wire [2:0] open_code;
@@ -419,7 +433,7 @@ module cqf_buf #(
   wire c1_stream_off = !(|(c1_stream_hot_q & flush_stream_en));
   assign c1_conflict = (END_CREDIT == 0) && c1_open && !c1_judged_q && !c1_stream_off &&
       (cx_state == BUF_CTX_OPEN) && !cx_tag_match;
-  wire e_orphan = e_slow && ((cx_state != BUF_CTX_OPEN) || (cx_gen != e_gen) || c1_stream_off);
+  wire e_orphan = e_slow && (!cx_live || (cx_gen != e_gen) || c1_stream_off);
   wire e_link = c1_end && !e_void && !e_orphan && e_commit;
   wire e_return = c1_end && !e_void && (e_orphan || !e_commit);
   wire e_unres = c1_end && !e_void && !e_orphan && !e_commit;
@@ -438,7 +452,7 @@ module cqf_buf #(
   wire [BLK_W-1:0] grp_last_blk;
   wire [DESC_W-1:0] grp_first_desc;
   wire [DESC_W-1:0] grp_last_desc;
-  wire grp_orphan = (cx_state != BUF_CTX_OPEN) || (cx_gen != grp_gen) || c1_stream_off;
+  wire grp_orphan = !cx_live || (cx_gen != grp_gen) || c1_stream_off;
   wire end_settle = c1_endop && c1_single_q && (!c1_commit_q || grp_orphan);
   wire end_unres = end_settle && !grp_orphan;
   wire end_keep = c1_commit_q || (c1_single_q && grp_orphan);
@@ -470,9 +484,8 @@ module cqf_buf #(
   end
 
   // seal and free
-  // A seal carries its again bit in the commit bit. An again walk changes no record,
-  // credit or count, and its gate is a registered term, so the state and tag compares
-  // stay the last logic in front of the record write.
+  // A seal carries its again bit in the commit bit, and its gate is a registered term,
+  // so the state and tag compares stay the last logic in front of the record write.
   wire c1_again = c1_seal && c1_commit_q;
   wire seal_ok = c1_seal && !c1_commit_q && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
   wire again_ok = c1_again && (cx_state == BUF_CTX_SEALED) && cx_tag_match;
@@ -480,6 +493,22 @@ module cqf_buf #(
   // A flush frees an open context at once and leaves a sealed one to the release unit.
   wire flush_ok = c1_flush && (cx_state == BUF_CTX_OPEN);
   wire flush_held = c1_flush && (cx_state == BUF_CTX_SEALED);
+
+  // held data again
+  // A sealed context that took data after a backward step hands it on at its again
+  // walk, into the seal's own queued credit (or a new one if the seal queued none), or
+  // at a flush pass, into the flush credit. Fragments of it not linked by then become
+  // orphans, as at a seal. A free that still finds new data leaves it in the free record
+  // for the pass if the stream is disabled, and queues it as a credit otherwise. No
+  // reservation leaves the totals except through a credit.
+  wire again_new = again_ok && has_new;
+  wire held_new = flush_held && has_new;
+  wire free_new = free_ok && has_new;
+  wire free_keep = free_new && c1_stream_off;
+  wire free_push = free_new && !c1_stream_off;
+  wire flush_left = c1_flush && !cx_live && has_new;
+  wire again_merge = again_new && cx_release[CQF_CREDIT_TAG_W-1];
+  wire again_push = again_new && !cx_release[CQF_CREDIT_TAG_W-1];
   // A drop acts only if the context still holds the symbol judged stale, of an enabled
   // stream. Its credit is queued like a seal's, due after that symbol's release cycle.
   wire drop_ok = c1_drop && (cx_state == BUF_CTX_OPEN) && (cx_gen == c1_gen_q) && !c1_stream_off;
@@ -552,10 +581,12 @@ module cqf_buf #(
   always @(*) begin
     cx_next = cx_rec;
     if (c1_open) begin
-      cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_OPEN;
+      // a free context opens, a sealed one stays sealed
+      cx_next[BUF_CX_STATE_LO+:2] = {cx_state[1], !cx_state[1]};
       cx_next[BUF_CX_TAG_LO+:BUF_TAG_W] = c1_tag_q;
       cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W] = cx_live ? raw_cnt + 1'b1 : {{(BUF_CCNT_W - 1) {1'b0}}, 1'b1};
       cx_next[BUF_CX_RES_LO+:BLK_W] = cx_live ? raw_res + open_need_b : open_need_b;
+      cx_next[BUF_CX_SCNT_LO+:BUF_CCNT_W] = cx_live ? raw_scnt : {BUF_CCNT_W{1'b0}};
       cx_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = cx_dcnt;
       cx_next[BUF_CX_CHAIN_LO+:BLK_W] = cx_chain;
     end
@@ -578,26 +609,38 @@ module cqf_buf #(
         cx_next[BUF_CX_BHEAD_LO+:BLK_W]  = e_first;
       end
     end
-    if (seal_ok) begin
+    if (seal_ok || again_new || held_new) begin
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_SEALED;
+      cx_next[BUF_CX_RES_LO+:BLK_W] = {BLK_W{1'b0}};
+      cx_next[BUF_CX_SCNT_LO+:BUF_CCNT_W] = raw_cnt;
       cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = cx_gen + 1'b1;
     end
-    if (free_ok || flush_ok || drop_ok) begin
+    if (free_ok || flush_ok || drop_ok || flush_left) begin
       cx_next = {BUF_CX_W{1'b0}};
-      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = free_ok ? cx_gen : cx_gen + 1'b1;
+      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = ((free_ok && !has_new) || flush_left) ? cx_gen :
+          cx_gen + 1'b1;
+    end
+    if (free_keep) begin
+      cx_next[BUF_CX_CNT_LO+:BUF_CCNT_W]  = raw_cnt;
+      cx_next[BUF_CX_SCNT_LO+:BUF_CCNT_W] = raw_scnt;
+      cx_next[BUF_CX_RES_LO+:BLK_W]       = raw_res;
     end
   end
 
   assign ctx_wr_en   = init_q || admit || e_unres || end_unres || e_link || seal_ok || free_ok ||
-      flush_ok || drop_ok;
+      flush_ok || drop_ok || again_new || held_new || flush_left;
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
 
   // RELEASE CYCLES
   // The downlink record also keeps the release cycle of the symbol held, from its first
   // admission. It sits in a RAM of its own, two to a macro row, and is read and bypassed
-  // with the record.
-  wire [31:0] release_next = (c1_open && !cx_live) ? c1_release_q : cx_release;
+  // with the record. Only an open context needs it, so a seal puts the tag of its queued
+  // credit in its place, for an again walk to add to.
+  wire tag_write = seal_ok || again_push;
+  wire [CQF_CREDIT_TAG_W-1:0] tag_next = {seal_ok ? (cx_cnt != {BUF_CCNT_W{1'b0}}) : 1'b1, credit_slot};
+  wire [31:0] release_next = (c1_open && !cx_live) ? c1_release_q :
+      (tag_write ? {{(32 - CQF_CREDIT_TAG_W) {1'b0}}, tag_next} : cx_release);
 
   generate
     if (END_CREDIT == 0) begin : g_release
@@ -610,7 +653,7 @@ module cqf_buf #(
           .ADDR_W(CTX_W)
       ) u_release (
           .clk        (clk),
-          .ram_wr_en  (init_q || admit),
+          .ram_wr_en  (init_q || admit || tag_write),
           .ram_wr_addr(ctx_wr_addr),
           .ram_wr_data(init_q ? 32'd0 : release_next),
           .ram_rd_en  (issue),
@@ -691,7 +734,8 @@ module cqf_buf #(
       if (go_end) begin
         dirty_q <= 1'b0;
       end else if ((|(en_seen_q & ~flush_stream_en)) ||
-                   ((seal_ok || flush_ok || drop_ok) && (raw_cnt != raw_dcnt))) begin
+                   ((seal_ok || flush_ok || drop_ok || again_new || held_new || free_new) &&
+                    (raw_cnt != raw_dcnt))) begin
         dirty_q <= 1'b1;
       end
     end
@@ -794,10 +838,13 @@ module cqf_buf #(
       .adm_cx_state        (cx_state),
       .adm_cx_cnt          (cx_cnt),
       .adm_cx_res          (cx_res),
+      .adm_new_descs       (new_descs),
       .adm_ring_full       (ring_full),
       .adm_open            (c1_answer),
       .adm_late            (c1_late_q),
       .adm_seal            (seal_ok || drop_ok),
+      .adm_again_push      (again_push || free_push),
+      .adm_free_push       (free_push),
       .adm_end_fast        (c1_endop && !c1_slow_q),
       .adm_end_keep        (end_keep),
       .adm_grp_descs       (grp_count),
@@ -829,7 +876,14 @@ module cqf_buf #(
       .adm_void_done       (void_done),
       .adm_void_hit        (void_hit),
       .adm_void_descs      (void_descs),
-      .adm_void_blocks     (void_blocks)
+      .adm_void_blocks     (void_blocks),
+      .adm_add_start       (add_start),
+      .adm_add_slot        (add_slot),
+      .adm_add_descs       (add_descs),
+      .adm_add_blocks      (add_blocks),
+      .adm_add_release     (add_release),
+      .adm_add_done        (add_done),
+      .adm_add_hit         (add_hit)
   );
 
   // FLUSH
@@ -849,8 +903,9 @@ module cqf_buf #(
       .fl_op_valid    (c1_flush),
       .fl_op_open     (flush_ok),
       .fl_op_held     (flush_held),
-      .fl_op_descs    (cx_cnt),
-      .fl_op_blocks   (cx_res),
+      .fl_op_left     (flush_left),
+      .fl_op_descs    (new_descs),
+      .fl_op_blocks   (raw_res),
       .fl_freed       (free_ok),
       .fl_freed_ctx   (c1_ctx_q),
       .fl_credit_valid(fl_credit_valid),
@@ -996,14 +1051,61 @@ module cqf_buf #(
 
       assign rd_desc_credit = seal_credit_q;
       assign void_stream = void_stream_q;
-      assign rd_void_ready = !init_q && !void_busy && !void_full;
+      assign rd_void_ready = !init_q && !void_busy && !void_full && !add_wait;
       assign void_start = rd_void_valid && rd_void_ready;
       assign void_hold = void_busy;
+
+      // An add waits for a void under way and holds back the next void notice. Seals,
+      // frees and drops wait until it is done, so that a credit it has to push in place
+      // of a missed one never meets theirs, and there is never a second add.
+      reg add_wait_q;
+      reg add_run_q;
+      reg [CQF_DESC_IDX_W-1:0] add_slot_q;
+      reg [BUF_CCNT_W-1:0] add_descs_q;
+      reg [BLK_W-1:0] add_blocks_q;
+      reg [31:0] add_release_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          add_wait_q <= 1'b0;
+          add_run_q  <= 1'b0;
+        end else begin
+          if (again_merge) begin
+            add_wait_q <= 1'b1;
+          end else if (add_done) begin
+            add_wait_q <= 1'b0;
+          end
+          if (add_start) begin
+            add_run_q <= 1'b1;
+          end else if (add_done) begin
+            add_run_q <= 1'b0;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (again_merge) begin
+          add_slot_q    <= cx_release[CQF_DESC_IDX_W-1:0];
+          add_descs_q   <= new_descs;
+          add_blocks_q  <= cx_res;
+          add_release_q <= c1_time_q;
+        end
+      end
+
+      assign add_wait = add_wait_q;
+      assign add_start = add_wait_q && !add_run_q && !void_busy;
+      assign add_slot = add_slot_q;
+      assign add_descs = {{(10 - BUF_CCNT_W) {1'b0}}, add_descs_q};
+      assign add_blocks = add_blocks_q;
+      assign add_release = add_release_q;
     end else begin : g_no_void
       /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer queues no seal credits
-      wire [CQF_DESC_IDX_W+8:0] void_unused = {
-        credit_slot, rd_void_valid, rd_void_stream, void_full, void_busy
+      wire [CQF_DESC_IDX_W+9:0] void_unused = {
+        credit_slot, rd_void_valid, rd_void_stream, void_full, void_busy, again_merge
       };
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire add_done_unused = add_done;
+      /* verilator lint_on UNUSEDSIGNAL */
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign rd_desc_credit = {CQF_CREDIT_TAG_W{1'b0}};
@@ -1011,6 +1113,12 @@ module cqf_buf #(
       assign void_start = 1'b0;
       assign void_hold = 1'b0;
       assign void_stream = 6'd0;
+      assign add_wait = 1'b0;
+      assign add_start = 1'b0;
+      assign add_slot = {CQF_DESC_IDX_W{1'b0}};
+      assign add_descs = 10'd0;
+      assign add_blocks = {BLK_W{1'b0}};
+      assign add_release = 32'd0;
     end
   endgenerate
 

@@ -14,10 +14,13 @@ module cqf_buf_admit #(
     input  wire [ 1:0] adm_cx_state,
     input  wire [ 6:0] adm_cx_cnt,
     input  wire [12:0] adm_cx_res,
+    input  wire [ 6:0] adm_new_descs,         // admitted descriptors not yet in a queued credit
     input  wire        adm_ring_full,
     input  wire        adm_open,
     input  wire        adm_late,              // the open arrived at or after its symbol's seal
     input  wire        adm_seal,
+    input  wire        adm_again_push,        // new data of a sealed context with no queued credit
+    input  wire        adm_free_push,         // the push is a free's, due from now
     input  wire        adm_end_fast,          // settled or linked in the background
     input  wire        adm_end_keep,          // the group keeps its reservation
     input  wire [ 9:0] adm_grp_descs,         // admitted since the last end
@@ -49,7 +52,14 @@ module cqf_buf_admit #(
     output wire        adm_void_done,
     output wire        adm_void_hit,
     output wire [ 9:0] adm_void_descs,
-    output wire [12:0] adm_void_blocks
+    output wire [12:0] adm_void_blocks,
+    input  wire        adm_add_start,
+    input  wire [10:0] adm_add_slot,
+    input  wire [ 9:0] adm_add_descs,
+    input  wire [12:0] adm_add_blocks,
+    input  wire [31:0] adm_add_release,
+    output wire        adm_add_done,
+    output wire        adm_add_hit
 );
 
   // Shared constant files hold more than this module uses.
@@ -140,13 +150,18 @@ module cqf_buf_admit #(
   assign adm_need = need_q;
   wire [BUF_TOT_W-1:0] blocks_after = res_blocks_q + {{(BUF_TOT_W - BUF_NEED_W) {1'b0}}, adm_need};
 
-  // A disabled stream takes no fragment, and the refusal counts as a seal.
+  // A disabled stream takes no fragment, and the refusal counts as a seal. A downlink
+  // context sealed with the same symbol is refused by time alone, because after a
+  // backward step its seal cycle comes again and the data before it joins the held
+  // context. The capture buffer has no seal time and refuses by state.
+  wire sealed_by_state = (END_CREDIT != 0) && (adm_cx_state == BUF_CTX_SEALED);
+
   always @(*) begin
     if (adm_stream_off) begin
       adm_code = BUF_RSP_CTX_SEALED;
     end else if (adm_cx_live && !adm_cx_tag_match) begin
       adm_code = BUF_RSP_CTX_BUSY;
-    end else if (adm_late || (adm_cx_state == BUF_CTX_SEALED)) begin
+    end else if (adm_late || sealed_by_state) begin
       adm_code = BUF_RSP_CTX_SEALED;
     end else if ((adm_cx_cnt >= CTX_DESC_MAX) || adm_ring_full) begin
       adm_code = BUF_RSP_DESC_LIMIT;
@@ -166,7 +181,12 @@ module cqf_buf_admit #(
   // descriptor, so the queue cannot overflow.
   wire                credit_push;
   wire [BUF_CR_W-1:0] credit_new;
-  wire [        31:0] credit_new_due = adm_c1_time + CQF_CREDIT_CYC;
+  wire [        31:0] credit_new_due = (adm_free_push ? adm_time_now_lo : adm_c1_time) +
+      CQF_CREDIT_CYC;
+
+  // An add that finds its credit gone (a forward step let it fall due before the again
+  // walk) queues its counts as a credit of their own, due as the one it missed.
+  wire add_miss = adm_add_done && !adm_add_hit;
 
   generate
     if (END_CREDIT != 0) begin : g_end_credit
@@ -201,13 +221,16 @@ module cqf_buf_admit #(
           {grp_descs, grp_blocks, credit_new_due};
 
       /* verilator lint_off UNUSEDSIGNAL */  // a seal credits nothing here
-      wire [13:0] seal_unused = {adm_seal, adm_cx_res};
+      wire [54:0] seal_unused = {
+        adm_seal, adm_again_push, adm_cx_res, adm_new_descs, add_miss, adm_add_release
+      };
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_seal_credit
-      assign credit_push = adm_seal && (adm_cx_cnt != {BUF_CCNT_W{1'b0}});
-      assign credit_new = {
-        {(BUF_CR_DESC_W - BUF_CCNT_W) {1'b0}}, adm_cx_cnt, adm_cx_res, credit_new_due
-      };
+      assign credit_push = (adm_seal && (adm_cx_cnt != {BUF_CCNT_W{1'b0}})) || adm_again_push ||
+          add_miss;
+      assign credit_new = add_miss ?
+          {adm_add_descs, adm_add_blocks, adm_add_release + CQF_CREDIT_CYC} :
+          {{(BUF_CR_DESC_W - BUF_CCNT_W) {1'b0}}, adm_new_descs, adm_cx_res, credit_new_due};
 
       /* verilator lint_off UNUSEDSIGNAL */  // ends credit nothing here
       wire [39:0] end_unused = {
@@ -271,7 +294,12 @@ module cqf_buf_admit #(
       .credq_void_busy (adm_void_busy),
       .credq_void_done (adm_void_done),
       .credq_void_hit  (adm_void_hit),
-      .credq_void_take (void_take)
+      .credq_void_take (void_take),
+      .credq_add_start (adm_add_start),
+      .credq_add_slot  (adm_add_slot),
+      .credq_add_counts({adm_add_descs, adm_add_blocks}),
+      .credq_add_done  (adm_add_done),
+      .credq_add_hit   (adm_add_hit)
   );
 
   assign {adm_void_descs, adm_void_blocks} = void_take;
@@ -283,6 +311,8 @@ module cqf_buf_admit #(
   wire flq_void_done;
   wire flq_void_hit;
   wire [BUF_FC_W-BUF_FC_BLK_LO-1:0] flq_void_take;
+  wire flq_add_done;
+  wire flq_add_hit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cqf_buf_credq #(
@@ -305,7 +335,12 @@ module cqf_buf_admit #(
       .credq_void_busy (flq_void_busy),
       .credq_void_done (flq_void_done),
       .credq_void_hit  (flq_void_hit),
-      .credq_void_take (flq_void_take)
+      .credq_void_take (flq_void_take),
+      .credq_add_start (1'b0),
+      .credq_add_slot  ({BUF_FLQ_AW{1'b0}}),
+      .credq_add_counts({(BUF_FC_W - BUF_FC_BLK_LO) {1'b0}}),
+      .credq_add_done  (flq_add_done),
+      .credq_add_hit   (flq_add_hit)
   );
 
   // RESERVATION TOTALS

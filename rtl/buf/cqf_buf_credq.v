@@ -23,7 +23,13 @@ module cqf_buf_credq #(
     output wire                    credq_void_busy,
     output wire                    credq_void_done,
     output wire                    credq_void_hit,
-    output wire [WIDTH-KEEP_W-1:0] credq_void_take
+    output wire [WIDTH-KEEP_W-1:0] credq_void_take,
+    // adds to a queued credit
+    input  wire                    credq_add_start,
+    input  wire [      ADDR_W-1:0] credq_add_slot,
+    input  wire [WIDTH-KEEP_W-1:0] credq_add_counts,
+    output wire                    credq_add_done,
+    output wire                    credq_add_hit
 );
 
   reg [ADDR_W-1:0] wr_ptr_q;
@@ -42,6 +48,8 @@ module cqf_buf_credq #(
   wire void_head;
   wire [ADDR_W-1:0] void_slot;
   wire [WIDTH-1:0] void_data;
+  wire add_head;
+  wire [WIDTH-KEEP_W-1:0] add_counts;
 
   // The head is a register loaded from the RAM a cycle after the read, so the bank
   // select of a macro RAM never reaches the due compares behind the head.
@@ -95,6 +103,8 @@ module cqf_buf_credq #(
   always @(posedge clk) begin
     if (fetch_q) begin
       head_q <= ram_rd_data;
+    end else if (add_head) begin
+      head_q[WIDTH-1:KEEP_W] <= head_q[WIDTH-1:KEEP_W] + add_counts;
     end else if (void_head) begin
       head_q[WIDTH-1:KEEP_W] <= LEFT;
     end
@@ -106,11 +116,14 @@ module cqf_buf_credq #(
   assign credq_empty      = !head_valid_q && !fetch_q && (stored_q == {(ADDR_W + 1) {1'b0}});
   assign credq_count      = stored_q + {{ADDR_W{1'b0}}, head_valid_q || fetch_q};
 
-  // VOIDS
+  // VOIDS AND ADDS
   // A void reads its slot while fetches wait, then leaves the credit one descriptor and
   // nothing else where it is. The read, the place and the write are each a stage of their
   // own, and the fetch only sees the hold flop. The descriptor left keeps every queued
   // credit holding a reserved one, which is what bounds the queue to the descriptor pool.
+  // An add takes the same steps and adds its counts to the credit where it is. A credit
+  // in the head register is changed there, because the RAM copy of the head is not read
+  // again. The two never start in the same cycle.
   generate
     if (VOIDS != 0) begin : g_void
       localparam [2:0] V_IDLE = 3'd0;
@@ -121,6 +134,8 @@ module cqf_buf_credq #(
 
       reg [2:0] state_q;
       reg hold_q;
+      reg add_q;  // the operation under way is an add
+      reg [WIDTH-KEEP_W-1:0] counts_q;
       reg [ADDR_W-1:0] slot_q;
       reg in_ram_q;  // the credit is in the RAM, not yet fetched
       reg at_head_q;  // the credit is in the head register or on its way there
@@ -141,7 +156,7 @@ module cqf_buf_credq #(
         end else begin
           case (state_q)
             V_IDLE: begin
-              if (credq_void_start) begin
+              if (credq_void_start || credq_add_start) begin
                 state_q <= V_READ;
                 hold_q  <= 1'b1;
               end
@@ -160,8 +175,10 @@ module cqf_buf_credq #(
       end
 
       always @(posedge clk) begin
-        if (credq_void_start && (state_q == V_IDLE)) begin
-          slot_q <= credq_void_slot;
+        if (state_q == V_IDLE) begin
+          slot_q   <= credq_add_start ? credq_add_slot : credq_void_slot;
+          add_q    <= credq_add_start;
+          counts_q <= credq_add_counts;
         end
         if (state_q == V_READ) begin
           in_ram_q  <= ({1'b0, offset} < stored_q);
@@ -180,17 +197,23 @@ module cqf_buf_credq #(
       assign void_hold = hold_q;
       assign void_read = (state_q == V_READ);
       assign void_write = written;
-      assign void_head = applied && at_head_q;
+      assign void_head = applied && at_head_q && !add_q;
+      assign add_head = applied && at_head_q && add_q;
+      assign add_counts = counts_q;
       assign void_slot = slot_q;
-      assign void_data = {LEFT, entry_q[KEEP_W-1:0]};
+      assign void_data = add_q ? {entry_q[WIDTH-1:KEEP_W] + counts_q, entry_q[KEEP_W-1:0]} :
+          {LEFT, entry_q[KEEP_W-1:0]};
 
       assign credq_void_busy = (state_q != V_IDLE);
-      assign credq_void_done = (state_q == V_REPORT);
+      assign credq_void_done = (state_q == V_REPORT) && !add_q;
+      assign credq_add_done = (state_q == V_REPORT) && add_q;
+      assign credq_add_hit = credq_void_hit;
       assign credq_void_hit = in_ram_q || (at_head_q && head_live_q && !head_popped_q);
       assign credq_void_take = take_q;
     end else begin : g_no_void
       /* verilator lint_off UNUSEDSIGNAL */  // this queue takes no voids
       wire [ADDR_W:0] void_unused = {credq_void_start, credq_void_slot};
+      wire [WIDTH-KEEP_W+ADDR_W:0] add_unused = {credq_add_start, credq_add_slot, credq_add_counts};
       /* verilator lint_on UNUSEDSIGNAL */
       assign void_hold       = 1'b0;
       assign void_read       = 1'b0;
@@ -202,6 +225,10 @@ module cqf_buf_credq #(
       assign credq_void_done = 1'b0;
       assign credq_void_hit  = 1'b0;
       assign credq_void_take = {(WIDTH - KEEP_W) {1'b0}};
+      assign add_head        = 1'b0;
+      assign add_counts      = {(WIDTH - KEEP_W) {1'b0}};
+      assign credq_add_done  = 1'b0;
+      assign credq_add_hit   = 1'b0;
     end
   endgenerate
 

@@ -16,6 +16,7 @@ module cqf_buf_flush #(
     input  wire        fl_op_valid,
     input  wire        fl_op_open,
     input  wire        fl_op_held,
+    input  wire        fl_op_left,       // a free context that kept new data of its held symbol
     input  wire [ 6:0] fl_op_descs,
     input  wire [12:0] fl_op_blocks,
     input  wire        fl_freed,
@@ -377,7 +378,7 @@ module cqf_buf_flush #(
       if (pass_end) begin
         done_mask_q[todo_mu] <= 1'b1;
       end
-      if (fl_op_valid && fl_op_open) begin
+      if (fl_op_valid && (fl_op_open || fl_op_held || fl_op_left)) begin
         acc_blocks_q <= acc_blocks_q + fl_op_blocks;
         acc_descs_q  <= acc_descs_q + {5'd0, fl_op_descs};
       end else if (void_take) begin

@@ -99,7 +99,7 @@ localparam integer BUF_CMD_W = 160;
 localparam integer BUF_CX_STATE_LO = 0;  // [1:0]
 localparam integer BUF_CX_TAG_LO = 2;  // [17:2]
 localparam integer BUF_CX_CNT_LO = 18;  // [24:18] admitted descriptors, pending included
-localparam integer BUF_CX_RES_LO = 25;  // [37:25] reserved blocks
+localparam integer BUF_CX_RES_LO = 25;  // [37:25] reserved blocks not yet in a queued credit
 localparam integer BUF_CX_DCNT_LO = 38;  // [44:38] committed descriptors
 localparam integer BUF_CX_DHEAD_LO = 45;  // [55:45]
 localparam integer BUF_CX_DTAIL_LO = 56;  // [66:56]
@@ -107,9 +107,14 @@ localparam integer BUF_CX_BHEAD_LO = 67;  // [79:67]
 localparam integer BUF_CX_BTAIL_LO = 80;  // [92:80]
 localparam integer BUF_CX_CHAIN_LO = 93;  // [105:93] committed blocks
 localparam integer BUF_CX_GEN_LO = 106;  // [116:106] counts seals, flushes and drops of the context
-localparam integer BUF_CX_W = 117;
+localparam integer BUF_CX_SCNT_LO = 117;  // [123:117] descriptors already in a queued credit
+localparam integer BUF_CX_W = 124;
+// A sealed context can take data again after a backward step. Its new descriptors are
+// CNT minus SCNT and its new blocks RES, until an again walk adds them to the seal's
+// queued credit or a flush moves them to the flush credit.
 // The count must not come back to a fragment's value while the fragment is in the pending
-// ring. Each seal or flush after the first needs another admission to the context, and
+// ring. Each seal or flush after the first needs another admission to the context (an
+// again walk, a flush of a sealed context or a free counts only when new data came), and
 // the ring holds at most 1,024 fragments, so 11 bits never wrap within one lifetime.
 localparam integer BUF_GEN_W = 11;
 
