@@ -997,10 +997,11 @@ cycle with no gap between fragments. At most 512 admitted fragments may
 wait for an end, and an open beyond that is refused with code 3. A seal
 succeeds only on an open context with the same tag, and seals come in
 release order. An again request is taken and ordered as a seal, but it is
-not one. It leaves the context sealed and the totals as they were, its
-``rd_seal_release`` is ignored, and it does not count in the release order.
-Only data that the context took since its seal moves, into a credit (see
-Held symbols). A free acts only on a sealed context and
+not one. It leaves the context sealed and the totals as they were, and it
+does not count in the release order. Only data that the context took since
+its seal moves, into a credit, and ``rd_seal_release`` (the symbol's
+release cycle) is used only for the due time of such a credit (see Held
+symbols). A free acts only on a sealed context and
 follows its last descriptor beat and block read, those of an again walk
 included. The descriptor stream and block reads each give at most one
 result every two cycles.
@@ -1138,10 +1139,11 @@ The record keeps two counts for this:
   to ``CNT``, so ``CNT - SCNT`` are the new descriptors. It is 0 in an open
   context.
 
-The new data goes to a credit at one of the operations below. Each sets
-``SCNT`` to ``CNT``, clears ``RES`` and advances the count of seals,
-flushes and drops, so fragments of the context that are admitted but not
-yet linked become orphans whose reservation is in that credit.
+The new data goes to a credit at one of the operations below, and never
+leaves the totals in any other way. Each sets ``SCNT`` to ``CNT``, clears
+``RES`` and advances the count of seals, flushes and drops, so fragments
+of the context that are admitted but not yet linked become orphans whose
+reservation is in that credit.
 
 .. list-table::
    :header-rows: 1
@@ -1155,8 +1157,11 @@ yet linked become orphans whose reservation is in that credit.
      - a new seal credit, due at the release cycle plus 8,192
    * - flush pass operation on the sealed context
      - the event's sum, so they come back with the flush credit
-   * - free before either of these
-     - taken off the totals at once
+   * - free of a disabled stream before either of these
+     - kept in the free record, which the stream's pass then adds to the
+       event's sum
+   * - free of an enabled stream before either of these
+     - a new seal credit, due 8,192 cycles after the free
 
 The slot of the seal credit is kept in the release-cycle word of the
 context (see Stale contexts), which only an open context needs. A seal
@@ -1166,12 +1171,19 @@ The add to a queued credit uses the read, place and write steps of a void
 (see Downlink flush). In the RAM the entry is rewritten with the counts
 added, and at the head the head register is changed, because the RAM copy
 of the head is not read again. An add and a void never start in one cycle.
-The add waits for a void under way, the next void notice waits for a
-pending add, and seals wait while an add is pending. The credit cannot have
-left the queue, because it is due 8,192 cycles after the symbol's release
-cycle, which lies after the again walk. The bound checker asserts that
-every add finds it. If the symbol's stream is disabled later, the void of
-that credit takes the old and the new counts together.
+The add waits for a void under way, and the next void notice waits for a
+pending add. Seals, frees and drops wait until the add is done. The credit
+is normally still queued, because it is due 8,192 cycles after the
+symbol's release cycle, which lies after the again walk. A forward step
+can let it fall due first, and an add that misses it queues its counts as
+a credit of their own, due as the one it missed (the again request carries
+the symbol's release cycle). If the symbol's stream is disabled later, the
+void of that credit takes the old and the new counts together.
+
+A flush pass operation adds its counts to the event's sum a cycle after
+its stage 1, because they come from the record behind the bank select of
+the context RAM. The sum is not read as final while such an add is
+pending.
 
 Stale contexts
 ~~~~~~~~~~~~~~

@@ -181,8 +181,11 @@ module cqf_buf_admit #(
   // descriptor, so the queue cannot overflow.
   wire                credit_push;
   wire [BUF_CR_W-1:0] credit_new;
-  wire [        31:0] credit_new_due = (adm_free_push ? adm_time_now_lo : adm_c1_time) +
-      CQF_CREDIT_CYC;
+  // Both due times are formed and one is picked after the adds, because the free's
+  // choice comes from the record.
+  wire [        31:0] seal_due = adm_c1_time + CQF_CREDIT_CYC;
+  wire [        31:0] free_due = adm_time_now_lo + CQF_CREDIT_CYC;
+  wire [        31:0] credit_new_due = adm_free_push ? free_due : seal_due;
 
   // An add that finds its credit gone (a forward step let it fall due before the again
   // walk) queues its counts as a credit of their own, due as the one it missed.

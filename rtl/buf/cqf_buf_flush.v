@@ -218,7 +218,9 @@ module cqf_buf_flush #(
 
   wire req_take = fl_req_valid && fl_req_ready;
   wire pass_end = fl_op_valid && (sym_q == 4'hF);
-  wire ev_passed = evq_valid && !req_q && !op_wait_q && !credit_wait_q && (todo == 3'd0);
+  reg op_add_q;
+  wire ev_passed = evq_valid && !req_q && !op_wait_q && !op_add_q && !credit_wait_q &&
+      (todo == 3'd0);
   // Voided counts can hold blocks without a descriptor, because a void leaves one
   // descriptor in its seal credit.
   wire credit_some = (acc_descs_q != 12'd0) || (acc_blocks_q != 13'd0);
@@ -360,6 +362,25 @@ module cqf_buf_flush #(
     end
   end
 
+  // The counts of a pass operation are added a cycle later, because they come from the
+  // record behind the context RAM's bank select. The next operation's offer can then
+  // meet them with the void table's counts.
+  reg [ 6:0] op_descs_q;
+  reg [12:0] op_blocks_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_add_q <= 1'b0;
+    end else begin
+      op_add_q <= fl_op_valid && (fl_op_open || fl_op_held || fl_op_left);
+    end
+  end
+
+  always @(posedge clk) begin
+    op_descs_q  <= fl_op_descs;
+    op_blocks_q <= fl_op_blocks;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_mask_q   <= 3'd0;
@@ -378,12 +399,11 @@ module cqf_buf_flush #(
       if (pass_end) begin
         done_mask_q[todo_mu] <= 1'b1;
       end
-      if (fl_op_valid && (fl_op_open || fl_op_held || fl_op_left)) begin
-        acc_blocks_q <= acc_blocks_q + fl_op_blocks;
-        acc_descs_q  <= acc_descs_q + {5'd0, fl_op_descs};
-      end else if (void_take) begin
-        acc_blocks_q <= acc_blocks_q + void_blocks;
-        acc_descs_q  <= acc_descs_q + void_descs;
+      if (op_add_q || void_take) begin
+        acc_blocks_q <= acc_blocks_q + (op_add_q ? op_blocks_q : 13'd0) +
+            (void_take ? void_blocks : 13'd0);
+        acc_descs_q <= acc_descs_q + (op_add_q ? {5'd0, op_descs_q} : 12'd0) +
+            (void_take ? void_descs : 12'd0);
       end
       if (ev_passed && credit_some) begin
         credit_wait_q <= 1'b1;

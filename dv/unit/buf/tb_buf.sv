@@ -191,7 +191,9 @@ module tb_buf;
   int    m_state        [   NUM_CTX];
   int    m_tag          [   NUM_CTX];
   int    m_count        [   NUM_CTX];
-  int    m_res          [   NUM_CTX];
+  int    m_res          [   NUM_CTX];  // blocks that no queued credit covers
+  int    m_credited     [   NUM_CTX];  // descriptors already in a queued credit
+  int    m_cslot        [   NUM_CTX];  // slot of the seal credit, -1 for none
   int    m_release      [   NUM_CTX];  // release cycle of the symbol held
   frag_c m_list         [   NUM_CTX] [         $];
   frag_c m_pending      [         $];
@@ -248,6 +250,8 @@ module tb_buf;
       m_tag[c]   = 0;
       m_count[c] = 0;
       m_res[c]   = 0;
+      m_credited[c] = 0;
+      m_cslot[c] = -1;
       m_release[c] = 0;
       m_list[c].delete();
     end
@@ -397,14 +401,21 @@ module tb_buf;
     if (m_off[f.ctx/16]) code = RSP_SEALED;
     else if (m_state[f.ctx] != ST_FREE && m_tag[f.ctx] != f.tag) code = RSP_BUSY;
     else if (END_CREDIT == 0 && signed'(32'(f.sof - (f.release_cyc - 512))) >= 0) code = RSP_SEALED;
-    else if (m_state[f.ctx] == ST_SEALED) code = RSP_SEALED;
+    else if (END_CREDIT != 0 && m_state[f.ctx] == ST_SEALED) code = RSP_SEALED;
     else if (m_count[f.ctx] >= 64 || m_pending.size() >= RING) code = RSP_DESC_LIMIT;
     else if (m_res_blocks + f.need > BLOCKS) code = RSP_EXHAUST;
     else if (m_res_descs + 1 > NUM_DESC) code = RSP_DESC_EMPTY;
     else code = RSP_OK;
     if (code == RSP_OK) begin
-      if (m_state[f.ctx] == ST_FREE) m_release[f.ctx] = f.release_cyc;
-      m_state[f.ctx] = ST_OPEN;
+      // A free context that kept new data for its pass loses it to the open.
+      if (m_state[f.ctx] == ST_FREE) begin
+        m_release[f.ctx] = f.release_cyc;
+        m_count[f.ctx] = 0;
+        m_credited[f.ctx] = 0;
+        m_res[f.ctx] = 0;
+      end
+      // A sealed downlink context takes data before its seal cycle and stays sealed.
+      if (m_state[f.ctx] != ST_SEALED) m_state[f.ctx] = ST_OPEN;
       m_tag[f.ctx]   = f.tag;
       m_count[f.ctx] += 1;
       m_res[f.ctx] += f.need;
@@ -485,6 +496,15 @@ module tb_buf;
       m_count[ctx] = 0;
       m_res[ctx]   = 0;
       m_list[ctx].delete();
+    end else if (m_count[ctx] != m_credited[ctx]) begin
+      // new data of a sealed context, or kept by a free one, joins the flush credit
+      ev_blocks += m_res[ctx];
+      ev_descs += m_count[ctx] - m_credited[ctx];
+      take_new(ctx);
+      if (m_state[ctx] == ST_FREE) begin
+        m_count[ctx] = 0;
+        m_credited[ctx] = 0;
+      end
     end
     flush_ops++;
     if (ctx % 16 != 15) return;
@@ -537,9 +557,15 @@ module tb_buf;
     walk.credit = 0;
     if (m_state[ctx] == ST_OPEN && m_tag[ctx] == tag) begin
       m_state[ctx] = ST_SEALED;
+      m_cslot[ctx] = -1;
       if (END_CREDIT == 0 && m_count[ctx] != 0) begin
         walk.credit = 32'h800 | m_slot;
+        m_cslot[ctx] = m_slot;
         cq_push(release_cyc + CREDIT_CYC, m_res[ctx], m_count[ctx]);
+      end
+      if (END_CREDIT == 0) begin
+        m_res[ctx] = 0;
+        m_credited[ctx] = m_count[ctx];
       end
       foreach (m_pending[i]) begin
         if (m_pending[i].ctx == ctx) begin
@@ -552,20 +578,63 @@ module tb_buf;
     exp_walk.push_back(walk);
   endfunction
 
-  // An again walk gives the descriptors of a context sealed with its tag, with no credit,
-  // and changes nothing. Any other context gives one empty beat.
-  function automatic void model_again(int ctx, int tag);
+  // New data of a sealed context is handed on: its fragments still arriving become
+  // orphans, and nothing is left uncredited.
+  function automatic void take_new(int ctx);
+    foreach (m_pending[i]) begin
+      if (m_pending[i].ctx == ctx) m_pending[i].orphan = 1;
+    end
+    m_credited[ctx] = m_count[ctx];
+    m_res[ctx] = 0;
+  endfunction
+
+  // An again walk gives the descriptors of a context sealed with its tag, with no credit.
+  // Data that the context took since its seal joins the seal's credit while it is
+  // queued, and is otherwise queued as a credit of its own, due after the release cycle
+  // that the request carries. Any other context gives one empty beat.
+  function automatic void model_again(int ctx, int tag, int release_cyc);
     walk_c walk = new();
+    bit added = 0;
     walk.credit = 0;
-    if (m_state[ctx] == ST_SEALED && m_tag[ctx] == tag) walk.items = m_list[ctx];
+    if (m_state[ctx] == ST_SEALED && m_tag[ctx] == tag) begin
+      walk.items = m_list[ctx];
+      if (m_count[ctx] != m_credited[ctx]) begin
+        foreach (cq_slot[i]) begin
+          if (m_cslot[ctx] >= 0 && cq_slot[i] == m_cslot[ctx]) begin
+            cq_blocks[i] += m_res[ctx];
+            cq_descs[i] += m_count[ctx] - m_credited[ctx];
+            slot_blocks[cq_slot[i]] += m_res[ctx];
+            slot_descs[cq_slot[i]] += m_count[ctx] - m_credited[ctx];
+            added = 1;
+          end
+        end
+        if (!added) begin
+          if (m_cslot[ctx] < 0) m_cslot[ctx] = m_slot;
+          cq_push(release_cyc + CREDIT_CYC, m_res[ctx], m_count[ctx] - m_credited[ctx]);
+        end
+        take_new(ctx);
+      end
+    end
     exp_walk.push_back(walk);
   endfunction
 
-  function automatic void model_free(int ctx);
+  // A free that finds new data keeps it for the pass of a disabled stream, or queues it.
+  function automatic void model_free(int ctx, logic [31:0] time_now);
     if (m_state[ctx] == ST_SEALED) begin
       m_state[ctx] = ST_FREE;
-      m_count[ctx] = 0;
-      m_res[ctx]   = 0;
+      if (m_count[ctx] != m_credited[ctx] && !m_off[ctx/16]) begin
+        cq_push(int'(time_now) + CREDIT_CYC, m_res[ctx], m_count[ctx] - m_credited[ctx]);
+        take_new(ctx);
+      end else if (m_count[ctx] != m_credited[ctx]) begin
+        foreach (m_pending[i]) begin
+          if (m_pending[i].ctx == ctx) m_pending[i].orphan = 1;
+        end
+      end
+      if (m_count[ctx] == m_credited[ctx]) begin
+        m_count[ctx] = 0;
+        m_credited[ctx] = 0;
+        m_res[ctx] = 0;
+      end
       m_list[ctx].delete();
     end
   endfunction
@@ -589,12 +658,12 @@ module tb_buf;
       if (rd_void_valid && rd_void_ready && !void_race) model_void(int'(rd_void_slot), int'(rd_void_stream));
       if (dut.void_done && void_race) model_race(dut.void_hit);
       if (rd_seal_valid && rd_seal_ready) begin
-        if (rd_seal_again) model_again(int'(rd_seal_ctx), int'(rd_seal_tag));
+        if (rd_seal_again) model_again(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
         else model_seal(int'(rd_seal_ctx), int'(rd_seal_tag), int'(rd_seal_release));
         last_progress <= now;
       end
       if (rd_free_valid && rd_free_ready) begin
-        model_free(int'(rd_free_ctx));
+        model_free(int'(rd_free_ctx), time_now_lo);
         last_progress <= now;
       end
       if (wr_end_valid && wr_end_ready) begin
@@ -2559,9 +2628,12 @@ module tb_buf;
     again_walk(a, ctx_symbol[a], ok);
     expect_beats(seal_beats, "again walk after one with another tag");
     expect_credits(used, credits, "after the again walks");
+    // A sealed context takes data until its seal cycle, so this open comes after it.
     f.delete();
     f.push_back(make_frag(a, ctx_symbol[a], 64));
+    open_release_ahead = 32'd100;
     send_open(f[0], now, ok);
+    open_release_ahead = 32'h2000_0000;
     wait_code(code, ok);
     if (code != RSP_SEALED) begin
       $error("open of a context walked again: code %0d, expected %0d", code, RSP_SEALED);
