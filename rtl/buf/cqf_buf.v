@@ -501,12 +501,14 @@ module cqf_buf #(
   // orphans, as at a seal. A free that still finds new data leaves it in the free record
   // for the pass if the stream is disabled, and queues it as a credit otherwise. No
   // reservation leaves the totals except through a credit.
-  wire again_new = again_ok && has_new;
-  wire held_new = flush_held && has_new;
-  wire free_new = free_ok && has_new;
+  // The capture buffer refuses every open of a sealed context, so it has none of this.
+  wire held_data = (END_CREDIT == 0) && has_new;
+  wire again_new = again_ok && held_data;
+  wire held_new = flush_held && held_data;
+  wire free_new = free_ok && held_data;
   wire free_keep = free_new && c1_stream_off;
   wire free_push = free_new && !c1_stream_off;
-  wire flush_left = c1_flush && !cx_live && has_new;
+  wire flush_left = c1_flush && !cx_live && held_data;
   wire again_merge = again_new && cx_release[CQF_CREDIT_TAG_W-1];
   wire again_push = again_new && !cx_release[CQF_CREDIT_TAG_W-1];
   // A drop acts only if the context still holds the symbol judged stale, of an enabled
@@ -617,7 +619,7 @@ module cqf_buf #(
     end
     if (free_ok || flush_ok || drop_ok || flush_left) begin
       cx_next = {BUF_CX_W{1'b0}};
-      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = ((free_ok && !has_new) || flush_left) ? cx_gen :
+      cx_next[BUF_CX_GEN_LO+:BUF_GEN_W] = ((free_ok && !free_new) || flush_left) ? cx_gen :
           cx_gen + 1'b1;
     end
     if (free_keep) begin

@@ -185,7 +185,7 @@ module cqf_buf_admit #(
   // choice comes from the record.
   wire [        31:0] seal_due = adm_c1_time + CQF_CREDIT_CYC;
   wire [        31:0] free_due = adm_time_now_lo + CQF_CREDIT_CYC;
-  wire [        31:0] credit_new_due = adm_free_push ? free_due : seal_due;
+  wire [        31:0] credit_new_due = ((END_CREDIT == 0) && adm_free_push) ? free_due : seal_due;
 
   // An add that finds its credit gone (a forward step let it fall due before the again
   // walk) queues its counts as a credit of their own, due as the one it missed.
