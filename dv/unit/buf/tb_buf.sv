@@ -622,6 +622,8 @@ module tb_buf;
   function automatic void model_free(int ctx, logic [31:0] time_now);
     if (m_state[ctx] == ST_SEALED) begin
       m_state[ctx] = ST_FREE;
+      // The capture buffer credits at the ends and keeps nothing for a free.
+      if (END_CREDIT != 0) m_credited[ctx] = m_count[ctx];
       if (m_count[ctx] != m_credited[ctx] && !m_off[ctx/16]) begin
         cq_push(int'(time_now) + CREDIT_CYC, m_res[ctx], m_count[ctx] - m_credited[ctx]);
         take_new(ctx);
