@@ -496,7 +496,7 @@ module tb_buf;
       m_count[ctx] = 0;
       m_res[ctx]   = 0;
       m_list[ctx].delete();
-    end else if (m_count[ctx] != m_credited[ctx]) begin
+    end else if (END_CREDIT == 0 && m_count[ctx] != m_credited[ctx]) begin
       // new data of a sealed context, or kept by a free one, joins the flush credit
       ev_blocks += m_res[ctx];
       ev_descs += m_count[ctx] - m_credited[ctx];
@@ -598,7 +598,7 @@ module tb_buf;
     walk.credit = 0;
     if (m_state[ctx] == ST_SEALED && m_tag[ctx] == tag) begin
       walk.items = m_list[ctx];
-      if (m_count[ctx] != m_credited[ctx]) begin
+      if (END_CREDIT == 0 && m_count[ctx] != m_credited[ctx]) begin
         foreach (cq_slot[i]) begin
           if (m_cslot[ctx] >= 0 && cq_slot[i] == m_cslot[ctx]) begin
             cq_blocks[i] += m_res[ctx];
