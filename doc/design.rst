@@ -285,7 +285,16 @@ Ports: ``clk``, ``rst_n``, ``tod_valid``, ``tod_sec[47:0]``,
   the first alignment after reset.
 - ``time_next`` is a choice of two registers: the captured word, and a
   copy of ``time_now + 1`` that is kept beside local time and incremented
-  in 16-bit carry-select slices. The step compare uses the same copy.
+  in 16-bit carry-select slices. The step compare is registered one cycle
+  ahead (``tod_differs_q``, always ``tod_cyc_q != now_inc_q``) from the
+  values both registers take next, with and without a ``pps``, so the
+  ``pps`` input only selects that flag and gates the start of a derivation.
+  Each next value of ``now_inc_q`` is a register plus one, so the flag
+  tests ``x + 1 == y`` without a carry chain: ``x ^ y`` must equal
+  ``((x & ~y) << 1) | 1`` over the 64 bits. ``formal/cqf_time_step.sby``
+  proves on the whole unit, by k-induction of depth 2, that the flag
+  equals the direct compare and that the step and the derivation start
+  are those of the direct compare in every cycle.
 - ``time_sym_*`` describe the symbol whose start is the latest start not
   after ``time_now``; ``time_sym_stb[mu]`` is high in the cycle when
   ``time_now`` equals that start. ``time_frame_*`` likewise for frames.

@@ -6,6 +6,8 @@ module cqf_time_chk (
     input logic        tod_valid,
     input logic        pps,
     input logic [63:0] tod_cyc_q,
+    input logic [63:0] now_inc_q,
+    input logic        tod_differs_q,
     input logic [63:0] time_now,
     input logic [63:0] time_next,
     input logic        time_valid,
@@ -56,6 +58,11 @@ module cqf_time_chk (
   // every unit registers the early copy, so it must be exactly the next cycle's time
   a_time_next :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |=> time_now == $past(time_next));
+  // the step compare is registered a cycle ahead of the pps that uses it
+  a_tod_differs :
+  assert property (@(posedge clk) disable iff (!rst_n) tod_differs_q == (tod_cyc_q != now_inc_q));
+  a_now_inc :
+  assert property (@(posedge clk) disable iff (!rst_n) now_inc_q == time_now + 64'd1);
   a_invalid_before_pps :
   assert property (@(posedge clk) disable iff (!rst_n) !aligned_q |-> !time_valid);
   a_valid_drops :
@@ -157,6 +164,8 @@ bind cqf_time cqf_time_chk u_time_chk (
     .tod_valid     (tod_valid),
     .pps           (pps),
     .tod_cyc_q     (tod_cyc_q),
+    .now_inc_q     (now_inc_q),
+    .tod_differs_q (tod_differs_q),
     .time_now      (now_q),
     .time_next     (time_next),
     .time_valid    (time_valid),

@@ -92,6 +92,18 @@ module cqf_time (
     end
   endfunction
 
+  // PLUS-ONE MATCH
+  // sum == value + 1 is tested without a carry chain. The carry into each bit
+  // must be value ^ sum there, and the carry out of the bit below is
+  // value & ~sum, with a carry of one into bit 0.
+  function plus_one_match;
+    input [CQF_TIME_W-1:0] value;
+    input [CQF_TIME_W-1:0] sum;
+    begin
+      plus_one_match = ((value ^ sum) == {value[CQF_TIME_W-2:0] & ~sum[CQF_TIME_W-2:0], 1'b1});
+    end
+  endfunction
+
   // NUMEROLOGY HELPERS
   function [SymW-1:0] sym_len;
     input [CQF_MU_W-1:0] m;
@@ -181,11 +193,31 @@ module cqf_time (
       .add_cout(tod_inc_wrap)
   );
 
-  assign now_inc = now_inc_q;
+  assign now_inc  = now_inc_q;
   assign now_next = pps ? tod_cyc_q : now_inc_q;
+
+  // STEP COMPARE
+  // tod_differs_q always equals (tod_cyc_q != now_inc_q). It is formed a cycle
+  // ahead from the values both registers take next, with and without a pps,
+  // so the pps input only picks the result and gates the derivation start.
+  // Both next values of now_inc_q are a register plus one, which is matched
+  // directly to keep the increments out of this path.
+  wire [CQF_TIME_W-1:0] tod_cyc_next = conv_valid ? conv_cyc : tod_cyc_q;
+  wire                  tod_differs_count = !plus_one_match(now_inc_q, tod_cyc_next);
+  wire                  tod_differs_load = !plus_one_match(tod_cyc_q, tod_cyc_next);
+  reg                   tod_differs_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tod_differs_q <= 1'b1;  // 0 against 1 out of reset
+    end else begin
+      tod_differs_q <= pps ? tod_differs_load : tod_differs_count;
+    end
+  end
+
   // A word equal to local time plus one is no step.
-  assign step_hit = pps && aligned_q && (tod_cyc_q != now_inc_q);
-  assign derive_start = (pps && (!aligned_q || step_hit)) || (cfg_epoch_stb && aligned_q);
+  assign step_hit = pps && aligned_q && tod_differs_q;
+  assign derive_start = (pps && (!aligned_q || tod_differs_q)) || (cfg_epoch_stb && aligned_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
