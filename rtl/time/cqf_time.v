@@ -255,6 +255,7 @@ module cqf_time (
   // word is formed both as new + ~now and as new - now (the same plus one),
   // and the carry of the low word picks one.
   localparam integer HalfW = 16;
+  localparam integer ByteW = 8;
   localparam integer UpperW = CQF_TIME_W - HalfW;
 
   reg                   step_s1;
@@ -277,10 +278,10 @@ module cqf_time (
   wire                  step_hi_inc_wrap;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The high words take 16-bit carry-select slices, one add in the stage.
+  // The high words take 8-bit carry-select slices, one add in the stage.
   cqf_add_cs #(
       .WIDTH(WordW),
-      .SLICE(HalfW)
+      .SLICE(ByteW)
   ) u_step_hi (
       .add_a   (step_new_s1[UpperW-1:HalfW]),
       .add_b   (~step_now_s1[UpperW-1:HalfW]),
@@ -291,7 +292,7 @@ module cqf_time (
 
   cqf_add_cs #(
       .WIDTH(WordW),
-      .SLICE(HalfW)
+      .SLICE(ByteW)
   ) u_step_hi_inc (
       .add_a   (step_new_s1[UpperW-1:HalfW]),
       .add_b   (~step_now_s1[UpperW-1:HalfW]),

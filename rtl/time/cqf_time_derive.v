@@ -103,6 +103,8 @@ module cqf_time_derive (
   reg [3:0] der_sf_q;
   reg [SubW-1:0] der_sf_offset_q;  // cycles into the subframe
   reg [CQF_ABS_W-1:0] der_base_q;  // subframe count, low bits
+  reg [CQF_ABS_W-1:0] der_base_sym_q;  // first symbol of the subframe at mu_q
+  reg [CQF_ABS_W-1:0] der_base_slot_q;  // first slot of the subframe at mu_q
   reg der_half_q;
   reg [HalfOffW-1:0] der_half_offset_q;
   reg der_cp_q;  // inside the extra CP of a half subframe
@@ -164,8 +166,8 @@ module cqf_time_derive (
       pick_slot = 4'd0;
     end
     pick_symbol = pick_n[3:0] - pick_slot * SymPerSlot[3:0];
-    pick_abs = ((der_base_q * {{(CQF_ABS_W - PosW) {1'b0}}, SymPerSlot}) << mu_q) + {{(CQF_ABS_W - PosW) {1'b0}}, pick_n};
-    pick_aslot = (der_base_q << mu_q) + {{(CQF_ABS_W - 4) {1'b0}}, pick_slot};
+    pick_abs = der_base_sym_q + {{(CQF_ABS_W - PosW) {1'b0}}, pick_n};
+    pick_aslot = der_base_slot_q + {{(CQF_ABS_W - 4) {1'b0}}, pick_slot};
   end
 
   // DERIVATION SEQUENCE
@@ -280,7 +282,11 @@ module cqf_time_derive (
         der_half_offset_q <= half_offset;
         der_cp_q <= (half_offset < {{(HalfOffW - SymW) {1'b0}}, LongCp});
       end
+      // The subframe's first symbol and slot at this numerology are taken here,
+      // so the store state only adds the pick to them.
       StMuSetup: begin
+        der_base_sym_q <= (der_base_q * {{(CQF_ABS_W - PosW) {1'b0}}, SymPerSlot}) << mu_q;
+        der_base_slot_q <= der_base_q << mu_q;
         div_num_q <= {
           der_cp_q ? {HalfOffW{1'b0}} : der_half_offset_q - {{(HalfOffW - SymW) {1'b0}}, LongCp},
           {(CQF_TIME_W - HalfOffW) {1'b0}}
