@@ -352,6 +352,14 @@ the common header and, for types 0 and 2, after ``ecpriPcid`` and
 - Every message rx forwards reaches cpl, upl or the delay path, so no
   drop token is needed beyond this point (see win).
 
+The parser (``cqf_rx_parse``) takes its beats from a one-entry register
+on the head of the ingress FIFO (``head_valid_q`` and ``head_data_q`` in
+``cqf_rx``), so its pop decision and beat counts start from flops and not
+from the FIFO's read mux. The register loads in every cycle in which it is
+empty or popped, so the parser still takes one beat per cycle, and every
+frame reaches the checks one radio cycle later. It is reset with the read
+side of the crossing (``xrst_radio_n``) and empties with the FIFO.
+
 The header checks sit in ``cqf_rx_check``, which holds the frame in a
 six-stage pipeline from the captured header to the decision. Two parts
 are kept in modules of their own:

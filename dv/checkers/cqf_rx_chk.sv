@@ -37,7 +37,12 @@ module cqf_rx_chk (
     input logic [  1:0] open_frames,
     input logic         fifo_valid,
     input logic         fifo_pop,
-    input logic         parse_room
+    input logic         parse_room,
+    input logic         xrst_radio_n,
+    input logic         head_in_valid,
+    input logic         head_in_ready,
+    input logic [154:0] head_in_data,
+    input logic [154:0] head_data
 );
 
   // MAC PORT
@@ -116,6 +121,19 @@ module cqf_rx_chk (
   a_two_frames_at_most :
   assert property (open_frames <= 2'd2);
 
+  // FIFO HEAD
+  a_head_pop_valid :
+  assert property (@(posedge clk_radio) disable iff (!xrst_radio_n) fifo_pop |-> fifo_valid);
+  a_head_held :
+  assert property (@(posedge clk_radio) disable iff (!xrst_radio_n)
+      fifo_valid && !fifo_pop |=> fifo_valid && $stable(head_data));
+  a_head_loads :
+  assert property (@(posedge clk_radio) disable iff (!xrst_radio_n)
+      head_in_valid && head_in_ready |=> fifo_valid && head_data == $past(head_in_data));
+  a_head_refill :
+  assert property (@(posedge clk_radio) disable iff (!xrst_radio_n)
+      !fifo_valid || fifo_pop |-> head_in_ready);
+
   c_overflow :
   cover property (rx_irq_overflow);
   c_abort_message :
@@ -193,9 +211,14 @@ bind cqf_rx cqf_rx_chk u_rx_chk (
     .seq_write_now  (u_check.u_seq.wr_en_q),
     .seq_read_use   (u_check.valid_c3),
     .open_frames    (u_parse.open_frames_q),
-    .fifo_valid     (rd_valid),
-    .fifo_pop       (rd_ready),
-    .parse_room     (room_q)
+    .fifo_valid     (head_valid_q),
+    .fifo_pop       (head_ready),
+    .parse_room     (room_q),
+    .xrst_radio_n   (xrst_radio_n),
+    .head_in_valid  (rd_valid),
+    .head_in_ready  (rd_ready),
+    .head_in_data   (rd_data),
+    .head_data      (head_data_q)
 );
 
 bind cqf_afifo cqf_afifo_chk #(

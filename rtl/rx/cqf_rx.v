@@ -140,6 +140,27 @@ module cqf_rx (
       .afifo_rd_open (rd_open)
   );
 
+  // FIFO HEAD
+  // The head entry is registered on the radio side so that the parser's pop
+  // decision starts from flops and not from the FIFO's read mux. It is reset
+  // with the read side of the crossing and acts as one more FIFO entry.
+  wire                    head_ready;
+  reg                     head_valid_q;
+  reg  [CQF_RX_ENT_W-1:0] head_data_q;
+  wire                    head_load = !head_valid_q || head_ready;
+
+  assign rd_ready = head_load;
+
+  always @(posedge clk_radio or negedge xrst_radio_n) begin
+    if (!xrst_radio_n) begin
+      head_valid_q <= 1'b0;
+      head_data_q  <= {CQF_RX_ENT_W{1'b0}};
+    end else if (head_load) begin
+      head_valid_q <= rd_valid;
+      head_data_q  <= rd_data;
+    end
+  end
+
   // PARSER
   reg                           room_q;
   wire                          chk_start;
@@ -162,9 +183,9 @@ module cqf_rx (
   cqf_rx_parse u_parse (
       .clk           (clk_radio),
       .rst_n         (rst_radio_n),
-      .afifo_rd_valid(rd_valid),
-      .afifo_rd_ready(rd_ready),
-      .afifo_rd_data (rd_data),
+      .afifo_rd_valid(head_valid_q),
+      .afifo_rd_ready(head_ready),
+      .afifo_rd_data (head_data_q),
       .afifo_rd_open (rd_open),
       .parse_room    (room_q),
       .chk_start     (chk_start),
