@@ -50,6 +50,12 @@ module cqf_owd_calc (
   reg [23:0] sec_hi_q;
   reg        sec_up_q;  // carry into the high half of the seconds
   reg        sec_down_q;  // borrow from the high half
+  reg [23:0] sec_lo_next_q;
+  reg [23:0] sec_lo_prev_q;
+  reg        sec_lo_zero_q;
+  reg        sec_lo_full_q;
+  reg [23:0] sec_hi_next_q;
+  reg [23:0] sec_hi_prev_q;
   reg [33:0] nsum_q;  // signed
   reg [31:0] mul_a_q;
   reg [31:0] mul_b_q;
@@ -222,6 +228,8 @@ module cqf_owd_calc (
     end
     // A fix moves the low half of the seconds at once and the high half in the
     // compare step after it, which always comes before the next fix or the answer.
+    // Both take a neighbour registered in the cycle before, because the seconds
+    // stay still for at least a cycle between two moves.
     if (calc_t2_add) begin
       sec_lo_q   <= job_sof[32+:24];
       sec_hi_q   <= job_sof[56+:24];
@@ -230,24 +238,32 @@ module cqf_owd_calc (
       nsum_q     <= t2_sum;
     end else begin
       if (sec_up_q) begin
-        sec_hi_q <= sec_hi_q + 24'd1;
+        sec_hi_q <= sec_hi_next_q;
       end else if (sec_down_q) begin
-        sec_hi_q <= sec_hi_q - 24'd1;
+        sec_hi_q <= sec_hi_prev_q;
       end
       sec_up_q   <= 1'b0;
       sec_down_q <= 1'b0;
       if (calc_t2_fix) begin
         if (nsum_neg_q) begin
           nsum_q     <= nsum_up;
-          sec_lo_q   <= sec_lo_q - 24'd1;
-          sec_down_q <= (sec_lo_q == 24'd0);
+          sec_lo_q   <= sec_lo_prev_q;
+          sec_down_q <= sec_lo_zero_q;
         end else if (nsum_big_q) begin
           nsum_q   <= nsum_down;
-          sec_lo_q <= sec_lo_q + 24'd1;
-          sec_up_q <= (sec_lo_q == 24'hFFFFFF);
+          sec_lo_q <= sec_lo_next_q;
+          sec_up_q <= sec_lo_full_q;
         end
       end
     end
+
+    // Seconds neighbours
+    sec_lo_next_q <= sec_lo_q + 24'd1;
+    sec_lo_prev_q <= sec_lo_q - 24'd1;
+    sec_lo_zero_q <= (sec_lo_q == 24'd0);
+    sec_lo_full_q <= (sec_lo_q == 24'hFFFFFF);
+    sec_hi_next_q <= sec_hi_q + 24'd1;
+    sec_hi_prev_q <= sec_hi_q - 24'd1;
 
     // Only bits [47:16] of the delay are kept, so the product and the nanoseconds are
     // summed in their low 32 bits, and the low 16 bits of tCV2 and DM_REQ_COMP only

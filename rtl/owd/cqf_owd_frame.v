@@ -35,6 +35,7 @@ module cqf_owd_frame (
 
   reg [FrameW-1:0] frame_q;
   reg [3:0] left_q;  // beats still to send
+  reg busy_q;  // left_q is not zero
   reg [2:0] beat_q;  // beat being sent, from the top of the frame
   reg launch_q;
   reg [31:0] at_q;
@@ -58,17 +59,22 @@ module cqf_owd_frame (
     {(FrameW - 42 * 8) {1'b0}}
   };
 
-  assign frame_busy = (left_q != 4'd0);
+  // The busy flag is kept in a flop of its own, because it fans out to every
+  // job condition of the pick and the event queue behind it.
+  assign frame_busy = busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_q <= 4'd0;
+      busy_q <= 1'b0;
       beat_q <= 3'd0;
     end else if (frame_start) begin
       left_q <= CQF_DM_BEATS[3:0];
+      busy_q <= 1'b1;
       beat_q <= 3'd0;
     end else if (beat_take) begin
       left_q <= left_q - 4'd1;
+      busy_q <= (left_q != 4'd1);
       beat_q <= beat_q + 3'd1;
     end
   end

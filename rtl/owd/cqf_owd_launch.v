@@ -60,6 +60,7 @@ module cqf_owd_launch (
   reg         dead_q;  // local time stepped while this launch was prepared
   reg  [47:0] sec_q;
   reg  [31:0] ns_q;
+  reg         ns_carry_q;  // out of the low half, into the high half
   reg  [31:0] mul_a_q;
   reg  [11:0] mul_b_q;
 
@@ -210,12 +211,18 @@ module cqf_owd_launch (
 
   // AGE AND NANOSECOND ADDERS
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 1:0] add_carry;
+  wire        add_carry;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] age_lo;
   wire        age_lo_carry;
   wire [31:0] age_hi;
-  wire [31:0] ns_sum;
+
+  // The nanoseconds are summed in two halves, the carry out of the low half
+  // reaching the high half a cycle later. The last step has a zero multiplier
+  // bit and adds nothing, so it takes in the final carry.
+  wire [31:0] ns_addend = mul_b_q[0] ? mul_a_q : 32'd0;
+  wire [16:0] ns_lo_sum = {1'b0, ns_q[15:0]} + {1'b0, ns_addend[15:0]};
+  wire [15:0] ns_hi_sum = ns_q[31:16] + ns_addend[31:16] + {15'd0, ns_carry_q};
 
   cqf_add_cs #(
       .WIDTH(32)
@@ -234,17 +241,7 @@ module cqf_owd_launch (
       .add_b   (~begin_q[63:32]),
       .add_cin (!age_borrow_q),
       .add_sum (age_hi),
-      .add_cout(add_carry[0])
-  );
-
-  cqf_add_cs #(
-      .WIDTH(32)
-  ) u_ns (
-      .add_a   (ns_q),
-      .add_b   (mul_a_q),
-      .add_cin (1'b0),
-      .add_sum (ns_sum),
-      .add_cout(add_carry[1])
+      .add_cout(add_carry)
   );
 
   // DATAPATH
@@ -302,11 +299,11 @@ module cqf_owd_launch (
         mul_a_q <= div_remainder;
         mul_b_q <= CQF_DM_GRID_NS[11:0];
         ns_q    <= 32'd0;
+        ns_carry_q <= 1'b0;
       end
       L_NS: begin
-        if (mul_b_q[0]) begin
-          ns_q <= ns_sum;
-        end
+        {ns_carry_q, ns_q[15:0]} <= ns_lo_sum;
+        ns_q[31:16] <= ns_hi_sum;
         mul_a_q <= {mul_a_q[30:0], 1'b0};
         mul_b_q <= {1'b0, mul_b_q[11:1]};
       end

@@ -90,7 +90,12 @@ module cqf_owd_pick (
   wire lost_ready = ev_room && (lost_q != 16'd0);
   wire lost_drain = pick_idle && lost_ready;
   wire [7:0] lost_inc = (lost_q[15:8] != 8'd0) ? 8'hFF : lost_q[7:0];
-  wire [15:0] lost_left = lost_q - (lost_drain ? {8'd0, lost_inc} : 16'd0);
+
+  // Both next counts are formed from the count alone and the idle pick only
+  // selects between them, to keep the state decode off the adders. A drain
+  // takes at least one, so the drained count never needs saturating.
+  wire [15:0] lost_kept = lost_q + {15'd0, rec_lost && (lost_q != 16'hFFFF)};
+  wire [15:0] lost_drained = lost_q - {8'd0, lost_inc} + {15'd0, rec_lost};
 
   // PRIORITY
   // The idle state enters each pick last, so its decode stays off the
@@ -127,11 +132,7 @@ module cqf_owd_pick (
       if (remote_push || (pick_rec && !remote_room)) begin
         pick_remote_held <= 1'b0;
       end
-      if (rec_lost && (lost_left != 16'hFFFF)) begin
-        lost_q <= lost_left + 16'd1;
-      end else begin
-        lost_q <= lost_left;
-      end
+      lost_q <= lost_drain ? lost_drained : lost_kept;
     end
   end
 
