@@ -7,6 +7,7 @@
 #define LANES 2
 #define SECOND_EAXC (EAXC + 0x11)
 #define STAGGER 200      /* lane 1's latency above lane 0's, so its release cycles come first */
+#define WIDE_STAGGER 240 /* past the 210 beats of a 70-PRB symbol of lane 1, and below PULSE_BEFORE - 100 */
 #define PULSE_BEFORE 356 /* lane 0's release cycle after the pulse, midway from its seal to lane 1's release cycle */
 #define HELD 3           /* symbols from P that hold data at the step */
 #define CONTROL_LEAD 40000
@@ -75,7 +76,9 @@ static void start_lanes(int prbs) {
   start(1);
   lane_in_use = 0;
   lanes[0] = (lane_t){STREAM, EAXC, dr.latency, 0, 0};
-  lanes[1] = (lane_t){4 + MU, SECOND_EAXC, dr.latency + STAGGER, 0, 0};
+  uint32_t stagger = 3 * prbs > STAGGER ? WIDE_STAGGER : STAGGER;
+  if (stagger < 3 * (uint32_t)prbs) dpi_error("scenario: lane 1's symbol overlaps lane 0's release cycle");
+  lanes[1] = (lane_t){4 + MU, SECOND_EAXC, dr.latency + stagger, 0, 0};
   if (dr.window[W_MIN_UP] < lanes[1].latency + CQM_T_PROC) dpi_error("scenario: T2a_min_up below lane 1's floor");
 
   uint64_t c = dr.pps_cycle + 200;
