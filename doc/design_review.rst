@@ -1339,3 +1339,65 @@ the review.
        like any release in flight.
      - ``park_void`` in the release-unit bench, and the checker's
        assertion that a parked context is never freed while parked
+
+Held data review
+----------------
+
+Data for a symbol that is parked across a backward step can come again on
+the new timeline before the symbol's seal cycle, and the specification
+admits it by time. The plan of the buffer's change (admit into the sealed
+context, count the held descriptors toward the limit of 64, and hand the
+new data to a credit at the again walk, a flush pass or a free) was
+reviewed before its RTL was written, by a reviewer with no part in it, who
+worked cases through the plan, the specification, the model and the
+buffer's RTL. No simulation was run for the review. The fixes of the
+first two rows are in the design, and the other three are listed in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The held symbol's stream is disabled. The release unit's free of
+       the parked context reaches the buffer before the flush pass, and
+       the plan took the new data off the totals at that free, so
+       ``BUF_STATUS`` read low until the flush credit was due.
+     - high
+     - A free of a disabled stream keeps the new data in its record, and
+       the stream's pass adds it to the flush credit. Nothing leaves the
+       totals except through a credit, which the buffer checker asserts.
+     - ``held_data_again``
+   * - A forward step past the seal credit's due time and its timeout pops
+       that credit before the again walk, and the plan's add then found no
+       entry, so the new data stayed reserved for good.
+     - high
+     - An add that misses its entry pushes a credit of its own with the
+       same due time, which the next judged open returns.
+     - ``held_again_forward``
+   * - A symbol sealed empty takes new data, the again walk queues a new
+       credit, a second step back parks the symbol again and its stream is
+       disabled. The release unit never learns the new credit's slot, so
+       the data comes back at the release cycle plus 8,192 and not with
+       the flush credit.
+     - high (rare)
+     - None yet. The buffer keeps the slot in its record, so the free
+       could void it.
+     - ``held_again_second_step`` reaches the case but sees only block
+       counts at reads that the model allows either way
+   * - A second step back of 2^29 cycles or more frees a held context with
+       new data of an enabled stream.
+     - medium
+     - The new data is queued as a credit due 8,192 cycles after the free,
+       where the model makes it due at the new local time plus 16,383.
+       Blocks are conserved.
+     - no test
+   * - A released symbol whose free is held back by the beamformer takes
+       data that comes again after a backward step.
+     - medium
+     - As in the row above, a credit due 8,192 cycles after the free, not
+       at the release cycle plus 8,192.
+     - ``held_again_late_free`` (passes with the model's range)
