@@ -1400,4 +1400,4 @@ README's known issues.
      - medium
      - As in the row above, a credit due 8,192 cycles after the free, not
        at the release cycle plus 8,192.
-     - ``held_again_late_free`` (passes with the model's range)
+     - ``held_again_late_free`` passes, but its reads do not separate the two due times
