@@ -1102,12 +1102,9 @@ module cqf_buf #(
       assign add_release = add_release_q;
     end else begin : g_no_void
       /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer queues no seal credits
-      wire [CQF_DESC_IDX_W+9:0] void_unused = {
-        credit_slot, rd_void_valid, rd_void_stream, void_full, void_busy, again_merge
+      wire [CQF_DESC_IDX_W+10:0] void_unused = {
+        credit_slot, rd_void_valid, rd_void_stream, void_full, void_busy, again_merge, add_done
       };
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire add_done_unused = add_done;
-      /* verilator lint_on UNUSEDSIGNAL */
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign rd_desc_credit = {CQF_CREDIT_TAG_W{1'b0}};
