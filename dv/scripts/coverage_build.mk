@@ -1,6 +1,6 @@
 # Extra rules for the C++ build of a Verilator coverage model, read after its own makefile
 
-# The release bench's start-up code becomes one coroutine of about 185,000
+# The release bench's main process becomes one coroutine of about 136,000
 # lines, which gcc takes a quarter of an hour to optimize. Files over 4 MB are
 # built without optimization, because such code runs once. They include the
 # plain header, since the precompiled one holds the optimized build's flags.

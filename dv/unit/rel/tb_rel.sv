@@ -1875,7 +1875,19 @@ module tb_rel;
     do_step(delta);
   endtask
 
+  // STEP REQUESTS
+  // Every step is applied by one process (at the end of the module), because a task with
+  // timing is expanded at each call, and the model update below would be built once per call.
+  longint signed step_delta;
+  bit step_busy;
+
   task automatic do_step(longint signed delta);
+    step_delta = delta;
+    step_busy = 1'b1;
+    wait (!step_busy);
+  endtask
+
+  task automatic apply_step(longint signed delta);
     longint unsigned step_at = time_now;
     longint unsigned valid_at = step_at + 64'(delta) + 201;
     bit running[64];
@@ -3232,4 +3244,14 @@ module tb_rel;
     $finish;
   end
 
+  // STEP SERVER
+  // Declared after the main process, so that process keeps its random seed.
+  initial begin
+    step_busy = 1'b0;
+    forever begin
+      wait (step_busy);
+      apply_step(step_delta);
+      step_busy = 1'b0;
+    end
+  end
 endmodule
