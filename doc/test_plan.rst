@@ -417,6 +417,20 @@ and checks every released beat with the model, as above.
        up to 1,500 cycles apart, and every release, counter, ``BUF_STATUS``
        read, ``DL_FLUSH.BUSY`` and ``IRQ_FLUSH_DONE`` is checked against the
        model
+   * - ``port_seal_busy``
+     - six 30 kHz streams of 3 PRBs whose releases follow each other 9
+       cycles apart; the fourth (seed 2) or last (seed 1) of them is
+       disabled with its next release at ``W + 514``, which leaves in full
+       with data, and after it is enabled again at ``W + 515``, which is not
+       released; ``DL_FLUSH.BUSY`` reads set at ``W + 2`` and clear at
+       ``W + 12,289`` with ``IRQ_FLUSH_DONE`` raised
+   * - ``port_tproc_edge``
+     - ``T2a_min_up`` exactly at the largest latency plus ``T_proc``, and
+       9,018-byte U-plane frames of a 190-PRB stream with SOF on the late
+       edge, released in full on their release cycles, and one cycle after
+       it, counted late and released as zeros; the five 3-PRB streams
+       release in the 45 cycles before each of its releases, and seed 2
+       stamps each frame with the last nanosecond of its cycle
 
 Registers, interrupts and the flush
 -----------------------------------

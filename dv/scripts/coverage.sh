@@ -10,7 +10,7 @@ sources="dv/model/cqf_model.c dv/model/cqf_model_ul.c dv/model/cqf_bfp.c dv/mode
 sources="$sources dv/tests/cqf_tests_dl.c dv/model/cqf_model_dm.c dv/tests/cqf_tests_dm.c dv/tests/cqf_tests_cov.c dv/tests/cqf_tests_load.c dv/tests/cqf_tests_csr.c dv/tests/cqf_tests_ulx.c dv/tests/cqf_tests_ulfix.c"
 sources="$sources dv/tests/cqf_tests_dlfix.c dv/tests/cqf_tests_rate.c dv/tests/cqf_tests_drop.c dv/tests/cqf_tests_epoch.c dv/tests/cqf_tests_step48.c dv/tests/cqf_tests_edge.c"
 sources="$sources dv/tests/cqf_tests_leak.c dv/tests/cqf_tests_fwd.c dv/tests/cqf_tests_stale.c dv/tests/cqf_tests_held.c"
-sources="$sources dv/tests/cqf_tests_stamp.c dv/tests/cqf_tests_blocks.c"
+sources="$sources dv/tests/cqf_tests_stamp.c dv/tests/cqf_tests_blocks.c dv/tests/cqf_tests_port.c"
 
 # Small output files keep the C++ build parallel, and the start-up code, which
 # runs once, is built without optimization to keep the build short.

@@ -2343,5 +2343,6 @@ int run_scenario(const char *name) {
          run_scenario_rate(name) || run_scenario_drop(name) || run_scenario_epoch(name) ||
          run_scenario_step48(name) || run_scenario_edge(name) ||
          run_scenario_leak(name) || run_scenario_fwd(name) || run_scenario_stale(name) ||
-         run_scenario_held(name) || run_scenario_stamp(name) || run_scenario_blocks(name);
+         run_scenario_held(name) || run_scenario_stamp(name) || run_scenario_blocks(name) ||
+         run_scenario_port(name);
 }

@@ -56,6 +56,7 @@ int run_scenario_stale(const char *name);
 int run_scenario_held(const char *name);
 int run_scenario_stamp(const char *name);
 int run_scenario_blocks(const char *name);
+int run_scenario_port(const char *name);
 /* Local time at the first 1PPS, frame boundary and epoch of a test */
 void set_timeline(void);
 /* Own MAC address, and with a nonzero egress_da the egress source and destination; these return the next cycle */
