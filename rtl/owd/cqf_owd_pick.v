@@ -86,16 +86,24 @@ module cqf_owd_pick (
   // MESSAGES LOST WHILE BUSY
   // Drops are summed here and leave as one event in an idle cycle, ahead of
   // any job, because the parser cannot wait for room in the event queue.
-  reg [15:0] lost_q;
-  wire lost_ready = ev_room && (lost_q != 16'd0);
-  wire lost_drain = pick_idle && lost_ready;
-  wire [7:0] lost_inc = (lost_q[15:8] != 8'd0) ? 8'hFF : lost_q[7:0];
+  // The count is lost_q less the last drain plus the last drop, so the
+  // drain decision and rec_lost, which both depend on this cycle's pick,
+  // only enter registers and never an adder. lost_any_q tells a nonzero
+  // count without the sum.
+  reg  [15:0] lost_q;
+  reg  [ 7:0] lost_take_q;  // drained in the last cycle
+  reg         lost_new_q;  // dropped in the last cycle
+  reg         lost_any_q;
+  wire [15:0] lost_count = lost_q - {8'd0, lost_take_q} + {15'd0, lost_new_q};
+  wire        lost_ready = ev_room && lost_any_q;
+  wire        lost_drain = pick_idle && lost_ready;
+  wire        lost_high = (lost_count[15:8] != 8'd0);
+  wire [ 7:0] lost_inc = lost_high ? 8'hFF : lost_count[7:0];
 
-  // Both next counts are formed from the count alone and the idle pick only
-  // selects between them, to keep the state decode off the adders. A drain
-  // takes at least one, so the drained count never needs saturating.
-  wire [15:0] lost_kept = lost_q + {15'd0, rec_lost && (lost_q != 16'hFFFF)};
-  wire [15:0] lost_drained = lost_q - {8'd0, lost_inc} + {15'd0, rec_lost};
+  // A drop that meets a full count is not kept. A drain takes the whole
+  // count unless it is above 255.
+  wire        lost_kept = rec_lost && (lost_drain || (lost_count != 16'hFFFF));
+  wire        lost_left = lost_drain ? lost_high : (lost_count != 16'd0);
 
   // PRIORITY
   // The idle state enters each pick last, so its decode stays off the
@@ -123,6 +131,9 @@ module cqf_owd_pick (
       rec_ahead_q      <= NoStart;
       pick_remote_held <= 1'b0;
       lost_q           <= 16'd0;
+      lost_take_q      <= 8'd0;
+      lost_new_q       <= 1'b0;
+      lost_any_q       <= 1'b0;
     end else begin
       rec_placed_q <= rec_valid && !pick_rec;
       rec_ahead_q <= rec_ahead - {{CQF_DM_START_ADDR_W{1'b0}}, pick_start && (rec_ahead != NoStart)};
@@ -132,7 +143,10 @@ module cqf_owd_pick (
       if (remote_push || (pick_rec && !remote_room)) begin
         pick_remote_held <= 1'b0;
       end
-      lost_q <= lost_drain ? lost_drained : lost_kept;
+      lost_q <= lost_count;
+      lost_take_q <= lost_drain ? lost_inc : 8'd0;
+      lost_new_q <= lost_kept;
+      lost_any_q <= lost_left || rec_lost;
     end
   end
 
