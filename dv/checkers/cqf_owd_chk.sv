@@ -49,7 +49,11 @@ module cqf_owd_chk (
     input logic        message_needs_room,
     input logic        message_remote,
     input logic        ts_pop,
-    input logic        build_room
+    input logic        build_room,
+    input logic [15:0] lost_count,
+    input logic [15:0] lost_before,  // the count without the last drop
+    input logic        lost_held,
+    input logic        lost_any
 );
 
   default clocking @(posedge clk);
@@ -110,6 +114,13 @@ module cqf_owd_chk (
   assert property (csr_dm_req_valid |-> ##[1:8] owd_dm_rsp_valid);
   a_side_single :
   assert property (side_q |-> !csr_dm_req_valid);
+
+  // LOST MESSAGES
+  // A drop joins the count a cycle late, and only where it cannot wrap.
+  a_lost_held_fits :
+  assert property (lost_held |-> lost_before != 16'hFFFF);
+  a_lost_any :
+  assert property (lost_any == (lost_count != 16'd0));
 
   // LAUNCH CYCLES
   // Each launch cycle is rebuilt here in 64 bits from its grid step when it
@@ -416,7 +427,11 @@ bind cqf_owd cqf_owd_chk u_owd_chk (
     .message_needs_room  (rec_request),
     .message_remote      (!rec_drop && (rec_action == 8'h03)),
     .ts_pop              (ts_pop),
-    .build_room          (u_pick.build_room)
+    .build_room          (u_pick.build_room),
+    .lost_count          (u_pick.lost_count),
+    .lost_before         (u_pick.lost_q - {8'd0, u_pick.lost_take_q}),
+    .lost_held           (u_pick.lost_new_q),
+    .lost_any            (u_pick.lost_any_q)
 );
 
 bind cqf_tx cqf_tx_dly_chk u_tx_dly_chk (
