@@ -170,34 +170,60 @@ module cqf_buf #(
   // REPLAYED COMMANDS
   // An open that finds its context open for another symbol goes back to cqf_buf_stale
   // with the command issued behind it, and both are replayed ahead of the queue.
-  localparam integer RP_W = 2 + 1 + 1 + CTX_W + BUF_TAG_W + 32 + 32 + BUF_BYTES_W + BUF_FDESC_W;
+  localparam integer RP_W = 2 + 1 + 1 + 1 + CTX_W + BUF_TAG_W + 32 + 32 + BUF_BYTES_W + BUF_FDESC_W;
 
   wire replaying;
   wire replay_hold;
   wire [RP_W-1:0] replay_entry;
 
+  // An open at or after the seal of its own symbol is refused whatever its context holds.
+  // The check is made on the queue head alone and carried with a replayed open, so the
+  // adder never sits behind the replay select.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
+  wire [31:0] cmd_seal_age = cmd_time - cmd_release + CQF_LEAD_CYC;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cmd_late = (END_CREDIT == 0) && !cmd_seal_age[31];
+
   wire hd_valid = replaying || (!replay_hold && cmd_valid);
   wire [RP_W-1:0] cmd_entry = {
-    cmd_kind, cmd_commit, 1'b0, cmd_ctx, cmd_tag, cmd_time, cmd_release, cmd_bytes, cmd_desc
+    cmd_kind,
+    cmd_commit,
+    1'b0,
+    cmd_late,
+    cmd_ctx,
+    cmd_tag,
+    cmd_time,
+    cmd_release,
+    cmd_bytes,
+    cmd_desc
   };
-  wire [RP_W-1:0] hd_entry = replaying ? replay_entry : cmd_entry;
-  wire [1:0] hd_kind;
-  wire hd_commit;
+
+  // The engine decodes the head from two selects. The replay state picks the few fields
+  // that steer the issue, and the hold picks the fields that only stage 1 stores. The two
+  // agree whenever a command issues, because a hold that is not a replay leaves no head.
+  wire [1:0] rp_kind = replay_entry[RP_W-1-:2];
+  wire rp_commit = replay_entry[RP_W-3];
+  wire [CTX_W-1:0] rp_ctx = replay_entry[RP_W-6-:CTX_W];
+  wire [31:0] rp_time = replay_entry[BUF_FDESC_W+BUF_BYTES_W+32+:32];
+  wire [1:0] hd_kind = replaying ? rp_kind : cmd_kind;
+  wire hd_commit = replaying ? rp_commit : cmd_commit;
+  wire [CTX_W-1:0] hd_ctx = replaying ? rp_ctx : cmd_ctx;
+
+  wire [RP_W-1:0] hd_entry = replay_hold ? replay_entry : cmd_entry;
+  /* verilator lint_off UNUSEDSIGNAL */  // steering fields come from the replay state
+  wire [1:0] hd_kind_data;
+  wire hd_commit_data;
+  wire [CTX_W-1:0] hd_ctx_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire hd_judged;
-  wire [CTX_W-1:0] hd_ctx;
+  wire hd_late;
   wire [BUF_TAG_W-1:0] hd_tag;
   wire [31:0] hd_time;
   wire [31:0] hd_release;
   wire [BUF_BYTES_W-1:0] hd_bytes;
   wire [BUF_FDESC_W-1:0] hd_desc;
-  assign {hd_kind, hd_commit, hd_judged, hd_ctx, hd_tag, hd_time, hd_release, hd_bytes, hd_desc} =
-      hd_entry;
-
-  // An open at or after the seal of its own symbol is refused whatever its context holds.
-  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
-  wire [31:0] hd_seal_age = hd_time - hd_release + CQF_LEAD_CYC;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire hd_late = (END_CREDIT == 0) && !hd_seal_age[31];
+  assign {hd_kind_data, hd_commit_data, hd_judged, hd_late, hd_ctx_data, hd_tag, hd_time,
+          hd_release, hd_bytes, hd_desc} = hd_entry;
 
   // CREDITS
   wire [CQF_DESC_IDX_W-1:0] credit_slot;
@@ -316,10 +342,18 @@ module cqf_buf #(
   wire end_fast = grp_single || (hd_commit && !dirty_q);
   wire end_slow = go_end && pend_group && !end_fast;
 
+  // The link decision comes last, so every address is compared with stage 1 before it,
+  // and the link only picks a result. The picks are AND-ORs and not muxes, so that
+  // synthesis does not merge the compares again.
   wire [CTX_W-1:0] bg_ctx = bg_rec[BUF_BG_W-1-:CTX_W];
-  wire [CTX_W-1:0] ctx_rd_addr = go_link ? bg_ctx : (drop_q ? drop_ctx_q :
-      ((hd_valid && !sweep_turn) ? hd_ctx : sweep_ctx_q));
-  wire chain_hit = c1_q && (ctx_rd_addr == c1_ctx_q);
+  wire hd_first = hd_valid && !sweep_turn;
+  wire [CTX_W-1:0] base_rd_addr = drop_q ? drop_ctx_q : (hd_first ? hd_ctx : sweep_ctx_q);
+  wire [CTX_W-1:0] ctx_rd_addr = go_link ? bg_ctx : base_rd_addr;
+
+  wire hd_hit = (replaying && (rp_ctx == c1_ctx_q)) || (!replaying && (cmd_ctx == c1_ctx_q));
+  wire base_hit = (drop_q && (drop_ctx_q == c1_ctx_q)) || (!drop_q && hd_first && hd_hit) ||
+      (!drop_q && !hd_first && (sweep_ctx_q == c1_ctx_q));
+  wire chain_hit = c1_q && ((go_link && (bg_ctx == c1_ctx_q)) || (!go_link && base_hit));
 
   assign cmd_pop = go_cmd && !replaying;
 
@@ -428,9 +462,13 @@ module cqf_buf #(
   // commands checks each fragment: its context was sealed or flushed since admission
   // (state or count of seals and flushes changed), or its stream is disabled.
   // The stream is held one-hot, so the check is an AND-OR of the enables and not a
-  // mux on the context register.
+  // mux on the context register. Both streams that stage 0 can read are decoded in every
+  // cycle, and the operation in stage 1 picks one, so the link decision stays out of the
+  // decode.
   reg [CQF_NUM_STREAM-1:0] c1_stream_hot_q;
-  wire c1_stream_off = !(|(c1_stream_hot_q & flush_stream_en));
+  reg [CQF_NUM_STREAM-1:0] c1_link_hot_q;
+  wire c1_stream_off = (c1_end && !(|(c1_link_hot_q & flush_stream_en))) ||
+      (!c1_end && !(|(c1_stream_hot_q & flush_stream_en)));
   assign c1_conflict = (END_CREDIT == 0) && c1_open && !c1_judged_q && !c1_stream_off &&
       (cx_state == BUF_CTX_OPEN) && !cx_tag_match;
   wire e_orphan = e_slow && (!cx_live || (cx_gen != e_gen) || c1_stream_off);
@@ -714,6 +752,7 @@ module cqf_buf #(
       c1_op_q         <= OP_OPEN;
       c1_ctx_q        <= {CTX_W{1'b0}};
       c1_stream_hot_q <= {CQF_NUM_STREAM{1'b0}};
+      c1_link_hot_q   <= {CQF_NUM_STREAM{1'b0}};
       chained_q       <= 1'b0;
       slow_hold_q     <= 1'b0;
       dirty_q         <= 1'b0;
@@ -722,10 +761,11 @@ module cqf_buf #(
       c1_q      <= issue && !(go_cmd && c1_conflict);
       chained_q <= issue && chain_hit;
       if (issue) begin
-        c1_op_q         <= op_next;
-        c1_ctx_q        <= ctx_rd_addr;
-        c1_stream_hot_q <= {{(CQF_NUM_STREAM - 1) {1'b0}}, 1'b1} << ctx_rd_addr[CTX_W-1:4];
+        c1_op_q  <= op_next;
+        c1_ctx_q <= ctx_rd_addr;
       end
+      c1_stream_hot_q <= {{(CQF_NUM_STREAM - 1) {1'b0}}, 1'b1} << base_rd_addr[CTX_W-1:4];
+      c1_link_hot_q   <= {{(CQF_NUM_STREAM - 1) {1'b0}}, 1'b1} << bg_ctx[CTX_W-1:4];
       if (end_slow) begin
         slow_hold_q <= 1'b1;
       end else if (end_last && e_slow) begin
@@ -771,7 +811,16 @@ module cqf_buf #(
 
   // STALE CONTEXTS
   wire [RP_W-1:0] conflict_entry = {
-    BUF_CMD_OPEN, 1'b0, 1'b1, c1_ctx_q, c1_tag_q, c1_time_q, c1_release_q, c1_bytes_q, c1_desc_q
+    BUF_CMD_OPEN,
+    1'b0,
+    1'b1,
+    c1_late_q,
+    c1_ctx_q,
+    c1_tag_q,
+    c1_time_q,
+    c1_release_q,
+    c1_bytes_q,
+    c1_desc_q
   };
 
   // The capture buffer judges no open stale and sweeps nothing.
@@ -785,7 +834,7 @@ module cqf_buf #(
           .time_next_lo    (time_next_lo),
           .stl_conflict    (c1_conflict),
           .stl_open_entry  (conflict_entry),
-          .stl_behind_entry(hd_entry),
+          .stl_behind_entry(cmd_entry),
           .stl_arrival     (c1_time_q),
           .stl_ctx         (c1_ctx_q),
           .stl_cx_release  (cx_release),
@@ -831,7 +880,9 @@ module cqf_buf #(
   ) u_admit (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .adm_cmd_time        (hd_time),
+      .adm_cmd_time        (cmd_time),
+      .adm_replay_time     (rp_time),
+      .adm_replaying       (replaying),
       .adm_cmd_bytes       (hd_bytes),
       .adm_c1_time         (c1_time_q),
       .adm_time_now_lo     (time_now_lo),

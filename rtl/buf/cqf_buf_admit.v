@@ -5,7 +5,9 @@ module cqf_buf_admit #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire [31:0] adm_cmd_time,
+    input  wire [31:0] adm_cmd_time,          // queue head
+    input  wire [31:0] adm_replay_time,       // replayed open, taken while adm_replaying
+    input  wire        adm_replaying,
     input  wire [31:0] adm_c1_time,           // the time field of the command in stage 1
     input  wire [13:0] adm_cmd_bytes,
     input  wire [31:0] adm_time_now_lo,
@@ -84,6 +86,7 @@ module cqf_buf_admit #(
   wire [31:0] credit_due = credq_head[BUF_CR_DUE_LO+:32];
   /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
   wire [31:0] credit_age = adm_cmd_time - credit_due;
+  wire [31:0] credit_age_rp = adm_replay_time - credit_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FLUSH CREDIT HEAD
@@ -96,10 +99,15 @@ module cqf_buf_admit #(
   wire [31:0] flush_due = flq_head[BUF_FC_DUE_LO+:32];
   /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
   wire [31:0] flush_age = adm_cmd_time - flush_due;
+  wire [31:0] flush_age_rp = adm_replay_time - flush_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire seal_ready = credq_head_valid && !credit_age[31];
-  wire flush_ready = flq_head_valid && !flush_age[31];
+  // Both heads of the engine are compared and the replay state picks a sign. The pick is
+  // an AND-OR and not a mux, so that synthesis does not merge the subtractions again.
+  wire seal_ready = credq_head_valid && ((adm_replaying && !credit_age_rp[31]) ||
+      (!adm_replaying && !credit_age[31]));
+  wire flush_ready = flq_head_valid && ((adm_replaying && !flush_age_rp[31]) ||
+      (!adm_replaying && !flush_age[31]));
   assign adm_credit_ready = seal_ready || flush_ready;
   // A credit on its way into the queue matters only when the queue is empty, because
   // credits return from the head alone.

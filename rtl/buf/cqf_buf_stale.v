@@ -53,9 +53,11 @@ module cqf_buf_stale #(
   reg               rp1_valid_q;
   reg [ENTRY_W-1:0] rp1_q;
 
+  reg               rp_second_q;  // the command behind the open is replayed
+
   assign stl_replaying = (rp_state_q == RP_REPLAY);
   assign stl_hold      = (rp_state_q != RP_IDLE);
-  assign stl_entry     = rp0_q;
+  assign stl_entry     = rp_second_q ? rp1_q : rp0_q;
 
   // JUDGED OPENS
   // The symbol held is judged a cycle after the open that met it, because the record
@@ -75,9 +77,15 @@ module cqf_buf_stale #(
     if (!rst_n) begin
       rp_state_q    <= RP_IDLE;
       rp1_valid_q   <= 1'b0;
+      rp_second_q   <= 1'b0;
       judge_stale_q <= 1'b0;
     end else begin
       judge_stale_q <= !judge_age[31];
+      if (rp_state_q == RP_IDLE) begin
+        rp_second_q <= 1'b0;
+      end else if (rp_take) begin
+        rp_second_q <= 1'b1;
+      end
       if (stl_conflict) begin
         rp_state_q  <= RP_JUDGE;
         rp1_valid_q <= stl_go_cmd;
@@ -114,16 +122,17 @@ module cqf_buf_stale #(
     end
   end
 
+  // A conflict is found only while the state is idle, so the records are taken in every
+  // idle cycle and the conflict itself stays off their enables. The replay then moves on
+  // to the second record by a flag, and no record is copied behind the issue.
   always @(posedge clk) begin
-    if (stl_conflict) begin
+    if (rp_state_q == RP_IDLE) begin
       rp0_q           <= stl_open_entry;
       rp1_q           <= stl_behind_entry;
       judge_arrival_q <= stl_arrival;
       judge_release_q <= stl_cx_release;
       judge_ctx_q     <= stl_ctx;
       judge_gen_q     <= stl_cx_gen;
-    end else if (rp_take) begin
-      rp0_q <= rp1_q;
     end
   end
 
