@@ -71,11 +71,11 @@ module cqf_buf_pend #(
   reg  [        RW:0] done_ptr_q;
   reg  [BUF_PEND_W:0] waiting_q;  // admitted since the last end
 
-  wire [        RW:0] held = adm_ptr_q - done_ptr_q;
+  reg                 pend_room_q;
   localparam [RW:0] ROOM_C = BUF_RING[RW:0] - {{(RW - 1) {1'b0}}, 2'd2};
 
   assign pend_full     = waiting_q[BUF_PEND_W];
-  assign pend_room     = (held < ROOM_C);
+  assign pend_room     = pend_room_q;
   assign pend_group    = (waiting_q != {(BUF_PEND_W + 1) {1'b0}});
   assign pend_data_due = (dat_ptr_q != adm_ptr_q);
 
@@ -310,6 +310,21 @@ module cqf_buf_pend #(
       .fifo_out_data (bg_rec),
       .fifo_count    (candq_count)
   );
+
+  // RING ROOM
+  // The room is formed from the pointers of the next cycle, with and without an
+  // admission, so the admission only picks one.
+  wire [RW:0] done_next = !bg_done ? done_ptr_q :
+      (bg_done_last ? mark_end[done_slot] : done_ptr_q + 1'b1);
+  wire [RW:0] held_next = adm_ptr_q - done_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_room_q <= 1'b1;
+    end else begin
+      pend_room_q <= pend_admit ? (held_next < ROOM_C - 1'b1) : (held_next < ROOM_C);
+    end
+  end
 
   // POINTER UPDATES
   always @(posedge clk or negedge rst_n) begin
