@@ -783,8 +783,26 @@ module cqf_buf #(
     end
   end
 
+  // The held word is the record as the RAM keeps it. Without a write, cx_next differs from
+  // the record only after a refused open and only in the fields an open sets, so the late
+  // answer selects those fields alone.
+  wire open_kept = c1_open && !admit;
+  reg [BUF_CX_W-1:0] chain_next;
+  always @(*) begin
+    chain_next = cx_next;
+    if (open_kept) begin
+      chain_next[BUF_CX_STATE_LO+:2]        = cx_rec[BUF_CX_STATE_LO+:2];
+      chain_next[BUF_CX_TAG_LO+:BUF_TAG_W]  = cx_rec[BUF_CX_TAG_LO+:BUF_TAG_W];
+      chain_next[BUF_CX_CNT_LO+:BUF_CCNT_W]  = raw_cnt;
+      chain_next[BUF_CX_RES_LO+:BLK_W]       = raw_res;
+      chain_next[BUF_CX_SCNT_LO+:BUF_CCNT_W] = raw_scnt;
+      chain_next[BUF_CX_DCNT_LO+:BUF_CCNT_W] = raw_dcnt;
+      chain_next[BUF_CX_CHAIN_LO+:BLK_W]     = raw_chain;
+    end
+  end
+
   always @(posedge clk) begin
-    chain_rec_q <= ctx_wr_en ? cx_next : cx_rec;
+    chain_rec_q <= chain_next;
     if (go_cmd) begin
       c1_tag_q     <= hd_tag;
       c1_time_q    <= hd_time;
@@ -1067,6 +1085,10 @@ module cqf_buf #(
   );
 
   // OPEN COUNTS
+  // Both counts are formed ahead of the answer, which comes late in stage 1.
+  wire [BUF_RING_W:0] undecided_more = undecided_q + {{BUF_RING_W{1'b0}}, take_open};
+  wire [BUF_RING_W:0] undecided_less = undecided_q - {{BUF_RING_W{1'b0}}, !take_open};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q  <= {(BUF_RING_W + 1) {1'b0}};
@@ -1075,7 +1097,7 @@ module cqf_buf #(
       inflight_q <= inflight_q + {{BUF_RING_W{1'b0}}, take_open}
                     - {{BUF_RING_W{1'b0}}, (c1_answer && !admit) || (end_step && !e_void)}
                     - (end_settle ? {1'b0, grp_count} : {(BUF_RING_W + 1) {1'b0}});
-      undecided_q <= undecided_q + {{BUF_RING_W{1'b0}}, take_open} - {{BUF_RING_W{1'b0}}, c1_answer};
+      undecided_q <= c1_answer ? undecided_less : undecided_more;
     end
   end
 

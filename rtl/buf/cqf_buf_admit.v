@@ -209,10 +209,15 @@ module cqf_buf_admit #(
       // it goes and queues the total after its last one.
       reg [BUF_CR_DESC_W-1:0] grp_descs_q;
       reg [BLK_W-1:0] grp_blocks_q;
+      // The sums with the fragment are formed ahead of its orphan check, which picks one.
       wire grp_keep = adm_end_step && !adm_unreserve;
-      wire [BUF_CR_DESC_W-1:0] grp_descs = grp_descs_q + {{(BUF_CR_DESC_W - 1) {1'b0}}, grp_keep};
-      wire [BLK_W-1:0] grp_blocks = grp_blocks_q + (grp_keep ? adm_end_blocks : {BLK_W{1'b0}});
-      wire step_push = adm_end_last && (grp_descs != {BUF_CR_DESC_W{1'b0}});
+      wire [BUF_CR_DESC_W-1:0] grp_descs_more = grp_descs_q + 1'b1;
+      wire [BLK_W-1:0] grp_blocks_more = grp_blocks_q + adm_end_blocks;
+      wire [BUF_CR_DESC_W-1:0] grp_descs = grp_keep ? grp_descs_more : grp_descs_q;
+      wire [BLK_W-1:0] grp_blocks = grp_keep ? grp_blocks_more : grp_blocks_q;
+      wire step_any = grp_keep ? (grp_descs_more != {BUF_CR_DESC_W{1'b0}}) :
+          (grp_descs_q != {BUF_CR_DESC_W{1'b0}});
+      wire step_push = adm_end_last && step_any;
       wire fast_push = adm_end_fast && adm_end_keep && (adm_grp_descs != {BUF_CR_DESC_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
@@ -355,11 +360,25 @@ module cqf_buf_admit #(
   );
 
   // RESERVATION TOTALS
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [BUF_TOT_W-1:0] cred_blocks = pop_flush ? {1'b0, flq_head[BUF_FC_BLK_LO+:BLK_W]}
                                                : {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
   wire [BUF_TOT_W-1:0] cred_descs = pop_flush ?
       {{(BUF_TOT_W - DESC_W - 1) {1'b0}}, flq_head[BUF_FC_DESC_LO+:DESC_W+1]} :
       {{(BUF_TOT_W - BUF_CR_DESC_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CR_DESC_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The totals less either head are formed ahead of the credit compare, which picks one
+  // by an AND-OR, so that synthesis does not merge the subtractions behind it.
+  wire [BUF_TOT_W-1:0] blocks_less_seal = res_blocks_q - {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
+  wire [BUF_TOT_W-1:0] blocks_less_flush = res_blocks_q - {1'b0, flq_head[BUF_FC_BLK_LO+:BLK_W]};
+  wire [BUF_TOT_W-1:0] descs_less_seal = res_descs_q -
+      {{(BUF_TOT_W - BUF_CR_DESC_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CR_DESC_W]};
+  wire [BUF_TOT_W-1:0] descs_less_flush = res_descs_q -
+      {{(BUF_TOT_W - DESC_W - 1) {1'b0}}, flq_head[BUF_FC_DESC_LO+:DESC_W+1]};
+  wire [BUF_TOT_W-1:0] blocks_less_cred = ({BUF_TOT_W{pop_flush}} & blocks_less_flush) |
+      ({BUF_TOT_W{!pop_flush}} & blocks_less_seal);
+  wire [BUF_TOT_W-1:0] descs_less_cred = ({BUF_TOT_W{pop_flush}} & descs_less_flush) |
+      ({BUF_TOT_W{!pop_flush}} & descs_less_seal);
   reg exhaust_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -371,8 +390,8 @@ module cqf_buf_admit #(
     end else begin
       exhaust_q <= adm_open && ((adm_code == BUF_RSP_EXHAUST) || (adm_code == BUF_RSP_DESC_EMPTY));
       if (adm_apply_credit) begin
-        res_blocks_q <= res_blocks_q - cred_blocks;
-        res_descs_q  <= res_descs_q - cred_descs;
+        res_blocks_q <= blocks_less_cred;
+        res_descs_q  <= descs_less_cred;
       end else if (admit) begin
         res_blocks_q <= blocks_after;
         res_descs_q  <= res_descs_q + 1'b1;
