@@ -103,6 +103,9 @@ module cqf_buf_chk #(
     input logic [123:0] ctx_wr_data,
     input logic         chained_q,
     input logic [123:0] chain_rec_q,
+    input logic         pend_room,
+    input logic         c1_conflict,
+    input logic         replay_hold,
     // stale contexts
     input logic [ 63:0] flush_stream_en,
     input logic         admit_fresh,
@@ -237,6 +240,12 @@ module cqf_buf_chk #(
   assert property (chained_q |-> c1_ctx_q == $past(c1_ctx_q));
   c_chain :
   cover property (chained_q ##1 chained_q);
+
+  // Flags formed a cycle ahead
+  a_ring_room :
+  assert property (pend_room == ((adm_ptr_q - done_ptr_q) < 11'd1022));
+  a_conflict_idle :
+  assert property (c1_conflict |-> !replay_hold);
 
   // WRITER RULES
   a_bytes_nonzero :
@@ -956,6 +965,9 @@ bind cqf_buf cqf_buf_chk #(
     .ctx_wr_data     (ctx_wr_data),
     .chained_q       (chained_q),
     .chain_rec_q     (chain_rec_q),
+    .pend_room       (pend_room),
+    .c1_conflict     (c1_conflict),
+    .replay_hold     (replay_hold),
     .flush_stream_en (flush_stream_en),
     .admit_fresh     (admit && !cx_live),
     .admit_release   (c1_release_q),
