@@ -1075,8 +1075,10 @@ operation and reads its context record, and stage 1 updates the record
 and writes it back. An operation may follow the one in stage 1 directly.
 When both use one context, the RAM would return the old word, so stage 1
 takes the record just written from a holding register instead. The
-choice is made in stage 0 by one 10-bit compare, and stage 1 sees a
-registered select. Stage 0 takes, in order of priority:
+choice is made in stage 0, and stage 1 sees a registered select. Each
+address that stage 0 can read is compared with stage 1, and its stream is
+decoded, before the pick between a link and the rest, so that the last
+decision only selects a result. Stage 0 takes, in order of priority:
 
 #. an overdue credit, or a credit due for the open at the head, in a
    cycle with stage 1 empty, because credits change the totals in stage 0;
@@ -1277,7 +1279,10 @@ Drops come from two places:
 
 An open at or after its own symbol's seal (``a - (r_s - 512) >= 0``) is
 refused with code 5 whatever its context holds. This compare is made in
-stage 0 on the head command and carried to stage 1 in a register.
+stage 0 on the head of the command queue and carried to stage 1 in a
+register. A replayed open carries its result in its entry. The credit due
+compares are also made on both heads, so no adder waits for the replay
+select.
 
 The sweep takes every free engine cycle and, after three cycles without a
 read, one cycle ahead of links and of every command but an open, so
@@ -1307,7 +1312,9 @@ Pending ring
 ``cqf_buf_pend`` holds the fragments from admission until they are
 linked, in a ring of 1,024 slots: up to 512 waiting for their end and the
 rest ended and not yet linked. An open is not started while fewer than
-three slots are free, so the ring never overflows. The downlink and
+three slots are free, so the ring never overflows. That flag is
+registered, from the pointers of the next cycle with and without an
+admission, because the admission is decided late in stage 1. The downlink and
 capture writers never come near the limit of 512. Their messages are for
 one context, and the context limit of 64 descriptors refuses every
 fragment of a message after its first 64 admitted ones. The limit serves
