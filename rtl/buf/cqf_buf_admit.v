@@ -5,7 +5,9 @@ module cqf_buf_admit #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire [31:0] adm_cmd_time,
+    input  wire [31:0] adm_cmd_time,          // queue head
+    input  wire [31:0] adm_replay_time,       // replayed open, taken while adm_replaying
+    input  wire        adm_replaying,
     input  wire [31:0] adm_c1_time,           // the time field of the command in stage 1
     input  wire [13:0] adm_cmd_bytes,
     input  wire [31:0] adm_time_now_lo,
@@ -84,6 +86,7 @@ module cqf_buf_admit #(
   wire [31:0] credit_due = credq_head[BUF_CR_DUE_LO+:32];
   /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
   wire [31:0] credit_age = adm_cmd_time - credit_due;
+  wire [31:0] credit_age_rp = adm_replay_time - credit_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FLUSH CREDIT HEAD
@@ -96,10 +99,15 @@ module cqf_buf_admit #(
   wire [31:0] flush_due = flq_head[BUF_FC_DUE_LO+:32];
   /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the modular difference is used
   wire [31:0] flush_age = adm_cmd_time - flush_due;
+  wire [31:0] flush_age_rp = adm_replay_time - flush_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire seal_ready = credq_head_valid && !credit_age[31];
-  wire flush_ready = flq_head_valid && !flush_age[31];
+  // Both heads of the engine are compared and the replay state picks a sign. The pick is
+  // an AND-OR and not a mux, so that synthesis does not merge the subtractions again.
+  wire seal_ready = credq_head_valid && ((adm_replaying && !credit_age_rp[31]) ||
+      (!adm_replaying && !credit_age[31]));
+  wire flush_ready = flq_head_valid && ((adm_replaying && !flush_age_rp[31]) ||
+      (!adm_replaying && !flush_age[31]));
   assign adm_credit_ready = seal_ready || flush_ready;
   // A credit on its way into the queue matters only when the queue is empty, because
   // credits return from the head alone.
@@ -201,10 +209,15 @@ module cqf_buf_admit #(
       // it goes and queues the total after its last one.
       reg [BUF_CR_DESC_W-1:0] grp_descs_q;
       reg [BLK_W-1:0] grp_blocks_q;
+      // The sums with the fragment are formed ahead of its orphan check, which picks one.
       wire grp_keep = adm_end_step && !adm_unreserve;
-      wire [BUF_CR_DESC_W-1:0] grp_descs = grp_descs_q + {{(BUF_CR_DESC_W - 1) {1'b0}}, grp_keep};
-      wire [BLK_W-1:0] grp_blocks = grp_blocks_q + (grp_keep ? adm_end_blocks : {BLK_W{1'b0}});
-      wire step_push = adm_end_last && (grp_descs != {BUF_CR_DESC_W{1'b0}});
+      wire [BUF_CR_DESC_W-1:0] grp_descs_more = grp_descs_q + 1'b1;
+      wire [BLK_W-1:0] grp_blocks_more = grp_blocks_q + adm_end_blocks;
+      wire [BUF_CR_DESC_W-1:0] grp_descs = grp_keep ? grp_descs_more : grp_descs_q;
+      wire [BLK_W-1:0] grp_blocks = grp_keep ? grp_blocks_more : grp_blocks_q;
+      wire step_any = grp_keep ? (grp_descs_more != {BUF_CR_DESC_W{1'b0}}) :
+          (grp_descs_q != {BUF_CR_DESC_W{1'b0}});
+      wire step_push = adm_end_last && step_any;
       wire fast_push = adm_end_fast && adm_end_keep && (adm_grp_descs != {BUF_CR_DESC_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
@@ -347,11 +360,25 @@ module cqf_buf_admit #(
   );
 
   // RESERVATION TOTALS
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [BUF_TOT_W-1:0] cred_blocks = pop_flush ? {1'b0, flq_head[BUF_FC_BLK_LO+:BLK_W]}
                                                : {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
   wire [BUF_TOT_W-1:0] cred_descs = pop_flush ?
       {{(BUF_TOT_W - DESC_W - 1) {1'b0}}, flq_head[BUF_FC_DESC_LO+:DESC_W+1]} :
       {{(BUF_TOT_W - BUF_CR_DESC_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CR_DESC_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The totals less either head are formed ahead of the credit compare, which picks one
+  // by an AND-OR, so that synthesis does not merge the subtractions behind it.
+  wire [BUF_TOT_W-1:0] blocks_less_seal = res_blocks_q - {1'b0, credq_head[BUF_CR_BLK_LO+:BLK_W]};
+  wire [BUF_TOT_W-1:0] blocks_less_flush = res_blocks_q - {1'b0, flq_head[BUF_FC_BLK_LO+:BLK_W]};
+  wire [BUF_TOT_W-1:0] descs_less_seal = res_descs_q -
+      {{(BUF_TOT_W - BUF_CR_DESC_W) {1'b0}}, credq_head[BUF_CR_DESC_LO+:BUF_CR_DESC_W]};
+  wire [BUF_TOT_W-1:0] descs_less_flush = res_descs_q -
+      {{(BUF_TOT_W - DESC_W - 1) {1'b0}}, flq_head[BUF_FC_DESC_LO+:DESC_W+1]};
+  wire [BUF_TOT_W-1:0] blocks_less_cred = ({BUF_TOT_W{pop_flush}} & blocks_less_flush) |
+      ({BUF_TOT_W{!pop_flush}} & blocks_less_seal);
+  wire [BUF_TOT_W-1:0] descs_less_cred = ({BUF_TOT_W{pop_flush}} & descs_less_flush) |
+      ({BUF_TOT_W{!pop_flush}} & descs_less_seal);
   reg exhaust_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -363,8 +390,8 @@ module cqf_buf_admit #(
     end else begin
       exhaust_q <= adm_open && ((adm_code == BUF_RSP_EXHAUST) || (adm_code == BUF_RSP_DESC_EMPTY));
       if (adm_apply_credit) begin
-        res_blocks_q <= res_blocks_q - cred_blocks;
-        res_descs_q  <= res_descs_q - cred_descs;
+        res_blocks_q <= blocks_less_cred;
+        res_descs_q  <= descs_less_cred;
       end else if (admit) begin
         res_blocks_q <= blocks_after;
         res_descs_q  <= res_descs_q + 1'b1;
