@@ -220,6 +220,12 @@ module cqf_buf #(
   wire [BLK_W-1:0] add_blocks;
   wire [31:0] add_release;
   wire [5:0] void_stream;
+  wire [CQF_DESC_IDX_W-1:0] void_slot;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire own_wait;  // a flush pass has a void of an again walk's credit to start
+  wire own_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire own_done;
   wire fl_credit_valid;
   wire fl_credit_ready;
   wire [BUF_FC_W-1:0] fl_credit_data;
@@ -377,6 +383,7 @@ module cqf_buf #(
   wire [BLK_W-1:0] cx_chain = cx_live ? cx_rec[BUF_CX_CHAIN_LO+:BLK_W] : {BLK_W{1'b0}};
   wire [BUF_GEN_W-1:0] cx_gen = cx_rec[BUF_CX_GEN_LO+:BUF_GEN_W];
   wire [31:0] cx_release;
+  wire [BUF_TG_W-1:0] cx_credit;
   wire cx_tag_match = (cx_tag == c1_tag_q);
   wire cx_has_desc = (cx_dcnt != {BUF_CCNT_W{1'b0}});
 
@@ -503,14 +510,36 @@ module cqf_buf #(
   // reservation leaves the totals except through a credit.
   // The capture buffer refuses every open of a sealed context, so it has none of this.
   wire held_data = (END_CREDIT == 0) && has_new;
+  wire credit_queued = cx_credit[CQF_CREDIT_TAG_W-1];
   wire again_new = again_ok && held_data;
   wire held_new = flush_held && held_data;
   wire free_new = free_ok && held_data;
   wire free_keep = free_new && c1_stream_off;
   wire free_push = free_new && !c1_stream_off;
-  wire flush_left = c1_flush && !cx_live && held_data;
-  wire again_merge = again_new && cx_release[CQF_CREDIT_TAG_W-1];
-  wire again_push = again_new && !cx_release[CQF_CREDIT_TAG_W-1];
+  wire again_merge = again_new && credit_queued;
+  wire again_push = again_new && !credit_queued;
+
+  // A free of a disabled stream before the held release cycle drops the symbol unreleased.
+  // The release unit voids only the seal credits it was told of, so the credit that an
+  // again walk queued for a symbol sealed empty is left to the stream's pass, which voids
+  // it into the flush credit. A free after that cycle is of a released symbol, and one
+  // after the pass has gone by keeps the credit, due as queued.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign and the top bits are used
+  wire [31:0] held_age = time_now_lo - cx_release;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire free_visited;
+  wire free_void = free_ok && c1_stream_off && held_age[31] && cx_credit[BUF_TG_OWN] &&
+      credit_queued && !free_visited;
+  wire flush_void = (END_CREDIT == 0) && c1_flush && !cx_live && cx_credit[BUF_TG_LEFT];
+  wire flush_left = c1_flush && !cx_live && (held_data || cx_credit[BUF_TG_LEFT]);
+
+  // New data freed with its stream enabled is due 8,192 cycles after the held release
+  // cycle. A release cycle 2^28 cycles or more ahead is left from before a step back of
+  // 2^29 or more, whose credits are due at the local time loaded plus 16,383. The free
+  // comes after that step, so its own local time is used, which is never early.
+  wire held_far = held_age[31] && (held_age[30:28] != 3'b111);
+  wire [31:0] free_due = held_far ? time_now_lo + BUF_FAR_CREDIT_CYC :
+      cx_release + CQF_CREDIT_CYC;
   // A drop acts only if the context still holds the symbol judged stale, of an enabled
   // stream. Its credit is queued like a seal's, due after that symbol's release cycle.
   wire drop_ok = c1_drop && (cx_state == BUF_CTX_OPEN) && (cx_gen == c1_gen_q) && !c1_stream_off;
@@ -634,15 +663,27 @@ module cqf_buf #(
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
 
-  // RELEASE CYCLES
+  // RELEASE CYCLES AND CREDIT TAGS
   // The downlink record also keeps the release cycle of the symbol held, from its first
-  // admission. It sits in a RAM of its own, two to a macro row, and is read and bypassed
-  // with the record. Only an open context needs it, so a seal puts the tag of its queued
-  // credit in its place, for an again walk to add to.
-  wire tag_write = seal_ok || again_push;
-  wire [CQF_CREDIT_TAG_W-1:0] tag_next = {seal_ok ? (cx_cnt != {BUF_CCNT_W{1'b0}}) : 1'b1, credit_slot};
-  wire [31:0] release_next = (c1_open && !cx_live) ? c1_release_q :
-      (tag_write ? {{(32 - CQF_CREDIT_TAG_W) {1'b0}}, tag_next} : cx_release);
+  // admission, and the tag of the credit that its seal or again walk queued. Each sits in
+  // a RAM of its own and is read and bypassed with the record. An admission to a free
+  // context clears the tag, so a tag left by a free is seen by the next pass or not at all.
+  wire admit_fresh = admit && !cx_live;
+  wire tag_write = admit_fresh || seal_ok || again_push || free_ok || flush_left;
+  reg [BUF_TG_W-1:0] credit_next;
+  always @(*) begin
+    credit_next = {BUF_TG_W{1'b0}};
+    if (seal_ok) begin
+      credit_next[CQF_CREDIT_TAG_W-1:0] = {cx_cnt != {BUF_CCNT_W{1'b0}}, credit_slot};
+    end else if (again_push) begin
+      credit_next[CQF_CREDIT_TAG_W-1:0] = {1'b1, credit_slot};
+      credit_next[BUF_TG_OWN] = 1'b1;
+    end else if (free_ok) begin
+      credit_next = cx_credit;
+      credit_next[BUF_TG_LEFT] = free_void;
+    end
+  end
+  wire [31:0] release_next = (c1_open && !cx_live) ? c1_release_q : cx_release;
 
   generate
     if (END_CREDIT == 0) begin : g_release
@@ -655,7 +696,7 @@ module cqf_buf #(
           .ADDR_W(CTX_W)
       ) u_release (
           .clk        (clk),
-          .ram_wr_en  (init_q || admit || tag_write),
+          .ram_wr_en  (init_q || admit),
           .ram_wr_addr(ctx_wr_addr),
           .ram_wr_data(init_q ? 32'd0 : release_next),
           .ram_rd_en  (issue),
@@ -668,11 +709,36 @@ module cqf_buf #(
       end
 
       assign cx_release = chained_q ? chain_release_q : release_rd_data;
+
+      wire [BUF_TG_W-1:0] credit_rd_data;
+      reg  [BUF_TG_W-1:0] chain_credit_q;
+
+      cqf_ram_1r1w #(
+          .DEPTH (CQF_NUM_CTX),
+          .WIDTH (BUF_TG_W),
+          .ADDR_W(CTX_W)
+      ) u_credit_tag (
+          .clk        (clk),
+          .ram_wr_en  (init_q || tag_write),
+          .ram_wr_addr(ctx_wr_addr),
+          .ram_wr_data(init_q ? {BUF_TG_W{1'b0}} : credit_next),
+          .ram_rd_en  (issue),
+          .ram_rd_addr(ctx_rd_addr),
+          .ram_rd_data(credit_rd_data)
+      );
+
+      always @(posedge clk) begin
+        chain_credit_q <= tag_write ? credit_next : cx_credit;
+      end
+
+      assign cx_credit = chained_q ? chain_credit_q : credit_rd_data;
     end else begin : g_no_release
       /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer keeps no release cycle
       wire [31:0] release_unused = release_next;
+      wire [BUF_TG_W:0] credit_unused = {tag_write, credit_next};
       /* verilator lint_on UNUSEDSIGNAL */
       assign cx_release = 32'd0;
+      assign cx_credit  = {BUF_TG_W{1'b0}};
     end
   endgenerate
 
@@ -847,6 +913,7 @@ module cqf_buf #(
       .adm_seal            (seal_ok || drop_ok),
       .adm_again_push      (again_push || free_push),
       .adm_free_push       (free_push),
+      .adm_free_due        (free_due),
       .adm_end_fast        (c1_endop && !c1_slow_q),
       .adm_end_keep        (end_keep),
       .adm_grp_descs       (grp_count),
@@ -873,7 +940,7 @@ module cqf_buf #(
       .adm_fl_data         (fl_credit_data),
       .adm_credit_slot     (credit_slot),
       .adm_void_start      (void_start),
-      .adm_void_slot       (rd_void_slot),
+      .adm_void_slot       (void_slot),
       .adm_void_busy       (void_busy),
       .adm_void_done       (void_done),
       .adm_void_hit        (void_hit),
@@ -906,16 +973,20 @@ module cqf_buf #(
       .fl_op_open     (flush_ok),
       .fl_op_held     (flush_held),
       .fl_op_left     (flush_left),
+      .fl_op_void     (flush_void),
       .fl_op_descs    (new_descs),
       .fl_op_blocks   (raw_res),
       .fl_freed       (free_ok),
       .fl_freed_ctx   (c1_ctx_q),
+      .fl_freed_passed(free_visited),
       .fl_credit_valid(fl_credit_valid),
       .fl_credit_ready(fl_credit_ready),
       .fl_credit_data (fl_credit_data),
       .fl_busy        (buf_flush_busy),
       .fl_void_hold   (void_hold),
-      .fl_void_add    (void_done && void_hit),
+      .fl_void_add    (void_done && void_hit && !own_done),
+      .fl_own_done    (own_done),
+      .fl_own_hit     (void_hit),
       .fl_void_stream (void_stream),
       .fl_void_descs  (void_descs),
       .fl_void_blocks (void_blocks),
@@ -1051,10 +1122,45 @@ module cqf_buf #(
         end
       end
 
+      // A pass's void of an again walk's credit goes ahead of the next notice, and its
+      // counts go to the pass and not to the table.
+      reg own_wait_q;
+      reg own_run_q;
+      reg [CQF_DESC_IDX_W-1:0] own_slot_q;
+
+      assign own_start = own_wait_q && !void_busy && !add_wait;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          own_wait_q <= 1'b0;
+          own_run_q  <= 1'b0;
+        end else begin
+          if (flush_void) begin
+            own_wait_q <= 1'b1;
+          end else if (own_start) begin
+            own_wait_q <= 1'b0;
+          end
+          if (own_start) begin
+            own_run_q <= 1'b1;
+          end else if (void_done) begin
+            own_run_q <= 1'b0;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (flush_void) begin
+          own_slot_q <= cx_credit[CQF_DESC_IDX_W-1:0];
+        end
+      end
+
       assign rd_desc_credit = seal_credit_q;
       assign void_stream = void_stream_q;
-      assign rd_void_ready = !init_q && !void_busy && !void_full && !add_wait;
-      assign void_start = rd_void_valid && rd_void_ready;
+      assign rd_void_ready = !init_q && !void_busy && !void_full && !add_wait && !own_wait_q;
+      assign void_start = (rd_void_valid && rd_void_ready) || own_start;
+      assign void_slot = own_wait_q ? own_slot_q : rd_void_slot;
+      assign own_done = own_run_q && void_done;
+      assign own_wait = own_wait_q;
       assign void_hold = void_busy;
 
       // An add waits for a void under way and holds back the next void notice. Seals,
@@ -1087,7 +1193,7 @@ module cqf_buf #(
 
       always @(posedge clk) begin
         if (again_merge) begin
-          add_slot_q    <= cx_release[CQF_DESC_IDX_W-1:0];
+          add_slot_q    <= cx_credit[CQF_DESC_IDX_W-1:0];
           add_descs_q   <= new_descs;
           add_blocks_q  <= cx_res;
           add_release_q <= c1_time_q;
@@ -1102,8 +1208,16 @@ module cqf_buf #(
       assign add_release = add_release_q;
     end else begin : g_no_void
       /* verilator lint_off UNUSEDSIGNAL */  // the capture buffer queues no seal credits
-      wire [CQF_DESC_IDX_W+10:0] void_unused = {
-        credit_slot, rd_void_valid, rd_void_stream, void_full, void_busy, again_merge, add_done
+      wire [2*CQF_DESC_IDX_W+11:0] void_unused = {
+        credit_slot,
+        rd_void_valid,
+        rd_void_slot,
+        rd_void_stream,
+        void_full,
+        void_busy,
+        again_merge,
+        add_done,
+        flush_void
       };
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1112,6 +1226,10 @@ module cqf_buf #(
       assign void_start = 1'b0;
       assign void_hold = 1'b0;
       assign void_stream = 6'd0;
+      assign void_slot = {CQF_DESC_IDX_W{1'b0}};
+      assign own_done = 1'b0;
+      assign own_wait = 1'b0;
+      assign own_start = 1'b0;
       assign add_wait = 1'b0;
       assign add_start = 1'b0;
       assign add_slot = {CQF_DESC_IDX_W{1'b0}};

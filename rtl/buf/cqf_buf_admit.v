@@ -20,7 +20,8 @@ module cqf_buf_admit #(
     input  wire        adm_late,              // the open arrived at or after its symbol's seal
     input  wire        adm_seal,
     input  wire        adm_again_push,        // new data of a sealed context with no queued credit
-    input  wire        adm_free_push,         // the push is a free's, due from now
+    input  wire        adm_free_push,         // the push is a free's, due as below
+    input  wire [31:0] adm_free_due,
     input  wire        adm_end_fast,          // settled or linked in the background
     input  wire        adm_end_keep,          // the group keeps its reservation
     input  wire [ 9:0] adm_grp_descs,         // admitted since the last end
@@ -184,8 +185,8 @@ module cqf_buf_admit #(
   // Both due times are formed and one is picked after the adds, because the free's
   // choice comes from the record.
   wire [        31:0] seal_due = adm_c1_time + CQF_CREDIT_CYC;
-  wire [        31:0] free_due = adm_time_now_lo + CQF_CREDIT_CYC;
-  wire [        31:0] credit_new_due = ((END_CREDIT == 0) && adm_free_push) ? free_due : seal_due;
+  wire [        31:0] credit_new_due = ((END_CREDIT == 0) && adm_free_push) ? adm_free_due :
+      seal_due;
 
   // An add that finds its credit gone (a forward step let it fall due before the again
   // walk) queues its counts as a credit of their own, due as the one it missed.

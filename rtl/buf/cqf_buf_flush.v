@@ -17,10 +17,12 @@ module cqf_buf_flush #(
     input  wire        fl_op_open,
     input  wire        fl_op_held,
     input  wire        fl_op_left,       // a free context that kept new data of its held symbol
+    input  wire        fl_op_void,       // and left a credit to void, whose counts follow
     input  wire [ 6:0] fl_op_descs,
     input  wire [12:0] fl_op_blocks,
     input  wire        fl_freed,
     input  wire [ 9:0] fl_freed_ctx,
+    output wire        fl_freed_passed,  // the pass of its stream has gone by the freed context
     // credits to admission
     output wire        fl_credit_valid,
     input  wire        fl_credit_ready,
@@ -29,6 +31,8 @@ module cqf_buf_flush #(
     // voided seal credits
     input  wire        fl_void_hold,     // a void notice is on its way to the table
     input  wire        fl_void_add,
+    input  wire        fl_own_done,      // the void of a pass operation is done
+    input  wire        fl_own_hit,
     input  wire [ 5:0] fl_void_stream,
     input  wire [ 9:0] fl_void_descs,
     input  wire [12:0] fl_void_blocks,
@@ -211,7 +215,9 @@ module cqf_buf_flush #(
 
   reg req_q;
   reg [9:0] req_ctx_q;
-  wire offer = evq_valid && !req_q && !op_wait_q && !credit_wait_q && (todo != 3'd0) && clear_q;
+  reg own_wait_q;  // a pass operation's void is under way
+  wire offer = evq_valid && !req_q && !op_wait_q && !own_wait_q && !credit_wait_q &&
+      (todo != 3'd0) && clear_q;
 
   assign fl_req_valid = req_q;
   assign fl_req_ctx   = req_ctx_q;
@@ -219,8 +225,8 @@ module cqf_buf_flush #(
   wire req_take = fl_req_valid && fl_req_ready;
   wire pass_end = fl_op_valid && (sym_q == 4'hF);
   reg op_add_q;
-  wire ev_passed = evq_valid && !req_q && !op_wait_q && !op_add_q && !credit_wait_q &&
-      (todo == 3'd0);
+  wire ev_passed = evq_valid && !req_q && !op_wait_q && !op_add_q && !own_wait_q &&
+      !credit_wait_q && (todo == 3'd0);
   // Voided counts can hold blocks without a descriptor, because a void leaves one
   // descriptor in its seal credit.
   wire credit_some = (acc_descs_q != 12'd0) || (acc_blocks_q != 13'd0);
@@ -368,11 +374,19 @@ module cqf_buf_flush #(
   reg [ 6:0] op_descs_q;
   reg [12:0] op_blocks_q;
 
+  wire own_add = fl_own_done && fl_own_hit;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_add_q <= 1'b0;
+      op_add_q   <= 1'b0;
+      own_wait_q <= 1'b0;
     end else begin
       op_add_q <= fl_op_valid && (fl_op_open || fl_op_held || fl_op_left);
+      if (fl_op_valid && fl_op_void) begin
+        own_wait_q <= 1'b1;
+      end else if (fl_own_done) begin
+        own_wait_q <= 1'b0;
+      end
     end
   end
 
@@ -399,11 +413,11 @@ module cqf_buf_flush #(
       if (pass_end) begin
         done_mask_q[todo_mu] <= 1'b1;
       end
-      if (op_add_q || void_take) begin
+      if (op_add_q || void_take || own_add) begin
         acc_blocks_q <= acc_blocks_q + (op_add_q ? op_blocks_q : 13'd0) +
-            (void_take ? void_blocks : 13'd0);
+            (void_take ? void_blocks : 13'd0) + (own_add ? fl_void_blocks : 13'd0);
         acc_descs_q <= acc_descs_q + (op_add_q ? {5'd0, op_descs_q} : 12'd0) +
-            (void_take ? void_descs : 12'd0);
+            (void_take ? void_descs : 12'd0) + (own_add ? {2'd0, fl_void_descs} : 12'd0);
       end
       if (ev_passed && credit_some) begin
         credit_wait_q <= 1'b1;
@@ -427,6 +441,8 @@ module cqf_buf_flush #(
   wire freed_visited = flushed_q[freed_stream] ||
       ((freed_stream == todo_stream) && (fl_freed_ctx[3:0] < sym_q));
   wire held_freed = fl_freed && freed_visited;
+
+  assign fl_freed_passed = freed_visited;
   wire held_found = fl_op_valid && fl_op_held;
   wire idle = !evq_valid && !evq_out_valid && !fall_q && !ev_push_q && !op_wait_q &&
       (held_q == 10'd0);

@@ -118,6 +118,13 @@ localparam integer BUF_CX_W = 124;
 // the ring holds at most 1,024 fragments, so 11 bits never wrap within one lifetime.
 localparam integer BUF_GEN_W = 11;
 
+// CREDIT TAG OF A SEALED CONTEXT, LSB first
+// {queued, slot} as the release unit gets it, then two bits of the buffer's own.
+localparam integer BUF_TG_OWN = 12;  // an again walk's credit, unknown to the release unit
+localparam integer BUF_TG_LEFT = 13;  // a free left that credit for the flush pass to void
+localparam integer BUF_TG_W = 14;
+localparam [31:0] BUF_FAR_CREDIT_CYC = 32'd16383;  // new data freed after a step back of 2^29
+
 // CREDIT, LSB first
 localparam integer BUF_CR_DUE_LO = 0;  // [31:0]
 localparam integer BUF_CR_BLK_LO = 32;  // [44:32]
