@@ -147,7 +147,17 @@ module cqf_buf_chk #(
     input logic [ 11:0] void_take_descs,
     input logic         flush_head_valid,
     input logic [  3:0] flush_head_entry,
-    input logic [  2:0] flush_head_mask
+    input logic [  2:0] flush_head_mask,
+    // credits of again walks voided by a flush pass, and free records kept for a pass
+    input logic         add_wait,
+    input logic         own_wait,
+    input logic         own_start,
+    input logic [ 10:0] own_slot,
+    input logic         own_done,
+    input logic         open_free,
+    input logic [  6:0] free_new_descs,
+    input logic [ 12:0] free_res,
+    input logic         free_left
 );
 
   default clocking cb @(posedge clk);
@@ -399,6 +409,19 @@ module cqf_buf_chk #(
   assert property (drop_ok && cx_cnt != 7'd0 |=> push_credit && push_due == push_drop_due);
   a_drop_no_credit :
   assert property (drop_ok && cx_cnt == 7'd0 |=> !push_credit);
+
+  // New data that a free finds with its stream enabled is due 8,192 cycles after the held
+  // release cycle. A release cycle 2^28 cycles or more ahead of local time can only be
+  // left from before a step back of 2^29 or more, and then the credit is due 16,383
+  // cycles after the free, never before the local time loaded at that step plus 16,383.
+  logic [31:0] free_due_exp;
+  always_ff @(posedge clk) begin
+    int held_age;
+    held_age = int'(signed'(time_now_lo - cx_release));
+    free_due_exp <= (held_age < -(1 << 28)) ? time_now_lo + 32'd16383 : cx_release + 32'd8192;
+  end
+  a_free_credit :
+  assert property (free_push |=> push_credit && push_due == free_due_exp);
   a_drop_downlink :
   assert property (drop_ok |-> END_CREDIT == 0);
 
@@ -684,9 +707,10 @@ module cqf_buf_chk #(
                      (!push_credit || credq_wr_addr == rd_desc_credit[10:0]));
     a_tag_stable :
     assert property (rd_desc_valid && !$past(c1_seal) |-> $stable(rd_desc_credit));
-    // The notice may wait only for a full table or a void under way.
+    // The notice may wait only for a full table, a void under way, an add or a pass's void.
     a_void_ready :
-    assert property (rd_void_valid && !rd_void_ready |-> init_q || void_busy || void_full);
+    assert property (rd_void_valid && !rd_void_ready |->
+                     init_q || void_busy || void_full || add_wait || own_wait);
     // Notices come in the order of the disabling writes, so when one waits on a full table,
     // every notice of the head event is in and its passes can free entries.
     a_void_full_later :
@@ -714,6 +738,7 @@ module cqf_buf_chk #(
   logic [10:0] add_slot_q;
   logic [22:0] add_counts_q;
   logic [ 5:0] void_stream_q;
+  logic        void_own_q;
   int          table_descs[64];
   int          table_blocks[64];
   bit          table_used[64];
@@ -737,8 +762,13 @@ module cqf_buf_chk #(
       int entries = table_entries;
       bit voided_now;
       if (rd_void_valid && rd_void_ready) begin
-        void_slot        <= rd_void_slot;
+        void_slot     <= rd_void_slot;
         void_stream_q <= rd_void_stream;
+        void_own_q    <= 1'b0;
+      end
+      if (own_start) begin
+        void_slot  <= own_slot;
+        void_own_q <= 1'b1;
       end
       if (END_CREDIT == 0 && push_credit) begin
         slot_pushed[credq_wr_addr] <= push_data[54:32];
@@ -784,10 +814,13 @@ module cqf_buf_chk #(
                 slot_voided[void_slot]
             );
           slot_voided[void_slot] <= 1'b1;
-          if (!table_used[void_stream_q]) entries++;
-          table_used[void_stream_q]   <= 1'b1;
-          table_descs[void_stream_q]  <= table_descs[void_stream_q] + int'(void_descs);
-          table_blocks[void_stream_q] <= table_blocks[void_stream_q] + int'(void_blocks);
+          // A pass's own void goes to the pass and not to the table.
+          if (!void_own_q) begin
+            if (!table_used[void_stream_q]) entries++;
+            table_used[void_stream_q]   <= 1'b1;
+            table_descs[void_stream_q]  <= table_descs[void_stream_q] + int'(void_descs);
+            table_blocks[void_stream_q] <= table_blocks[void_stream_q] + int'(void_blocks);
+          end
         end else begin
           a_void_returned :
           assert (!slot_queued(void_slot) || slot_voided[void_slot])
@@ -819,6 +852,27 @@ module cqf_buf_chk #(
       table_entries <= entries;
     end
   end
+
+  // A pass's void starts only from a pass operation and is reported as its own.
+  a_own_done :
+  assert property (void_done |-> own_done == void_own_q);
+  c_own_void :
+  cover property (own_done && void_hit);
+
+  // KEPT FREE RECORDS
+  // A free record that still holds new data or a credit to void waits for its stream's
+  // pass. The stream stays disabled until the flush is done, so no open of an enabled
+  // stream may find such a record.
+  a_open_after_pass :
+  assert property (open_free |-> free_new_descs == 7'd0 && free_res == 13'd0 && !free_left)
+  else
+    $error(
+        "open of context %0d takes a free record holding %0d descriptors, %0d blocks, void %0d",
+        c1_ctx_q,
+        free_new_descs,
+        free_res,
+        free_left
+    );
 
   c_void_ram :
   cover property (void_done && void_hit && $past(credq_head_valid, 2) && slot_queued(void_slot));
@@ -998,6 +1052,15 @@ bind cqf_buf cqf_buf_chk #(
     .void_take_descs (u_flush.void_descs),
     .flush_head_valid(u_flush.evq_valid),
     .flush_head_entry(u_flush.ev_entry),
+    .add_wait        (add_wait),
+    .own_wait        (own_wait),
+    .own_start       (own_start),
+    .own_slot        (void_slot),
+    .own_done        (own_done),
+    .open_free       (c1_open && !c1_stream_off && (cx_state == BUF_CTX_FREE)),
+    .free_new_descs  (new_descs),
+    .free_res        (raw_res),
+    .free_left       (cx_credit[BUF_TG_LEFT]),
     .flush_head_mask (u_flush.ev_mask)
 );
 

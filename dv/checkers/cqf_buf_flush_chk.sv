@@ -57,6 +57,7 @@ module cqf_buf_flush_chk #(
     // voided seal credits
     input logic        void_done,
     input logic        void_hit,
+    input logic        void_own,  // a pass's void, whose counts go straight to the pass
     input logic [ 9:0] void_descs,
     input logic [12:0] void_blocks,
     input logic        void_take,
@@ -207,9 +208,10 @@ module cqf_buf_flush_chk #(
           ((pop_seal || pop_flush) ? int'(cred_descs) : 0) -
           ((void_done && void_hit) ? int'(void_descs) : 0);
       void_table_blocks <= void_table_blocks +
-          ((void_done && void_hit) ? int'(void_blocks) : 0) -
+          ((void_done && void_hit && !void_own) ? int'(void_blocks) : 0) -
           (void_take ? int'(void_take_blocks) : 0);
-      void_table_descs <= void_table_descs + ((void_done && void_hit) ? int'(void_descs) : 0) -
+      void_table_descs <= void_table_descs +
+          ((void_done && void_hit && !void_own) ? int'(void_descs) : 0) -
           (void_take ? int'(void_take_descs) : 0);
     end
   end
@@ -378,6 +380,7 @@ bind cqf_buf cqf_buf_flush_chk #(
     .fall_due       (u_flush.ev_in_q[BUF_EV_DUE_LO+:32]),
     .void_done      (void_done),
     .void_hit       (void_hit),
+    .void_own       (own_done),
     .void_descs     (void_descs),
     .void_blocks    (void_blocks),
     .void_take      (u_flush.void_take),
