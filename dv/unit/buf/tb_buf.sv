@@ -13,6 +13,7 @@ module tb_buf;
   localparam int NUM_CTX = 1024;
   localparam int NUM_DESC = 2048;
   localparam int CREDIT_CYC = 8192;
+  localparam int FAR_CREDIT_CYC = 16383;
   localparam int CREDIT_MARGIN = 65536;
   localparam int FLUSH_CREDIT_CYC = 16384;
   localparam int NUM_STREAM = 64;
@@ -195,6 +196,9 @@ module tb_buf;
   int    m_credited     [   NUM_CTX];  // descriptors already in a queued credit
   int    m_cslot        [   NUM_CTX];  // slot of the seal credit, -1 for none
   int    m_release      [   NUM_CTX];  // release cycle of the symbol held
+  bit    m_own          [   NUM_CTX];  // the credit slot holds an again walk's credit
+  bit    m_left         [   NUM_CTX];  // a free left that credit for the pass to void
+  bit    m_visited      [   NUM_CTX];  // passed since its stream was last disabled
   frag_c m_list         [   NUM_CTX] [         $];
   frag_c m_pending      [         $];
   int    m_res_blocks;
@@ -253,6 +257,9 @@ module tb_buf;
       m_credited[c] = 0;
       m_cslot[c] = -1;
       m_release[c] = 0;
+      m_own[c] = 0;
+      m_left[c] = 0;
+      m_visited[c] = 0;
       m_list[c].delete();
     end
     m_pending.delete();
@@ -313,6 +320,7 @@ module tb_buf;
   bit slot_voided[NUM_DESC];
   int voids_taken;
   int voids_missed;
+  int own_voids;
 
   // In the race case the model pops the overdue credit a cycle or two before the buffer
   // does, so the void is judged when the buffer reports it. Either outcome is right, as
@@ -410,6 +418,7 @@ module tb_buf;
       // A free context that kept new data for its pass loses it to the open.
       if (m_state[f.ctx] == ST_FREE) begin
         m_release[f.ctx] = f.release_cyc;
+        m_left[f.ctx] = 0;
         m_count[f.ctx] = 0;
         m_credited[f.ctx] = 0;
         m_res[f.ctx] = 0;
@@ -466,6 +475,7 @@ module tb_buf;
       left[s] = fall[s];
       if (fall[s]) begin
         m_off[s] = 1;
+        for (int c = 16 * s; c < 16 * s + 16; c++) m_visited[c] = 0;
         foreach (m_pending[i]) begin
           if (m_pending[i].ctx / 16 == s) m_pending[i].orphan = 1;
         end
@@ -485,6 +495,21 @@ module tb_buf;
       ev_descs += vt_descs[s];
       vt_blocks[s] = 0;
       vt_descs[s]  = 0;
+    end
+    m_visited[ctx] = 1;
+    // an again walk's credit left by a free, all but one descriptor
+    if (m_state[ctx] == ST_FREE && m_left[ctx]) begin
+      foreach (cq_slot[i]) begin
+        if (cq_slot[i] == m_cslot[ctx] && !slot_voided[m_cslot[ctx]]) begin
+          ev_blocks += cq_blocks[i];
+          ev_descs += cq_descs[i] - 1;
+          cq_blocks[i] = 0;
+          cq_descs[i] = 1;
+          slot_voided[m_cslot[ctx]] = 1;
+          own_voids++;
+        end
+      end
+      m_left[ctx] = 0;
     end
     if (m_state[ctx] == ST_OPEN) begin
       ev_blocks += m_res[ctx];
@@ -558,6 +583,7 @@ module tb_buf;
     if (m_state[ctx] == ST_OPEN && m_tag[ctx] == tag) begin
       m_state[ctx] = ST_SEALED;
       m_cslot[ctx] = -1;
+      m_own[ctx] = 0;
       if (END_CREDIT == 0 && m_count[ctx] != 0) begin
         walk.credit = 32'h800 | m_slot;
         m_cslot[ctx] = m_slot;
@@ -609,7 +635,10 @@ module tb_buf;
           end
         end
         if (!added) begin
-          if (m_cslot[ctx] < 0) m_cslot[ctx] = m_slot;
+          if (m_cslot[ctx] < 0) begin
+            m_cslot[ctx] = m_slot;
+            m_own[ctx] = 1;
+          end
           cq_push(release_cyc + CREDIT_CYC, m_res[ctx], m_count[ctx] - m_credited[ctx]);
         end
         take_new(ctx);
@@ -618,14 +647,22 @@ module tb_buf;
     exp_walk.push_back(walk);
   endfunction
 
-  // A free that finds new data keeps it for the pass of a disabled stream, or queues it.
+  // A free that finds new data keeps it for the pass of a disabled stream, or queues it
+  // due after the held release cycle (after the free, for a release cycle 2^28 cycles or
+  // more ahead, left from before a step back of 2^29 or more). A free of a disabled stream before the held
+  // release cycle also leaves an again walk's credit for the pass to void.
   function automatic void model_free(int ctx, logic [31:0] time_now);
     if (m_state[ctx] == ST_SEALED) begin
+      int age = int'(signed'(time_now - 32'(m_release[ctx])));
       m_state[ctx] = ST_FREE;
+      m_left[ctx] = END_CREDIT == 0 && m_off[ctx/16] && !m_visited[ctx] && m_own[ctx] &&
+          m_cslot[ctx] >= 0 && age < 0;
       // The capture buffer credits at the ends and keeps nothing for a free.
       if (END_CREDIT != 0) m_credited[ctx] = m_count[ctx];
       if (m_count[ctx] != m_credited[ctx] && !m_off[ctx/16]) begin
-        cq_push(int'(time_now) + CREDIT_CYC, m_res[ctx], m_count[ctx] - m_credited[ctx]);
+        if (age < -(1 << 28))
+          cq_push(int'(time_now) + FAR_CREDIT_CYC, m_res[ctx], m_count[ctx] - m_credited[ctx]);
+        else cq_push(m_release[ctx] + CREDIT_CYC, m_res[ctx], m_count[ctx] - m_credited[ctx]);
         take_new(ctx);
       end else if (m_count[ctx] != m_credited[ctx]) begin
         foreach (m_pending[i]) begin
@@ -2724,6 +2761,103 @@ module tb_buf;
     again_pct = 0;
   endtask
 
+  // A symbol sealed empty takes data again before its seal cycle, and its again walk
+  // queues that data as a credit of its own. The stream is disabled and the context freed
+  // before its release cycle, as the release unit does with a held symbol that a disable
+  // drops. The pass voids that credit into the flush credit, all but one descriptor.
+  // Then a context sealed with data takes data again and is freed with its stream
+  // enabled, and the new data comes back 8,192 cycles after the held release cycle and
+  // not 8,192 cycles after the free.
+  task automatic run_held_credits();
+    bit ok;
+    int s = 41;
+    int x = s * 16 + 5;
+    int y = 42 * 16 + 7;
+    int spare = 43 * 16;
+    int r;
+    int new_blocks;
+    int seal_blocks;
+    int held;
+    int voids = own_voids;
+    frag_c f[$];
+    apply_reset(2);
+    wait_open();
+    ctx_pool.delete();
+
+    // sealed empty, then data again and the again walk's credit
+    r = now + 40000;
+    f.push_back(make_frag(x, ctx_symbol[x], 200));
+    open_release_ahead = 32'(r - now);
+    send_group(f, now, 0, ok);
+    walk_context(x, ctx_symbol[x], 0, r, 0, ok);
+    expect_empty_walk("seal of a context with its fragment aborted");
+    f.delete();
+    for (int i = 0; i < 3; i++) f.push_back(make_frag(x, ctx_symbol[x], range(65, 900)));
+    new_blocks = f[0].need + f[1].need + f[2].need;
+    open_release_ahead = 32'(r - now);
+    send_group(f, now, 1, ok);
+    walk_context(x, ctx_symbol[x], 1, r, 0, ok);
+    if (int'(dut.u_admit.credq_count) != 1) begin
+      $error("again walk of a context sealed empty: %0d seal credits, expected 1",
+             dut.u_admit.credq_count);
+      errors++;
+    end
+
+    // disabled, and freed before the release cycle
+    held = m_res_blocks;
+    @(negedge clk);
+    flush_rel_busy[s]  = 1'b1;
+    flush_stream_en[s] = 1'b0;
+    repeat (3) @(negedge clk);
+    free_context(x, ok);
+    ctx_symbol[x] += 16;
+    flush_rel_busy[s] = 1'b0;
+    do @(negedge clk); while (buf_flush_busy || flush_passes < 1);
+    repeat (4) @(negedge clk);
+    expect_flush_credit(new_blocks, 2, "after the pass voided the again walk's credit");
+    if (!dut.u_admit.flq_head_valid || int'(dut.u_admit.flq_head[44:32]) != new_blocks ||
+        int'(dut.u_admit.flq_head[56:45]) != 2 || own_voids != voids + 1) begin
+      $error("flush credit of %0d blocks and %0d descriptors, expected %0d and 2",
+             dut.u_admit.flq_head[44:32], dut.u_admit.flq_head[56:45], new_blocks);
+      errors++;
+    end
+    open_release_ahead = 32'h2000_0000;
+    ctx_pool.push_back(spare);
+    send_message(1, 64, 64, fq_due[0], 100, 0, 0, ok);
+    expect_used(held + 1 - new_blocks, "after the flush credit");
+    flush_stream_en[s] = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // sealed with data, data again, and freed with its stream enabled
+    r = now + 40000;
+    f.delete();
+    f.push_back(make_frag(y, ctx_symbol[y], range(65, 900)));
+    seal_blocks = f[0].need;
+    open_release_ahead = 32'(r - now);
+    send_group(f, now, 1, ok);
+    walk_context(y, ctx_symbol[y], 0, r, 0, ok);
+    f.delete();
+    f.push_back(make_frag(y, ctx_symbol[y], range(65, 900)));
+    new_blocks = f[0].need;
+    open_release_ahead = 32'(r - now);
+    send_group(f, now, 1, ok);
+    free_context(y, ok);
+    ctx_symbol[y] += 16;
+    open_release_ahead = 32'h2000_0000;
+    held = m_res_blocks;
+    send_message(1, 64, 64, now + CREDIT_CYC + 100, 100, 0, 0, ok);
+    expect_used(held + 1, "8,192 cycles after the free");
+    send_message(1, 64, 64, r + CREDIT_CYC - 1, 100, 0, 0, ok);
+    expect_used(held + 2, "a cycle before the held release cycle plus 8,192");
+    send_message(1, 64, 64, r + CREDIT_CYC, 100, 0, 0, ok);
+    expect_used(held + 3 - seal_blocks - new_blocks, "at the held release cycle plus 8,192");
+    // later seals keep the due order
+    release_clock = r;
+    flush_passes = 0;
+    flush_ops    = 0;
+    drain_all();
+  endtask
+
   // MAIN
   int seed;
   string test;
@@ -2829,6 +2963,10 @@ module tb_buf;
     if (test == "all" || test == "again") begin
       run_seal_again();
     end
+    if (END_CREDIT == 0 && (test == "all" || test == "held")) begin
+      flush_passes = 0;
+      run_held_credits();
+    end
 
     // final totals
     repeat (20) @(negedge clk);
@@ -2850,7 +2988,9 @@ module tb_buf;
     $display("ends settled at once %0d, ends held in front of the commands %0d", settled_ends,
              held_ends);
     if (END_CREDIT == 0) $display("stale contexts dropped %0d", stale_drops);
-    if (END_CREDIT == 0) $display("voids taken %0d, missed %0d", voids_taken, voids_missed);
+    if (END_CREDIT == 0)
+      $display("voids taken %0d, missed %0d, voided by a pass %0d", voids_taken, voids_missed,
+               own_voids);
     if (opens_done == 0 || blocks_checked == 0) begin
       $error("bench checked nothing");
       errors++;
