@@ -1202,11 +1202,36 @@ reservation is in that credit.
      - kept in the free record, which the stream's pass then adds to the
        event's sum
    * - free of an enabled stream before either of these
-     - a new seal credit, due 8,192 cycles after the free
+     - a new seal credit, due 8,192 cycles after the held release cycle
 
-The slot of the seal credit is kept in the release-cycle word of the
-context (see Stale contexts), which only an open context needs. A seal
-writes ``{queued, slot}`` there.
+A held release cycle 2^28 cycles or more ahead of local time at the free
+can only be left from before a backward step of 2^29 cycles or more, whose
+drops are due at the local time loaded plus 16,383. The buffer does not
+know that time, so such a credit is due 16,383 cycles after the free,
+which is never early.
+
+The tag of the credit that a seal or an again walk queued is kept in a RAM
+of its own beside the context record and is read and bypassed with it. It
+holds ``{queued, slot}`` as the release unit gets it on ``rd_desc_credit``,
+and two bits of the buffer's own:
+
+- ``OWN`` is set when an again walk queues a new credit, because the
+  context was empty at its seal. The release unit never learns that slot,
+  so it cannot void the credit at a disable.
+- ``LEFT`` is set by a free of a disabled stream that comes before the held
+  release cycle and before the stream's pass has visited the context, if
+  ``OWN`` is set. Such a free drops the symbol unreleased. The pass then
+  voids the credit as the release unit's void notices do (see Downlink
+  flush), and its blocks and all but one descriptor go to the flush credit.
+  The void starts ahead of the next notice, its counts go straight into
+  the event's sum and not into the table, and the pass waits for it before
+  its next operation.
+
+A free after the held release cycle is of a released symbol and leaves the
+credit where it is. An admission to a free context clears the tag, and a
+pass that finds ``LEFT`` clears it with the record. Flush ``BUSY`` keeps the
+stream disabled until its pass, so no open can take a free record that
+still holds new data or ``LEFT``, and the bound checker asserts this.
 
 The add to a queued credit uses the read, place and write steps of a void
 (see Downlink flush). In the RAM the entry is rewritten with the counts
@@ -1241,7 +1266,9 @@ admitted fragment and is kept in a RAM of 1,024 words of 32 bits beside
 the context record, written at each admission to a free context. It is
 read and bypassed with the record. Two words share a macro row, so the RAM
 takes four 128x64 register files, where widening the record from 124 to 156
-bits would have added a third slice to each of its eight banks.
+bits would have added a third slice to each of its eight banks. The credit
+tags of Held symbols take a third RAM of 1,024 words of 14 bits, four to a
+row, in two more register files.
 
 A drop is one engine operation, like a flush pass operation on an open
 context. It checks in stage 1 that the context is still open under the
@@ -2263,7 +2290,8 @@ Each operation acts on its context as follows:
 - a sealed context belongs to the release unit, which reads and frees it as
   usual, and the pass counts it as held. Data that the context took since
   its seal (see Held symbols) is added to the event's sum;
-- a free context is left alone.
+- a free context is left alone, unless a free left data or a credit to
+  void in its record for the pass (see Held symbols).
 
 When every stream of the event has been passed, the sum goes as one credit
 into a second credit queue of 64 entries in ``cqf_buf_admit``. Its due
