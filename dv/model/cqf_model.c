@@ -1623,6 +1623,23 @@ static void step_back_floor(uint64_t t) {
   }
 }
 
+/* A credit that a fragment or the timeout returned by local time t stays returned after a step back, although
+   local time comes before its due time again. Its blocks and descriptors leave the store, which keeps its PRB
+   record. A credit that may still wait behind an earlier one in seal order is left as it is. */
+static void returned_before_step(uint64_t t) {
+  for (int i = 0; i < STORES; i++) {
+    store_t *s = &m.store[i];
+    if (!s->used || (!s->blocks && !s->descriptors)) continue;
+    uint64_t latest = s->late_due && (int64_t)(s->late_due - s->due) > 0 ? s->late_due : s->due;
+    if ((int64_t)(latest - t) > 0) continue;
+    int judged = m.last_judged && (int64_t)(m.last_judged - t) <= 0 && (int64_t)(m.last_judged - latest) >= 0;
+    int timed_out = (int64_t)(int32_t)((uint32_t)t - (uint32_t)latest) >= (int64_t)CQM_CREDIT_TIMEOUT;
+    if (!judged && !timed_out) continue;
+    s->blocks = 0;
+    s->descriptors = 0;
+  }
+}
+
 #define BIG_STEP_BACK (1ull << 29)
 
 /* After a step each running stream restarts by the first-release rule but never before its first
@@ -1642,6 +1659,7 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     if (store->used && store->stream >= 0 && (int64_t)(store->release - old_local) <= 0) store->freed = 1;
   }
   if ((int64_t)(local_after - (old_local + 1)) < 0) {
+    returned_before_step(old_local);
     step_back_floor(old_local);
     for (int i = 0; i < STORES; i++) {
       store_t *store = &m.store[i];
@@ -1673,6 +1691,11 @@ void cqm_step_discard(uint64_t old_local, uint64_t local_after) {
     }
     for (int s = 0; s < CQM_STREAMS; s++)
       for (int r = 0; r < CQM_ROWS; r++) m.row[s][r].live = 0;
+
+    /* The dropped data comes back with these credits and not with those queued at its seals, so only the
+       credits of symbols released before the step hold back those sealed after it */
+    m.credit_floor_valid = 0;
+    step_back_floor(old_local);
   }
 
   /* A forward step passes over the seals between the two local times, running stream or not. Those symbols
