@@ -391,6 +391,11 @@ and checks every released beat with the model, as above.
        counting ``UP_DUP_PRB`` once); q is not released again and
        ``BUF_STATUS`` is read after the fragment, before its credit is due
        and after the timeout
+   * - ``held_again_late_due``
+     - as ``held_again_late_free`` with fragments of the other stream judged
+       3,200 cycles before and 12 cycles after q's release cycle plus 8,192;
+       the read after the first, more than 8,192 cycles after the
+       beamformer took q's last beat, still shows q's new blocks
    * - ``held_epoch_walk``
      - both streams, on eAxC entries 0 and 1, hold p to p + 2 at a step back
        of a frame and more, and an ``EPOCH_HI`` write (seed 1 the same

@@ -465,14 +465,35 @@ static void test_held_again_second_step(void) {
   walk_disable(LATER, 0, 0, sc.seed % 2 ? 107001 : 37001);
 }
 
-/* TEST: DATA AGAIN FOR A SYMBOL RELEASED JUST BEFORE A STEP BACK */
+/* Fragments of lane 1 judged 3,200 cycles before and 12 after the due time of Q's new credit, each with a
+   BUF_STATUS read. The first comes more than 8,192 cycles after the beamformer takes Q's last beat, so the
+   read after it tells the release cycle plus 8,192 from 8,192 cycles after the free. */
+static void probe_late_free(uint64_t q, uint64_t due, uint64_t last_beat) {
+  static const int64_t offset[2] = {-3200, 12};
+  uint64_t n = q + 1;
+  if (tb_cycle_of(due + (uint64_t)offset[0]) < last_beat + CQM_CREDIT_DELAY + 500)
+    dpi_error("scenario: the first probe within 8,192 cycles of Q's free");
+  use_lane(1);
+  for (int i = 0; i < 2; i++, n++) {
+    uint64_t a = due + (uint64_t)offset[i];
+    while (air_of(n) < a + dr.window[W_MIN_UP] + 1000) n++;
+    if (air_of(n) - a > dr.window[W_MAX_UP] - 400) dpi_error("scenario: a probe off time");
+    queue_control(n, 1, 246 + i, a - 400);
+    queue_data(n, a);
+    send_queued();
+    cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+  }
+  use_lane(0);
+}
+
+/* TEST BODY: DATA AGAIN FOR A SYMBOL RELEASED JUST BEFORE A STEP BACK */
 /* Lane 0 has C-plane for Q to Q + 2, data for PRBs 0 to 5 of Q and the whole carrier of Q + 1 and Q + 2. The
    beamformer stops taking beats one cycle after Q's release cycle and takes them again 6,500 cycles after it,
    and a step back of 23,000 (seed 1) or 41,000 (seed 2) cycles comes 2,000 cycles after that release cycle.
    Data for Q comes again on the new timeline while its last beats are still held (seed 1 PRBs 6 to 11, seed 2
    the whole carrier, which counts UP_DUP_PRB once), and PRBs 6 to 11 are stored for a symbol that is not
    released again. BUF_STATUS is read after it, before its credit is due and after the timeout. */
-static void test_held_again_late_free(void) {
+static void late_free(int probes) {
   uint64_t back = sc.seed % 2 ? 23000 : 41000;
   start_lanes(PRBS);
   uint64_t q = released_from(dr.boundary + 160000);
@@ -484,9 +505,9 @@ static void test_held_again_late_free(void) {
   read_blocks_after_frames();
 
   /* Q's last beats held */
-  uint64_t release = lane_release(0, q);
+  uint64_t release = lane_release(0, q), stall_end = tb_cycle_of(release) + STALL_END;
   cmd_bf_ready(tb_cycle_of(release) + 1, 0);
-  cmd_bf_ready(tb_cycle_of(release) + STALL_END, 100);
+  cmd_bf_ready(stall_end, 100);
 
   /* The step back while they are held */
   uint64_t old_local = release + PULSE_AFTER_Q;
@@ -506,7 +527,7 @@ static void test_held_again_late_free(void) {
   uint64_t a = landing + 3 * MESSAGE_MARGIN;
   if (air_of(q) - a < dr.window[W_MIN_UP] + 400 || air_of(q) - a > dr.window[W_MAX_UP] - 400)
     dpi_error("scenario: Q's data again is not on time");
-  if (pulse + (a - landing) + 600 > tb_cycle_of(release) + STALL_END)
+  if (pulse + (a - landing) + 600 > stall_end)
     dpi_error("scenario: Q's data again after the stall");
   int whole = !(sc.seed % 2);
   queue_data_part(q, SECTION, whole ? 0 : PRBS / 2, whole ? PRBS : PRBS / 2, a);
@@ -515,6 +536,7 @@ static void test_held_again_late_free(void) {
 
   /* Q's new credit due and timed out */
   uint64_t due = release + CQM_CREDIT_DELAY;
+  if (probes) probe_late_free(q, due, stall_end);
   cmd_read(tb_cycle_of(due) - 1500, CQM_REG_BUF_STATUS);
   uint64_t timed_out = lane_release(0, q + HELD - 1) + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
   cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
@@ -525,6 +547,15 @@ static void test_held_again_late_free(void) {
           (unsigned long long)q, (unsigned long long)release, (unsigned long long)(old_local + 1 - landing),
           (unsigned long long)old_local, (unsigned long long)a);
 }
+
+/* TEST: DATA AGAIN FOR A SYMBOL RELEASED JUST BEFORE A STEP BACK */
+static void test_held_again_late_free(void) { late_free(0); }
+
+/* TEST: DATA AGAIN FOR A SYMBOL WHOSE FREE THE BEAMFORMER HOLDS BACK, PROBED BEFORE ITS DUE TIME */
+/* As held_again_late_free, with fragments of lane 1 judged 3,200 cycles before and 12 after the due time of
+   Q's new credit. The read after the first must still show Q's new blocks, which come back at Q's release
+   cycle plus 8,192 and not 8,192 cycles after the beamformer took Q's last beat. */
+static void test_held_again_late_due(void) { late_free(1); }
 
 /* TEST: AN EPOCH WRITE DURING THE WALK */
 /* Both lanes hold P to P + 2 at a step back of one frame and 40,000 cycles (seed 1) or 345,678 (seed 2), so
@@ -619,6 +650,7 @@ static const test_case_t held_tests[] = {
     {"held_again_forward", test_held_again_forward},
     {"held_again_second_step", test_held_again_second_step},
     {"held_again_late_free", test_held_again_late_free},
+    {"held_again_late_due", test_held_again_late_due},
 };
 
 int run_scenario_held(const char *name) {
