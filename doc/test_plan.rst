@@ -391,6 +391,14 @@ and checks every released beat with the model, as above.
        counting ``UP_DUP_PRB`` once); q is not released again and
        ``BUF_STATUS`` is read after the fragment, before its credit is due
        and after the timeout
+   * - ``held_again_second_flush``
+     - as ``held_again_second_step`` with PRBs 6 to 11 of p again and a
+       second step back of 150,001 (seed 1) or 100,001 (seed 2) cycles;
+       fragments of the running stream in the walk are judged 1,600 cycles
+       before and 12 cycles after the flush credit's due time, so the
+       ``BUF_STATUS`` reads after them tell that time from p's release cycle
+       plus 8,192, and the credits of those walk symbols wait behind the
+       credit of p's seal, which keeps one descriptor
    * - ``held_again_late_due``
      - as ``held_again_late_free`` with fragments of the other stream judged
        3,200 cycles before and 12 cycles after q's release cycle plus 8,192;

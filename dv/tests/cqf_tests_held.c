@@ -38,6 +38,7 @@ static lane_t lanes[LANES];
 static int lane_in_use;
 static int held_split; /* the part lane holds one-PRB fragments */
 static int other_empty; /* the other lane has C-plane alone for P */
+static int flush_probes; /* fragments of the running lane judged around the flush credit's due time */
 
 /* The drop helpers queue and plan for the lane in use */
 static void use_lane(int k) {
@@ -103,7 +104,7 @@ static void queue_both(uint64_t n, int count, int beam) {
 
 /* HELD SYMBOLS AT A STEP BACK */
 typedef struct {
-  uint64_t p, landing, pulse;
+  uint64_t p, q, landing, pulse;
 } walk_t;
 
 /* Q to Q + 2 of both lanes are released with data before the step, and P to P + 2 hold data in the PRBs from
@@ -126,6 +127,7 @@ static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
   while (q % 14 > 11) q--;
   if (air_of(q) - CONTROL_LEAD < dr.boundary + 10000) dpi_error("scenario: Q before the window set");
   queue_both(q, HELD, 230);
+  w.q = q;
   for (int k = 0; k < LANES; k++) {
     use_lane(k);
     uint64_t spread = LANE_SPREAD * (uint64_t)k;
@@ -196,6 +198,30 @@ static uint64_t closing_slot(uint64_t t) {
   return lane_release(0, n + 13);
 }
 
+/* Fragments of the running lane judged 1,600 cycles before and 12 after the due time of the flush credit of
+   the write at W, each with a BUF_STATUS read before the next due time, which is the disabled lane's own
+   due time for P. The symbols are in the walk, after Q + 2, clear of P's slot row and of the contexts of P
+   to P + 2. */
+static void probe_flush_due(int lane, const walk_t *w, uint64_t write, uint64_t own_due) {
+  static const int64_t offset[2] = {-1600, 12};
+  uint64_t due = write + CQM_FLUSH_CREDIT_DELAY, n = 0;
+  if (due + 12 + QUIET + 300 > own_due) dpi_error("scenario: P's own due time within the probes");
+  use_lane(lane);
+  for (int i = 0; i < 2; i++) {
+    uint64_t a = due + (uint64_t)offset[i];
+    if (!n) n = symbol_at(a + dr.window[W_MIN_UP] + 1000);
+    while ((uint64_t)(context_of(n) - context_of(w->p) + 16) % 16 < HELD || row_of(n) == row_of(w->p)) n++;
+    if (n < w->q + HELD || n >= w->p || air_of(n) - a > dr.window[W_MAX_UP] - 400)
+      dpi_error("scenario: no walk symbol for a probe");
+    queue_control(n, 1, 244 + i, a - 400);
+    queue_data(n, a);
+    send_queued();
+    cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+    n++;
+  }
+  use_lane(0);
+}
+
 /* TEST BODY: ONE LANE DISABLED DURING THE WALK */
 /* Seed 1 steps back about 200,000 cycles and seed 2 about 60,000. The disabled lane's P to P + 2 must never
    be released, and its blocks come back with the flush credit of the write at W, due W + 16,384 and timed out
@@ -253,12 +279,13 @@ static void walk_disable(int disabled, int held_prbs, int again_from, uint64_t s
   write_lane_enable(disabled, write, 0);
   check_flush(write, write);
   cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY) - 1500, CQM_REG_BUF_STATUS);
+  if (flush_probes) probe_flush_due(other, &w, write, lane_release(disabled, w.p) + CQM_CREDIT_DELAY);
   uint64_t timed_out = write + CQM_FLUSH_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
   cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
 
   /* P + 4 of the running lane, judged after the flush credit is due */
   use_lane(other);
-  uint64_t r = w.p + 4, a = write + CQM_FLUSH_CREDIT_DELAY + 1500;
+  uint64_t r = w.p + 4, a = write + CQM_FLUSH_CREDIT_DELAY + (flush_probes ? 4500 : 1500);
   if (a < air_of(r) - AGAIN_LEAD) a = air_of(r) - AGAIN_LEAD;
   queue_control(r, 1, 236, a - 400);
   queue_data(r, a);
@@ -465,6 +492,20 @@ static void test_held_again_second_step(void) {
   walk_disable(LATER, 0, 0, sc.seed % 2 ? 107001 : 37001);
 }
 
+/* TEST: A SYMBOL SEALED EMPTY, DATA AGAIN, A SECOND STEP BACK, THEN DISABLED, PROBED AT BOTH DUE TIMES */
+/* As held_again_second_step, with PRBs 6 to 11 of P again and a second step back of 150,001 (seed 1) or
+   100,001 cycles (seed 2), so that P's own due time, its release cycle plus 8,192, comes long after the
+   flush credit's. Fragments of lane 1 are judged 1,600 cycles before and 12 cycles after the flush credit's
+   due time, and the BUF_STATUS read after each must show P's blocks reserved, then returned. These walk
+   symbols are not released, and their credits wait behind the credit of P's seal, which keeps one
+   descriptor, so their blocks stay reserved at the reads after P + 4 and after the flush credit's timeout. */
+static void test_held_again_second_flush(void) {
+  other_empty = 1;
+  flush_probes = 1;
+  walk_disable(LATER, 0, PRBS / 2, sc.seed % 2 ? 150001 : 100001);
+  flush_probes = 0;
+}
+
 /* Fragments of lane 1 judged 3,200 cycles before and 12 after the due time of Q's new credit, each with a
    BUF_STATUS read. The first comes more than 8,192 cycles after the beamformer takes Q's last beat, so the
    read after it tells the release cycle plus 8,192 from 8,192 cycles after the free. */
@@ -649,6 +690,7 @@ static const test_case_t held_tests[] = {
     {"held_again_abort", test_held_again_abort},
     {"held_again_forward", test_held_again_forward},
     {"held_again_second_step", test_held_again_second_step},
+    {"held_again_second_flush", test_held_again_second_flush},
     {"held_again_late_free", test_held_again_late_free},
     {"held_again_late_due", test_held_again_late_due},
 };
