@@ -399,6 +399,13 @@ and checks every released beat with the model, as above.
        ``BUF_STATUS`` reads after them tell that time from p's release cycle
        plus 8,192, and the credits of those walk symbols wait behind the
        credit of p's seal, which keeps one descriptor
+   * - ``held_again_far_back``
+     - after a forward step of 2.5 s, p holds PRBs 0 to 5 at a first step
+       back and PRBs 6 to 11 come again; a second step back of 2^29 cycles
+       and more from the same local time, with both streams enabled, drops
+       it all with a credit due at the local time loaded plus 16,383, and
+       ``BUF_STATUS`` is read after walk fragments judged 1,600 cycles before
+       and 12 cycles after that due time and after the timeout
    * - ``held_again_late_due``
      - as ``held_again_late_free`` with fragments of the other stream judged
        3,200 cycles before and 12 cycles after q's release cycle plus 8,192;

@@ -39,6 +39,7 @@ static int lane_in_use;
 static int held_split; /* the part lane holds one-PRB fragments */
 static int other_empty; /* the other lane has C-plane alone for P */
 static int flush_probes; /* fragments of the running lane judged around the flush credit's due time */
+static uint64_t walk_base; /* local time the held symbols are placed from, the window set's boundary if 0 */
 
 /* The drop helpers queue and plan for the lane in use */
 static void use_lane(int k) {
@@ -113,7 +114,7 @@ typedef struct {
    landing leaves a walk of about back cycles back to P. */
 static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
   walk_t w;
-  w.p = released_from(dr.boundary + 160000 + back);
+  w.p = released_from((walk_base ? walk_base : dr.boundary) + 160000 + back);
   while (w.p % 14 != 4) w.p++;
   uint64_t old_local = lane_release(0, w.p) - PULSE_BEFORE;
   if (lane_release(1, w.p) <= old_local + 100 || lane_release(0, w.p) - CQM_LEAD + 100 >= old_local)
@@ -481,6 +482,92 @@ static void test_held_again_forward(void) {
           (unsigned long long)landing, (unsigned long long)due, (unsigned long long)judged);
 }
 
+/* TEST: DATA AGAIN FOR THE HELD SYMBOL, THEN A STEP BACK OF 2^29 CYCLES OR MORE */
+/* Lane 0 holds PRBs 0 to 5 of P to P + 2 at a first step back of 200,000 (seed 1) or 60,000 cycles (seed 2),
+   and PRBs 6 to 11 of P come again on the new timeline. A second step back of 2^29 + 41,234 (seed 1) or
+   2^29 + 98,765 cycles (seed 2) from the same local time, after P's seal there and with both lanes enabled,
+   drops what both lanes hold with a credit due at the local time loaded plus 16,383. Fragments of lane 1 in
+   the walk are judged 1,600 cycles before and 12 after that due time, with a BUF_STATUS read after each, so
+   P's new blocks must stay reserved until the due time and come back with the rest. Lane 1 holds the whole
+   carrier of P to P + 2. A forward step of 2.5 s comes first. */
+static void test_held_again_far_back(void) {
+  static const int64_t offset[2] = {-1600, 12};
+  uint64_t back = sc.seed % 2 ? 200000 : 60000;
+  uint64_t far = (1ull << 29) + (sc.seed % 2 ? 41234 : 98765);
+  start_lanes(PRBS);
+
+  /* A step of 2.5 s first, so that the far step back lands after the window set took effect */
+  uint64_t early = dr.boundary + 60000;
+  while (near_either_lane(early, PULSE_CLEAR)) early += 300;
+  uint64_t early_landing = landing_clear_of(early + 1 + 5 * CQM_CYCLES_PER_SECOND / 2, near_either_lane);
+  step_local_time(tb_cycle_of(early), (int64_t)(early_landing - local_of(tb_cycle_of(early) + 1)));
+  dr.quiet_from = early_landing;
+  dr.quiet_until = early_landing + CQM_DERIVE_CYCLES + CQM_SEAL_BOUND;
+  walk_base = early_landing;
+  walk_t w = hold_and_step(back, LATER, PRBS / 2);
+  walk_base = 0;
+
+  /* Data for the held symbol again */
+  use_lane(LATER);
+  uint64_t a = air_of(w.p) - AGAIN_LEAD;
+  if (a < w.landing + 3 * MESSAGE_MARGIN) a = w.landing + 3 * MESSAGE_MARGIN;
+  if (air_of(w.p) - a < dr.window[W_MIN_UP] + 400) dpi_error("scenario: P's data again is not on time");
+  queue_data_part(w.p, SECTION, PRBS / 2, PRBS / 2, a);
+  send_queued();
+  cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+  use_lane(0);
+
+  /* The far step back from the first pulse's local time */
+  if (frames_end() + MESSAGE_MARGIN > w.pulse) dpi_error("scenario: a frame within 1,024 cycles of the second pulse");
+  uint64_t landing = w.pulse + 1 - far;
+  for (int tries = 0; near_either_lane(landing, PULSE_CLEAR); tries++, landing -= 97)
+    if (tries == 400) dpi_error("scenario: no landing clear of the releases");
+  uint64_t pulse = tb_cycle_of(w.pulse);
+  step_local_time(pulse, (int64_t)(landing - local_of(pulse + 1)));
+  cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+  cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
+  dr.quiet_from = landing;
+  dr.quiet_until = landing + MESSAGE_MARGIN;
+  cmd_read(tb_cycle_of(landing + 5000), CQM_REG_BUF_STATUS);
+
+  /* Walk symbols of lane 1 around the due time, clear of P's slot row and of the contexts of P to P + 2 */
+  uint64_t due = landing + CQM_FLUSH_CREDIT_DELAY - 1, n = 0, walk[2];
+  use_lane(1);
+  for (int i = 0; i < 2; i++, n++) {
+    uint64_t judged = due + (uint64_t)offset[i];
+    if (!n) n = symbol_at(judged + dr.window[W_MIN_UP] + 1000);
+    while ((uint64_t)(context_of(n) - context_of(w.p) + 16) % 16 < HELD || row_of(n) == row_of(w.p)) n++;
+    if (air_of(n) - judged > dr.window[W_MAX_UP] - 400) dpi_error("scenario: walk data off time");
+    queue_control(n, 1, 248 + i, judged - 400);
+    queue_data(n, judged);
+    send_queued();
+    cmd_read(tb_cycle_of(judged + QUIET), CQM_REG_BUF_STATUS);
+    walk[i] = n;
+  }
+  use_lane(0);
+
+  /* Every credit back by its timeout. No symbol is released after the step, since both lanes wait for P, and
+     REL_MISSED holds the first step's count alone. */
+  uint64_t end = lane_release(1, walk[1]) + CQM_DROP_BOUND + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  static const int zero[] = {CQM_CTX_BUSY,    CQM_CTX_SEALED, CQM_DL_EXHAUST, CQM_UP_NOMATCH, CQM_ROW_STALE,
+                             CQM_ROW_OVERLAP, CQM_REL_LATE,   CQM_UP_DUP_PRB, CQM_DL_DESC};
+  for (int k = 0; k < LANES; k++) {
+    uint32_t control = (uint32_t)lanes[k].control, data = (uint32_t)lanes[k].data;
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLC, lanes[k].stream, CQM_ONTIME), control, control);
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLU, lanes[k].stream, CQM_ONTIME), data, data);
+  }
+  for (unsigned i = 0; i < sizeof(zero) / sizeof(zero[0]); i++) cmd_target(CQM_GLOBAL(zero[i]), 0, 0);
+  cmd_read_counters(tb_cycle_of(end));
+  cmd_apb(tb_cycle_of(end) + 4000, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
+  fprintf(stdout,
+          "scenario: P %llu held on streams %d and %d, step back of %llu cycles at %llu, PRBs 6 to 11 of P on "
+          "stream %d again at %llu, step back of %llu cycles to %llu, credit due %llu, walk symbols %llu and %llu\n",
+          (unsigned long long)w.p, lanes[0].stream, lanes[1].stream, (unsigned long long)(w.pulse + 1 - w.landing),
+          (unsigned long long)w.pulse, lanes[LATER].stream, (unsigned long long)a,
+          (unsigned long long)(w.pulse + 1 - landing), (unsigned long long)landing, (unsigned long long)due,
+          (unsigned long long)walk[0], (unsigned long long)walk[1]);
+}
+
 /* TEST: A SYMBOL SEALED EMPTY, DATA AGAIN, A SECOND STEP BACK, THEN DISABLED */
 /* Both lanes have C-plane alone for P to P + 2 at the first step back, and the whole carrier of P on lane 0
    comes again on the new timeline. A second step back from the same local time, between lane 0's seal and
@@ -691,6 +778,7 @@ static const test_case_t held_tests[] = {
     {"held_again_forward", test_held_again_forward},
     {"held_again_second_step", test_held_again_second_step},
     {"held_again_second_flush", test_held_again_second_flush},
+    {"held_again_far_back", test_held_again_far_back},
     {"held_again_late_free", test_held_again_late_free},
     {"held_again_late_due", test_held_again_late_due},
 };
