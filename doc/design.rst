@@ -1228,8 +1228,10 @@ and two bits of the buffer's own:
   its next operation.
 
 A free after the held release cycle is of a released symbol and leaves the
-credit where it is. An admission to a free context clears the tag, and a
-pass that finds ``LEFT`` clears it with the record. Flush ``BUSY`` keeps the
+credit where it is. A pass clears the tag when it voids the credit and
+when it frees an open context, so no stale ``LEFT`` meets a later pass. The
+tag RAM is read in every cycle, because only stage 1 uses the word and the
+issue is too late to drive one more read enable. Flush ``BUSY`` keeps the
 stream disabled until its pass, so no open can take a free record that
 still holds new data or ``LEFT``, and the bound checker asserts this.
 

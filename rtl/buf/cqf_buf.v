@@ -666,10 +666,10 @@ module cqf_buf #(
   // RELEASE CYCLES AND CREDIT TAGS
   // The downlink record also keeps the release cycle of the symbol held, from its first
   // admission, and the tag of the credit that its seal or again walk queued. Each sits in
-  // a RAM of its own and is read and bypassed with the record. An admission to a free
-  // context clears the tag, so a tag left by a free is seen by the next pass or not at all.
-  wire admit_fresh = admit && !cx_live;
-  wire tag_write = admit_fresh || seal_ok || again_push || free_ok || flush_left;
+  // a RAM of its own and is read and bypassed with the record. A tag left by a free is
+  // cleared by the pass that voids it, and a pass that frees an open context clears
+  // the tag too, so no stale one is left for a later pass.
+  wire tag_write = seal_ok || again_push || free_ok || flush_left || flush_ok;
   reg [BUF_TG_W-1:0] credit_next;
   always @(*) begin
     credit_next = {BUF_TG_W{1'b0}};
@@ -710,6 +710,8 @@ module cqf_buf #(
 
       assign cx_release = chained_q ? chain_release_q : release_rd_data;
 
+      // The tags are read in every cycle and used only in stage 1, so the issue, which
+      // arrives late and already drives the record's read, does not load this RAM.
       wire [BUF_TG_W-1:0] credit_rd_data;
       reg  [BUF_TG_W-1:0] chain_credit_q;
 
@@ -722,7 +724,7 @@ module cqf_buf #(
           .ram_wr_en  (init_q || tag_write),
           .ram_wr_addr(ctx_wr_addr),
           .ram_wr_data(init_q ? {BUF_TG_W{1'b0}} : credit_next),
-          .ram_rd_en  (issue),
+          .ram_rd_en  (1'b1),
           .ram_rd_addr(ctx_rd_addr),
           .ram_rd_data(credit_rd_data)
       );
