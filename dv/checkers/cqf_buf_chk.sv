@@ -121,6 +121,7 @@ module cqf_buf_chk #(
     input logic         c1_again,
     input logic         again_new,
     input logic         again_push,
+    input logic         again_open,
     input logic         free_push,
     input logic         unreserve,
     input logic         free_op,
@@ -371,20 +372,26 @@ module cqf_buf_chk #(
   end
 
   // AGAIN WALKS
-  // An again walk reads a context sealed with its tag, whose record is the checker's own
-  // copy in stage 1. It writes the record and queues a credit only for data that came
-  // after the seal, and a credit only if the seal queued none.
+  // An again walk reads a context sealed with its tag, or open with it after a seal that
+  // found the context free, whose record is the checker's own copy in stage 1. It writes
+  // the record and queues a credit only for data that came after the seal, and a credit
+  // only if the seal queued none. It seals an open context as a seal would.
   wire [1:0] again_state = ctx_shadow[c1_ctx_q][1:0];
-  wire again_match = (again_state == 2'd2) && (ctx_shadow[c1_ctx_q][17:2] == c1_tag_q);
+  wire again_match = (again_state == 2'd2 || (END_CREDIT == 0 && again_state == 2'd1)) &&
+      (ctx_shadow[c1_ctx_q][17:2] == c1_tag_q);
 
   a_again_sealed :
   assert property (c1_again && !walk_empty |-> again_match);
   a_again_walks :
   assert property (c1_again && again_match && ctx_shadow[c1_ctx_q][44:38] != 7'd0 |-> !walk_empty);
   a_again_record :
-  assert property (c1_again && !again_new |-> !ctx_wr_en);
+  assert property (c1_again && !again_new && !again_open |-> !ctx_wr_en);
   a_again_credit :
-  assert property (c1_again |=> (push_credit == $past(again_push)) && rd_desc_credit == 12'd0);
+  assert property (c1_again |=> (push_credit == $past(
+      again_push || (again_open && cx_cnt != 7'd0)
+  )) && rd_desc_credit == 12'd0);
+  c_again_open :
+  cover property (again_open && cx_cnt != 7'd0);
   // An add that misses its credit queues its counts as a credit of their own.
   a_add_miss :
   assert property (add_done && !add_hit |=> push_credit);
@@ -1026,6 +1033,7 @@ bind cqf_buf cqf_buf_chk #(
     .c1_again        (c1_again),
     .again_new       (again_new),
     .again_push      (again_push),
+    .again_open      (again_open),
     .free_push       (free_push),
     .unreserve       (u_admit.adm_unreserve),
     .free_op         (c1_free),

@@ -346,7 +346,7 @@ bind cqf_buf cqf_buf_flush_chk #(
     .end_unres      (end_unres),
     .grp_count      (grp_count),
     .grp_blocks     (grp_blocks),
-    .seal_ok        (seal_ok || again_new || held_new || free_push || flush_left),
+    .seal_ok        (seal_ok || again_open || again_new || held_new || free_push || flush_left),
     .flush_ok       (flush_ok),
     .drop_ok        (drop_ok),
     .cx_cnt         (new_descs),

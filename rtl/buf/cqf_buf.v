@@ -495,6 +495,11 @@ module cqf_buf #(
   // so the state and tag compares stay the last logic in front of the record write.
   wire c1_again = c1_seal && c1_commit_q;
   wire seal_ok = c1_seal && !c1_commit_q && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
+  // A symbol whose context was free at its seal can take data again after a backward
+  // step in a context that opens as usual. Its again walk then seals that context as a
+  // seal would, and the credit is the buffer's own, since the release unit keeps the
+  // empty seal's tag.
+  wire again_open = (END_CREDIT == 0) && c1_again && (cx_state == BUF_CTX_OPEN) && cx_tag_match;
   wire again_ok = c1_again && (cx_state == BUF_CTX_SEALED) && cx_tag_match;
   wire free_ok = c1_free && (cx_state == BUF_CTX_SEALED);
   // A flush frees an open context at once and leaves a sealed one to the release unit.
@@ -640,7 +645,7 @@ module cqf_buf #(
         cx_next[BUF_CX_BHEAD_LO+:BLK_W]  = e_first;
       end
     end
-    if (seal_ok || again_new || held_new) begin
+    if (seal_ok || again_open || again_new || held_new) begin
       cx_next[BUF_CX_STATE_LO+:2] = BUF_CTX_SEALED;
       cx_next[BUF_CX_RES_LO+:BLK_W] = {BLK_W{1'b0}};
       cx_next[BUF_CX_SCNT_LO+:BUF_CCNT_W] = raw_cnt;
@@ -658,8 +663,8 @@ module cqf_buf #(
     end
   end
 
-  assign ctx_wr_en   = init_q || admit || e_unres || end_unres || e_link || seal_ok || free_ok ||
-      flush_ok || drop_ok || again_new || held_new || flush_left;
+  assign ctx_wr_en   = init_q || admit || e_unres || end_unres || e_link || seal_ok || again_open ||
+      free_ok || flush_ok || drop_ok || again_new || held_new || flush_left;
   assign ctx_wr_addr = init_q ? init_ctx_q : c1_ctx_q;
   assign ctx_wr_data = init_q ? {BUF_CX_W{1'b0}} : cx_next;
 
@@ -669,12 +674,13 @@ module cqf_buf #(
   // a RAM of its own and is read and bypassed with the record. A tag left by a free is
   // cleared by the pass that voids it, and a pass that frees an open context clears
   // the tag too, so no stale one is left for a later pass.
-  wire tag_write = seal_ok || again_push || free_ok || flush_left || flush_ok;
+  wire tag_write = seal_ok || again_open || again_push || free_ok || flush_left || flush_ok;
   reg [BUF_TG_W-1:0] credit_next;
   always @(*) begin
     credit_next = {BUF_TG_W{1'b0}};
-    if (seal_ok) begin
+    if (seal_ok || again_open) begin
       credit_next[CQF_CREDIT_TAG_W-1:0] = {cx_cnt != {BUF_CCNT_W{1'b0}}, credit_slot};
+      credit_next[BUF_TG_OWN] = again_open;
     end else if (again_push) begin
       credit_next[CQF_CREDIT_TAG_W-1:0] = {1'b1, credit_slot};
       credit_next[BUF_TG_OWN] = 1'b1;
@@ -804,7 +810,8 @@ module cqf_buf #(
       if (go_end) begin
         dirty_q <= 1'b0;
       end else if ((|(en_seen_q & ~flush_stream_en)) ||
-                   ((seal_ok || flush_ok || drop_ok || again_new || held_new || free_new) &&
+                   ((seal_ok || again_open || flush_ok || drop_ok || again_new || held_new ||
+                     free_new) &&
                     (raw_cnt != raw_dcnt))) begin
         dirty_q <= 1'b1;
       end
@@ -912,7 +919,7 @@ module cqf_buf #(
       .adm_ring_full       (ring_full),
       .adm_open            (c1_answer),
       .adm_late            (c1_late_q),
-      .adm_seal            (seal_ok || drop_ok),
+      .adm_seal            (seal_ok || again_open || drop_ok),
       .adm_again_push      (again_push || free_push),
       .adm_free_push       (free_push),
       .adm_free_due        (free_due),
@@ -1030,7 +1037,7 @@ module cqf_buf #(
       (c1_endop ? {{(DESC_W - 9) {1'b0}}, grp_count} : {{DESC_W{1'b0}}, 1'b1});
 
   wire [BUF_RDESC_W-1:0] info_wr_data = {e_bytes_q, e_first, e_desc_q};
-  wire walk_empty = !(seal_ok || again_ok) || !cx_has_desc;
+  wire walk_empty = !(seal_ok || again_ok || again_open) || !cx_has_desc;
 
   cqf_buf_store #(
       .BLOCKS(BLOCKS),

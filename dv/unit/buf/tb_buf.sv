@@ -617,12 +617,18 @@ module tb_buf;
   // An again walk gives the descriptors of a context sealed with its tag, with no credit.
   // Data that the context took since its seal joins the seal's credit while it is
   // queued, and is otherwise queued as a credit of its own, due after the release cycle
-  // that the request carries. Any other context gives one empty beat.
+  // that the request carries. A downlink context open with its tag is sealed as a seal
+  // would, with a credit of its own and no tag. Any other context gives one empty beat.
   function automatic void model_again(int ctx, int tag, int release_cyc);
     walk_c walk = new();
     bit added = 0;
     walk.credit = 0;
-    if (m_state[ctx] == ST_SEALED && m_tag[ctx] == tag) begin
+    if (END_CREDIT == 0 && m_state[ctx] == ST_OPEN && m_tag[ctx] == tag) begin
+      model_seal(ctx, tag, release_cyc);
+      walk = exp_walk.pop_back();
+      walk.credit = 0;
+      m_own[ctx] = 1;
+    end else if (m_state[ctx] == ST_SEALED && m_tag[ctx] == tag) begin
       walk.items = m_list[ctx];
       if (END_CREDIT == 0 && m_count[ctx] != m_credited[ctx]) begin
         foreach (cq_slot[i]) begin
@@ -1135,9 +1141,11 @@ module tb_buf;
   endtask
 
   // An again walk between a seal and its free, as the release unit makes for a held
-  // symbol. Its release cycle is far ahead, which breaks the seal order if it is counted.
+  // symbol. In the capture buffer its release cycle is far ahead, which breaks the seal
+  // order if it is counted. In the downlink buffer an again walk that finds the context
+  // open seals it with a credit, so its release cycle keeps the seal order there.
   int again_pct = 0;
-  localparam int AGAIN_AHEAD = 1 << 26;
+  localparam int AGAIN_AHEAD = (END_CREDIT == 0) ? 0 : 1 << 26;
 
   task automatic read_context(int ctx, int tag, int lag, output bit ok);
     seal_and_read(ctx, tag, lag, ok);
@@ -2622,10 +2630,11 @@ module tb_buf;
   // A context sealed with three fragments is walked again, with another tag, and again,
   // and then freed. Each again walk of it gives the seal's beats with no credit tag and
   // changes neither the totals nor the credits, and the context stays sealed. Contexts
-  // sealed with no descriptor, open or freed give one empty beat, and an open context
-  // stays open. An again walk between two seals takes no credit slot, and its release
-  // cycle far ahead does not enter the seal order. Random traffic with again walks
-  // between seals and frees follows.
+  // sealed with no descriptor or freed give one empty beat. An open context is sealed by
+  // the downlink buffer, with a credit of its own, and stays open in the capture buffer.
+  // An again walk between two seals takes no credit slot, and in the capture buffer its
+  // release cycle far ahead does not enter the seal order. Random traffic with again
+  // walks between seals and frees follows.
   task automatic run_seal_again();
     bit ok;
     int code;
@@ -2706,15 +2715,30 @@ module tb_buf;
     repeat (8) @(negedge clk);
     used = int'(buf_used_blocks);
     credits = int'(dut.u_admit.credq_count);
-    again_walk(c, ctx_symbol[c], ok);
-    expect_empty_walk("again walk of an open context");
-    expect_credits(used, credits, "after the again walk of an open context");
-    f.delete();
-    f.push_back(make_frag(c, ctx_symbol[c], range(1, 300)));
-    send_group(f, now, 1, ok);
-    seal_and_read(c, ctx_symbol[c], 0, ok);
+    if (END_CREDIT == 0) begin
+      // the downlink buffer seals it, and a later fragment joins that credit
+      next_credit_time();
+      again_walk(c, ctx_symbol[c], ok);
+      if (walk_beats.size() != 2 || int'(dut.u_admit.credq_count) != credits + 1) begin
+        $error("again walk of an open context: %0d beats and %0d credits, expected 2 and %0d",
+               walk_beats.size(), dut.u_admit.credq_count, credits + 1);
+        errors++;
+      end
+      f.delete();
+      f.push_back(make_frag(c, ctx_symbol[c], range(1, 300)));
+      send_group(f, now, 1, ok);
+      again_walk(c, ctx_symbol[c], ok);
+    end else begin
+      again_walk(c, ctx_symbol[c], ok);
+      expect_empty_walk("again walk of an open context");
+      expect_credits(used, credits, "after the again walk of an open context");
+      f.delete();
+      f.push_back(make_frag(c, ctx_symbol[c], range(1, 300)));
+      send_group(f, now, 1, ok);
+      seal_and_read(c, ctx_symbol[c], 0, ok);
+    end
     if (walk_beats.size() != 3) begin
-      $error("seal after an again walk of the open context: %0d beats, expected 3",
+      $error("walk after an again walk of the open context: %0d beats, expected 3",
              walk_beats.size());
       errors++;
     end
