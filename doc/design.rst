@@ -1172,6 +1172,13 @@ The again walk then gives the release unit every descriptor of the
 context in arrival order, the same order a symbol has that took all of its
 data before one seal.
 
+A symbol that had no data at its seal leaves its context free, and data for
+it that comes again opens the context as usual. Its again walk then finds
+the context open with its tag and seals it as a seal does. The credit is
+due at the release cycle that the again request carries plus 8,192, but the
+release unit keeps the tag of the empty seal, so the credit is marked as
+the buffer's own (``OWN`` below) and ``rd_desc_credit`` reads 0.
+
 The record keeps two counts for this:
 
 - ``RES`` holds the reserved blocks that no queued credit covers yet. A
@@ -1216,8 +1223,8 @@ holds ``{queued, slot}`` as the release unit gets it on ``rd_desc_credit``,
 and two bits of the buffer's own:
 
 - ``OWN`` is set when an again walk queues a new credit, because the
-  context was empty at its seal. The release unit never learns that slot,
-  so it cannot void the credit at a disable.
+  context was empty or free at its seal. The release unit never learns
+  that slot, so it cannot void the credit at a disable.
 - ``LEFT`` is set by a free of a disabled stream that comes before the held
   release cycle and before the stream's pass has visited the context, if
   ``OWN`` is set. Such a free drops the symbol unreleased. The pass then
