@@ -348,9 +348,10 @@ module cqf_buf_chk #(
       last_due     <= '0;
       push_drop    <= 1'b0;
     end else begin
-      // Credits of drops, of frees that found new data and of missed adds keep the due
-      // time of their symbol and may go back.
-      push_drop     <= drop_ok || free_push || (add_done && !add_hit);
+      // Credits of drops, of frees that found new data, of missed adds and of again walks
+      // keep the due time of their symbol and may go back.
+      push_drop     <= drop_ok || free_push || (add_done && !add_hit) || again_push ||
+          (again_open && cx_cnt != 7'd0);
       push_drop_due <= cx_release + 32'd8192;
       if (rd_seal_valid && rd_seal_ready && !rd_seal_again) begin
         seen_release <= 1'b1;
