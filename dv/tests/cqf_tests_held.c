@@ -38,6 +38,8 @@ static lane_t lanes[LANES];
 static int lane_in_use;
 static int held_split; /* the part lane holds one-PRB fragments */
 static int other_empty; /* the other lane has C-plane alone for P */
+static int flush_probes; /* fragments of the running lane judged around the flush credit's due time */
+static uint64_t walk_base; /* local time the held symbols are placed from, the window set's boundary if 0 */
 
 /* The drop helpers queue and plan for the lane in use */
 static void use_lane(int k) {
@@ -103,7 +105,7 @@ static void queue_both(uint64_t n, int count, int beam) {
 
 /* HELD SYMBOLS AT A STEP BACK */
 typedef struct {
-  uint64_t p, landing, pulse;
+  uint64_t p, q, landing, pulse;
 } walk_t;
 
 /* Q to Q + 2 of both lanes are released with data before the step, and P to P + 2 hold data in the PRBs from
@@ -112,7 +114,7 @@ typedef struct {
    landing leaves a walk of about back cycles back to P. */
 static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
   walk_t w;
-  w.p = released_from(dr.boundary + 160000 + back);
+  w.p = released_from((walk_base ? walk_base : dr.boundary) + 160000 + back);
   while (w.p % 14 != 4) w.p++;
   uint64_t old_local = lane_release(0, w.p) - PULSE_BEFORE;
   if (lane_release(1, w.p) <= old_local + 100 || lane_release(0, w.p) - CQM_LEAD + 100 >= old_local)
@@ -126,6 +128,7 @@ static walk_t hold_and_step(uint64_t back, int k_part, int held_prbs) {
   while (q % 14 > 11) q--;
   if (air_of(q) - CONTROL_LEAD < dr.boundary + 10000) dpi_error("scenario: Q before the window set");
   queue_both(q, HELD, 230);
+  w.q = q;
   for (int k = 0; k < LANES; k++) {
     use_lane(k);
     uint64_t spread = LANE_SPREAD * (uint64_t)k;
@@ -196,6 +199,30 @@ static uint64_t closing_slot(uint64_t t) {
   return lane_release(0, n + 13);
 }
 
+/* Fragments of the running lane judged 1,600 cycles before and 12 after the due time of the flush credit of
+   the write at W, each with a BUF_STATUS read before the next due time, which is the disabled lane's own
+   due time for P. The symbols are in the walk, after Q + 2, clear of P's slot row and of the contexts of P
+   to P + 2. */
+static void probe_flush_due(int lane, const walk_t *w, uint64_t write, uint64_t own_due) {
+  static const int64_t offset[2] = {-1600, 12};
+  uint64_t due = write + CQM_FLUSH_CREDIT_DELAY, n = 0;
+  if (due + 12 + QUIET + 300 > own_due) dpi_error("scenario: P's own due time within the probes");
+  use_lane(lane);
+  for (int i = 0; i < 2; i++) {
+    uint64_t a = due + (uint64_t)offset[i];
+    if (!n) n = symbol_at(a + dr.window[W_MIN_UP] + 1000);
+    while ((uint64_t)(context_of(n) - context_of(w->p) + 16) % 16 < HELD || row_of(n) == row_of(w->p)) n++;
+    if (n < w->q + HELD || n >= w->p || air_of(n) - a > dr.window[W_MAX_UP] - 400)
+      dpi_error("scenario: no walk symbol for a probe");
+    queue_control(n, 1, 244 + i, a - 400);
+    queue_data(n, a);
+    send_queued();
+    cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+    n++;
+  }
+  use_lane(0);
+}
+
 /* TEST BODY: ONE LANE DISABLED DURING THE WALK */
 /* Seed 1 steps back about 200,000 cycles and seed 2 about 60,000. The disabled lane's P to P + 2 must never
    be released, and its blocks come back with the flush credit of the write at W, due W + 16,384 and timed out
@@ -253,12 +280,13 @@ static void walk_disable(int disabled, int held_prbs, int again_from, uint64_t s
   write_lane_enable(disabled, write, 0);
   check_flush(write, write);
   cmd_read(tb_cycle_of(write + CQM_FLUSH_CREDIT_DELAY) - 1500, CQM_REG_BUF_STATUS);
+  if (flush_probes) probe_flush_due(other, &w, write, lane_release(disabled, w.p) + CQM_CREDIT_DELAY);
   uint64_t timed_out = write + CQM_FLUSH_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
   cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
 
   /* P + 4 of the running lane, judged after the flush credit is due */
   use_lane(other);
-  uint64_t r = w.p + 4, a = write + CQM_FLUSH_CREDIT_DELAY + 1500;
+  uint64_t r = w.p + 4, a = write + CQM_FLUSH_CREDIT_DELAY + (flush_probes ? 4500 : 1500);
   if (a < air_of(r) - AGAIN_LEAD) a = air_of(r) - AGAIN_LEAD;
   queue_control(r, 1, 236, a - 400);
   queue_data(r, a);
@@ -454,6 +482,92 @@ static void test_held_again_forward(void) {
           (unsigned long long)landing, (unsigned long long)due, (unsigned long long)judged);
 }
 
+/* TEST: DATA AGAIN FOR THE HELD SYMBOL, THEN A STEP BACK OF 2^29 CYCLES OR MORE */
+/* Lane 0 holds PRBs 0 to 5 of P to P + 2 at a first step back of 200,000 (seed 1) or 60,000 cycles (seed 2),
+   and PRBs 6 to 11 of P come again on the new timeline. A second step back of 2^29 + 41,234 (seed 1) or
+   2^29 + 98,765 cycles (seed 2) from the same local time, after P's seal there and with both lanes enabled,
+   drops what both lanes hold with a credit due at the local time loaded plus 16,383. Fragments of lane 1 in
+   the walk are judged 1,600 cycles before and 12 after that due time, with a BUF_STATUS read after each, so
+   P's new blocks must stay reserved until the due time and come back with the rest. Lane 1 holds the whole
+   carrier of P to P + 2. A forward step of 2.5 s comes first. */
+static void test_held_again_far_back(void) {
+  static const int64_t offset[2] = {-1600, 12};
+  uint64_t back = sc.seed % 2 ? 200000 : 60000;
+  uint64_t far = (1ull << 29) + (sc.seed % 2 ? 41234 : 98765);
+  start_lanes(PRBS);
+
+  /* A step of 2.5 s first, so that the far step back lands after the window set took effect */
+  uint64_t early = dr.boundary + 60000;
+  while (near_either_lane(early, PULSE_CLEAR)) early += 300;
+  uint64_t early_landing = landing_clear_of(early + 1 + 5 * CQM_CYCLES_PER_SECOND / 2, near_either_lane);
+  step_local_time(tb_cycle_of(early), (int64_t)(early_landing - local_of(tb_cycle_of(early) + 1)));
+  dr.quiet_from = early_landing;
+  dr.quiet_until = early_landing + CQM_DERIVE_CYCLES + CQM_SEAL_BOUND;
+  walk_base = early_landing;
+  walk_t w = hold_and_step(back, LATER, PRBS / 2);
+  walk_base = 0;
+
+  /* Data for the held symbol again */
+  use_lane(LATER);
+  uint64_t a = air_of(w.p) - AGAIN_LEAD;
+  if (a < w.landing + 3 * MESSAGE_MARGIN) a = w.landing + 3 * MESSAGE_MARGIN;
+  if (air_of(w.p) - a < dr.window[W_MIN_UP] + 400) dpi_error("scenario: P's data again is not on time");
+  queue_data_part(w.p, SECTION, PRBS / 2, PRBS / 2, a);
+  send_queued();
+  cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+  use_lane(0);
+
+  /* The far step back from the first pulse's local time */
+  if (frames_end() + MESSAGE_MARGIN > w.pulse) dpi_error("scenario: a frame within 1,024 cycles of the second pulse");
+  uint64_t landing = w.pulse + 1 - far;
+  for (int tries = 0; near_either_lane(landing, PULSE_CLEAR); tries++, landing -= 97)
+    if (tries == 400) dpi_error("scenario: no landing clear of the releases");
+  uint64_t pulse = tb_cycle_of(w.pulse);
+  step_local_time(pulse, (int64_t)(landing - local_of(pulse + 1)));
+  cmd_read(pulse + 300, CQM_REG_TIME_STEP_LO);
+  cmd_read(pulse + 303, CQM_REG_TIME_STEP_HI);
+  dr.quiet_from = landing;
+  dr.quiet_until = landing + MESSAGE_MARGIN;
+  cmd_read(tb_cycle_of(landing + 5000), CQM_REG_BUF_STATUS);
+
+  /* Walk symbols of lane 1 around the due time, clear of P's slot row and of the contexts of P to P + 2 */
+  uint64_t due = landing + CQM_FLUSH_CREDIT_DELAY - 1, n = 0, walk[2];
+  use_lane(1);
+  for (int i = 0; i < 2; i++, n++) {
+    uint64_t judged = due + (uint64_t)offset[i];
+    if (!n) n = symbol_at(judged + dr.window[W_MIN_UP] + 1000);
+    while ((uint64_t)(context_of(n) - context_of(w.p) + 16) % 16 < HELD || row_of(n) == row_of(w.p)) n++;
+    if (air_of(n) - judged > dr.window[W_MAX_UP] - 400) dpi_error("scenario: walk data off time");
+    queue_control(n, 1, 248 + i, judged - 400);
+    queue_data(n, judged);
+    send_queued();
+    cmd_read(tb_cycle_of(judged + QUIET), CQM_REG_BUF_STATUS);
+    walk[i] = n;
+  }
+  use_lane(0);
+
+  /* Every credit back by its timeout. No symbol is released after the step, since both lanes wait for P, and
+     REL_MISSED holds the first step's count alone. */
+  uint64_t end = lane_release(1, walk[1]) + CQM_DROP_BOUND + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
+  static const int zero[] = {CQM_CTX_BUSY,    CQM_CTX_SEALED, CQM_DL_EXHAUST, CQM_UP_NOMATCH, CQM_ROW_STALE,
+                             CQM_ROW_OVERLAP, CQM_REL_LATE,   CQM_UP_DUP_PRB, CQM_DL_DESC};
+  for (int k = 0; k < LANES; k++) {
+    uint32_t control = (uint32_t)lanes[k].control, data = (uint32_t)lanes[k].data;
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLC, lanes[k].stream, CQM_ONTIME), control, control);
+    cmd_target(CQM_COUNTER(CQM_PLANE_DLU, lanes[k].stream, CQM_ONTIME), data, data);
+  }
+  for (unsigned i = 0; i < sizeof(zero) / sizeof(zero[0]); i++) cmd_target(CQM_GLOBAL(zero[i]), 0, 0);
+  cmd_read_counters(tb_cycle_of(end));
+  cmd_apb(tb_cycle_of(end) + 4000, CQM_REG_BUF_STATUS, 0, 0, 0x1FFF, APB_BITS_CLEAR);
+  fprintf(stdout,
+          "scenario: P %llu held on streams %d and %d, step back of %llu cycles at %llu, PRBs 6 to 11 of P on "
+          "stream %d again at %llu, step back of %llu cycles to %llu, credit due %llu, walk symbols %llu and %llu\n",
+          (unsigned long long)w.p, lanes[0].stream, lanes[1].stream, (unsigned long long)(w.pulse + 1 - w.landing),
+          (unsigned long long)w.pulse, lanes[LATER].stream, (unsigned long long)a,
+          (unsigned long long)(w.pulse + 1 - landing), (unsigned long long)landing, (unsigned long long)due,
+          (unsigned long long)walk[0], (unsigned long long)walk[1]);
+}
+
 /* TEST: A SYMBOL SEALED EMPTY, DATA AGAIN, A SECOND STEP BACK, THEN DISABLED */
 /* Both lanes have C-plane alone for P to P + 2 at the first step back, and the whole carrier of P on lane 0
    comes again on the new timeline. A second step back from the same local time, between lane 0's seal and
@@ -465,14 +579,49 @@ static void test_held_again_second_step(void) {
   walk_disable(LATER, 0, 0, sc.seed % 2 ? 107001 : 37001);
 }
 
-/* TEST: DATA AGAIN FOR A SYMBOL RELEASED JUST BEFORE A STEP BACK */
+/* TEST: A SYMBOL SEALED EMPTY, DATA AGAIN, A SECOND STEP BACK, THEN DISABLED, PROBED AT BOTH DUE TIMES */
+/* As held_again_second_step, with PRBs 6 to 11 of P again and a second step back of 150,001 (seed 1) or
+   100,001 cycles (seed 2), so that P's own due time, its release cycle plus 8,192, comes long after the
+   flush credit's. Fragments of lane 1 are judged 1,600 cycles before and 12 cycles after the flush credit's
+   due time, and the BUF_STATUS read after each must show P's blocks reserved, then returned. These walk
+   symbols are not released, and their credits wait behind the credit of P's seal, which keeps one
+   descriptor, so their blocks stay reserved at the reads after P + 4 and after the flush credit's timeout. */
+static void test_held_again_second_flush(void) {
+  other_empty = 1;
+  flush_probes = 1;
+  walk_disable(LATER, 0, PRBS / 2, sc.seed % 2 ? 150001 : 100001);
+  flush_probes = 0;
+}
+
+/* Fragments of lane 1 judged 3,200 cycles before and 12 after the due time of Q's new credit, each with a
+   BUF_STATUS read. The first comes more than 8,192 cycles after the beamformer takes Q's last beat, so the
+   read after it tells the release cycle plus 8,192 from 8,192 cycles after the free. */
+static void probe_late_free(uint64_t q, uint64_t due, uint64_t last_beat) {
+  static const int64_t offset[2] = {-3200, 12};
+  uint64_t n = q + 1;
+  if (tb_cycle_of(due + (uint64_t)offset[0]) < last_beat + CQM_CREDIT_DELAY + 500)
+    dpi_error("scenario: the first probe within 8,192 cycles of Q's free");
+  use_lane(1);
+  for (int i = 0; i < 2; i++, n++) {
+    uint64_t a = due + (uint64_t)offset[i];
+    while (air_of(n) < a + dr.window[W_MIN_UP] + 1000) n++;
+    if (air_of(n) - a > dr.window[W_MAX_UP] - 400) dpi_error("scenario: a probe off time");
+    queue_control(n, 1, 246 + i, a - 400);
+    queue_data(n, a);
+    send_queued();
+    cmd_read(tb_cycle_of(a + QUIET), CQM_REG_BUF_STATUS);
+  }
+  use_lane(0);
+}
+
+/* TEST BODY: DATA AGAIN FOR A SYMBOL RELEASED JUST BEFORE A STEP BACK */
 /* Lane 0 has C-plane for Q to Q + 2, data for PRBs 0 to 5 of Q and the whole carrier of Q + 1 and Q + 2. The
    beamformer stops taking beats one cycle after Q's release cycle and takes them again 6,500 cycles after it,
    and a step back of 23,000 (seed 1) or 41,000 (seed 2) cycles comes 2,000 cycles after that release cycle.
    Data for Q comes again on the new timeline while its last beats are still held (seed 1 PRBs 6 to 11, seed 2
    the whole carrier, which counts UP_DUP_PRB once), and PRBs 6 to 11 are stored for a symbol that is not
    released again. BUF_STATUS is read after it, before its credit is due and after the timeout. */
-static void test_held_again_late_free(void) {
+static void late_free(int probes) {
   uint64_t back = sc.seed % 2 ? 23000 : 41000;
   start_lanes(PRBS);
   uint64_t q = released_from(dr.boundary + 160000);
@@ -484,9 +633,9 @@ static void test_held_again_late_free(void) {
   read_blocks_after_frames();
 
   /* Q's last beats held */
-  uint64_t release = lane_release(0, q);
+  uint64_t release = lane_release(0, q), stall_end = tb_cycle_of(release) + STALL_END;
   cmd_bf_ready(tb_cycle_of(release) + 1, 0);
-  cmd_bf_ready(tb_cycle_of(release) + STALL_END, 100);
+  cmd_bf_ready(stall_end, 100);
 
   /* The step back while they are held */
   uint64_t old_local = release + PULSE_AFTER_Q;
@@ -506,7 +655,7 @@ static void test_held_again_late_free(void) {
   uint64_t a = landing + 3 * MESSAGE_MARGIN;
   if (air_of(q) - a < dr.window[W_MIN_UP] + 400 || air_of(q) - a > dr.window[W_MAX_UP] - 400)
     dpi_error("scenario: Q's data again is not on time");
-  if (pulse + (a - landing) + 600 > tb_cycle_of(release) + STALL_END)
+  if (pulse + (a - landing) + 600 > stall_end)
     dpi_error("scenario: Q's data again after the stall");
   int whole = !(sc.seed % 2);
   queue_data_part(q, SECTION, whole ? 0 : PRBS / 2, whole ? PRBS : PRBS / 2, a);
@@ -515,6 +664,7 @@ static void test_held_again_late_free(void) {
 
   /* Q's new credit due and timed out */
   uint64_t due = release + CQM_CREDIT_DELAY;
+  if (probes) probe_late_free(q, due, stall_end);
   cmd_read(tb_cycle_of(due) - 1500, CQM_REG_BUF_STATUS);
   uint64_t timed_out = lane_release(0, q + HELD - 1) + CQM_CREDIT_DELAY + CQM_CREDIT_TIMEOUT + 300;
   cmd_read(tb_cycle_of(timed_out), CQM_REG_BUF_STATUS);
@@ -525,6 +675,15 @@ static void test_held_again_late_free(void) {
           (unsigned long long)q, (unsigned long long)release, (unsigned long long)(old_local + 1 - landing),
           (unsigned long long)old_local, (unsigned long long)a);
 }
+
+/* TEST: DATA AGAIN FOR A SYMBOL RELEASED JUST BEFORE A STEP BACK */
+static void test_held_again_late_free(void) { late_free(0); }
+
+/* TEST: DATA AGAIN FOR A SYMBOL WHOSE FREE THE BEAMFORMER HOLDS BACK, PROBED BEFORE ITS DUE TIME */
+/* As held_again_late_free, with fragments of lane 1 judged 3,200 cycles before and 12 after the due time of
+   Q's new credit. The read after the first must still show Q's new blocks, which come back at Q's release
+   cycle plus 8,192 and not 8,192 cycles after the beamformer took Q's last beat. */
+static void test_held_again_late_due(void) { late_free(1); }
 
 /* TEST: AN EPOCH WRITE DURING THE WALK */
 /* Both lanes hold P to P + 2 at a step back of one frame and 40,000 cycles (seed 1) or 345,678 (seed 2), so
@@ -618,7 +777,10 @@ static const test_case_t held_tests[] = {
     {"held_again_abort", test_held_again_abort},
     {"held_again_forward", test_held_again_forward},
     {"held_again_second_step", test_held_again_second_step},
+    {"held_again_second_flush", test_held_again_second_flush},
+    {"held_again_far_back", test_held_again_far_back},
     {"held_again_late_free", test_held_again_late_free},
+    {"held_again_late_due", test_held_again_late_due},
 };
 
 int run_scenario_held(const char *name) {
