@@ -3016,9 +3016,11 @@ radio side is a ring of 32 entries (stream and deadline, indexed by the low
 tag bits) from the oldest unresolved tag to the next tag. The entry at the
 next tag is written in every cycle in which the ring has room, so a start
 drives the next tag alone and not the enables of the ring. The room flag is
-a register, formed for both outcomes of the cycle's start, so a start
-waits on no subtraction. The MAC side sends
-two kinds of record back through a second ``cqf_afifo`` of 16 entries:
+a register that never waits on the count after a hit. A hit always frees an
+entry and a start is taken only with room, so the flag is set by a hit,
+cleared by a start into the last free entry and otherwise kept. The MAC
+side sends two kinds of record back through a second ``cqf_afifo`` of 16
+entries:
 
 - a timestamp, with its tag and a known bit, set when the tag belongs to a
   frame that the MAC side has started and that no earlier record has

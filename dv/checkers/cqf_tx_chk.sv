@@ -38,6 +38,7 @@ module cqf_tx_chk (
     input logic        conv_valid,
     input logic        conv_expected,
     input logic [ 7:0] outstanding,
+    input logic        room,
     input logic        out_live,
     input logic        ts_valid,
     input logic        ts_taken,
@@ -121,6 +122,11 @@ module cqf_tx_chk (
   assert property (conv_valid == conv_expected);
   a_outstanding_limit :
   assert property (outstanding <= 8'd32);
+  // The room flag is kept without the count, so check it against the count.
+  a_room_exact :
+  assert property (room == (outstanding != 8'd32));
+  a_start_room :
+  assert property (frame_start |-> room);
   // No uplink frame enters the crossing inside a delay launch hold.
   a_hold_no_uplink :
   assert property (dly_hold && frame_start |-> frame_stream == 6'd63);
@@ -334,6 +340,7 @@ bind cqf_tx cqf_tx_chk u_tx_chk (
     .conv_valid     (u_ts.conv_out_valid),
     .conv_expected  (u_ts.valid_p[5] && (u_ts.rec_p[5][47] || u_ts.rec_p[5][46])),
     .outstanding    (u_ts.count),
+    .room           (u_ts.free_q),
     .out_live       (u_mac.out_live_q),
     .ts_valid       (u_mac.ts_take),
     .ts_taken       (u_mac.xt_ready),

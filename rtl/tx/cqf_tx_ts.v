@@ -109,11 +109,11 @@ module cqf_tx_ts (
 
   assign xt_ready = xf_open && room_q;
 
-  // The room of the next cycle is found for both outcomes of the start, which
-  // comes late and only picks one, so no start waits on a subtraction.
-  wire [TagW-1:0] oldest_next = (rec_valid_q && rec_hit) ? rec_after : oldest_q;
-  wire [TagW-1:0] count_kept = next_q - oldest_next;
-  wire [TagW-1:0] count_started = next_q + 1'b1 - oldest_next;
+  // A hit always frees at least one entry, and a start is only taken with
+  // room, so the room flag is set by a hit, cleared by a start into the last
+  // entry and kept otherwise. The count after the hit is never formed.
+  wire rec_resolve = rec_valid_q && rec_hit;
+  wire last_entry = (count == OutstFull - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,11 +127,11 @@ module cqf_tx_ts (
       pending_lost_q <= (push_pending ? 8'd0 : pending_lost_q) + count + {7'd0, dly_discard};
       free_q         <= 1'b1;
     end else begin
-      free_q <= start_valid ? (count_started != OutstFull) : (count_kept != OutstFull);
+      free_q <= rec_resolve || (start_valid ? !last_entry : free_q);
       if (start_valid) begin
         next_q <= next_q + 1'b1;
       end
-      if (rec_valid_q && rec_hit) begin
+      if (rec_resolve) begin
         oldest_q <= rec_after;
       end
       pending_lost_q <= (push_pending ? 8'd0 : pending_lost_q) + {7'd0, dly_discard};
