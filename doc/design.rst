@@ -3165,7 +3165,8 @@ the MAC port at or after that cycle. Every uplink frame enters the crossing
 at or after its eligible time, on local time of that cycle, no frame enters
 while the MAC side is quiet, and every first beat reaches the MAC port from
 8 to 64 cycles of ``clk_radio`` after it entered the crossing unless the
-MAC held a beat in between.
+MAC held a beat in between. The room flag of the outstanding table is held
+to the table's count, and a start to the flag.
 ``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
 of 4 jobs by k-induction of depth 12, with local time free to jump either
 way: an offer first raised after two cycles in which local time counted by
@@ -3180,6 +3181,14 @@ of its request, and never while the MAC side is quiet or a launch hold is
 on. Its cover task (``start_reach``) reaches a start at the eligible cycle
 and a start held by a backward jump. With the queue proof this covers the
 path from the time base to the first beat at the crossing.
+
+``formal/cqf_tx_room.sby`` proves on ``cqf_tx_ts`` by k-induction of depth
+4 that the outstanding table never holds more than 32 frames and that its
+room flag is set whenever it holds fewer and only then. Records carry any
+tag and flags, the converter is left out, and a start is assumed only with
+room and an open crossing. Its cover task (``room_reach``, about four
+minutes) reaches a full table, a start into the last free entry and a hit
+on a full table.
 
 Delay measurement (``cqf_owd``)
 -------------------------------
