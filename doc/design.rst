@@ -3060,9 +3060,11 @@ radio side is a ring of 32 entries (stream and deadline, indexed by the low
 tag bits) from the oldest unresolved tag to the next tag. The entry at the
 next tag is written in every cycle in which the ring has room, so a start
 drives the next tag alone and not the enables of the ring. The room flag is
-a register, formed for both outcomes of the cycle's start, so a start
-waits on no subtraction. The MAC side sends
-two kinds of record back through a second ``cqf_afifo`` of 16 entries:
+a register that never waits on the count after a hit. A hit always frees an
+entry and a start is taken only with room, so the flag is set by a hit,
+cleared by a start into the last free entry and otherwise kept. The MAC
+side sends two kinds of record back through a second ``cqf_afifo`` of 16
+entries:
 
 - a timestamp, with its tag and a known bit, set when the tag belongs to a
   frame that the MAC side has started and that no earlier record has
@@ -3207,7 +3209,8 @@ the MAC port at or after that cycle. Every uplink frame enters the crossing
 at or after its eligible time, on local time of that cycle, no frame enters
 while the MAC side is quiet, and every first beat reaches the MAC port from
 8 to 64 cycles of ``clk_radio`` after it entered the crossing unless the
-MAC held a beat in between.
+MAC held a beat in between. The room flag of the outstanding table is held
+to the table's count, and a start to the flag.
 ``formal/cqf_tx_hold.sby`` proves the hold on ``cqf_tx_jobq`` at 8 streams
 of 4 jobs by k-induction of depth 12, with local time free to jump either
 way: an offer first raised after two cycles in which local time counted by
@@ -3222,6 +3225,14 @@ of its request, and never while the MAC side is quiet or a launch hold is
 on. Its cover task (``start_reach``) reaches a start at the eligible cycle
 and a start held by a backward jump. With the queue proof this covers the
 path from the time base to the first beat at the crossing.
+
+``formal/cqf_tx_room.sby`` proves on ``cqf_tx_ts`` by k-induction of depth
+4 that the outstanding table never holds more than 32 frames and that its
+room flag is set whenever it holds fewer and only then. Records carry any
+tag and flags, the converter is left out, and a start is assumed only with
+room and an open crossing. Its cover task (``room_reach``, about four
+minutes) reaches a full table, a start into the last free entry and a hit
+on a full table.
 
 Delay measurement (``cqf_owd``)
 -------------------------------
