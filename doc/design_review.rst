@@ -1351,8 +1351,10 @@ new data to a credit at the again walk, a flush pass or a free) was
 reviewed before its RTL was written, by a reviewer with no part in it, who
 worked cases through the plan, the specification, the model and the
 buffer's RTL. No simulation was run for the review. The fixes of the
-first two rows are in the design, and the other three are listed in the
-README's known issues.
+first three rows and of the fifth are in the design. The fix of the fourth
+is late by the time from the step to the free, and the row's test fails
+for a wider fault of far backward steps, both listed in the README's
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1384,20 +1386,25 @@ README's known issues.
        the data comes back at the release cycle plus 8,192 and not with
        the flush credit.
      - high (rare)
-     - None yet. The buffer keeps the slot in its record, so the free
-       could void it.
-     - ``held_again_second_step`` reaches the case but sees only block
-       counts at reads that the model allows either way
+     - The buffer marks a credit that it queues at an again walk as its
+       own and keeps its slot in a tag RAM beside the context. A free of a
+       disabled stream before the pass leaves that credit, and the pass
+       voids it into the flush credit. An again walk that finds the
+       context open (the symbol had no data at its seal) seals it as a
+       seal would.
+     - ``held_again_second_flush``, ``held_again_second_step``
    * - A second step back of 2^29 cycles or more frees a held context with
        new data of an enabled stream.
      - medium
-     - The new data is queued as a credit due 8,192 cycles after the free,
-       where the model makes it due at the new local time plus 16,383.
+     - The new data is queued as a credit due at the free plus 16,383
+       when the held release cycle is 2^28 cycles or more ahead at the
+       free. The specification dates it from the local time loaded at the
+       step, so the credit is late by the time from the step to the free.
        Blocks are conserved.
-     - no test
+     - ``held_again_far_back`` (fails, see the README's known issues)
    * - A released symbol whose free is held back by the beamformer takes
        data that comes again after a backward step.
      - medium
-     - As in the row above, a credit due 8,192 cycles after the free, not
-       at the release cycle plus 8,192.
-     - ``held_again_late_free`` passes, but its reads do not separate the two due times
+     - The new data is queued as a credit due at the release cycle plus
+       8,192, as the specification gives.
+     - ``held_again_late_due``, ``held_again_late_free``
