@@ -420,6 +420,10 @@ module cqf_time (
   assign epoch_hit = (now_q == epoch_last_q);
 
   // LIVE TIMELINE
+  // A derivation start in the load cycle does not cancel the load, to keep
+  // the pps off the select of every timeline register. valid_q falls in that
+  // cycle, and the restarted derivation, or the epoch reset, rewrites each
+  // register the load wrote before valid_q rises again.
   wire load = der_load;
 
   reg valid_q;

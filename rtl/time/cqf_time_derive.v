@@ -81,6 +81,7 @@ module cqf_time_derive (
   reg [3:0] state_q;
   reg [CQF_MU_W-1:0] mu_q;
   reg [WaitW-1:0] wait_q;
+  reg load_q;  // state_q is StWait with wait_q at one
   reg carry_q;
   reg half_borrow_q;  // borrow out of the low half of target minus epoch
   reg hi_borrow_q;  // borrow out of the low half of the high word
@@ -171,13 +172,21 @@ module cqf_time_derive (
   end
 
   // DERIVATION SEQUENCE
+  wire mu_last = (mu_q == CQF_NUM_MU[CQF_MU_W-1:0] - 1'b1);
+  wire wait_follows = (state_q == StWait) || ((state_q == StMuStore) && mu_last);
+  wire wait_at_two = (wait_q == {{(WaitW - 2) {1'b0}}, 2'd2});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= StIdle;
       mu_q    <= {CQF_MU_W{1'b0}};
       wait_q  <= {WaitW{1'b0}};
+      load_q  <= 1'b0;
     end else begin
       wait_q <= wait_q - 1'b1;
+      // The load cycle is flagged a cycle ahead, so the timeline's load select
+      // comes from a register and not from derive_start.
+      load_q <= wait_follows && wait_at_two && !derive_start;
       if (derive_start) begin
         state_q <= StSnap;
       end else begin
@@ -203,7 +212,7 @@ module cqf_time_derive (
           StMuPick:      state_q <= StMuStore;
           StMuStore: begin
             mu_q    <= mu_q + 1'b1;
-            state_q <= (mu_q == CQF_NUM_MU[CQF_MU_W-1:0] - 1'b1) ? StWait : StMuSetup;
+            state_q <= mu_last ? StWait : StMuSetup;
           end
           StWait:        if (wait_q == {{(WaitW - 1) {1'b0}}, 1'b1}) state_q <= StIdle;
           default:       state_q <= StIdle;
@@ -349,7 +358,7 @@ module cqf_time_derive (
   endgenerate
 
   assign der_snap = (state_q == StSnap);
-  assign der_load        = (state_q == StWait) && (wait_q == {{(WaitW - 1) {1'b0}}, 1'b1}) && !derive_start;
+  assign der_load = load_q;
   assign der_epoch = epoch_q;
   assign der_cnt = der_cnt_q;
   assign der_frame_first = (der_offset_q == {RemW{1'b0}});
