@@ -15,6 +15,7 @@ module cqf_time_chk (
     input logic        derive_start,
     input logic [ 3:0] state_q,
     input logic [ 7:0] wait_q,
+    input logic        load_q,
     input logic [ 2:0] time_sym_stb,
     input logic        time_frame_stb,
     input logic        time_step_stb,
@@ -73,6 +74,10 @@ module cqf_time_chk (
   a_derive_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q != StIdle && state_q != StSnap && state_q != StWait) |-> wait_q > 8'd1);
+
+  // the registered load flag marks the last wait cycle exactly
+  a_load_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) load_q == (state_q == StWait && wait_q == 8'd1));
 
   int unsigned invalid_cycles;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,6 +178,7 @@ bind cqf_time cqf_time_chk u_time_chk (
     .derive_start  (derive_start),
     .state_q       (u_derive.state_q),
     .wait_q        (u_derive.wait_q),
+    .load_q        (u_derive.load_q),
     .time_sym_stb  (time_sym_stb),
     .time_frame_stb(time_frame_stb),
     .time_step_stb (time_step_stb),
