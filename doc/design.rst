@@ -302,6 +302,15 @@ Ports: ``clk``, ``rst_n``, ``tod_valid``, ``tod_sec[47:0]``,
   epoch, frame and symbol counters are derived again by a sequential
   shift-subtract divider in ``cqf_time_derive``. ``time_valid`` is low
   while they are derived.
+- The load of the derived counters is flagged one cycle ahead by a
+  register of the sequencer (``load_q``), so neither ``pps`` nor
+  ``cfg_epoch_stb`` reaches the select of the timeline registers. A
+  derivation that restarts in the load cycle therefore does not cancel
+  that load. ``time_valid`` still falls, and the restarted derivation or
+  the epoch reset writes every timeline register again before
+  ``time_valid`` rises. The strobes and ``time_valid`` are those of a
+  cancelled load in every cycle, and the fields differ from it only while
+  ``time_valid`` is low.
 - ``time_hold_egress`` holds the egress ahead of a step.
   ``cqf_time_hold`` takes ``time_now + 129`` at the ``tod_valid`` cycle
   (two 32-bit stages) and compares it with the converted word in 16-bit
