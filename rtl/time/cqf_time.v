@@ -360,7 +360,7 @@ module cqf_time (
   wire                            der_frame_first;
   wire [          CQF_TIME_W-1:0] der_start;
   wire [                     3:0] der_sf;
-  wire [                SubW-1:0] der_sf_offset;
+  wire [                SubW-1:0] der_sf_left;
   wire [     CQF_NUM_MU*PosW-1:0] der_n;
   wire [     CQF_NUM_MU*SymW-1:0] der_left;
   wire [       CQF_NUM_MU*32-1:0] der_air;
@@ -383,7 +383,7 @@ module cqf_time (
       .der_frame_first(der_frame_first),
       .der_start      (der_start),
       .der_sf         (der_sf),
-      .der_sf_offset  (der_sf_offset),
+      .der_sf_left    (der_sf_left),
       .der_n          (der_n),
       .der_left       (der_left),
       .der_air        (der_air),
@@ -461,7 +461,7 @@ module cqf_time (
       frame_start_q <= {CQF_TIME_W{1'b0}};
       frame_stb_q   <= 1'b0;
     end else if (load) begin
-      sub_left_q    <= SubframeCyc - der_sf_offset;
+      sub_left_q    <= der_sf_left;
       sf_q          <= der_sf;
       frame_cnt_q   <= der_cnt;
       frame_start_q <= der_start;

@@ -12,7 +12,7 @@ module cqf_time_derive (
     output wire        der_frame_first,  // the target is a frame's first cycle
     output wire [63:0] der_start,
     output wire [ 3:0] der_sf,
-    output wire [18:0] der_sf_offset,
+    output wire [18:0] der_sf_left,
     output wire [17:0] der_n,
     output wire [47:0] der_left,
     output wire [95:0] der_air,
@@ -102,7 +102,7 @@ module cqf_time_derive (
   reg [RemW-1:0] der_offset_q;  // cycles into the frame
   reg [CQF_TIME_W-1:0] der_start_q;
   reg [3:0] der_sf_q;
-  reg [SubW-1:0] der_sf_offset_q;  // cycles into the subframe
+  reg [SubW-1:0] der_sf_left_q;  // cycles left in the subframe
   reg [CQF_ABS_W-1:0] der_base_q;  // subframe count, low bits
   reg [CQF_ABS_W-1:0] der_base_sym_q;  // first symbol of the subframe at mu_q
   reg [CQF_ABS_W-1:0] der_base_slot_q;  // first slot of the subframe at mu_q
@@ -284,7 +284,7 @@ module cqf_time_derive (
       end
       StBase: begin
         der_sf_q <= div_quot_q[3:0];
-        der_sf_offset_q <= div_rem_q[SubW-1:0];
+        der_sf_left_q <= SubframeCyc - div_rem_q[SubW-1:0];
         der_base_q <= der_cnt_q[CQF_ABS_W-1:0] * SubframesPerFrame
                     + {{(CQF_ABS_W - 4) {1'b0}}, div_quot_q[3:0]};
         der_half_q <= second_half;
@@ -364,6 +364,6 @@ module cqf_time_derive (
   assign der_frame_first = (der_offset_q == {RemW{1'b0}});
   assign der_start = der_start_q;
   assign der_sf = der_sf_q;
-  assign der_sf_offset = der_sf_offset_q;
+  assign der_sf_left = der_sf_left_q;
 
 endmodule
