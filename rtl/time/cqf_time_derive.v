@@ -12,7 +12,7 @@ module cqf_time_derive (
     output wire        der_frame_first,  // the target is a frame's first cycle
     output wire [63:0] der_start,
     output wire [ 3:0] der_sf,
-    output wire [18:0] der_sf_offset,
+    output wire [18:0] der_sf_left,
     output wire [17:0] der_n,
     output wire [47:0] der_left,
     output wire [95:0] der_air,
@@ -81,6 +81,7 @@ module cqf_time_derive (
   reg [3:0] state_q;
   reg [CQF_MU_W-1:0] mu_q;
   reg [WaitW-1:0] wait_q;
+  reg load_q;  // state_q is StWait with wait_q at one
   reg carry_q;
   reg half_borrow_q;  // borrow out of the low half of target minus epoch
   reg hi_borrow_q;  // borrow out of the low half of the high word
@@ -101,7 +102,7 @@ module cqf_time_derive (
   reg [RemW-1:0] der_offset_q;  // cycles into the frame
   reg [CQF_TIME_W-1:0] der_start_q;
   reg [3:0] der_sf_q;
-  reg [SubW-1:0] der_sf_offset_q;  // cycles into the subframe
+  reg [SubW-1:0] der_sf_left_q;  // cycles left in the subframe
   reg [CQF_ABS_W-1:0] der_base_q;  // subframe count, low bits
   reg [CQF_ABS_W-1:0] der_base_sym_q;  // first symbol of the subframe at mu_q
   reg [CQF_ABS_W-1:0] der_base_slot_q;  // first slot of the subframe at mu_q
@@ -171,13 +172,21 @@ module cqf_time_derive (
   end
 
   // DERIVATION SEQUENCE
+  wire mu_last = (mu_q == CQF_NUM_MU[CQF_MU_W-1:0] - 1'b1);
+  wire wait_follows = (state_q == StWait) || ((state_q == StMuStore) && mu_last);
+  wire wait_at_two = (wait_q == {{(WaitW - 2) {1'b0}}, 2'd2});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= StIdle;
       mu_q    <= {CQF_MU_W{1'b0}};
       wait_q  <= {WaitW{1'b0}};
+      load_q  <= 1'b0;
     end else begin
       wait_q <= wait_q - 1'b1;
+      // The load cycle is flagged a cycle ahead, so the timeline's load select
+      // comes from a register and not from derive_start.
+      load_q <= wait_follows && wait_at_two && !derive_start;
       if (derive_start) begin
         state_q <= StSnap;
       end else begin
@@ -203,7 +212,7 @@ module cqf_time_derive (
           StMuPick:      state_q <= StMuStore;
           StMuStore: begin
             mu_q    <= mu_q + 1'b1;
-            state_q <= (mu_q == CQF_NUM_MU[CQF_MU_W-1:0] - 1'b1) ? StWait : StMuSetup;
+            state_q <= mu_last ? StWait : StMuSetup;
           end
           StWait:        if (wait_q == {{(WaitW - 1) {1'b0}}, 1'b1}) state_q <= StIdle;
           default:       state_q <= StIdle;
@@ -275,7 +284,7 @@ module cqf_time_derive (
       end
       StBase: begin
         der_sf_q <= div_quot_q[3:0];
-        der_sf_offset_q <= div_rem_q[SubW-1:0];
+        der_sf_left_q <= SubframeCyc - div_rem_q[SubW-1:0];
         der_base_q <= der_cnt_q[CQF_ABS_W-1:0] * SubframesPerFrame
                     + {{(CQF_ABS_W - 4) {1'b0}}, div_quot_q[3:0]};
         der_half_q <= second_half;
@@ -349,12 +358,12 @@ module cqf_time_derive (
   endgenerate
 
   assign der_snap = (state_q == StSnap);
-  assign der_load        = (state_q == StWait) && (wait_q == {{(WaitW - 1) {1'b0}}, 1'b1}) && !derive_start;
+  assign der_load = load_q;
   assign der_epoch = epoch_q;
   assign der_cnt = der_cnt_q;
   assign der_frame_first = (der_offset_q == {RemW{1'b0}});
   assign der_start = der_start_q;
   assign der_sf = der_sf_q;
-  assign der_sf_offset = der_sf_offset_q;
+  assign der_sf_left = der_sf_left_q;
 
 endmodule
