@@ -58,7 +58,6 @@ module cqf_cpl_start (
   wire [CQF_MU_W-1:0] def_mu_ul = cfg_eaxc_ul[win_entry*32+CQF_EAXC_F_DEFMU_LO+:CQF_MU_W];
   wire [CQF_MU_W-1:0] def_mu = win_dir ? def_mu_dl : def_mu_ul;
   reg [CQF_MU_W-1:0] sel_mu;
-  reg [1:0] sel_verdict;
   reg [CQF_ABS_W-1:0] sel_slot;
   reg [CPL_TIME_W-1:0] sel_air;
 
@@ -74,28 +73,31 @@ module cqf_cpl_start (
     end
     case (sel_mu)
       2'd1: begin
-        sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_VERDICT_LO+:2];
-        sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
-        sel_air     = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_AIR_LO+:CPL_TIME_W];
+        sel_slot = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_air  = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_AIR_LO+:CPL_TIME_W];
       end
       2'd2: begin
-        sel_verdict = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_VERDICT_LO+:2];
-        sel_slot    = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
-        sel_air     = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_AIR_LO+:CPL_TIME_W];
+        sel_slot = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_air  = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_AIR_LO+:CPL_TIME_W];
       end
       default: begin
-        sel_verdict = win_cp_hdr[CQF_MH_W+CQF_WR_VERDICT_LO+:2];
-        sel_slot    = win_cp_hdr[CQF_MH_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
-        sel_air     = win_cp_hdr[CQF_MH_W+CQF_WR_AIR_LO+:CPL_TIME_W];
+        sel_slot = win_cp_hdr[CQF_MH_W+CQF_WR_ABS_SLOT_LO+:CQF_ABS_W];
+        sel_air  = win_cp_hdr[CQF_MH_W+CQF_WR_AIR_LO+:CPL_TIME_W];
       end
     endcase
   end
 
-  wire [1:0] verdict = (win_mu_mask == {CQF_NUM_MU{1'b0}}) ? CQF_VERDICT_NONE : sel_verdict;
   wire [CQF_STREAM_W-1:0] win_stream = {win_entry, sel_mu};
-  wire [CQF_NUM_PRB_W-1:0] win_nprb = win_dir ?
-      cfg_stream_dl_nprb[win_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W] :
-      cfg_stream_ul_nprb[win_stream*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
+
+  // ENTRY LOOKUPS
+  // Stream tables are read by entry first and by numerology last, so the
+  // numerology pick, which waits for the default numerology, drives only a
+  // four-way mux at the end of each lookup.
+  localparam integer EntryMu = 1 << CQF_MU_W;
+  wire [EntryMu*CQF_NUM_PRB_W-1:0] entry_nprb = win_dir ?
+      cfg_stream_dl_nprb[win_entry*EntryMu*CQF_NUM_PRB_W+:EntryMu*CQF_NUM_PRB_W] :
+      cfg_stream_ul_nprb[win_entry*EntryMu*CQF_NUM_PRB_W+:EntryMu*CQF_NUM_PRB_W];
+  wire [CQF_NUM_PRB_W-1:0] win_nprb = entry_nprb[sel_mu*CQF_NUM_PRB_W+:CQF_NUM_PRB_W];
 
   // ENABLE STAMPS
   // A downlink message that arrived before its stream's enable rose is taken as
@@ -231,75 +233,111 @@ module cqf_cpl_start (
   // Symbol 0 of a slot that opens a half subframe carries the longer prefix.
   wire [CQF_SYM_W-1:0] win_start_sym = win_cp_hdr[CQF_MH_SYM_LO+:CQF_SYM_W];
   wire win_slot_odd = win_cp_hdr[CQF_MH_SLOT_LO];
-  reg [CPL_SPAN_W-1:0] win_span;
+  reg [CPL_SPAN_W-1:0] span_by_mu[0:EntryMu-1];
+  integer m;
 
   always @(*) begin
-    case ({sel_mu, win_start_sym})
-      {2'd0, 4'd0}:  win_span = 20'sd455936;
-      {2'd0, 4'd1}:  win_span = 20'sd420608;
-      {2'd0, 4'd2}:  win_span = 20'sd385536;
-      {2'd0, 4'd3}:  win_span = 20'sd350464;
-      {2'd0, 4'd4}:  win_span = 20'sd315392;
-      {2'd0, 4'd5}:  win_span = 20'sd280320;
-      {2'd0, 4'd6}:  win_span = 20'sd245248;
-      {2'd0, 4'd7}:  win_span = 20'sd210176;
-      {2'd0, 4'd8}:  win_span = 20'sd174848;
-      {2'd0, 4'd9}:  win_span = 20'sd139776;
-      {2'd0, 4'd10}: win_span = 20'sd104704;
-      {2'd0, 4'd11}: win_span = 20'sd69632;
-      {2'd0, 4'd12}: win_span = 20'sd34560;
-      {2'd1, 4'd0}:  win_span = 20'sd227712;
-      {2'd1, 4'd1}:  win_span = 20'sd209920;
-      {2'd1, 4'd2}:  win_span = 20'sd192384;
-      {2'd1, 4'd3}:  win_span = 20'sd174848;
-      {2'd1, 4'd4}:  win_span = 20'sd157312;
-      {2'd1, 4'd5}:  win_span = 20'sd139776;
-      {2'd1, 4'd6}:  win_span = 20'sd122240;
-      {2'd1, 4'd7}:  win_span = 20'sd104704;
-      {2'd1, 4'd8}:  win_span = 20'sd87168;
-      {2'd1, 4'd9}:  win_span = 20'sd69632;
-      {2'd1, 4'd10}: win_span = 20'sd52096;
-      {2'd1, 4'd11}: win_span = 20'sd34560;
-      {2'd1, 4'd12}: win_span = 20'sd17024;
-      {2'd2, 4'd0}:  win_span = win_slot_odd ? 20'sd113472 : 20'sd113728;
-      {2'd2, 4'd1}:  win_span = 20'sd104704;
-      {2'd2, 4'd2}:  win_span = 20'sd95936;
-      {2'd2, 4'd3}:  win_span = 20'sd87168;
-      {2'd2, 4'd4}:  win_span = 20'sd78400;
-      {2'd2, 4'd5}:  win_span = 20'sd69632;
-      {2'd2, 4'd6}:  win_span = 20'sd60864;
-      {2'd2, 4'd7}:  win_span = 20'sd52096;
-      {2'd2, 4'd8}:  win_span = 20'sd43328;
-      {2'd2, 4'd9}:  win_span = 20'sd34560;
-      {2'd2, 4'd10}: win_span = 20'sd25792;
-      {2'd2, 4'd11}: win_span = 20'sd17024;
-      {2'd2, 4'd12}: win_span = 20'sd8256;
-      default:       win_span = -20'sd512;
-    endcase
+    for (m = 0; m < EntryMu; m = m + 1) begin
+      span_by_mu[m] = span_of(m[CQF_MU_W-1:0], win_start_sym, win_slot_odd);
+    end
   end
 
-  wire [CPL_LAT_W-1:0] win_latency = cfg_latency_dl[win_stream*CPL_LAT_W+:CPL_LAT_W];
-  wire [CPL_TIME_W-1:0] win_enabled_at = enabled_at_q[win_stream][CPL_TIME_W-1:0];
-  wire win_near = win_dir && !past_q[win_stream];
+  wire [CPL_SPAN_W-1:0] win_span = span_by_mu[sel_mu];
+
+  function automatic [CPL_SPAN_W-1:0] span_of;
+    input [CQF_MU_W-1:0] mu;
+    input [CQF_SYM_W-1:0] start_sym;
+    input slot_odd;
+    case ({mu, start_sym})
+      {2'd0, 4'd0}:  span_of = 20'sd455936;
+      {2'd0, 4'd1}:  span_of = 20'sd420608;
+      {2'd0, 4'd2}:  span_of = 20'sd385536;
+      {2'd0, 4'd3}:  span_of = 20'sd350464;
+      {2'd0, 4'd4}:  span_of = 20'sd315392;
+      {2'd0, 4'd5}:  span_of = 20'sd280320;
+      {2'd0, 4'd6}:  span_of = 20'sd245248;
+      {2'd0, 4'd7}:  span_of = 20'sd210176;
+      {2'd0, 4'd8}:  span_of = 20'sd174848;
+      {2'd0, 4'd9}:  span_of = 20'sd139776;
+      {2'd0, 4'd10}: span_of = 20'sd104704;
+      {2'd0, 4'd11}: span_of = 20'sd69632;
+      {2'd0, 4'd12}: span_of = 20'sd34560;
+      {2'd1, 4'd0}:  span_of = 20'sd227712;
+      {2'd1, 4'd1}:  span_of = 20'sd209920;
+      {2'd1, 4'd2}:  span_of = 20'sd192384;
+      {2'd1, 4'd3}:  span_of = 20'sd174848;
+      {2'd1, 4'd4}:  span_of = 20'sd157312;
+      {2'd1, 4'd5}:  span_of = 20'sd139776;
+      {2'd1, 4'd6}:  span_of = 20'sd122240;
+      {2'd1, 4'd7}:  span_of = 20'sd104704;
+      {2'd1, 4'd8}:  span_of = 20'sd87168;
+      {2'd1, 4'd9}:  span_of = 20'sd69632;
+      {2'd1, 4'd10}: span_of = 20'sd52096;
+      {2'd1, 4'd11}: span_of = 20'sd34560;
+      {2'd1, 4'd12}: span_of = 20'sd17024;
+      {2'd2, 4'd0}:  span_of = slot_odd ? 20'sd113472 : 20'sd113728;
+      {2'd2, 4'd1}:  span_of = 20'sd104704;
+      {2'd2, 4'd2}:  span_of = 20'sd95936;
+      {2'd2, 4'd3}:  span_of = 20'sd87168;
+      {2'd2, 4'd4}:  span_of = 20'sd78400;
+      {2'd2, 4'd5}:  span_of = 20'sd69632;
+      {2'd2, 4'd6}:  span_of = 20'sd60864;
+      {2'd2, 4'd7}:  span_of = 20'sd52096;
+      {2'd2, 4'd8}:  span_of = 20'sd43328;
+      {2'd2, 4'd9}:  span_of = 20'sd34560;
+      {2'd2, 4'd10}: span_of = 20'sd25792;
+      {2'd2, 4'd11}: span_of = 20'sd17024;
+      {2'd2, 4'd12}: span_of = 20'sd8256;
+      default:       span_of = -20'sd512;
+    endcase
+  endfunction
+
+  wire [EntryMu*CPL_LAT_W-1:0] entry_latency =
+      cfg_latency_dl[win_entry*EntryMu*CPL_LAT_W+:EntryMu*CPL_LAT_W];
+  wire [CPL_LAT_W-1:0] win_latency = entry_latency[sel_mu*CPL_LAT_W+:CPL_LAT_W];
+  reg [CPL_TIME_W-1:0] entry_enabled_at[0:EntryMu-1];
+
+  always @(*) begin
+    for (m = 0; m < EntryMu; m = m + 1) begin
+      entry_enabled_at[m] = enabled_at_q[{win_entry, m[CQF_MU_W-1:0]}][CPL_TIME_W-1:0];
+    end
+  end
+
+  wire [CPL_TIME_W-1:0] win_enabled_at = entry_enabled_at[sel_mu];
+  wire [EntryMu-1:0] entry_past = past_q[win_entry*EntryMu+:EntryMu];
+  wire win_near = win_dir && !entry_past[sel_mu];
 
   // A downlink row of a disabled stream would never retire, so its sections
   // are not taken; an uplink message of a disabled stream is refused alike.
   // In the cycle of the rise the stamp is not yet written, and any message
   // then at the skid arrived before it. A stamp far ahead of local time is
   // after every arrival that has a defined verdict.
-  wire win_dl_enabled = cfg_stream_dl_en[win_stream] && dl_en_q[win_stream] &&
-      !ahead_q[win_stream];
-  wire win_enabled = win_dir ? win_dl_enabled : cfg_stream_ul_en[win_stream];
+  // The kind is formed for each numerology of the entry and picked last.
+  wire [EntryMu-1:0] entry_dl_enabled = cfg_stream_dl_en[win_entry*EntryMu+:EntryMu] &
+      dl_en_q[win_entry*EntryMu+:EntryMu] & ~ahead_q[win_entry*EntryMu+:EntryMu];
+  wire [EntryMu-1:0] entry_enabled = win_dir ? entry_dl_enabled :
+      cfg_stream_ul_en[win_entry*EntryMu+:EntryMu];
+  wire [1:0] verdict_by_mu[0:EntryMu-1];
+  reg [2:0] kind_by_mu[0:EntryMu-1];
 
-  reg [2:0] win_kind;
+  assign verdict_by_mu[0] = win_cp_hdr[CQF_MH_W+CQF_WR_VERDICT_LO+:2];
+  assign verdict_by_mu[1] = win_cp_hdr[CQF_MH_W+CQF_WR_W+CQF_WR_VERDICT_LO+:2];
+  assign verdict_by_mu[2] = win_cp_hdr[CQF_MH_W+2*CQF_WR_W+CQF_WR_VERDICT_LO+:2];
+  assign verdict_by_mu[3] = verdict_by_mu[0];
+
   always @(*) begin
-    case (verdict)
-      CQF_VERDICT_ONTIME: win_kind = win_type_ok && win_enabled ? CQF_CK_ONTIME : CQF_CK_CORRUPT;
-      CQF_VERDICT_EARLY:  win_kind = CQF_CK_EARLY;
-      CQF_VERDICT_LATE:   win_kind = CQF_CK_LATE;
-      default:            win_kind = CQF_CK_CORRUPT;
-    endcase
+    for (m = 0; m < EntryMu; m = m + 1) begin
+      case (verdict_by_mu[m])
+        CQF_VERDICT_ONTIME:
+        kind_by_mu[m] = win_type_ok && entry_enabled[m] ? CQF_CK_ONTIME : CQF_CK_CORRUPT;
+        CQF_VERDICT_EARLY: kind_by_mu[m] = CQF_CK_EARLY;
+        CQF_VERDICT_LATE: kind_by_mu[m] = CQF_CK_LATE;
+        default: kind_by_mu[m] = CQF_CK_CORRUPT;
+      endcase
+    end
   end
+
+  wire [2:0] win_kind = (win_mu_mask == {CQF_NUM_MU{1'b0}}) ? CQF_CK_CORRUPT : kind_by_mu[sel_mu];
 
   // INPUT SKID
   // The window beat, its header and the start decision are registered ahead of
