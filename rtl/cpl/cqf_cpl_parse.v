@@ -161,125 +161,255 @@ module cqf_cpl_parse (
   reg [CPL_SSYM_W-1:0] ps_sym_q;
   reg ps_first_sec_q;
   reg [CQF_COMP_W-1:0] ps_comp_q;
-  reg [CPL_EXTCNT_W-1:0] ps_ext_cnt_q;
+  reg [CPL_EXTCNT_W-1:0] ps_ext_base_q;
+  reg [1:0] ps_ext_hits_q;
   reg [CPL_NSEC_W-1:0] ps_sec_cnt_q;
   reg ps_bad_q;
   reg ps_ext_more_q;
 
   wire first = cp_first;
   wire [CPL_PS_W-1:0] in_state = first ? (start_parse ? CPL_PS_HDR0 : CPL_PS_DONE) : ps_state_q;
-  wire [CPL_NSEC_W-1:0] in_sec_left = first ? hdr_nsec : ps_sec_left_q;
-  wire [CPL_SKIP_W-1:0] in_skip_left = first ? {CPL_SKIP_W{1'b0}} : ps_skip_left_q;
-  wire [31:0] in_w0 = first ? 32'd0 : ps_w0_q;
-  wire [31:0] in_w1 = first ? 32'd0 : ps_w1_q;
-  wire [CPL_SSYM_W-1:0] in_sym = first ? {CPL_SSYM_W{1'b0}} : ps_sym_q;
-  wire in_first_sec = first ? 1'b1 : ps_first_sec_q;
-  wire [CQF_COMP_W-1:0] in_comp = first ? {CQF_COMP_W{1'b0}} : ps_comp_q;
-  wire [CPL_EXTCNT_W-1:0] in_ext_cnt = first ? {CPL_EXTCNT_W{1'b0}} : ps_ext_cnt_q;
-  wire [CPL_NSEC_W-1:0] in_sec_cnt = first ? {CPL_NSEC_W{1'b0}} : ps_sec_cnt_q;
-  wire in_bad = first ? 1'b0 : ps_bad_q;
-  wire in_ext_more = first ? 1'b0 : ps_ext_more_q;
 
   // WORD PRESENCE
+  // The presence of later beats comes from flags registered with the byte
+  // count, so no compare of the count sits ahead of the word steps.
+  reg rem_ge4_q;
+  reg rem_ge8_q;
   wire [15:0] in_rem = first ? hdr_len : msg_rem_q;
-  wire hi_present = (&cp_keep[7:4]) && (in_rem >= 16'd4);
-  wire lo_present = (&cp_keep[3:0]) && (in_rem >= 16'd8);
   wire [15:0] next_rem = (in_rem >= 16'd8) ? in_rem - 16'd8 : 16'd0;
+  wire head_hi_present = (&cp_keep[7:4]) && (hdr_len >= 16'd4);
+  wire head_lo_present = (&cp_keep[3:0]) && (hdr_len >= 16'd8);
+  wire body_hi_present = (&cp_keep[7:4]) && rem_ge4_q;
+  wire body_lo_present = (&cp_keep[3:0]) && rem_ge8_q;
 
   // TWO WORD STEPS
-  wire [CPL_PS_W-1:0] hi_state;
-  wire [CPL_NSEC_W-1:0] hi_sec_left;
-  wire [CPL_SKIP_W-1:0] hi_skip_left;
-  wire [31:0] hi_w0;
-  wire [31:0] hi_w1;
-  wire [CPL_SSYM_W-1:0] hi_sym;
-  wire hi_first_sec;
-  wire [CQF_COMP_W-1:0] hi_comp;
-  wire [CPL_EXTCNT_W-1:0] hi_ext_cnt;
-  wire [CPL_NSEC_W-1:0] hi_sec_cnt;
-  wire hi_bad;
-  wire hi_ext_more;
-  wire hi_sec_done;
+  // The steps are built twice, once for a first beat from the header and
+  // once for a later beat from the parse state, and the beat's first flag
+  // picks between them last. The flag fans out to every parse register, and
+  // ahead of the steps it made the extension count miss the clock.
+  wire [CPL_PS_W-1:0] head_hi_state;
+  wire [CPL_NSEC_W-1:0] head_hi_sec_left;
+  wire [CPL_SKIP_W-1:0] head_hi_skip_left;
+  wire [31:0] head_hi_w0;
+  wire [31:0] head_hi_w1;
+  wire [CPL_SSYM_W-1:0] head_hi_sym;
+  wire head_hi_first_sec;
+  wire [CQF_COMP_W-1:0] head_hi_comp;
+  wire [CPL_NSEC_W-1:0] head_hi_sec_cnt;
+  wire head_hi_bad;
+  wire head_hi_ext_more;
+  wire head_hi_sec_done;
+  wire head_hi_ext_seen;
 
-  wire [CPL_PS_W-1:0] lo_state;
-  wire [CPL_NSEC_W-1:0] lo_sec_left;
-  wire [CPL_SKIP_W-1:0] lo_skip_left;
-  wire [31:0] lo_w0;
-  wire [31:0] lo_w1;
-  wire [CPL_SSYM_W-1:0] lo_sym;
-  wire lo_first_sec;
-  wire [CQF_COMP_W-1:0] lo_comp;
-  wire [CPL_EXTCNT_W-1:0] lo_ext_cnt;
-  wire [CPL_NSEC_W-1:0] lo_sec_cnt;
-  wire lo_bad;
-  wire lo_ext_more;
-  wire lo_sec_done;
+  wire [CPL_PS_W-1:0] head_lo_state;
+  wire [CPL_NSEC_W-1:0] head_lo_sec_left;
+  wire [CPL_SKIP_W-1:0] head_lo_skip_left;
+  wire [31:0] head_lo_w0;
+  wire [31:0] head_lo_w1;
+  wire [CPL_SSYM_W-1:0] head_lo_sym;
+  wire head_lo_first_sec;
+  wire [CQF_COMP_W-1:0] head_lo_comp;
+  wire [CPL_NSEC_W-1:0] head_lo_sec_cnt;
+  wire head_lo_bad;
+  wire head_lo_ext_more;
+  wire head_lo_sec_done;
+  wire head_lo_ext_seen;
 
-  cqf_cpl_word u_word_hi (
+  wire [CPL_PS_W-1:0] body_hi_state;
+  wire [CPL_NSEC_W-1:0] body_hi_sec_left;
+  wire [CPL_SKIP_W-1:0] body_hi_skip_left;
+  wire [31:0] body_hi_w0;
+  wire [31:0] body_hi_w1;
+  wire [CPL_SSYM_W-1:0] body_hi_sym;
+  wire body_hi_first_sec;
+  wire [CQF_COMP_W-1:0] body_hi_comp;
+  wire [CPL_NSEC_W-1:0] body_hi_sec_cnt;
+  wire body_hi_bad;
+  wire body_hi_ext_more;
+  wire body_hi_sec_done;
+  wire body_hi_ext_seen;
+
+  wire [CPL_PS_W-1:0] body_lo_state;
+  wire [CPL_NSEC_W-1:0] body_lo_sec_left;
+  wire [CPL_SKIP_W-1:0] body_lo_skip_left;
+  wire [31:0] body_lo_w0;
+  wire [31:0] body_lo_w1;
+  wire [CPL_SSYM_W-1:0] body_lo_sym;
+  wire body_lo_first_sec;
+  wire [CQF_COMP_W-1:0] body_lo_comp;
+  wire [CPL_NSEC_W-1:0] body_lo_sec_cnt;
+  wire body_lo_bad;
+  wire body_lo_ext_more;
+  wire body_lo_sec_done;
+  wire body_lo_ext_seen;
+
+  cqf_cpl_word u_head_hi (
       .word           (cp_data[63:32]),
-      .word_present   (hi_present),
+      .word_present   (head_hi_present),
       .type0          (type0),
       .type3          (type3),
       .start_symbol_id(hdr_start_sym),
-      .state_in       (in_state),
-      .sec_left_in    (in_sec_left),
-      .skip_left_in   (in_skip_left),
-      .sec_w0_in      (in_w0),
-      .sec_w1_in      (in_w1),
-      .sym_in         (in_sym),
-      .first_sec_in   (in_first_sec),
-      .comp_in        (in_comp),
-      .ext_cnt_in     (in_ext_cnt),
-      .sec_cnt_in     (in_sec_cnt),
-      .bad_in         (in_bad),
-      .ext_more_in    (in_ext_more),
-      .state_out      (hi_state),
-      .sec_left_out   (hi_sec_left),
-      .skip_left_out  (hi_skip_left),
-      .sec_w0_out     (hi_w0),
-      .sec_w1_out     (hi_w1),
-      .sym_out        (hi_sym),
-      .first_sec_out  (hi_first_sec),
-      .comp_out       (hi_comp),
-      .ext_cnt_out    (hi_ext_cnt),
-      .sec_cnt_out    (hi_sec_cnt),
-      .bad_out        (hi_bad),
-      .ext_more_out   (hi_ext_more),
-      .sec_done       (hi_sec_done)
+      .state_in       (start_parse ? CPL_PS_HDR0 : CPL_PS_DONE),
+      .sec_left_in    (hdr_nsec),
+      .skip_left_in   ({CPL_SKIP_W{1'b0}}),
+      .sec_w0_in      (32'd0),
+      .sec_w1_in      (32'd0),
+      .sym_in         ({CPL_SSYM_W{1'b0}}),
+      .first_sec_in   (1'b1),
+      .comp_in        ({CQF_COMP_W{1'b0}}),
+      .sec_cnt_in     ({CPL_NSEC_W{1'b0}}),
+      .bad_in         (1'b0),
+      .ext_more_in    (1'b0),
+      .state_out      (head_hi_state),
+      .sec_left_out   (head_hi_sec_left),
+      .skip_left_out  (head_hi_skip_left),
+      .sec_w0_out     (head_hi_w0),
+      .sec_w1_out     (head_hi_w1),
+      .sym_out        (head_hi_sym),
+      .first_sec_out  (head_hi_first_sec),
+      .comp_out       (head_hi_comp),
+      .sec_cnt_out    (head_hi_sec_cnt),
+      .bad_out        (head_hi_bad),
+      .ext_more_out   (head_hi_ext_more),
+      .sec_done       (head_hi_sec_done),
+      .ext_seen       (head_hi_ext_seen)
   );
 
-  cqf_cpl_word u_word_lo (
+  cqf_cpl_word u_head_lo (
       .word           (cp_data[31:0]),
-      .word_present   (lo_present),
+      .word_present   (head_lo_present),
       .type0          (type0),
       .type3          (type3),
       .start_symbol_id(hdr_start_sym),
-      .state_in       (hi_state),
-      .sec_left_in    (hi_sec_left),
-      .skip_left_in   (hi_skip_left),
-      .sec_w0_in      (hi_w0),
-      .sec_w1_in      (hi_w1),
-      .sym_in         (hi_sym),
-      .first_sec_in   (hi_first_sec),
-      .comp_in        (hi_comp),
-      .ext_cnt_in     (hi_ext_cnt),
-      .sec_cnt_in     (hi_sec_cnt),
-      .bad_in         (hi_bad),
-      .ext_more_in    (hi_ext_more),
-      .state_out      (lo_state),
-      .sec_left_out   (lo_sec_left),
-      .skip_left_out  (lo_skip_left),
-      .sec_w0_out     (lo_w0),
-      .sec_w1_out     (lo_w1),
-      .sym_out        (lo_sym),
-      .first_sec_out  (lo_first_sec),
-      .comp_out       (lo_comp),
-      .ext_cnt_out    (lo_ext_cnt),
-      .sec_cnt_out    (lo_sec_cnt),
-      .bad_out        (lo_bad),
-      .ext_more_out   (lo_ext_more),
-      .sec_done       (lo_sec_done)
+      .state_in       (head_hi_state),
+      .sec_left_in    (head_hi_sec_left),
+      .skip_left_in   (head_hi_skip_left),
+      .sec_w0_in      (head_hi_w0),
+      .sec_w1_in      (head_hi_w1),
+      .sym_in         (head_hi_sym),
+      .first_sec_in   (head_hi_first_sec),
+      .comp_in        (head_hi_comp),
+      .sec_cnt_in     (head_hi_sec_cnt),
+      .bad_in         (head_hi_bad),
+      .ext_more_in    (head_hi_ext_more),
+      .state_out      (head_lo_state),
+      .sec_left_out   (head_lo_sec_left),
+      .skip_left_out  (head_lo_skip_left),
+      .sec_w0_out     (head_lo_w0),
+      .sec_w1_out     (head_lo_w1),
+      .sym_out        (head_lo_sym),
+      .first_sec_out  (head_lo_first_sec),
+      .comp_out       (head_lo_comp),
+      .sec_cnt_out    (head_lo_sec_cnt),
+      .bad_out        (head_lo_bad),
+      .ext_more_out   (head_lo_ext_more),
+      .sec_done       (head_lo_sec_done),
+      .ext_seen       (head_lo_ext_seen)
   );
+
+  cqf_cpl_word u_body_hi (
+      .word           (cp_data[63:32]),
+      .word_present   (body_hi_present),
+      .type0          (type0),
+      .type3          (type3),
+      .start_symbol_id(hdr_start_sym),
+      .state_in       (ps_state_q),
+      .sec_left_in    (ps_sec_left_q),
+      .skip_left_in   (ps_skip_left_q),
+      .sec_w0_in      (ps_w0_q),
+      .sec_w1_in      (ps_w1_q),
+      .sym_in         (ps_sym_q),
+      .first_sec_in   (ps_first_sec_q),
+      .comp_in        (ps_comp_q),
+      .sec_cnt_in     (ps_sec_cnt_q),
+      .bad_in         (ps_bad_q),
+      .ext_more_in    (ps_ext_more_q),
+      .state_out      (body_hi_state),
+      .sec_left_out   (body_hi_sec_left),
+      .skip_left_out  (body_hi_skip_left),
+      .sec_w0_out     (body_hi_w0),
+      .sec_w1_out     (body_hi_w1),
+      .sym_out        (body_hi_sym),
+      .first_sec_out  (body_hi_first_sec),
+      .comp_out       (body_hi_comp),
+      .sec_cnt_out    (body_hi_sec_cnt),
+      .bad_out        (body_hi_bad),
+      .ext_more_out   (body_hi_ext_more),
+      .sec_done       (body_hi_sec_done),
+      .ext_seen       (body_hi_ext_seen)
+  );
+
+  cqf_cpl_word u_body_lo (
+      .word           (cp_data[31:0]),
+      .word_present   (body_lo_present),
+      .type0          (type0),
+      .type3          (type3),
+      .start_symbol_id(hdr_start_sym),
+      .state_in       (body_hi_state),
+      .sec_left_in    (body_hi_sec_left),
+      .skip_left_in   (body_hi_skip_left),
+      .sec_w0_in      (body_hi_w0),
+      .sec_w1_in      (body_hi_w1),
+      .sym_in         (body_hi_sym),
+      .first_sec_in   (body_hi_first_sec),
+      .comp_in        (body_hi_comp),
+      .sec_cnt_in     (body_hi_sec_cnt),
+      .bad_in         (body_hi_bad),
+      .ext_more_in    (body_hi_ext_more),
+      .state_out      (body_lo_state),
+      .sec_left_out   (body_lo_sec_left),
+      .skip_left_out  (body_lo_skip_left),
+      .sec_w0_out     (body_lo_w0),
+      .sec_w1_out     (body_lo_w1),
+      .sym_out        (body_lo_sym),
+      .first_sec_out  (body_lo_first_sec),
+      .comp_out       (body_lo_comp),
+      .sec_cnt_out    (body_lo_sec_cnt),
+      .bad_out        (body_lo_bad),
+      .ext_more_out   (body_lo_ext_more),
+      .sec_done       (body_lo_sec_done),
+      .ext_seen       (body_lo_ext_seen)
+  );
+
+  // BEAT RESULT
+  wire hi_present = first ? head_hi_present : body_hi_present;
+  wire lo_present = first ? head_lo_present : body_lo_present;
+  wire [CPL_PS_W-1:0] hi_state = first ? head_hi_state : body_hi_state;
+  wire [31:0] hi_w0 = first ? head_hi_w0 : body_hi_w0;
+  wire [31:0] hi_w1 = first ? head_hi_w1 : body_hi_w1;
+  wire [CPL_SSYM_W-1:0] hi_sym = first ? head_hi_sym : body_hi_sym;
+  wire [CQF_COMP_W-1:0] hi_comp = first ? head_hi_comp : body_hi_comp;
+  wire hi_sec_done = first ? head_hi_sec_done : body_hi_sec_done;
+
+  wire [CPL_PS_W-1:0] lo_state = first ? head_lo_state : body_lo_state;
+  wire [CPL_NSEC_W-1:0] lo_sec_left = first ? head_lo_sec_left : body_lo_sec_left;
+  wire [CPL_SKIP_W-1:0] lo_skip_left = first ? head_lo_skip_left : body_lo_skip_left;
+  wire [31:0] lo_w0 = first ? head_lo_w0 : body_lo_w0;
+  wire [31:0] lo_w1 = first ? head_lo_w1 : body_lo_w1;
+  wire [CPL_SSYM_W-1:0] lo_sym = first ? head_lo_sym : body_lo_sym;
+  wire lo_first_sec = first ? head_lo_first_sec : body_lo_first_sec;
+  wire [CQF_COMP_W-1:0] lo_comp = first ? head_lo_comp : body_lo_comp;
+  wire [CPL_NSEC_W-1:0] lo_sec_cnt = first ? head_lo_sec_cnt : body_lo_sec_cnt;
+  wire lo_bad = first ? head_lo_bad : body_lo_bad;
+  wire lo_ext_more = first ? head_lo_ext_more : body_lo_ext_more;
+  wire lo_sec_done = first ? head_lo_sec_done : body_lo_sec_done;
+
+  // EXTENSION COUNT
+  // The count is kept as a base and the one or two extension headers of the
+  // last beat, and is summed a cycle later, because the headers are known
+  // too late in the beat for a 16-bit add. The sum saturates at 65,535.
+  wire [1:0] head_ext_hits = {
+    head_hi_ext_seen && head_lo_ext_seen, head_hi_ext_seen ^ head_lo_ext_seen
+  };
+  wire [1:0] body_ext_hits = {
+    body_hi_ext_seen && body_lo_ext_seen, body_hi_ext_seen ^ body_lo_ext_seen
+  };
+  wire [1:0] beat_ext_hits = first ? head_ext_hits : body_ext_hits;
+  wire [CPL_EXTCNT_W:0] ext_sum = {1'b0, ps_ext_base_q} +
+      {{(CPL_EXTCNT_W - 1) {1'b0}}, ps_ext_hits_q};
+  wire [CPL_EXTCNT_W-1:0] ext_cnt = ext_sum[CPL_EXTCNT_W] ? {CPL_EXTCNT_W{1'b1}} :
+      ext_sum[CPL_EXTCNT_W-1:0];
+  wire [CPL_EXTCNT_W-1:0] beat_ext_base = first ? {CPL_EXTCNT_W{1'b0}} : ext_cnt;
 
   // TYPE 3 COMMON HEADER AND freqOffset
   // timeOffset is the low half of the second header word, frameStructure and
@@ -322,6 +452,8 @@ module cqf_cpl_parse (
       msg_nprb_q     <= {CQF_NUM_PRB_W{1'b0}};
       msg_eaxc_q     <= {CQF_EAXC_W{1'b0}};
       msg_rem_q      <= 16'd0;
+      rem_ge4_q      <= 1'b0;
+      rem_ge8_q      <= 1'b0;
       msg_ul_q       <= 1'b0;
       msg_type3_q    <= 1'b0;
       msg_frame_q    <= 8'd0;
@@ -339,7 +471,8 @@ module cqf_cpl_parse (
       ps_sym_q       <= {CPL_SSYM_W{1'b0}};
       ps_first_sec_q <= 1'b1;
       ps_comp_q      <= {CQF_COMP_W{1'b0}};
-      ps_ext_cnt_q   <= {CPL_EXTCNT_W{1'b0}};
+      ps_ext_base_q  <= {CPL_EXTCNT_W{1'b0}};
+      ps_ext_hits_q  <= 2'd0;
       ps_sec_cnt_q   <= {CPL_NSEC_W{1'b0}};
       ps_bad_q       <= 1'b0;
       ps_ext_more_q  <= 1'b0;
@@ -365,6 +498,8 @@ module cqf_cpl_parse (
       msg_cplen_q    <= cplen_now;
       msg_filter_q   <= filter_now;
       msg_rem_q      <= next_rem;
+      rem_ge4_q      <= (in_rem >= 16'd12);
+      rem_ge8_q      <= (in_rem >= 16'd16);
       ps_state_q     <= lo_state;
       ps_sec_left_q  <= lo_sec_left;
       ps_skip_left_q <= lo_skip_left;
@@ -373,7 +508,8 @@ module cqf_cpl_parse (
       ps_sym_q       <= lo_sym;
       ps_first_sec_q <= lo_first_sec;
       ps_comp_q      <= lo_comp;
-      ps_ext_cnt_q   <= lo_ext_cnt;
+      ps_ext_base_q  <= beat_ext_base;
+      ps_ext_hits_q  <= beat_ext_hits;
       ps_sec_cnt_q   <= lo_sec_cnt;
       ps_bad_q       <= lo_bad;
       ps_ext_more_q  <= lo_ext_more;
@@ -405,7 +541,8 @@ module cqf_cpl_parse (
   reg                     s1_ok_q;
   reg                     s1_bad_q;
   reg [     CPL_PS_W-1:0] s1_state_q;  // parse state after the beat
-  reg [ CPL_EXTCNT_W-1:0] s1_ext_q;
+  reg [ CPL_EXTCNT_W-1:0] s1_ext_base_q;
+  reg [              1:0] s1_ext_hits_q;
   reg                     s1_ul_q;
   reg                     s1_type3_q;
   reg [              7:0] s1_frame_q;
@@ -460,7 +597,8 @@ module cqf_cpl_parse (
       s1_ok_q      <= cp_ok;
       s1_bad_q     <= lo_bad;
       s1_state_q   <= lo_state;
-      s1_ext_q     <= lo_ext_cnt;
+      s1_ext_base_q <= beat_ext_base;
+      s1_ext_hits_q <= beat_ext_hits;
       s1_ul_q       <= first ? start_ul : msg_ul_q;
       s1_type3_q    <= first ? type3 : msg_type3_q;
       s1_frame_q    <= first ? hdr_frame : msg_frame_q;
@@ -566,6 +704,12 @@ module cqf_cpl_parse (
   assign ul_sec[CQF_UI_FOFF_LO+:CQF_FREQ_OFF_W] = s1_type3_q ? s1_foff_q : {CQF_FREQ_OFF_W{1'b0}};
   assign ul_sec[CQF_UI_FILT_LO+:4] = s1_filter_q;
 
+  // ITEM EXTENSION COUNT
+  wire [CPL_EXTCNT_W:0] item_ext_sum = {1'b0, s1_ext_base_q} +
+      {{(CPL_EXTCNT_W - 1) {1'b0}}, s1_ext_hits_q};
+  wire [CPL_EXTCNT_W-1:0] item_ext_cnt = item_ext_sum[CPL_EXTCNT_W] ? {CPL_EXTCNT_W{1'b1}} :
+      item_ext_sum[CPL_EXTCNT_W-1:0];
+
   // ITEM OUT
   assign item_valid = s1_valid_q && ul_final && (!ul_need || ul_ready);
   assign item_start = s1_start_q;
@@ -584,7 +728,7 @@ module cqf_cpl_parse (
   assign item_ok = s1_ok_q;
   assign item_commit = s1_ok_q && s1_store_q && !msg_bad;
   assign item_kind = (ontime && (msg_bad || any_sec_bad)) ? CQF_CK_CORRUPT : s1_kind_q;
-  assign item_ext = msg_bad ? {CPL_EXTCNT_W{1'b0}} : s1_ext_q;
+  assign item_ext = msg_bad ? {CPL_EXTCNT_W{1'b0}} : item_ext_cnt;
   // Uplink sections are counted by ulc when stored.
   assign item_ul_sec = {CPL_NSEC_W{1'b0}};
 

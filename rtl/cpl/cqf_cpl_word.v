@@ -13,7 +13,6 @@ module cqf_cpl_word (
     input  wire [ 4:0] sym_in,
     input  wire        first_sec_in,
     input  wire [ 7:0] comp_in,
-    input  wire [15:0] ext_cnt_in,
     input  wire [ 7:0] sec_cnt_in,
     input  wire        bad_in,
     input  wire        ext_more_in,
@@ -25,11 +24,11 @@ module cqf_cpl_word (
     output reg  [ 4:0] sym_out,
     output reg         first_sec_out,
     output reg  [ 7:0] comp_out,
-    output reg  [15:0] ext_cnt_out,
     output reg  [ 7:0] sec_cnt_out,
     output reg         bad_out,
     output reg         ext_more_out,
-    output reg         sec_done
+    output reg         sec_done,
+    output reg         ext_seen
 );
 
   `include "cqf_defs.vh"
@@ -60,11 +59,11 @@ module cqf_cpl_word (
     sym_out       = sym_in;
     first_sec_out = first_sec_in;
     comp_out      = comp_in;
-    ext_cnt_out   = ext_cnt_in;
     sec_cnt_out   = sec_cnt_in;
     bad_out       = bad_in;
     ext_more_out  = ext_more_in;
     sec_done      = 1'b0;
+    ext_seen      = 1'b0;
 
     if (word_present) begin
       case (state_in)
@@ -113,7 +112,7 @@ module cqf_cpl_word (
         end
 
         CPL_PS_EXT: begin
-          ext_cnt_out  = (ext_cnt_in == 16'hFFFF) ? ext_cnt_in : ext_cnt_in + 16'd1;
+          ext_seen     = 1'b1;
           ext_more_out = word[31];
           if (ext_len == 16'd0) begin
             bad_out   = 1'b1;
