@@ -205,6 +205,16 @@ module cqf_cpl_chk (
       stored_slot_q <= free_onehot;
     end
   end
+  // The slot register is loaded a stage early and must stay the lowest free bit.
+  logic [N-1:0] ins2_lowest;
+  always_comb begin
+    ins2_lowest = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (ins2_free[i]) ins2_lowest = N'(1) << i;
+    end
+  end
+  a_slot_lowest_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ins2_valid |-> free_onehot == ins2_lowest);
   a_bypass_slot_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     ins2_valid && stored_q |-> (ins2_free & stored_slot_q) == '0);

@@ -280,6 +280,7 @@ module cqf_cpl_table (
   reg [N-1:0] ins2_clash_q;
   reg ins2_prev_clash_q;
   reg [N-1:0] ins2_free_q;
+  reg [N-1:0] ins2_lowest_q;  // lowest set bit of ins2_free_q
   reg [EW-1:0] ins2_entry_q;
   reg [CQF_PRB_W-1:0] ins2_prb_last_q;
   reg [CQF_SYM_W-1:0] ins2_sym_last_q;
@@ -299,6 +300,15 @@ module cqf_cpl_table (
           || ((prev_start <= item1_prb_last_q) && (new_start <= ins2_prb_last_q)));
   wire [N-1:0] free_after = ~work_valid & ~({N{sec_store}} & free_onehot);
 
+  // The lowest free slot is picked a stage early, from the working row alone,
+  // because the pick is a 32-bit ripple and the slot enables fan out to every
+  // entry bit. The store of the section in the reduce is taken out afterwards.
+  wire [N-1:0] free_now = ~work_valid;
+  wire [N-1:0] free_but_store = ~work_valid & ~free_onehot;
+  wire [N-1:0] lowest_now = free_now & (~free_now + {{(N - 1) {1'b0}}, 1'b1});
+  wire [N-1:0] lowest_but_store = free_but_store & (~free_but_store + {{(N - 1) {1'b0}}, 1'b1});
+  wire [N-1:0] lowest_after = sec_store ? lowest_but_store : lowest_now;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ins2_valid_q <= 1'b0;
@@ -312,6 +322,7 @@ module cqf_cpl_table (
       ins2_clash_q      <= clash;
       ins2_prev_clash_q <= prev_clash;
       ins2_free_q       <= free_after;
+      ins2_lowest_q     <= lowest_after;
       ins2_entry_q      <= item1_entry_q;
       ins2_prb_last_q   <= item1_prb_last_q;
       ins2_sym_last_q   <= item1_sym_last_q;
@@ -319,7 +330,7 @@ module cqf_cpl_table (
   end
 
   // INSERT REDUCE
-  assign free_onehot = ins2_free_q & (~ins2_free_q + {{(N - 1) {1'b0}}, 1'b1});
+  assign free_onehot = ins2_lowest_q;
   wire row_full = ~|ins2_free_q;
 
   reg [1:0] row_check;
