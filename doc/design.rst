@@ -456,6 +456,21 @@ The parser picks a message's stream, verdict, slot and size from the window
 header before its input skid (``cqf_cpl_start``), and the skid carries that
 decision with the beat, so the two word steps behind it start from flops. The stream
 configuration is therefore sampled when the first beat enters the skid.
+Each stream lookup ahead of the skid (size, latency, enable stamp and class)
+reads the entry's four streams first and picks the numerology last, and the
+message kind is formed for every numerology before that pick. The
+numerology waits for the entry's default numerology, so it drives only the
+last four-way mux of each lookup.
+
+Behind the skid the two word steps are built twice, once for a first beat
+from the header and once for a later beat from the parse registers, and the
+first-beat flag picks the result last. Ahead of the steps, that flag's fan-out
+to every parse register made the extension count miss timing. A later beat's
+word presence comes from two flags (at least 4 and at least 8 bytes left)
+registered with the remaining length. The extension count is kept as a base
+and the number of extension headers in the last beat (0 to 2), and the two are
+added a cycle later, both for the running count and for the item register.
+The headers of a beat are known too late in the cycle for a 16-bit add.
 
 An item register that holds an uplink section waits for the uplink queue's
 ready even when the section fails its checks and is not sent. The section
