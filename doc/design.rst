@@ -645,7 +645,10 @@ cycle of its visit keeps its flag.
 The table registers every parser item before it acts on it. A section
 then passes two stages: a compare cycle builds the clash vector against the
 32 entries of the working row and takes the free vector from their valid
-bits, and a reduce cycle picks the lowest free slot and writes the entry.
+bits, and a reduce cycle writes the entry to the lowest free slot. The
+compare cycle already picks that slot and registers it as a one-hot,
+because the pick is a 32-bit ripple and the slot enables reach every entry
+bit of the row.
 The stages overlap, so the table takes one section per cycle. The section
 in the reduce reaches the working row only at the end of that cycle, so the
 compare beside it takes it from a bypass:
@@ -656,6 +659,8 @@ compare beside it takes it from a bypass:
   or shared PRB and symbol) is registered as one more clash bit;
 - the stored slot is cleared from the free vector, so the next section
   sees the row one entry fuller, and finds it full after the 32nd entry.
+  The lowest free slot is picked both with and without the stored slot, and
+  the store decision selects one of them.
 
 The reduce therefore decides exactly as if each section had waited for the
 one before it. ``a_reduce_as_serial`` in ``cqf_cpl_chk.sv`` recomputes every
