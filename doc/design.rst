@@ -465,6 +465,21 @@ The parser picks a message's stream, verdict, slot and size from the window
 header before its input skid (``cqf_cpl_start``), and the skid carries that
 decision with the beat, so the two word steps behind it start from flops. The stream
 configuration is therefore sampled when the first beat enters the skid.
+Each stream lookup ahead of the skid (size, latency, enable stamp and class)
+reads the entry's four streams first and picks the numerology last, and the
+message kind is formed for every numerology before that pick. The
+numerology waits for the entry's default numerology, so it drives only the
+last four-way mux of each lookup.
+
+Behind the skid the two word steps are built twice, once for a first beat
+from the header and once for a later beat from the parse registers, and the
+first-beat flag picks the result last. Ahead of the steps, that flag's fan-out
+to every parse register made the extension count miss timing. A later beat's
+word presence comes from two flags (at least 4 and at least 8 bytes left)
+registered with the remaining length. The extension count is kept as a base
+and the number of extension headers in the last beat (0 to 2), and the two are
+added a cycle later, both for the running count and for the item register.
+The headers of a beat are known too late in the cycle for a 16-bit add.
 
 An item register that holds an uplink section waits for the uplink queue's
 ready even when the section fails its checks and is not sent. The section
@@ -639,7 +654,10 @@ cycle of its visit keeps its flag.
 The table registers every parser item before it acts on it. A section
 then passes two stages: a compare cycle builds the clash vector against the
 32 entries of the working row and takes the free vector from their valid
-bits, and a reduce cycle picks the lowest free slot and writes the entry.
+bits, and a reduce cycle writes the entry to the lowest free slot. The
+compare cycle already picks that slot and registers it as a one-hot,
+because the pick is a 32-bit ripple and the slot enables reach every entry
+bit of the row.
 The stages overlap, so the table takes one section per cycle. The section
 in the reduce reaches the working row only at the end of that cycle, so the
 compare beside it takes it from a bypass:
@@ -650,6 +668,8 @@ compare beside it takes it from a bypass:
   or shared PRB and symbol) is registered as one more clash bit;
 - the stored slot is cleared from the free vector, so the next section
   sees the row one entry fuller, and finds it full after the 32nd entry.
+  The lowest free slot is picked both with and without the stored slot, and
+  the store decision selects one of them.
 
 The reduce therefore decides exactly as if each section had waited for the
 one before it. ``a_reduce_as_serial`` in ``cqf_cpl_chk.sv`` recomputes every
