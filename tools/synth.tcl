@@ -60,6 +60,17 @@ report_checks -slack_max 0 -path_count 1000000 -format end -digits 1 > $out_dir/
 # endpoints inside the 100 ps margin kept for placement
 report_checks -slack_max 100 -path_count 1000000 -format end -digits 1 > $out_dir/margin.rpt
 
+# An endpoint list with no endpoint holds only the tool's note, which is
+# written as an empty file for syn/check_reports.py.
+foreach name {failing margin} {
+  set channel [open $out_dir/$name.rpt]
+  set text [string trim [read $channel]]
+  close $channel
+  if {$text eq "No path is found" || $text eq "no path is found"} {
+    close [open $out_dir/$name.rpt w]
+  }
+}
+
 set units {u_time u_rx u_win u_cpl u_upl u_dl_buf u_rel u_ulc u_cap u_ul_buf u_bld u_tx u_csr}
 set total [llength [get_cells -hierarchical *]]
 set channel [open $out_dir/units.rpt w]
