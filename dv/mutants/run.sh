@@ -1,8 +1,9 @@
 #!/bin/bash
 # Runs every mutant of mutants.tsv on its own copy of the tree: run.sh [ID...]
 # (run.sh --one ID runs a single one and appends its verdict)
-# A mutant is killed when its test fails (the cycle watchdog counts); a build
-# error is no kill and fails the run. A survivor must be listed in waived.tsv,
+# A mutant is killed when its test has started and fails (the cycle watchdog
+# counts). A build error, or a test that never started or ran past the wall-clock
+# limit, is no kill and fails the run. A survivor must be listed in waived.tsv,
 # in proved.tsv, whose equivalence proofs are then run and must pass, or, as
 # a known issue still to be closed, in known_survivors.tsv.
 set -u
@@ -36,8 +37,12 @@ run_one() {
   esac
   if (cd "$copy" && BUILD_DIR=$copy/build timeout "${MUTANT_TIMEOUT:-900}" $cmd) >"$copy/test.log" 2>&1; then
     echo "$id survived" >>"$out/results.txt"
-  else
+  elif [ $? -eq 124 ]; then
+    echo "$id timeout" >>"$out/results.txt"
+  elif grep -rqs --include='*.log' '^test .* started' "$copy/build"; then
     echo "$id killed" >>"$out/results.txt"
+  else
+    echo "$id nobuild" >>"$out/results.txt"
   fi
 }
 
@@ -71,7 +76,10 @@ while read -r id verdict; do
         status=1
       fi
       ;;
-    *) status=1 ;;
+    *)
+      echo "$id $verdict, which is no kill"
+      status=1
+      ;;
   esac
 done <"$out/results.txt"
 [ "$(wc -l <"$out/results.txt")" -eq "$(echo "$ids" | wc -w)" ] || status=1

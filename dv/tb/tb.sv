@@ -541,6 +541,7 @@ module tb;
 `endif
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("pcap=%s", pcap_path));
+    $display("test %s started", test);
     void'($urandom(seed));
     if (cqf_start(test, seed, pcap_path) != 0) $fatal(1, "model could not start test %s", test);
     watchdog = cqf_watchdog();

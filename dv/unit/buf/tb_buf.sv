@@ -2897,6 +2897,7 @@ module tb_buf;
     now = 0;
     last_progress = 0;
     errors = 0;
+    $display("test tb_buf started");
     $display("buffer bench: BLOCKS %0d seed %0d test %s", BLOCKS, seed, test);
 
     repeat (3) @(negedge clk);

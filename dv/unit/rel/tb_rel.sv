@@ -3212,6 +3212,7 @@ module tb_rel;
 
   initial begin
     string only;
+    $display("test tb_rel started");
     // the simulator seed picks the bench seed unless +seed= gives it
     if (!$value$plusargs("short_nprb=%d", short_nprb)) short_nprb = 3;
     if (!$value$plusargs("sweep_mu=%d", sweep_arg[0])) sweep_arg[0] = 2;
