@@ -2,9 +2,11 @@
 """Draw one-line RTL faults for the mutant table.
 
 Lines are drawn with shuf from a unit's RTL; each gets the first operator of
-a fixed list, in a seeded order, that changes it. Half of each unit's share
-comes from control lines (conditions, state, handshakes). Rows are appended
-to mutants.tsv and never rewritten.
+a fixed list, in a seeded order, that changes it. Half of a draw comes from
+control lines (conditions, state, handshakes and register updates), and an
+odd count gives its extra row to control. Rows are appended to mutants.tsv,
+and the script rewrites none of them. The test column takes TEST as given
+and is set by hand where a draw names none.
 
     draw.py UNIT COUNT TEST SEED
     draw.py --files PATH... -- LABEL COUNT TEST SEED
