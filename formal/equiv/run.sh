@@ -34,17 +34,13 @@ check_one() {
   fi
 
   # NETLIST OF THE COPY
+  # Box instances keep their parameters, by which the check picks each one's
+  # box in the reference.
   libs=""
   reads=""
-  unset_params=""
   for file in $sources; do
-    module=$(basename "$file" .v)
-    if echo ",$boxes," | grep -q ",$module,"; then
+    if echo ",$boxes," | grep -q ",$(basename "$file" .v),"; then
       libs="$libs $file"
-      params=$(grep -oE 'parameter +(integer +)?[A-Za-z_0-9]+' "$work/tree/$file" | awk '{print $NF}' | sort -u)
-      for param in $params; do
-        unset_params="$unset_params setparam -unset $param t:$module;"
-      done
     else
       reads="$reads $file"
     fi
@@ -54,7 +50,7 @@ check_one() {
   # that the reference allows.
   if ! (cd "$work/tree" && yosys -q -l "$work/netlist.log" -p "$libs read_verilog -I rtl/include $reads; \
       hierarchy -check -top $top; proc; flatten; opt_expr -mux_undef; opt_clean; memory_map; techmap; \
-      opt_expr -mux_undef; setundef -zero; opt_clean; $unset_params \
+      opt_expr -mux_undef; setundef -zero; opt_clean; \
       write_verilog -noattr -noexpr $work/net.v") >/dev/null 2>&1; then
     echo "FAIL $id: no netlist, see $work/netlist.log" >"$out/$id.result"
     return
