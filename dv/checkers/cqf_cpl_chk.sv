@@ -27,6 +27,8 @@ module cqf_cpl_chk (
     input logic [   2:0] table_state,
     input logic          ram_en,
     input logic          ram_we,
+    input logic [   7:0] ram_addr,
+    input logic [  31:0] work_seal,
     input logic          item_valid,
     input logic          item_ready,
     input logic          item_start,
@@ -152,6 +154,29 @@ module cqf_cpl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     table_state == CPL_TS_WRITE && !ram_we |-> !held_valid || held_row != msg_row);
 
+  // HELD ROW COHERENCE
+  // The shadow words are not reset, as the RAM is not. A row counts only once
+  // it has been written since the last reset.
+  logic [CQF_NUM_ROW-1:0] shadow_written_q;
+  logic [CPL_TIME_W+CPL_ROW_W-1:0] shadow_word_q[CQF_NUM_ROW];
+  logic held_coherent;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_written_q <= '0;
+    end else if (ram_en && ram_we) begin
+      shadow_written_q[ram_addr] <= 1'b1;
+    end
+  end
+  always_ff @(posedge clk) begin
+    if (ram_en && ram_we) shadow_word_q[ram_addr] <= {work_seal, work_row};
+  end
+  assign held_coherent = shadow_written_q[held_row] && shadow_word_q[held_row] == {work_seal, work_row};
+
+  // Between messages the working copy must equal the held row's last write, because a message to that row skips the read.
+  a_held_coherent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_state == CPL_TS_IDLE && held_valid |-> held_coherent);
+
   // REDUCE BYPASS
   // The reduce of a section must decide as if its compare had waited for the
   // previous reduce. The reference is taken from the working row, which holds
@@ -235,6 +260,8 @@ module cqf_cpl_chk (
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
     table_state == CPL_TS_IDLE && held_valid ##1 table_state == CPL_TS_CHECK);
+  c_held_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) table_state == CPL_TS_IDLE && held_valid);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) sec_move && ins2_valid);
   c_bypass_clash :
@@ -276,6 +303,8 @@ bind cqf_cpl cqf_cpl_chk u_cpl_chk (
     .table_state        (u_table.state_q),
     .ram_en             (u_table.ram_en),
     .ram_we             (u_table.ram_we),
+    .ram_addr           (u_table.ram_addr),
+    .work_seal          (u_table.work_seal_q),
     .item_valid         (u_table.item1_valid_q),
     .item_ready         (u_table.item1_pop),
     .item_start         (u_table.item1_start_q),
