@@ -1187,6 +1187,49 @@ Two cover points of the model mark the step rules of ``REL_MISSED``:
 a stream, and ``STEP_COUNT_OPEN``, a step taken while the count of an
 earlier one may still be coming.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row is a
+one-line fault with its old text, its new text and the test that should
+catch it. ``make mutants`` applies every row to its own copy of the tree
+and runs that test on seed 1. A row is killed when its test has started
+and then fails, the cycle watchdog included. A build error, a test that
+never started and a run past the wall-clock limit of 900 s are no kill,
+and each fails the target. A row that survives must be proved equivalent
+to its unit from reset (``proved.tsv``, whose proofs the target runs
+again through ``formal/equiv``), be waived with its reason
+(``waived.tsv``, two at most), or be listed as a known survivor
+(``known_survivors.tsv``). The target prints the counts of each.
+
+The first 22 rows were drawn unit by unit by ``draw.py`` with seed 2026,
+and m23 to m30 by the command in the comment above them. The tests of
+both draws were set by hand. The delay unit's share, m32 and m33, came
+later by the same script.
+
+No row has ever left the table. When code moved, its rows followed it,
+and these rows changed more than their line number:
+
+- m01, m02, m05, m14, m15 and m22 moved into the files that their code was
+  split into.
+- m03's text was re-spaced, m16 takes the width parameter's new name
+  ``BUF_RING_W``, and m26 takes ``lk_push``, which replaced ``lk_take`` on
+  the same statement. Each keeps the operator change that was drawn.
+- m02, m11 and m25 were pointed at other tests (``seq_id``, ``full_load``
+  and ``ul_ts_pull``). m25 had survived its first one.
+- m04 was drawn on the slot advance of the time base. A change to that
+  code moved the row two lines up, to the same text on the absolute slot
+  advance, and it has stayed there. m31 puts the drawn fault back on the
+  slot advance line.
+
+m08 sets the section table's held-row flag at reset. The first C-plane
+message to row 0 after reset then skips its RAM read and builds the same
+row two cycles sooner, which no port shows. It is caught by the checker
+assertion ``a_held_coherent``, which requires that, between messages, the
+held copy is the last word written to its row since reset. m16 and m21,
+which were waived before, are proved equivalent in the same way as m03,
+m05, m09 and m33, so no row is waived.
+
 Planned
 -------
 
