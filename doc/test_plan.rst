@@ -233,6 +233,18 @@ and checks every released beat with the model, as above.
      - three 20-PRB streams at 60 kHz, each disabled with its next release
        at ``W + 513``, then enabled and disabled again at ``W + 512`` to
        ``W + 515`` as the seed turns them, every kept symbol released in full
+   * - ``cp_retire``
+     - three U-plane messages of 64 sections that cover no PRB, right ahead
+       of a C-plane message that stores one section over ten symbols of the
+       same 60 kHz stream, so its row write waits for their lookups. The
+       stream is disabled at 45 offsets from that message's last byte, one
+       per slot: 40 cycles before it, on it, and 100, 200 and 300 cycles
+       after, then every second cycle from 360 to 438 (seed 1) or 361 to 439
+       (seed 2), across the end of the burst's header walk. The message may
+       count ``ONTIME`` or ``CORRUPT``, so the two are checked by their sum.
+       After the enable, data for its first two symbols finds no section and
+       goes out as zeros, and a new message for the same row stores the same
+       sectionId and PRBs with no ``ROW_OVERLAP``
    * - ``commit_enable``
      - enabling writes 60 to 75 cycles after a window commit, one stream
        each, and 67 to 70 cycles after a second commit that follows the

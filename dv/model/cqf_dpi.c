@@ -60,6 +60,15 @@ static struct {
 static int target_count;
 static int cut_reads_left;
 
+/* Counter pairs where the specification lets one event count under either, read as a sum */
+#define MAX_PAIRS 8
+static struct {
+  int index[2];
+  int seen[2];
+  uint32_t observed[2], expected[2];
+} pairs[MAX_PAIRS];
+static int pair_count;
+
 /* TIME_LO capture for the following TIME_HI read */
 static struct {
   int valid;
@@ -296,6 +305,42 @@ void cmd_target(int index, uint32_t least, uint32_t most) {
   target_count++;
 }
 
+void cmd_either(int first, int second) {
+  if (pair_count == MAX_PAIRS) {
+    fprintf(stdout, "ERROR model: pair list full\n");
+    exit(1);
+  }
+  pairs[pair_count].index[0] = first;
+  pairs[pair_count].index[1] = second;
+  pairs[pair_count].seen[0] = pairs[pair_count].seen[1] = 0;
+  pair_count++;
+}
+
+/* A read of a paired counter is held until its partner is read, and then the two are checked by their sum */
+static int pair_read(int index, uint32_t observed, uint32_t expected, long long cycle) {
+  for (int p = 0; p < pair_count; p++) {
+    for (int k = 0; k < 2; k++) {
+      if (pairs[p].index[k] != index) continue;
+      pairs[p].seen[k] = 1;
+      pairs[p].observed[k] = observed;
+      pairs[p].expected[k] = expected;
+      if (!pairs[p].seen[0] || !pairs[p].seen[1]) return 1;
+      pairs[p].seen[0] = pairs[p].seen[1] = 0;
+      uint64_t sum = (uint64_t)pairs[p].observed[0] + pairs[p].observed[1];
+      if (sum != (uint64_t)pairs[p].expected[0] + pairs[p].expected[1])
+        report("counters 0x%03x and 0x%03x read %u and %u at cycle %lld, expected a sum of %u", pairs[p].index[0],
+               pairs[p].index[1], pairs[p].observed[0], pairs[p].observed[1], cycle,
+               pairs[p].expected[0] + pairs[p].expected[1]);
+      else
+        fprintf(stdout, "pair: counters 0x%03x and 0x%03x read %u and %u at cycle %lld, model %u and %u\n",
+                pairs[p].index[0], pairs[p].index[1], pairs[p].observed[0], pairs[p].observed[1], cycle,
+                pairs[p].expected[0], pairs[p].expected[1]);
+      return 1;
+    }
+  }
+  return 0;
+}
+
 /* A 1PPS is handed to the testbench ahead of its ToD word, which goes out CQM_TOD_LEAD cycles before it */
 #define PPS_HANDOVER 16
 
@@ -324,6 +369,7 @@ int cqf_start(const char *test, int seed, const char *pcap_path) {
   radio_released = -1000;
   cut_reads_left = 0;
   target_count = 0;
+  pair_count = 0;
   sc.seed = seed;
   sc.random = 0x12345u + (uint32_t)seed * 2654435761u;
   sc.bf_ready_percent = 100;
@@ -615,10 +661,12 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   if (!write && !expect.slverr && timeline.aligned &&
       (c->flags != APB_IGNORE_DATA || (uint32_t)address == CQM_REG_UL_BUF_STATUS))
     check_bounded((uint32_t)address, (uint32_t)rdata, t, cycle);
-  int settled_later = !write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA &&
+  int paired = counter && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA &&
+               pair_read((int)(((uint32_t)address - CQM_REG_COUNTER) >> 2), (uint32_t)rdata, expect.value, cycle);
+  int settled_later = !write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA && !paired &&
                       (uint32_t)address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_TX_LOST) &&
                       ul_lost_read(cycle, (uint32_t)rdata, expect.value);
-  if (!write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA && !settled_later &&
+  if (!write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA && !settled_later && !paired &&
       (uint32_t)rdata != expect.value) {
     report("read 0x%04x expected 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,
            (uint32_t)rdata, cycle);
@@ -847,6 +895,10 @@ int cqf_finish(long long cycle) {
       report("target: counter 0x%03x is %u, the test needs %u to %u", targets[i].index, value, targets[i].least,
              targets[i].most);
   }
+  for (int p = 0; p < pair_count; p++)
+    if (pairs[p].seen[0] != pairs[p].seen[1])
+      report("counter 0x%03x read without its pair 0x%03x", pairs[p].index[pairs[p].seen[1]],
+             pairs[p].index[pairs[p].seen[0]]);
   write_cover();
   fprintf(stdout, "model: %llu symbols checked, %d frames, %d errors\n", (unsigned long long)bf.symbols,
           frame_count, errors);

@@ -84,6 +84,8 @@ void cmd_lost(void);
 uint64_t mac_duration(int length);
 void cmd_read_counters(uint64_t cycle);
 void cmd_target(int index, uint32_t least, uint32_t most);
+/* Two counters that one event may count under either, checked by their sum whenever both have been read */
+void cmd_either(int first, int second);
 /* A symbol that must be released with this beamId on every beat, as zeros or with data */
 void cmd_expect_symbol(int stream, uint64_t air, int beam, int zeros);
 

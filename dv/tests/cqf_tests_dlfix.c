@@ -1602,6 +1602,129 @@ static void test_dl_unrel_step(void) {
           (unsigned long long)(r + 1000));
 }
 
+/* TEST: A STREAM DISABLED AROUND THE END OF A STORING C-PLANE MESSAGE THAT WAITS FOR U-PLANE LOOKUPS */
+#define RETIRE_MU 2
+#define RETIRE_PRBS 24
+#define RETIRE_COMP 0x91
+#define RETIRE_LATENCY 2000u
+#define RETIRE_BURST 3    /* U-plane messages right ahead of the C-plane message */
+#define RETIRE_EMPTY 64   /* sections in each, none of which covers a PRB */
+#define RETIRE_COARSE 5
+#define RETIRE_FINE 40
+#define RETIRE_FINE_FROM 360
+#define RETIRE_CASES (RETIRE_COARSE + RETIRE_FINE)
+#define RETIRE_ID 5
+#define RETIRE_LEAD 40000 /* C-plane arrival before the air time of its first symbol */
+
+static void queue_retire_data(symbol_t y, uint64_t arrival) {
+  usec_t whole = {RETIRE_ID, 0, RETIRE_PRBS, RETIRE_COMP};
+  odu_frame_t frame;
+  comp_in_sections = 0;
+  build_data(&frame, 0, y, &whole, 1);
+  comp_in_sections = 1;
+  queue_frame(arrival, &frame);
+}
+
+/* Each case takes symbol 1, 2, 3 or 4 of its own slot as y. The burst for y comes first, each section starting
+   past the carrier, so every one counts UP_RANGE whether the stream is enabled or not. The C-plane message
+   right behind it stores RETIRE_ID over y to y + 9 and must wait for the burst's lookups. The disabling write
+   falls at the case's offset from that message's last byte, where the message may count ONTIME or CORRUPT
+   but stores nothing that outlives the flush. After the enable, y and y + 1 find no section and go out as
+   zeros, and a new message for y + 2 to y + 5 stores the same sectionId and PRBs without an overlap.
+
+   The burst's section headers are walked at 2 cycles each, which ends about 400 cycles after that last byte,
+   so after a few coarse offsets the sweep goes 2 cycles at a time across that point, odd offsets on even
+   seeds. */
+static void test_cp_retire(void) {
+  static const uint32_t windows[7] = {NS_T2A_MIN_UP, 100000, NS_TCP_ADV_DL, NS_T2A_MIN_CP_UL, NS_T2A_MAX_CP_UL,
+                                      NS_TA3_MIN, NS_TA3_MAX};
+  static const int coarse[RETIRE_COARSE] = {-40, 0, 100, 200, 300};
+  const int s = RETIRE_MU;
+  odu_frame_t frame;
+  plan_reset();
+  fx.eaxc[0] = entry_word(0, 1 << RETIRE_MU, RETIRE_MU, 0, RETIRE_COMP);
+  fx.prbs[s] = RETIRE_PRBS;
+  fx.latency[s] = RETIRE_LATENCY;
+  use_windows(windows);
+  clear_first_releases();
+  start(10, static_bfp_prefs);
+  if (fx.latency[s] + CQM_T_PROC > fx.window[W_MIN_UP]) dpi_error("scenario: latency too long for the window set");
+  cmd_either(CQM_COUNTER(CQM_PLANE_DLC, s, CQM_ONTIME), CQM_COUNTER(CQM_PLANE_DLC, s, CQM_CORRUPT));
+
+  symbol_t y = symbol_from(RETIRE_MU, fx.boundary + 100000);
+  symbol_t kept = y;
+  uint64_t last_air = 0;
+  for (int k = 0; k < RETIRE_CASES; k++) {
+    int offset = k < RETIRE_COARSE ? coarse[k] : RETIRE_FINE_FROM + 2 * (k - RETIRE_COARSE) + (sc.seed % 2 == 0);
+    while (y.n % 14 == 0 || y.n % 14 > 4) y = symbol_after(RETIRE_MU, y);
+    symbol_t y1 = symbol_after(RETIRE_MU, y), y2 = symbol_after(RETIRE_MU, y1), y3 = symbol_after(RETIRE_MU, y2);
+    int first = y.n % 14;
+    uint64_t t = y.air - RETIRE_LEAD;
+
+    /* The burst, then the storing message */
+    for (int m = 0; m < RETIRE_BURST; m++) {
+      usec_t empty[RETIRE_EMPTY];
+      for (int i = 0; i < RETIRE_EMPTY; i++)
+        empty[i] = (usec_t){RETIRE_ID, RETIRE_PRBS + 4 * m + i, 0, RETIRE_COMP};
+      comp_in_sections = 0;
+      build_data(&frame, 0, y, empty, RETIRE_EMPTY);
+      comp_in_sections = 1;
+      drop_belief_fields(&frame, section_keys, 3);
+      queue_frame(t, &frame);
+    }
+    csec_t stored = {RETIRE_ID, 0, RETIRE_PRBS, first, 10, 600 + k};
+    build_control(&frame, 0, 1, 1, RETIRE_MU, y, &stored, 1);
+    queue_frame(t, &frame);
+    send_queued();
+
+    /* The disabling write, clear of any release so that only the C-plane message meets it */
+    uint64_t w = (uint64_t)((int64_t)last_end + offset);
+    if (release_between(s, w - 600, w + CQM_FLUSH_KEEP + 600)) dpi_error("scenario: a release near the write");
+    cmd_apb(tb_cycle_of(w) - 1, CQM_REG_STREAM_DL + 4 * s, 1, RETIRE_PRBS, 0xF, APB_TAKEN);
+    cmd_apb(tb_cycle_of(w) + 1, CQM_REG_DL_FLUSH, 0, 0, 1, APB_BITS_SET);
+    cmd_read(tb_cycle_of(w + 3000), CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLC, s, CQM_ONTIME));
+    cmd_read(tb_cycle_of(w + 3000) + 20, CQM_REG_COUNTER + 4 * CQM_COUNTER(CQM_PLANE_DLC, s, CQM_CORRUPT));
+    fprintf(stdout, "scenario: case %d, C-plane message ends at %llu, stream disabled at %llu (cycle %llu, %+d)\n",
+            k, (unsigned long long)last_end, (unsigned long long)w, (unsigned long long)tb_cycle_of(w), offset);
+
+    /* Enabled again once BUSY is clear, with its first release away from the start rule's edge */
+    uint64_t e = w + CQM_FLUSH_DONE_BOUND + 200;
+    while (release_between(s, e + 1 + CQM_FIRST_RELEASE_GAP - 300, e + 1 + CQM_FIRST_RELEASE_GAP + 300)) e += 97;
+    cmd_apb(tb_cycle_of(e) - 21, CQM_REG_DL_FLUSH, 0, 0, 1, APB_BITS_CLEAR);
+    cmd_apb(tb_cycle_of(e) - 1, CQM_REG_STREAM_DL + 4 * s, 1, RETIRE_PRBS | 1u << 31, 0xF, APB_TAKEN);
+    if (release_from(s, e + 1 + CQM_FIRST_RELEASE_GAP) > y.air - fx.latency[s])
+      dpi_error("scenario: symbol y of case %d is not released after the enable", k);
+
+    /* Data for the dropped message's symbols, then a new message for the same row and data it stores */
+    queue_retire_data(y, e + 1300);
+    queue_retire_data(y1, e + 1300);
+    csec_t again = {RETIRE_ID, 0, RETIRE_PRBS, first + 2, 4, 800 + k};
+    build_control(&frame, 0, 1, 1, RETIRE_MU, y2, &again, 1);
+    queue_frame(y2.air - RETIRE_LEAD, &frame);
+    queue_retire_data(y2, y2.air - 30000);
+    queue_retire_data(y3, y3.air - 30000);
+    send_queued();
+
+    kept = y;
+    last_air = y3.air;
+    y = symbol_from(RETIRE_MU, y3.air + 50000);
+  }
+
+  /* The last case's first symbol must leave as zeros, whatever the model says */
+  cmd_expect_symbol(s, kept.air, 0, 1);
+  cmd_target(CQM_COUNTER(CQM_PLANE_DLU, s, CQM_ONTIME), RETIRE_CASES * (RETIRE_BURST + 4),
+             RETIRE_CASES * (RETIRE_BURST + 4));
+  cmd_target(CQM_GLOBAL(CQM_UP_RANGE), RETIRE_CASES * RETIRE_BURST * RETIRE_EMPTY,
+             RETIRE_CASES * RETIRE_BURST * RETIRE_EMPTY);
+  cmd_target(CQM_GLOBAL(CQM_UP_NOMATCH), 2 * RETIRE_CASES, 2 * RETIRE_CASES);
+  cmd_target(CQM_GLOBAL(CQM_ROW_OVERLAP), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_ROW_STALE), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_OVERFLOW), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_LATE), 0, 0);
+  cmd_target(CQM_GLOBAL(CQM_REL_MISSED), 0, 0);
+  read_counters_at(last_air + 20000);
+}
+
 /* TEST LIST */
 static const test_case_t dlfix_tests[] = {
     {"rel_short_symbols", test_rel_short_symbols},
@@ -1624,6 +1747,7 @@ static const test_case_t dlfix_tests[] = {
     {"epoch_sweep", test_epoch_sweep},
     {"dl_unrel_enable", test_dl_unrel_enable},
     {"dl_unrel_step", test_dl_unrel_step},
+    {"cp_retire", test_cp_retire},
 };
 
 int run_scenario_dlfix(const char *name) {
