@@ -661,13 +661,12 @@ int cqf_apb_done(long long cycle, int address, int write, int data, int rdata, i
   if (!write && !expect.slverr && timeline.aligned &&
       (c->flags != APB_IGNORE_DATA || (uint32_t)address == CQM_REG_UL_BUF_STATUS))
     check_bounded((uint32_t)address, (uint32_t)rdata, t, cycle);
-  int paired = counter && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA &&
+  int exact_read = !write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA;
+  int paired = exact_read && counter &&
                pair_read((int)(((uint32_t)address - CQM_REG_COUNTER) >> 2), (uint32_t)rdata, expect.value, cycle);
-  int settled_later = !write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA && !paired &&
-                      (uint32_t)address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_TX_LOST) &&
+  int settled_later = exact_read && !paired && (uint32_t)address == CQM_REG_COUNTER + 4 * CQM_GLOBAL(CQM_TX_LOST) &&
                       ul_lost_read(cycle, (uint32_t)rdata, expect.value);
-  if (!write && !expect.slverr && expect.exact && c->flags != APB_IGNORE_DATA && !settled_later && !paired &&
-      (uint32_t)rdata != expect.value) {
+  if (exact_read && !settled_later && !paired && (uint32_t)rdata != expect.value) {
     report("read 0x%04x expected 0x%08x, got 0x%08x (cycle %lld)", (unsigned)address, expect.value,
            (uint32_t)rdata, cycle);
   }
