@@ -63,10 +63,11 @@ names.update({key(m, ""): m for m in re.findall(r"^module (\w+)\s*\(", text, re.
 
 def rename(match):
     indent, module, params, instance = match.groups()
-    if key(module, params) not in names:
+    name = names.get(key(module, params))
+    if name is None:
         print("no reference box for %s (%s #(%s))" % (instance, module, re.sub(r"\s+", "", params or "")))
         sys.exit(1)
-    return "%s%s %s (" % (indent, names[key(module, params)], instance)
+    return "%s%s %s (" % (indent, name, instance)
 
 
 cell = r"^(\s*)(%s)\s*(?:#\(((?:\s*\.\w+\([^()]*\),?)*)\s*\)\s*)?(\\\S+|\w+)\s*\("
