@@ -522,8 +522,8 @@ Enable stamps
 
 Each downlink stream keeps a stamp, the 64-bit local time of the cycle in
 which its bit of ``cfg_stream_dl_en`` rose, and a class that says how far
-the stamp lies from local time. A downlink message whose arrival is before
-the stamp of its stream is taken as for a disabled stream: it counts
+the stamp lies from local time. A downlink C-plane message whose arrival is
+before the stamp of its stream is taken as for a disabled stream: it counts
 ``CORRUPT`` and stores nothing. An enable held off by an epoch write rises
 on the bus only when the hold ends, so its stamp is the first cycle after
 the hold, which is the stream's first enabled cycle. A message that meets
@@ -589,11 +589,14 @@ one scan round of its bounds once local time has counted by one for 128
 cycles, and within a frame of a settled verdict once no step of 2^29 cycles
 or more has come for 128 cycles.
 
-The U-plane binding needs no such rule. A U-plane message that arrived
-before the enable sees only the C-plane messages before it in ticket order,
-which arrived before the enable too and stored nothing, and the rows of
-the stream were cleared when it was last disabled, so every lookup on that
-stream misses as if the stream had been skipped.
+The U-plane binding takes no stamp. It reads the enables as they stand when
+the message is parsed, and its lookups read the rows as they stand then.
+Without a step back, a U-plane message that arrived before the enable sees
+only the C-plane messages before it in ticket order, which arrived before
+the enable too and stored nothing, and the rows of the stream were cleared
+when it was last disabled, so every lookup on that stream misses. After a
+step back it can find sections stored by C-plane messages that arrived
+after the enable on the old timeline, and it matches them.
 
 Lookup port (upl to cpl):
 

@@ -339,14 +339,18 @@ enabled or disabled stream, of either direction, means this, except that
 the downlink streams held by an epoch write (see Release) are disabled for
 everything but the register checks, which still read the three bits.
 
-A downlink message is judged enabled or not at its arrival time ``a`` (see
-Windows). Its stream counts as enabled from the first cycle in which it is
-enabled (``W + 1`` for an enabling write whose access phase is ``W``, and
-the cycle given in Release after an epoch write), so a message that arrives
-before then is handled as for a disabled stream, however late it is parsed.
-Both are local times, compared as every verdict taken from ``a`` is, so
-after a step back a message whose ``a`` is before that cycle is handled as
-for a disabled stream even when it reaches the MAC after the step.
+A downlink C-plane message is judged enabled or not at its arrival time
+``a`` (see Windows). Its stream counts as enabled from the first cycle in
+which it is enabled (``W + 1`` for an enabling write whose access phase is
+``W``, and the cycle given in Release after an epoch write), so a message
+that arrives before then is handled as for a disabled stream, however late
+it is parsed. Both are local times, compared as every verdict taken from
+``a`` is, so after a step back a C-plane message whose ``a`` is before that
+cycle is handled as for a disabled stream even when it reaches the MAC
+after the step.
+
+A U-plane message is bound and matched with the enables and sections of its
+streams as they are when it is parsed (see Ordering).
 
 SEQ_ID
 ~~~~~~

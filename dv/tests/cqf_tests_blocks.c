@@ -352,8 +352,8 @@ static void test_held_blocks_start(void) {
     dpi_error("scenario: the late stream's first release is not before j's");
 
   /* Data from the first symbol whose C-plane can come on time after the enable. On seed 2 the local time of the
-     enable comes again about 61,000 cycles after the landing, and a message stamped before it is taken as for a
-     disabled stream, so the data starts after it. */
+     enable comes again about 61,000 cycles after the landing, and a C-plane message stamped before it is taken as
+     for a disabled stream, so the data starts after it. */
   uint64_t post = before || hb.wire_free > enable + 400 ? hb.wire_free : enable + 400;
   if (before && post < enable + MESSAGE_MARGIN) post = enable + MESSAGE_MARGIN;
   uint64_t data_from = first;
